@@ -1,0 +1,17 @@
+rtl/hfh_pkg.sv
+rtl/hfh_reset_sync.sv
+rtl/hfh_ram_sp.sv
+rtl/hfh_ram_1r1w.sv
+rtl/hfh_regs.sv
+rtl/hfh_timing.sv
+rtl/hfh_cpri_rx_framer.sv
+rtl/hfh_tx_scheduler.sv
+rtl/hfh_ul_demapper.sv
+rtl/hfh_ul_packetizer.sv
+rtl/hfh_page_buffer.sv
+rtl/hfh_rx_parser.sv
+rtl/hfh_playout.sv
+rtl/hfh_dl_frame_buffer.sv
+rtl/hfh_cpri_tx_mapper.sv
+rtl/hfh_dl_transmit.sv
+rtl/hfh_top.sv

@@ -1,0 +1,343 @@
+// Shared widths, types and helper functions of the Hillstar-FH gateway.
+package hfh_pkg;
+
+  // SIZES
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned PORT_W = 2;
+  localparam int unsigned NUM_FLOWS = 64;
+  localparam int unsigned FLOW_W = 6;
+  localparam int unsigned NUM_CW_FLOWS = 4;
+
+  // CPRI TIMING
+  localparam int unsigned BF_CYCLES = 87;
+  localparam int unsigned CYCLE_W = 7;
+  localparam int unsigned X_W = 8;
+  localparam int unsigned Z_W = 8;
+  localparam int unsigned Z_COUNT = 150;
+  localparam int unsigned RFN_W = 12;
+  localparam int unsigned RFN_LOW_W = 8;
+  localparam int unsigned RF_CYCLES = 3_340_800;
+  localparam int unsigned RF_CYCLE_W = 22;
+  localparam int unsigned BF_PER_RF = 38_400;  // 150 x 256
+  localparam int unsigned BFPOS_W = 16;  // Z*256+X within a radio frame
+
+  // CPRI LINE
+  localparam int unsigned BEAT_W = 128;
+  localparam int unsigned BEAT_BYTES = 16;
+  localparam int unsigned OPTION_W = 4;
+  localparam int unsigned MULT_W = 6;  // m up to 48
+  localparam int unsigned MAX_MULT = 48;
+  localparam int unsigned IQ_BITS_PER_UNIT = 120;
+  localparam int unsigned IQ_BIT_W = 13;  // up to 5,760 IQ bits per BF
+  localparam int unsigned IQ_BYTE_W = 10;  // up to 720 IQ bytes per BF
+  localparam int unsigned TCW_MAX_BYTES = 16;
+
+  // CONTAINERS AND MESSAGES
+  localparam int unsigned WIDTH_W = 5;  // w or mantissa width, 8 to 20
+  localparam int unsigned SAMPLES_W = 9;  // k per BF
+  localparam int unsigned NLOG_W = 3;  // N = 1 << n_log2, n_log2 0 to 4
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned MSG_BYTE_W = 14;  // message data bytes
+  localparam int unsigned MSG_HDR_BYTES = 8;
+  localparam int unsigned ECPRI_HDR_BYTES = 4;
+  localparam int unsigned MAX_MSGS_PER_FRAME = 64;
+  localparam int unsigned FRAME_LEN_W = 14;  // up to 9,000 data octets
+  localparam int unsigned MIN_DATA_FIELD = 46;
+
+  // ETHERNET STREAM
+  localparam int unsigned AXIS_W = 256;
+  localparam int unsigned AXIS_BYTES = 32;
+  localparam int unsigned AXIS_KEEP_W = 32;
+
+  // PAGE BUFFER
+  localparam int unsigned ROW_W = 256;
+  localparam int unsigned ROW_BYTES = 32;
+  localparam int unsigned ROWS_PER_PAGE = 8;
+  localparam int unsigned ROW_IN_PAGE_W = 3;
+  localparam int unsigned PAGE_BYTES = 256;
+  localparam int unsigned NUM_PAGES = 1024;
+  localparam int unsigned PAGE_W = 10;
+  localparam int unsigned NUM_BANKS = 16;
+  localparam int unsigned BANK_W = 4;
+  localparam int unsigned BANK_ROWS = 512;
+  localparam int unsigned BANK_ROW_W = 9;
+  localparam int unsigned MAP_ENTRIES = 2048;
+  localparam int unsigned MAP_W = 11;
+  localparam int unsigned PAGE_SLOT_W = 11;  // page slot within a flow ring
+  localparam int unsigned RING_BFS = 256;
+  localparam int unsigned MSG_SLOT_W = 8;  // X / N
+  localparam int unsigned UL_RING_MAX = 64;  // R, BFs per uplink ring
+  localparam int unsigned UL_RING_W = 6;
+  localparam int unsigned UL_BFCNT_W = 16;  // running BF count per port
+
+  // TABLES
+  localparam int unsigned TABLE_ENTRIES = 64;
+  localparam int unsigned TABLE_IDX_W = 6;
+  localparam int unsigned TABLE_CNT_W = 7;
+
+  // REGISTERS
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned BUDGET_W = 8;
+  localparam int unsigned TX_OFFSET_W = 22;
+
+  // COUNTERS
+  typedef enum logic [3:0] {
+    CNT_UL_SENT      = 4'd0,
+    CNT_UL_DROPPED   = 4'd1,
+    CNT_UL_DEADLINE  = 4'd2,
+    CNT_DL_ACCEPTED  = 4'd3,
+    CNT_DL_LATE      = 4'd4,
+    CNT_DL_EARLY     = 4'd5,
+    CNT_DL_DUPLICATE = 4'd6,
+    CNT_DL_SEQUENCE  = 4'd7,
+    CNT_DL_FORMAT    = 4'd8,
+    CNT_DL_LOST      = 4'd9
+  } hfh_flow_cnt_e;
+  localparam int unsigned NUM_FLOW_CNT = 10;
+
+  typedef enum logic [4:0] {
+    GCNT_RX_BAD_FRAME     = 5'd0,   // tuser set on tlast
+    GCNT_RX_FILTERED      = 5'd1,   // destination, VLAN or EtherType mismatch
+    GCNT_RX_OVERSIZE      = 5'd2,
+    GCNT_RX_RUNT          = 5'd3,   // shorter than header plus one message
+    GCNT_RX_CHAIN_OVERRUN = 5'd4,   // payload size past the frame end
+    GCNT_RX_EXCESS_MSG    = 5'd5,   // messages past the 64th
+    GCNT_RX_UNKNOWN       = 5'd6,   // type or flow not enabled
+    GCNT_RX_REVISION      = 5'd7,
+    GCNT_POOL_EXHAUSTED   = 5'd8,
+    GCNT_CW_DROPPED       = 5'd9,
+    GCNT_TIMING_RESYNC    = 5'd10,
+    GCNT_RX_FIFO_OVERFLOW = 5'd11,
+    GCNT_PORT0_SYNC_LOSS  = 5'd12,
+    GCNT_PORT1_SYNC_LOSS  = 5'd13,
+    GCNT_PORT2_SYNC_LOSS  = 5'd14,
+    GCNT_PORT3_SYNC_LOSS  = 5'd15,
+    GCNT_PORT0_SEQUENCE   = 5'd16,  // X or Z discontinuity
+    GCNT_PORT1_SEQUENCE   = 5'd17,
+    GCNT_PORT2_SEQUENCE   = 5'd18,
+    GCNT_PORT3_SEQUENCE   = 5'd19,
+    GCNT_PORT0_UL_OVERRUN = 5'd20,  // incoming BF discarded, ring slot still protected
+    GCNT_PORT1_UL_OVERRUN = 5'd21,
+    GCNT_PORT2_UL_OVERRUN = 5'd22,
+    GCNT_PORT3_UL_OVERRUN = 5'd23
+  } hfh_global_cnt_e;
+  localparam int unsigned NUM_GLOBAL_CNT = 24;
+
+  typedef struct packed {
+    logic                 valid;
+    hfh_flow_cnt_e        id;
+    logic [FLOW_W-1:0]    flow;
+  } hfh_flow_evt_t;
+
+  typedef struct packed {
+    logic                 valid;
+    hfh_global_cnt_e      id;
+  } hfh_global_evt_t;
+
+  // TIME
+  typedef struct packed {
+    logic [RFN_W-1:0]   rfn;
+    logic [Z_W-1:0]     z;
+    logic [X_W-1:0]     x;
+    logic [CYCLE_W-1:0] cycle;  // 0 to 86 within the BF
+  } hfh_time_t;
+
+  // Per transmit port, valid in the BF's start cycle
+  typedef struct packed {
+    logic               bf_start;
+    logic [RFN_W-1:0]   rfn;
+    logic [Z_W-1:0]     z;
+    logic [X_W-1:0]     x;
+  } hfh_port_time_t;
+
+  // CONFIGURATION
+  typedef struct packed {
+    logic [47:0]            dest_mac;  // uplink destination
+    logic [47:0]            src_mac;   // uplink source
+    logic [47:0]            local_mac; // downlink destination filter
+    logic                   vlan_enable;
+    logic [15:0]            vlan_tci;
+    logic [15:0]            ethertype;
+    logic [3:0]             revision;
+    logic [7:0]             type_iq;
+    logic [7:0]             type_cw;
+    logic [FRAME_LEN_W-1:0] max_data_field;
+    logic                   rx_vlan_check;  // compare VID of tagged frames
+  } hfh_eth_cfg_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic [OPTION_W-1:0]    option;  // 1 to 10, 11 is option 7A
+    logic [PAGE_W-1:0]      ul_ring_base;  // first page of the uplink ring
+    logic [UL_RING_W-1:0]   ul_ring_bfs;   // R
+    logic [TX_OFFSET_W-1:0] tx_offset;
+    logic [31:0]            subchannel2;   // byte Xs goes to X = 2 + 64*Xs
+  } hfh_port_cfg_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic [PORT_W-1:0]      port;
+    logic [WIDTH_W-1:0]     width;    // w, or mantissa width when compressed
+    logic [SAMPLES_W-1:0]   samples;  // k
+    logic [NLOG_W-1:0]      n_log2;
+    logic                   compressed;
+    logic [BUDGET_W-1:0]    budget;   // deadline budget in BFs
+  } hfh_ul_flow_cfg_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic [PORT_W-1:0]      port;
+    logic [WIDTH_W-1:0]     width;
+    logic [SAMPLES_W-1:0]   samples;
+    logic [NLOG_W-1:0]      n_log2;
+    logic                   compressed;
+    logic [MSG_BYTE_W-1:0]  slot_bytes;  // M
+    logic [MAP_W-1:0]       map_base;
+    logic [MAP_W-1:0]       map_size;
+    logic [SEQ_W-1:0]       seq_window;
+  } hfh_dl_flow_cfg_t;
+
+  // Resolved table entry, offsets are absolute bit offsets in the IQ data block
+  typedef struct packed {
+    logic [FLOW_W-1:0]   flow;
+    logic [IQ_BIT_W-1:0] offset;
+  } hfh_table_entry_t;
+
+  // Per port view of one table copy
+  typedef struct packed {
+    logic [TABLE_IDX_W-1:0] first;
+    logic [TABLE_CNT_W-1:0] count;
+  } hfh_table_range_t;
+
+  // Per port switch state, copy applies from radio frame flip_rfn on
+  typedef struct packed {
+    logic                 active;    // copy in use now
+    logic                 pending;   // previous copy still used before flip_rfn
+    logic [RFN_LOW_W-1:0] flip_rfn;
+  } hfh_table_sel_t;
+
+  // UPLINK
+  typedef struct packed {
+    logic [PORT_W-1:0]     port;
+    logic                  good;   // received without a sync or continuity fault
+    logic [UL_RING_W-1:0]  ring_idx;
+    logic [UL_BFCNT_W-1:0] bf_count;
+    logic [RFN_LOW_W-1:0]  rfn;
+    logic [Z_W-1:0]        z;
+    logic [X_W-1:0]        x;
+  } hfh_ul_bf_done_t;
+
+  typedef struct packed {
+    logic [FLOW_W-1:0]     flow;
+    logic                  cw;      // control-word flow
+    logic [PORT_W-1:0]     port;
+    logic [UL_RING_W-1:0]  ring_idx;  // first BF
+    logic [UL_BFCNT_W-1:0] bf_count;
+    logic [SEQ_W-1:0]      seq;
+    logic [RFN_LOW_W-1:0]  rfn;
+    logic [Z_W-1:0]        z;
+    logic [X_W-1:0]        x;
+    logic [MSG_BYTE_W-1:0] data_bytes;
+  } hfh_ul_pick_t;
+
+  // Message data stream, bytes 0 to nbytes-1 valid from bit 0
+  typedef struct packed {
+    logic [ROW_W-1:0]   data;
+    logic [5:0]         nbytes;  // 1 to 32
+    logic               last;
+  } hfh_msg_beat_t;
+
+  // PAGE BUFFER REQUESTS
+  typedef struct packed {
+    logic [PAGE_W-1:0]        page;
+    logic [ROW_IN_PAGE_W-1:0] row;
+  } hfh_pool_addr_t;
+
+  typedef struct packed {
+    hfh_pool_addr_t   addr;
+    logic [ROW_W-1:0] data;
+  } hfh_pool_wr_t;
+
+  // Downlink ring access by flow and page slot, translated through the page map
+  typedef struct packed {
+    logic [FLOW_W-1:0]        flow;
+    logic [PAGE_SLOT_W-1:0]   page_slot;
+    logic [ROW_IN_PAGE_W-1:0] row;
+  } hfh_ring_addr_t;
+
+  typedef struct packed {
+    hfh_ring_addr_t      addr;
+    logic [ROW_BYTES-1:0] byte_enable;
+    logic [ROW_W-1:0]     data;
+  } hfh_ring_wr_t;
+
+  typedef struct packed {
+    logic [FLOW_W-1:0]     flow;
+    logic [PORT_W-1:0]     port;
+    logic [MSG_SLOT_W-1:0] slot;
+    logic [RFN_LOW_W-1:0]  rfn;  // first BF of the message
+    logic [Z_W-1:0]        z;
+    logic [X_W-1:0]        x;
+  } hfh_commit_t;
+
+  typedef enum logic [1:0] {
+    COMMIT_ACCEPTED  = 2'd0,
+    COMMIT_LATE      = 2'd1,
+    COMMIT_DUPLICATE = 2'd2,
+    COMMIT_FLUSHED   = 2'd3
+  } hfh_commit_result_e;
+
+  // Downlink position of a port in its transmit numbering
+  typedef struct packed {
+    logic [RFN_LOW_W-1:0] rfn;
+    logic [Z_W-1:0]       z;
+    logic [X_W-1:0]       x;
+  } hfh_bf_pos_t;
+
+  // HELPERS
+  function automatic logic [MULT_W-1:0] option_mult(input logic [OPTION_W-1:0] option);
+    case (option)
+      4'd1:    option_mult = 6'd1;
+      4'd2:    option_mult = 6'd2;
+      4'd3:    option_mult = 6'd4;
+      4'd4:    option_mult = 6'd5;
+      4'd5:    option_mult = 6'd8;
+      4'd6:    option_mult = 6'd10;
+      4'd7:    option_mult = 6'd16;
+      4'd8:    option_mult = 6'd20;
+      4'd9:    option_mult = 6'd24;
+      4'd10:   option_mult = 6'd48;
+      4'd11:   option_mult = 6'd16;
+      default: option_mult = 6'd0;
+    endcase
+  endfunction
+
+  // Control word bytes per BF, Tcw / 8
+  function automatic logic [4:0] option_tcw_bytes(input logic [OPTION_W-1:0] option);
+    case (option)
+      4'd8, 4'd9, 4'd10, 4'd11: option_tcw_bytes = 5'd16;
+      default:                  option_tcw_bytes = 5'(option_mult(option));
+    endcase
+  endfunction
+
+  function automatic logic option_valid(input logic [OPTION_W-1:0] option);
+    option_valid = (option >= 4'd1) && (option <= 4'd11);
+  endfunction
+
+  // 120 * m without a multiplier
+  function automatic logic [IQ_BIT_W-1:0] option_iq_bits(input logic [OPTION_W-1:0] option);
+    logic [IQ_BIT_W-1:0] m;
+    m = IQ_BIT_W'(option_mult(option));
+    option_iq_bits = (m << 7) - (m << 3);
+  endfunction
+
+  // 15 * m
+  function automatic logic [IQ_BYTE_W-1:0] option_iq_bytes(input logic [OPTION_W-1:0] option);
+    logic [IQ_BYTE_W-1:0] m;
+    m = IQ_BYTE_W'(option_mult(option));
+    option_iq_bytes = (m << 4) - m;
+  endfunction
+
+endpackage
