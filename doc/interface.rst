@@ -1,0 +1,506 @@
+Hillstar-FH interface specification
+===================================
+
+Hillstar-FH joins four CPRI ports to one Ethernet port. Uplink, it takes the
+IQ data of each CPRI basic frame (BF), cuts every antenna-carrier flow's
+container out of it and sends the containers of N consecutive BFs as one eCPRI
+message. Downlink, it checks each received eCPRI message, stores its data in
+the flow's ring by target BF, and rebuilds every transmitted BF from those
+rings. This document describes what is seen at the ports and registers. The
+register map is in the section `Register map`_.
+
+Everything is synchronous to ``clk`` at 334.08 MHz, which is 87 times
+3.84 MHz, so one BF lasts exactly 87 cycles.
+
+Ports
+-----
+
+Per-port signals are packed arrays indexed by port number 0 to 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 334.08 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released through a two-flop synchronizer
+   * - ``pcs_hfh_rx_valid``
+     - in
+     - 4
+     - receive beat valid
+   * - ``pcs_hfh_rx_data``
+     - in
+     - 4 x 128
+     - receive beat
+   * - ``pcs_hfh_rx_bf_start``
+     - in
+     - 4
+     - first beat of a BF
+   * - ``pcs_hfh_rx_z``, ``pcs_hfh_rx_x``
+     - in
+     - 4 x 8
+     - hyperframe number Z and BF number X, valid with ``bf_start``
+   * - ``pcs_hfh_rx_sync``
+     - in
+     - 4
+     - the PCS is in hyperframe sync (level)
+   * - ``hfh_pcs_tx_valid``
+     - out
+     - 4
+     - transmit beat valid
+   * - ``hfh_pcs_tx_data``
+     - out
+     - 4 x 128
+     - transmit beat
+   * - ``hfh_pcs_tx_bf_start``
+     - out
+     - 4
+     - first beat of a BF
+   * - ``hfh_pcs_tx_z``, ``hfh_pcs_tx_x``
+     - out
+     - 4 x 8
+     - Z and X of the BF, valid with every beat
+   * - ``hfh_mac_tx_tvalid``, ``mac_hfh_tx_tready``
+     - out, in
+     - 1
+     - uplink AXI4-Stream handshake
+   * - ``hfh_mac_tx_tdata``
+     - out
+     - 256
+     - frame bytes, byte 0 in bits 7:0
+   * - ``hfh_mac_tx_tkeep``
+     - out
+     - 32
+     - byte valid
+   * - ``hfh_mac_tx_tlast``
+     - out
+     - 1
+     - last beat of a frame
+   * - ``mac_hfh_rx_tvalid``, ``hfh_mac_rx_tready``
+     - in, out
+     - 1
+     - downlink AXI4-Stream handshake
+   * - ``mac_hfh_rx_tdata``, ``mac_hfh_rx_tkeep``, ``mac_hfh_rx_tlast``
+     - in
+     - 256, 32, 1
+     - as on transmit
+   * - ``mac_hfh_rx_tuser``
+     - in
+     - 1
+     - bad frame (FCS or MAC error), sampled on the ``tlast`` beat
+   * - ``tu_hfh_rf_start``
+     - in
+     - 1
+     - one-cycle radio frame start pulse from the timing unit
+   * - ``tu_hfh_rfn``
+     - in
+     - 12
+     - radio frame number, valid with the pulse
+   * - ``apb_hfh_psel``, ``apb_hfh_penable``, ``apb_hfh_pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``apb_hfh_paddr``
+     - in
+     - 16
+     - byte address, 32-bit aligned
+   * - ``apb_hfh_pwdata``, ``hfh_apb_prdata``
+     - in, out
+     - 32
+     - APB data
+   * - ``hfh_apb_pready``, ``hfh_apb_pslverr``
+     - out
+     - 1
+     - wait state and error
+   * - ``hfh_irq``
+     - out
+     - 1
+     - level interrupt, any unmasked sticky error
+
+The top has two parameters. ``HFH_COMPRESSION`` adds the block-floating-point
+compressor and decompressor and ``HFH_CW_TUNNEL`` the control-word tunnel.
+The minimal build sets both to 0.
+
+Time
+----
+
+The timing unit sends ``tu_hfh_rf_start`` in cycle 0 of BF Z=0, X=0 of radio
+frame ``tu_hfh_rfn``. The first pulse after reset locks local time. Local
+time then runs free: the cycle counts 0 to 86 within a BF, X counts 0 to 255,
+Z counts 0 to 149 and the radio frame number counts modulo 4,096 when Z wraps.
+A radio frame is 3,340,800 cycles.
+
+A later pulse that arrives when local time is not in cycle 0 of Z=0, X=0, or
+whose frame number is not the local one, resynchronizes local time to the
+pulse and increments the ``TIMING_RESYNC`` counter. A pulse on schedule with
+the expected number changes nothing. Before the first pulse no transmit BF
+is sent and no uplink deadline runs.
+
+Each transmit port has its own BF numbering, delayed from local time by the
+port's ``TX_OFFSET`` register (0 to 3,340,799 cycles). The port's BF
+(rfn, Z, X) starts ``TX_OFFSET`` cycles after local time reaches
+(rfn, Z, X, cycle 0). When a resynchronization or a write to ``TX_OFFSET``
+while locked makes a port's numbering jump, the port is renumbered: every
+downlink message stored for its flows is discarded without being played, each
+discarded committed message counts ``LOST``, and new messages are judged
+against the new numbering.
+
+CPRI receive
+------------
+
+The PCS model has already done line decoding and hyperframe sync. It delivers
+one BF of option m as m beats of 128 bits. Beat b carries BF bits 128b to
+128b+127, so BF byte j is bits 8(j mod 16)+7 to 8(j mod 16) of beat j/16.
+``bf_start`` is set on the first beat and Z and X are valid with it. The
+beats of a BF arrive within its 87 cycles, at most one per cycle, and the PCS
+never stalls.
+
+.. list-table:: Line-rate options as coded in the port registers
+   :header-rows: 1
+
+   * - Option
+     - Code
+     - m
+     - Word size T (bits)
+     - Tcw (bits)
+     - IQ bits per BF
+   * - 1 to 7
+     - 1 to 7
+     - 1, 2, 4, 5, 8, 10, 16
+     - 8m
+     - 8m
+     - 120m
+   * - 7A
+     - 11
+     - 16
+     - 128
+     - 128
+     - 1,920
+   * - 8, 9, 10
+     - 8, 9, 10
+     - 20, 24, 48
+     - 8m
+     - 128
+     - 120m
+
+BF bit W·T+B is bit B of word W. Word 0 (BF bytes 0 to m-1) carries the
+control word in its first Tcw bits. The rest of word 0 is vendor specific,
+ignored on receive and zero on transmit. Words 1 to 15 are the IQ data
+block, so IQ bit i is BF bit 8m+i and IQ byte i is BF byte m+i.
+
+Control words follow the CPRI numbering, subchannel Ns and index Xs with
+X = Ns + 64·Xs. We use byte 0 of each control word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - X
+     - Byte 0 of the control word
+   * - 0
+     - 0xBC, sent by the PCS as K28.5
+   * - 64
+     - HFN, equal to Z
+   * - 128
+     - BFN bits 7:0 (radio frame number)
+   * - 192
+     - BFN bits 11:8 in bits 3:0, bits 7:4 zero
+   * - 2, 66, 130, 194
+     - transmit only, bytes 0 to 3 of the port's ``SUBCHANNEL2`` register
+   * - others
+     - zero on transmit, ignored on receive
+
+The receive side predicts the radio frame number, adding one when Z wraps from
+149 to 0, and loads the BFN decoded from X=128 and X=192 of each hyperframe
+from X=192 on.
+
+A received BF is good when sync was held through it, its Z and X follow the
+previous BF (X+1, X wrapping from 255 to 0 with Z+1, Z wrapping from 149 to
+0), it had exactly m beats, the page buffer was not initializing, and its ring
+slot could be written. A discontinuity counts ``PORTn_SEQUENCE`` once and
+tracking resumes from the new values. A fall of sync counts
+``PORTn_SYNC_LOSS``. A disabled port ignores its input.
+
+Containers
+----------
+
+We support a subset of the CPRI AxC container mapping: every flow carries k
+whole samples of width w (8 to 20 bits) in every BF, so its container is 2wk
+bits, with no stuffing bits and no container groups. Within a container, the
+I and Q bits of each sample alternate from the least significant bit up, and
+samples follow in time order. Sample s occupies container bits 2ws to
+2ws+2w-1, where bit 2ws+2j is I bit j and bit 2ws+2j+1 is Q bit j.
+
+A port's containers are placed in packed or flexible positions. Packed
+containers lie back to back from IQ bit 0 in table order. A flexible
+container starts at its programmed offset, which must be even. Containers
+never overlap and never pass IQ bit 120m.
+
+eCPRI messages
+--------------
+
+A message carries N consecutive BFs of one flow, N in {1, 2, 4, 8, 16}, and
+the first BF has X a multiple of N. A message never straddles a hyperframe,
+so a table switch always falls between messages.
+
+.. list-table:: Message layout
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - revision in bits 7:4, reserved bits 3:1 (0 on transmit, ignored on
+       receive), C in bit 0
+   * - 1
+     - message type (``IQ_TYPE``, default 0x80, or ``CW_TYPE``, default 0x81)
+   * - 2 to 3
+     - payload size, big-endian, counting every byte after byte 3
+   * - 4
+     - flow ID in bits 5:0, bits 7:6 zero
+   * - 5 to 6
+     - sequence number, big-endian
+   * - 7
+     - radio frame number bits 7:0 of the first BF
+   * - 8
+     - Z of the first BF
+   * - 9
+     - X of the first BF
+   * - 10
+     - format: bit 7 compressed, bits 4:0 sample width w (or mantissa width),
+       bits 6:5 zero
+   * - 11
+     - log2 N in bits 2:0, bits 7:3 zero
+   * - 12 on
+     - data
+
+Bytes 0 to 3 are the eCPRI common header and bytes 4 to 11 our message
+header, so the payload size is 8 plus the data bytes.
+
+Uncompressed data is the message's N containers back to back as one bit
+string, the first BF's container first. Bit i of the string is bit (i mod 8)
+of data byte i/8, and the last byte is padded with zeros. A message
+therefore has ceil(2wkN/8) data bytes.
+
+Ethernet frames
+---------------
+
+A frame on either AXI4-Stream port holds the destination MAC, the source MAC,
+an optional VLAN tag (0x8100 and the TCI), the EtherType (default 0xAEFE) and
+the data field. The MAC adds and checks the FCS, so it is not on the stream.
+Byte 0 of a beat is ``tdata[7:0]``. ``tkeep`` is all ones except on the last
+beat, where it is contiguous from bit 0.
+
+The data field holds one or more messages. The first starts at data byte 0.
+A message with C=1 is followed by 0 to 3 zero bytes that bring the next
+message to a multiple of 4 bytes from the start of the data field. No payload
+size counts these bytes. The last message has C=0, and anything after it is
+padding. A data field shorter than 46 bytes is padded with zeros to 46. The
+data field never exceeds ``MAX_DATA_FIELD`` (default 1,500, legal 46 to 9,000),
+and a frame holds at most 64 messages.
+
+Uplink operation
+----------------
+
+An enabled flow on an enabled port yields one message for every aligned group
+of N BFs, starting with the first group whose first BF arrives after the flow
+is enabled. The message carries the group's containers, taken at the flow's
+offset in the table copy that applies at the group's radio frame. Sequence
+numbers start at 0 when the flow is enabled and after an uplink reset, and
+advance by one for every message sent, so they never skip.
+
+A message is due when its last BF has been received. Its deadline is the due
+time plus the flow's ``BUDGET`` in BFs. Due messages are sent in order of
+deadline, ties going to the lower flow ID. A message sent after its deadline
+counts ``DEADLINE`` and is still sent.
+
+A due message is dropped, counted ``DROPPED`` and not sent when one of its
+BFs was not good or was overwritten before the message was picked, or when
+its flow has no entry in the table copy that applies. A dropped message does
+not advance the sequence number. Once picked, a message is always sent: its
+BFs are protected until they have been read, and a BF that would have to
+overwrite a protected ring slot is discarded as not good and counted
+``PORTn_UL_OVERRUN``.
+
+Each port's IQ blocks are kept in a ring of R BFs (``UL_RING_BFS``) in the
+page buffer, starting at page ``UL_RING_BASE``. BFs lie back to back at 15m
+bytes each. R·m must be a multiple of 32 and R at least 20. The ring takes
+ceil(15·m·R/256) pages, and the rings of the enabled ports must not overlap.
+
+How messages are grouped into frames depends on timing. The uplink appends
+the next message to a frame when that message is known before the current
+message's header is sent, and the frame then stays within ``MAX_DATA_FIELD``
+and 64 messages. From the first beat of a frame to ``tlast``, ``tvalid``
+stays high except while ``tready`` is low. Every message sent counts
+``SENT``.
+
+Downlink operation
+------------------
+
+A received frame is dropped and counted ``RX_FILTERED`` if its destination
+MAC is not ``LOCAL_MAC``, its EtherType is not ``ETHERTYPE``, or its VLAN
+tag does not match: with ``VLAN_ENABLE`` set a tag must be present, and with
+``RX_VLAN_CHECK`` also set its VID must equal bits 11:0 of ``VLAN_TCI``.
+Without ``VLAN_ENABLE`` a tagged frame is filtered. A frame with ``tuser`` set
+on its last beat commits nothing and counts ``RX_BAD_FRAME``. A data field
+longer than ``MAX_DATA_FIELD`` counts ``RX_OVERSIZE`` and commits nothing.
+
+The messages of a frame are checked in order. The first failing check below
+decides the outcome, the message is dropped, and the walk goes on with the
+next message.
+
+.. list-table:: Message checks
+   :header-rows: 1
+
+   * - Check
+     - Counter
+   * - the payload size runs past the end of the frame (this message and the
+       rest of the chain are dropped)
+     - ``RX_CHAIN_OVERRUN``, once per frame
+   * - more than 64 messages in the frame (the 65th and later)
+     - ``RX_EXCESS_MSG``, once per frame
+   * - revision not ``REVISION``
+     - ``RX_REVISION``
+   * - type not ``IQ_TYPE``, or flow not enabled
+     - ``RX_UNKNOWN``
+   * - format byte, log2 N or payload size not those of the flow, X not a
+       multiple of N, or Z above 149
+     - ``FORMAT`` (per flow)
+   * - sequence number outside the window
+     - ``SEQUENCE`` (per flow)
+   * - late
+     - ``LATE`` (per flow)
+   * - early
+     - ``EARLY`` (per flow)
+   * - duplicate
+     - ``DUPLICATE`` (per flow)
+   * - no free page for its data
+     - ``POOL_EXHAUSTED``
+
+Messages that pass are committed at the end of a good frame, in order, and
+count ``ACCEPTED``. Late and duplicate are checked again at commit, and a
+message that fails then counts ``LATE`` or ``DUPLICATE`` instead.
+
+Sequence window
+~~~~~~~~~~~~~~~
+
+Each flow remembers the highest accepted sequence number A. It has none after
+the flow is enabled or after a downlink reset. A message with number q is in
+the window when the flow has no A, or when the signed 16-bit difference
+d = q - A satisfies -W < d ≤ W, where W is the flow's ``SEQ_WINDOW``. W = 0
+turns the check off. A becomes q when a message with d > 0 (or the first one)
+is committed. Four consecutive messages of a flow, from good frames, that fail
+only the window restart it: the fourth is accepted and A becomes its number.
+The window state changes only at commit, so messages of a bad frame never
+move it.
+
+Ring and positions
+~~~~~~~~~~~~~~~~~~
+
+Every downlink flow has a ring of 256 BFs addressed by X. Message slot
+s = X/N holds the message at ring byte s·M, where M is the flow's
+``SLOT_BYTES`` (at least 4N and at least the message's data bytes). The ring
+has RB = (256/N)·M bytes in page slots of 256 bytes, which map through page
+map entries ``MAP_BASE`` to ``MAP_BASE + MAP_SIZE - 1``. ``MAP_SIZE`` must be
+at least ceil(RB/256). Pages are allocated on a message's first write and
+freed by the release sweep once the playout has read past them.
+
+The absolute ring byte of a message with first BF in hyperframe H (counted
+over radio frame numbers modulo 256, H = 150·rfn + Z) is H·RB + s·M. Positions
+compare as signed BF distances modulo 256 radio frames.
+
+- The play position P of a port is the first BF that the playout has not
+  begun to prepare. The playout begins preparing BF T+2 at the start of the
+  port's BF T, so P advances to T+3 within a few cycles after BF T starts.
+- A message is late if its first BF is before P.
+- The swept position F of a port trails P by at most 3 BFs. A message is
+  early if its last byte lies at or beyond the start of the page slot
+  holding F plus RB, in absolute ring bytes. The window from P to the early
+  limit is at least 150 BFs for every legal flow.
+- A message is a duplicate if its slot's valid bit is set, or if an earlier
+  message of the same frame has the same flow and slot.
+
+A message whose last byte is within one BF of the early limit measured from
+P-3 or from P may be accepted or counted early. Every other outcome is exact.
+
+Commit and playout
+~~~~~~~~~~~~~~~~~~
+
+Commits happen at ``tlast`` of a good frame, after every row of the frame has
+been written. Each commit is one atomic step that rechecks lateness and sets
+the valid bit. The playout reads a message's valid bit before any of its data.
+A commit and the playout beginning the message's first BF can meet in the same
+cycle. The one processed first decides: a commit before the begin is accepted
+and plays, a commit after it is late. A message whose ``tlast`` arrives more
+than 200 cycles before the start of BF a-2 on its port, where a is the
+message's first BF, is never late while the ingress FIFO is empty when its
+frame arrives, and one whose ``tlast`` arrives after the start of BF a-2 is
+always late.
+
+When the playout begins a message whose valid bit is clear, the flow's
+container plays zeros in all N BFs of the message and ``LOST`` counts once.
+Bits of the IQ block that no container of the port's table covers are zero.
+The table copy for a BF is the copy that applies at that BF's radio frame on
+the port.
+
+CPRI transmit
+-------------
+
+For every BF of an enabled port, once local time is locked, the mapper sends
+m beats in m consecutive cycles starting in the BF's start cycle. The first
+beat has ``hfh_pcs_tx_bf_start`` set, and Z and X are valid with every beat.
+The beat layout is the receive layout. Word 0 carries the control word from
+the table above in byte 0 and zeros elsewhere. Words 1 to 15 carry the IQ
+block that the playout prepared.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_n``
+     - everything returns to its reset state. The page buffer then builds its
+       free list (``STATUS.POOL_BUSY``). While ``rst_n`` is low ``hfh_apb_pready``
+       is low. Until the free list is built ``hfh_mac_rx_tready`` is low and
+       received BFs are not good.
+   * - ``CTRL.UL_RESET``
+     - intake and picks stop at once. A frame in progress on the uplink
+       stream is finished up to ``tlast``. Then every uplink state is cleared
+       (rings invalid, sequence numbers 0) and held clear while the bit is
+       set. Configuration is kept.
+   * - ``CTRL.DL_RESET``
+     - ``hfh_mac_rx_tready`` falls at once. Every mapped downlink page is
+       freed, valid bits and sequence state are cleared, and the mappers send
+       BFs with their control words and zero IQ. After the bit is cleared the
+       parser discards input up to the next ``tlast``, unless the reset came
+       between frames. Configuration is kept.
+   * - flow disable (``DL_FLOW.ENABLE`` cleared)
+     - the flow's messages are no longer accepted, its pages are freed and
+       its valid bits cleared. ``FLOW_BUSY`` stays set until this is done and
+       the flow's format registers stay locked meanwhile.
+
+An access in the first cycle after any reset ends is served normally.
+
+Errors and counters
+-------------------
+
+Per-flow counters count ``SENT``, ``DROPPED`` and ``DEADLINE`` for uplink
+flows and ``ACCEPTED``, ``LATE``, ``EARLY``, ``DUPLICATE``, ``SEQUENCE``,
+``FORMAT`` and ``LOST`` for downlink flows. Global counters count frame-level
+errors, pool exhaustion, timing resynchronizations and per-port CPRI faults.
+Every counter is 32 bits and wraps. The counters and the events that set the
+sticky error bits are listed in the register map.
+
+Register map
+------------
+
+.. include:: registers.rst
