@@ -1,0 +1,46 @@
+# Hillstar-FH build and check targets
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+BUILDS ?= minimal
+UNIT_TESTS := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
+TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
+
+export TMPDIR := /tmp
+
+.PHONY: all lint test unit-test top-test elab formal model synth clean
+
+all: lint elab test
+
+lint:
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator $$build"; \
+	  verilator --lint-only -Wall -Wpedantic --top-module hfh_top \
+	    $$(cat syn/params_$$build.txt) syn/lint_waivers.vlt -f rtl/hfh_$$build.f || exit 1; \
+	  echo "lint: slang $$build"; \
+	  slang --top hfh_top -Weverything $$(cat syn/params_$$build.txt | sed 's/-G/-G /') \
+	    -f rtl/hfh_$$build.f || exit 1; \
+	done
+
+elab:
+	@for build in $(BUILDS); do \
+	  mkdir -p $(BUILD)/elab; \
+	  BUILD_NAME=$$build yosys -q -c syn/elab.tcl -l $(BUILD)/elab/$$build.log || exit 1; \
+	done
+
+test: unit-test top-test
+
+unit-test:
+	python3 dv/run_tests.py $(UNIT_TESTS) --build $(BUILD)/test --jobs $(JOBS)
+
+top-test:
+	python3 dv/run_tests.py $(TOP_TESTS) --build $(BUILD)/test --jobs $(JOBS)
+
+formal:
+	$(MAKE) -C formal
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
