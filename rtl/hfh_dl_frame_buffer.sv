@@ -1,0 +1,154 @@
+// Downlink frame buffer holding three prepared BFs per transmit port.
+module hfh_dl_frame_buffer
+  import hfh_pkg::*;
+  import hfh_playout_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input hfh_port_cfg_t [NUM_PORTS-1:0] regs_port_cfg,
+
+    // LAYOUT
+    output logic [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0]                fb_rows,
+    output logic [NUM_PORTS-1:0][    FB_SLOTS-1:0][FB_ADDR_W-1:0] fb_slot_base,
+
+    // PLAYOUT WRITES
+    input logic [FB_BANKS-1:0]                pl_fb_wr_valid,
+    input logic [FB_BANKS-1:0][FB_ADDR_W-1:0] pl_fb_wr_addr,
+    input logic [FB_BANKS-1:0][    ROW_W-1:0] pl_fb_wr_data,
+
+    // MAPPER READS
+    output logic [NUM_PORTS-1:0]                fb_tx_rd_open,
+    output logic [NUM_PORTS-1:0]                fb_tx_rd_bank,
+    input  logic [NUM_PORTS-1:0]                tx_fb_rd_valid,
+    input  logic [NUM_PORTS-1:0][FB_ADDR_W-1:0] tx_fb_rd_addr,
+    output logic [NUM_PORTS-1:0]                fb_tx_rd_rsp_valid,
+    output logic [NUM_PORTS-1:0][    ROW_W-1:0] fb_tx_rd_rsp_data
+);
+
+  localparam int unsigned BANK_ADDR_W = FB_ADDR_W - 1;
+
+  // LAYOUT
+  // Each port owns three BF slots of ceil(m/2) rows, packed in port order. The
+  // sum over ports of m is at most 96, so the layout never passes 144 rows.
+  logic [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0] rows_next;
+  logic [NUM_PORTS-1:0][FB_SLOTS-1:0][FB_ADDR_W-1:0] slot_base_next;
+
+  always_comb begin
+    logic [FB_ADDR_W-1:0] base;
+    base = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic [MULT_W:0] mult;
+      mult = {1'b0, option_mult(regs_port_cfg[port].option)} + 1'b1;
+      rows_next[port] = regs_port_cfg[port].enable ? FB_ROW_IDX_W'(mult >> 1) : '0;
+      for (int slot = 0; slot < FB_SLOTS; slot++) begin
+        slot_base_next[port][slot] = base;
+        base = base + FB_ADDR_W'(rows_next[port]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_rows      <= '0;
+      fb_slot_base <= '0;
+    end else begin
+      fb_rows      <= rows_next;
+      fb_slot_base <= slot_base_next;
+    end
+  end
+
+  // READ SCHEDULE
+  // Bank 0 serves port phase and bank 1 serves port phase+2, so every port
+  // gets one read every other cycle on alternating banks. A mapper that reads
+  // its rows in order therefore never waits more than four cycles for a bank.
+  logic [FB_PHASE_W-1:0] phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+    end else begin
+      phase <= phase + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic [FB_PHASE_W-1:0] distance;
+      distance = phase - FB_PHASE_W'(port);
+      fb_tx_rd_open[port] = !distance[0];
+      fb_tx_rd_bank[port] = distance[1];
+    end
+  end
+
+  // BANKS
+  logic [FB_BANKS-1:0]                  bank_rd_req;
+  logic [FB_BANKS-1:0][BANK_ADDR_W-1:0] bank_rd_addr;
+  logic [FB_BANKS-1:0][      ROW_W-1:0] bank_rd_data;
+  logic [FB_BANKS-1:0][     PORT_W-1:0] bank_rd_port;
+  logic [FB_BANKS-1:0]                  bank_wr_req;
+  logic [FB_BANKS-1:0][BANK_ADDR_W-1:0] bank_wr_addr;
+  logic [FB_BANKS-1:0][      ROW_W-1:0] bank_wr_data;
+  logic [FB_BANKS-1:0]                  rsp_valid_q;
+  logic [FB_BANKS-1:0][     PORT_W-1:0] rsp_port_q;
+
+  always_comb begin
+    for (int bank = 0; bank < FB_BANKS; bank++) begin
+      logic [FB_ADDR_W-1:0] addr;
+      bank_rd_port[bank] = PORT_W'(phase) ^ PORT_W'(2 * bank);
+      addr               = tx_fb_rd_addr[bank_rd_port[bank]];
+      bank_rd_req[bank]  = tx_fb_rd_valid[bank_rd_port[bank]] && (addr[0] == 1'(bank));
+      bank_rd_addr[bank] = addr[FB_ADDR_W-1:1];
+      bank_wr_req[bank]  = 1'b0;
+      bank_wr_addr[bank] = '0;
+      bank_wr_data[bank] = '0;
+      for (int lane = 0; lane < FB_BANKS; lane++) begin
+        if (pl_fb_wr_valid[lane] && (pl_fb_wr_addr[lane][0] == 1'(bank))) begin
+          bank_wr_req[bank]  = 1'b1;
+          bank_wr_addr[bank] = pl_fb_wr_addr[lane][FB_ADDR_W-1:1];
+          bank_wr_data[bank] = pl_fb_wr_data[lane];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < FB_BANKS; bank++) begin : g_bank
+    hfh_ram_1r1w #(
+        .WIDTH(ROW_W),
+        .DEPTH(FB_BANK_DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .rd_req (bank_rd_req[bank]),
+        .rd_addr(bank_rd_addr[bank]),
+        .rd_data(bank_rd_data[bank]),
+        .wr_req (bank_wr_req[bank]),
+        .wr_addr(bank_wr_addr[bank]),
+        .wr_data(bank_wr_data[bank])
+    );
+  end
+
+  // READ RESPONSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= '0;
+      rsp_port_q  <= '0;
+    end else begin
+      rsp_valid_q <= bank_rd_req;
+      rsp_port_q  <= bank_rd_port;
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      fb_tx_rd_rsp_valid[port] = 1'b0;
+      fb_tx_rd_rsp_data[port]  = bank_rd_data[0];
+      for (int bank = 0; bank < FB_BANKS; bank++) begin
+        if (rsp_valid_q[bank] && (rsp_port_q[bank] == PORT_W'(port))) begin
+          fb_tx_rd_rsp_valid[port] = 1'b1;
+          fb_tx_rd_rsp_data[port]  = bank_rd_data[bank];
+        end
+      end
+    end
+  end
+
+endmodule

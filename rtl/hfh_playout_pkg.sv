@@ -1,0 +1,80 @@
+// Types shared by the playout, the downlink frame buffer and the transmit mappers.
+package hfh_playout_pkg;
+  import hfh_pkg::*;
+
+  // FRAME BUFFER
+  localparam int unsigned FB_SLOTS = 3;  // lead of 2 BFs plus the BF being sent
+  localparam int unsigned FB_SLOT_W = 2;
+  localparam int unsigned FB_BANKS = 2;
+  localparam int unsigned FB_DEPTH = 144;  // 3 BFs of at most 48 rows over all ports
+  localparam int unsigned FB_ADDR_W = 8;
+  localparam int unsigned FB_BANK_DEPTH = FB_DEPTH / FB_BANKS;
+  localparam int unsigned FB_ROWS_PER_BF_MAX = 24;  // option 10
+  localparam int unsigned FB_ROW_IDX_W = 5;
+  localparam int unsigned FB_PHASE_W = 2;
+
+  // PIECES
+  localparam int unsigned RING_BIT_W = 22;  // bit position in a flow ring
+  localparam int unsigned CONT_BIT_W = 15;  // 2wk
+  localparam int unsigned BF_BIT_W = 13;  // bit position in a BF, below 6,144
+  localparam int unsigned PIECE_LEN_W = 9;  // 1 to 256
+  localparam int unsigned ROW_BIT_W = 8;
+
+  // Container of one table entry, or the end of a job when last is set
+  typedef struct packed {
+    logic                    last;
+    logic [PORT_W-1:0]       port;
+    logic [FB_SLOT_W-1:0]    slot;
+    logic [FLOW_W-1:0] flow;
+    logic                    check;     // valid bit query issued for this entry
+    logic [MSG_SLOT_W-1:0]   msg_slot;
+    logic [RING_BIT_W-1:0]   ring_bit;
+    logic [CONT_BIT_W-1:0]   bits;
+    logic [BF_BIT_W-1:0]     dst_bit;
+  } hfh_pl_desc_t;
+
+  // One pool row read, or the end of a job when last is set
+  typedef struct packed {
+    logic                   last;
+    logic [PORT_W-1:0]      port;
+    logic [FB_SLOT_W-1:0]   slot;
+    hfh_ring_addr_t         addr;
+    logic [ROW_BIT_W-1:0]   src_bit;
+    logic [PIECE_LEN_W-1:0] len;
+    logic [BF_BIT_W-1:0]    dst_bit;
+  } hfh_pl_piece_t;
+
+  // Piece shifted to its place in two consecutive BF rows
+  typedef struct packed {
+    logic                    last;
+    logic [PORT_W-1:0]       port;
+    logic [FB_SLOT_W-1:0]    slot;
+    logic [FB_ROW_IDX_W-1:0] row;   // first BF row touched
+    logic                    span;  // also touches the next row
+    logic [2*ROW_W-1:0]      data;
+  } hfh_pl_placed_t;
+
+  // HELPERS
+  function automatic logic [FB_SLOT_W-1:0] slot_next(input logic [FB_SLOT_W-1:0] slot);
+    slot_next = (slot == FB_SLOT_W'(FB_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Position k BFs later, k up to 3
+  function automatic hfh_bf_pos_t pos_add(input hfh_bf_pos_t pos, input logic [1:0] k);
+    logic [X_W:0] x;
+    hfh_bf_pos_t result;
+    x = {1'b0, pos.x} + (X_W + 1)'(k);
+    result = pos;
+    result.x = x[X_W-1:0];
+    if (x[X_W]) begin
+      if (pos.z == Z_W'(Z_COUNT - 1)) begin
+        result.z   = '0;
+        result.rfn = pos.rfn + 1'b1;
+      end else begin
+        result.z = pos.z + 1'b1;
+      end
+    end
+    pos_add = result;
+  endfunction
+
+endpackage
