@@ -1,0 +1,562 @@
+class dl_group;
+  int flow;
+  longint abs_bf;
+  dl_message candidates[$];
+  bit observed;
+  dl_message played;  // null when the group played zeros
+endclass
+
+class dl_flow_state;
+  bit has_last;
+  int last_seq;
+  bit fuzzy;  // the last accepted number depends on an unresolved outcome
+  int window_fails;
+endclass
+
+class dl_model;
+  dl_time time_base;
+  dl_flow_setup flows[hfh_pkg::NUM_FLOWS];
+  dl_port_setup ports[hfh_pkg::NUM_PORTS];
+
+  // Ethernet and eCPRI settings
+  bit [47:0] local_mac = 48'h02_00_00_00_00_01;
+  bit vlan_enable;
+  bit [15:0] vlan_tci;
+  bit rx_vlan_check;
+  bit [15:0] ethertype = 16'hAEFE;
+  int revision = 1;
+  int type_iq = 'h80;
+  int max_data_field = 1500;
+
+  // Bounds of the timing that the specification leaves open
+  int commit_cycles = 200;  // tlast to commit with an empty ingress FIFO
+  int fifo_slack = 0;  // extra commit delay allowed under bulk traffic
+  int begin_cycles = 16;  // playout begin after the BF start
+  int counter_cycles = 32;  // event to counter readable
+  bit pool_may_exhaust;
+
+  dl_message messages[$];
+  dl_frame frames[$];
+  dl_group groups[longint];
+  dl_flow_state state[hfh_pkg::NUM_FLOWS];
+  longint global_count[hfh_pkg::NUM_GLOBAL_CNT];
+
+  // Lost counting from a cycle on, with what was counted before
+  longint lost_from_maybe[hfh_pkg::NUM_FLOWS];
+  longint lost_from_definite[hfh_pkg::NUM_FLOWS];
+  longint lost_base_lo[hfh_pkg::NUM_FLOWS];
+  longint lost_base_hi[hfh_pkg::NUM_FLOWS];
+  bit lost_counting[hfh_pkg::NUM_FLOWS];
+
+  int errors;
+  hfh_rng rng;
+
+  // Cycles in which a port's IQ and BF sequence are not checked
+  longint blackout_from[hfh_pkg::NUM_PORTS][$];
+  longint blackout_until[hfh_pkg::NUM_PORTS][$];
+  int next_message_id;
+  int next_frame_id;
+
+  function new(dl_time time_base, int unsigned seed);
+    this.time_base = time_base;
+    rng = new(seed, 301);
+    foreach (flows[f]) begin
+      flows[f] = new();
+      state[f] = new();
+    end
+    foreach (ports[p]) ports[p] = new();
+  endfunction
+
+  // CONFIGURATION
+  // The model follows the configuration as written and the given table copy
+  function void load(hfh_cfg cfg, int copy);
+    local_mac = cfg.eth.local_mac;
+    vlan_enable = cfg.eth.vlan_enable;
+    vlan_tci = cfg.eth.vlan_tci;
+    rx_vlan_check = cfg.eth.rx_vlan_check;
+    ethertype = cfg.eth.ethertype;
+    revision = int'(cfg.eth.revision);
+    type_iq = int'(cfg.eth.type_iq);
+    max_data_field = int'(cfg.eth.max_data_field);
+    foreach (flows[f]) begin
+      hfh_dl_flow_cfg_t source = cfg.dl_flow[f];
+      flows[f].enable = source.enable;
+      flows[f].port = int'(source.port);
+      flows[f].width = int'(source.width);
+      flows[f].samples = int'(source.samples);
+      flows[f].n_log2 = int'(source.n_log2);
+      flows[f].slot_bytes = int'(source.slot_bytes);
+      flows[f].map_base = int'(source.map_base);
+      flows[f].map_size = int'(source.map_size);
+      flows[f].seq_window = int'(source.seq_window);
+    end
+    foreach (ports[p]) begin
+      int position = 0;
+      ports[p].enable = cfg.port[p].enable;
+      ports[p].option = int'(cfg.port[p].option);
+      ports[p].tx_offset = longint'(cfg.port[p].tx_offset);
+      ports[p].subchannel2 = cfg.port[p].subchannel2;
+      ports[p].flexible = !cfg.dl_table[copy].packed_port[p];
+      ports[p].entries.delete();
+      foreach (cfg.dl_table[copy].entries[p][i]) begin
+        dl_table_entry entry = new();
+        entry.flow = int'(cfg.dl_table[copy].entries[p][i].flow);
+        entry.offset = ports[p].flexible ? int'(cfg.dl_table[copy].entries[p][i].offset) : position;
+        position += flows[entry.flow].container_bits();
+        ports[p].entries.push_back(entry);
+      end
+      time_base.tx_offset[p] = ports[p].tx_offset;
+    end
+  endfunction
+
+  function void error(string text);
+    errors++;
+    hfh_log::error({"dl: ", text});
+  endfunction
+
+  function dl_message new_message(int flow, longint abs_bf, int seq);
+    dl_message message = new(next_message_id++);
+    message.flow = flow;
+    message.port = flows[flow].port;
+    message.abs_bf = abs_bf;
+    message.seq = seq;
+    message.revision = revision;
+    message.msg_type = type_iq;
+    message.fill_random(flows[flow], rng);
+    return message;
+  endfunction
+
+  function dl_frame new_frame();
+    dl_frame frame = new(next_frame_id++);
+    frame.destination = local_mac;
+    frame.ethertype = ethertype;
+    frame.vlan = vlan_enable;
+    frame.vlan_tci = vlan_tci;
+    return frame;
+  endfunction
+
+  function longint group_key(int flow, longint abs_bf);
+    return (longint'(flow) << 48) | abs_bf;
+  endfunction
+
+  // TIMING
+  function longint begin_cycle(int port, longint abs_bf);
+    return time_base.port_start(port, abs_bf - 2);
+  endfunction
+
+  function longint ring_position(dl_flow_setup flow, longint abs_bf);
+    longint hyperframe = abs_bf / DL_BF_PER_HF;
+    longint slot = (abs_bf % DL_BF_PER_HF) / flow.n();
+    return hyperframe * flow.ring_bytes() + slot * flow.slot_bytes;
+  endfunction
+
+  // Start of the page slot holding swept BF plus the ring
+  function longint early_limit(dl_flow_setup flow, longint swept_bf);
+    longint position = ring_position(flow, swept_bf);
+    longint lap = (swept_bf / DL_BF_PER_HF) * flow.ring_bytes();
+    return lap + ((position - lap) / 256) * 256 + flow.ring_bytes();
+  endfunction
+
+  function dl_check_e late_check(dl_message message, dl_frame frame);
+    longint start = begin_cycle(message.port, message.abs_bf);
+    if (frame.last_cycle > start) return DL_CHECK_YES;
+    if (frame.last_cycle >= start - commit_cycles - fifo_slack) return DL_CHECK_MAYBE;
+    return DL_CHECK_NO;
+  endfunction
+
+  function dl_check_e early_check(dl_message message, dl_frame frame);
+    dl_flow_setup flow = flows[message.flow];
+    longint last_byte = ring_position(flow, message.abs_bf) + message.data.size() - 1;
+    longint bf_bytes = (flow.slot_bytes + flow.n() - 1) / flow.n();
+    longint swept_min = time_base.port_bf_at(message.port, frame.first_cycle) + 2 - 3;
+    longint swept_max =
+        time_base.port_bf_at(message.port, frame.last_cycle + commit_cycles + fifo_slack) + 3;
+    if (last_byte >= early_limit(flow, swept_max) + bf_bytes) return DL_CHECK_YES;
+    if (last_byte < early_limit(flow, swept_min) - bf_bytes) return DL_CHECK_NO;
+    return DL_CHECK_MAYBE;
+  endfunction
+
+  // Playable when accepted and not discarded
+  function bit may_play(dl_message message);
+    return message.mask[DL_ACCEPTED] && message.discard != DL_CHECK_YES;
+  endfunction
+
+  function bit must_play(dl_message message);
+    return message.mask == (dl_mask_t'(1) << DL_ACCEPTED) && message.discard == DL_CHECK_NO;
+  endfunction
+
+  function dl_check_e duplicate_check(dl_message message, dl_message pending[$]);
+    longint key = group_key(message.flow, message.abs_bf);
+    dl_check_e result = DL_CHECK_NO;
+    if (groups.exists(key)) begin
+      foreach (groups[key].candidates[i]) begin
+        dl_message other = groups[key].candidates[i];
+        if (must_play(other)) return DL_CHECK_YES;
+        if (may_play(other)) result = DL_CHECK_MAYBE;
+      end
+    end
+    foreach (pending[i]) begin
+      if (pending[i].flow == message.flow && pending[i].abs_bf == message.abs_bf) begin
+        if (pending[i].mask == (dl_mask_t'(1) << DL_ACCEPTED)) return DL_CHECK_YES;
+        result = DL_CHECK_MAYBE;
+      end
+    end
+    return result;
+  endfunction
+
+  function bit format_ok(dl_message message);
+    dl_flow_setup flow = flows[message.flow];
+    return message.format_byte == flow.format_byte() && message.sent_n_log2 == flow.n_log2 &&
+        message.size_field() == 8 + flow.data_bytes() && message.x() % flow.n() == 0 &&
+        message.z() <= 149;
+  endfunction
+
+  function bit filtered(dl_frame frame);
+    if (frame.destination != local_mac || frame.ethertype != ethertype) return 1'b1;
+    if (frame.vlan != vlan_enable) return 1'b1;
+    if (frame.vlan && rx_vlan_check && frame.vlan_tci[11:0] != vlan_tci[11:0]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // FRAME JUDGEMENT
+  function void frame_done(dl_frame frame);
+    dl_message pending[$];
+    dl_check_e window_only[$];
+    frames.push_back(frame);
+    foreach (frame.messages[i]) messages.push_back(frame.messages[i]);
+
+    if (filtered(frame) || frame.data_field > max_data_field || frame.bad) begin
+      if (filtered(frame)) global_count[hfh_pkg::GCNT_RX_FILTERED]++;
+      else if (frame.data_field > max_data_field) global_count[hfh_pkg::GCNT_RX_OVERSIZE]++;
+      else global_count[hfh_pkg::GCNT_RX_BAD_FRAME]++;
+      foreach (frame.messages[i]) frame.messages[i].mask = dl_mask_t'(1) << DL_FRAME;
+      return;
+    end
+
+    // Walk
+    foreach (frame.messages[i]) begin
+      dl_message message = frame.messages[i];
+      if (frame.overrun_index >= 0 && i >= frame.overrun_index) begin
+        if (i == frame.overrun_index) global_count[hfh_pkg::GCNT_RX_CHAIN_OVERRUN]++;
+        message.mask = dl_mask_t'(1) << DL_CHAIN;
+      end else if (i >= hfh_pkg::MAX_MSGS_PER_FRAME) begin
+        if (i == hfh_pkg::MAX_MSGS_PER_FRAME) global_count[hfh_pkg::GCNT_RX_EXCESS_MSG]++;
+        message.mask = dl_mask_t'(1) << DL_EXCESS;
+      end else if (message.revision != revision) begin
+        global_count[hfh_pkg::GCNT_RX_REVISION]++;
+        message.mask = dl_mask_t'(1) << DL_REVISION;
+      end else if (message.msg_type != type_iq || !flows[message.flow].enable) begin
+        global_count[hfh_pkg::GCNT_RX_UNKNOWN]++;
+        message.mask = dl_mask_t'(1) << DL_UNKNOWN;
+      end else if (!format_ok(message)) begin
+        message.mask = dl_mask_t'(1) << DL_FORMAT;
+      end else begin
+        judge(message, frame, pending);
+        if (message.mask[DL_ACCEPTED]) pending.push_back(message);
+      end
+    end
+
+    // Commit in order
+    foreach (frame.messages[i]) commit(frame.messages[i]);
+  endfunction
+
+  function void judge(dl_message message, dl_frame frame, dl_message pending[$]);
+    dl_flow_setup flow = flows[message.flow];
+    dl_flow_state flow_state = state[message.flow];
+    dl_check_e checks[4];
+    dl_outcome_e outcomes[4] = '{DL_SEQUENCE, DL_LATE, DL_EARLY, DL_DUPLICATE};
+    dl_mask_t mask = '0;
+    bit stopped;
+
+    checks[1] = late_check(message, frame);
+    checks[2] = early_check(message, frame);
+    checks[3] = duplicate_check(message, pending);
+    checks[0] = DL_CHECK_NO;
+    message.restart = 1'b0;
+    if (flow.seq_window != 0 && flow_state.has_last) begin
+      shortint distance = shortint'(message.seq - flow_state.last_seq);
+      bit in_window = (distance > -flow.seq_window) && (distance <= flow.seq_window);
+      if (!in_window) begin
+        if (flow_state.window_fails >= 3 && checks[1] == DL_CHECK_NO &&
+            checks[2] == DL_CHECK_NO && checks[3] == DL_CHECK_NO) begin
+          message.restart = 1'b1;
+        end else begin
+          checks[0] = DL_CHECK_YES;
+        end
+      end
+      if (flow_state.fuzzy) checks[0] = DL_CHECK_MAYBE;
+    end
+
+    for (int i = 0; i < 4 && !stopped; i++) begin
+      if (checks[i] != DL_CHECK_NO) mask[outcomes[i]] = 1'b1;
+      if (checks[i] == DL_CHECK_YES) stopped = 1'b1;
+    end
+    if (!stopped) begin
+      mask[DL_ACCEPTED] = 1'b1;
+      if (pool_may_exhaust) mask[DL_POOL] = 1'b1;
+    end
+    message.mask = mask;
+    message.window_only = (mask == (dl_mask_t'(1) << DL_SEQUENCE)) && checks[1] == DL_CHECK_NO &&
+        checks[2] == DL_CHECK_NO && checks[3] == DL_CHECK_NO;
+  endfunction
+
+  function void commit(dl_message message);
+    dl_flow_state flow_state = state[message.flow];
+    longint key;
+    if (message.mask[DL_SEQUENCE] || message.mask[DL_ACCEPTED]) begin
+      if (message.window_only) flow_state.window_fails++;
+      else if (!message.mask[DL_SEQUENCE]) flow_state.window_fails = 0;
+      else flow_state.fuzzy = 1'b1;
+    end
+    if (!message.mask[DL_ACCEPTED]) return;
+
+    if (message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) begin
+      shortint distance = shortint'(message.seq - flow_state.last_seq);
+      if (!flow_state.has_last || distance > 0 || message.restart) begin
+        flow_state.last_seq = message.seq & 'hffff;
+        flow_state.has_last = 1'b1;
+      end
+      flow_state.window_fails = 0;
+    end else if (flows[message.flow].seq_window != 0) begin
+      flow_state.fuzzy = 1'b1;
+    end
+
+    key = group_key(message.flow, message.abs_bf);
+    if (!groups.exists(key)) begin
+      groups[key] = new();
+      groups[key].flow = message.flow;
+      groups[key].abs_bf = message.abs_bf;
+    end
+    groups[key].candidates.push_back(message);
+  endfunction
+
+  // PLAYOUT OBSERVATION
+  function bit same_bits(dl_message message, int bf_index, bit bits[]);
+    int base = bf_index * message.container_bits();
+    foreach (bits[i]) if (bits[i] != message.get_bit(base + i)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void observe(int flow, longint abs_bf, bit bits[]);
+    dl_flow_setup setup = flows[flow];
+    int bf_index = int'(abs_bf % setup.n());
+    longint first_bf = abs_bf - bf_index;
+    longint key = group_key(flow, first_bf);
+    bit zero = 1'b1;
+    dl_group group;
+    string where;
+    foreach (bits[i]) if (bits[i]) zero = 1'b0;
+    where = $sformatf("flow %0d BF %0d/%0d/%0d", flow, dl_abs_rfn(abs_bf), dl_abs_z(abs_bf),
+                      dl_abs_x(abs_bf));
+
+    if (!groups.exists(key)) begin
+      if (!zero) error({where, ": samples played where no message was accepted"});
+      return;
+    end
+    group = groups[key];
+
+    // Later BFs follow the first one seen
+    if (group.observed) begin
+      if (group.played == null && !zero) error({where, ": samples in a message that played zeros"});
+      if (group.played != null && !same_bits(group.played, bf_index, bits)) begin
+        error({where, ": ", group.played.describe(), " played only in part"});
+      end
+      return;
+    end
+    group.observed = 1'b1;
+
+    if (zero) begin
+      foreach (group.candidates[i]) begin
+        dl_message message = group.candidates[i];
+        if (must_play(message)) begin
+          error({where, ": accepted ", message.describe(), " played zeros"});
+        end else if (message.discard == DL_CHECK_MAYBE && message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) begin
+          message.discard = DL_CHECK_YES;
+        end else if (message.discard == DL_CHECK_NO) begin
+          message.mask[DL_ACCEPTED] = 1'b0;
+        end
+      end
+      return;
+    end
+
+    foreach (group.candidates[i]) begin
+      if (may_play(group.candidates[i]) && same_bits(group.candidates[i], bf_index, bits)) begin
+        group.played = group.candidates[i];
+      end
+    end
+    if (group.played == null) begin
+      error({where, ": samples match no accepted message"});
+      return;
+    end
+    group.played.mask = dl_mask_t'(1) << DL_ACCEPTED;
+    group.played.discard = DL_CHECK_NO;
+    foreach (group.candidates[i]) begin
+      dl_message message = group.candidates[i];
+      if (message == group.played || !message.mask[DL_ACCEPTED]) continue;
+      if (must_play(message)) error({where, ": two accepted messages in one slot"});
+      message.mask[DL_ACCEPTED] = 1'b0;
+      if (message.mask == 0) error({where, ": ", message.describe(), " has no outcome left"});
+    end
+  endfunction
+
+  // STORED MESSAGES DROPPED
+  // Messages of the port's flows whose first BF begins after cycle are
+  // discarded. Those committed within the margin around it may be either.
+  function void discard_port(int port, longint cycle, longint margin);
+    foreach (messages[i]) begin
+      dl_message message = messages[i];
+      dl_frame frame = frames_by_id(message.frame_id);
+      longint begin_at;
+      if (message.port != port || !message.mask[DL_ACCEPTED]) continue;
+      begin_at = begin_cycle(port, message.abs_bf);
+      if (begin_at <= cycle - margin) continue;
+      if (frame.last_cycle + commit_cycles + fifo_slack < cycle - margin && begin_at > cycle + margin) begin
+        message.discard = DL_CHECK_YES;
+      end else if (frame.last_cycle <= cycle + margin) begin
+        message.discard = DL_CHECK_MAYBE;
+      end
+    end
+  endfunction
+
+  // Everything committed is dropped, as for a downlink reset
+  function void discard_all(longint cycle, longint margin);
+    foreach (ports[p]) discard_port(p, cycle, margin);
+  endfunction
+
+  function dl_frame frames_by_id(int id);
+    foreach (frames[i]) if (frames[i].id == id) return frames[i];
+    return null;
+  endfunction
+
+  function void blackout(int port, longint from_cycle, longint until_cycle);
+    blackout_from[port].push_back(from_cycle);
+    blackout_until[port].push_back(until_cycle);
+  endfunction
+
+  function bit in_blackout(int port, longint cycle);
+    foreach (blackout_from[port][i]) begin
+      if (cycle >= blackout_from[port][i] && cycle <= blackout_until[port][i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A port's numbering jumped in cycle. Stored messages are dropped, the BFs
+  // in flight are not checked and lost counting is uncertain for a while.
+  function void renumber(int port, longint cycle);
+    longint settle = cycle + 4 * DL_BF_CYCLES;
+    discard_port(port, cycle, 4 * DL_BF_CYCLES);
+    blackout(port, cycle - 3 * DL_BF_CYCLES, settle);
+    foreach (flows[f]) begin
+      if (flows[f].enable && flows[f].port == port && lost_counting[f]) begin
+        pause_lost(f, cycle - 3 * DL_BF_CYCLES, cycle - 3 * DL_BF_CYCLES, settle);
+      end
+    end
+  endfunction
+
+  function void renumber_all(longint cycle);
+    foreach (ports[p]) if (ports[p].enable) renumber(p, cycle);
+  endfunction
+
+  function bit flow_used(int flow);
+    foreach (messages[i]) if (messages[i].flow == flow) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // LOST ACCOUNTING
+  function bit in_table(int flow);
+    dl_port_setup port = ports[flows[flow].port];
+    foreach (port.entries[i]) if (port.entries[i].flow == flow) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Lost counting starts for the flow, with groups begun between
+  // from_maybe and from_definite counted or not.
+  function void start_lost(int flow, longint from_maybe, longint from_definite);
+    lost_from_maybe[flow] = from_maybe;
+    lost_from_definite[flow] = from_definite;
+    lost_counting[flow] = 1'b1;
+  endfunction
+
+  // Keep what was counted up to cycle and restart counting after a pause
+  function void pause_lost(int flow, longint cycle, longint resume_maybe, longint resume_definite);
+    longint lo, hi;
+    lost_range(flow, cycle, lo, hi);
+    lost_base_lo[flow] += lo;
+    lost_base_hi[flow] += hi;
+    start_lost(flow, resume_maybe, resume_definite);
+  endfunction
+
+  function void lost_range(int flow, longint read_cycle, output longint lo, output longint hi);
+    dl_flow_setup setup = flows[flow];
+    int port = setup.port;
+    longint first_bf;
+    lo = 0;
+    hi = 0;
+    if (!lost_counting[flow] || !in_table(flow)) return;
+
+    first_bf = time_base.port_bf_at(port, lost_from_maybe[flow]) + 2;
+    first_bf = first_bf - (first_bf % setup.n());
+    for (longint a = first_bf; ; a += setup.n()) begin
+      longint at = begin_cycle(port, a);
+      longint key = group_key(flow, a);
+      bit time_sure, lost_sure, lost_possible;
+      if (at > read_cycle) break;
+      if (at + begin_cycles < lost_from_maybe[flow]) continue;
+      time_sure = at >= lost_from_definite[flow] && at + begin_cycles + counter_cycles < read_cycle;
+      lost_sure = 1'b1;
+      lost_possible = 1'b1;
+      if (groups.exists(key)) begin
+        dl_group group = groups[key];
+        foreach (group.candidates[i]) begin
+          if (must_play(group.candidates[i])) lost_possible = 1'b0;
+          if (may_play(group.candidates[i])) lost_sure = 1'b0;
+        end
+        if (group.observed) begin
+          lost_sure = group.played == null;
+          lost_possible = lost_sure;
+        end
+      end
+      if (lost_sure && time_sure) lo++;
+      if (lost_possible) hi++;
+    end
+  endfunction
+
+  function void expected_lost(int flow, longint read_cycle, output longint lo, output longint hi);
+    lost_range(flow, read_cycle, lo, hi);
+    lo += lost_base_lo[flow];
+    hi += lost_base_hi[flow];
+    foreach (messages[i]) begin
+      if (messages[i].flow != flow || !messages[i].mask[DL_ACCEPTED]) continue;
+      if (messages[i].discard == DL_CHECK_YES && messages[i].mask == (dl_mask_t'(1) << DL_ACCEPTED)) lo++;
+      if (messages[i].discard != DL_CHECK_NO) hi++;
+    end
+  endfunction
+
+  // Per-flow counter range from the outcomes
+  function void expected_flow(int flow, dl_outcome_e outcome, output longint lo,
+                              output longint hi);
+    lo = 0;
+    hi = 0;
+    foreach (messages[i]) begin
+      if (messages[i].flow != flow) continue;
+      if (messages[i].mask == (dl_mask_t'(1) << outcome)) lo++;
+      if (messages[i].mask[outcome]) hi++;
+    end
+  endfunction
+
+  function void expected_pool(output longint lo, output longint hi);
+    lo = 0;
+    hi = 0;
+    foreach (messages[i]) begin
+      if (messages[i].mask == (dl_mask_t'(1) << DL_POOL)) lo++;
+      if (messages[i].mask[DL_POOL]) hi++;
+    end
+  endfunction
+
+  // Messages whose outcome the run never settled
+  function int unresolved();
+    int count;
+    foreach (messages[i]) if ($countones(messages[i].mask) > 1) count++;
+    return count;
+  endfunction
+endclass

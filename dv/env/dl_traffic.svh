@@ -1,0 +1,108 @@
+class dl_traffic;
+  dl_model model;
+  dl_mac_driver driver;
+  hfh_rng rng;
+  int flows[$];
+  int next_seq[NUM_FLOWS];
+
+  // Tlast to the begin of the message's first BF, in cycles
+  longint lead_min = 6 * DL_BF_CYCLES;
+  longint lead_max = 40 * DL_BF_CYCLES;
+  int duplicate_percent;
+  int bad_percent;
+  bit resend_bad = 1'b1;
+  int pack_messages = 8;  // messages per frame at most
+  longint pack_window = DL_BF_CYCLES;  // due times within a frame
+  int max_field;
+  int messages_made;
+
+  function new(dl_model model, dl_mac_driver driver, int unsigned seed);
+    this.model = model;
+    this.driver = driver;
+    rng = new(seed, 302);
+  endfunction
+
+  function void use_enabled_flows();
+    flows.delete();
+    foreach (model.flows[f]) if (model.flows[f].enable && model.in_table(f)) flows.push_back(f);
+  endfunction
+
+  function longint random_lead();
+    return longint'(rng.range(int'(lead_min), int'(lead_max)));
+  endfunction
+
+  // One message for every group of the flows whose playout begins in
+  // [from_cycle, to_cycle), sent lead cycles before that begin.
+  function void make(longint from_cycle, longint to_cycle);
+    dl_message made[$];
+    foreach (flows[i]) begin
+      int f = flows[i];
+      dl_flow_setup setup = model.flows[f];
+      longint a = model.time_base.port_bf_at(setup.port, from_cycle) + 2;
+      a = a - (a % setup.n()) + setup.n();
+      for (; model.begin_cycle(setup.port, a) < to_cycle; a += setup.n()) begin
+        dl_message message = model.new_message(f, a, next_seq[f]);
+        next_seq[f] = (next_seq[f] + 1) & 'hffff;
+        message.lead_cycles = random_lead();
+        made.push_back(message);
+        if (duplicate_percent > 0 && rng.chance(duplicate_percent)) begin
+          dl_message twin = message.copy(model.next_message_id++, model.rng, setup, 1'b0);
+          twin.lead_cycles = message.lead_cycles / 2;
+          made.push_back(twin);
+        end
+      end
+    end
+    made.sort() with (model.begin_cycle(item.port, item.abs_bf) - item.lead_cycles);
+    pack(made);
+  endfunction
+
+  function longint due_of(dl_message message);
+    return model.begin_cycle(message.port, message.abs_bf) - message.lead_cycles;
+  endfunction
+
+  // Consecutive messages with close due times share a frame
+  function void pack(dl_message made[$]);
+    dl_frame frame;
+    int bytes;
+    int limit = (max_field > 0) ? max_field : model.max_data_field;
+    foreach (made[i]) begin
+      dl_message message = made[i];
+      int size = ((message.wire_bytes() + 3) / 4) * 4;
+      if (frame != null && (frame.messages.size() >= pack_messages || bytes + size > limit ||
+                            due_of(message) - frame.due_cycle > pack_window)) begin
+        send(frame);
+        frame = null;
+      end
+      if (frame == null) begin
+        frame = model.new_frame();
+        frame.due_cycle = due_of(message);
+        bytes = 0;
+      end
+      frame.add(message);
+      bytes += size;
+      messages_made++;
+    end
+    if (frame != null) send(frame);
+  endfunction
+
+  // The frame's due cycle is that of its first beat, so the transfer time
+  // comes off it.
+  function void send(dl_frame frame);
+    int bytes = 18;
+    foreach (frame.messages[i]) bytes += ((frame.messages[i].wire_bytes() + 3) / 4) * 4;
+    frame.due_cycle -= longint'(bytes / AXIS_BYTES + 1);
+    if (bad_percent > 0 && rng.chance(bad_percent)) begin
+      frame.bad = 1'b1;
+      if (resend_bad) begin
+        dl_frame again = model.new_frame();
+        foreach (frame.messages[i]) begin
+          dl_message message = frame.messages[i];
+          again.add(message.copy(model.next_message_id++, model.rng, model.flows[message.flow], 1'b1));
+        end
+        again.due_cycle = frame.due_cycle + 40;
+        driver.push(again);
+      end
+    end
+    driver.push(frame);
+  endfunction
+endclass
