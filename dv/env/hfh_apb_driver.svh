@@ -1,0 +1,85 @@
+class hfh_apb_driver;
+  virtual hfh_top_if vif;
+  semaphore          bus;
+  int unsigned       wait_limit = 2000;  // cycles of PREADY low before an error
+  int unsigned       transfers;
+  int unsigned       max_wait;
+
+  function new(virtual hfh_top_if vif);
+    this.vif = vif;
+    bus = new(1);
+  endfunction
+
+  function void idle();
+    vif.apb_hfh_psel = 1'b0;
+    vif.apb_hfh_penable = 1'b0;
+    vif.apb_hfh_pwrite = 1'b0;
+    vif.apb_hfh_paddr = '0;
+    vif.apb_hfh_pwdata = '0;
+  endfunction
+
+  // The setup phase is driven at the next falling edge, so a caller that sits
+  // just after a falling edge gets its setup phase in the following cycle.
+  task automatic transfer(input bit write, input bit [APB_ADDR_W-1:0] address,
+                          input bit [APB_DATA_W-1:0] wdata,
+                          output bit [APB_DATA_W-1:0] rdata, output bit slverr);
+    int unsigned waits;
+    bus.get(1);
+
+    // SETUP
+    @(negedge vif.clk);
+    vif.apb_hfh_psel = 1'b1;
+    vif.apb_hfh_penable = 1'b0;
+    vif.apb_hfh_pwrite = write;
+    vif.apb_hfh_paddr = address;
+    vif.apb_hfh_pwdata = write ? wdata : '0;
+
+    // ACCESS
+    @(negedge vif.clk);
+    vif.apb_hfh_penable = 1'b1;
+    waits = 0;
+    forever begin
+      #1;
+      if (vif.hfh_apb_pready === 1'b1) break;
+      if (vif.hfh_apb_pready !== 1'b0)
+        hfh_log::error($sformatf("APB pready is %b at address 0x%04x", vif.hfh_apb_pready,
+                                 address));
+      waits++;
+      if (waits > wait_limit) begin
+        hfh_log::error($sformatf("APB access to 0x%04x waits over %0d cycles", address,
+                                 wait_limit));
+        break;
+      end
+      @(negedge vif.clk);
+    end
+    rdata = vif.hfh_apb_prdata;
+    slverr = vif.hfh_apb_pslverr;
+    if (!write && $isunknown(vif.hfh_apb_prdata))
+      hfh_log::error($sformatf("APB read of 0x%04x returns X (%h)", address, vif.hfh_apb_prdata));
+    if (waits > max_wait) max_wait = waits;
+    transfers++;
+
+    @(negedge vif.clk);
+    idle();
+    bus.put(1);
+  endtask
+
+  task automatic write(input bit [APB_ADDR_W-1:0] address, input bit [APB_DATA_W-1:0] data,
+                       input bit expect_error = 1'b0);
+    bit [APB_DATA_W-1:0] unused;
+    bit slverr;
+    transfer(1'b1, address, data, unused, slverr);
+    if (slverr != expect_error)
+      hfh_log::error($sformatf("APB write 0x%08x to 0x%04x: PSLVERR %0d, expected %0d", data,
+                               address, slverr, expect_error));
+  endtask
+
+  task automatic read(input bit [APB_ADDR_W-1:0] address, output bit [APB_DATA_W-1:0] data,
+                      input bit expect_error = 1'b0);
+    bit slverr;
+    transfer(1'b0, address, '0, data, slverr);
+    if (slverr != expect_error)
+      hfh_log::error($sformatf("APB read of 0x%04x: PSLVERR %0d, expected %0d", address, slverr,
+                               expect_error));
+  endtask
+endclass

@@ -1,0 +1,317 @@
+typedef enum {
+  UL_SEND,   // must be sent
+  UL_DROP,   // must not be sent
+  UL_EITHER  // timing decides
+} hfh_ul_fate_e;
+
+// A message that one uplink flow owes for one group of N BFs
+class hfh_ul_message;
+  int unsigned     flow;
+  int unsigned     port;
+  int unsigned     epoch;  // uplink resets seen before the group
+  bit [RFN_W-1:0]  rfn;
+  bit              rfn_known;
+  bit [Z_W-1:0]    z;
+  bit [X_W-1:0]    x;
+  int unsigned     n_log2;
+  int unsigned     width;
+  int unsigned     samples;
+  byte unsigned    data[$];
+  hfh_ul_fate_e    fate;
+  bit              drop_counted;  // a drop of this message must be counted
+  string           reason;
+  longint unsigned first_cycle;  // first beat of the first BF
+  longint unsigned last_sample_cycle;  // beat holding the last container bit
+
+  function string describe();
+    return $sformatf("flow %0d port %0d rfn %0d Z %0d X %0d", flow, port, rfn, z, x);
+  endfunction
+endclass
+
+// Receive-side verdict on one BF
+class hfh_ul_bf_record;
+  hfh_cpri_bf   bf;
+  hfh_ul_fate_e fate;
+  string        reason;
+endclass
+
+// Transaction-level model of the uplink: from the BFs that the PCS models sent
+// and the configuration, the message every flow owes and whether it must be sent.
+class hfh_ul_model extends hfh_bf_listener;
+  hfh_cfg          cfg;
+  hfh_ul_message   expected[NUM_FLOWS][$];
+  int unsigned     epoch;
+  int unsigned     groups;
+
+  // PER PORT
+  hfh_ul_bf_record history[NUM_PORTS][$];
+  bit              rfn_known[NUM_PORTS];
+  bit              bfn_low_seen[NUM_PORTS];
+  bit [Z_W-1:0]    bfn_low_z[NUM_PORTS];
+  longint unsigned rfn_known_from[NUM_PORTS];  // first BF index with a decoded rfn
+  longint unsigned unsure_until[NUM_PORTS];  // BFs starting before this are unsure
+  bit              intake_stopped;
+  int unsigned     active_copy[NUM_PORTS];
+  bit              switch_armed[NUM_PORTS];
+  int unsigned     switch_copy[NUM_PORTS];
+  longint unsigned switch_requested_at[NUM_PORTS];
+  longint unsigned switch_armed_at[NUM_PORTS];
+  int unsigned     flips[NUM_PORTS];
+
+  // RELAXED SPAN
+  longint unsigned relax_from;
+  longint unsigned relax_to;
+
+  // DROPS THAT MAY GO UNCOUNTED
+  int unsigned     drop_slack[NUM_FLOWS];
+  bit              group_open[NUM_FLOWS];
+  int unsigned     open_group[NUM_FLOWS];
+
+  int unsigned     unsure_margin = 8;  // cycles around an enable or reset edge
+
+  function new(hfh_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  // rst_n: nothing owed survives
+  function void reset();
+    foreach (expected[f]) expected[f].delete();
+    foreach (history[p]) history[p].delete();
+    foreach (rfn_known[p]) begin
+      rfn_known[p] = 1'b0;
+      bfn_low_seen[p] = 1'b0;
+      active_copy[p] = 0;
+      switch_armed[p] = 1'b0;
+    end
+    foreach (group_open[f]) group_open[f] = 1'b0;
+    intake_stopped = 1'b0;
+    epoch++;
+  endfunction
+
+  // The register helper calls these at the cycle an APB write completes
+  function void port_enabled(int unsigned port, longint unsigned cycle);
+    history[port].delete();
+    rfn_known[port] = 1'b0;
+    bfn_low_seen[port] = 1'b0;
+    unsure_until[port] = cycle + unsure_margin;
+  endfunction
+
+  function void ul_reset_set(longint unsigned cycle);
+    intake_stopped = 1'b1;
+    foreach (expected[f])
+      foreach (expected[f][i])
+        if (expected[f][i].fate == UL_SEND) begin
+          expected[f][i].fate = UL_EITHER;
+          expected[f][i].drop_counted = 1'b0;
+          expected[f][i].reason = "uplink reset before it was sent";
+        end
+    foreach (history[p]) begin
+      history[p].delete();
+      rfn_known[p] = 1'b0;
+      bfn_low_seen[p] = 1'b0;
+    end
+    foreach (group_open[f]) group_open[f] = 1'b0;
+  endfunction
+
+  function void ul_reset_cleared(longint unsigned cycle);
+    intake_stopped = 1'b0;
+    epoch++;
+    foreach (unsure_until[p]) unsure_until[p] = cycle + unsure_margin;
+  endfunction
+
+  // Table switch accepted by the hardware, flips at each port's next radio frame
+  function void ul_switch(int unsigned copy, longint unsigned requested,
+                          longint unsigned accepted);
+    foreach (switch_armed[p]) begin
+      switch_armed[p] = 1'b1;
+      switch_copy[p] = copy;
+      switch_requested_at[p] = requested;
+      switch_armed_at[p] = accepted;
+    end
+  endfunction
+
+  function void relax(longint unsigned from, longint unsigned to);
+    relax_from = from;
+    relax_to = to;
+  endfunction
+
+  // BF INTAKE
+  virtual function void bf_done(hfh_cpri_bf bf);
+    hfh_ul_bf_record record;
+    int unsigned port;
+    port = bf.port;
+    if (!cfg.port[port].enable || intake_stopped) return;
+    if (bf.beat_cycle.size() == 0) return;
+    if (bf.beat_cycle[0] < cfg.port_enabled_at[port]) return;
+
+    record = new();
+    record.bf = bf;
+    record.fate = UL_SEND;
+    if (bf.beat_cycle[0] < unsure_until[port]) begin
+      record.fate = UL_EITHER;
+      record.reason = "BF at an enable or reset edge";
+    end else if (!bf.complete) begin
+      record.fate = UL_DROP;
+      record.reason = "sync lost inside a BF";
+    end else if (history[port].size() == 0) begin
+      record.fate = UL_EITHER;
+      record.reason = "first BF after a gap";
+    end else if (!bf.in_sequence || !follows(history[port][$].bf, bf)) begin
+      record.fate = UL_DROP;
+      record.reason = "Z or X discontinuity";
+    end
+
+    // Radio frame number as the framer decodes it
+    if (!bf.complete || !bf.in_sequence) begin
+      rfn_known[port] = 1'b0;
+      bfn_low_seen[port] = 1'b0;
+    end else if (bf.x == 8'd128) begin
+      bfn_low_seen[port] = 1'b1;
+      bfn_low_z[port] = bf.z;
+    end else if (bf.x == 8'd192 && bfn_low_seen[port] && bfn_low_z[port] == bf.z &&
+                 !rfn_known[port]) begin
+      rfn_known[port] = 1'b1;
+      rfn_known_from[port] = bf.index;
+    end
+
+    // Table flip at the port's radio frame boundary
+    if (switch_armed[port] && bf.z == 0 && bf.x == 0) begin
+      if (bf.beat_cycle[0] > switch_armed_at[port]) begin
+        active_copy[port] = switch_copy[port];
+        switch_armed[port] = 1'b0;
+        flips[port]++;
+      end else if (bf.beat_cycle[0] > switch_requested_at[port]) begin
+        hfh_log::error($sformatf("port %0d radio frame starts while its table switch is checked",
+                                 port));
+      end
+    end
+
+    history[port].push_back(record);
+    if (history[port].size() > 16) void'(history[port].pop_front());
+    close_groups(port, record);
+  endfunction
+
+  local function bit follows(hfh_cpri_bf previous, hfh_cpri_bf bf);
+    bit [RFN_W-1:0] rfn;
+    bit [Z_W-1:0] z;
+    bit [X_W-1:0] x;
+    rfn = previous.rfn;
+    z = previous.z;
+    x = previous.x;
+    hfh_next_bf(rfn, z, x);
+    return bf.index == previous.index + 1 && z == bf.z && x == bf.x;
+  endfunction
+
+  // GROUPS
+  local function void close_groups(int unsigned port, hfh_ul_bf_record last);
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      int unsigned n;
+      int unsigned group;
+      if (!cfg.ul_flow[flow].enable || cfg.ul_flow[flow].port != port) continue;
+      n = cfg.ul_n(flow);
+      group = (32'(last.bf.z) << 8 | 32'(last.bf.x)) / n;
+      if (group_open[flow] && open_group[flow] != group) drop_slack[flow]++;
+      group_open[flow] = 1'b1;
+      open_group[flow] = group;
+      if ((last.bf.x % n) == n - 1) begin
+        group_open[flow] = 1'b0;
+        build_message(port, flow, n);
+      end
+    end
+  endfunction
+
+  local function void build_message(int unsigned port, int unsigned flow, int unsigned n);
+    hfh_ul_message message;
+    hfh_ul_bf_record records[$];
+    int unsigned depth;
+    int offset;
+    int unsigned bits;
+    int unsigned position;
+    longint unsigned enabled_at;
+
+    depth = history[port].size();
+    message = new();
+    message.flow = flow;
+    message.port = port;
+    message.epoch = epoch;
+    message.n_log2 = cfg.ul_flow[flow].n_log2;
+    message.width = cfg.ul_flow[flow].width;
+    message.samples = cfg.ul_flow[flow].samples;
+    message.fate = UL_SEND;
+    message.drop_counted = 1'b1;
+
+    // Group members, oldest first
+    for (int unsigned i = 0; i < n && i < depth; i++) records.push_front(history[port][depth-1-i]);
+    if (records.size() < n || records[0].bf.x % n != 0) begin
+      message.fate = UL_DROP;
+      message.drop_counted = 1'b0;
+      message.reason = "group not received whole";
+    end else begin
+      for (int unsigned i = 1; i < n; i++)
+        if (!follows(records[i-1].bf, records[i].bf)) begin
+          message.fate = UL_DROP;
+          message.drop_counted = 1'b0;
+          message.reason = "group not received whole";
+        end
+    end
+    foreach (records[i]) begin
+      if (records[i].fate == UL_DROP && message.fate != UL_DROP) begin
+        message.fate = UL_DROP;
+        message.reason = records[i].reason;
+      end else if (records[i].fate == UL_EITHER && message.fate == UL_SEND) begin
+        message.fate = UL_EITHER;
+        message.drop_counted = 1'b0;
+        message.reason = records[i].reason;
+      end
+    end
+
+    message.rfn = records[0].bf.rfn;
+    message.z = records[0].bf.z;
+    message.x = records[0].bf.x;
+    message.first_cycle = records[0].bf.beat_cycle[0];
+    message.rfn_known = rfn_known[port] && records[0].bf.index >= rfn_known_from[port];
+
+    // Groups before the flow was enabled are owed nothing
+    enabled_at = cfg.ul_flow_enabled_at[flow];
+    if (message.first_cycle < enabled_at) return;
+    if (message.first_cycle < enabled_at + unsure_margin && message.fate == UL_SEND) begin
+      message.fate = UL_EITHER;
+      message.drop_counted = 1'b0;
+      message.reason = "group at the flow enable";
+    end
+
+    // Container offset from the copy that applies at the group's radio frame
+    offset = cfg.ul_offset(active_copy[port], port, flow);
+    bits = cfg.ul_container_bits(flow);
+    if (offset < 0) begin
+      message.fate = UL_DROP;
+      message.reason = "flow has no table entry";
+    end else if (offset + bits > 120 * records[0].bf.mult) begin
+      hfh_log::error($sformatf("flow %0d container passes the IQ block of port %0d", flow, port));
+      return;
+    end
+
+    if (message.fate == UL_SEND && message.first_cycle >= relax_from &&
+        message.first_cycle <= relax_to) begin
+      message.fate = UL_EITHER;
+      message.drop_counted = 1'b0;
+      message.reason = "ring may be overwritten";
+    end
+
+    // Data bits
+    if (offset >= 0 && records.size() == n) begin
+      message.data = {};
+      repeat ((bits * n + 7) / 8) message.data.push_back(8'h00);
+      position = 0;
+      foreach (records[i]) begin
+        for (int unsigned b = 0; b < bits; b++) begin
+          if (hfh_get_bit(records[i].bf.iq, offset + b)) hfh_put_bit(message.data, position, 1'b1);
+          position++;
+        end
+      end
+      message.last_sample_cycle = records[n-1].bf.iq_bit_cycle(offset + bits - 1);
+    end
+    groups++;
+    expected[flow].push_back(message);
+  endfunction
+endclass

@@ -1,0 +1,276 @@
+// Checks every uplink frame against the frame rules and every message against
+// the model, in order per flow.
+class hfh_ul_scoreboard extends hfh_frame_listener;
+  hfh_cfg          cfg;
+  hfh_ul_model     model;
+  int              dump;  // common headers per frame for the tshark comparison
+
+  // PER FLOW
+  bit [SEQ_W-1:0]  next_seq[NUM_FLOWS];
+  int unsigned     flow_epoch[NUM_FLOWS];
+  int unsigned     sent[NUM_FLOWS];
+  int unsigned     dropped_min[NUM_FLOWS];
+  int unsigned     dropped_max[NUM_FLOWS];
+  int unsigned     total_sent[NUM_FLOWS];  // not cleared by an uplink reset
+
+  // FRAME STATISTICS
+  int unsigned     frames;
+  int unsigned     messages;
+  int unsigned     most_messages;
+  int unsigned     longest_data_field;
+  int unsigned     padded_frames;
+  int unsigned     frames_at_message_limit;
+  int unsigned     frames_near_length_limit;  // next message would not have fitted
+  longint unsigned latency_max;  // cycles
+  string           latency_worst;
+  int unsigned     latency_count;
+
+  function new(hfh_cfg cfg, hfh_ul_model model, string dump_path);
+    this.cfg = cfg;
+    this.model = model;
+    dump = $fopen(dump_path, "w");
+    if (dump == 0) hfh_log::error($sformatf("cannot open %s", dump_path));
+  endfunction
+
+  function void reset();
+    foreach (next_seq[f]) begin
+      next_seq[f] = 0;
+      sent[f] = 0;
+      dropped_min[f] = 0;
+      dropped_max[f] = 0;
+      total_sent[f] = 0;
+      flow_epoch[f] = model.epoch;
+    end
+  endfunction
+
+  // Start counting a flow afresh when software enables it
+  function void flow_enabled(int unsigned flow);
+    next_seq[flow] = 0;
+    flow_epoch[flow] = model.epoch;
+  endfunction
+
+  local function int unsigned get16(hfh_eth_frame frame, int unsigned at);
+    return {frame.data[at], frame.data[at+1]};
+  endfunction
+
+  virtual function void frame_done(hfh_eth_frame frame);
+    int unsigned length;
+    int unsigned header;
+    int unsigned at;
+    int unsigned field_end;
+    int unsigned count;
+    int unsigned chain_end;
+    bit more;
+    string line;
+    string prefix;
+
+    prefix = $sformatf("uplink frame %0d", frame.index);
+    length = frame.data.size();
+    frames++;
+
+    // ETHERNET HEADER
+    header = cfg.eth_header_bytes();
+    if (length < header + MIN_DATA_FIELD) begin
+      hfh_log::error($sformatf("%s: %0d bytes, below the minimum", prefix, length));
+      return;
+    end
+    for (int unsigned i = 0; i < 6; i++) begin
+      if (frame.data[i] != cfg.eth.dest_mac[8*(5-i)+:8])
+        hfh_log::error($sformatf("%s: destination MAC byte %0d is %02x", prefix, i,
+                                 frame.data[i]));
+      if (frame.data[6+i] != cfg.eth.src_mac[8*(5-i)+:8])
+        hfh_log::error($sformatf("%s: source MAC byte %0d is %02x", prefix, i, frame.data[6+i]));
+    end
+    if (cfg.eth.vlan_enable) begin
+      if (get16(frame, 12) != 16'h8100 || get16(frame, 14) != cfg.eth.vlan_tci)
+        hfh_log::error($sformatf("%s: VLAN tag %04x %04x", prefix, get16(frame, 12),
+                                 get16(frame, 14)));
+    end
+    if (get16(frame, header - 2) != cfg.eth.ethertype)
+      hfh_log::error($sformatf("%s: EtherType %04x", prefix, get16(frame, header - 2)));
+
+    field_end = length;
+    if (length - header > cfg.eth.max_data_field)
+      hfh_log::error($sformatf("%s: data field of %0d bytes over the maximum %0d", prefix,
+                               length - header, cfg.eth.max_data_field));
+    if (length - header > longest_data_field) longest_data_field = length - header;
+
+    // MESSAGE CHAIN
+    // The chain is walked by payload size, so a wrong C bit is reported rather than followed.
+    at = header;
+    count = 0;
+    more = 1'b1;
+    line = $sformatf("{\"frame\": %0d, \"messages\": [", frames - 1);
+    while (more) begin
+      int unsigned size;
+      int unsigned next;
+      if (at + ECPRI_HDR_BYTES + MSG_HDR_BYTES > field_end) begin
+        hfh_log::error($sformatf("%s: chain runs past the frame end at data byte %0d", prefix,
+                                 at - header));
+        break;
+      end
+      size = get16(frame, at + 2);
+      if (at + ECPRI_HDR_BYTES + size > field_end) begin
+        hfh_log::error($sformatf("%s: payload size %0d runs past the frame end", prefix, size));
+        break;
+      end
+      next = at + ECPRI_HDR_BYTES + size;
+      while ((next - header) % 4 != 0) next++;
+      more = next + ECPRI_HDR_BYTES <= field_end && frame.data[next] != 0;
+      if (frame.data[at][0] != more)
+        hfh_log::error($sformatf("%s: message %0d has C=%0d", prefix, count, frame.data[at][0]));
+      if (count != 0) line = {line, ", "};
+      line = {line, check_message(frame, at, prefix, count, more)};
+      at += ECPRI_HDR_BYTES + size;
+      count++;
+      if (more) begin
+        for (int unsigned i = at; i < next; i++)
+          if (frame.data[i] != 0)
+            hfh_log::error($sformatf("%s: alignment byte %0d not zero", prefix, i - header));
+        at = next;
+      end
+    end
+    line = {line, "]}"};
+    if (dump != 0) $fdisplay(dump, "%s", line);
+
+    // PADDING AND LIMITS
+    chain_end = at - header;
+    for (int unsigned i = at; i < field_end; i++)
+      if (frame.data[i] != 0) begin
+        hfh_log::error($sformatf("%s: padding byte %0d not zero", prefix, i - header));
+        break;
+      end
+    if (length - header > MIN_DATA_FIELD && length - header > ((chain_end + 3) & ~3))
+      hfh_log::error($sformatf("%s: %0d data bytes after a chain of %0d", prefix,
+                               length - header, chain_end));
+    if (chain_end < MIN_DATA_FIELD) padded_frames++;
+    if (count > MAX_MSGS_PER_FRAME)
+      hfh_log::error($sformatf("%s: %0d messages", prefix, count));
+    if (count == MAX_MSGS_PER_FRAME) frames_at_message_limit++;
+    if (count > most_messages) most_messages = count;
+    messages += count;
+  endfunction
+
+  // One message, returns its common header as the model sees it
+  local function string check_message(hfh_eth_frame frame, int unsigned at, string prefix,
+                                      int unsigned position, bit c_bit);
+    int unsigned flow;
+    int unsigned size;
+    hfh_ul_message message;
+    string where;
+    int unsigned model_size;
+
+    flow = frame.data[at+4];
+    size = get16(frame, at + 2);
+    where = $sformatf("%s message %0d", prefix, position);
+
+    // COMMON HEADER
+    if (frame.data[at][7:4] != cfg.eth.revision)
+      hfh_log::error($sformatf("%s: revision %0d", where, frame.data[at][7:4]));
+    if (frame.data[at][3:1] != 0) hfh_log::error($sformatf("%s: reserved bits set", where));
+    if (frame.data[at+1] != cfg.eth.type_iq)
+      hfh_log::error($sformatf("%s: type %02x", where, frame.data[at+1]));
+    if (flow >= NUM_FLOWS) begin
+      hfh_log::error($sformatf("%s: flow byte %02x", where, flow));
+      return common_header(cfg.eth.revision, c_bit, frame.data[at+1], size);
+    end
+
+    // MODEL MATCH
+    message = match(flow, frame.data[at+8], frame.data[at+9], where);
+    if (message == null)
+      return common_header(frame.data[at][7:4], c_bit, frame.data[at+1], size);
+    model_size = MSG_HDR_BYTES + message.data.size();
+    if (size != model_size)
+      hfh_log::error($sformatf("%s: payload size %0d, expected %0d (%s)", where, size,
+                               model_size, message.describe()));
+
+    // MESSAGE HEADER
+    if (message.epoch != flow_epoch[flow]) begin
+      flow_epoch[flow] = message.epoch;
+      next_seq[flow] = 0;
+    end
+    if (get16(frame, at + 5) != next_seq[flow])
+      hfh_log::error($sformatf("%s: sequence %0d, expected %0d (%s)", where, get16(frame, at + 5),
+                               next_seq[flow], message.describe()));
+    next_seq[flow] = get16(frame, at + 5) + 1;
+    if (message.rfn_known && frame.data[at+7] != message.rfn[7:0])
+      hfh_log::error($sformatf("%s: rfn %0d, expected %0d (%s)", where, frame.data[at+7],
+                               message.rfn[7:0], message.describe()));
+    if (frame.data[at+10] != {3'b000, 5'(message.width)})
+      hfh_log::error($sformatf("%s: format byte %02x (%s)", where, frame.data[at+10],
+                               message.describe()));
+    if (frame.data[at+11] != 8'(message.n_log2))
+      hfh_log::error($sformatf("%s: log2 N byte %02x (%s)", where, frame.data[at+11],
+                               message.describe()));
+
+    // DATA
+    for (int unsigned i = 0; i < message.data.size() && i + 8 < size; i++)
+      if (frame.data[at+12+i] != message.data[i]) begin
+        hfh_log::error($sformatf("%s: data byte %0d is %02x, expected %02x (%s)", where, i,
+                                 frame.data[at+12+i], message.data[i], message.describe()));
+        break;
+      end
+
+    // LATENCY
+    if (message.last_sample_cycle != 0) begin
+      longint unsigned leaving;
+      leaving = frame.byte_cycle(at);
+      if (leaving < message.last_sample_cycle)
+        hfh_log::error($sformatf("%s: leaves before its last sample arrived", where));
+      else if (leaving - message.last_sample_cycle > latency_max) begin
+        latency_max = leaving - message.last_sample_cycle;
+        latency_worst = message.describe();
+      end
+      latency_count++;
+    end
+    sent[flow]++;
+    total_sent[flow]++;
+    return common_header(cfg.eth.revision, c_bit, cfg.eth.type_iq, model_size);
+  endfunction
+
+  // Skip the flow's owed messages up to this one, each skip must be allowed
+  local function hfh_ul_message match(int unsigned flow, bit [Z_W-1:0] z, bit [X_W-1:0] x,
+                                      string where);
+    while (model.expected[flow].size() != 0) begin
+      hfh_ul_message head;
+      head = model.expected[flow].pop_front();
+      if (head.z == z && head.x == x) begin
+        if (head.fate == UL_DROP)
+          hfh_log::error($sformatf("%s: sent although it must be dropped, %s (%s)", where,
+                                   head.reason, head.describe()));
+        return head;
+      end
+      skipped(head);
+    end
+    hfh_log::error($sformatf("%s: flow %0d Z %0d X %0d is not owed", where, flow, z, x));
+    return null;
+  endfunction
+
+  local function void skipped(hfh_ul_message head);
+    if (head.fate == UL_SEND)
+      hfh_log::error($sformatf("uplink message missing: %s", head.describe()));
+    if (head.drop_counted && head.epoch == model.epoch) dropped_min[head.flow]++;
+    dropped_max[head.flow]++;
+  endfunction
+
+  // Owed messages left at the end
+  function void drain();
+    foreach (model.expected[f])
+      while (model.expected[f].size() != 0) skipped(model.expected[f].pop_front());
+  endfunction
+
+  local function string common_header(int unsigned revision, bit c_bit, int unsigned kind,
+                                      int unsigned size);
+    return $sformatf("{\"revision\": %0d, \"c\": %0d, \"type\": %0d, \"size\": %0d}", revision,
+                     c_bit, kind, size);
+  endfunction
+
+  function void close();
+    if (dump != 0) $fclose(dump);
+    dump = 0;
+  endfunction
+
+  function real latency_ns();
+    return real'(latency_max) * 2.993;
+  endfunction
+endclass
