@@ -9,6 +9,7 @@ class dl_frame;
 
   // Faults
   bit bad;  // tuser on the last beat
+  bit cut;  // a reset fell inside the frame, which is then discarded
   bit filtered;  // set by the test when a header field does not match
   int overrun_index = -1;  // this message's payload size runs past the end
   int overrun_bytes = 1;  // by so many bytes

@@ -25,6 +25,8 @@ class dl_message;
   longint lead_cycles;
   dl_mask_t mask;
   dl_check_e discard = DL_CHECK_NO;
+  dl_check_e discard_lost = DL_CHECK_NO;  // the discard itself counts LOST
+  bit pool_maybe;  // may find the pool empty
   bit restart;  // accepted as the fourth window failure
   bit window_only;  // failed the sequence window and nothing else
 

@@ -46,6 +46,7 @@ class dl_model;
   longint lost_from_definite[hfh_pkg::NUM_FLOWS];
   longint lost_base_lo[hfh_pkg::NUM_FLOWS];
   longint lost_base_hi[hfh_pkg::NUM_FLOWS];
+  longint paused_at[hfh_pkg::NUM_FLOWS];
   bit lost_counting[hfh_pkg::NUM_FLOWS];
 
   int errors;
@@ -54,6 +55,7 @@ class dl_model;
   // Cycles in which a port's IQ and BF sequence are not checked
   longint blackout_from[hfh_pkg::NUM_PORTS][$];
   longint blackout_until[hfh_pkg::NUM_PORTS][$];
+  bit blackout_zero[hfh_pkg::NUM_PORTS][$];  // IQ must be zero instead
   int next_message_id;
   int next_frame_id;
 
@@ -225,6 +227,10 @@ class dl_model;
     frames.push_back(frame);
     foreach (frame.messages[i]) messages.push_back(frame.messages[i]);
 
+    if (frame.cut) begin
+      foreach (frame.messages[i]) frame.messages[i].mask = dl_mask_t'(1) << DL_FRAME;
+      return;
+    end
     if (filtered(frame) || frame.data_field > max_data_field || frame.bad) begin
       if (filtered(frame)) global_count[hfh_pkg::GCNT_RX_FILTERED]++;
       else if (frame.data_field > max_data_field) global_count[hfh_pkg::GCNT_RX_OVERSIZE]++;
@@ -293,7 +299,7 @@ class dl_model;
     end
     if (!stopped) begin
       mask[DL_ACCEPTED] = 1'b1;
-      if (pool_may_exhaust) mask[DL_POOL] = 1'b1;
+      if (pool_may_exhaust || message.pool_maybe) mask[DL_POOL] = 1'b1;
     end
     message.mask = mask;
     message.window_only = (mask == (dl_mask_t'(1) << DL_SEQUENCE)) && checks[1] == DL_CHECK_NO &&
@@ -400,27 +406,86 @@ class dl_model;
   endfunction
 
   // STORED MESSAGES DROPPED
-  // Messages of the port's flows whose first BF begins after cycle are
-  // discarded. Those committed within the margin around it may be either.
-  function void discard_port(int port, longint cycle, longint margin);
+  // Messages of the port's flows (or of one flow) whose first BF begins after
+  // cycle are discarded. Those committed within the margin may be either.
+  function void discard(int port, int flow, longint cycle, longint margin, dl_check_e lost);
     foreach (messages[i]) begin
       dl_message message = messages[i];
       dl_frame frame = frames_by_id(message.frame_id);
       longint begin_at;
       if (message.port != port || !message.mask[DL_ACCEPTED]) continue;
+      if (flow >= 0 && message.flow != flow) continue;
       begin_at = begin_cycle(port, message.abs_bf);
       if (begin_at <= cycle - margin) continue;
+      if (frame.last_cycle > cycle + margin) continue;
       if (frame.last_cycle + commit_cycles + fifo_slack < cycle - margin && begin_at > cycle + margin) begin
         message.discard = DL_CHECK_YES;
-      end else if (frame.last_cycle <= cycle + margin) begin
+        message.discard_lost = lost;
+      end else begin
         message.discard = DL_CHECK_MAYBE;
+        message.discard_lost = (lost == DL_CHECK_NO) ? DL_CHECK_NO : DL_CHECK_MAYBE;
       end
     end
   endfunction
 
-  // Everything committed is dropped, as for a downlink reset
-  function void discard_all(longint cycle, longint margin);
-    foreach (ports[p]) discard_port(p, cycle, margin);
+  function void discard_port(int port, longint cycle, longint margin);
+    discard(port, -1, cycle, margin, DL_CHECK_YES);
+  endfunction
+
+  // Frames cut by a downlink reset or rst_n never commit
+  function void drop_frame(dl_frame frame);
+    frame.cut = 1'b1;
+  endfunction
+
+  // Everything before this point is forgotten, as after rst_n
+  function void clear();
+    messages.delete();
+    frames.delete();
+    groups.delete();
+    foreach (state[f]) state[f] = new();
+    foreach (global_count[n]) global_count[n] = 0;
+    foreach (lost_counting[f]) begin
+      lost_counting[f] = 1'b0;
+      lost_base_lo[f] = 0;
+      lost_base_hi[f] = 0;
+    end
+    foreach (blackout_from[p]) begin
+      blackout_from[p].delete();
+      blackout_until[p].delete();
+      blackout_zero[p].delete();
+    end
+    time_base.locked = 1'b0;
+    time_base.resyncs = 0;
+  endfunction
+
+  // Downlink reset from set_cycle to release_cycle
+  function void downlink_reset(longint set_cycle, longint release_cycle);
+    longint settle = release_cycle + 4 * DL_BF_CYCLES;
+    foreach (ports[p]) begin
+      if (!ports[p].enable) continue;
+      discard(p, -1, set_cycle, 4 * DL_BF_CYCLES, DL_CHECK_MAYBE);
+      blackout(p, set_cycle - 3 * DL_BF_CYCLES, set_cycle + 3 * DL_BF_CYCLES);
+      zero_window(p, set_cycle + 3 * DL_BF_CYCLES, release_cycle);
+      blackout(p, release_cycle, settle);
+    end
+    foreach (flows[f]) begin
+      state[f] = new();
+      if (flows[f].enable && lost_counting[f]) pause_lost(f, set_cycle, set_cycle, settle);
+    end
+  endfunction
+
+  // Flow disabled at cycle, enabled again later by flow_enabled
+  function void flow_disabled(int flow, longint cycle);
+    discard(flows[flow].port, flow, cycle, 4 * DL_BF_CYCLES, DL_CHECK_NO);
+    flows[flow].enable = 1'b0;
+    if (lost_counting[flow]) pause_lost(flow, cycle, cycle, cycle);
+    lost_counting[flow] = 1'b0;
+  endfunction
+
+  function void flow_enabled(int flow, longint cycle);
+    flows[flow].enable = 1'b1;
+    state[flow] = new();
+    start_lost(flow, paused_at[flow], cycle + 4 * DL_BF_CYCLES);
   endfunction
 
   function dl_frame frames_by_id(int id);
@@ -431,11 +496,27 @@ class dl_model;
   function void blackout(int port, longint from_cycle, longint until_cycle);
     blackout_from[port].push_back(from_cycle);
     blackout_until[port].push_back(until_cycle);
+    blackout_zero[port].push_back(1'b0);
+  endfunction
+
+  function void zero_window(int port, longint from_cycle, longint until_cycle);
+    blackout_from[port].push_back(from_cycle);
+    blackout_until[port].push_back(until_cycle);
+    blackout_zero[port].push_back(1'b1);
   endfunction
 
   function bit in_blackout(int port, longint cycle);
     foreach (blackout_from[port][i]) begin
-      if (cycle >= blackout_from[port][i] && cycle <= blackout_until[port][i]) return 1'b1;
+      if (cycle >= blackout_from[port][i] && cycle <= blackout_until[port][i] &&
+          !blackout_zero[port][i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit in_zero_window(int port, longint cycle);
+    foreach (blackout_from[port][i]) begin
+      if (cycle >= blackout_from[port][i] && cycle <= blackout_until[port][i] &&
+          blackout_zero[port][i]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -481,6 +562,7 @@ class dl_model;
   function void pause_lost(int flow, longint cycle, longint resume_maybe, longint resume_definite);
     longint lo, hi;
     lost_range(flow, cycle, lo, hi);
+    paused_at[flow] = cycle;
     lost_base_lo[flow] += lo;
     lost_base_hi[flow] += hi;
     start_lost(flow, resume_maybe, resume_definite);
@@ -527,8 +609,9 @@ class dl_model;
     hi += lost_base_hi[flow];
     foreach (messages[i]) begin
       if (messages[i].flow != flow || !messages[i].mask[DL_ACCEPTED]) continue;
-      if (messages[i].discard == DL_CHECK_YES && messages[i].mask == (dl_mask_t'(1) << DL_ACCEPTED)) lo++;
-      if (messages[i].discard != DL_CHECK_NO) hi++;
+      if (messages[i].discard == DL_CHECK_YES && messages[i].discard_lost == DL_CHECK_YES &&
+          messages[i].mask == (dl_mask_t'(1) << DL_ACCEPTED)) lo++;
+      if (messages[i].discard != DL_CHECK_NO && messages[i].discard_lost != DL_CHECK_NO) hi++;
     end
   endfunction
 

@@ -16,7 +16,6 @@ class dl_pcs_monitor extends hfh_component;
   // Checks apply to BFs starting in a window, IQ only outside blackouts
   longint check_from = -1;
   longint check_until = -1;
-  bit zero_iq_only;  // downlink reset: control words and zero IQ
   longint bf_seen;
   longint bf_checked;
   longint previous_bf = -1;
@@ -104,6 +103,10 @@ class dl_pcs_monitor extends hfh_component;
     int m = setup.mult();
     bf_seen++;
     if (!checking(start_cycle)) return;
+    if (model.in_blackout(port, start_cycle)) begin
+      previous_bf = -1;
+      return;
+    end
     bf_checked++;
 
     // Timing against local time and the port offset
@@ -118,14 +121,13 @@ class dl_pcs_monitor extends hfh_component;
       error($sformatf("expected BF %0d/%0d", dl_abs_z(abs_bf), dl_abs_x(abs_bf)));
       return;
     end
-    if (previous_bf >= 0 && abs_bf != previous_bf + 1 && !model.in_blackout(port, start_cycle)) begin
+    if (previous_bf >= 0 && abs_bf != previous_bf + 1) begin
       error($sformatf("%0d BFs missing", abs_bf - previous_bf - 1));
     end
     previous_bf = abs_bf;
     rfn = dl_abs_rfn(abs_bf);
 
     check_control_word(rfn);
-    if (model.in_blackout(port, start_cycle)) return;
 
     // Containers of the port's table
     covered = new[setup.iq_bits()];
@@ -138,7 +140,7 @@ class dl_pcs_monitor extends hfh_component;
         bits[j] = iq_bit(offset + j);
         covered[offset+j] = 1'b1;
       end
-      if (zero_iq_only) begin
+      if (model.in_zero_window(port, start_cycle)) begin
         foreach (bits[j]) if (bits[j]) begin
           error("IQ not zero during a downlink reset");
           break;

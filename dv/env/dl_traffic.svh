@@ -13,6 +13,9 @@ class dl_traffic;
   bit resend_bad = 1'b1;
   int pack_messages = 8;  // messages per frame at most
   longint pack_window = DL_BF_CYCLES;  // due times within a frame
+  int overrun_percent;  // a payload size in the middle of a chain runs past the end
+  bit pool_maybe;  // messages may find the pool empty
+  longint burst_due = -1;  // every frame due at this cycle, in target order
   int max_field;
   int messages_made;
 
@@ -44,15 +47,18 @@ class dl_traffic;
         dl_message message = model.new_message(f, a, next_seq[f]);
         next_seq[f] = (next_seq[f] + 1) & 'hffff;
         message.lead_cycles = random_lead();
+        message.pool_maybe = pool_maybe;
         made.push_back(message);
         if (duplicate_percent > 0 && rng.chance(duplicate_percent)) begin
           dl_message twin = message.copy(model.next_message_id++, model.rng, setup, 1'b0);
           twin.lead_cycles = message.lead_cycles / 2;
+          twin.pool_maybe = pool_maybe;
           made.push_back(twin);
         end
       end
     end
-    made.sort() with (model.begin_cycle(item.port, item.abs_bf) - item.lead_cycles);
+    if (burst_due >= 0) made.sort() with (model.begin_cycle(item.port, item.abs_bf));
+    else made.sort() with (model.begin_cycle(item.port, item.abs_bf) - item.lead_cycles);
     pack(made);
   endfunction
 
@@ -69,7 +75,7 @@ class dl_traffic;
       dl_message message = made[i];
       int size = ((message.wire_bytes() + 3) / 4) * 4;
       if (frame != null && (frame.messages.size() >= pack_messages || bytes + size > limit ||
-                            due_of(message) - frame.due_cycle > pack_window)) begin
+                            (burst_due < 0 && due_of(message) - frame.due_cycle > pack_window))) begin
         send(frame);
         frame = null;
       end
@@ -91,6 +97,11 @@ class dl_traffic;
     int bytes = 18;
     foreach (frame.messages[i]) bytes += ((frame.messages[i].wire_bytes() + 3) / 4) * 4;
     frame.due_cycle -= longint'(bytes / AXIS_BYTES + 1);
+    if (burst_due >= 0) frame.due_cycle = burst_due;
+    if (overrun_percent > 0 && frame.messages.size() >= 3 && rng.chance(overrun_percent)) begin
+      frame.overrun_index = int'(rng.range(1, frame.messages.size() - 2));
+      frame.overrun_bytes = int'(rng.range(1, 40));
+    end
     if (bad_percent > 0 && rng.chance(bad_percent)) begin
       frame.bad = 1'b1;
       if (resend_bad) begin

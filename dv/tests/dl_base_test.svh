@@ -98,7 +98,7 @@ class dl_base_test extends hfh_base_test;
     env.wait_cycles(4 * BF_CYCLES);
     dl.clear_counters();
     dl.start_checks(env.cycle);
-    if (check_capture) dl.open_capture("dl.pcap", "dl_model.jsonl");
+    if (check_capture && dl.capture == null) dl.open_capture("dl.pcap", "dl_model.jsonl");
   endtask
 
   task automatic run_bfs(int count);
@@ -117,8 +117,61 @@ class dl_base_test extends hfh_base_test;
     dl.drain();
   endtask
 
+  // DIRECTED MESSAGES
+  function longint port_bf(int port);
+    return dl.time_base.port_bf_at(port, env.cycle);
+  endfunction
+
+  // One message alone in a frame whose tlast lands in the given cycle on an
+  // idle link
+  function dl_message single(int flow, longint abs_bf, longint tlast_cycle, int seq = -1);
+    dl_message message;
+    dl_frame frame = dl.model.new_frame();
+    if (seq < 0) begin
+      seq = traffic.next_seq[flow];
+      traffic.next_seq[flow] = (seq + 1) & 'hffff;
+    end
+    message = dl.model.new_message(flow, abs_bf, seq);
+    frame.add(message);
+    frame.build();
+    frame.due_cycle = tlast_cycle - frame.beats() + 1;
+    dl.driver.push(frame);
+    return message;
+  endfunction
+
+  function dl_frame frame_of(dl_message messages[$], longint due_cycle);
+    dl_frame frame = dl.model.new_frame();
+    foreach (messages[i]) frame.add(messages[i]);
+    frame.due_cycle = due_cycle;
+    return frame;
+  endfunction
+
+  // Every page is free again once the play position has left the last
+  // page slot of every flow
+  bit check_pages = 1'b1;
+
+  task automatic check_pages_free();
+    bit [31:0] value;
+    int wait_bfs = 0;
+    foreach (dl.model.flows[f]) begin
+      if (dl.model.flows[f].enable) begin
+        int span = (256 * dl.model.flows[f].n() + dl.model.flows[f].slot_bytes - 1) /
+            dl.model.flows[f].slot_bytes;
+        if (span > wait_bfs) wait_bfs = span;
+      end
+    end
+    run_bfs(wait_bfs + 8);
+    dl.read(HFH_FREE_PAGES, value);
+    value &= HFH_FREE_PAGES_COUNT_MASK;
+    if (int'(value) != dl.pool_pages) begin
+      dl.model.error($sformatf("%0d pages free after the run, %0d at the start", value,
+                               dl.pool_pages));
+    end
+  endtask
+
   // END OF TEST
   virtual task final_checks();
+    if (check_pages) check_pages_free();
     dl.finish();
     if (check_capture) dl.check_capture("dl.pcap", "dl_model.jsonl");
     if (dl.model.messages.size() == 0) hfh_log::error("dl: no message was sent");

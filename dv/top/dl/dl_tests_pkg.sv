@@ -18,29 +18,56 @@ package dl_tests_pkg;
   // TESTS
   `include "dl_base_test.svh"
   `include "dl_traffic_tests.svh"
+  `include "dl_window_tests.svh"
+  `include "dl_error_tests.svh"
+  `include "dl_port_tests.svh"
+  `include "dl_reset_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
+    dl_one_flow_test one_flow;
+    dl_many_flows_test many_flows;
+    dl_reorder_test reorder;
+    dl_duplicate_test duplicate;
+    dl_bad_frame_test bad_frame;
+    dl_late_early_test late_early;
+    dl_early_limit_test early_limit;
+    dl_tlast_sweep_test tlast_sweep;
+    dl_seq_gap_test seq_gap;
+    dl_frame_error_test frame_error;
+    dl_chain_overrun_test chain_overrun;
+    dl_excess_test excess;
+    dl_small_messages_test small_messages;
+    dl_pool_exhaustion_test pool_exhaustion;
+    dl_z_wrap_test z_wrap;
+    dl_option10_test option10;
+    dl_buffer_test buffer;
+    dl_dl_reset_test dl_reset;
+    dl_rst_n_test rst_n;
+    dl_renumber_test renumber;
+    dl_flow_reenable_test flow_reenable;
     case (name)
-      "dl_one_flow": begin
-        dl_one_flow_test test = new(env, name);
-        return test;
-      end
-      "dl_many_flows": begin
-        dl_many_flows_test test = new(env, name);
-        return test;
-      end
-      "dl_reorder": begin
-        dl_reorder_test test = new(env, name);
-        return test;
-      end
-      "dl_duplicate": begin
-        dl_duplicate_test test = new(env, name);
-        return test;
-      end
-      "dl_bad_frame": begin
-        dl_bad_frame_test test = new(env, name);
-        return test;
-      end
+      "dl_one_flow": begin one_flow = new(env, name); return one_flow; end
+      "dl_many_flows": begin many_flows = new(env, name); return many_flows; end
+      "dl_reorder": begin reorder = new(env, name); return reorder; end
+      "dl_duplicate": begin duplicate = new(env, name); return duplicate; end
+      "dl_bad_frame": begin bad_frame = new(env, name); return bad_frame; end
+      "dl_late_early": begin late_early = new(env, name); return late_early; end
+      "dl_early_limit_n1": begin early_limit = new(env, name, 0); return early_limit; end
+      "dl_early_limit_n8": begin early_limit = new(env, name, 3); return early_limit; end
+      "dl_tlast_sweep": begin tlast_sweep = new(env, name); return tlast_sweep; end
+      "dl_seq_gap": begin seq_gap = new(env, name); return seq_gap; end
+      "dl_frame_error": begin frame_error = new(env, name); return frame_error; end
+      "dl_chain_overrun": begin chain_overrun = new(env, name); return chain_overrun; end
+      "dl_excess": begin excess = new(env, name); return excess; end
+      "dl_small_messages": begin small_messages = new(env, name); return small_messages; end
+      "dl_pool_exhaustion": begin pool_exhaustion = new(env, name); return pool_exhaustion; end
+      "dl_z_wrap": begin z_wrap = new(env, name); return z_wrap; end
+      "dl_option10": begin option10 = new(env, name); return option10; end
+      "dl_buffer": begin buffer = new(env, name); return buffer; end
+      "dl_dl_reset": begin dl_reset = new(env, name); return dl_reset; end
+      "dl_rst_n": begin rst_n = new(env, name); return rst_n; end
+      "dl_renumber": begin renumber = new(env, name); return renumber; end
+      "dl_flow_reenable": begin flow_reenable = new(env, name); return flow_reenable; end
       default: return null;
     endcase
   endfunction
