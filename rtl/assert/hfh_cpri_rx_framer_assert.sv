@@ -1,0 +1,112 @@
+// Checks of the CPRI receive framer, bound into every instance.
+module hfh_cpri_rx_framer_assert
+  import hfh_pkg::*;
+#(
+    parameter int unsigned ROW_FIFO_DEPTH = 4,
+    parameter int unsigned DONE_FIFO_DEPTH = 4,
+    localparam int unsigned ROW_PTR_W = $clog2(ROW_FIFO_DEPTH),
+    localparam int unsigned DONE_PTR_W = $clog2(DONE_FIFO_DEPTH)
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              port_active,
+    input logic                              fr_pb_wr_valid,
+    input logic                              pb_fr_wr_ready,
+    input hfh_pool_wr_t                      fr_pb_wr,
+    input logic                              pb_fr_wr_done,
+    input logic            [    ROW_PTR_W:0] row_count_q,
+    input logic            [            1:0] push_wanted,
+    input logic                              push_fits,
+    input logic            [            7:0] push_total_q,
+    input logic            [            7:0] done_total_q,
+    input logic            [   DONE_PTR_W:0] done_count_q,
+    input logic                              done_push,
+    input logic                              done_pop,
+    input logic                              beat_start,
+    input logic                              beat_cont,
+    input logic                              beat_close,
+    input logic                              short_close,
+    input logic                              timeout_close,
+    input logic                              fr_sch_bf_done_valid,
+    input hfh_ul_bf_done_t                   fr_sch_bf_done,
+    input logic            [UL_RING_MAX-1:0] fr_sch_ring_good,
+    input logic            [  UL_RING_W-1:0] cfg_ring_bfs_q
+);
+
+  // ROW FIFO
+  a_row_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_wanted != '0 |-> push_fits)
+  else $error("row FIFO full, the page buffer stalled the framer too long");
+
+  a_row_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_count_q <= (ROW_PTR_W + 1)'(ROW_FIFO_DEPTH));
+
+  // POOL WRITE HANDSHAKE
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fr_pb_wr_valid && !pb_fr_wr_ready |=> fr_pb_wr_valid && $stable(
+      fr_pb_wr
+  ))
+  else $error("row write withdrawn or changed before it was accepted");
+
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pb_fr_wr_done |-> (push_total_q - done_total_q) != '0)
+  else $error("write completion without an outstanding write");
+
+  // BF DONE QUEUE
+  a_done_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_push && !done_pop |-> done_count_q < (DONE_PTR_W + 1)'(DONE_FIFO_DEPTH))
+  else $error("BF done queue overflow");
+
+  a_one_close :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {beat_close && !short_close, short_close, timeout_close}
+  ));
+
+  a_beat_needs_bf :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_start && beat_cont));
+
+  // RING VALID BITS
+  a_done_slot_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fr_sch_bf_done_valid |-> fr_sch_bf_done.ring_idx < cfg_ring_bfs_q);
+
+  a_good_marks_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_active)
+    fr_sch_bf_done_valid && fr_sch_bf_done.good |-> fr_sch_ring_good[fr_sch_bf_done.ring_idx])
+  else $error("good BF reported without its ring slot marked");
+
+endmodule
+
+bind hfh_cpri_rx_framer hfh_cpri_rx_framer_assert #(
+    .ROW_FIFO_DEPTH (ROW_FIFO_DEPTH),
+    .DONE_FIFO_DEPTH(DONE_FIFO_DEPTH)
+) u_assert (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .port_active         (port_active),
+    .fr_pb_wr_valid      (fr_pb_wr_valid),
+    .pb_fr_wr_ready      (pb_fr_wr_ready),
+    .fr_pb_wr            (fr_pb_wr),
+    .pb_fr_wr_done       (pb_fr_wr_done),
+    .row_count_q         (row_count_q),
+    .push_wanted         (push_wanted),
+    .push_fits           (push_fits),
+    .push_total_q        (push_total_q),
+    .done_total_q        (done_total_q),
+    .done_count_q        (done_count_q),
+    .done_push           (done_push),
+    .done_pop            (done_pop),
+    .beat_start          (beat_start),
+    .beat_cont           (beat_cont),
+    .beat_close          (beat_close),
+    .short_close         (short_close),
+    .timeout_close       (timeout_close),
+    .fr_sch_bf_done_valid(fr_sch_bf_done_valid),
+    .fr_sch_bf_done      (fr_sch_bf_done),
+    .fr_sch_ring_good    (fr_sch_ring_good),
+    .cfg_ring_bfs_q      (cfg_ring_bfs_q)
+);

@@ -1,0 +1,684 @@
+// CPRI receive framer for one port, packing each IQ block into the port's uplink ring.
+module hfh_cpri_rx_framer
+  import hfh_pkg::*;
+#(
+    parameter int unsigned PORT            = 0,
+    parameter int unsigned ROW_FIFO_DEPTH  = 4,
+    parameter int unsigned DONE_FIFO_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PCS
+    input logic              pcs_hfh_rx_valid,
+    input logic [BEAT_W-1:0] pcs_hfh_rx_data,
+    input logic              pcs_hfh_rx_bf_start,
+    input logic [   Z_W-1:0] pcs_hfh_rx_z,
+    input logic [   X_W-1:0] pcs_hfh_rx_x,
+    input logic              pcs_hfh_rx_sync,
+
+    // CONFIGURATION
+    /* verilator lint_off UNUSEDSIGNAL */  // transmit fields belong to the mapper
+    input hfh_port_cfg_t regs_port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          regs_ul_stop,
+    input logic          regs_ul_clear,
+    input logic          pb_busy,
+
+    // RING WRITES
+    output logic         fr_pb_wr_valid,
+    input  logic         pb_fr_wr_ready,
+    output hfh_pool_wr_t fr_pb_wr,
+    input  logic         pb_fr_wr_done,
+
+    // SCHEDULER AND DEMAPPER
+    output logic                              fr_sch_bf_done_valid,
+    output hfh_ul_bf_done_t                   fr_sch_bf_done,
+    output logic            [UL_RING_MAX-1:0] fr_sch_ring_good,
+    input  logic                              dm_fr_protect_valid,
+    input  logic            [ UL_BFCNT_W-1:0] dm_fr_protect_count,
+
+    // STATUS AND EVENTS
+    output logic                        fr_regs_rf_start,
+    output logic            [RFN_W-1:0] fr_regs_rfn,
+    output logic                        fr_regs_in_sync,
+    output hfh_global_evt_t             fr_regs_evt
+);
+
+  localparam int unsigned RING_BYTE_W = 16;
+  localparam int unsigned RING_ROW_W = RING_BYTE_W - 5;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned BEAT_IDX_W = 6;
+  localparam int unsigned CHUNK_CNT_W = 5;  // 0 to 16 bytes
+  localparam int unsigned EVT_CNT_W = 3;
+
+  localparam hfh_global_cnt_e EVT_SYNC_LOSS = hfh_global_cnt_e'(5'(GCNT_PORT0_SYNC_LOSS) + 5'(PORT));
+  localparam hfh_global_cnt_e EVT_SEQUENCE = hfh_global_cnt_e'(5'(GCNT_PORT0_SEQUENCE) + 5'(PORT));
+  localparam hfh_global_cnt_e EVT_OVERRUN = hfh_global_cnt_e'(5'(GCNT_PORT0_UL_OVERRUN) + 5'(PORT));
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;   // write count that completes the BF
+    hfh_ul_bf_done_t  done;
+  } done_entry_t;
+
+  // CONFIGURATION DECODE
+  logic                  cfg_enable_q;
+  logic [    MULT_W-1:0] cfg_mult_q;
+  logic [ IQ_BYTE_W-1:0] cfg_iq_bytes_q;
+  logic [           1:0] cfg_first_iq_beat_q;  // beat holding IQ byte 0
+  logic [           3:0] cfg_first_iq_skip_q;  // W0 bytes in that beat
+  logic [ UL_RING_W-1:0] cfg_ring_bfs_q;
+  logic [UL_BFCNT_W-1:0] cfg_overrun_limit_q;
+  logic [    PAGE_W-1:0] cfg_ring_base_q;
+  logic [    MULT_W-1:0] cfg_mult;
+  logic [UL_BFCNT_W-1:0] cfg_overrun_limit;
+  logic                  port_active;
+
+  // The last row of a BF is flushed padded and rewritten when the next BF fills it. For
+  // m = 1 or 2 that padded row reaches two or three slots ahead, so the overrun margin
+  // grows from R-2 to R-3 or R-4 to keep the padding out of the protected slot.
+  always_comb begin
+    cfg_mult = option_mult(regs_port_cfg.option);
+    case (cfg_mult)
+      MULT_W'(1): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'(4);
+      MULT_W'(2): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'(3);
+      default:    cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'(2);
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_enable_q        <= 1'b0;
+      cfg_mult_q          <= MULT_W'(1);
+      cfg_iq_bytes_q      <= IQ_BYTE_W'(15);
+      cfg_first_iq_beat_q <= '0;
+      cfg_first_iq_skip_q <= 4'd1;
+      cfg_ring_bfs_q      <= UL_RING_W'(20);
+      cfg_overrun_limit_q <= '0;
+      cfg_ring_base_q     <= '0;
+    end else begin
+      cfg_enable_q        <= regs_port_cfg.enable && option_valid(regs_port_cfg.option);
+      cfg_mult_q          <= cfg_mult;
+      cfg_iq_bytes_q      <= option_iq_bytes(regs_port_cfg.option);
+      cfg_first_iq_beat_q <= cfg_mult[5:4];
+      cfg_first_iq_skip_q <= cfg_mult[3:0];
+      cfg_ring_bfs_q      <= regs_port_cfg.ul_ring_bfs;
+      cfg_overrun_limit_q <= cfg_overrun_limit;
+      cfg_ring_base_q     <= regs_port_cfg.ul_ring_base;
+    end
+  end
+
+  // Tracking restarts whenever the port is off or the uplink is cleared
+  assign port_active = cfg_enable_q && !regs_ul_clear;
+
+  // INPUT REGISTERS
+  logic              in_valid_q;
+  logic              in_start_q;
+  logic              in_sync_q;
+  logic              in_sync_prev_q;
+  logic [BEAT_W-1:0] in_data_q;
+  logic [   Z_W-1:0] in_z_q;
+  logic [   X_W-1:0] in_x_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q     <= 1'b0;
+      in_start_q     <= 1'b0;
+      in_sync_q      <= 1'b0;
+      in_sync_prev_q <= 1'b0;
+    end else begin
+      in_valid_q     <= pcs_hfh_rx_valid && cfg_enable_q;
+      in_start_q     <= pcs_hfh_rx_bf_start;
+      in_sync_q      <= pcs_hfh_rx_sync && cfg_enable_q;
+      in_sync_prev_q <= in_sync_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pcs_hfh_rx_valid) begin
+      in_data_q <= pcs_hfh_rx_data;
+      in_z_q    <= pcs_hfh_rx_z;
+      in_x_q    <= pcs_hfh_rx_x;
+    end
+  end
+
+  // BF TRACKING
+  logic                              bf_open_q;
+  logic            [ BEAT_IDX_W-1:0] bf_beat_q;  // next beat index
+  logic            [    CYCLE_W-1:0] bf_age_q;
+  logic                              bf_good_q;
+  logic                              bf_write_q;
+  hfh_ul_bf_done_t                   bf_info_q;
+  logic                              stray_seen_q;
+  logic                              have_prev_q;
+  logic            [        Z_W-1:0] expect_z_q;
+  logic            [        X_W-1:0] expect_x_q;
+  logic            [ UL_BFCNT_W-1:0] next_count_q;
+  logic            [  UL_RING_W-1:0] next_slot_q;
+  logic            [RING_BYTE_W-1:0] next_base_q;
+  logic            [RING_BYTE_W-1:0] chunk_ptr_q;  // ring byte of the next IQ byte
+  logic            [      RFN_W-1:0] rfn_q;
+  logic                              rfn_started_q;
+  logic            [  RFN_LOW_W-1:0] bfn_low_q;
+  logic            [        Z_W-1:0] bfn_low_z_q;
+  logic                              bfn_low_valid_q;
+
+  logic                              beat_start;
+  logic                              beat_cont;
+  logic                              beat_stray;
+  logic                              short_close;
+  logic                              timeout_close;
+  logic                              sync_fall;
+  logic                              continuity_ok;
+  logic                              protect_ok;
+  logic                              intake_ok;
+  logic                              start_write;
+  logic            [ UL_BFCNT_W-1:0] protect_distance;
+  logic            [        Z_W-1:0] succ_z;
+  logic            [        X_W-1:0] succ_x;
+  logic            [      RFN_W-1:0] start_rfn;
+  logic                              bfn_load;
+  logic            [  UL_RING_W-1:0] slot_after;
+  logic                              slot_wrap;
+  logic            [ BEAT_IDX_W-1:0] beat_idx;
+  logic                              beat_last;
+  logic                              beat_has_iq;
+  logic                              beat_first_iq;
+  logic                              beat_good;
+  logic                              beat_write;
+  logic            [RING_BYTE_W-1:0] beat_ptr;
+  logic            [CHUNK_CNT_W-1:0] beat_bytes;
+  logic            [            7:0] control_byte;
+
+  assign beat_start = in_valid_q && in_start_q && port_active;
+  assign beat_cont = in_valid_q && !in_start_q && port_active && bf_open_q;
+  assign beat_stray = in_valid_q && !in_start_q && port_active && !bf_open_q;
+  assign short_close = beat_start && bf_open_q;
+  assign timeout_close = bf_open_q && !beat_start && !beat_cont
+                         && (bf_age_q == CYCLE_W'(BF_CYCLES - 1));
+  assign sync_fall = in_sync_prev_q && !in_sync_q;
+  assign control_byte = in_data_q[7:0];
+
+  // Successor of the previous BF, X wraps into Z and Z wraps at 150
+  always_comb begin
+    succ_x = expect_x_q;
+    succ_z = expect_z_q;
+    if (in_x_q == X_W'(RING_BFS - 1)) begin
+      succ_x = '0;
+      succ_z = (in_z_q == Z_W'(Z_COUNT - 1)) ? '0 : in_z_q + Z_W'(1);
+    end else begin
+      succ_x = in_x_q + X_W'(1);
+      succ_z = in_z_q;
+    end
+  end
+
+  assign continuity_ok = !have_prev_q || ((in_z_q == expect_z_q) && (in_x_q == expect_x_q));
+  assign protect_distance = next_count_q - dm_fr_protect_count;
+  assign protect_ok = !dm_fr_protect_valid || (protect_distance <= cfg_overrun_limit_q);
+  assign intake_ok = !regs_ul_stop && !pb_busy;
+  assign start_write = intake_ok && protect_ok;
+
+  // Radio frame number of a starting BF
+  assign bfn_load = bfn_low_valid_q && (in_x_q == X_W'(192)) && (in_z_q == bfn_low_z_q);
+
+  always_comb begin
+    start_rfn = rfn_q;
+    if (bfn_load) begin
+      start_rfn = {control_byte[3:0], bfn_low_q};
+    end else if ((in_z_q == '0) && (in_x_q == '0) && rfn_started_q) begin
+      start_rfn = rfn_q + RFN_W'(1);
+    end
+  end
+
+  assign slot_after = next_slot_q + UL_RING_W'(1);
+  assign slot_wrap  = (slot_after == cfg_ring_bfs_q);
+
+  // Current beat of the open or starting BF
+  always_comb begin
+    beat_idx = beat_start ? '0 : bf_beat_q;
+    beat_last = (beat_idx == BEAT_IDX_W'(cfg_mult_q - MULT_W'(1)));
+    beat_has_iq = (beat_idx >= BEAT_IDX_W'(cfg_first_iq_beat_q));
+    beat_first_iq = (beat_idx == BEAT_IDX_W'(cfg_first_iq_beat_q));
+    beat_bytes = beat_first_iq ? CHUNK_CNT_W'(16) - CHUNK_CNT_W'(cfg_first_iq_skip_q)
+                               : CHUNK_CNT_W'(16);
+    beat_ptr = beat_start ? next_base_q : chunk_ptr_q;
+    beat_good = beat_start ? (start_write && continuity_ok && in_sync_q)
+                           : (bf_good_q && in_sync_q && !regs_ul_stop && !pb_busy);
+    beat_write = beat_start ? start_write : (bf_write_q && intake_ok);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_open_q    <= 1'b0;
+      bf_beat_q    <= '0;
+      bf_age_q     <= '0;
+      bf_good_q    <= 1'b0;
+      bf_write_q   <= 1'b0;
+      bf_info_q    <= '0;
+      stray_seen_q <= 1'b0;
+      have_prev_q  <= 1'b0;
+      expect_z_q   <= '0;
+      expect_x_q   <= '0;
+      next_count_q <= '0;
+      next_slot_q  <= '0;
+      next_base_q  <= '0;
+      chunk_ptr_q  <= '0;
+    end else if (!port_active) begin
+      bf_open_q    <= 1'b0;
+      bf_beat_q    <= '0;
+      bf_age_q     <= '0;
+      bf_good_q    <= 1'b0;
+      bf_write_q   <= 1'b0;
+      stray_seen_q <= 1'b0;
+      have_prev_q  <= 1'b0;
+      next_count_q <= '0;
+      next_slot_q  <= '0;
+      next_base_q  <= '0;
+      chunk_ptr_q  <= '0;
+    end else begin
+      if (beat_start) begin
+        bf_open_q          <= !beat_last;
+        bf_beat_q          <= BEAT_IDX_W'(1);
+        bf_age_q           <= '0;
+        bf_good_q          <= beat_good;
+        bf_write_q         <= beat_write;
+        bf_info_q.port     <= PORT_W'(PORT);
+        bf_info_q.good     <= 1'b0;
+        bf_info_q.ring_idx <= next_slot_q;
+        bf_info_q.bf_count <= next_count_q;
+        bf_info_q.rfn      <= start_rfn[RFN_LOW_W-1:0];
+        bf_info_q.z        <= in_z_q;
+        bf_info_q.x        <= in_x_q;
+        stray_seen_q       <= 1'b0;
+        have_prev_q        <= 1'b1;
+        expect_z_q         <= succ_z;
+        expect_x_q         <= succ_x;
+        next_count_q       <= next_count_q + UL_BFCNT_W'(1);
+        next_slot_q        <= slot_wrap ? '0 : slot_after;
+        next_base_q        <= slot_wrap ? '0 : next_base_q + RING_BYTE_W'(cfg_iq_bytes_q);
+        chunk_ptr_q        <= next_base_q + (beat_has_iq ? RING_BYTE_W'(beat_bytes) : '0);
+      end else if (beat_cont) begin
+        bf_open_q  <= !beat_last;
+        bf_beat_q  <= bf_beat_q + BEAT_IDX_W'(1);
+        bf_age_q   <= bf_age_q + CYCLE_W'(1);
+        bf_good_q  <= beat_good;
+        bf_write_q <= beat_write;
+        if (beat_has_iq) begin
+          chunk_ptr_q <= chunk_ptr_q + RING_BYTE_W'(beat_bytes);
+        end
+      end else if (timeout_close) begin
+        bf_open_q <= 1'b0;
+      end else if (bf_open_q) begin
+        bf_age_q   <= bf_age_q + CYCLE_W'(1);
+        bf_good_q  <= bf_good_q && in_sync_q && intake_ok;
+        bf_write_q <= bf_write_q && intake_ok;
+      end
+
+      if (beat_stray) begin
+        stray_seen_q <= 1'b1;
+      end
+
+      // A fall of sync is counted on its own, so the BF after it is not checked
+      if (sync_fall) begin
+        have_prev_q <= 1'b0;
+      end
+    end
+  end
+
+  // RADIO FRAME NUMBER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfn_q           <= '0;
+      rfn_started_q   <= 1'b0;
+      bfn_low_q       <= '0;
+      bfn_low_z_q     <= '0;
+      bfn_low_valid_q <= 1'b0;
+    end else if (!cfg_enable_q) begin
+      rfn_q           <= '0;
+      rfn_started_q   <= 1'b0;
+      bfn_low_valid_q <= 1'b0;
+    end else begin
+      if (in_valid_q && in_start_q) begin
+        rfn_q         <= start_rfn;
+        rfn_started_q <= 1'b1;
+        if ((in_x_q == X_W'(128)) && in_sync_q) begin
+          bfn_low_q       <= control_byte;
+          bfn_low_z_q     <= in_z_q;
+          bfn_low_valid_q <= 1'b1;
+        end else if (in_x_q == X_W'(192)) begin
+          bfn_low_valid_q <= 1'b0;
+        end
+      end
+      if (sync_fall) begin
+        bfn_low_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_regs_rf_start <= 1'b0;
+    end else begin
+      fr_regs_rf_start <= cfg_enable_q && in_valid_q && in_start_q
+                          && (in_z_q == '0) && (in_x_q == '0);
+    end
+  end
+
+  assign fr_regs_rfn = rfn_q;
+  assign fr_regs_in_sync = in_sync_q;
+
+  // CHUNK STAGE
+  logic                              chunk_valid_q;
+  logic                              chunk_last_q;
+  logic                              chunk_write_q;
+  logic            [CHUNK_CNT_W-1:0] chunk_bytes_q;
+  logic            [RING_BYTE_W-1:0] chunk_ptr_s2_q;
+  logic            [     BEAT_W-1:0] chunk_data_q;
+  logic                              close_valid_q;
+  logic                              close_good_q;
+  hfh_ul_bf_done_t                   close_info_q;
+  logic            [     BEAT_W-1:0] beat_aligned;
+  logic                              beat_chunk;
+  logic                              beat_close;
+
+  assign beat_chunk   = (beat_start || beat_cont) && beat_has_iq;
+  assign beat_close   = (beat_start || beat_cont) && beat_last;
+  assign beat_aligned = beat_first_iq ? (in_data_q >> {cfg_first_iq_skip_q, 3'b000}) : in_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_valid_q  <= 1'b0;
+      chunk_last_q   <= 1'b0;
+      chunk_write_q  <= 1'b0;
+      chunk_bytes_q  <= '0;
+      chunk_ptr_s2_q <= '0;
+      close_valid_q  <= 1'b0;
+      close_good_q   <= 1'b0;
+      close_info_q   <= '0;
+    end else begin
+      chunk_valid_q <= beat_chunk;
+      chunk_last_q  <= beat_close;
+      close_valid_q <= beat_close || short_close || timeout_close;
+      if (beat_chunk) begin
+        chunk_write_q  <= beat_write;
+        chunk_bytes_q  <= beat_bytes;
+        chunk_ptr_s2_q <= beat_ptr;
+      end
+
+      // A BF cut short or left unfinished is closed as not good
+      if (short_close || timeout_close) begin
+        close_good_q <= 1'b0;
+        close_info_q <= bf_info_q;
+      end else if (beat_close) begin
+        close_good_q <= beat_good;
+        close_info_q <= bf_info_q;
+        if (beat_start) begin
+          close_info_q.port     <= PORT_W'(PORT);
+          close_info_q.ring_idx <= next_slot_q;
+          close_info_q.bf_count <= next_count_q;
+          close_info_q.rfn      <= start_rfn[RFN_LOW_W-1:0];
+          close_info_q.z        <= in_z_q;
+          close_info_q.x        <= in_x_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_chunk) begin
+      chunk_data_q <= beat_aligned;
+    end
+  end
+
+  // ROW ASSEMBLY
+  logic         [               ROW_W-1:0] row_acc_q;
+  logic         [          RING_ROW_W-1:0] row_acc_idx_q;
+  logic                                    row_overflow_q;
+  logic         [                     4:0] place_pos;
+  logic         [          RING_ROW_W-1:0] place_row;
+  logic         [                     5:0] place_end;
+  logic                                    place_complete;
+  logic         [               ROW_W-1:0] place_base;
+  logic         [        ROW_W+BEAT_W-1:0] place_data;
+  logic         [          BEAT_BYTES-1:0] chunk_mask;
+  logic         [ROW_BYTES+BEAT_BYTES-1:0] place_mask;
+  logic         [        ROW_W+BEAT_W-1:0] place_window;
+  logic         [               ROW_W-1:0] acc_next;
+  logic         [          RING_ROW_W-1:0] acc_idx_next;
+  logic                                    push_full;
+  logic                                    push_flush;
+  hfh_pool_wr_t                            push_full_row;
+  hfh_pool_wr_t                            push_flush_row;
+  logic         [                     1:0] push_count;
+  logic                                    push_fits;
+  logic         [          RING_ROW_W-1:0] flush_row;
+
+  assign place_pos = chunk_ptr_s2_q[4:0];
+  assign place_row = chunk_ptr_s2_q[RING_BYTE_W-1:5];
+  assign place_end = {1'b0, place_pos} + 6'(chunk_bytes_q);
+  assign place_complete = place_end[5];
+
+  // Bytes of another row are never carried into this one
+  assign place_base = (place_row == row_acc_idx_q) ? row_acc_q : '0;
+  assign place_data = (ROW_W + BEAT_W)'(chunk_data_q) << {place_pos, 3'b000};
+  assign chunk_mask = ~({BEAT_BYTES{1'b1}} << chunk_bytes_q);
+  assign place_mask = (ROW_BYTES + BEAT_BYTES)'(chunk_mask) << place_pos;
+
+  always_comb begin
+    for (int b = 0; b < ROW_BYTES + BEAT_BYTES; b++) begin
+      if (place_mask[b]) begin
+        place_window[8*b+:8] = place_data[8*b+:8];
+      end else if (b < ROW_BYTES) begin
+        place_window[8*b+:8] = place_base[8*b+:8];
+      end else begin
+        place_window[8*b+:8] = 8'h00;
+      end
+    end
+  end
+
+  assign acc_next = place_complete ? ROW_W'(place_window[ROW_W+:BEAT_W]) : place_window[ROW_W-1:0];
+  assign acc_idx_next = place_complete ? place_row + RING_ROW_W'(1) : place_row;
+  assign flush_row = acc_idx_next;
+
+  assign push_full = chunk_valid_q && chunk_write_q && place_complete;
+  assign push_flush = chunk_valid_q && chunk_write_q && chunk_last_q && (place_end[4:0] != '0);
+
+  always_comb begin
+    push_full_row.addr.page  = cfg_ring_base_q + PAGE_W'(place_row[RING_ROW_W-1:3]);
+    push_full_row.addr.row   = place_row[2:0];
+    push_full_row.data       = place_window[ROW_W-1:0];
+    push_flush_row.addr.page = cfg_ring_base_q + PAGE_W'(flush_row[RING_ROW_W-1:3]);
+    push_flush_row.addr.row  = flush_row[2:0];
+    push_flush_row.data      = acc_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_acc_idx_q <= '1;
+    end else if (chunk_valid_q) begin
+      row_acc_idx_q <= acc_idx_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_valid_q) begin
+      row_acc_q <= acc_next;
+    end
+  end
+
+  // ROW FIFO
+  localparam int unsigned ROW_PTR_W = $clog2(ROW_FIFO_DEPTH);
+
+  hfh_pool_wr_t                 row_fifo_q      [ROW_FIFO_DEPTH];
+  logic         [ROW_PTR_W-1:0] row_wr_ptr_q;
+  logic         [ROW_PTR_W-1:0] row_rd_ptr_q;
+  logic         [  ROW_PTR_W:0] row_count_q;
+  logic                         row_pop;
+  logic         [  ROW_PTR_W:0] row_free;
+  logic         [          1:0] push_wanted;
+  logic         [    TAG_W-1:0] push_total_q;
+  logic         [    TAG_W-1:0] push_total_next;
+  logic         [    TAG_W-1:0] done_total_q;
+
+  assign push_wanted = 2'(push_full) + 2'(push_flush);
+  assign row_pop = fr_pb_wr_valid && pb_fr_wr_ready;
+  assign row_free = (ROW_PTR_W + 1)'(ROW_FIFO_DEPTH) - row_count_q;
+
+  // A full FIFO drops the rows and the BF is reported not good
+  assign push_fits = (row_free >= (ROW_PTR_W + 1)'(push_wanted));
+  assign push_count = push_fits ? push_wanted : 2'd0;
+  assign push_total_next = push_total_q + TAG_W'(push_count);
+
+  always_ff @(posedge clk) begin
+    if (push_fits && push_full) begin
+      row_fifo_q[row_wr_ptr_q] <= push_full_row;
+    end
+    if (push_fits && push_flush) begin
+      row_fifo_q[row_wr_ptr_q+ROW_PTR_W'(push_full)] <= push_flush_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_wr_ptr_q   <= '0;
+      row_rd_ptr_q   <= '0;
+      row_count_q    <= '0;
+      push_total_q   <= '0;
+      done_total_q   <= '0;
+      row_overflow_q <= 1'b0;
+    end else begin
+      row_wr_ptr_q <= row_wr_ptr_q + ROW_PTR_W'(push_count);
+      row_rd_ptr_q <= row_rd_ptr_q + ROW_PTR_W'(row_pop);
+      row_count_q  <= row_count_q + (ROW_PTR_W + 1)'(push_count) - (ROW_PTR_W + 1)'(row_pop);
+      push_total_q <= push_total_next;
+      if (pb_fr_wr_done) begin
+        done_total_q <= done_total_q + TAG_W'(1);
+      end
+      if (close_valid_q) begin
+        row_overflow_q <= 1'b0;
+      end else if (!push_fits) begin
+        row_overflow_q <= 1'b1;
+      end
+    end
+  end
+
+  assign fr_pb_wr_valid = (row_count_q != '0);
+  assign fr_pb_wr = row_fifo_q[row_rd_ptr_q];
+
+  // BF DONE QUEUE
+  localparam int unsigned DONE_PTR_W = $clog2(DONE_FIFO_DEPTH);
+
+  done_entry_t                  done_fifo_q     [DONE_FIFO_DEPTH];
+  logic        [DONE_PTR_W-1:0] done_wr_ptr_q;
+  logic        [DONE_PTR_W-1:0] done_rd_ptr_q;
+  logic        [  DONE_PTR_W:0] done_count_q;
+  done_entry_t                  done_push_entry;
+  done_entry_t                  done_head;
+  logic                         done_push;
+  logic                         done_pop;
+  logic        [     TAG_W-1:0] done_distance;
+  logic                         overflow_now;
+
+  assign overflow_now = !push_fits || row_overflow_q;
+  assign done_push = close_valid_q && port_active;
+
+  always_comb begin
+    done_push_entry           = '0;
+    done_push_entry.tag       = push_total_next;
+    done_push_entry.done      = close_info_q;
+    done_push_entry.done.good = close_good_q && !overflow_now && !pb_busy;
+  end
+
+  assign done_head = done_fifo_q[done_rd_ptr_q];
+  assign done_distance = done_total_q - done_head.tag;
+  assign done_pop = (done_count_q != '0) && !done_distance[TAG_W-1];
+
+  always_ff @(posedge clk) begin
+    if (done_push) begin
+      done_fifo_q[done_wr_ptr_q] <= done_push_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_wr_ptr_q <= '0;
+      done_rd_ptr_q <= '0;
+      done_count_q  <= '0;
+    end else if (!port_active) begin
+      done_wr_ptr_q <= '0;
+      done_rd_ptr_q <= '0;
+      done_count_q  <= '0;
+    end else begin
+      done_wr_ptr_q <= done_wr_ptr_q + DONE_PTR_W'(done_push);
+      done_rd_ptr_q <= done_rd_ptr_q + DONE_PTR_W'(done_pop);
+      done_count_q  <= done_count_q + (DONE_PTR_W + 1)'(done_push) - (DONE_PTR_W + 1)'(done_pop);
+    end
+  end
+
+  // SCHEDULER OUTPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_sch_bf_done_valid <= 1'b0;
+      fr_sch_bf_done       <= '0;
+      fr_sch_ring_good     <= '0;
+    end else if (!port_active) begin
+      fr_sch_bf_done_valid <= 1'b0;
+      fr_sch_ring_good     <= '0;
+    end else begin
+      fr_sch_bf_done_valid <= done_pop;
+      if (done_pop) begin
+        fr_sch_bf_done <= done_head.done;
+        if (done_head.done.good) begin
+          fr_sch_ring_good[done_head.done.ring_idx] <= 1'b1;
+        end
+      end
+      if (beat_start) begin
+        fr_sch_ring_good[next_slot_q] <= 1'b0;
+      end
+    end
+  end
+
+  // FAULT EVENTS
+  logic [EVT_CNT_W-1:0] evt_sync_q;
+  logic [EVT_CNT_W-1:0] evt_seq_q;
+  logic [EVT_CNT_W-1:0] evt_overrun_q;
+  logic                 evt_seq_now;
+  logic                 evt_overrun_now;
+  logic                 send_sync;
+  logic                 send_seq;
+  logic                 send_overrun;
+
+  assign evt_seq_now = (beat_start && !continuity_ok) || short_close || timeout_close
+                       || (beat_stray && !stray_seen_q);
+  assign evt_overrun_now = (beat_start && intake_ok && !protect_ok)
+                           || (chunk_valid_q && chunk_write_q && !push_fits);
+  assign send_sync = (evt_sync_q != '0);
+  assign send_seq = !send_sync && (evt_seq_q != '0);
+  assign send_overrun = !send_sync && !send_seq && (evt_overrun_q != '0);
+
+  function automatic logic [EVT_CNT_W-1:0] evt_next(input logic [EVT_CNT_W-1:0] count,
+                                                    input logic add, input logic sub);
+    logic [EVT_CNT_W-1:0] value;
+    value = count - EVT_CNT_W'(sub);
+    if (add && (value != '1)) begin
+      value = value + EVT_CNT_W'(1);
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_sync_q    <= '0;
+      evt_seq_q     <= '0;
+      evt_overrun_q <= '0;
+      fr_regs_evt   <= '0;
+    end else begin
+      evt_sync_q        <= evt_next(evt_sync_q, sync_fall, send_sync);
+      evt_seq_q         <= evt_next(evt_seq_q, evt_seq_now, send_seq);
+      evt_overrun_q     <= evt_next(evt_overrun_q, evt_overrun_now, send_overrun);
+      fr_regs_evt.valid <= send_sync || send_seq || send_overrun;
+      fr_regs_evt.id    <= send_sync ? EVT_SYNC_LOSS : (send_seq ? EVT_SEQUENCE : EVT_OVERRUN);
+    end
+  end
+
+endmodule
