@@ -1,0 +1,5 @@
+rtl/hfh_pkg.sv
+rtl/hfh_ul_demapper_lane.sv
+rtl/hfh_ul_demapper_appender.sv
+rtl/hfh_ul_demapper.sv
+dv/unit/ul_demapper/tb.sv
