@@ -19,7 +19,10 @@ def parse_int(text):
 
 
 def decode(capture):
-    command = ["tshark", "-r", capture, "-T", "fields", "-E", "separator=\t",
+    # With per-type decoding on, tshark 4.4 does not step over a vendor-specific
+    # payload and reads the next header inside it, so only the common header is decoded.
+    command = ["tshark", "-o", "ecpri.ecpripref.msg.decoding:FALSE", "-r", capture,
+               "-T", "fields", "-E", "separator=\t",
                "-E", "occurrence=a", "-E", "aggregator=,", "-e", "frame.number"]
     for field in FIELDS:
         command += ["-e", f"ecpri.{field}"]

@@ -4,6 +4,7 @@ class hfh_apb_driver;
   int unsigned       wait_limit = 2000;  // cycles of PREADY low before an error
   int unsigned       transfers;
   int unsigned       max_wait;
+  bit                active;  // a transfer owns the bus or waits for it
 
   function new(virtual hfh_top_if vif);
     this.vif = vif;
@@ -18,12 +19,14 @@ class hfh_apb_driver;
     vif.apb_hfh_pwdata = '0;
   endfunction
 
-  // The setup phase is driven at the next falling edge, so a caller that sits
-  // just after a falling edge gets its setup phase in the following cycle.
+  // The setup phase is driven at the next falling edge. A transfer returns as
+  // soon as its completing edge is known, so a following call gets its setup
+  // phase in the very next cycle; otherwise the bus goes idle at that edge.
   task automatic transfer(input bit write, input bit [APB_ADDR_W-1:0] address,
                           input bit [APB_DATA_W-1:0] wdata,
                           output bit [APB_DATA_W-1:0] rdata, output bit slverr);
     int unsigned waits;
+    active = 1'b1;
     bus.get(1);
 
     // SETUP
@@ -59,9 +62,14 @@ class hfh_apb_driver;
     if (waits > max_wait) max_wait = waits;
     transfers++;
 
-    @(negedge vif.clk);
-    idle();
+    active = 1'b0;
     bus.put(1);
+    fork
+      begin
+        @(negedge vif.clk);
+        if (!active) idle();
+      end
+    join_none
   endtask
 
   task automatic write(input bit [APB_ADDR_W-1:0] address, input bit [APB_DATA_W-1:0] data,

@@ -95,17 +95,27 @@ class hfh_env;
   endtask
 
   // RESET
-  // rst_n falls and rises at falling clock edges, so the first rising edge
-  // with rst_n high is the cycle after the returning wait.
-  task automatic reset_dut(int unsigned cycles = 8);
+  // rst_n falls and rises at falling clock edges. With access_at_release an
+  // APB read of ID has its setup phase in the first cycle with rst_n high.
+  task automatic reset_dut(int unsigned cycles = 8, bit access_at_release = 1'b0);
     @(negedge vif.clk);
     vif.rst_n = 1'b0;
     foreach (components[i]) components[i].reset();
     cfg.set_defaults();
     ul_model.reset();
     ul_scoreboard.reset();
-    regs.ctrl = 0;
-    wait_cycles(cycles);
+    regs.reset();
+    wait_cycles(cycles - 1);
+    if (access_at_release)
+      fork
+        begin
+          bit [31:0] value;
+          regs.read(HFH_ID, value);
+          if (value != HFH_ID_VALUE)
+            hfh_log::error($sformatf("ID read at the end of reset returns 0x%08x", value));
+        end
+      join_none
+    @(negedge vif.clk);
     vif.rst_n = 1'b1;
   endtask
 

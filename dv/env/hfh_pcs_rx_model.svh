@@ -28,6 +28,9 @@ endclass
 
 virtual class hfh_bf_listener;
   pure virtual function void bf_done(hfh_cpri_bf bf);
+
+  virtual function void sync_changed(int unsigned port, bit sync);
+  endfunction
 endclass
 
 // STANDARD SUCCESSOR
@@ -62,6 +65,7 @@ class hfh_pcs_rx_model extends hfh_component;
 
   // LINE STATE
   bit                sync;
+  bit                sync_driven;  // level on the pin, to notify changes
   bit [RFN_W-1:0]    rfn;  // numbering of the next BF window
   bit [Z_W-1:0]      z;
   bit [X_W-1:0]      x;
@@ -252,6 +256,8 @@ class hfh_pcs_rx_model extends hfh_component;
     vif.pcs_hfh_rx_z[port] = start_z;
     vif.pcs_hfh_rx_x[port] = start_x;
     vif.pcs_hfh_rx_sync[port] = sync;
+    if (sync != sync_driven) foreach (listeners[i]) listeners[i].sync_changed(port, sync);
+    sync_driven = sync;
   endfunction
 
   virtual function void report();

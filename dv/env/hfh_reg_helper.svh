@@ -5,6 +5,10 @@ class hfh_reg_helper;
   hfh_ul_model      ul_model;
   hfh_ul_scoreboard ul_scoreboard;
   bit [31:0]        ctrl;  // last value written to CTRL
+  int unsigned      ul_copy;  // TABLE_STATUS.UL_COPY as last seen
+  int unsigned      dl_copy;
+  bit               port_on[NUM_PORTS];  // ENABLE as written to the hardware
+  bit               ul_flow_on[NUM_FLOWS];
   int unsigned      poll_limit = 20_000;
 
   function new(hfh_apb_driver apb, hfh_cfg cfg);
@@ -41,6 +45,15 @@ class hfh_reg_helper;
     poll(HFH_STATUS, HFH_STATUS_POOL_BUSY_MASK, 0, "page buffer initialization");
   endtask
 
+  // rst_n: the hardware is back at its reset values
+  function void reset();
+    ctrl = 0;
+    ul_copy = 0;
+    dl_copy = 0;
+    foreach (port_on[p]) port_on[p] = 1'b0;
+    foreach (ul_flow_on[f]) ul_flow_on[f] = 1'b0;
+  endfunction
+
   task automatic write_ctrl(bit [31:0] value);
     ctrl = value;
     write(HFH_CTRL, value);
@@ -73,14 +86,20 @@ class hfh_reg_helper;
   task automatic write_port(int unsigned port);
     hfh_port_cfg_t value;
     value = cfg.port[port];
-    write(HFH_UL_RING(port), (32'(value.ul_ring_base) << HFH_UL_RING_BASE_SHIFT) |
-                             (32'(value.ul_ring_bfs) << HFH_UL_RING_BFS_SHIFT));
+
+    // The ring is locked while the port is enabled
+    if (!port_on[port])
+      write(HFH_UL_RING(port), (32'(value.ul_ring_base) << HFH_UL_RING_BASE_SHIFT) |
+                               (32'(value.ul_ring_bfs) << HFH_UL_RING_BFS_SHIFT));
     write(HFH_TX_OFFSET(port), 32'(value.tx_offset));
     write(HFH_SUBCHANNEL2(port), value.subchannel2);
     write(HFH_PORT_CTRL(port), (32'(value.enable) << HFH_PORT_CTRL_ENABLE_SHIFT) |
                                (32'(value.option) << HFH_PORT_CTRL_OPTION_SHIFT));
-    cfg.port_enabled_at[port] = hfh_log::cycle;
-    if (value.enable && ul_model != null) ul_model.port_enabled(port, hfh_log::cycle);
+    if (value.enable && !port_on[port]) begin
+      cfg.port_enabled_at[port] = hfh_log::cycle;
+      if (ul_model != null) ul_model.port_enabled(port, hfh_log::cycle);
+    end
+    port_on[port] = value.enable;
   endtask
 
   // Ring R BFs of a port at a page, R*m a multiple of 32
@@ -127,11 +146,16 @@ class hfh_reg_helper;
   task automatic write_ul_flow(int unsigned flow);
     hfh_ul_flow_cfg_t value;
     value = cfg.ul_flow[flow];
-    write(HFH_UL_BUDGET(flow), 32'(value.budget));
+
+    // The budget is locked and the format may only toggle ENABLE while enabled
+    if (!ul_flow_on[flow]) write(HFH_UL_BUDGET(flow), 32'(value.budget));
     write(HFH_UL_FLOW(flow), flow_format(value.enable, value.compressed, value.port, value.width,
                                          value.n_log2, value.samples));
-    cfg.ul_flow_enabled_at[flow] = hfh_log::cycle;
-    if (value.enable && ul_scoreboard != null) ul_scoreboard.flow_enabled(flow);
+    if (value.enable && !ul_flow_on[flow]) begin
+      cfg.ul_flow_enabled_at[flow] = hfh_log::cycle;
+      if (ul_scoreboard != null) ul_scoreboard.flow_enabled(flow);
+    end
+    ul_flow_on[flow] = value.enable;
   endtask
 
   task automatic disable_ul_flow(int unsigned flow);
@@ -166,25 +190,50 @@ class hfh_reg_helper;
     end
   endtask
 
-  // Request a switch to the copy just written and wait for the check, returns
-  // the refused flag. The uplink model learns when each port may flip.
-  task automatic ul_switch(int unsigned copy, output bit refused);
+  // The copy software may write next
+  function hfh_table ul_inactive_table();
+    return cfg.ul_table[ul_copy ^ 1];
+  endfunction
+
+  // Write the inactive copy, request the switch and wait until the hardware
+  // accepts or refuses it. Ports flip later, at their own radio frame boundary.
+  task automatic ul_switch(output bit refused);
     bit [31:0] status;
+    int unsigned target;
     longint unsigned requested;
-    write_table(1'b0, copy);
+    target = ul_copy ^ 1;
+    write_table(1'b0, target);
     requested = hfh_log::cycle;
     write(HFH_CTRL, ctrl | HFH_CTRL_UL_SWITCH_MASK);
-    poll(HFH_TABLE_STATUS, HFH_TABLE_STATUS_UL_BUSY_MASK, 0, "uplink table check");
-    read(HFH_TABLE_STATUS, status);
-    refused = (status & HFH_TABLE_STATUS_UL_REFUSED_MASK) != 0;
-    if (!refused && ul_model != null) ul_model.ul_switch(copy, requested, hfh_log::cycle);
+    refused = 1'b0;
+    for (int unsigned i = 0; i < poll_limit; i++) begin
+      read(HFH_TABLE_STATUS, status);
+      if (((status & HFH_TABLE_STATUS_UL_COPY_MASK) >> HFH_TABLE_STATUS_UL_COPY_SHIFT) == target) begin
+        ul_copy = target;
+        if (ul_model != null) ul_model.ul_switch(target, requested, hfh_log::cycle);
+        return;
+      end
+      if ((status & HFH_TABLE_STATUS_UL_BUSY_MASK) == 0 &&
+          (status & HFH_TABLE_STATUS_UL_REFUSED_MASK) != 0) begin
+        refused = 1'b1;
+        return;
+      end
+    end
+    hfh_log::error($sformatf("uplink switch neither accepted nor refused, TABLE_STATUS 0x%08x",
+                             status));
   endtask
 
-  // First configuration of a copy while no traffic runs, both copies alike
-  task automatic ul_table_initial(int unsigned copy);
+  task automatic ul_wait_switched();
+    poll(HFH_TABLE_STATUS, HFH_TABLE_STATUS_UL_BUSY_MASK | HFH_TABLE_STATUS_UL_PORT_PENDING_MASK,
+         0, "uplink table switch on every port");
+  endtask
+
+  // Table of a quiet block: every port flips at once
+  task automatic ul_table_initial();
     bit refused;
-    ul_switch(copy, refused);
+    ul_switch(refused);
     if (refused) hfh_log::error("initial uplink table refused");
+    ul_wait_switched();
   endtask
 
   // COUNTERS

@@ -49,6 +49,7 @@ class hfh_ul_model extends hfh_bf_listener;
   bit              bfn_low_seen[NUM_PORTS];
   bit [Z_W-1:0]    bfn_low_z[NUM_PORTS];
   longint unsigned rfn_known_from[NUM_PORTS];  // first BF index with a decoded rfn
+  bit              port_sync[NUM_PORTS];
   longint unsigned unsure_until[NUM_PORTS];  // BFs starting before this are unsure
   bit              intake_stopped;
   int unsigned     active_copy[NUM_PORTS];
@@ -119,14 +120,30 @@ class hfh_ul_model extends hfh_bf_listener;
     foreach (unsure_until[p]) unsure_until[p] = cycle + unsure_margin;
   endfunction
 
-  // Table switch accepted by the hardware, flips at each port's next radio frame
+  // Table switch accepted by the hardware. A disabled or unsynchronized port
+  // flips at once, the others at their next received radio frame start.
   function void ul_switch(int unsigned copy, longint unsigned requested,
                           longint unsigned accepted);
     foreach (switch_armed[p]) begin
+      if (!cfg.port[p].enable || !port_sync[p]) begin
+        active_copy[p] = copy;
+        switch_armed[p] = 1'b0;
+        flips[p]++;
+        continue;
+      end
       switch_armed[p] = 1'b1;
       switch_copy[p] = copy;
       switch_requested_at[p] = requested;
       switch_armed_at[p] = accepted;
+    end
+  endfunction
+
+  virtual function void sync_changed(int unsigned port, bit sync);
+    port_sync[port] = sync;
+    if (!sync && switch_armed[port]) begin
+      active_copy[port] = switch_copy[port];
+      switch_armed[port] = 1'b0;
+      flips[port]++;
     end
   endfunction
 

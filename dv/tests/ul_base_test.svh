@@ -27,7 +27,7 @@ class ul_base_test extends hfh_base_test;
     env.regs.write_eth();
   endtask
 
-  task automatic setup_port(int unsigned port, int unsigned option, int unsigned ring_least = 24);
+  task automatic setup_port(int unsigned port, int unsigned option, int unsigned ring_least = 20);
     int unsigned bfs;
     bfs = hfh_reg_helper::ring_bfs(option, ring_least);
     env.regs.set_port(port, option, next_ring_page, bfs);
@@ -41,15 +41,73 @@ class ul_base_test extends hfh_base_test;
     env.regs.write_ul_flow(flow);
   endtask
 
-  // Packed table of the given flows in order on their own ports, in copy 0
+  // Packed table of the given flows in order on their own ports
   task automatic setup_packed_table(int unsigned flows[$]);
     hfh_table table_copy;
-    table_copy = env.cfg.ul_table[0];
+    table_copy = env.regs.ul_inactive_table();
     table_copy.clear();
     foreach (table_copy.packed_port[p]) table_copy.packed_port[p] = 1'b1;
     foreach (flows[i]) table_copy.add(env.cfg.ul_flow[flows[i]].port, flows[i]);
-    env.regs.ul_table_initial(0);
+    env.regs.ul_table_initial();
   endtask
+
+  // Enabled flows of every port into the inactive copy, flexible where asked
+  function automatic void fill_table(hfh_table table_copy, bit [NUM_PORTS-1:0] flexible);
+    table_copy.clear();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      int unsigned flows[$];
+      for (int unsigned flow = 0; flow < NUM_FLOWS; flow++)
+        if (env.cfg.ul_flow[flow].enable && env.cfg.ul_flow[flow].port == port)
+          flows.push_back(flow);
+      if (flexible[port]) begin
+        place_flexible(table_copy, port, flows);
+      end else begin
+        table_copy.packed_port[port] = 1'b1;
+        foreach (flows[i]) table_copy.add(port, flows[i]);
+      end
+    end
+  endfunction
+
+  task automatic setup_table(bit [NUM_PORTS-1:0] flexible);
+    fill_table(env.regs.ul_inactive_table(), flexible);
+    env.regs.ul_table_initial();
+  endtask
+
+  // Flows first, first+1, ... on a port, all alike
+  task automatic setup_flows(int unsigned port, int unsigned first, int unsigned count,
+                             int unsigned width, int unsigned samples, int unsigned n_log2,
+                             int unsigned budget = 255);
+    for (int unsigned flow = first; flow < first + count; flow++)
+      setup_flow(flow, port, width, samples, n_log2, budget);
+  endtask
+
+  // Random flows that fit a port's IQ block, returns the next free flow number
+  task automatic setup_random_flows(int unsigned port, int unsigned first, int unsigned count,
+                                    int unsigned max_n_log2, output int unsigned next);
+    int unsigned capacity;
+    int unsigned share;
+    capacity = 120 * option_mult(env.cfg.port[port].option);
+    share = capacity / count;
+    next = first;
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned width;
+      int unsigned samples;
+      width = env.rng.range(8, 20);
+      if (2 * width > share) width = share / 2;
+      if (width < 8) break;
+      samples = env.rng.range(1, share / (2 * width));
+      while (samples > 1 && data_bytes(width, samples, max_n_log2) + 12 >
+             env.cfg.eth.max_data_field)
+        samples--;
+      setup_flow(next, port, width, samples, env.rng.range(0, max_n_log2));
+      next++;
+    end
+  endtask
+
+  static function int unsigned data_bytes(int unsigned width, int unsigned samples,
+                                          int unsigned n_log2);
+    return (2 * width * samples * (1 << n_log2) + 7) / 8;
+  endfunction
 
   // Fill a port's IQ block with the flows' containers at random even gaps, flexible
   function automatic void place_flexible(hfh_table table_copy, int unsigned port,

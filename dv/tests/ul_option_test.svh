@@ -7,6 +7,11 @@ class ul_option_test extends ul_base_test;
     this.option = option;
   endfunction
 
+  static function int unsigned message_bytes(int unsigned width, int unsigned samples,
+                                            int unsigned n_log2);
+    return ECPRI_HDR_BYTES + MSG_HDR_BYTES + (2 * width * samples * (1 << n_log2) + 7) / 8;
+  endfunction
+
   virtual task body();
     int unsigned flow;
     int unsigned width;
@@ -14,6 +19,7 @@ class ul_option_test extends ul_base_test;
     int unsigned n_log2;
     int unsigned capacity;
     int unsigned flows[$];
+    int unsigned max_data_field;
 
     // Flow that fits the IQ block
     capacity = 120 * option_mult(OPTION_W'(option));
@@ -21,19 +27,26 @@ class ul_option_test extends ul_base_test;
     width = env.rng.range(8, 20);
     samples = env.rng.range(1, capacity / (2 * width));
     n_log2 = env.rng.range(0, 4);
-    hfh_log::info($sformatf("option %0d flow %0d w %0d k %0d N %0d", option, flow, width, samples,
-                            1 << n_log2));
+    max_data_field = 1500;
+    while (message_bytes(width, samples, n_log2) > max_data_field) begin
+      if (max_data_field < 9000) max_data_field = 9000;
+      else n_log2--;
+    end
+    hfh_log::info($sformatf("option %0d flow %0d w %0d k %0d N %0d max %0d", option, flow, width,
+                            samples, 1 << n_log2, max_data_field));
 
-    setup_eth();
+    setup_eth(env.rng.chance(50), max_data_field);
     setup_port(0, option);
     setup_flow(flow, 0, width, samples, n_log2);
     flows.push_back(flow);
     if (env.rng.chance(50)) begin
       setup_packed_table(flows);
     end else begin
-      env.cfg.ul_table[0].clear();
-      place_flexible(env.cfg.ul_table[0], 0, flows);
-      env.regs.ul_table_initial(0);
+      hfh_table table_copy;
+      table_copy = env.regs.ul_inactive_table();
+      table_copy.clear();
+      place_flexible(table_copy, 0, flows);
+      env.regs.ul_table_initial();
     end
 
     start_timing();

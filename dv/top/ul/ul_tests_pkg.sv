@@ -5,6 +5,8 @@ package ul_tests_pkg;
 
   `include "ul_base_test.svh"
   `include "ul_option_test.svh"
+  `include "ul_traffic_tests.svh"
+  `include "ul_fault_tests.svh"
 
   function automatic hfh_base_test ul_create_test(string name, hfh_env env);
     ul_option_test option_test;
@@ -17,6 +19,76 @@ package ul_tests_pkg;
       option_test = new(env, name, 11);
       return option_test;
     end
-    return null;
+    case (name)
+      "ul_mixed_ports": begin
+        ul_mixed_ports_test test = new(env, name);
+        return test;
+      end
+      "ul_flows64": begin
+        ul_flows64_test test = new(env, name);
+        return test;
+      end
+      "ul_concat_length": begin
+        ul_concat_test test = new(env, name, 1'b1);
+        return test;
+      end
+      "ul_concat_messages": begin
+        ul_concat_test test = new(env, name, 1'b0);
+        return test;
+      end
+      "ul_min_frames": begin
+        ul_min_frames_test test = new(env, name);
+        return test;
+      end
+      "ul_wrap": begin
+        ul_wrap_test test = new(env, name);
+        return test;
+      end
+      "ul_backpressure_random": begin
+        ul_backpressure_test test = new(env, name, READY_RANDOM);
+        return test;
+      end
+      "ul_backpressure_bursts": begin
+        ul_backpressure_test test = new(env, name, READY_BURSTS);
+        return test;
+      end
+      "ul_aligned_opt9": begin
+        ul_aligned_test test = new(env, name, 9);
+        return test;
+      end
+      "ul_aligned_opt10": begin
+        ul_aligned_test test = new(env, name, 10);
+        return test;
+      end
+      "ul_latency": begin
+        ul_aligned_test test = new(env, name, 9, 3000.0);
+        return test;
+      end
+      "ul_pick_rate": begin
+        ul_pick_rate_test test = new(env, name);
+        return test;
+      end
+      "ul_discontinuity": begin
+        ul_discontinuity_test test = new(env, name);
+        return test;
+      end
+      "ul_overrun": begin
+        ul_overrun_test test = new(env, name);
+        return test;
+      end
+      "ul_reset": begin
+        ul_reset_test test = new(env, name);
+        return test;
+      end
+      "ul_rst_n": begin
+        ul_rst_n_test test = new(env, name);
+        return test;
+      end
+      "ul_table_switch": begin
+        ul_table_switch_test test = new(env, name);
+        return test;
+      end
+      default: return null;
+    endcase
   endfunction
 endpackage

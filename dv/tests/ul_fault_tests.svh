@@ -1,0 +1,184 @@
+// MAC stalled until the rings overrun, then a sync loss inside a message.
+// Sequence numbers must continue without a skip and no stale data may leave.
+class ul_overrun_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+    expect_overrun = 1'b1;
+    expect_no_deadline = 1'b0;
+  endfunction
+
+  virtual task body();
+    longint unsigned stall_start;
+    longint unsigned stall_end;
+    bit [31:0] value;
+    int unsigned overruns;
+
+    setup_eth();
+    setup_port(0, 5);
+    setup_port(1, 3);
+    setup_flows(0, 0, 4, 15, 8, 2);
+    setup_flows(1, 8, 3, 10, 6, 3);
+    setup_table(4'b0001);
+    start_timing();
+    start_port(0, 8'd30, 8'd40);
+    start_port(1, 8'd30, 8'd77);
+    run_bfs(30);
+
+    // Stall longer than the rings hold
+    stall_start = env.cycle;
+    stall_end = stall_start + 45 * BF_CYCLES;
+    env.ul_model.relax(stall_start - 24 * BF_CYCLES, stall_end + 24 * BF_CYCLES);
+    env.mac_tx.hold = 1'b1;
+    env.wait_until(stall_end);
+    env.mac_tx.hold = 1'b0;
+    run_bfs(30);
+
+    // Sync falls in the middle of a port 1 message
+    env.pcs_rx[1].lose_sync(env.cycle + 4 * BF_CYCLES + 40, 3 * BF_CYCLES);
+    expected_sync_loss[1] = 1;
+    expected_sequence[1] = -1;
+    run_bfs(40);
+    stop_and_drain();
+
+    overruns = 0;
+    for (int unsigned port = 0; port < 2; port++) begin
+      env.regs.read_global_counter(HFH_GCNT_PORT0_UL_OVERRUN + port, value);
+      overruns += value;
+    end
+    if (overruns == 0) hfh_log::error("MAC stall did not overrun any ring");
+  endtask
+endclass
+
+// Uplink reset while a frame is on the stream, and traffic again afterwards
+class ul_reset_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int unsigned next_flow;
+    bit [31:0] value;
+    int unsigned frames;
+
+    setup_eth();
+    setup_port(0, 7);
+    setup_port(1, 9);
+    setup_port(2, 2);
+    setup_port(3, 10);
+    next_flow = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      setup_random_flows(port, next_flow, 4, 3, next_flow);
+    setup_table(4'b0101);
+    start_timing();
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd60, X_W'(env.rng.range(0, 255)), -1, BEATS_BACK_TO_BACK);
+    run_bfs(40);
+
+    // Reset lands inside a frame, which must still end with tlast
+    while (!env.mac_tx.in_frame()) env.wait_cycles(1);
+    frames = env.mac_tx.frames;
+    env.regs.ul_reset_set();
+    env.regs.ul_reset_wait_cleared();
+    if (env.mac_tx.in_frame() || env.mac_tx.frames == frames)
+      hfh_log::error("frame in progress at the uplink reset did not end");
+    run_bfs(10);
+
+    // Access on the register port in the first cycle after the reset ends
+    env.regs.ul_reset_release();
+    env.regs.read(HFH_STATUS, value);
+    if ((value & HFH_STATUS_UL_CLEARED_MASK) != 0)
+      hfh_log::error("UL_CLEARED still set after the uplink reset was released");
+    run_bfs(60);
+    stop_and_drain();
+  endtask
+endclass
+
+// rst_n in mid-traffic, then the same configuration again
+class ul_rst_n_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task automatic configure();
+    setup_eth();
+    setup_port(0, 8);
+    setup_port(2, 4);
+    setup_flows(0, 3, 6, 12, 10, 2);
+    setup_flows(2, 30, 4, 9, 6, 1);
+    setup_table(4'b0001);
+  endtask
+
+  virtual task body();
+    configure();
+    start_timing();
+    start_port(0, 8'd100, 8'd5);
+    start_port(2, 8'd100, 8'd200);
+    run_bfs(30);
+    while (!env.mac_tx.in_frame()) env.wait_cycles(1);
+
+    // Everything starts again, the PCS links keep running
+    next_ring_page = 0;
+    env.reset_dut(8, 1'b1);
+    env.regs.wait_pool_ready();
+    configure();
+    env.timing.start(env.cycle + 4, start_rfn);
+    run_bfs(60);
+    stop_and_drain();
+  endtask
+endclass
+
+// A table switch under traffic that shifts port 0's entries while port 1
+// still runs on the old copy
+class ul_table_switch_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    hfh_table next_table;
+    bit refused;
+    bit [31:0] status;
+
+    setup_eth();
+    setup_port(0, 6);
+    setup_port(1, 6);
+    setup_flows(0, 0, 5, 12, 4, 2);
+    setup_flows(1, 6, 5, 10, 5, 1);
+    setup_flow(12, 0, 8, 4, 2);  // enabled but first without an entry
+    env.cfg.ul_flow[12].enable = 1'b0;
+    fill_table(env.regs.ul_inactive_table(), 2'b00);
+    env.cfg.ul_flow[12].enable = 1'b1;
+    env.regs.ul_table_initial();
+
+    start_timing();
+    start_port(0, 8'd149, 8'd160);
+    start_port(1, 8'd149, 8'd210);
+    run_bfs(20);
+
+    // New copy: flow 12 first on port 0, flow 3 gone, port 1 reversed and flexible
+    next_table = env.regs.ul_inactive_table();
+    next_table.clear();
+    next_table.packed_port[0] = 1'b1;
+    next_table.add(0, 12);
+    for (int unsigned flow = 0; flow < 5; flow++) if (flow != 3) next_table.add(0, flow);
+    begin
+      int unsigned flows[$];
+      for (int flow = 10; flow >= 6; flow--) flows.push_back(flow);
+      place_flexible(next_table, 1, flows);
+    end
+    env.regs.ul_switch(refused);
+    if (refused) hfh_log::error("uplink table switch refused");
+
+    // Port 1 flips after about 46 BFs, port 0 after about 96
+    run_bfs(110);
+    env.regs.read(HFH_TABLE_STATUS, status);
+    if ((status & HFH_TABLE_STATUS_UL_BUSY_MASK) != 0 ||
+        (status & HFH_TABLE_STATUS_UL_DONE_MASK) == 0)
+      hfh_log::error($sformatf("switch not done on every port, TABLE_STATUS 0x%08x", status));
+    if (env.ul_model.flips[0] != 2 || env.ul_model.flips[1] != 2)
+      hfh_log::error($sformatf("model saw %0d and %0d flips", env.ul_model.flips[0],
+                               env.ul_model.flips[1]));
+    run_bfs(20);
+    stop_and_drain();
+  endtask
+endclass

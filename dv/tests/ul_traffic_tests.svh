@@ -1,0 +1,251 @@
+// Four ports at mixed options, several flows each, packed and flexible
+class ul_mixed_ports_test extends ul_base_test;
+  int unsigned ports_used = NUM_PORTS;
+  int unsigned flows_per_port = 4;
+  int unsigned max_n_log2 = 4;
+  int unsigned bfs = 120;
+
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Options whose rings fit the uplink region of 135 pages together
+  function automatic void pick_options(ref int unsigned options[NUM_PORTS]);
+    int unsigned pages;
+    do begin
+      pages = 0;
+      foreach (options[p]) begin
+        options[p] = env.rng.range(1, 11);
+        pages += hfh_reg_helper::ring_pages(options[p],
+                                            hfh_reg_helper::ring_bfs(options[p], 20));
+      end
+    end while (pages > 135);
+  endfunction
+
+  virtual task body();
+    int unsigned options[NUM_PORTS];
+    int unsigned next_flow;
+    bit [NUM_PORTS-1:0] flexible;
+
+    pick_options(options);
+    setup_eth(env.rng.chance(50));
+    for (int unsigned port = 0; port < ports_used; port++) setup_port(port, options[port]);
+    next_flow = env.rng.range(0, 3);
+    for (int unsigned port = 0; port < ports_used; port++)
+      setup_random_flows(port, next_flow, flows_per_port, max_n_log2, next_flow);
+    flexible = NUM_PORTS'(env.rng.next());
+    setup_table(flexible);
+    hfh_log::info($sformatf("options %p, %0d flows, flexible ports %b", options, next_flow,
+                            flexible));
+
+    start_timing();
+    for (int unsigned port = 0; port < ports_used; port++)
+      start_port(port, Z_W'(env.rng.range(0, Z_COUNT - 1)), X_W'(env.rng.range(0, 255)));
+    run_bfs(bfs);
+    stop_and_drain();
+  endtask
+endclass
+
+// Every flow in use, sixteen per port
+class ul_flows64_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int unsigned options[NUM_PORTS] = '{5, 6, 7, 8};
+    int unsigned next_flow;
+    setup_eth(1'b0, 9000);
+    foreach (options[p]) setup_port(p, options[p]);
+    next_flow = 0;
+    foreach (options[p]) setup_random_flows(p, next_flow, 16, 3, next_flow);
+    if (next_flow != NUM_FLOWS) hfh_log::error($sformatf("only %0d flows fit", next_flow));
+    setup_table(NUM_PORTS'(env.rng.next()));
+    start_timing();
+    foreach (options[p]) start_port(p, Z_W'(env.rng.range(0, 149)), X_W'(env.rng.range(0, 255)));
+    run_bfs(80);
+    stop_and_drain();
+  endtask
+endclass
+
+// Many small messages due together, so frames fill to a limit
+class ul_concat_test extends ul_base_test;
+  bit by_length;  // the length limit binds, else the 64-message limit
+
+  function new(hfh_env env, string name, bit by_length);
+    super.new(env, name);
+    this.by_length = by_length;
+  endfunction
+
+  virtual task body();
+    int unsigned largest;
+    int unsigned max_data_field;
+    if (by_length) begin
+      largest = ECPRI_HDR_BYTES + MSG_HDR_BYTES + data_bytes(16, 6, 1);
+      max_data_field = largest + env.rng.range(0, 300);
+      setup_eth(1'b0, max_data_field);
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        setup_port(port, 5);
+        setup_flows(port, 4 * port, 4, 16, 6, 1);
+      end
+    end else begin
+      max_data_field = 1500;
+      setup_eth(1'b0, max_data_field);
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        setup_port(port, 3);
+        setup_flows(port, 16 * port, 16, 8, 1, 0);
+      end
+    end
+    setup_table('0);
+    start_timing();
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd10, 8'd0, 5, BEATS_BACK_TO_BACK);
+    run_bfs(60);
+    stop_and_drain();
+
+    if (by_length) begin
+      if (env.ul_scoreboard.longest_data_field + largest + 3 <= max_data_field)
+        hfh_log::error($sformatf("no frame came near the %0d-byte limit, longest %0d",
+                                 max_data_field, env.ul_scoreboard.longest_data_field));
+    end else if (env.ul_scoreboard.frames_at_message_limit == 0) begin
+      hfh_log::error($sformatf("no frame of 64 messages, most %0d",
+                               env.ul_scoreboard.most_messages));
+    end
+  endtask
+endclass
+
+// One tiny message per BF, every frame padded to 46 octets
+class ul_min_frames_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int unsigned flows[$];
+    setup_eth(env.rng.chance(50));
+    setup_port(0, 1);
+    setup_flow(9, 0, 8, 1, 0);
+    flows.push_back(9);
+    setup_packed_table(flows);
+    start_timing();
+    start_port(0, 8'd3, 8'd17);
+    run_bfs(60);
+    stop_and_drain();
+    if (env.ul_scoreboard.padded_frames != env.ul_scoreboard.frames)
+      hfh_log::error($sformatf("%0d of %0d frames padded", env.ul_scoreboard.padded_frames,
+                               env.ul_scoreboard.frames));
+  endtask
+endclass
+
+// Z wraps from 149 to 0 while the radio frame number wraps from 4095 to 0
+class ul_wrap_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+    start_rfn = 12'd4095;
+  endfunction
+
+  virtual task body();
+    int unsigned next_flow;
+    setup_eth();
+    setup_port(0, 4);
+    setup_port(1, 8);
+    setup_random_flows(0, 0, 3, 2, next_flow);
+    setup_random_flows(1, next_flow, 3, 2, next_flow);
+    setup_table(4'b0010);
+    start_timing();
+    start_port(0, 8'd149, 8'd150);
+    start_port(1, 8'd149, 8'd180);
+    run_bfs(140);
+    stop_and_drain();
+  endtask
+endclass
+
+// Random and bursty backpressure from the MAC
+class ul_backpressure_test extends ul_mixed_ports_test;
+  hfh_ready_mode_e ready_mode;
+
+  function new(hfh_env env, string name, hfh_ready_mode_e ready_mode);
+    super.new(env, name);
+    this.ready_mode = ready_mode;
+    flows_per_port = 6;
+  endfunction
+
+  virtual task body();
+    env.mac_tx.mode = ready_mode;
+    env.mac_tx.stall_percent = 50;
+    super.body();
+  endtask
+endclass
+
+// Aligned BF starts at 96 units: four option-9 ports or two option-10 ports,
+// 64 flows of 180-bit containers at N=8
+class ul_aligned_test extends ul_base_test;
+  int unsigned option;
+
+  function new(hfh_env env, string name, int unsigned option, real latency_limit_ns = 0);
+    super.new(env, name);
+    this.option = option;
+    this.latency_limit_ns = latency_limit_ns;
+  endfunction
+
+  virtual task body();
+    int unsigned ports;
+    int unsigned per_port;
+    ports = option == 10 ? 2 : 4;
+    per_port = NUM_FLOWS / ports;
+    setup_eth();
+    for (int unsigned port = 0; port < ports; port++) begin
+      setup_port(port, option);
+      setup_flows(port, per_port * port, per_port, 15, 6, 3);
+    end
+    setup_table('0);
+    start_timing();
+    for (int unsigned port = 0; port < ports; port++)
+      start_port(port, 8'd20, 8'd0, 3, BEATS_BACK_TO_BACK);
+    run_bfs(100);
+    stop_and_drain();
+  endtask
+endclass
+
+// 64 flows at N=1, k=1, w=8: one message per flow per BF at a short budget
+class ul_pick_rate_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    setup_eth();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      setup_port(port, 3);
+      setup_flows(port, 16 * port, 16, 8, 1, 0, 2);
+    end
+    setup_table(NUM_PORTS'(env.rng.next()));
+    start_timing();
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd40, 8'd100, 2 * port, BEATS_BACK_TO_BACK);
+    run_bfs(60);
+    stop_and_drain();
+  endtask
+endclass
+
+// A jump in X counts one discontinuity and drops the messages it breaks
+class ul_discontinuity_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int unsigned next_flow;
+    setup_eth();
+    setup_port(0, 6);
+    setup_random_flows(0, 20, 5, 3, next_flow);
+    setup_table('1);
+    start_timing();
+    start_port(0, 8'd7, 8'd9);
+    run_bfs(30);
+    env.pcs_rx[0].jump(5);
+    expected_sequence[0] = 1;
+    run_bfs(40);
+    stop_and_drain();
+  endtask
+endclass
