@@ -15,3 +15,10 @@ rtl/hfh_dl_frame_buffer.sv
 rtl/hfh_cpri_tx_mapper.sv
 rtl/hfh_dl_transmit.sv
 rtl/hfh_top.sv
+rtl/hfh_pool_queue.sv
+rtl/hfh_pool_bank.sv
+rtl/hfh_pool_array.sv
+rtl/hfh_pool_dl_map.sv
+rtl/hfh_pool_valid.sv
+rtl/hfh_pool_sweep.sv
+rtl/hfh_pool_flush.sv

@@ -1,0 +1,1113 @@
+// Unit testbench of the page buffer.
+module tb;
+  import hfh_pkg::*;
+
+  localparam int unsigned UL_PAGES = 135;
+  localparam int unsigned POOL_PAGES = NUM_PAGES - UL_PAGES;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+
+  typedef logic [ROW_W-1:0] row_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  hfh_port_cfg_t      [ NUM_PORTS-1:0]            regs_port_cfg;
+  hfh_dl_flow_cfg_t   [ NUM_FLOWS-1:0]            regs_dl_flow_cfg;
+  logic                                           regs_dl_clear;
+  logic               [ NUM_PORTS-1:0]            tim_tx_renumber;
+  logic               [ NUM_PORTS-1:0]            fr_pb_wr_valid;
+  logic               [ NUM_PORTS-1:0]            pb_fr_wr_ready;
+  hfh_pool_wr_t       [ NUM_PORTS-1:0]            fr_pb_wr;
+  logic               [ NUM_PORTS-1:0]            pb_fr_wr_done;
+  logic               [           1:0]            dm_pb_rd_valid;
+  logic               [           1:0]            pb_dm_rd_ready;
+  hfh_pool_addr_t     [           1:0]            dm_pb_rd_addr;
+  logic               [           1:0]            pb_dm_rd_rsp_valid;
+  logic               [           1:0][ROW_W-1:0] pb_dm_rd_rsp_data;
+  logic                                           rp_pb_wr_valid;
+  logic                                           pb_rp_wr_ready;
+  hfh_ring_wr_t                                   rp_pb_wr;
+  logic                                           pb_rp_wr_done;
+  logic                                           pb_rp_wr_nopage;
+  logic                                           rp_pb_vq_valid;
+  logic                                           pb_rp_vq_ready;
+  logic               [    FLOW_W-1:0]            rp_pb_vq_flow;
+  logic               [MSG_SLOT_W-1:0]            rp_pb_vq_slot;
+  logic                                           pb_rp_vq_rsp_valid;
+  logic                                           pb_rp_vq_rsp_set;
+  logic                                           rp_pb_commit_valid;
+  logic                                           pb_rp_commit_ready;
+  hfh_commit_t                                    rp_pb_commit;
+  logic                                           pb_rp_commit_rsp_valid;
+  hfh_commit_result_e                             pb_rp_commit_rsp_result;
+  hfh_bf_pos_t        [ NUM_PORTS-1:0]            pb_rp_swept_pos;
+  logic                                           pl_pb_vchk_valid;
+  logic                                           pb_pl_vchk_ready;
+  logic               [    FLOW_W-1:0]            pl_pb_vchk_flow;
+  logic               [MSG_SLOT_W-1:0]            pl_pb_vchk_slot;
+  logic                                           pb_pl_vchk_rsp_valid;
+  logic                                           pb_pl_vchk_rsp_set;
+  logic               [           1:0]            pl_pb_rd_valid;
+  logic               [           1:0]            pb_pl_rd_ready;
+  hfh_ring_addr_t     [           1:0]            pl_pb_rd_addr;
+  logic               [           1:0]            pb_pl_rd_rsp_valid;
+  logic               [           1:0][ROW_W-1:0] pb_pl_rd_rsp_data;
+  hfh_bf_pos_t        [ NUM_PORTS-1:0]            pl_pb_play_pos;
+  hfh_bf_pos_t        [ NUM_PORTS-1:0]            pl_pb_release_pos;
+  logic                                           pb_busy;
+  logic               [ NUM_FLOWS-1:0]            pb_regs_flow_busy;
+  logic               [      PAGE_W:0]            pb_regs_free_pages;
+  hfh_flow_evt_t                                  pb_regs_flow_evt;
+  hfh_global_evt_t                                pb_regs_global_evt;
+
+  hfh_page_buffer u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_port_cfg          (regs_port_cfg),
+      .regs_dl_flow_cfg       (regs_dl_flow_cfg),
+      .regs_dl_clear          (regs_dl_clear),
+      .tim_tx_renumber        (tim_tx_renumber),
+      .fr_pb_wr_valid         (fr_pb_wr_valid),
+      .pb_fr_wr_ready         (pb_fr_wr_ready),
+      .fr_pb_wr               (fr_pb_wr),
+      .pb_fr_wr_done          (pb_fr_wr_done),
+      .dm_pb_rd_valid         (dm_pb_rd_valid),
+      .pb_dm_rd_ready         (pb_dm_rd_ready),
+      .dm_pb_rd_addr          (dm_pb_rd_addr),
+      .pb_dm_rd_rsp_valid     (pb_dm_rd_rsp_valid),
+      .pb_dm_rd_rsp_data      (pb_dm_rd_rsp_data),
+      .rp_pb_wr_valid         (rp_pb_wr_valid),
+      .pb_rp_wr_ready         (pb_rp_wr_ready),
+      .rp_pb_wr               (rp_pb_wr),
+      .pb_rp_wr_done          (pb_rp_wr_done),
+      .pb_rp_wr_nopage        (pb_rp_wr_nopage),
+      .rp_pb_vq_valid         (rp_pb_vq_valid),
+      .pb_rp_vq_ready         (pb_rp_vq_ready),
+      .rp_pb_vq_flow          (rp_pb_vq_flow),
+      .rp_pb_vq_slot          (rp_pb_vq_slot),
+      .pb_rp_vq_rsp_valid     (pb_rp_vq_rsp_valid),
+      .pb_rp_vq_rsp_set       (pb_rp_vq_rsp_set),
+      .rp_pb_commit_valid     (rp_pb_commit_valid),
+      .pb_rp_commit_ready     (pb_rp_commit_ready),
+      .rp_pb_commit           (rp_pb_commit),
+      .pb_rp_commit_rsp_valid (pb_rp_commit_rsp_valid),
+      .pb_rp_commit_rsp_result(pb_rp_commit_rsp_result),
+      .pb_rp_swept_pos        (pb_rp_swept_pos),
+      .pl_pb_vchk_valid       (pl_pb_vchk_valid),
+      .pb_pl_vchk_ready       (pb_pl_vchk_ready),
+      .pl_pb_vchk_flow        (pl_pb_vchk_flow),
+      .pl_pb_vchk_slot        (pl_pb_vchk_slot),
+      .pb_pl_vchk_rsp_valid   (pb_pl_vchk_rsp_valid),
+      .pb_pl_vchk_rsp_set     (pb_pl_vchk_rsp_set),
+      .pl_pb_rd_valid         (pl_pb_rd_valid),
+      .pb_pl_rd_ready         (pb_pl_rd_ready),
+      .pl_pb_rd_addr          (pl_pb_rd_addr),
+      .pb_pl_rd_rsp_valid     (pb_pl_rd_rsp_valid),
+      .pb_pl_rd_rsp_data      (pb_pl_rd_rsp_data),
+      .pl_pb_play_pos         (pl_pb_play_pos),
+      .pl_pb_release_pos      (pl_pb_release_pos),
+      .pb_busy                (pb_busy),
+      .pb_regs_flow_busy      (pb_regs_flow_busy),
+      .pb_regs_free_pages     (pb_regs_free_pages),
+      .pb_regs_flow_evt       (pb_regs_flow_evt),
+      .pb_regs_global_evt     (pb_regs_global_evt)
+  );
+
+  // TEST STATE
+  string       test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  int unsigned checks = 0;  // responses compared against the model
+  int unsigned cycle = 0;
+  int unsigned rate_fr = 100;  // percent of cycles a driver offers its next request
+  int unsigned rate_dm = 100;
+  int unsigned rate_rp = 100;
+  int unsigned rate_pl = 100;
+  bit          predict = 1'b1;  // allocation outcomes are predicted
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(0, 99) < percent);
+  endfunction
+
+  function automatic row_t random_row();
+    row_t value;
+    for (int word = 0; word < ROW_W / 32; word++) begin
+      value[32*word+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, message);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // UPLINK MODEL
+  // Every value written to a row is kept, so a read may return any value from
+  // the last write done at its acceptance to the last write accepted before it
+  // was answered.
+  row_t           ul_history    [int]      [$];
+  int             ul_done       [int];
+  hfh_pool_wr_t   fr_queue      [NUM_PORTS][$];
+  int             fr_pending    [NUM_PORTS][$];
+  hfh_pool_addr_t dm_queue      [        2][$];
+  int             dm_pending_key[        2][$];
+  int             dm_pending_min[        2][$];
+  int unsigned    fr_done_cycle [NUM_PORTS][$];
+  int unsigned    dm_rsp_cycle  [        2][$];
+
+  function automatic int ul_key(hfh_pool_addr_t addr);
+    return int'(addr.page) * ROWS_PER_PAGE + int'(addr.row);
+  endfunction
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        fr_pb_wr_valid[port] <= 1'b0;
+      end else begin
+        if (fr_pb_wr_valid[port] && pb_fr_wr_ready[port]) begin
+          ul_history[ul_key(fr_pb_wr[port].addr)].push_back(fr_pb_wr[port].data);
+          fr_pending[port].push_back(ul_key(fr_pb_wr[port].addr));
+        end
+        if (!fr_pb_wr_valid[port] || pb_fr_wr_ready[port]) begin
+          if ((fr_queue[port].size() != 0) && chance(rate_fr)) begin
+            fr_pb_wr_valid[port] <= 1'b1;
+            fr_pb_wr[port]       <= fr_queue[port].pop_front();
+          end else begin
+            fr_pb_wr_valid[port] <= 1'b0;
+          end
+        end
+        if (pb_fr_wr_done[port]) begin
+          if (fr_pending[port].size() == 0) begin
+            fail($sformatf("framer %0d done without a write", port));
+          end else begin
+            int key;
+            key = fr_pending[port].pop_front();
+            ul_done[key] = ul_done.exists(key) ? ul_done[key] + 1 : 1;
+            fr_done_cycle[port].push_back(cycle);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_demap
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        dm_pb_rd_valid[lane] <= 1'b0;
+      end else begin
+        if (dm_pb_rd_valid[lane] && pb_dm_rd_ready[lane]) begin
+          int key;
+          key = ul_key(dm_pb_rd_addr[lane]);
+          dm_pending_key[lane].push_back(key);
+          dm_pending_min[lane].push_back(ul_done.exists(key) ? ul_done[key] - 1 : -1);
+        end
+        if (!dm_pb_rd_valid[lane] || pb_dm_rd_ready[lane]) begin
+          if ((dm_queue[lane].size() != 0) && chance(rate_dm)) begin
+            dm_pb_rd_valid[lane] <= 1'b1;
+            dm_pb_rd_addr[lane]  <= dm_queue[lane].pop_front();
+          end else begin
+            dm_pb_rd_valid[lane] <= 1'b0;
+          end
+        end
+        if (pb_dm_rd_rsp_valid[lane]) begin
+          if (dm_pending_key[lane].size() == 0) begin
+            fail($sformatf("demapper lane %0d response without a read", lane));
+          end else begin
+            int key;
+            int first;
+            bit found;
+            key   = dm_pending_key[lane].pop_front();
+            first = dm_pending_min[lane].pop_front();
+            found = 1'b0;
+            if (ul_history.exists(key)) begin
+              for (
+                  int index = (first < 0) ? 0 : first; index < ul_history[key].size(); index++
+              ) begin
+                found |= (ul_history[key][index] == pb_dm_rd_rsp_data[lane]);
+              end
+            end
+            checks += int'(first >= 0);
+            if (!found && (first >= 0)) begin
+              fail($sformatf(
+                   "demapper lane %0d page %0d row %0d read a stale or unknown value",
+                   lane,
+                   key / ROWS_PER_PAGE,
+                   key % ROWS_PER_PAGE
+                   ));
+            end
+            dm_rsp_cycle[lane].push_back(cycle);
+          end
+        end
+      end
+    end
+  end
+
+  // DOWNLINK MODEL
+  row_t                  dl_data          [int];
+  logic           [31:0] dl_known         [int];
+  bit                    dl_mapped        [int];
+  hfh_ring_wr_t          rp_queue         [$];
+  bit                    rp_expect_check  [$];
+  bit                    rp_expect_nopage [$];
+  hfh_ring_addr_t        pl_queue         [2]   [$];
+  bit                    pl_expect_check  [2]   [$];
+  row_t                  pl_expect_data   [2]   [$];
+  logic           [31:0] pl_expect_known  [2]   [$];
+  int unsigned           nopage_count = 0;
+
+  function automatic int ring_row_key(hfh_ring_addr_t addr);
+    return (int'(addr.flow) * MAP_ENTRIES + int'(addr.page_slot)) * ROWS_PER_PAGE + int'(addr.row);
+  endfunction
+
+  function automatic int page_slot_key(int flow, int page_slot);
+    return flow * MAP_ENTRIES + page_slot;
+  endfunction
+
+  function automatic int mapped_count();
+    return dl_mapped.num();
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rp_pb_wr_valid <= 1'b0;
+    end else begin
+      if (rp_pb_wr_valid && pb_rp_wr_ready) begin
+        int slot_key;
+        int row_key;
+        bit perform;
+        bit nopage;
+        slot_key = page_slot_key(rp_pb_wr.addr.flow, rp_pb_wr.addr.page_slot);
+        row_key  = ring_row_key(rp_pb_wr.addr);
+        perform  = 1'b0;
+        nopage   = 1'b0;
+        if (dl_mapped.exists(slot_key)) begin
+          perform = 1'b1;
+        end else if (regs_dl_flow_cfg[rp_pb_wr.addr.flow].enable) begin
+          if (mapped_count() < POOL_PAGES) begin
+            dl_mapped[slot_key] = 1'b1;
+            perform = 1'b1;
+          end else begin
+            nopage = 1'b1;
+          end
+        end
+        if (perform) begin
+          if (!dl_known.exists(row_key)) begin
+            dl_known[row_key] = '0;
+            dl_data[row_key]  = '0;
+          end
+          for (int byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
+            if (rp_pb_wr.byte_enable[byte_index]) begin
+              dl_data[row_key][8*byte_index+:8] = rp_pb_wr.data[8*byte_index+:8];
+            end
+          end
+          dl_known[row_key] |= rp_pb_wr.byte_enable;
+        end
+        rp_expect_check.push_back(predict);
+        rp_expect_nopage.push_back(nopage);
+      end
+      if (!rp_pb_wr_valid || pb_rp_wr_ready) begin
+        if ((rp_queue.size() != 0) && chance(rate_rp)) begin
+          rp_pb_wr_valid <= 1'b1;
+          rp_pb_wr       <= rp_queue.pop_front();
+        end else begin
+          rp_pb_wr_valid <= 1'b0;
+        end
+      end
+      if (pb_rp_wr_done) begin
+        if (rp_expect_check.size() == 0) begin
+          fail("parser done without a write");
+        end else begin
+          bit check;
+          bit nopage;
+          check  = rp_expect_check.pop_front();
+          nopage = rp_expect_nopage.pop_front();
+          if (check && (nopage != pb_rp_wr_nopage)) begin
+            fail($sformatf("parser write nopage %0b, expected %0b", pb_rp_wr_nopage, nopage));
+          end
+          nopage_count += int'(pb_rp_wr_nopage);
+          checks += int'(check);
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_play
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        pl_pb_rd_valid[lane] <= 1'b0;
+      end else begin
+        if (pl_pb_rd_valid[lane] && pb_pl_rd_ready[lane]) begin
+          int slot_key;
+          int row_key;
+          slot_key = page_slot_key(pl_pb_rd_addr[lane].flow, pl_pb_rd_addr[lane].page_slot);
+          row_key  = ring_row_key(pl_pb_rd_addr[lane]);
+          pl_expect_check[lane].push_back(predict);
+          if (!dl_mapped.exists(slot_key)) begin
+            pl_expect_data[lane].push_back('0);
+            pl_expect_known[lane].push_back('1);
+          end else if (dl_known.exists(row_key)) begin
+            pl_expect_data[lane].push_back(dl_data[row_key]);
+            pl_expect_known[lane].push_back(dl_known[row_key]);
+          end else begin
+            pl_expect_data[lane].push_back('0);
+            pl_expect_known[lane].push_back('0);
+          end
+        end
+        if (!pl_pb_rd_valid[lane] || pb_pl_rd_ready[lane]) begin
+          if ((pl_queue[lane].size() != 0) && chance(rate_pl)) begin
+            pl_pb_rd_valid[lane] <= 1'b1;
+            pl_pb_rd_addr[lane]  <= pl_queue[lane].pop_front();
+          end else begin
+            pl_pb_rd_valid[lane] <= 1'b0;
+          end
+        end
+        if (pb_pl_rd_rsp_valid[lane]) begin
+          if (pl_expect_check[lane].size() == 0) begin
+            fail($sformatf("playout lane %0d response without a read", lane));
+          end else begin
+            bit          check;
+            row_t        data;
+            logic [31:0] known;
+            check = pl_expect_check[lane].pop_front();
+            data  = pl_expect_data[lane].pop_front();
+            known = pl_expect_known[lane].pop_front();
+            checks += int'(check && (known != '0));
+            for (int byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
+              if (check && known[byte_index] &&
+                  (data[8*byte_index+:8] != pb_pl_rd_rsp_data[lane][8*byte_index+:8])) begin
+                fail($sformatf(
+                     "playout lane %0d byte %0d read %02h, expected %02h",
+                     lane,
+                     byte_index,
+                     pb_pl_rd_rsp_data[lane][8*byte_index+:8],
+                     data[8*byte_index+:8]
+                     ));
+                break;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // VALID BIT PORTS
+  typedef struct {
+    int flow;
+    int slot;
+    bit expect_set;
+  } bit_request_t;
+
+  typedef struct {
+    hfh_commit_t        commit;
+    hfh_commit_result_e expect_result;
+  } commit_request_t;
+
+  bit_request_t       vq_queue     [        $];
+  bit                 vq_expect    [        $];
+  bit_request_t       vchk_queue   [        $];
+  bit                 vchk_expect  [        $];
+  commit_request_t    commit_queue [        $];
+  hfh_commit_result_e commit_expect[        $];
+  int unsigned        lost_events  [NUM_FLOWS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rp_pb_vq_valid     <= 1'b0;
+      rp_pb_commit_valid <= 1'b0;
+      pl_pb_vchk_valid   <= 1'b0;
+    end else begin
+      if (rp_pb_vq_valid && pb_rp_vq_ready) begin
+        rp_pb_vq_valid <= 1'b0;
+      end
+      if ((!rp_pb_vq_valid || pb_rp_vq_ready) && (vq_queue.size() != 0)) begin
+        bit_request_t request;
+        request = vq_queue.pop_front();
+        rp_pb_vq_valid <= 1'b1;
+        rp_pb_vq_flow  <= FLOW_W'(request.flow);
+        rp_pb_vq_slot  <= MSG_SLOT_W'(request.slot);
+        vq_expect.push_back(request.expect_set);
+      end
+      if (pb_rp_vq_rsp_valid) begin
+        if (vq_expect.size() == 0) begin
+          fail("valid query response without a query");
+        end else begin
+          checks += int'(predict);
+          if ((vq_expect.pop_front() != pb_rp_vq_rsp_set) && predict) begin
+            fail($sformatf("valid query returned %0b", pb_rp_vq_rsp_set));
+          end
+        end
+      end
+
+      if (rp_pb_commit_valid && pb_rp_commit_ready) begin
+        rp_pb_commit_valid <= 1'b0;
+      end
+      if ((!rp_pb_commit_valid || pb_rp_commit_ready) && (commit_queue.size() != 0)) begin
+        commit_request_t request;
+        request = commit_queue.pop_front();
+        rp_pb_commit_valid <= 1'b1;
+        rp_pb_commit       <= request.commit;
+        commit_expect.push_back(request.expect_result);
+      end
+      if (pb_rp_commit_rsp_valid) begin
+        if (commit_expect.size() == 0) begin
+          fail("commit response without a commit");
+        end else begin
+          hfh_commit_result_e expected;
+          expected = commit_expect.pop_front();
+          checks += int'(predict);
+          if ((expected != pb_rp_commit_rsp_result) && predict) begin
+            fail($sformatf(
+                 "commit returned %s, expected %s", pb_rp_commit_rsp_result.name(), expected.name()
+                 ));
+          end
+        end
+      end
+
+      if (pl_pb_vchk_valid && pb_pl_vchk_ready) begin
+        pl_pb_vchk_valid <= 1'b0;
+      end
+      if ((!pl_pb_vchk_valid || pb_pl_vchk_ready) && (vchk_queue.size() != 0)) begin
+        bit_request_t request;
+        request = vchk_queue.pop_front();
+        pl_pb_vchk_valid <= 1'b1;
+        pl_pb_vchk_flow  <= FLOW_W'(request.flow);
+        pl_pb_vchk_slot  <= MSG_SLOT_W'(request.slot);
+        vchk_expect.push_back(request.expect_set);
+      end
+      if (pb_pl_vchk_rsp_valid) begin
+        if (vchk_expect.size() == 0) begin
+          fail("playout check response without a check");
+        end else begin
+          checks += int'(predict);
+          if ((vchk_expect.pop_front() != pb_pl_vchk_rsp_set) && predict) begin
+            fail($sformatf("playout check returned %0b", pb_pl_vchk_rsp_set));
+          end
+        end
+      end
+
+      if (pb_regs_flow_evt.valid) begin
+        if (pb_regs_flow_evt.id != CNT_DL_LOST) begin
+          fail($sformatf("unexpected flow event %s", pb_regs_flow_evt.id.name()));
+        end
+        lost_events[pb_regs_flow_evt.flow]++;
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if ((rp_queue.size() == 0) && (rp_expect_check.size() == 0) && !rp_pb_wr_valid &&
+          (pl_queue[0].size() == 0) && (pl_queue[1].size() == 0) && !pl_pb_rd_valid[0] &&
+          !pl_pb_rd_valid[1] && (pl_expect_check[0].size() == 0) &&
+          (pl_expect_check[1].size() == 0) && (vq_queue.size() == 0) &&
+          (vq_expect.size() == 0) && (commit_queue.size() == 0) &&
+          (commit_expect.size() == 0) && (vchk_queue.size() == 0) &&
+          (vchk_expect.size() == 0) && !rp_pb_vq_valid && !rp_pb_commit_valid &&
+          !pl_pb_vchk_valid && (fr_queue[0].size() == 0) && (fr_queue[1].size() == 0) &&
+          (fr_queue[2].size() == 0) && (fr_queue[3].size() == 0) &&
+          (fr_pending[0].size() == 0) && (fr_pending[1].size() == 0) &&
+          (fr_pending[2].size() == 0) && (fr_pending[3].size() == 0) &&
+          (fr_pb_wr_valid == '0) && (dm_pb_rd_valid == '0) && (dm_queue[0].size() == 0) &&
+          (dm_queue[1].size() == 0) && (dm_pending_key[0].size() == 0) &&
+          (dm_pending_key[1].size() == 0)) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  task automatic wait_ready();
+    while (pb_busy) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic reset_models();
+    ul_history.delete();
+    ul_done.delete();
+    dl_data.delete();
+    dl_known.delete();
+    dl_mapped.delete();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      fr_queue[port].delete();
+      fr_pending[port].delete();
+      fr_done_cycle[port].delete();
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      dm_queue[lane].delete();
+      dm_pending_key[lane].delete();
+      dm_pending_min[lane].delete();
+      dm_rsp_cycle[lane].delete();
+      pl_queue[lane].delete();
+      pl_expect_check[lane].delete();
+      pl_expect_data[lane].delete();
+      pl_expect_known[lane].delete();
+    end
+    rp_queue.delete();
+    rp_expect_check.delete();
+    rp_expect_nopage.delete();
+    vq_queue.delete();
+    vq_expect.delete();
+    vchk_queue.delete();
+    vchk_expect.delete();
+    commit_queue.delete();
+    commit_expect.delete();
+  endtask
+
+  task automatic configure_flow(int flow, int port, int n_log2, int slot_bytes, int map_base,
+                                int map_size);
+    regs_dl_flow_cfg[flow]            <= '0;
+    regs_dl_flow_cfg[flow].enable     <= 1'b1;
+    regs_dl_flow_cfg[flow].port       <= PORT_W'(port);
+    regs_dl_flow_cfg[flow].n_log2     <= NLOG_W'(n_log2);
+    regs_dl_flow_cfg[flow].slot_bytes <= MSG_BYTE_W'(slot_bytes);
+    regs_dl_flow_cfg[flow].map_base   <= MAP_W'(map_base);
+    regs_dl_flow_cfg[flow].map_size   <= MAP_W'(map_size);
+    @(posedge clk);
+  endtask
+
+  task automatic disable_flow(int flow);
+    regs_dl_flow_cfg[flow].enable <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    while (pb_regs_flow_busy[flow]) @(posedge clk);
+    for (int page_slot = 0; page_slot < MAP_ENTRIES; page_slot++) begin
+      if (dl_mapped.exists(page_slot_key(flow, page_slot))) begin
+        dl_mapped.delete(page_slot_key(flow, page_slot));
+      end
+    end
+  endtask
+
+  task automatic ring_write(int flow, int page_slot, int row, logic [31:0] byte_enable, row_t data);
+    hfh_ring_wr_t request;
+    request.addr.flow      = FLOW_W'(flow);
+    request.addr.page_slot = PAGE_SLOT_W'(page_slot);
+    request.addr.row       = ROW_IN_PAGE_W'(row);
+    request.byte_enable    = byte_enable;
+    request.data           = data;
+    rp_queue.push_back(request);
+  endtask
+
+  task automatic ring_read(int lane, int flow, int page_slot, int row);
+    hfh_ring_addr_t request;
+    request.flow      = FLOW_W'(flow);
+    request.page_slot = PAGE_SLOT_W'(page_slot);
+    request.row       = ROW_IN_PAGE_W'(row);
+    pl_queue[lane].push_back(request);
+  endtask
+
+  task automatic read_back_ring(int flow, int first_slot, int count);
+    for (int page_slot = first_slot; page_slot < first_slot + count; page_slot++) begin
+      for (int row = 0; row < ROWS_PER_PAGE; row++) begin
+        ring_read((page_slot + row) % 2, flow, page_slot, row);
+      end
+    end
+    wait_idle();
+  endtask
+
+  task automatic valid_query(int flow, int slot, bit expect_set);
+    vq_queue.push_back('{flow, slot, expect_set});
+  endtask
+
+  task automatic playout_check(int flow, int slot, bit expect_set);
+    vchk_queue.push_back('{flow, slot, expect_set});
+  endtask
+
+  task automatic commit_message(int flow, int port, int slot, int rfn, int z, int x,
+                                hfh_commit_result_e expected);
+    commit_request_t request;
+    request.commit.flow   = FLOW_W'(flow);
+    request.commit.port   = PORT_W'(port);
+    request.commit.slot   = MSG_SLOT_W'(slot);
+    request.commit.rfn    = RFN_LOW_W'(rfn);
+    request.commit.z      = Z_W'(z);
+    request.commit.x      = X_W'(x);
+    request.expect_result = expected;
+    commit_queue.push_back(request);
+  endtask
+
+  task automatic check_free_pages(string where);
+    if (int'(pb_regs_free_pages) != int'(POOL_PAGES) - mapped_count()) begin
+      fail($sformatf(
+           "%s: %0d free pages, expected %0d",
+           where,
+           pb_regs_free_pages,
+           int'(POOL_PAGES) - mapped_count()
+           ));
+    end
+  endtask
+
+  task automatic wait_sweep_passes(int count);
+    // A pass takes at least 64 cycles, so 300 cycles cover two of them.
+    repeat (count) wait_cycles(300);
+  endtask
+
+  task automatic set_positions(int port, int play_x, int release_x, int z = 0);
+    pl_pb_play_pos[port]    <= '{rfn: '0, z: Z_W'(z), x: X_W'(play_x)};
+    pl_pb_release_pos[port] <= '{rfn: '0, z: Z_W'(z), x: X_W'(release_x)};
+    @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    reset_models();
+    rst_n <= 1'b1;
+    wait_ready();
+  endtask
+
+  // TESTS
+  // Uplink rows through every framer and demapper lane.
+  task automatic test_smoke();
+    hfh_pool_wr_t write;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int row = 0; row < 8; row++) begin
+        write.addr.page = PAGE_W'(port * 4);
+        write.addr.row  = ROW_IN_PAGE_W'(row);
+        write.data      = random_row();
+        fr_queue[port].push_back(write);
+      end
+    end
+    wait_idle();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int row = 0; row < 8; row++) begin
+        dm_queue[row%2].push_back('{page: PAGE_W'(port * 4), row: ROW_IN_PAGE_W'(row)});
+      end
+    end
+    wait_idle();
+
+    configure_flow(0, 0, 0, 64, 0, 64);
+    for (int page_slot = 0; page_slot < 3; page_slot++) begin
+      for (int row = 0; row < ROWS_PER_PAGE; row++) begin
+        ring_write(0, page_slot, row, '1, random_row());
+      end
+    end
+    wait_idle();
+    check_free_pages("after ring writes");
+    read_back_ring(0, 0, 4);
+  endtask
+
+  // Random uplink traffic on a few pages, so that banks conflict and reads meet writes.
+  task automatic test_random_uplink();
+    rate_fr = 60;
+    rate_dm = 70;
+    // Each port owns the pages congruent to its number, as with real rings.
+    for (int index = 0; index < 3000; index++) begin
+      hfh_pool_wr_t write;
+      int           port;
+      port            = $urandom_range(0, 3);
+      write.addr.page = PAGE_W'(port + 4 * $urandom_range(0, 1));
+      write.addr.row  = ROW_IN_PAGE_W'($urandom_range(0, 7));
+      write.data      = random_row();
+      fr_queue[port].push_back(write);
+      if (chance(70)) begin
+        hfh_pool_addr_t read;
+        read.page = PAGE_W'($urandom_range(0, 7));
+        read.row  = ROW_IN_PAGE_W'($urandom_range(0, 7));
+        dm_queue[$urandom_range(0, 1)].push_back(read);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // Every client on one bank in the same cycle: framers go first, and each
+  // client still answers in request order.
+  task automatic test_bank_priority();
+    configure_flow(0, 0, 0, 64, 0, 64);
+    ring_write(0, 0, 0, '1, random_row());
+    ring_write(0, 1, 0, '1, random_row());
+    wait_idle();
+    for (int round = 0; round < 20; round++) begin
+      hfh_pool_wr_t write;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        fr_done_cycle[port].delete();
+      end
+      dm_rsp_cycle[0].delete();
+      dm_rsp_cycle[1].delete();
+      @(posedge clk);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int count = 0; count < 3; count++) begin
+          write.addr.page = PAGE_W'(2 * port);
+          write.addr.row  = '0;
+          write.data      = random_row();
+          fr_queue[port].push_back(write);
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int count = 0; count < 3; count++) begin
+          dm_queue[lane].push_back('{page: PAGE_W'(8 + 2 * lane), row: '0});
+          ring_read(lane, 0, 1, 0);
+        end
+      end
+      wait_idle();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (fr_done_cycle[port][0] > dm_rsp_cycle[lane][0]) begin
+            fail($sformatf("demapper lane %0d served before framer %0d", lane, port));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Partial rows of neighbouring messages merge by read-modify-write.
+  task automatic test_rmw();
+    configure_flow(1, 0, 0, 20, 64, 32);
+    for (int round = 0; round < 40; round++) begin
+      rate_rp = chance(50) ? 100 : 40;
+      rate_pl = chance(50) ? 100 : 50;
+      for (int index = 0; index < 24; index++) begin
+        logic [31:0] byte_enable;
+        int          first;
+        int          last;
+        first = $urandom_range(0, 31);
+        last = $urandom_range(first, 31);
+        byte_enable = '0;
+        for (int byte_index = first; byte_index <= last; byte_index++) begin
+          byte_enable[byte_index] = 1'b1;
+        end
+        if (chance(20)) begin
+          byte_enable = '1;
+        end
+        ring_write(1, $urandom_range(0, 2), $urandom_range(0, 3), byte_enable, random_row());
+      end
+      wait_idle();
+      read_back_ring(1, 0, 3);
+    end
+    check_free_pages("after partial writes");
+  endtask
+
+  // Pages come from the free list on first write until the pool is empty.
+  task automatic test_exhaustion();
+    int flows;
+    flows = (POOL_PAGES + 63) / 64 + 1;
+    for (int flow = 0; flow < flows; flow ++) begin
+      configure_flow(flow, 0, 0, 64, flow * 64, 64);
+    end
+    rate_rp = 100;
+    for (int page = 0; page < POOL_PAGES + 5; page++) begin
+      ring_write(page / 64, page % 64, page % 8, '1, random_row());
+    end
+    wait_idle();
+    check_free_pages("full pool");
+    if (pb_regs_free_pages != 0) begin
+      fail("pool not empty");
+    end
+    if (nopage_count != 5) begin
+      fail($sformatf("%0d writes without a page, expected 5", nopage_count));
+    end
+    read_back_ring(flows - 1, 0, 64);
+    disable_flow(0);
+    check_free_pages("after disabling flow 0");
+    ring_write(flows - 1, 63, 0, '1, random_row());
+    wait_idle();
+    check_free_pages("after a write into the freed pages");
+    read_back_ring(flows - 1, 60, 4);
+  endtask
+
+  // Commits, queries and playout checks against the play position.
+  task automatic test_commit();
+    configure_flow(2, 1, 1, 48, 128, 48);
+    set_positions(1, 10, 8);
+    commit_message(2, 1, 10, 0, 0, 20, COMMIT_ACCEPTED);
+    commit_message(2, 1, 10, 0, 0, 20, COMMIT_DUPLICATE);
+    commit_message(2, 1, 4, 0, 0, 8, COMMIT_LATE);
+    commit_message(2, 1, 5, 0, 0, 10, COMMIT_ACCEPTED);
+    commit_message(2, 1, 127, 255, 149, 254, COMMIT_LATE);
+    commit_message(2, 1, 3, 0, 1, 6, COMMIT_ACCEPTED);
+    wait_idle();
+    valid_query(2, 10, 1'b1);
+    valid_query(2, 5, 1'b1);
+    valid_query(2, 4, 1'b0);
+    valid_query(2, 127, 1'b0);
+    valid_query(2, 3, 1'b1);
+    playout_check(2, 10, 1'b1);
+    playout_check(2, 11, 1'b0);
+    wait_idle();
+
+    // A playout check and a commit for the same message in one cycle: the check wins.
+    vchk_queue.push_back('{2, 20, 1'b0});
+    commit_message(2, 1, 20, 0, 0, 40, COMMIT_LATE);
+    pl_pb_play_pos[1] <= '{rfn: '0, z: '0, x: 8'd41};
+    wait_idle();
+    commit_message(2, 1, 21, 0, 0, 42, COMMIT_ACCEPTED);
+    wait_idle();
+    playout_check(2, 21, 1'b1);
+    wait_idle();
+
+    // Wrap of the radio frame number: rfn 255 is behind rfn 0.
+    pl_pb_play_pos[1] <= '{rfn: 8'd0, z: '0, x: 8'd2};
+    @(posedge clk);
+    commit_message(2, 1, 30, 255, 149, 60, COMMIT_LATE);
+    commit_message(2, 1, 31, 1, 0, 62, COMMIT_ACCEPTED);
+    wait_idle();
+
+    regs_dl_flow_cfg[2].enable <= 1'b0;
+    @(posedge clk);
+    commit_message(2, 1, 40, 0, 0, 80, COMMIT_FLUSHED);
+    wait_idle();
+    while (pb_regs_flow_busy[2]) @(posedge clk);
+    configure_flow(2, 1, 1, 48, 128, 48);
+    valid_query(2, 10, 1'b0);
+    valid_query(2, 31, 1'b0);
+    wait_idle();
+  endtask
+
+  // The sweep frees page slots wholly behind the release position, across the ring wrap.
+  task automatic test_sweep();
+    configure_flow(3, 2, 0, 64, 256, 64);
+    set_positions(2, 0, 0);
+    wait_sweep_passes(1);
+    for (int page_slot = 0; page_slot < 16; page_slot++) begin
+      ring_write(3, page_slot, 0, '1, random_row());
+    end
+    for (int slot = 0; slot < 40; slot++) begin
+      commit_message(3, 2, slot, 0, 0, slot, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    check_free_pages("before the sweep");
+
+    // Release at BF 20: byte 1,280 lies in page slot 5, so slots 0 to 4 go.
+    set_positions(2, 22, 20);
+    wait_sweep_passes(2);
+    for (int page_slot = 0; page_slot < 5; page_slot++) begin
+      dl_mapped.delete(page_slot_key(3, page_slot));
+    end
+    check_free_pages("after releasing up to BF 20");
+    if (pb_rp_swept_pos[2].x != 8'd20) begin
+      fail($sformatf("swept position %0d, expected 20", pb_rp_swept_pos[2].x));
+    end
+    for (int slot = 0; slot < 40; slot++) begin
+      valid_query(3, slot, slot >= 20);
+    end
+    read_back_ring(3, 0, 8);
+
+    // Next hyperframe, BF 10: everything from page slot 5 round to page slot 1 goes.
+    ring_write(3, 0, 1, '1, random_row());
+    wait_idle();
+    set_positions(2, 12, 10, 1);
+    wait_sweep_passes(2);
+    for (int page_slot = 0; page_slot < 64; page_slot++) begin
+      dl_mapped.delete(page_slot_key(3, page_slot));
+    end
+    check_free_pages("after releasing across the wrap");
+    for (int slot = 20; slot < 40; slot++) begin
+      valid_query(3, slot, 1'b0);
+    end
+    wait_idle();
+  endtask
+
+  // Disabling a flow frees its pages and clears its valid bits.
+  task automatic test_flow_disable();
+    configure_flow(4, 0, 3, 256, 300, 8);
+    configure_flow(5, 0, 3, 256, 308, 8);
+    for (int page_slot = 0; page_slot < 8; page_slot++) begin
+      ring_write(4, page_slot, 0, '1, random_row());
+      ring_write(5, page_slot, 0, '1, random_row());
+    end
+    for (int slot = 0; slot < 32; slot++) begin
+      commit_message(4, 0, slot, 0, 1, slot * 8, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    check_free_pages("before disable");
+    disable_flow(4);
+    check_free_pages("after disable");
+    configure_flow(4, 0, 3, 256, 300, 8);
+    for (int slot = 0; slot < 32; slot++) begin
+      valid_query(4, slot, 1'b0);
+    end
+    read_back_ring(4, 0, 8);
+    read_back_ring(5, 0, 8);
+  endtask
+
+  // A renumbered port loses its committed messages that have not been begun.
+  task automatic test_renumber();
+    configure_flow(6, 1, 2, 64, 400, 16);
+    configure_flow(7, 2, 2, 64, 416, 16);
+    for (int page_slot = 0; page_slot < 16; page_slot++) begin
+      ring_write(6, page_slot, 2, '1, random_row());
+      ring_write(7, page_slot, 2, '1, random_row());
+    end
+    // Slots 3 and 4 have been begun, slots 5 to 14 have not.
+    for (int slot = 3; slot < 15; slot++) begin
+      commit_message(6, 1, slot, 0, (slot < 5) ? 0 : 1, slot * 4, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    set_positions(1, 20, 12);
+    wait_sweep_passes(1);
+    lost_events[6] = 0;
+    lost_events[7] = 0;
+    tim_tx_renumber[1] <= 1'b1;
+    @(posedge clk);
+    tim_tx_renumber[1] <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    while (pb_regs_flow_busy[6]) @(posedge clk);
+    for (int page_slot = 0; page_slot < 16; page_slot++) begin
+      dl_mapped.delete(page_slot_key(6, page_slot));
+    end
+    check_free_pages("after renumber");
+    if (lost_events[6] != 10) begin
+      fail($sformatf("%0d messages counted lost, expected 10", lost_events[6]));
+    end
+    if (lost_events[7] != 0) begin
+      fail("flow on another port counted lost");
+    end
+    for (int slot = 0; slot < 64; slot++) begin
+      valid_query(6, slot, 1'b0);
+    end
+    read_back_ring(6, 0, 16);
+    read_back_ring(7, 0, 16);
+  endtask
+
+  // A downlink reset frees every page and clears every valid bit.
+  task automatic test_dl_clear();
+    configure_flow(8, 3, 0, 32, 500, 32);
+    for (int page_slot = 0; page_slot < 32; page_slot++) begin
+      ring_write(8, page_slot, 7, '1, random_row());
+    end
+    for (int slot = 0; slot < 100; slot++) begin
+      commit_message(8, 3, slot, 0, 2, slot, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    check_free_pages("before the downlink reset");
+    regs_dl_clear <= 1'b1;
+    wait_cycles(5);
+    if (!pb_busy || pb_rp_wr_ready) begin
+      fail("busy not raised by the downlink reset");
+    end
+    regs_dl_clear <= 1'b0;
+    dl_mapped.delete();
+    dl_known.delete();
+    dl_data.delete();
+    while (pb_busy) @(posedge clk);
+    // First cycle after the reset ends
+    ring_write(8, 0, 0, '1, random_row());
+    commit_message(8, 3, 7, 0, 2, 7, COMMIT_ACCEPTED);
+    wait_idle();
+    check_free_pages("after the downlink reset");
+    for (int slot = 0; slot < 100; slot++) begin
+      valid_query(8, slot, slot == 7);
+    end
+    read_back_ring(8, 0, 32);
+  endtask
+
+  // Reset in the middle of traffic on every port, then a clean restart.
+  task automatic test_reset_traffic();
+    configure_flow(9, 0, 0, 64, 600, 64);
+    rate_fr = 80;
+    rate_dm = 80;
+    rate_rp = 80;
+    rate_pl = 80;
+    predict = 1'b0;
+    for (int index = 0; index < 400; index++) begin
+      hfh_pool_wr_t write;
+      write.addr.page = PAGE_W'($urandom_range(0, 20));
+      write.addr.row  = ROW_IN_PAGE_W'($urandom_range(0, 7));
+      write.data      = random_row();
+      fr_queue[index%4].push_back(write);
+      dm_queue[index%2].push_back(write.addr);
+      ring_write(9, $urandom_range(0, 63), $urandom_range(0, 7), '1, random_row());
+      ring_read(index % 2, 9, $urandom_range(0, 63), $urandom_range(0, 7));
+      commit_message(9, 0, $urandom_range(0, 255), 0, 3, 0, COMMIT_ACCEPTED);
+    end
+    wait_cycles($urandom_range(50, 150));
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_models();
+    wait_cycles(2);
+    rst_n <= 1'b1;
+    predict = 1'b1;
+    // The first cycle after reset: requests are offered at once.
+    ring_write(9, 1, 1, '1, random_row());
+    dm_queue[0].push_back('{page: 10'd3, row: 3'd3});
+    wait_ready();
+    if (pb_regs_free_pages != POOL_PAGES) begin
+      fail($sformatf("%0d free pages after reset", pb_regs_free_pages));
+    end
+    wait_idle();
+    check_free_pages("after reset");
+    read_back_ring(9, 0, 4);
+    test_smoke();
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "smoke";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+
+    regs_port_cfg      = '0;
+    regs_dl_flow_cfg   = '0;
+    regs_dl_clear      = 1'b0;
+    tim_tx_renumber    = '0;
+    pl_pb_play_pos     = '0;
+    pl_pb_release_pos  = '0;
+    fr_pb_wr_valid     = '0;
+    dm_pb_rd_valid     = '0;
+    rp_pb_wr_valid     = 1'b0;
+    pl_pb_rd_valid     = '0;
+    rp_pb_vq_valid     = 1'b0;
+    rp_pb_commit_valid = 1'b0;
+    pl_pb_vchk_valid   = 1'b0;
+
+    wait_cycles(2);
+    rst_n <= 1'b1;
+    wait_ready();
+    check_free_pages("after initialization");
+
+    case (test_name)
+      "smoke":         test_smoke();
+      "random_uplink": test_random_uplink();
+      "bank_priority": test_bank_priority();
+      "rmw":           test_rmw();
+      "exhaustion":    test_exhaustion();
+      "commit":        test_commit();
+      "sweep":         test_sweep();
+      "flow_disable":  test_flow_disable();
+      "renumber":      test_renumber();
+      "dl_clear":      test_dl_clear();
+      "reset_traffic": test_reset_traffic();
+      default:         fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_idle();
+    $display("%0d responses checked in %0d cycles", checks, cycle);
+    if (checks == 0) begin
+      fail("nothing was checked");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,198 @@
+// Invariants of the page buffer, bound into hfh_page_buffer.
+// The checker samples rst_n for disable iff as well as for its own flops.
+/* verilator lint_off SYNCASYNCNET */
+module hfh_page_buffer_assert
+  import hfh_pkg::*;
+#(
+    parameter int unsigned DL_FIRST_PAGE = 135
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             busy,
+    input logic             [     PAGE_W:0] pb_regs_free_pages,
+    input logic                             alloc_valid,
+    input logic             [   PAGE_W-1:0] alloc_page,
+    input logic                             release_valid,
+    input logic             [   PAGE_W-1:0] release_page,
+    input logic                             map_write_valid,
+    input logic             [    MAP_W-1:0] map_write_entry,
+    input logic                             map_write_mapped,
+    input logic             [   PAGE_W-1:0] map_write_page,
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input logic             [NUM_PORTS-1:0] fr_pb_wr_valid,
+    input logic             [NUM_PORTS-1:0] pb_fr_wr_ready,
+    input hfh_pool_wr_t     [NUM_PORTS-1:0] fr_pb_wr,
+    input logic             [NUM_PORTS-1:0] pb_fr_wr_done,
+    input logic             [          1:0] dm_pb_rd_valid,
+    input logic             [          1:0] pb_dm_rd_ready,
+    input hfh_pool_addr_t   [          1:0] dm_pb_rd_addr,
+    input logic             [          1:0] pb_dm_rd_rsp_valid,
+    input logic                             rp_pb_wr_valid,
+    input logic                             pb_rp_wr_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_ring_wr_t                     rp_pb_wr,                // only the address is checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                             pb_rp_wr_done,
+    input logic                             pb_rp_wr_nopage,
+    input logic                             rp_pb_vq_valid,
+    input logic                             pb_rp_vq_ready,
+    input logic                             pb_rp_vq_rsp_valid,
+    input logic                             rp_pb_commit_valid,
+    input logic                             pb_rp_commit_ready,
+    input logic                             pb_rp_commit_rsp_valid,
+    input logic                             pl_pb_vchk_valid,
+    input logic                             pb_pl_vchk_ready,
+    input logic                             pb_pl_vchk_rsp_valid,
+    input logic             [          1:0] pl_pb_rd_valid,
+    input logic             [          1:0] pb_pl_rd_ready,
+    input hfh_ring_addr_t   [          1:0] pl_pb_rd_addr,
+    input logic             [          1:0] pb_pl_rd_rsp_valid
+);
+
+  localparam int unsigned POOL_PAGES = NUM_PAGES - DL_FIRST_PAGE;
+  localparam int unsigned RSP_LIMIT = 512;  // cycles a request may wait for its answer
+
+  // SHADOW OF THE POOL
+  logic        [  NUM_PAGES-1:0] page_free;
+  logic        [  NUM_PAGES-1:0] page_mapped;
+  logic        [MAP_ENTRIES-1:0] entry_mapped;
+  logic        [     PAGE_W-1:0] entry_page   [MAP_ENTRIES];
+  int unsigned                   mapped_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_free    <= '0;
+      page_mapped  <= '0;
+      entry_mapped <= '0;
+      mapped_count <= 0;
+    end else if (busy) begin
+      for (int page = 0; page < NUM_PAGES; page++) begin
+        page_free[page] <= (page >= DL_FIRST_PAGE);
+      end
+      page_mapped  <= '0;
+      entry_mapped <= '0;
+      mapped_count <= 0;
+    end else begin
+      if (alloc_valid) begin
+        page_free[alloc_page] <= 1'b0;
+      end
+      if (release_valid) begin
+        page_free[release_page] <= 1'b1;
+      end
+      if (map_write_valid) begin
+        if (map_write_mapped && !entry_mapped[map_write_entry]) begin
+          entry_mapped[map_write_entry] <= 1'b1;
+          entry_page[map_write_entry]   <= map_write_page;
+          page_mapped[map_write_page]   <= 1'b1;
+          mapped_count                  <= mapped_count + 1;
+        end else if (!map_write_mapped && entry_mapped[map_write_entry]) begin
+          entry_mapped[map_write_entry]            <= 1'b0;
+          page_mapped[entry_page[map_write_entry]] <= 1'b0;
+          mapped_count                             <= mapped_count - 1;
+        end
+      end
+    end
+  end
+
+  // POOL INVARIANTS
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      (int'(pb_regs_free_pages) + mapped_count) == POOL_PAGES);
+
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      release_valid |-> !page_free[release_page] && (release_page >= PAGE_W'(DL_FIRST_PAGE)));
+
+  a_alloc_free_page :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      alloc_valid |-> page_free[alloc_page] && (alloc_page >= PAGE_W'(DL_FIRST_PAGE)));
+
+  a_no_page_mapped_twice :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      map_write_valid && map_write_mapped && !entry_mapped[map_write_entry] |->
+      !page_mapped[map_write_page]);
+
+  a_map_write_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      map_write_valid |-> (map_write_mapped ? alloc_valid : release_valid));
+
+  // CLIENT ADDRESSES
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
+    a_framer_uplink_page :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fr_pb_wr_valid[port] |-> fr_pb_wr[port].addr.page < PAGE_W'(DL_FIRST_PAGE));
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    a_demap_uplink_page :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dm_pb_rd_valid[lane] |-> dm_pb_rd_addr[lane].page < PAGE_W'(DL_FIRST_PAGE));
+    a_play_slot_in_map :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pl_pb_rd_valid[lane] |->
+        pl_pb_rd_addr[lane].page_slot < regs_dl_flow_cfg[pl_pb_rd_addr[lane].flow].map_size);
+  end
+
+  a_parser_slot_in_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_pb_wr_valid |-> rp_pb_wr.addr.page_slot < regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_size);
+
+  // NO TRANSFER WHILE INITIALIZING
+  a_parser_idle_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy |-> !pb_rp_wr_ready && !pb_rp_vq_ready && !pb_rp_commit_ready);
+
+  // A RESPONSE FOR EVERY REQUEST
+  // Per client, requests taken minus answers given never drops below zero, and the
+  // oldest request is answered within RSP_LIMIT cycles.
+  localparam int unsigned NUM_CHANNELS = 12;
+  logic [NUM_CHANNELS-1:0] taken;
+  logic [NUM_CHANNELS-1:0] answered;
+
+  assign taken = {
+    pl_pb_rd_valid & pb_pl_rd_ready,
+    pl_pb_vchk_valid && pb_pl_vchk_ready,
+    rp_pb_commit_valid && pb_rp_commit_ready,
+    rp_pb_vq_valid && pb_rp_vq_ready,
+    rp_pb_wr_valid && pb_rp_wr_ready,
+    dm_pb_rd_valid & pb_dm_rd_ready,
+    fr_pb_wr_valid & pb_fr_wr_ready
+  };
+  assign answered = {
+    pb_pl_rd_rsp_valid,
+    pb_pl_vchk_rsp_valid,
+    pb_rp_commit_rsp_valid,
+    pb_rp_vq_rsp_valid,
+    pb_rp_wr_done,
+    pb_dm_rd_rsp_valid,
+    pb_fr_wr_done
+  };
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+    int unsigned outstanding;
+    int unsigned waiting;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding <= 0;
+        waiting     <= 0;
+      end else begin
+        outstanding <= outstanding + int'(taken[channel]) - int'(answered[channel]);
+        waiting     <= (answered[channel] || (outstanding == 0)) ? 0 : waiting + 1;
+      end
+    end
+
+    a_answer_has_request :
+    assert property (@(posedge clk) disable iff (!rst_n) answered[channel] |-> (outstanding != 0));
+    a_answer_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting < RSP_LIMIT);
+  end
+
+  a_nopage_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_rp_wr_nopage |-> pb_rp_wr_done);
+
+endmodule
+
+bind hfh_page_buffer hfh_page_buffer_assert #(
+    .DL_FIRST_PAGE(DL_FIRST_PAGE)
+) u_page_buffer_assert (.*);

@@ -1,0 +1,487 @@
+// Shared page buffer holding the uplink rings and the downlink page pool.
+module hfh_page_buffer
+  import hfh_pkg::*;
+#(
+    parameter int unsigned DL_FIRST_PAGE = 135  // pages 0 to 134 hold the uplink rings
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input logic                             regs_dl_clear,
+    input logic             [NUM_PORTS-1:0] tim_tx_renumber,
+
+    // FRAMER WRITES
+    input  logic         [NUM_PORTS-1:0] fr_pb_wr_valid,
+    output logic         [NUM_PORTS-1:0] pb_fr_wr_ready,
+    input  hfh_pool_wr_t [NUM_PORTS-1:0] fr_pb_wr,
+    output logic         [NUM_PORTS-1:0] pb_fr_wr_done,
+
+    // DEMAPPER READS
+    input  logic           [1:0]            dm_pb_rd_valid,
+    output logic           [1:0]            pb_dm_rd_ready,
+    input  hfh_pool_addr_t [1:0]            dm_pb_rd_addr,
+    output logic           [1:0]            pb_dm_rd_rsp_valid,
+    output logic           [1:0][ROW_W-1:0] pb_dm_rd_rsp_data,
+
+    // PARSER
+    input  logic                                rp_pb_wr_valid,
+    output logic                                pb_rp_wr_ready,
+    input  hfh_ring_wr_t                        rp_pb_wr,
+    output logic                                pb_rp_wr_done,
+    output logic                                pb_rp_wr_nopage,
+    input  logic                                rp_pb_vq_valid,
+    output logic                                pb_rp_vq_ready,
+    input  logic               [    FLOW_W-1:0] rp_pb_vq_flow,
+    input  logic               [MSG_SLOT_W-1:0] rp_pb_vq_slot,
+    output logic                                pb_rp_vq_rsp_valid,
+    output logic                                pb_rp_vq_rsp_set,
+    input  logic                                rp_pb_commit_valid,
+    output logic                                pb_rp_commit_ready,
+    input  hfh_commit_t                         rp_pb_commit,
+    output logic                                pb_rp_commit_rsp_valid,
+    output hfh_commit_result_e                  pb_rp_commit_rsp_result,
+    output hfh_bf_pos_t        [ NUM_PORTS-1:0] pb_rp_swept_pos,
+
+    // PLAYOUT
+    input  logic                                       pl_pb_vchk_valid,
+    output logic                                       pb_pl_vchk_ready,
+    input  logic           [    FLOW_W-1:0]            pl_pb_vchk_flow,
+    input  logic           [MSG_SLOT_W-1:0]            pl_pb_vchk_slot,
+    output logic                                       pb_pl_vchk_rsp_valid,
+    output logic                                       pb_pl_vchk_rsp_set,
+    input  logic           [           1:0]            pl_pb_rd_valid,
+    output logic           [           1:0]            pb_pl_rd_ready,
+    input  hfh_ring_addr_t [           1:0]            pl_pb_rd_addr,
+    output logic           [           1:0]            pb_pl_rd_rsp_valid,
+    output logic           [           1:0][ROW_W-1:0] pb_pl_rd_rsp_data,
+    input  hfh_bf_pos_t    [ NUM_PORTS-1:0]            pl_pb_play_pos,
+    input  hfh_bf_pos_t    [ NUM_PORTS-1:0]            pl_pb_release_pos,
+
+    // STATUS
+    output logic                            pb_busy,
+    output logic            [NUM_FLOWS-1:0] pb_regs_flow_busy,
+    output logic            [     PAGE_W:0] pb_regs_free_pages,
+    output hfh_flow_evt_t                   pb_regs_flow_evt,
+    output hfh_global_evt_t                 pb_regs_global_evt
+);
+
+  // CLIENTS IN PRIORITY ORDER
+  localparam int unsigned NUM_CLIENTS = 9;
+  localparam int unsigned CLIENT_FRAMER = 0;
+  localparam int unsigned CLIENT_PLAY = 4;
+  localparam int unsigned CLIENT_PARSER = 6;
+  localparam int unsigned CLIENT_DEMAP = 7;
+  localparam logic [NUM_CLIENTS-1:0] READ_CLIENTS = 9'b1_1011_0000;
+  localparam logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = 9'b0_0111_0000;
+  localparam int unsigned DEEP_DEPTH = 4;
+  localparam int unsigned NUM_LANES = 2;
+
+  typedef struct packed {logic [ROW_IN_PAGE_W-1:0] row;} lane_stage_t;
+
+  typedef struct packed {
+    logic [ROW_IN_PAGE_W-1:0] row;
+    logic [ROW_BYTES-1:0]     byte_enable;
+    logic [ROW_W-1:0]         data;
+  } parser_stage_t;
+
+  // regs_port_cfg is not used: the downlink pool starts at the fixed page DL_FIRST_PAGE.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hfh_port_cfg_t [NUM_PORTS-1:0] unused_port_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_port_cfg = regs_port_cfg;
+
+  logic          [NUM_CLIENTS-1:0]                 push_valid;
+  logic          [NUM_CLIENTS-1:0]                 push_skip;
+  logic          [NUM_CLIENTS-1:0]                 push_nopage;
+  logic          [NUM_CLIENTS-1:0]                 push_write;
+  logic          [NUM_CLIENTS-1:0][ ROW_BYTES-1:0] push_byte_enable;
+  logic          [NUM_CLIENTS-1:0][    BANK_W-1:0] push_bank;
+  logic          [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row;
+  logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] push_data;
+  logic          [NUM_CLIENTS-1:0][           2:0] queue_count;
+  logic          [NUM_CLIENTS-1:0]                 rsp_valid;
+  logic          [NUM_CLIENTS-1:0]                 rsp_nopage;
+  logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] rsp_data;
+
+  logic                                            map_busy;
+  logic                                            valid_busy;
+  logic                                            busy;
+  logic                                            map_op_valid;
+  logic                                            map_op_ready;
+  logic                                            map_op_alloc;
+  logic                                            map_op_drop;
+  logic          [      MAP_W-1:0]                 map_op_entry;
+  logic                                            map_result_mapped;
+  logic                                            map_result_nopage;
+  logic          [     PAGE_W-1:0]                 map_result_page;
+  logic          [  NUM_LANES-1:0]                 lookup_valid;
+  logic          [  NUM_LANES-1:0][     MAP_W-1:0] lookup_entry;
+  logic          [  NUM_LANES-1:0]                 lookup_mapped;
+  logic          [  NUM_LANES-1:0][    PAGE_W-1:0] lookup_page;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                            map_result_valid;
+  logic                                            map_result_alloc;
+  logic                                            alloc_valid;
+  logic          [     PAGE_W-1:0]                 alloc_page;
+  logic                                            release_valid;
+  logic          [     PAGE_W-1:0]                 release_page;
+  logic                                            map_write_valid;
+  logic          [      MAP_W-1:0]                 map_write_entry;
+  logic                                            map_write_mapped;
+  logic          [     PAGE_W-1:0]                 map_write_page;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic          [  NUM_FLOWS-1:0]                 flow_busy;
+  logic                                            sweep_map_valid;
+  logic                                            sweep_map_ready;
+  logic          [      MAP_W-1:0]                 sweep_map_entry;
+  logic                                            sweep_clear_valid;
+  logic                                            sweep_clear_ready;
+  logic          [     FLOW_W-1:0]                 sweep_clear_flow;
+  logic          [            1:0]                 sweep_clear_word;
+  logic          [           63:0]                 sweep_clear_mask;
+  logic                                            flush_map_valid;
+  logic                                            flush_map_ready;
+  logic          [      MAP_W-1:0]                 flush_map_entry;
+  logic                                            flush_clear_valid;
+  logic                                            flush_clear_ready;
+  logic          [     FLOW_W-1:0]                 flush_clear_flow;
+  logic          [            1:0]                 flush_clear_word;
+  logic          [           63:0]                 flush_clear_mask;
+  logic                                            flush_rsp_valid;
+  logic          [           63:0]                 flush_rsp_bits;
+
+  lane_stage_t   [  NUM_LANES-1:0]                 lane_lookup;
+  lane_stage_t   [  NUM_LANES-1:0]                 lane_result;
+  parser_stage_t                                   parser_lookup;
+  parser_stage_t                                   parser_result;
+  logic          [  NUM_LANES-1:0]                 lane_lookup_valid;
+  logic          [  NUM_LANES-1:0]                 lane_result_valid;
+  logic                                            parser_lookup_valid;
+  logic                                            parser_result_valid;
+  logic                                            parser_accept;
+  logic                                            parser_done;
+  logic                                            parser_nopage;
+
+  logic                                            running;
+  logic                                            vchk_valid;
+  logic                                            vchk_ready;
+
+  assign busy    = map_busy || valid_busy;
+  assign pb_busy = busy;
+
+  // Ports that stay open while the pool initializes are still closed in reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  assign vchk_valid       = pl_pb_vchk_valid && running;
+  assign pb_pl_vchk_ready = vchk_ready && running;
+
+  // FRAMER WRITES
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
+    localparam int unsigned CLIENT = CLIENT_FRAMER + port;
+
+    assign pb_fr_wr_ready[port]     = running && (queue_count[CLIENT] < 3'd2);
+    assign push_valid[CLIENT]       = fr_pb_wr_valid[port] && pb_fr_wr_ready[port];
+    assign push_skip[CLIENT]        = 1'b0;
+    assign push_nopage[CLIENT]      = 1'b0;
+    assign push_write[CLIENT]       = 1'b1;
+    assign push_byte_enable[CLIENT] = '1;
+    assign push_bank[CLIENT]        = {fr_pb_wr[port].addr.page[0], fr_pb_wr[port].addr.row};
+    assign push_bank_row[CLIENT]    = fr_pb_wr[port].addr.page[PAGE_W-1:1];
+    assign push_data[CLIENT]        = fr_pb_wr[port].data;
+    assign pb_fr_wr_done[port]      = rsp_valid[CLIENT];
+  end
+
+  // DEMAPPER READS
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_demap
+    localparam int unsigned CLIENT = CLIENT_DEMAP + lane;
+
+    assign pb_dm_rd_ready[lane]     = running && (queue_count[CLIENT] < 3'd2);
+    assign push_valid[CLIENT]       = dm_pb_rd_valid[lane] && pb_dm_rd_ready[lane];
+    assign push_skip[CLIENT]        = 1'b0;
+    assign push_nopage[CLIENT]      = 1'b0;
+    assign push_write[CLIENT]       = 1'b0;
+    assign push_byte_enable[CLIENT] = '0;
+    assign push_bank[CLIENT]        = {dm_pb_rd_addr[lane].page[0], dm_pb_rd_addr[lane].row};
+    assign push_bank_row[CLIENT]    = dm_pb_rd_addr[lane].page[PAGE_W-1:1];
+    assign push_data[CLIENT]        = '0;
+    assign pb_dm_rd_rsp_valid[lane] = rsp_valid[CLIENT];
+    assign pb_dm_rd_rsp_data[lane]  = rsp_data[CLIENT];
+  end
+
+  // PLAYOUT READS
+  // A lane takes a request only when its queue has room for every lookup in
+  // flight, because a lookup result cannot wait.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_play
+    localparam int unsigned CLIENT = CLIENT_PLAY + lane;
+
+    assign pb_pl_rd_ready[lane] = running && ((queue_count[CLIENT] +
+        3'(lane_lookup_valid[lane]) + 3'(lane_result_valid[lane])) < 3'(DEEP_DEPTH));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_lookup_valid[lane] <= 1'b0;
+        lane_result_valid[lane] <= 1'b0;
+      end else begin
+        lane_lookup_valid[lane] <= pl_pb_rd_valid[lane] && pb_pl_rd_ready[lane];
+        lane_result_valid[lane] <= lane_lookup_valid[lane];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pl_pb_rd_valid[lane] && pb_pl_rd_ready[lane]) begin
+        lane_lookup[lane].row <= pl_pb_rd_addr[lane].row;
+        lookup_entry[lane]    <= regs_dl_flow_cfg[pl_pb_rd_addr[lane].flow].map_base +
+            MAP_W'(pl_pb_rd_addr[lane].page_slot);
+      end
+      if (lane_lookup_valid[lane]) begin
+        lane_result[lane].row <= lane_lookup[lane].row;
+      end
+    end
+
+    assign lookup_valid[lane]       = lane_lookup_valid[lane];
+
+    assign push_valid[CLIENT]       = lane_result_valid[lane];
+    assign push_skip[CLIENT]        = !lookup_mapped[lane] || busy;
+    assign push_nopage[CLIENT]      = 1'b0;
+    assign push_write[CLIENT]       = 1'b0;
+    assign push_byte_enable[CLIENT] = '0;
+    assign push_bank[CLIENT]        = {lookup_page[lane][0], lane_result[lane].row};
+    assign push_bank_row[CLIENT]    = lookup_page[lane][PAGE_W-1:1];
+    assign push_data[CLIENT]        = '0;
+    assign pb_pl_rd_rsp_valid[lane] = rsp_valid[CLIENT];
+    assign pb_pl_rd_rsp_data[lane]  = rsp_data[CLIENT];
+  end
+
+  // MAP OPERATIONS
+  // Flushes come first, then the sweep, then parser writes.
+  assign flush_map_ready = map_op_ready;
+  assign sweep_map_ready = map_op_ready && !flush_map_valid;
+  assign pb_rp_wr_ready  = map_op_ready && !flush_map_valid && !sweep_map_valid &&
+      ((queue_count[CLIENT_PARSER] + 3'(parser_lookup_valid) + 3'(parser_result_valid)) <
+       3'(DEEP_DEPTH));
+  assign parser_accept = rp_pb_wr_valid && pb_rp_wr_ready;
+
+  always_comb begin
+    map_op_valid = flush_map_valid || sweep_map_valid || rp_pb_wr_valid;
+    map_op_alloc = 1'b0;
+    map_op_drop  = 1'b0;
+    map_op_entry = flush_map_entry;
+    if (flush_map_valid) begin
+      map_op_entry = flush_map_entry;
+    end else if (sweep_map_valid) begin
+      map_op_entry = sweep_map_entry;
+    end else begin
+      map_op_alloc = 1'b1;
+      map_op_drop = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_cfg[rp_pb_wr.addr.flow].enable;
+      map_op_entry = regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_base +
+          MAP_W'(rp_pb_wr.addr.page_slot);
+    end
+  end
+
+  // PARSER WRITES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parser_lookup_valid <= 1'b0;
+      parser_result_valid <= 1'b0;
+    end else begin
+      parser_lookup_valid <= parser_accept;
+      parser_result_valid <= parser_lookup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (parser_accept) begin
+      parser_lookup.row         <= rp_pb_wr.addr.row;
+      parser_lookup.byte_enable <= rp_pb_wr.byte_enable;
+      parser_lookup.data        <= rp_pb_wr.data;
+    end
+    if (parser_lookup_valid) begin
+      parser_result.row         <= parser_lookup.row;
+      parser_result.byte_enable <= parser_lookup.byte_enable;
+      parser_result.data        <= parser_lookup.data;
+    end
+  end
+
+  assign push_valid[CLIENT_PARSER]       = parser_result_valid;
+  assign push_skip[CLIENT_PARSER]        = !map_result_mapped;
+  assign push_nopage[CLIENT_PARSER]      = map_result_nopage;
+  assign push_write[CLIENT_PARSER]       = 1'b1;
+  assign push_byte_enable[CLIENT_PARSER] = parser_result.byte_enable;
+  assign push_bank[CLIENT_PARSER]        = {map_result_page[0], parser_result.row};
+  assign push_bank_row[CLIENT_PARSER]    = map_result_page[PAGE_W-1:1];
+  assign push_data[CLIENT_PARSER]        = parser_result.data;
+
+  // A partial row finishes its write-back one cycle after a whole row would, so
+  // every parser write reports done one cycle later than the bank response.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parser_done <= 1'b0;
+    end else begin
+      parser_done <= rsp_valid[CLIENT_PARSER];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid[CLIENT_PARSER]) begin
+      parser_nopage <= rsp_nopage[CLIENT_PARSER];
+    end
+  end
+
+  assign pb_rp_wr_done   = parser_done;
+  assign pb_rp_wr_nopage = parser_done && parser_nopage;
+
+  // ROW BANKS
+  hfh_pool_array #(
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .RMW_CLIENT  (CLIENT_PARSER),
+      .READ_CLIENTS(READ_CLIENTS),
+      .DEEP_CLIENTS(DEEP_CLIENTS)
+  ) u_array (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid      (push_valid),
+      .push_skip       (push_skip),
+      .push_nopage     (push_nopage),
+      .push_write      (push_write),
+      .push_byte_enable(push_byte_enable),
+      .push_bank       (push_bank),
+      .push_bank_row   (push_bank_row),
+      .push_data       (push_data),
+      .queue_count     (queue_count),
+      .rsp_valid       (rsp_valid),
+      .rsp_nopage      (rsp_nopage),
+      .rsp_data        (rsp_data)
+  );
+
+  // PAGE MAP AND FREE LIST
+  hfh_pool_dl_map #(
+      .NUM_PAGES  (NUM_PAGES),
+      .FIRST_PAGE (DL_FIRST_PAGE),
+      .MAP_ENTRIES(MAP_ENTRIES),
+      .NUM_LANES  (NUM_LANES)
+  ) u_dl_map (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (regs_dl_clear),
+      .busy            (map_busy),
+      .op_valid        (map_op_valid),
+      .op_ready        (map_op_ready),
+      .op_alloc        (map_op_alloc),
+      .op_drop         (map_op_drop),
+      .op_entry        (map_op_entry),
+      .result_valid    (map_result_valid),
+      .result_alloc    (map_result_alloc),
+      .result_mapped   (map_result_mapped),
+      .result_nopage   (map_result_nopage),
+      .result_page     (map_result_page),
+      .lookup_valid    (lookup_valid),
+      .lookup_entry    (lookup_entry),
+      .lookup_mapped   (lookup_mapped),
+      .lookup_page     (lookup_page),
+      .free_count      (pb_regs_free_pages),
+      .alloc_valid     (alloc_valid),
+      .alloc_page      (alloc_page),
+      .release_valid   (release_valid),
+      .release_page    (release_page),
+      .map_write_valid (map_write_valid),
+      .map_write_entry (map_write_entry),
+      .map_write_mapped(map_write_mapped),
+      .map_write_page  (map_write_page)
+  );
+
+  // VALID BITS
+  hfh_pool_valid u_valid (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (regs_dl_clear),
+      .hold             (map_busy),
+      .busy             (valid_busy),
+      .regs_dl_flow_cfg (regs_dl_flow_cfg),
+      .flow_busy        (flow_busy),
+      .play_pos         (pl_pb_play_pos),
+      .flush_valid      (flush_clear_valid),
+      .flush_ready      (flush_clear_ready),
+      .flush_flow       (flush_clear_flow),
+      .flush_word       (flush_clear_word),
+      .flush_mask       (flush_clear_mask),
+      .flush_rsp_valid  (flush_rsp_valid),
+      .flush_rsp_bits   (flush_rsp_bits),
+      .sweep_valid      (sweep_clear_valid),
+      .sweep_ready      (sweep_clear_ready),
+      .sweep_flow       (sweep_clear_flow),
+      .sweep_word       (sweep_clear_word),
+      .sweep_mask       (sweep_clear_mask),
+      .vchk_valid       (vchk_valid),
+      .vchk_ready       (vchk_ready),
+      .vchk_flow        (pl_pb_vchk_flow),
+      .vchk_slot        (pl_pb_vchk_slot),
+      .vchk_rsp_valid   (pb_pl_vchk_rsp_valid),
+      .vchk_rsp_set     (pb_pl_vchk_rsp_set),
+      .vq_valid         (rp_pb_vq_valid),
+      .vq_ready         (pb_rp_vq_ready),
+      .vq_flow          (rp_pb_vq_flow),
+      .vq_slot          (rp_pb_vq_slot),
+      .vq_rsp_valid     (pb_rp_vq_rsp_valid),
+      .vq_rsp_set       (pb_rp_vq_rsp_set),
+      .commit_valid     (rp_pb_commit_valid),
+      .commit_ready     (pb_rp_commit_ready),
+      .commit           (rp_pb_commit),
+      .commit_rsp_valid (pb_rp_commit_rsp_valid),
+      .commit_rsp_result(pb_rp_commit_rsp_result)
+  );
+
+  // RELEASE SWEEP
+  hfh_pool_sweep u_sweep (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .busy            (busy),
+      .regs_dl_flow_cfg(regs_dl_flow_cfg),
+      .flow_busy       (flow_busy),
+      .release_pos     (pl_pb_release_pos),
+      .map_valid       (sweep_map_valid),
+      .map_ready       (sweep_map_ready),
+      .map_entry       (sweep_map_entry),
+      .clear_valid     (sweep_clear_valid),
+      .clear_ready     (sweep_clear_ready),
+      .clear_flow      (sweep_clear_flow),
+      .clear_word      (sweep_clear_word),
+      .clear_mask      (sweep_clear_mask),
+      .swept_pos       (pb_rp_swept_pos)
+  );
+
+  // FLOW FLUSH
+  hfh_pool_flush u_flush (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .busy            (busy),
+      .regs_dl_flow_cfg(regs_dl_flow_cfg),
+      .tim_tx_renumber (tim_tx_renumber),
+      .play_pos        (pl_pb_play_pos),
+      .release_pos     (pl_pb_release_pos),
+      .flow_busy       (flow_busy),
+      .map_valid       (flush_map_valid),
+      .map_ready       (flush_map_ready),
+      .map_entry       (flush_map_entry),
+      .clear_valid     (flush_clear_valid),
+      .clear_ready     (flush_clear_ready),
+      .clear_flow      (flush_clear_flow),
+      .clear_word      (flush_clear_word),
+      .clear_mask      (flush_clear_mask),
+      .clear_rsp_valid (flush_rsp_valid),
+      .clear_rsp_bits  (flush_rsp_bits),
+      .flow_evt        (pb_regs_flow_evt)
+  );
+
+  assign pb_regs_flow_busy  = flow_busy;
+  assign pb_regs_global_evt = '0;
+
+endmodule

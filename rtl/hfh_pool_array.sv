@@ -1,0 +1,193 @@
+// Sixteen row banks of the page buffer with one in-order request queue per client.
+module hfh_pool_array
+  import hfh_pkg::*;
+#(
+    parameter  int unsigned                   NUM_CLIENTS  = 9,
+    parameter  int unsigned                   RMW_CLIENT   = 6,
+    parameter  logic        [NUM_CLIENTS-1:0] READ_CLIENTS = '0,
+    parameter  logic        [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,  // queues of four instead of two
+    localparam int unsigned                   COUNT_W      = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // REQUESTS
+    input logic [NUM_CLIENTS-1:0] push_valid,
+    input logic [NUM_CLIENTS-1:0] push_skip,  // no bank access, answered in order
+    input logic [NUM_CLIENTS-1:0] push_nopage,
+    input logic [NUM_CLIENTS-1:0] push_write,
+    input logic [NUM_CLIENTS-1:0][ROW_BYTES-1:0] push_byte_enable,
+    input logic [NUM_CLIENTS-1:0][BANK_W-1:0] push_bank,
+    input logic [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row,
+    input logic [NUM_CLIENTS-1:0][ROW_W-1:0] push_data,
+    output logic [NUM_CLIENTS-1:0][COUNT_W-1:0] queue_count,
+
+    // RESPONSES, THREE CYCLES AFTER THE GRANT
+    output logic [NUM_CLIENTS-1:0]            rsp_valid,
+    output logic [NUM_CLIENTS-1:0]            rsp_nopage,
+    output logic [NUM_CLIENTS-1:0][ROW_W-1:0] rsp_data
+);
+
+  typedef struct packed {
+    logic                  skip;
+    logic                  nopage;
+    logic                  write;
+    logic [ROW_BYTES-1:0]  byte_enable;
+    logic [BANK_W-1:0]     bank;
+    logic [BANK_ROW_W-1:0] bank_row;
+    logic [ROW_W-1:0]      data;
+  } request_t;
+
+  typedef struct packed {
+    logic              skip;
+    logic              nopage;
+    logic [BANK_W-1:0] bank;
+  } tag_t;
+
+  request_t [NUM_CLIENTS-1:0]                  head;
+  logic     [NUM_CLIENTS-1:0]                  head_valid;
+  logic     [NUM_CLIENTS-1:0]                  pop;
+  logic     [  NUM_BANKS-1:0][NUM_CLIENTS-1:0] bank_request;
+  logic     [  NUM_BANKS-1:0][NUM_CLIENTS-1:0] bank_grant;
+  logic     [NUM_CLIENTS-1:0][ BANK_ROW_W-1:0] head_bank_row;
+  logic     [NUM_CLIENTS-1:0][  ROW_BYTES-1:0] head_byte_enable;
+  logic     [NUM_CLIENTS-1:0][      ROW_W-1:0] head_data;
+  logic     [  NUM_BANKS-1:0][      ROW_W-1:0] bank_rdata;
+  tag_t     [NUM_CLIENTS-1:0]                  tag_grant;
+  tag_t     [NUM_CLIENTS-1:0]                  tag_read;
+  logic     [NUM_CLIENTS-1:0]                  tag_grant_valid;
+  logic     [NUM_CLIENTS-1:0]                  tag_read_valid;
+
+  // CLIENT QUEUES
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_queue
+    localparam int unsigned DEPTH = DEEP_CLIENTS[client] ? 4 : 2;
+    request_t                         pushed;
+    logic     [$clog2(DEPTH + 1)-1:0] count;
+
+    always_comb begin
+      pushed.skip        = push_skip[client];
+      pushed.nopage      = push_nopage[client];
+      pushed.write       = push_write[client];
+      pushed.byte_enable = push_write[client] ? push_byte_enable[client] : '0;
+      pushed.bank        = push_bank[client];
+      pushed.bank_row    = push_bank_row[client];
+      pushed.data        = push_write[client] ? push_data[client] : '0;
+    end
+
+    hfh_pool_queue #(
+        .WIDTH($bits(request_t)),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (push_valid[client]),
+        .push_data (pushed),
+        .pop       (pop[client]),
+        .head_valid(head_valid[client]),
+        .head_data (head[client]),
+        .count     (count)
+    );
+
+    assign queue_count[client]      = COUNT_W'(count);
+    assign head_bank_row[client]    = head[client].bank_row;
+    assign head_byte_enable[client] = head[client].byte_enable;
+    assign head_data[client]        = head[client].data;
+  end
+
+  // BANK REQUESTS
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        bank_request[bank][client] = head_valid[client] && !head[client].skip &&
+            (head[client].bank == BANK_W'(bank));
+      end
+    end
+  end
+
+  // Skipped requests leave the queue at once and keep their place in the response order.
+  always_comb begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      pop[client] = head_valid[client] && head[client].skip;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        pop[client] = pop[client] || bank_grant[bank][client];
+      end
+    end
+  end
+
+  // BANKS
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [NUM_CLIENTS-1:0] client_write;
+
+    always_comb begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        client_write[client] = head[client].write;
+      end
+    end
+
+    hfh_pool_bank #(
+        .NUM_CLIENTS(NUM_CLIENTS),
+        .RMW_CLIENT (RMW_CLIENT)
+    ) u_bank (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .client_request    (bank_request[bank]),
+        .client_write      (client_write),
+        .client_bank_row   (head_bank_row),
+        .client_byte_enable(head_byte_enable),
+        .client_data       (head_data),
+        .client_grant      (bank_grant[bank]),
+        .bank_rdata        (bank_rdata[bank])
+    );
+  end
+
+  // RESPONSE PIPELINE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_grant_valid <= '0;
+      tag_read_valid <= '0;
+      rsp_valid <= '0;
+    end else begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        tag_grant_valid[client] <= pop[client];
+      end
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        tag_read_valid[client] <= tag_grant_valid[client];
+      end
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        rsp_valid[client] <= tag_read_valid[client];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (pop[client]) begin
+        tag_grant[client].skip   <= head[client].skip;
+        tag_grant[client].nopage <= head[client].nopage;
+        tag_grant[client].bank   <= head[client].bank;
+      end
+      if (tag_grant_valid[client]) begin
+        tag_read[client].skip   <= tag_grant[client].skip;
+        tag_read[client].nopage <= tag_grant[client].nopage;
+        tag_read[client].bank   <= tag_grant[client].bank;
+      end
+      if (tag_read_valid[client]) begin
+        rsp_nopage[client] <= tag_read[client].nopage;
+      end
+    end
+  end
+
+  // READ DATA
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_rsp_data
+    if (READ_CLIENTS[client]) begin : g_read
+      always_ff @(posedge clk) begin
+        if (tag_read_valid[client]) begin
+          rsp_data[client] <= tag_read[client].skip ? '0 : bank_rdata[tag_read[client].bank];
+        end
+      end
+    end else begin : g_write
+      assign rsp_data[client] = '0;
+    end
+  end
+
+endmodule

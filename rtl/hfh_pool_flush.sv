@@ -1,0 +1,206 @@
+// Flush of a disabled or renumbered downlink flow, one flow at a time.
+module hfh_pool_flush
+  import hfh_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             busy,
+    input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input  logic             [NUM_PORTS-1:0] tim_tx_renumber,
+    input  hfh_bf_pos_t      [NUM_PORTS-1:0] play_pos,
+    input  hfh_bf_pos_t      [NUM_PORTS-1:0] release_pos,
+    output logic             [NUM_FLOWS-1:0] flow_busy,
+
+    // PAGE SLOT FREE
+    output logic             map_valid,
+    input  logic             map_ready,
+    output logic [MAP_W-1:0] map_entry,
+
+    // VALID WORD CLEAR
+    output logic              clear_valid,
+    input  logic              clear_ready,
+    output logic [FLOW_W-1:0] clear_flow,
+    output logic [       1:0] clear_word,
+    output logic [      63:0] clear_mask,
+    input  logic              clear_rsp_valid,
+    input  logic [      63:0] clear_rsp_bits,
+
+    output hfh_flow_evt_t flow_evt
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_MAP,
+    ST_VALID,
+    ST_WAIT,
+    ST_COUNT
+  } state_e;
+
+  state_e                  state;
+  logic   [ NUM_FLOWS-1:0] pending;
+  logic   [ NUM_FLOWS-1:0] count_lost;
+  logic   [ NUM_FLOWS-1:0] enabled;
+  logic   [    FLOW_W-1:0] pick;
+  logic                    pick_valid;
+  logic   [    FLOW_W-1:0] flow;
+  logic                    flow_count_lost;
+  logic   [     MAP_W-1:0] map_base;
+  logic   [       MAP_W:0] map_size;
+  logic   [       MAP_W:0] entry_index;
+  logic   [    NLOG_W-1:0] n_log2;
+  logic   [    PORT_W-1:0] port;
+  logic   [MSG_SLOT_W-1:0] slot_play;
+  logic   [MSG_SLOT_W-1:0] slot_release;
+  logic   [           1:0] word;
+  logic   [          63:0] lost_bits;
+  logic   [          63:0] unplayed;
+  logic                    last_entry;
+
+  // REQUESTS
+  // A renumbered port loses every committed message not yet begun, so its
+  // flows are flushed with lost counting.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enabled    <= '0;
+      pending    <= '0;
+      count_lost <= '0;
+    end else begin
+      for (int index = 0; index < NUM_FLOWS; index++) begin
+        enabled[index] <= regs_dl_flow_cfg[index].enable;
+        if ((state == ST_COUNT) && (lost_bits == '0) && (word == 2'd3) &&
+            (flow == FLOW_W'(index))) begin
+          pending[index]    <= 1'b0;
+          count_lost[index] <= 1'b0;
+        end
+        if (enabled[index] && !regs_dl_flow_cfg[index].enable) begin
+          pending[index] <= 1'b1;
+        end
+        if (regs_dl_flow_cfg[index].enable && tim_tx_renumber[regs_dl_flow_cfg[index].port]) begin
+          pending[index]    <= 1'b1;
+          count_lost[index] <= 1'b1;
+        end
+        if (busy) begin
+          pending[index]    <= 1'b0;
+          count_lost[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick       = '0;
+    for (int index = NUM_FLOWS - 1; index >= 0; index--) begin
+      if (pending[index]) begin
+        pick_valid = 1'b1;
+        pick       = FLOW_W'(index);
+      end
+    end
+  end
+
+  assign flow_busy  = pending;
+
+  // SEQUENCE
+  assign last_entry = (entry_index + 1'b1 >= map_size);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+    end else if (busy) begin
+      state <= ST_IDLE;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (pick_valid) begin
+            state <= ST_MAP;
+          end
+        end
+        ST_MAP: begin
+          if ((map_size == '0) || (map_ready && last_entry)) begin
+            state <= ST_VALID;
+          end
+        end
+        ST_VALID: begin
+          if (clear_ready) begin
+            state <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (clear_rsp_valid) begin
+            state <= ST_COUNT;
+          end
+        end
+        ST_COUNT: begin
+          if (lost_bits == '0) begin
+            state <= (word == 2'd3) ? ST_IDLE : ST_VALID;
+          end
+        end
+        default: begin
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state == ST_IDLE) && pick_valid) begin
+      flow            <= pick;
+      flow_count_lost <= count_lost[pick];
+      map_base        <= regs_dl_flow_cfg[pick].map_base;
+      map_size        <= {1'b0, regs_dl_flow_cfg[pick].map_size};
+      n_log2          <= regs_dl_flow_cfg[pick].n_log2;
+      port            <= regs_dl_flow_cfg[pick].port;
+      entry_index     <= '0;
+      word            <= '0;
+    end
+    if ((state == ST_MAP) && map_ready) begin
+      entry_index <= entry_index + 1'b1;
+    end
+    if ((state == ST_COUNT) && (lost_bits == '0)) begin
+      word <= word + 1'b1;
+    end
+    slot_play    <= play_pos[port].x >> n_log2;
+    slot_release <= release_pos[port].x >> n_log2;
+  end
+
+  // LOST MESSAGES
+  // Slots from the release position up to the play position have been begun
+  // and do not count.
+  always_comb begin
+    for (int index = 0; index < 64; index++) begin
+      logic [MSG_SLOT_W-1:0] slot;
+      logic                  begun;
+      slot = {word, 6'(index)};
+      if (slot_release <= slot_play) begin
+        begun = (slot >= slot_release) && (slot < slot_play);
+      end else begin
+        begun = (slot >= slot_release) || (slot < slot_play);
+      end
+      unplayed[index] = flow_count_lost && !begun;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_rsp_valid && (state == ST_WAIT)) begin
+      lost_bits <= clear_rsp_bits;
+    end else if (state == ST_COUNT) begin
+      lost_bits <= lost_bits & (lost_bits - 1'b1);
+    end
+  end
+
+  // OUTPUTS
+  assign map_valid   = (state == ST_MAP) && (map_size != '0);
+  assign map_entry   = map_base + MAP_W'(entry_index);
+  assign clear_valid = (state == ST_VALID);
+  assign clear_flow  = flow;
+  assign clear_word  = word;
+  assign clear_mask  = unplayed;
+
+  always_comb begin
+    flow_evt       = '0;
+    flow_evt.valid = (state == ST_COUNT) && (lost_bits != '0);
+    flow_evt.id    = CNT_DL_LOST;
+    flow_evt.flow  = flow;
+  end
+
+endmodule

@@ -1,0 +1,304 @@
+// Valid bits of the downlink message slots, with commits and playout checks in one pipeline.
+module hfh_pool_valid
+  import hfh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic hold,  // the rest of the pool is still initializing
+    output logic busy,
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input logic [NUM_FLOWS-1:0] flow_busy,
+    input hfh_bf_pos_t [NUM_PORTS-1:0] play_pos,
+
+    // FLUSH, WORD CLEARED AND ITS MASKED OLD VALUE RETURNED
+    input  logic              flush_valid,
+    output logic              flush_ready,
+    input  logic [FLOW_W-1:0] flush_flow,
+    input  logic [       1:0] flush_word,
+    input  logic [      63:0] flush_mask,
+    output logic              flush_rsp_valid,
+    output logic [      63:0] flush_rsp_bits,
+
+    // SWEEP, MASKED BITS CLEARED
+    input  logic              sweep_valid,
+    output logic              sweep_ready,
+    input  logic [FLOW_W-1:0] sweep_flow,
+    input  logic [       1:0] sweep_word,
+    input  logic [      63:0] sweep_mask,
+
+    // PLAYOUT CHECK
+    input  logic                  vchk_valid,
+    output logic                  vchk_ready,
+    input  logic [    FLOW_W-1:0] vchk_flow,
+    input  logic [MSG_SLOT_W-1:0] vchk_slot,
+    output logic                  vchk_rsp_valid,
+    output logic                  vchk_rsp_set,
+
+    // PARSER QUERY AND COMMIT
+    input  logic                                vq_valid,
+    output logic                                vq_ready,
+    input  logic               [    FLOW_W-1:0] vq_flow,
+    input  logic               [MSG_SLOT_W-1:0] vq_slot,
+    output logic                                vq_rsp_valid,
+    output logic                                vq_rsp_set,
+    input  logic                                commit_valid,
+    output logic                                commit_ready,
+    input  hfh_commit_t                         commit,
+    output logic                                commit_rsp_valid,
+    output hfh_commit_result_e                  commit_rsp_result
+);
+
+  localparam int unsigned WORDS = NUM_FLOWS * RING_BFS / 64;
+  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned POS_W = 24;  // BF position over 256 radio frames
+  localparam logic [POS_W:0] POS_HALF = 25'd4_915_200;
+
+  typedef enum logic [2:0] {
+    OP_FLUSH,
+    OP_VCHK,
+    OP_COMMIT,
+    OP_SWEEP,
+    OP_QUERY
+  } op_e;
+
+  typedef struct packed {
+    op_e                     kind;
+    logic [WORD_W-1:0]       word;
+    logic [5:0]              bit_index;
+    logic [63:0]             mask;
+    logic [FLOW_W-1:0] flow;
+    logic [PORT_W-1:0]       port;
+    logic [POS_W-1:0]        position;
+  } op_t;
+
+  logic                            init_active;
+  logic [     WORD_W:0]            init_count;
+  op_t                             op_issue;
+  op_t                             op_decide;
+  logic                            op_issue_valid;
+  logic                            op_decide_valid;
+  logic [         63:0]            ram_rdata;
+  logic [         63:0]            current;
+  logic                            last_write_valid;
+  logic [   WORD_W-1:0]            last_write_word;
+  logic [         63:0]            last_write_bits;
+  logic                            ram_wr_req;
+  logic [   WORD_W-1:0]            ram_wr_addr;
+  logic [         63:0]            ram_wr_data;
+  logic [NUM_PORTS-1:0][POS_W-1:0] play_linear;
+  logic [      POS_W:0]            distance;
+  logic                            late;
+  logic                            flushed;
+  logic                            bit_set;
+
+  function automatic logic [POS_W-1:0] linear_pos(input logic [RFN_LOW_W-1:0] rfn,
+                                                  input logic [Z_W-1:0] z, input logic [X_W-1:0] x);
+    logic [15:0] hyperframe;
+    hyperframe = (16'(rfn) << 7) + (16'(rfn) << 4) + (16'(rfn) << 2) + (16'(rfn) << 1) + 16'(z);
+    return {hyperframe, x};
+  endfunction
+
+  // INITIALIZATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active <= 1'b1;
+      init_count  <= '0;
+    end else if (clear) begin
+      init_active <= 1'b1;
+      init_count  <= '0;
+    end else if (init_active) begin
+      init_count  <= init_count + 1'b1;
+      init_active <= (init_count != (WORD_W + 1)'(WORDS - 1));
+    end
+  end
+
+  assign busy = init_active || clear;
+
+  // ARBITRATION
+  // Playout checks come ahead of commits. The order in which the two reach this
+  // point decides whether a message meeting its first BF plays or is late.
+  always_comb begin
+    flush_ready  = !busy && !hold;
+    vchk_ready   = !flush_valid;
+    commit_ready = !busy && !hold && !flush_valid && !vchk_valid;
+    sweep_ready  = !busy && !hold && !flush_valid && !vchk_valid && !commit_valid;
+    vq_ready     = !busy && !hold && !flush_valid && !vchk_valid && !commit_valid && !sweep_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_issue_valid <= 1'b0;
+    end else begin
+      op_issue_valid <= (flush_valid && flush_ready) || (vchk_valid && vchk_ready) ||
+          (commit_valid && commit_ready) || (sweep_valid && sweep_ready) ||
+          (vq_valid && vq_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_valid && flush_ready) begin
+      op_issue.kind <= OP_FLUSH;
+      op_issue.word <= {flush_flow, flush_word};
+      op_issue.mask <= flush_mask;
+      op_issue.flow <= flush_flow;
+    end else if (vchk_valid && vchk_ready) begin
+      op_issue.kind      <= OP_VCHK;
+      op_issue.word      <= {vchk_flow, vchk_slot[7:6]};
+      op_issue.bit_index <= vchk_slot[5:0];
+      op_issue.flow      <= vchk_flow;
+    end else if (commit_valid && commit_ready) begin
+      op_issue.kind      <= OP_COMMIT;
+      op_issue.word      <= {commit.flow, commit.slot[7:6]};
+      op_issue.bit_index <= commit.slot[5:0];
+      op_issue.flow      <= commit.flow;
+      op_issue.port      <= commit.port;
+      op_issue.position  <= linear_pos(commit.rfn, commit.z, commit.x);
+    end else if (sweep_valid && sweep_ready) begin
+      op_issue.kind <= OP_SWEEP;
+      op_issue.word <= {sweep_flow, sweep_word};
+      op_issue.mask <= sweep_mask;
+      op_issue.flow <= sweep_flow;
+    end else if (vq_valid && vq_ready) begin
+      op_issue.kind      <= OP_QUERY;
+      op_issue.word      <= {vq_flow, vq_slot[7:6]};
+      op_issue.bit_index <= vq_slot[5:0];
+      op_issue.flow      <= vq_flow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_decide_valid <= 1'b0;
+    end else begin
+      op_decide_valid <= op_issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_issue_valid) begin
+      op_decide.kind      <= op_issue.kind;
+      op_decide.word      <= op_issue.word;
+      op_decide.bit_index <= op_issue.bit_index;
+      op_decide.mask      <= op_issue.mask;
+      op_decide.flow      <= op_issue.flow;
+      op_decide.port      <= op_issue.port;
+      op_decide.position  <= op_issue.position;
+    end
+  end
+
+  // PLAY POSITIONS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      play_linear <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        play_linear[port] <= linear_pos(play_pos[port].rfn, play_pos[port].z, play_pos[port].x);
+      end
+    end
+  end
+
+  // FORWARDING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_write_valid <= 1'b0;
+    end else begin
+      last_write_valid <= ram_wr_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_wr_req) begin
+      last_write_word <= ram_wr_addr;
+      last_write_bits <= ram_wr_data;
+    end
+  end
+
+  assign current = (last_write_valid && (last_write_word == op_decide.word)) ?
+      last_write_bits : ram_rdata;
+
+  // DECISION
+  // Late when the first BF is behind the play position, as a signed distance
+  // modulo 256 radio frames.
+  assign distance = {1'b0, op_decide.position} - {1'b0, play_linear[op_decide.port]};
+  assign late = distance[POS_W] ? (distance >= (~POS_HALF + 1'b1)) : (distance >= POS_HALF);
+  assign flushed = init_active || flow_busy[op_decide.flow] ||
+      !regs_dl_flow_cfg[op_decide.flow].enable;
+  assign bit_set = current[op_decide.bit_index];
+
+  always_comb begin
+    ram_wr_req  = 1'b0;
+    ram_wr_addr = op_decide.word;
+    ram_wr_data = current;
+    if (init_active) begin
+      ram_wr_req  = 1'b1;
+      ram_wr_addr = WORD_W'(init_count);
+      ram_wr_data = '0;
+    end else if (op_decide_valid) begin
+      case (op_decide.kind)
+        OP_FLUSH: begin
+          ram_wr_req  = 1'b1;
+          ram_wr_data = '0;
+        end
+        OP_SWEEP: begin
+          ram_wr_req  = 1'b1;
+          ram_wr_data = current & ~op_decide.mask;
+        end
+        OP_COMMIT: begin
+          if (!flushed && !late && !bit_set) begin
+            ram_wr_req = 1'b1;
+            ram_wr_data[op_decide.bit_index] = 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  hfh_ram_1r1w #(
+      .WIDTH(64),
+      .DEPTH(WORDS)
+  ) u_ram (
+      .clk    (clk),
+      .rd_req (op_issue_valid),
+      .rd_addr(op_issue.word),
+      .rd_data(ram_rdata),
+      .wr_req (ram_wr_req),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data)
+  );
+
+  // RESPONSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_rsp_valid  <= 1'b0;
+      vchk_rsp_valid   <= 1'b0;
+      vq_rsp_valid     <= 1'b0;
+      commit_rsp_valid <= 1'b0;
+    end else begin
+      flush_rsp_valid  <= op_decide_valid && (op_decide.kind == OP_FLUSH);
+      vchk_rsp_valid   <= op_decide_valid && (op_decide.kind == OP_VCHK);
+      vq_rsp_valid     <= op_decide_valid && (op_decide.kind == OP_QUERY);
+      commit_rsp_valid <= op_decide_valid && (op_decide.kind == OP_COMMIT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_decide_valid) begin
+      flush_rsp_bits <= current & op_decide.mask;
+      vchk_rsp_set   <= bit_set && !init_active;
+      vq_rsp_set     <= bit_set;
+      if (flushed) begin
+        commit_rsp_result <= COMMIT_FLUSHED;
+      end else if (late) begin
+        commit_rsp_result <= COMMIT_LATE;
+      end else if (bit_set) begin
+        commit_rsp_result <= COMMIT_DUPLICATE;
+      end else begin
+        commit_rsp_result <= COMMIT_ACCEPTED;
+      end
+    end
+  end
+
+endmodule
