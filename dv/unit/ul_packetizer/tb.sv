@@ -1,0 +1,590 @@
+module tb;
+  import hfh_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  hfh_eth_cfg_t                     regs_eth_cfg;
+  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] regs_ul_flow_cfg;
+  logic                             regs_ul_clear;
+  logic                             dm_pk_desc_valid;
+  logic                             pk_dm_desc_ready;
+  hfh_ul_pick_t                     dm_pk_desc;
+  logic                             dm_pk_data_valid;
+  logic                             pk_dm_data_ready;
+  hfh_msg_beat_t                    dm_pk_data;
+  logic                             hfh_mac_tx_tvalid;
+  logic                             mac_hfh_tx_tready;
+  logic [AXIS_W-1:0]                hfh_mac_tx_tdata;
+  logic [AXIS_KEEP_W-1:0]           hfh_mac_tx_tkeep;
+  logic                             hfh_mac_tx_tlast;
+  logic                             pk_regs_idle;
+  hfh_flow_evt_t                    pk_regs_evt;
+
+  hfh_ul_packetizer u_dut (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs_eth_cfg      (regs_eth_cfg),
+    .regs_ul_flow_cfg  (regs_ul_flow_cfg),
+    .regs_ul_clear     (regs_ul_clear),
+    .dm_pk_desc_valid  (dm_pk_desc_valid),
+    .pk_dm_desc_ready  (pk_dm_desc_ready),
+    .dm_pk_desc        (dm_pk_desc),
+    .dm_pk_data_valid  (dm_pk_data_valid),
+    .pk_dm_data_ready  (pk_dm_data_ready),
+    .dm_pk_data        (dm_pk_data),
+    .hfh_mac_tx_tvalid (hfh_mac_tx_tvalid),
+    .mac_hfh_tx_tready (mac_hfh_tx_tready),
+    .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
+    .hfh_mac_tx_tkeep  (hfh_mac_tx_tkeep),
+    .hfh_mac_tx_tlast  (hfh_mac_tx_tlast),
+    .pk_regs_idle      (pk_regs_idle),
+    .pk_regs_evt       (pk_regs_evt)
+  );
+
+  // TEST STATE
+  typedef byte unsigned byte_q_t[$];
+
+  typedef struct {
+    hfh_ul_pick_t desc;
+    byte_q_t      data;
+    longint       desc_cycle;   // descriptor handshake
+    longint       first_cycle;  // first data beat handshake
+  } msg_t;
+
+  string       test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  longint      cycle = 0;
+  longint      watchdog_limit = 400_000;
+
+  int unsigned tready_pct = 100;
+  int unsigned data_valid_pct = 100;
+  int unsigned desc_valid_pct = 100;
+  int unsigned desc_lead_max = 0;  // extra cycles a descriptor is held back
+  bit          feed_stop = 1'b0;
+
+  msg_t        feed_q[$];   // not yet offered
+  msg_t        data_q[$];   // descriptor out, data pending
+  msg_t        sent_q[$];   // every message handed over, in order
+  int unsigned frames_seen = 0;
+  int unsigned msgs_seen = 0;
+  int unsigned chained_seen = 0;
+  int unsigned padded_seen = 0;
+  int unsigned full_count_seen = 0;
+  int unsigned sent_events[NUM_FLOWS];
+  int unsigned seq_next[NUM_FLOWS];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("watchdog: no finish after %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors < 20) begin
+      $display("%0t ERROR %s", $time, text);
+    end
+  endtask
+
+  // STIMULUS
+  function automatic msg_t make_msg(input int unsigned flow, input int unsigned data_bytes);
+    msg_t msg;
+    msg.desc = '0;
+    msg.desc.flow = FLOW_W'(flow);
+    msg.desc.cw = 1'($urandom_range(9) == 0);
+    msg.desc.port = PORT_W'(regs_ul_flow_cfg[flow].port);
+    msg.desc.ring_idx = UL_RING_W'($urandom);
+    msg.desc.bf_count = UL_BFCNT_W'($urandom);
+    msg.desc.seq = SEQ_W'(seq_next[flow]);
+    seq_next[flow]++;
+    msg.desc.rfn = 8'($urandom);
+    msg.desc.z = Z_W'($urandom_range(149));
+    msg.desc.x = X_W'($urandom);
+    msg.desc.data_bytes = MSG_BYTE_W'(data_bytes);
+    for (int unsigned b = 0; b < data_bytes; b++) begin
+      msg.data.push_back(8'($urandom));
+    end
+    msg.desc_cycle = -1;
+    msg.first_cycle = -1;
+    return msg;
+  endfunction
+
+  task automatic queue_msgs(input int unsigned count, input int unsigned min_bytes,
+                            input int unsigned max_bytes);
+    for (int unsigned i = 0; i < count; i++) begin
+      feed_q.push_back(make_msg($urandom_range(NUM_FLOWS - 1), $urandom_range(max_bytes, min_bytes)));
+    end
+  endtask
+
+  // Descriptors go out ahead of their data, as the demapper sends them.
+  int unsigned desc_hold = 0;
+  logic        desc_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && !regs_ul_clear) begin
+      if (dm_pk_desc_valid && desc_taken) begin
+        dm_pk_desc_valid <= 1'b0;
+      end
+      if ((!dm_pk_desc_valid || desc_taken) && feed_q.size() > 0 && !feed_stop) begin
+        if (desc_hold > 0) begin
+          desc_hold--;
+        end else if ($urandom_range(99) < desc_valid_pct) begin
+          dm_pk_desc_valid <= 1'b1;
+          dm_pk_desc <= feed_q[0].desc;
+          desc_hold = $urandom_range(desc_lead_max);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    desc_taken <= 1'b0;
+    if (rst_n && !regs_ul_clear && dm_pk_desc_valid && pk_dm_desc_ready) begin
+      msg_t msg;
+      desc_taken <= 1'b1;
+      msg = feed_q.pop_front();
+      msg.desc_cycle = cycle;
+      data_q.push_back(msg);
+    end
+  end
+
+  // Data beats of the oldest message whose descriptor is out
+  int unsigned data_pos = 0;
+  logic        data_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && !regs_ul_clear) begin
+      if (!dm_pk_data_valid || data_taken) begin
+        dm_pk_data_valid <= 1'b0;
+        if (data_q.size() > 0 && ($urandom_range(99) < data_valid_pct)) begin
+          hfh_msg_beat_t beat;
+          int unsigned total;
+          total = data_q[0].data.size();
+          beat = '0;
+          beat.nbytes = 6'((total - data_pos > 32) ? 32 : total - data_pos);
+          for (int unsigned b = 0; b < beat.nbytes; b++) begin
+            beat.data[8*b+:8] = data_q[0].data[data_pos+b];
+          end
+          // Bytes above nbytes are left dirty to check that the packetizer masks them
+          for (int unsigned b = beat.nbytes; b < 32; b++) begin
+            beat.data[8*b+:8] = 8'($urandom);
+          end
+          beat.last = (data_pos + beat.nbytes == total);
+          dm_pk_data_valid <= 1'b1;
+          dm_pk_data <= beat;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    data_taken <= 1'b0;
+    if (rst_n && !regs_ul_clear && dm_pk_data_valid && pk_dm_data_ready) begin
+      data_taken <= 1'b1;
+      if (data_pos == 0) begin
+        data_q[0].first_cycle = cycle;
+      end
+      data_pos += dm_pk_data.nbytes;
+      if (dm_pk_data.last) begin
+        sent_q.push_back(data_q.pop_front());
+        data_pos = 0;
+      end
+    end
+  end
+
+  // MAC SIDE
+  always @(negedge clk) begin
+    mac_hfh_tx_tready <= ($urandom_range(99) < tready_pct);
+  end
+
+  byte_q_t frame_bytes;
+  bit      in_frame = 1'b0;
+  logic    prev_stall = 1'b0;
+  logic [AXIS_W-1:0] prev_data;
+  logic [AXIS_KEEP_W-1:0] prev_keep;
+  logic    prev_last;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Held beat must not change
+      if (prev_stall && (!hfh_mac_tx_tvalid || hfh_mac_tx_tdata !== prev_data
+                         || hfh_mac_tx_tkeep !== prev_keep || hfh_mac_tx_tlast !== prev_last)) begin
+        fail("beat changed while tready was low");
+      end
+      if (in_frame && !hfh_mac_tx_tvalid) begin
+        fail("tvalid dropped inside a frame");
+      end
+      prev_stall <= hfh_mac_tx_tvalid && !mac_hfh_tx_tready;
+      prev_data <= hfh_mac_tx_tdata;
+      prev_keep <= hfh_mac_tx_tkeep;
+      prev_last <= hfh_mac_tx_tlast;
+      if (in_frame && pk_regs_idle) begin
+        fail("idle inside a frame");
+      end
+      if (hfh_mac_tx_tvalid && mac_hfh_tx_tready) begin
+        int unsigned nbytes;
+        nbytes = 0;
+        while (nbytes < 32 && hfh_mac_tx_tkeep[nbytes]) begin
+          nbytes++;
+        end
+        if (hfh_mac_tx_tkeep != ((nbytes == 32) ? '1 : ((32'd1 << nbytes) - 1)) || nbytes == 0) begin
+          fail($sformatf("tkeep %h not contiguous from bit 0", hfh_mac_tx_tkeep));
+        end
+        if (!hfh_mac_tx_tlast && nbytes != 32) begin
+          fail("partial beat before tlast");
+        end
+        for (int unsigned b = 0; b < nbytes; b++) begin
+          frame_bytes.push_back(hfh_mac_tx_tdata[8*b+:8]);
+        end
+        in_frame = !hfh_mac_tx_tlast;
+        if (hfh_mac_tx_tlast) begin
+          check_frame();
+          frame_bytes.delete();
+        end
+      end
+      if (pk_regs_evt.valid) begin
+        if (pk_regs_evt.id != CNT_UL_SENT) begin
+          fail($sformatf("event id %0d", pk_regs_evt.id));
+        end
+        sent_events[pk_regs_evt.flow]++;
+      end
+    end
+  end
+
+  // FRAME CHECK
+  // Parses the frame from the specification's layout and compares with the messages handed over.
+  function automatic int unsigned get16(input int unsigned at);
+    return {frame_bytes[at], frame_bytes[at+1]};
+  endfunction
+
+  task automatic check_frame();
+    int unsigned pos;
+    int unsigned data_start;
+    int unsigned msgs;
+    int unsigned data_field;
+    bit more;
+    frames_seen++;
+    pos = 0;
+    for (int unsigned b = 0; b < 6; b++) begin
+      if (frame_bytes[b] != regs_eth_cfg.dest_mac[47-8*b-:8]) begin
+        fail($sformatf("destination MAC byte %0d", b));
+      end
+      if (frame_bytes[6+b] != regs_eth_cfg.src_mac[47-8*b-:8]) begin
+        fail($sformatf("source MAC byte %0d", b));
+      end
+    end
+    pos = 12;
+    if (regs_eth_cfg.vlan_enable) begin
+      if (get16(12) != 16'h8100 || get16(14) != regs_eth_cfg.vlan_tci) begin
+        fail($sformatf("VLAN tag %04x %04x", get16(12), get16(14)));
+      end
+      pos = 16;
+    end
+    if (get16(pos) != regs_eth_cfg.ethertype) begin
+      fail($sformatf("EtherType %04x", get16(pos)));
+    end
+    pos += 2;
+    data_start = pos;
+    msgs = 0;
+    more = 1'b1;
+    while (more) begin
+      msg_t want;
+      int unsigned c_bit;
+      int unsigned payload;
+      bit want_c;
+      if (sent_q.size() == 0) begin
+        fail("frame holds a message that was never handed over");
+        return;
+      end
+      if (pos + 12 > frame_bytes.size()) begin
+        fail("frame ends inside a header");
+        return;
+      end
+      want = sent_q.pop_front();
+      msgs++;
+      msgs_seen++;
+      c_bit = frame_bytes[pos] & 1;
+      if (frame_bytes[pos][7:4] != regs_eth_cfg.revision || frame_bytes[pos][3:1] != 0) begin
+        fail($sformatf("common header byte 0 %02x", frame_bytes[pos]));
+      end
+      if (frame_bytes[pos+1] != (want.desc.cw ? regs_eth_cfg.type_cw : regs_eth_cfg.type_iq)) begin
+        fail($sformatf("message type %02x", frame_bytes[pos+1]));
+      end
+      payload = get16(pos + 2);
+      if (payload != 8 + want.desc.data_bytes) begin
+        fail($sformatf("payload size %0d, expected %0d", payload, 8 + want.desc.data_bytes));
+      end
+      if (frame_bytes[pos+4] != {2'b00, want.desc.flow}
+          || get16(pos + 5) != want.desc.seq
+          || frame_bytes[pos+7] != want.desc.rfn
+          || frame_bytes[pos+8] != want.desc.z
+          || frame_bytes[pos+9] != want.desc.x
+          || frame_bytes[pos+10] != {regs_ul_flow_cfg[want.desc.flow].compressed, 2'b00,
+                                     regs_ul_flow_cfg[want.desc.flow].width}
+          || frame_bytes[pos+11] != {5'b00000, regs_ul_flow_cfg[want.desc.flow].n_log2}) begin
+        fail($sformatf("message header of flow %0d seq %0d", want.desc.flow, want.desc.seq));
+      end
+      pos += 12;
+      for (int unsigned b = 0; b < want.data.size(); b++) begin
+        if (pos + b >= frame_bytes.size()) begin
+          fail("frame ends inside message data");
+          return;
+        end
+        if (frame_bytes[pos+b] != want.data[b]) begin
+          fail($sformatf("flow %0d seq %0d data byte %0d: %02x, expected %02x", want.desc.flow,
+                         want.desc.seq, b, frame_bytes[pos+b], want.data[b]));
+          break;
+        end
+      end
+      pos += want.data.size();
+
+      // Expected C from the descriptor timing and the frame limits
+      want_c = 1'b0;
+      if (sent_q.size() > 0 || data_q.size() > 0 || feed_q.size() > 0) begin
+        msg_t next;
+        int unsigned next_start;
+        next = (sent_q.size() > 0) ? sent_q[0] : (data_q.size() > 0) ? data_q[0] : feed_q[0];
+        next_start = ((pos - data_start) + 3) / 4 * 4;
+        want_c = (next.desc_cycle >= 0) && (next.desc_cycle < want.first_cycle)
+                 && (next_start + 12 + next.data.size() <= regs_eth_cfg.max_data_field)
+                 && (msgs < MAX_MSGS_PER_FRAME);
+      end
+      if (c_bit != int'(want_c)) begin
+        fail($sformatf("flow %0d seq %0d: C %0d, expected %0d (message %0d of the frame)",
+                       want.desc.flow, want.desc.seq, c_bit, want_c, msgs));
+      end
+      if (c_bit != 0) begin
+        while ((pos - data_start) % 4 != 0) begin
+          if (frame_bytes[pos] != 0) begin
+            fail("alignment byte not zero");
+          end
+          pos++;
+        end
+        chained_seen++;
+      end else begin
+        more = 1'b0;
+      end
+    end
+    data_field = pos - data_start;
+    if (msgs == MAX_MSGS_PER_FRAME) begin
+      full_count_seen++;
+    end
+    if (data_field > regs_eth_cfg.max_data_field && msgs > 1) begin
+      fail($sformatf("data field %0d over the maximum with %0d messages", data_field, msgs));
+    end
+    if (data_field < MIN_DATA_FIELD) begin
+      padded_seen++;
+      if (frame_bytes.size() != data_start + MIN_DATA_FIELD) begin
+        fail($sformatf("padded frame of %0d bytes, expected %0d", frame_bytes.size(),
+                       data_start + MIN_DATA_FIELD));
+      end
+      for (int unsigned b = pos; b < frame_bytes.size(); b++) begin
+        if (frame_bytes[b] != 0) begin
+          fail("padding byte not zero");
+          break;
+        end
+      end
+    end else if (frame_bytes.size() != pos) begin
+      fail($sformatf("frame of %0d bytes, messages end at %0d", frame_bytes.size(), pos));
+    end
+  endtask
+
+  // SEQUENCING
+  task automatic configure(input bit vlan);
+    regs_eth_cfg = '0;
+    regs_eth_cfg.dest_mac = {$urandom, $urandom};
+    regs_eth_cfg.src_mac = {$urandom, $urandom};
+    regs_eth_cfg.vlan_enable = vlan;
+    regs_eth_cfg.vlan_tci = 16'($urandom);
+    regs_eth_cfg.ethertype = 16'hAEFE;
+    regs_eth_cfg.revision = 4'($urandom_range(15, 1));
+    regs_eth_cfg.type_iq = 8'h80;
+    regs_eth_cfg.type_cw = 8'h81;
+    regs_eth_cfg.max_data_field = FRAME_LEN_W'(1500);
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      regs_ul_flow_cfg[flow] = '0;
+      regs_ul_flow_cfg[flow].enable = 1'b1;
+      regs_ul_flow_cfg[flow].port = PORT_W'($urandom);
+      regs_ul_flow_cfg[flow].width = WIDTH_W'($urandom_range(20, 8));
+      regs_ul_flow_cfg[flow].samples = SAMPLES_W'($urandom_range(40, 1));
+      regs_ul_flow_cfg[flow].n_log2 = NLOG_W'($urandom_range(4));
+      regs_ul_flow_cfg[flow].compressed = 1'($urandom);
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    regs_ul_clear = 1'b0;
+    dm_pk_desc_valid = 1'b0;
+    dm_pk_desc = '0;
+    dm_pk_data_valid = 1'b0;
+    dm_pk_data = '0;
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic wait_drained(input longint limit);
+    longint start;
+    start = cycle;
+    while ((feed_q.size() > 0 || data_q.size() > 0 || sent_q.size() > 0 || !pk_regs_idle)
+           && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+    if (feed_q.size() > 0 || data_q.size() > 0 || sent_q.size() > 0) begin
+      fail($sformatf("not drained: %0d to feed, %0d in data, %0d not framed", feed_q.size(),
+                     data_q.size(), sent_q.size()));
+    end
+    if (!pk_regs_idle) begin
+      fail("not idle after the traffic");
+    end
+  endtask
+
+  // TESTS
+  initial begin
+    int unsigned messages_total;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "basic";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      sent_events[flow] = 0;
+      seq_next[flow] = 0;
+    end
+    configure(1'b0);
+    reset_dut();
+
+    case (test_name)
+      "basic": begin
+        desc_lead_max = 4;
+        queue_msgs(200, 2, 300);
+        wait_drained(100_000);
+      end
+      "vlan": begin
+        configure(1'b1);
+        tready_pct = 70;
+        desc_lead_max = 6;
+        queue_msgs(200, 2, 200);
+        wait_drained(100_000);
+      end
+      "chain": begin
+        // Descriptors well ahead of the data, so frames fill to their limits
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'($urandom_range(1500, 400));
+        data_valid_pct = 50;
+        tready_pct = 60;
+        queue_msgs(400, 2, 120);
+        wait_drained(200_000);
+        if (chained_seen == 0) begin
+          fail("no chain built");
+        end
+      end
+      "count": begin
+        // Tiny messages in jumbo frames reach the 64-message limit first
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        data_valid_pct = 30;
+        queue_msgs(400, 2, 8);
+        wait_drained(200_000);
+        if (full_count_seen == 0) begin
+          fail("no frame reached 64 messages");
+        end
+      end
+      "length": begin
+        // A small maximum, some messages longer than it go alone
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(200);
+        data_valid_pct = 40;
+        tready_pct = 50;
+        queue_msgs(150, 20, 260);
+        wait_drained(200_000);
+      end
+      "jumbo": begin
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        configure(1'b1);
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        data_valid_pct = 80;
+        tready_pct = 40;
+        queue_msgs(80, 500, 3000);
+        wait_drained(300_000);
+      end
+      "padding": begin
+        // Descriptors arrive only after the data of the one before, so every frame is single
+        desc_lead_max = 0;
+        desc_valid_pct = 100;
+        data_valid_pct = 100;
+        tready_pct = 80;
+        for (int unsigned i = 0; i < 100; i++) begin
+          queue_msgs(1, 2, 40);
+          wait_drained(10_000);
+        end
+        if (padded_seen == 0) begin
+          fail("no padded frame");
+        end
+      end
+      "clear": begin
+        // Uplink reset: intake stops, the frame in flight finishes, idle, then clear
+        for (int round = 0; round < 6; round++) begin
+          data_valid_pct = 70;
+          tready_pct = 60;
+          queue_msgs(60, 2, 300);
+          repeat ($urandom_range(400, 50)) @(posedge clk);
+          feed_stop = 1'b1;
+          while (data_q.size() > 0 || !pk_regs_idle) begin
+            @(posedge clk);
+          end
+          @(negedge clk);
+          regs_ul_clear = 1'b1;
+          repeat ($urandom_range(4, 1)) @(negedge clk);
+          regs_ul_clear = 1'b0;
+          // Sequence numbers restart after an uplink reset
+          for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+            seq_next[flow] = 0;
+          end
+          feed_q.delete();
+          dm_pk_desc_valid = 1'b0;
+          feed_stop = 1'b0;
+          if (sent_q.size() > 0) begin
+            fail($sformatf("%0d messages lost at the clear", sent_q.size()));
+            sent_q.delete();
+          end
+        end
+        queue_msgs(60, 2, 300);
+        wait_drained(100_000);
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    messages_total = 0;
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      messages_total += sent_events[flow];
+    end
+    if (messages_total != msgs_seen) begin
+      fail($sformatf("%0d sent events for %0d messages", messages_total, msgs_seen));
+    end
+    $display("%0d frames, %0d messages, %0d chained, %0d padded, %0d full", frames_seen, msgs_seen,
+             chained_seen, padded_seen, full_count_seen);
+    if (msgs_seen == 0) begin
+      fail("no message checked");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
