@@ -22,3 +22,7 @@ rtl/hfh_pool_dl_map.sv
 rtl/hfh_pool_valid.sv
 rtl/hfh_pool_sweep.sv
 rtl/hfh_pool_flush.sv
+rtl/hfh_ul_demapper_lane.sv
+rtl/hfh_ul_demapper_appender.sv
+rtl/hfh_ul_packetizer_realign.sv
+rtl/hfh_tx_scheduler_select.sv

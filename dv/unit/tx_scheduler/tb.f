@@ -1,0 +1,5 @@
+rtl/hfh_pkg.sv
+rtl/hfh_tx_scheduler_select.sv
+rtl/hfh_tx_scheduler.sv
+rtl/assert/hfh_tx_scheduler_assert.sv
+dv/unit/tx_scheduler/tb.sv

@@ -1,0 +1,651 @@
+module tb;
+  import hfh_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 300_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  // DUT SIGNALS
+  hfh_port_cfg_t    [NUM_PORTS-1:0]                  port_cfg;
+  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                  flow_cfg;
+  logic             [          1:0][  NUM_FLOWS-1:0] flow_mapped;
+  hfh_table_sel_t   [NUM_PORTS-1:0]                  table_sel;
+  logic                                              ul_stop;
+  logic                                              ul_clear;
+  hfh_time_t                                         local_time;
+  logic             [NUM_PORTS-1:0]                  done_valid;
+  hfh_ul_bf_done_t  [NUM_PORTS-1:0]                  done;
+  logic             [NUM_PORTS-1:0][UL_RING_MAX-1:0] ring_good;
+  logic                                              pick_valid;
+  logic                                              pick_ready;
+  hfh_ul_pick_t                                      pick;
+  hfh_flow_evt_t                                     evt;
+
+  hfh_tx_scheduler dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_port_cfg       (port_cfg),
+      .regs_ul_flow_cfg    (flow_cfg),
+      .regs_ul_flow_mapped (flow_mapped),
+      .regs_ul_table_sel   (table_sel),
+      .regs_ul_stop        (ul_stop),
+      .regs_ul_clear       (ul_clear),
+      .tim_local_time      (local_time),
+      .fr_sch_bf_done_valid(done_valid),
+      .fr_sch_bf_done      (done),
+      .fr_sch_ring_good    (ring_good),
+      .sch_dm_pick_valid   (pick_valid),
+      .dm_sch_pick_ready   (pick_ready),
+      .sch_dm_pick         (pick),
+      .sch_regs_evt        (evt)
+  );
+
+  // TEST STATE
+  string       test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned ready_percent = 100;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endtask
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  // LOCAL TIME AND BF TICKS
+  int unsigned tick = 0;
+  int unsigned tick_prev = 0;
+  logic [CYCLE_W-1:0] cycle_prev = '0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    tick_prev <= tick;
+    cycle_prev <= local_time.cycle;
+    if ((local_time.cycle == 0) && (cycle_prev != 0)) tick <= tick + 1;
+    if (rst_n) begin
+      if (local_time.cycle == CYCLE_W'(BF_CYCLES - 1)) begin
+        local_time.cycle <= '0;
+        local_time.x <= local_time.x + 1'b1;
+      end else begin
+        local_time.cycle <= local_time.cycle + 1'b1;
+      end
+    end
+  end
+
+  // PORT MODEL
+  // Each port reports one BF every 87 cycles at its own phase, like a framer.
+  typedef struct {
+    bit          good;
+    int unsigned z;
+    int unsigned x;
+    int unsigned rfn;
+  } bf_rec_t;
+
+  int unsigned port_phase      [NUM_PORTS];
+  bit          port_running    [NUM_PORTS];
+  int unsigned port_count      [NUM_PORTS];
+  int unsigned port_z          [NUM_PORTS];
+  int unsigned port_x          [NUM_PORTS];
+  int unsigned port_rfn        [NUM_PORTS];
+  int unsigned bad_percent = 0;
+  int          port_newest     [NUM_PORTS];
+  bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
+  int unsigned bf_tick = 0;
+
+  function automatic int unsigned ring_of(input int unsigned p);
+    return port_cfg[p].ul_ring_bfs;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      done_valid[p] <= 1'b0;
+      if (rst_n && port_running[p] && (local_time.cycle == CYCLE_W'(port_phase[p]))) begin
+        hfh_ul_bf_done_t d;
+        bf_rec_t r;
+        int unsigned slot;
+        slot = port_count[p] % ring_of(p);
+        r.good = (($urandom % 100) >= bad_percent);
+        r.z = port_z[p];
+        r.x = port_x[p];
+        r.rfn = port_rfn[p];
+        port_bfs[p][port_count[p]] = r;
+        d.port = PORT_W'(p);
+        d.good = r.good;
+        d.ring_idx = UL_RING_W'(slot);
+        d.bf_count = UL_BFCNT_W'(port_count[p]);
+        d.rfn = RFN_LOW_W'(port_rfn[p]);
+        d.z = Z_W'(port_z[p]);
+        d.x = X_W'(port_x[p]);
+        done[p] <= d;
+        done_valid[p] <= 1'b1;
+        ring_good[p][slot] <= r.good;
+        port_count[p]++;
+        port_x[p] = (port_x[p] + 1) % 256;
+        if (port_x[p] == 0) begin
+          port_z[p] = (port_z[p] + 1) % 150;
+          if (port_z[p] == 0) port_rfn[p] = (port_rfn[p] + 1) % 4096;
+        end
+      end
+    end
+  end
+
+  // FLOW MODEL
+  typedef struct {
+    int unsigned first;
+    int unsigned slot;
+    int unsigned z;
+    int unsigned x;
+    int unsigned rfn;
+    int unsigned deadline;
+  } msg_t;
+
+  msg_t          flow_msgs            [NUM_FLOWS] [$];
+  int            flow_start           [NUM_FLOWS];
+  int unsigned   flow_seq             [NUM_FLOWS];
+  int unsigned   flow_sent            [NUM_FLOWS];
+  int unsigned   flow_dropped         [NUM_FLOWS];
+  int unsigned   flow_late            [NUM_FLOWS];
+  hfh_ul_pick_t  expect_out           [        $];
+  int unsigned   expect_evt_valid = 0;
+  hfh_flow_evt_t expect_evt;
+  int unsigned   max_wait = 0;
+  int unsigned   due_cycle            [NUM_FLOWS] [$];
+  int unsigned   resolve_order        [        $];
+  int unsigned   total_sent = 0;
+  int unsigned   total_dropped = 0;
+  int unsigned   total_late = 0;
+
+  function automatic int unsigned n_of(input int unsigned f);
+    return 1 << flow_cfg[f].n_log2;
+  endfunction
+
+  function automatic bit flow_active(input int unsigned f);
+    return flow_cfg[f].enable && port_cfg[flow_cfg[f].port].enable && !ul_clear;
+  endfunction
+
+  // Group tracking at every BF done, sampled as the DUT sees it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (done_valid[p]) port_newest[p] = done[p].bf_count;
+      end
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        int unsigned p;
+        int unsigned n;
+        p = flow_cfg[f].port;
+        if (!flow_active(f)) begin
+          flow_start[f] = -1;
+          flow_msgs[f].delete();
+          due_cycle[f].delete();
+          flow_seq[f] = 0;
+        end else if (done_valid[p]) begin
+          n = n_of(f);
+          if ((done[p].x % n) == 0) flow_start[f] = done[p].bf_count;
+          if (((done[p].x % n) == n - 1) && (flow_start[f] >= 0)
+              && (done[p].bf_count == flow_start[f] + n - 1)) begin
+            msg_t m;
+            bf_rec_t r;
+            r = port_bfs[p][flow_start[f]];
+            m.first = flow_start[f];
+            m.slot = flow_start[f] % ring_of(p);
+            m.z = r.z;
+            m.x = r.x;
+            m.rfn = r.rfn;
+            m.deadline = tick + flow_cfg[f].budget;
+            flow_msgs[f].push_back(m);
+            due_cycle[f].push_back(cycle);
+            flow_start[f] = -1;
+          end
+        end
+      end
+    end
+  end
+
+  // Decision check at the DUT's resolution point
+  function automatic bit mapped_for(input int unsigned f, input int unsigned rfn);
+    hfh_table_sel_t sel;
+    int unsigned copy;
+    logic [7:0] diff;
+    sel  = table_sel[flow_cfg[f].port];
+    diff = 8'(rfn) - sel.flip_rfn;
+    copy = (sel.pending && diff[7]) ? !sel.active : sel.active;
+    return flow_mapped[copy][f];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ul_clear) begin
+      expect_out.delete();
+      expect_evt_valid = 0;
+    end else if (rst_n) begin
+      // Event one cycle after the decision
+      if (expect_evt_valid != 0) begin
+        if (!evt.valid || (evt.id != expect_evt.id) || (evt.flow != expect_evt.flow)) begin
+          fail($sformatf(
+               "event %0d/%0d/%0d, expected %0d/%0d",
+               evt.valid,
+               evt.id,
+               evt.flow,
+               expect_evt.id,
+               expect_evt.flow
+               ));
+        end
+      end else if (evt.valid) begin
+        fail($sformatf("unexpected event %0d for flow %0d", evt.id, evt.flow));
+      end
+      expect_evt_valid = 0;
+
+      if (dut.resolve_valid) begin
+        int unsigned f;
+        int unsigned p;
+        int unsigned n;
+        int unsigned r;
+        bit all_good;
+        bit overwritten;
+        bit pass;
+        bit late;
+        logic [15:0] late_by;
+        logic [UL_BFCNT_W-1:0] newest;
+        msg_t m;
+        f = dut.s3_flow_q;
+        p = flow_cfg[f].port;
+        n = n_of(f);
+        r = ring_of(p);
+        resolve_order.push_back(f);
+        if (flow_msgs[f].size() == 0) begin
+          fail($sformatf("flow %0d resolved with no message due", f));
+        end else begin
+          m = flow_msgs[f].pop_front();
+          if (cycle - due_cycle[f][0] > max_wait) max_wait = cycle - due_cycle[f][0];
+          void'(due_cycle[f].pop_front());
+          if (dut.s3_state_q.first != UL_BFCNT_W'(m.first)) begin
+            fail($sformatf(
+                 "flow %0d resolved first BF %0d, expected %0d", f, dut.s3_state_q.first, m.first));
+          end
+          all_good = 1;
+          for (int i = 0; i < n; i++) all_good &= ring_good[p][(m.slot+i)%r];
+          newest = done_valid[p] ? done[p].bf_count : UL_BFCNT_W'(port_newest[p]);
+          overwritten = ((newest - UL_BFCNT_W'(m.first)) > UL_BFCNT_W'(r - 4));
+          pass = all_good && !overwritten && mapped_for(f, m.rfn);
+          late_by = 16'(tick_prev - m.deadline);
+          late = (late_by != 0) && !late_by[15];
+          if (dut.s3_pass != pass) begin
+            fail($sformatf(
+                 "flow %0d first %0d pass %0d, expected %0d (good %0d old %0d)",
+                 f,
+                 m.first,
+                 dut.s3_pass,
+                 pass,
+                 all_good,
+                 overwritten
+                 ));
+          end
+          if (pass) begin
+            hfh_ul_pick_t e;
+            e = '0;
+            e.flow = FLOW_W'(f);
+            e.port = PORT_W'(p);
+            e.ring_idx = UL_RING_W'(m.slot);
+            e.bf_count = UL_BFCNT_W'(m.first);
+            e.seq = SEQ_W'(flow_seq[f]);
+            e.rfn = RFN_LOW_W'(m.rfn);
+            e.z = Z_W'(m.z);
+            e.x = X_W'(m.x);
+            e.data_bytes = MSG_BYTE_W'((2 * flow_cfg[f].width * flow_cfg[f].samples * n + 7) / 8);
+            expect_out.push_back(e);
+            flow_seq[f]++;
+            flow_sent[f]++;
+            total_sent++;
+            if (late) begin
+              expect_evt_valid = 1;
+              expect_evt.id = CNT_UL_DEADLINE;
+              expect_evt.flow = FLOW_W'(f);
+              flow_late[f]++;
+              total_late++;
+            end
+          end else begin
+            expect_evt_valid = 1;
+            expect_evt.id = CNT_UL_DROPPED;
+            expect_evt.flow = FLOW_W'(f);
+            flow_dropped[f]++;
+            total_dropped++;
+          end
+        end
+      end
+
+      // Demapper side
+      if (pick_valid && pick_ready) begin
+        if (expect_out.size() == 0) begin
+          fail("pick without a passing decision");
+        end else begin
+          hfh_ul_pick_t e;
+          e = expect_out.pop_front();
+          if (pick !== e) begin
+            fail($sformatf(
+                 "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d",
+                 pick.flow,
+                 pick.seq,
+                 pick.bf_count,
+                 pick.ring_idx,
+                 pick.z,
+                 pick.x,
+                 pick.rfn,
+                 pick.data_bytes,
+                 e.flow,
+                 e.seq,
+                 e.bf_count,
+                 e.ring_idx,
+                 e.z,
+                 e.x,
+                 e.rfn,
+                 e.data_bytes
+                 ));
+          end
+        end
+      end
+      pick_ready <= (($urandom % 100) < ready_percent);
+    end
+  end
+
+  // EDF ORDER
+  // A pick must not pass over a flow that was eligible in the cycle before and still is.
+  logic [NUM_FLOWS-1:0] eligible_prev = '0;
+  logic                 picked_prev = 1'b0;
+  logic [   FLOW_W-1:0] picked_flow_prev = '0;
+
+  function automatic bit earlier(input logic [15:0] deadline_a, input int unsigned a,
+                                 input logic [15:0] deadline_b, input int unsigned b);
+    logic [15:0] diff;
+    diff = deadline_a - deadline_b;
+    return diff[15] || ((diff == 0) && (a < b));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !ul_clear && dut.select_valid) begin
+      int unsigned w;
+      w = dut.select_flow;
+      if (!dut.flow_eligible[w]) fail($sformatf("picked flow %0d is not eligible", w));
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if ((f != w) && eligible_prev[f] && dut.flow_eligible[f]
+            && !(picked_prev && (picked_flow_prev == FLOW_W'(f)))
+            && earlier(
+                dut.flow_q[f].deadline, f, dut.flow_q[w].deadline, w
+            )) begin
+          fail($sformatf("flow %0d picked ahead of flow %0d", w, f));
+        end
+      end
+    end
+    eligible_prev <= dut.flow_eligible;
+    picked_prev <= dut.select_valid;
+    picked_flow_prev <= dut.select_flow;
+  end
+
+  // CONFIGURATION HELPERS
+  task automatic setup_ports(input int unsigned ports, input bit aligned);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p] = '0;
+      port_cfg[p].enable = (p < ports);
+      port_cfg[p].option = 4'd5;
+      port_cfg[p].ul_ring_bfs = UL_RING_W'(24 + 8 * (p % 2));
+      port_phase[p] = aligned ? 10 : 5 + 19 * p;
+      port_count[p] = 0;
+      port_z[p] = (p * 37) % 150;
+      port_x[p] = (p * 61) % 256;
+      port_rfn[p] = 4000 + p;
+      port_newest[p] = -1;
+    end
+  endtask
+
+  task automatic setup_flow(input int unsigned f, input int unsigned port, input int unsigned nlog,
+                            input int unsigned budget);
+    flow_cfg[f] = '0;
+    flow_cfg[f].enable = 1'b1;
+    flow_cfg[f].port = PORT_W'(port);
+    flow_cfg[f].width = WIDTH_W'(8 + ($urandom % 13));
+    flow_cfg[f].samples = SAMPLES_W'(1 + ($urandom % 12));
+    flow_cfg[f].n_log2 = NLOG_W'(nlog);
+    flow_cfg[f].budget = BUDGET_W'(budget);
+    flow_mapped[0][f] = 1'b1;
+    flow_mapped[1][f] = 1'b1;
+  endtask
+
+  task automatic start_ports();
+    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = port_cfg[p].enable;
+  endtask
+
+  task automatic run_bfs(input int unsigned count);
+    repeat (count * BF_CYCLES) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = 0;
+    repeat (2 * BF_CYCLES) @(posedge clk);
+  endtask
+
+  task automatic final_checks(input bit all_resolved);
+    if (expect_out.size() != 0) fail($sformatf("%0d picks never delivered", expect_out.size()));
+    if (all_resolved) begin
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (flow_msgs[f].size() != 0) begin
+          fail($sformatf("flow %0d has %0d messages never picked", f, flow_msgs[f].size()));
+        end
+      end
+    end
+    $display("%0d sent, %0d dropped, %0d late, longest wait %0d cycles", total_sent, total_dropped,
+             total_late, max_wait);
+  endtask
+
+  // TESTS
+  task automatic test_basic();
+    setup_ports(2, 0);
+    for (int f = 0; f < 12; f++) setup_flow(f * 5, f % 2, $urandom % 5, 2 + $urandom % 10);
+    start_ports();
+    run_bfs(300);
+    drain();
+    final_checks(1);
+    if (total_sent < 500) fail("too few messages sent");
+    if (total_late != 0) fail("deadline missed without load");
+  endtask
+
+  // Messages piled up under stop leave in deadline order, ties to the lower flow
+  task automatic test_edf_order(input bit ties);
+    int unsigned expected[$];
+    int unsigned keys[NUM_FLOWS];
+    setup_ports(4, 0);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      setup_flow(f, $urandom % 4, 4, ties ? 3 : $urandom % 40);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) port_x[p] = 32 * p;
+    ul_stop <= 1'b1;
+    start_ports();
+    run_bfs(20);
+    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = 0;
+    repeat (BF_CYCLES) @(posedge clk);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      if (flow_msgs[f].size() != 1) fail($sformatf("flow %0d has %0d due", f, flow_msgs[f].size()));
+      keys[f] = flow_msgs[f][0].deadline;
+      expected.push_back(f);
+    end
+    expected.sort() with (keys[item] * 64 + item);
+    resolve_order.delete();
+    ul_stop <= 1'b0;
+    repeat (200) @(posedge clk);
+    if (resolve_order.size() != NUM_FLOWS) fail($sformatf("%0d picks", resolve_order.size()));
+    foreach (expected[i]) begin
+      if ((i < resolve_order.size()) && (resolve_order[i] != expected[i])) begin
+        fail($sformatf("pick %0d is flow %0d, expected flow %0d", i, resolve_order[i], expected[i]
+             ));
+      end
+    end
+    final_checks(1);
+  endtask
+
+  task automatic test_drops();
+    setup_ports(3, 0);
+    bad_percent = 4;
+    for (int f = 0; f < 24; f++) setup_flow(f, f % 3, $urandom % 5, 4);
+    flow_mapped[0][3] = 1'b0;
+    flow_mapped[1][3] = 1'b0;
+    start_ports();
+    run_bfs(200);
+    drain();
+    final_checks(1);
+    if (total_dropped < 20) fail("too few drops");
+    for (int f = 0; f < 24; f++) begin
+      if (flow_seq[f] != flow_sent[f]) fail($sformatf("flow %0d sequence skipped", f));
+    end
+  endtask
+
+  task automatic test_deadline();
+    setup_ports(1, 0);
+    for (int f = 0; f < 8; f++) setup_flow(f, 0, 0, f % 2);
+    start_ports();
+    run_bfs(10);
+    ul_stop <= 1'b1;
+    run_bfs(3);
+    ul_stop <= 1'b0;
+    run_bfs(10);
+    drain();
+    final_checks(1);
+    if (total_late == 0) fail("no deadline miss after a stop");
+  endtask
+
+  task automatic test_rate64();
+    setup_ports(4, 1);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      setup_flow(f, f % 4, 0, 1);
+      flow_cfg[f].width   = WIDTH_W'(8);
+      flow_cfg[f].samples = SAMPLES_W'(1);
+    end
+    start_ports();
+    run_bfs(120);
+    drain();
+    final_checks(1);
+    if (total_sent != NUM_FLOWS * 120) fail($sformatf("%0d sent", total_sent));
+    if (total_late != 0) fail("deadline missed at full pick rate");
+    if (max_wait >= BF_CYCLES) fail($sformatf("a pick waited %0d cycles", max_wait));
+  endtask
+
+  task automatic test_overwrite();
+    setup_ports(2, 0);
+    for (int f = 0; f < 10; f++) setup_flow(f, f % 2, f % 3, 6);
+    start_ports();
+    run_bfs(20);
+    ul_stop <= 1'b1;
+    run_bfs(40);
+    ul_stop <= 1'b0;
+    run_bfs(40);
+    drain();
+    final_checks(1);
+    if (total_dropped < 40) fail("overwritten messages were not dropped");
+  endtask
+
+  task automatic test_stop_clear();
+    setup_ports(4, 0);
+    for (int f = 0; f < 40; f++) setup_flow(f, $urandom % 4, $urandom % 5, $urandom % 8);
+    ready_percent = 70;
+    start_ports();
+    run_bfs(30);
+    ul_stop <= 1'b1;
+    run_bfs(2);
+    ul_stop <= 1'b0;
+    run_bfs(20);
+    repeat ($urandom % 87) @(posedge clk);
+    ul_stop  <= 1'b1;
+    ul_clear <= 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = 0;
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_count[p]  = 0;
+      port_newest[p] = -1;
+    end
+    ul_clear <= 1'b0;
+    ul_stop  <= 1'b0;
+    @(posedge clk);
+    start_ports();
+    run_bfs(60);
+    drain();
+    final_checks(1);
+  endtask
+
+  task automatic test_table_switch();
+    setup_ports(2, 0);
+    for (int f = 0; f < 16; f++) setup_flow(f, f % 2, $urandom % 4, 5);
+    for (int f = 0; f < 16; f++) flow_mapped[1][f] = (f % 3) != 0;
+    port_rfn[0] = 10;
+    port_z[0] = 149;
+    port_x[0] = 200;
+    table_sel[0] = '{active: 1'b1, pending: 1'b1, flip_rfn: 8'd11};
+    start_ports();
+    run_bfs(150);
+    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = 0;
+    repeat (2 * BF_CYCLES) @(posedge clk);
+    table_sel[0].pending = 1'b0;
+    start_ports();
+    run_bfs(20);
+    drain();
+    final_checks(1);
+  endtask
+
+  task automatic test_backpressure();
+    setup_ports(4, 0);
+    for (int f = 0; f < 48; f++) setup_flow(f, f % 4, $urandom % 5, 10 + $urandom % 20);
+    ready_percent = 30;
+    start_ports();
+    run_bfs(100);
+    drain();
+    repeat (2000) @(posedge clk);
+    final_checks(1);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    port_cfg = '0;
+    flow_cfg = '0;
+    flow_mapped = '0;
+    table_sel = '0;
+    ul_stop = 1'b0;
+    ul_clear = 1'b0;
+    local_time = '0;
+    done_valid = '0;
+    done = '0;
+    ring_good = '0;
+    pick_ready = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) flow_start[f] = -1;
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    case (test_name)
+      "basic": test_basic();
+      "edf_order": test_edf_order(0);
+      "ties": test_edf_order(1);
+      "drops": test_drops();
+      "deadline": test_deadline();
+      "rate64": test_rate64();
+      "overwrite": test_overwrite();
+      "stop_clear": test_stop_clear();
+      "table_switch": test_table_switch();
+      "backpressure": test_backpressure();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

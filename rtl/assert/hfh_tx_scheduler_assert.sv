@@ -1,0 +1,107 @@
+// Checks of the uplink transmit scheduler.
+module hfh_tx_scheduler_assert
+  import hfh_pkg::*;
+#(
+    parameter int unsigned PICK_FIFO_DEPTH = 4
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
+    input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] regs_ul_flow_cfg,
+    input logic                             regs_ul_clear,
+    input logic                             regs_ul_stop,
+    input logic                             sch_dm_pick_valid,
+    input logic                             dm_sch_pick_ready,
+    input hfh_ul_pick_t                     sch_dm_pick,
+    input logic             [NUM_FLOWS-1:0] flow_eligible,
+    input logic                             select_valid,
+    input logic             [   FLOW_W-1:0] select_flow,
+    input logic                             resolve_valid,
+    input logic             [   FLOW_W-1:0] s3_flow_q,
+    input logic                             pick_push,
+    input logic                             pick_pop,
+    input logic             [          2:0] pick_fifo_count,
+    input logic             [          2:0] pick_inflight
+);
+
+  // Flows with a pick between selection and resolution
+  logic [NUM_FLOWS-1:0] in_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else if (regs_ul_clear) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (!regs_ul_flow_cfg[f].enable || !regs_port_cfg[regs_ul_flow_cfg[f].port].enable) begin
+          in_flight_q[f] <= 1'b0;
+        end
+      end
+      if (resolve_valid) begin
+        in_flight_q[s3_flow_q] <= 1'b0;
+      end
+      if (select_valid) begin
+        in_flight_q[select_flow] <= 1'b1;
+      end
+    end
+  end
+
+  // SELECTION
+  a_pick_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) select_valid |-> flow_eligible[select_flow])
+  else $error("scheduler picked a flow that is not due");
+
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    select_valid |-> !in_flight_q[select_flow])
+  else $error("flow picked again before its state advanced");
+
+  a_no_pick_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ul_stop |-> !select_valid);
+
+  // PICK QUEUE
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    pick_push && !pick_pop |-> pick_fifo_count < 3'(PICK_FIFO_DEPTH))
+  else $error("pick queue overflow");
+
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    4'(pick_fifo_count) + 4'(pick_inflight) <= 4'(PICK_FIFO_DEPTH))
+  else $error("more picks in flight than the queue can take");
+
+  a_pick_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    sch_dm_pick_valid && !dm_sch_pick_ready |=> sch_dm_pick_valid && $stable(
+      sch_dm_pick
+  ))
+  else $error("pick withdrawn or changed before it was accepted");
+
+  a_iq_only :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_dm_pick_valid |-> !sch_dm_pick.cw);
+
+endmodule
+
+bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
+    .PICK_FIFO_DEPTH(PICK_FIFO_DEPTH)
+) u_assert (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_port_cfg    (regs_port_cfg),
+    .regs_ul_flow_cfg (regs_ul_flow_cfg),
+    .regs_ul_clear    (regs_ul_clear),
+    .regs_ul_stop     (regs_ul_stop),
+    .sch_dm_pick_valid(sch_dm_pick_valid),
+    .dm_sch_pick_ready(dm_sch_pick_ready),
+    .sch_dm_pick      (sch_dm_pick),
+    .flow_eligible    (flow_eligible),
+    .select_valid     (select_valid),
+    .select_flow      (select_flow),
+    .resolve_valid    (resolve_valid),
+    .s3_flow_q        (s3_flow_q),
+    .pick_push        (pick_push),
+    .pick_pop         (pick_pop),
+    .pick_fifo_count  (pick_fifo_count),
+    .pick_inflight    (pick_inflight)
+);
