@@ -80,20 +80,20 @@ module hfh_cpri_rx_framer
   always_comb begin
     cfg_mult = option_mult(regs_port_cfg.option);
     case (cfg_mult)
-      MULT_W'(1): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'(4);
-      MULT_W'(2): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'(3);
-      default:    cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'(2);
+      MULT_W'('d1): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d4);
+      MULT_W'('d2): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d3);
+      default:    cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d2);
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_enable_q        <= 1'b0;
-      cfg_mult_q          <= MULT_W'(1);
-      cfg_iq_bytes_q      <= IQ_BYTE_W'(15);
+      cfg_mult_q          <= MULT_W'('d1);
+      cfg_iq_bytes_q      <= IQ_BYTE_W'('d15);
       cfg_first_iq_beat_q <= '0;
       cfg_first_iq_skip_q <= 4'd1;
-      cfg_ring_bfs_q      <= UL_RING_W'(20);
+      cfg_ring_bfs_q      <= UL_RING_W'('d20);
       cfg_overrun_limit_q <= '0;
       cfg_ring_base_q     <= '0;
     end else begin
@@ -205,9 +205,9 @@ module hfh_cpri_rx_framer
     succ_z = expect_z_q;
     if (in_x_q == X_W'(RING_BFS - 1)) begin
       succ_x = '0;
-      succ_z = (in_z_q == Z_W'(Z_COUNT - 1)) ? '0 : in_z_q + Z_W'(1);
+      succ_z = (in_z_q == Z_W'(Z_COUNT - 1)) ? '0 : in_z_q + Z_W'('d1);
     end else begin
-      succ_x = in_x_q + X_W'(1);
+      succ_x = in_x_q + X_W'('d1);
       succ_z = in_z_q;
     end
   end
@@ -219,28 +219,28 @@ module hfh_cpri_rx_framer
   assign start_write = intake_ok && protect_ok;
 
   // Radio frame number of a starting BF
-  assign bfn_load = bfn_low_valid_q && (in_x_q == X_W'(192)) && (in_z_q == bfn_low_z_q);
+  assign bfn_load = bfn_low_valid_q && (in_x_q == X_W'('d192)) && (in_z_q == bfn_low_z_q);
 
   always_comb begin
     start_rfn = rfn_q;
     if (bfn_load) begin
       start_rfn = {control_byte[3:0], bfn_low_q};
     end else if ((in_z_q == '0) && (in_x_q == '0) && rfn_started_q) begin
-      start_rfn = rfn_q + RFN_W'(1);
+      start_rfn = rfn_q + RFN_W'('d1);
     end
   end
 
-  assign slot_after = next_slot_q + UL_RING_W'(1);
+  assign slot_after = next_slot_q + UL_RING_W'('d1);
   assign slot_wrap  = (slot_after == cfg_ring_bfs_q);
 
   // Current beat of the open or starting BF
   always_comb begin
     beat_idx = beat_start ? '0 : bf_beat_q;
-    beat_last = (beat_idx == BEAT_IDX_W'(cfg_mult_q - MULT_W'(1)));
+    beat_last = (beat_idx == cfg_mult_q - MULT_W'('d1));
     beat_has_iq = (beat_idx >= BEAT_IDX_W'(cfg_first_iq_beat_q));
     beat_first_iq = (beat_idx == BEAT_IDX_W'(cfg_first_iq_beat_q));
-    beat_bytes = beat_first_iq ? CHUNK_CNT_W'(16) - CHUNK_CNT_W'(cfg_first_iq_skip_q)
-                               : CHUNK_CNT_W'(16);
+    beat_bytes = beat_first_iq ? CHUNK_CNT_W'('d16) - CHUNK_CNT_W'(cfg_first_iq_skip_q)
+                               : CHUNK_CNT_W'('d16);
     beat_ptr = beat_start ? next_base_q : chunk_ptr_q;
     beat_good = beat_start ? (start_write && continuity_ok && in_sync_q)
                            : (bf_good_q && in_sync_q && !regs_ul_stop && !pb_busy);
@@ -278,7 +278,7 @@ module hfh_cpri_rx_framer
     end else begin
       if (beat_start) begin
         bf_open_q          <= !beat_last;
-        bf_beat_q          <= BEAT_IDX_W'(1);
+        bf_beat_q          <= BEAT_IDX_W'('d1);
         bf_age_q           <= '0;
         bf_good_q          <= beat_good;
         bf_write_q         <= beat_write;
@@ -293,14 +293,14 @@ module hfh_cpri_rx_framer
         have_prev_q        <= 1'b1;
         expect_z_q         <= succ_z;
         expect_x_q         <= succ_x;
-        next_count_q       <= next_count_q + UL_BFCNT_W'(1);
+        next_count_q       <= next_count_q + UL_BFCNT_W'('d1);
         next_slot_q        <= slot_wrap ? '0 : slot_after;
         next_base_q        <= slot_wrap ? '0 : next_base_q + RING_BYTE_W'(cfg_iq_bytes_q);
         chunk_ptr_q        <= next_base_q + (beat_has_iq ? RING_BYTE_W'(beat_bytes) : '0);
       end else if (beat_cont) begin
         bf_open_q  <= !beat_last;
-        bf_beat_q  <= bf_beat_q + BEAT_IDX_W'(1);
-        bf_age_q   <= bf_age_q + CYCLE_W'(1);
+        bf_beat_q  <= bf_beat_q + BEAT_IDX_W'('d1);
+        bf_age_q   <= bf_age_q + CYCLE_W'('d1);
         bf_good_q  <= beat_good;
         bf_write_q <= beat_write;
         if (beat_has_iq) begin
@@ -309,7 +309,7 @@ module hfh_cpri_rx_framer
       end else if (timeout_close) begin
         bf_open_q <= 1'b0;
       end else if (bf_open_q) begin
-        bf_age_q   <= bf_age_q + CYCLE_W'(1);
+        bf_age_q   <= bf_age_q + CYCLE_W'('d1);
         bf_good_q  <= bf_good_q && in_sync_q && intake_ok;
         bf_write_q <= bf_write_q && intake_ok;
       end
@@ -341,11 +341,11 @@ module hfh_cpri_rx_framer
       if (in_valid_q && in_start_q) begin
         rfn_q         <= start_rfn;
         rfn_started_q <= 1'b1;
-        if ((in_x_q == X_W'(128)) && in_sync_q) begin
+        if ((in_x_q == X_W'('d128)) && in_sync_q) begin
           bfn_low_q       <= control_byte;
           bfn_low_z_q     <= in_z_q;
           bfn_low_valid_q <= 1'b1;
-        end else if (in_x_q == X_W'(192)) begin
+        end else if (in_x_q == X_W'('d192)) begin
           bfn_low_valid_q <= 1'b0;
         end
       end
@@ -465,7 +465,7 @@ module hfh_cpri_rx_framer
   assign place_mask = (ROW_BYTES + BEAT_BYTES)'(chunk_mask) << place_pos;
 
   always_comb begin
-    for (int b = 0; b < ROW_BYTES + BEAT_BYTES; b++) begin
+    for (int unsigned b = 0; b < ROW_BYTES + BEAT_BYTES; b++) begin
       if (place_mask[b]) begin
         place_window[8*b+:8] = place_data[8*b+:8];
       end else if (b < ROW_BYTES) begin
@@ -477,7 +477,7 @@ module hfh_cpri_rx_framer
   end
 
   assign acc_next = place_complete ? ROW_W'(place_window[ROW_W+:BEAT_W]) : place_window[ROW_W-1:0];
-  assign acc_idx_next = place_complete ? place_row + RING_ROW_W'(1) : place_row;
+  assign acc_idx_next = place_complete ? place_row + RING_ROW_W'('d1) : place_row;
   assign flush_row = acc_idx_next;
 
   assign push_full = chunk_valid_q && chunk_write_q && place_complete;
@@ -547,12 +547,12 @@ module hfh_cpri_rx_framer
       done_total_q   <= '0;
       row_overflow_q <= 1'b0;
     end else begin
-      row_wr_ptr_q <= row_wr_ptr_q + ROW_PTR_W'(push_count);
+      row_wr_ptr_q <= row_wr_ptr_q + ROW_PTR_W'(push_full && push_fits) + ROW_PTR_W'(push_flush && push_fits);
       row_rd_ptr_q <= row_rd_ptr_q + ROW_PTR_W'(row_pop);
-      row_count_q  <= row_count_q + (ROW_PTR_W + 1)'(push_count) - (ROW_PTR_W + 1)'(row_pop);
+      row_count_q <= row_count_q + (ROW_PTR_W + 1)'(push_count) - (ROW_PTR_W + 1)'(row_pop);
       push_total_q <= push_total_next;
       if (pb_fr_wr_done) begin
-        done_total_q <= done_total_q + TAG_W'(1);
+        done_total_q <= done_total_q + TAG_W'('d1);
       end
       if (close_valid_q) begin
         row_overflow_q <= 1'b0;
@@ -661,7 +661,7 @@ module hfh_cpri_rx_framer
     logic [EVT_CNT_W-1:0] value;
     value = count - EVT_CNT_W'(sub);
     if (add && (value != '1)) begin
-      value = value + EVT_CNT_W'(1);
+      value = value + EVT_CNT_W'('d1);
     end
     return value;
   endfunction

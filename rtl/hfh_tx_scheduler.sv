@@ -69,7 +69,7 @@ module hfh_tx_scheduler
     end else begin
       cycle_prev_q <= tim_local_time.cycle;
       if ((tim_local_time.cycle == '0) && (cycle_prev_q != '0)) begin
-        tick_q <= tick_q + TICK_W'(1);
+        tick_q <= tick_q + TICK_W'('d1);
       end
     end
   end
@@ -83,18 +83,18 @@ module hfh_tx_scheduler
   logic        [NUM_PORTS-1:0][       X_W-1:0] port_x_q;
 
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       logic [X_W-1:0] succ_x;
       logic [Z_W-1:0] succ_z;
-      succ_x = port_x_q[p] + X_W'(1);
+      succ_x = port_x_q[p] + X_W'('d1);
       succ_z = port_z_q[p];
       if (port_x_q[p] == X_W'(RING_BFS - 1)) begin
-        succ_z = (port_z_q[p] == Z_W'(Z_COUNT - 1)) ? '0 : port_z_q[p] + Z_W'(1);
+        succ_z = (port_z_q[p] == Z_W'(Z_COUNT - 1)) ? '0 : port_z_q[p] + Z_W'('d1);
       end
       port_event[p].valid = fr_sch_bf_done_valid[p] && regs_port_cfg[p].enable;
       port_event[p].done = fr_sch_bf_done[p];
       port_event[p].jump  = port_have_q[p]
-                            && ((fr_sch_bf_done[p].bf_count != port_newest_q[p] + UL_BFCNT_W'(1))
+                            && ((fr_sch_bf_done[p].bf_count != port_newest_q[p] + UL_BFCNT_W'('d1))
                                 || (fr_sch_bf_done[p].z != succ_z)
                                 || (fr_sch_bf_done[p].x != succ_x));
       port_newest[p] = port_event[p].valid ? fr_sch_bf_done[p].bf_count : port_newest_q[p];
@@ -108,7 +108,7 @@ module hfh_tx_scheduler
       port_z_q      <= '0;
       port_x_q      <= '0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (regs_ul_clear || !regs_port_cfg[p].enable) begin
           port_have_q[p] <= 1'b0;
         end else if (port_event[p].valid) begin
@@ -178,6 +178,8 @@ module hfh_tx_scheduler
 
   // FLOW STATE
   for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow
+    localparam logic [FLOW_W-1:0] FLOW_ID = FLOW_W'(f);
+
     /* verilator lint_off UNUSEDSIGNAL */  // format fields are read at pick time
     hfh_ul_flow_cfg_t                  cfg;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -196,7 +198,7 @@ module hfh_tx_scheduler
     assign n_mask = ~(X_W'('1) << cfg.n_log2);
     assign group_start = (event_in.done.x & n_mask) == '0;
     assign group_end = (event_in.done.x & n_mask) == n_mask;
-    assign resolve_here = resolve_valid && (s3_flow_q == FLOW_W'(f));
+    assign resolve_here = resolve_valid && (s3_flow_q == FLOW_ID);
     assign active = cfg.enable && regs_port_cfg[cfg.port].enable && !regs_ul_clear;
 
     always_comb begin
@@ -219,7 +221,7 @@ module hfh_tx_scheduler
 
       // BF done on the flow's port
       state_next = state_mid;
-      span = (UL_BFCNT_W'(1) << cfg.n_log2) - UL_BFCNT_W'(1);
+      span = (UL_BFCNT_W'('d1) << cfg.n_log2) - UL_BFCNT_W'('d1);
       if (event_in.valid && !state_mid.due && !state_mid.busy) begin
         if (group_start) begin
           state_next.have  = 1'b1;
@@ -240,7 +242,7 @@ module hfh_tx_scheduler
         state_next.rebase = 1'b1;
       end
 
-      if (select_valid && (select_flow == FLOW_W'(f))) begin
+      if (select_valid && (select_flow == FLOW_ID)) begin
         state_next.busy = 1'b1;
       end
     end
@@ -341,7 +343,7 @@ module hfh_tx_scheduler
   logic [   UL_RING_W:0] s2_slot_sum;
 
   assign s2_ring_bfs = regs_port_cfg[s2_port_q].ul_ring_bfs;
-  assign s2_n = UL_BFCNT_W'(1) << s2_nlog_q;
+  assign s2_n = UL_BFCNT_W'('d1) << s2_nlog_q;
   assign s2_late_by = tick_q - s2_state_q.deadline;
   assign s2_x_sum = {1'b0, s2_state_q.x} + (X_W + 1)'(s2_n);
   assign s2_hf_wrap = s2_x_sum[X_W];
@@ -372,11 +374,11 @@ module hfh_tx_scheduler
       s3_next_x_q <= s2_x_sum[X_W-1:0];
       s3_next_z_q          <= !s2_hf_wrap ? s2_state_q.z
                               : ((s2_state_q.z == Z_W'(Z_COUNT - 1)) ? '0
-                                                                      : s2_state_q.z + Z_W'(1));
+                                                                      : s2_state_q.z + Z_W'('d1));
       s3_next_rfn_q        <= (s2_hf_wrap && (s2_state_q.z == Z_W'(Z_COUNT - 1)))
-                              ? s2_state_q.rfn + RFN_LOW_W'(1) : s2_state_q.rfn;
-      s3_next_deadline_q <= s2_state_q.deadline + TICK_W'(s2_n);
-      for (int i = 0; i < MAX_N; i++) begin
+                              ? s2_state_q.rfn + RFN_LOW_W'('d1) : s2_state_q.rfn;
+      s3_next_deadline_q <= s2_state_q.deadline + s2_n;
+      for (int unsigned i = 0; i < MAX_N; i++) begin
         logic [UL_RING_W:0] sum;
         sum = {1'b0, s2_state_q.slot} + (UL_RING_W + 1)'(i);
         s3_slot_idx_q[i] <= (sum >= (UL_RING_W + 1)'(s2_ring_bfs))
@@ -395,7 +397,7 @@ module hfh_tx_scheduler
 
   always_comb begin
     s3_all_good = 1'b1;
-    for (int i = 0; i < MAX_N; i++) begin
+    for (int unsigned i = 0; i < MAX_N; i++) begin
       if ((i < (1 << s3_nlog_q)) && !s3_ring_good[s3_slot_idx_q[i]]) begin
         s3_all_good = 1'b0;
       end
@@ -407,7 +409,7 @@ module hfh_tx_scheduler
   assign s3_pass = s3_all_good && !s3_overwritten && s3_mapped_q;
 
   // The next message is complete once the port has reached its last BF, 2N-1 past this one
-  assign s3_next_span = (UL_BFCNT_W'(2) << s3_nlog_q) - UL_BFCNT_W'(1);
+  assign s3_next_span = (UL_BFCNT_W'('d2) << s3_nlog_q) - UL_BFCNT_W'('d1);
   assign s3_due_gap = s3_age - s3_next_span;
   assign resolve_valid = s3_valid_q && !regs_ul_clear && s3_enabled;
   assign resolve_sent = s3_pass;

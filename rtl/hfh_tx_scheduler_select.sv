@@ -36,17 +36,17 @@ module hfh_tx_scheduler_select
 
   // GROUP RANKING
   always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_first[g]  = '0;
       group_second[g] = '0;
-      for (int i = 0; i < GROUP_SIZE; i++) begin
+      for (int unsigned i = 0; i < GROUP_SIZE; i++) begin
         logic [      1:0] rank;
         logic             valid_i;
         logic [KEY_W-1:0] key_i;
         valid_i = flow_eligible[g*GROUP_SIZE+i];
         key_i   = flow_key[g*GROUP_SIZE+i];
         rank    = '0;
-        for (int j = 0; j < GROUP_SIZE; j++) begin
+        for (int unsigned j = 0; j < GROUP_SIZE; j++) begin
           logic             valid_j;
           logic [KEY_W-1:0] key_j;
           valid_j = flow_eligible[g*GROUP_SIZE+j];
@@ -90,7 +90,7 @@ module hfh_tx_scheduler_select
   logic       [    FLOW_W-1:0] win_flow;
 
   always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       if (last_valid_q && (last_flow_q == {GROUP_W'(g), group_first_q[g].id})) begin
         head[g] = group_second_q[g];
       end else begin
@@ -101,9 +101,9 @@ module hfh_tx_scheduler_select
   end
 
   always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       head_wins[g] = head[g].valid;
-      for (int h = 0; h < NUM_GROUPS; h++) begin
+      for (int unsigned h = 0; h < NUM_GROUPS; h++) begin
         if ((h < g) && head[h].valid && (head[h].key <= head[g].key)) begin
           head_wins[g] = 1'b0;
         end
@@ -116,7 +116,7 @@ module hfh_tx_scheduler_select
 
   always_comb begin
     win_flow = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       win_flow = win_flow | ({FLOW_W{head_wins[g]}} & {GROUP_W'(g), head[g].id});
     end
   end
