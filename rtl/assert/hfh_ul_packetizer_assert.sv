@@ -1,0 +1,142 @@
+// Checks of the uplink packetizer.
+module hfh_ul_packetizer_assert
+  import hfh_pkg::*;
+#(
+  parameter int unsigned FRAME_FIFO_DEPTH = 512,
+  parameter int unsigned DESC_DEPTH = 4,
+  localparam int unsigned FIFO_CNT_W = $clog2(FRAME_FIFO_DEPTH) + 1,
+  localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1,
+  localparam int unsigned LEN_W = MSG_BYTE_W + 1
+) (
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   regs_ul_clear,
+  input hfh_eth_cfg_t           regs_eth_cfg,
+  input logic                   dm_pk_desc_valid,
+  input logic                   pk_dm_desc_ready,
+  input logic                   dm_pk_data_valid,
+  input logic                   pk_dm_data_ready,
+  input hfh_msg_beat_t          dm_pk_data,
+  input logic                   hfh_mac_tx_tvalid,
+  input logic                   mac_hfh_tx_tready,
+  input logic [AXIS_W-1:0]      hfh_mac_tx_tdata,
+  input logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
+  input logic                   hfh_mac_tx_tlast,
+  input logic                   pk_regs_idle,
+  input logic [DESC_CNT_W-1:0]  desc_count,
+  input logic                   header_step,
+  input logic [FIFO_CNT_W-1:0]  fifo_count,
+  input logic [FIFO_CNT_W-1:0]  frame_beats,
+  input logic [6:0]             frame_msgs,
+  input logic [LEN_W-1:0]       frame_len,
+  input logic [1:0]             bld_state,
+  input logic [6:0]             realign_fill
+);
+
+  // AXI4-STREAM
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hfh_mac_tx_tvalid && !mac_hfh_tx_tready |=> hfh_mac_tx_tvalid
+                                                && $stable(hfh_mac_tx_tdata)
+                                                && $stable(hfh_mac_tx_tkeep)
+                                                && $stable(hfh_mac_tx_tlast))
+  else $error("beat withdrawn or changed while tready was low");
+
+  a_tx_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hfh_mac_tx_tvalid && mac_hfh_tx_tready && !hfh_mac_tx_tlast |=> hfh_mac_tx_tvalid)
+  else $error("tvalid dropped inside a frame");
+
+  a_tx_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hfh_mac_tx_tvalid && !hfh_mac_tx_tlast |-> &hfh_mac_tx_tkeep)
+  else $error("tkeep not all ones before tlast");
+
+  a_tx_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hfh_mac_tx_tvalid |-> hfh_mac_tx_tkeep[0]
+                          && ((hfh_mac_tx_tkeep & (hfh_mac_tx_tkeep + 1'b1)) == '0))
+  else $error("tkeep not contiguous from bit 0");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pk_regs_idle |-> !hfh_mac_tx_tvalid)
+  else $error("idle while a beat is offered");
+
+  // INPUTS
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_count <= DESC_CNT_W'(DESC_DEPTH))
+  else $error("descriptor FIFO overflow");
+
+  a_data_after_desc :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    header_step |-> desc_count != '0)
+  else $error("message header built without a descriptor");
+
+  a_no_transfer_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_ul_clear |-> !pk_dm_desc_ready && !pk_dm_data_ready)
+  else $error("transfer accepted during the uplink clear");
+
+  // FRAME LIMITS
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_count <= FIFO_CNT_W'(FRAME_FIFO_DEPTH) && frame_beats < FIFO_CNT_W'(FRAME_FIFO_DEPTH))
+  else $error("frame FIFO overflow or a frame larger than the FIFO");
+
+  a_msg_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_msgs <= 7'(MAX_MSGS_PER_FRAME))
+  else $error("more than 64 messages in a frame");
+
+  a_length_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    (bld_state != 2'd0) && (frame_msgs > 7'd1) |-> frame_len <= LEN_W'(regs_eth_cfg.max_data_field))
+  else $error("chained frame over the maximum data field");
+
+  a_realign_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    realign_fill <= 7'd96)
+  else $error("realigner overflow");
+
+  a_beat_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dm_pk_data_valid && pk_dm_data_ready |-> (dm_pk_data.nbytes != '0) && (dm_pk_data.nbytes <= 6'd32))
+  else $error("data beat size outside 1 to 32");
+
+  // A descriptor handshake with nothing to hold it would be lost
+  a_desc_taken_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dm_pk_desc_valid && pk_dm_desc_ready |-> desc_count < DESC_CNT_W'(DESC_DEPTH));
+
+endmodule
+
+bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
+  .FRAME_FIFO_DEPTH (FRAME_FIFO_DEPTH),
+  .DESC_DEPTH       (DESC_DEPTH)
+) u_assert (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .regs_ul_clear     (regs_ul_clear),
+  .regs_eth_cfg      (regs_eth_cfg),
+  .dm_pk_desc_valid  (dm_pk_desc_valid),
+  .pk_dm_desc_ready  (pk_dm_desc_ready),
+  .dm_pk_data_valid  (dm_pk_data_valid),
+  .pk_dm_data_ready  (pk_dm_data_ready),
+  .dm_pk_data        (dm_pk_data),
+  .hfh_mac_tx_tvalid (hfh_mac_tx_tvalid),
+  .mac_hfh_tx_tready (mac_hfh_tx_tready),
+  .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
+  .hfh_mac_tx_tkeep  (hfh_mac_tx_tkeep),
+  .hfh_mac_tx_tlast  (hfh_mac_tx_tlast),
+  .pk_regs_idle      (pk_regs_idle),
+  .desc_count        (desc_count),
+  .header_step       (header_step),
+  .fifo_count        (fifo_count),
+  .frame_beats       (frame_beats),
+  .frame_msgs        (frame_msgs),
+  .frame_len         (frame_len),
+  .bld_state         (bld_state),
+  .realign_fill      (u_realign.fill)
+);
