@@ -36,6 +36,15 @@ unit-test:
 top-test:
 	python3 dv/run_tests.py $(TOP_TESTS) --build $(BUILD)/test --jobs $(JOBS)
 
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for build in $(BUILDS); do \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk HFH_BUILD=$$build \
+	    WORK_HOME=$(CURDIR)/$(BUILD)/synth/$$build NUM_CORES=$(JOBS) synth || exit 1; \
+	  echo "synth: $$build"; \
+	  python3 syn/synth_report.py $(BUILD)/synth/$$build/reports/asap7/hfh_$$build/base/synth_stat.txt || exit 1; \
+	done
+
 formal:
 	$(MAKE) -C formal
 

@@ -1,0 +1,33 @@
+# OpenROAD flow configuration for hfh_top on ASAP7
+HFH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+HFH_BUILD ?= minimal
+
+export PLATFORM = asap7
+export DESIGN_NAME = hfh_top
+export DESIGN_NICKNAME = hfh_$(HFH_BUILD)
+
+export VERILOG_FILES = $(addprefix $(HFH_ROOT)/,$(shell cat $(HFH_ROOT)/rtl/hfh_$(HFH_BUILD).f))
+export SDC_FILE = $(HFH_ROOT)/syn/constraint.sdc
+export VERILOG_TOP_PARAMS = $(shell sed -e 's/-G//g' -e 's/=/ /g' $(HFH_ROOT)/syn/params_$(HFH_BUILD).txt)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# SRAM macros behind the RAM wrappers
+HFH_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
+  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(HFH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HFH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5
