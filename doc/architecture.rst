@@ -1,0 +1,161 @@
+Hillstar-FH architecture
+========================
+
+Hillstar-FH is built around one shared page buffer. Uplink, every CPRI port
+writes the IQ data block of each received basic frame (BF) into a ring of its
+own in the buffer, and each flow's containers are gathered out of that ring
+into an eCPRI message once the message's last BF is in. Downlink, checked
+eCPRI messages are written into per-flow rings addressed by target BF, and
+the playout rebuilds every port's BF from those rings two BFs before it is
+sent. The external behaviour is specified in ``interface.rst``.
+
+.. code-block:: text
+
+   CPRI RX x4 -> rx_framer x4 -----------------------------+ (IQ rows)
+                                                          v
+   MAC TX <- ul_packetizer <- ul_demapper (2 lanes) <- page_buffer
+                  ^  tx_scheduler                     ^    |
+   MAC RX -> rx_parser -------------------(DL rows)---+    |
+                                                           v
+   CPRI TX x4 <- tx_mapper x4 <- dl_frame_buffer <- playout (2 lanes)
+   APB <-> regs (formats, tables, counters)     timing <- radio frame pulse
+
+Clock and time
+--------------
+
+One clock runs at 334.08 MHz, so a BF is exactly 87 cycles, a hyperframe
+22,272 and a radio frame 3,340,800. ``hfh_timing`` keeps local time from the
+radio frame pulse and derives each transmit port's BF numbering from the
+port's offset register. Every unit works in BF positions (radio frame number
+bits 7:0, Z, X) and compares them as signed distances, which needs only
+multiplies by constants.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - CPRI receive framer (x4)
+     - ``hfh_cpri_rx_framer``
+     - beat intake, Z and X continuity, control word split, radio frame
+       number decode and prediction, row assembly into the port's uplink
+       ring, a good bit per ring BF, overrun protection
+   * - Transmit scheduler
+     - ``hfh_tx_scheduler``
+     - per-flow next message and deadline, earliest deadline first at one
+       pick per cycle through a pipelined tree, drop of messages over bad or
+       overwritten BFs, sequence numbers
+   * - Container demapper
+     - ``hfh_ul_demapper``
+     - pieces of at most 256 bits cut from each BF's container, two lanes
+       reading pool rows, an in-order appender, ring protection until read
+   * - Uplink packetizer
+     - ``hfh_ul_packetizer``
+     - Ethernet, eCPRI and message headers, C-bit concatenation,
+       4-byte alignment and 46-octet padding, byte realignment onto the
+       256-bit stream
+   * - Page buffer
+     - ``hfh_page_buffer``
+     - 32 SRAM macros in 16 banks with per-client queues, the downlink page
+       map, free list, valid bits, release sweep and flushes
+   * - Receive parser
+     - ``hfh_rx_parser``
+     - ingress FIFO, frame checks, the concatenation walk, every message
+       check, byte-packed ring writes, the commit list
+   * - Playout, frame buffer and mappers
+     - ``hfh_dl_transmit``
+     - the playout's table walk and two read lanes, the two-bank downlink
+       frame buffer, and the four transmit mappers that insert control words
+   * - Registers
+     - ``hfh_regs``
+     - APB, flow formats, shadowed container tables with their check,
+       counters in RAM, status and interrupt
+
+Page buffer
+-----------
+
+The buffer holds 2 Mbit in 32 ``fakeram7_256x256`` macros, grouped in 16
+banks of two. There are 1,024 pages of 256 bytes, each 8 rows of 32 bytes.
+Row r of page p lives in bank 8(p mod 2) + r, so consecutive rows of a page
+and the same row of consecutive pages fall in different banks. Each bank serves
+one access per cycle from per-client queues with a fixed priority, and every
+client gets its read data back in request order.
+
+The uplink rings are fixed regions set by register. The rest of the pages
+form the downlink pool. A downlink flow's ring of 256 BFs maps through its
+region of the 2,048-entry page map, pages are allocated on first write and
+freed by the release sweep once the playout has read past them. We chose
+per-flow page maps and per-port rings over per-flow linked lists because a
+linked list cannot place an early or reordered message without walking it,
+and per-flow uplink lists would leave partly filled pages that the budget
+below cannot afford.
+
+Downlink ring protocol
+----------------------
+
+The parser checks a message against the play position (late), the swept
+position (early) and the valid bit (duplicate), writes it, and commits it at
+the end of a good frame in one atomic step that rechecks lateness and sets
+the valid bit. The playout reads the valid bit before any data. The release
+sweep frees page slots only behind the release position, which trails the
+last completed read, and the early limit is measured from the position the
+sweep has finished, so a message of the next lap can never be written into a
+page that is about to be freed.
+
+The protocol was model-checked in Murphi (``model/dl_ring.m``, run by
+``make model``) at two flows on one port, four pages and a four-slot ring of
+two messages per page. It checks page conservation, that no page is mapped
+twice, that every valid bit stands for its message's data in a mapped page,
+and that the playout never reads another message's data. It explores 605,124
+states in about 75 seconds on two threads. Two variants replay the
+counterexamples that fixed the rules:
+
+- Measuring the early limit from the play position lets a message of the next
+  lap be written into a page that a bad frame left mapped, and the sweep then
+  frees that page under the committed message.
+- Sweeping behind the play position instead of the release position frees a
+  page while a lane is still reading it.
+
+The model leaves out the bank queues, the read-modify-write of shared rows,
+the sequence window and the table walk. Its positions wrap at two laps, so it
+requires a written message to commit or drop before the playout is two BFs
+past it. The RTL compares positions over 256 radio frames, where the commit
+delay is far shorter.
+
+Budgets
+-------
+
+The figures below are for the full 96 units, 64 flows each way, N = 8 and
+uniform 180-bit containers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Worst case
+     - Capacity
+   * - Demapper pieces per 8 BFs
+     - at most 872, two per cycle, 436 cycles
+     - 696 cycles
+   * - Playout pieces per BF
+     - at most 109, two per cycle, 55 cycles
+     - 87 cycles
+   * - Pool accesses per BF
+     - under 500
+     - 16 banks x 87 = 1,392
+   * - Uplink Ethernet
+     - 12,708 bytes per 2.083 us = 48.8 Gb/s
+     - 50 Gb/s
+   * - Downlink pages
+     - 13 pages per flow, 832
+     - 1,024 - U
+   * - Uplink pages
+     - R = 24 BFs x 1,440 bytes = 135 pages
+     - U = 135
+   * - Pool in all
+     - 967 in the worst phase
+     - 1,024
