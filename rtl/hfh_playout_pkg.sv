@@ -14,6 +14,7 @@ package hfh_playout_pkg;
   localparam int unsigned FB_PHASE_W = 2;
 
   // PIECES
+  localparam int unsigned PL_LANES = 2;
   localparam int unsigned RING_BIT_W = 22;  // bit position in a flow ring
   localparam int unsigned CONT_BIT_W = 15;  // 2wk
   localparam int unsigned BF_BIT_W = 13;  // bit position in a BF, below 6,144

@@ -1,0 +1,738 @@
+module tb;
+  import hfh_pkg::*;
+  import hfh_playout_pkg::*;
+
+  localparam int unsigned BF_BITS_MAX = BEAT_W * MAX_MULT;
+  localparam int unsigned WATCHDOG = 600_000;
+  localparam int unsigned LEAD = 2;
+
+  typedef logic [BF_BITS_MAX-1:0] bf_bits_t;
+
+  typedef struct {
+    int unsigned due;
+    logic        set;
+  } vchk_rsp_t;
+
+  typedef struct {
+    int unsigned      due;
+    logic [ROW_W-1:0] data;
+  } read_rsp_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // CONFIGURATION
+  hfh_port_cfg_t    [ NUM_PORTS-1:0]                    port_cfg;
+  hfh_dl_flow_cfg_t [ NUM_FLOWS-1:0]                    flow_cfg;
+  hfh_table_entry_t [           1:0][TABLE_ENTRIES-1:0] table_entry;
+  hfh_table_range_t [           1:0][    NUM_PORTS-1:0] table_range;
+  hfh_table_sel_t   [ NUM_PORTS-1:0]                    table_sel;
+  logic                                                 dl_clear;
+  hfh_port_time_t   [ NUM_PORTS-1:0]                    port_time;
+
+  // PAGE BUFFER SIDE
+  logic                                                 vchk_valid;
+  logic                                                 vchk_ready;
+  logic             [    FLOW_W-1:0]                    vchk_flow;
+  logic             [MSG_SLOT_W-1:0]                    vchk_slot;
+  logic                                                 vrsp_valid;
+  logic                                                 vrsp_set;
+  logic             [  PL_LANES-1:0]                    rd_valid;
+  logic             [  PL_LANES-1:0]                    rd_ready;
+  hfh_ring_addr_t   [  PL_LANES-1:0]                    rd_addr;
+  logic             [  PL_LANES-1:0]                    rsp_valid;
+  logic             [  PL_LANES-1:0][        ROW_W-1:0] rsp_data;
+  hfh_bf_pos_t      [ NUM_PORTS-1:0]                    play_pos;
+  hfh_bf_pos_t      [ NUM_PORTS-1:0]                    release_pos;
+  hfh_flow_evt_t                                        flow_evt;
+
+  // CPRI SIDE
+  logic             [ NUM_PORTS-1:0]                    tx_valid;
+  logic             [ NUM_PORTS-1:0][       BEAT_W-1:0] tx_data;
+  logic             [ NUM_PORTS-1:0]                    tx_bf_start;
+  logic             [ NUM_PORTS-1:0][          Z_W-1:0] tx_z;
+  logic             [ NUM_PORTS-1:0][          X_W-1:0] tx_x;
+
+  hfh_dl_transmit u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_port_cfg       (port_cfg),
+      .regs_dl_flow_cfg    (flow_cfg),
+      .regs_dl_table       (table_entry),
+      .regs_dl_range       (table_range),
+      .regs_dl_table_sel   (table_sel),
+      .regs_dl_clear       (dl_clear),
+      .tim_tx_port_time    (port_time),
+      .pl_pb_vchk_valid    (vchk_valid),
+      .pb_pl_vchk_ready    (vchk_ready),
+      .pl_pb_vchk_flow     (vchk_flow),
+      .pl_pb_vchk_slot     (vchk_slot),
+      .pb_pl_vchk_rsp_valid(vrsp_valid),
+      .pb_pl_vchk_rsp_set  (vrsp_set),
+      .pl_pb_rd_valid      (rd_valid),
+      .pb_pl_rd_ready      (rd_ready),
+      .pl_pb_rd_addr       (rd_addr),
+      .pb_pl_rd_rsp_valid  (rsp_valid),
+      .pb_pl_rd_rsp_data   (rsp_data),
+      .pl_play_pos         (play_pos),
+      .pl_pb_release_pos   (release_pos),
+      .hfh_pcs_tx_valid    (tx_valid),
+      .hfh_pcs_tx_data     (tx_data),
+      .hfh_pcs_tx_bf_start (tx_bf_start),
+      .hfh_pcs_tx_z        (tx_z),
+      .hfh_pcs_tx_x        (tx_x),
+      .pl_regs_evt         (flow_evt)
+  );
+
+  // TEST STATE
+  int unsigned              cycle;
+  int unsigned              errors;
+  bit                       running;
+  bit                       monitor_on;
+  bit                       check_lost;
+  int unsigned              ready_percent;
+  int unsigned              latency_max;
+  int unsigned              phase         [NUM_PORTS];
+  logic         [RFN_W-1:0] rfn           [NUM_PORTS];
+  logic         [  Z_W-1:0] z             [NUM_PORTS];
+  logic         [  X_W-1:0] x             [NUM_PORTS];
+  int unsigned              bf_count      [NUM_PORTS];
+  int unsigned              last_clear;
+  bit                       clear_seen;
+
+  // Ring contents and valid bits of the page buffer model
+  byte unsigned             ring          [NUM_FLOWS] [];
+  bit                       msg_valid     [NUM_FLOWS] [RING_BFS];
+
+  // Table switch as the register block performs it
+  bit                       switch_armed  [NUM_PORTS];
+  bit                       switch_done   [NUM_PORTS];
+  logic         [      7:0] switch_rfn    [NUM_PORTS];
+
+  // Reference results
+  bit                       lost_seen     [NUM_FLOWS] [longint];
+  int unsigned              lost_count    [NUM_FLOWS];
+  int unsigned              lost_expected [NUM_FLOWS];
+  bf_bits_t                 expect_bf     [NUM_PORTS];
+  bit                       expect_exact  [NUM_PORTS];
+  bf_bits_t                 got_bf        [NUM_PORTS];
+  int unsigned              beat_index    [NUM_PORTS];
+  bit                       sending       [NUM_PORTS];
+  int unsigned              sent          [NUM_PORTS];
+  int unsigned              compared      [NUM_PORTS];
+
+  task automatic report(string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endtask
+
+  // PORT TIMING
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_time[port].bf_start = running && port_cfg[port].enable &&
+                                 ((cycle % BF_CYCLES) == phase[port]);
+      port_time[port].rfn = rfn[port];
+      port_time[port].z = z[port];
+      port_time[port].x = x[port];
+    end
+  end
+
+  function automatic void advance(inout logic [RFN_W-1:0] frame, inout logic [Z_W-1:0] hyper,
+                                  inout logic [X_W-1:0] basic, input int unsigned count);
+    repeat (count) begin
+      if (basic == 8'd255) begin
+        if (hyper == Z_W'(Z_COUNT - 1)) begin
+          hyper = '0;
+          frame = frame + 1'b1;
+        end else begin
+          hyper = hyper + 1'b1;
+        end
+      end
+      basic = basic + 1'b1;
+    end
+  endfunction
+
+  // REFERENCE MODEL
+  function automatic int unsigned mult_of(int unsigned port);
+    return int'(option_mult(port_cfg[port].option));
+  endfunction
+
+  function automatic logic [7:0] control_byte(int unsigned port, logic [RFN_W-1:0] frame,
+                                              logic [Z_W-1:0] hyper, logic [X_W-1:0] basic);
+    if (basic == 0) return 8'hBC;
+    if (basic == 64) return hyper;
+    if (basic == 128) return frame[7:0];
+    if (basic == 192) return {4'h0, frame[11:8]};
+    if (basic % 64 == 2) return port_cfg[port].subchannel2[8*(basic/64)+:8];
+    return 8'h00;
+  endfunction
+
+  function automatic int unsigned copy_for(int unsigned port, logic [RFN_W-1:0] frame);
+    logic [7:0] distance;
+    if (!switch_done[port]) return 0;
+    distance = frame[7:0] - switch_rfn[port];
+    return distance[7] ? 0 : 1;
+  endfunction
+
+  function automatic bit ring_bit(int unsigned flow, longint unsigned position);
+    longint unsigned index = position / 8;
+    if (index >= ring[flow].size()) return 1'b0;
+    return ring[flow][index][position%8];
+  endfunction
+
+  // Expected BF, and the lost messages its preparation counts
+  function automatic bf_bits_t model_bf(int unsigned port, logic [RFN_W-1:0] frame,
+                                        logic [Z_W-1:0] hyper, logic [X_W-1:0] basic,
+                                        bit count_lost);
+    bf_bits_t    image = '0;
+    int unsigned copy = copy_for(port, frame);
+    int unsigned m = mult_of(port);
+    for (int unsigned i = 0; i < table_range[copy][port].count; i++) begin
+      hfh_table_entry_t entry = table_entry[copy][(table_range[copy][port].first+i)%TABLE_ENTRIES];
+      hfh_dl_flow_cfg_t cfg = flow_cfg[entry.flow];
+      int unsigned      n = 1 << cfg.n_log2;
+      int unsigned      slot = basic / n;
+      int unsigned      index = basic % n;
+      int unsigned      bits = 2 * cfg.width * cfg.samples;
+      longint unsigned  start;
+      if (!cfg.enable || cfg.port != port) continue;
+      if (!msg_valid[entry.flow][slot]) begin
+        longint key = (longint'(frame) * Z_COUNT + hyper) * RING_BFS + slot;
+        if (count_lost && !lost_seen[entry.flow].exists(key)) begin
+          lost_seen[entry.flow][key] = 1'b1;
+          lost_expected[entry.flow]++;
+        end
+        continue;
+      end
+      start = longint'(slot) * cfg.slot_bytes * 8 + longint'(index) * bits;
+      for (int unsigned bit_index = 0; bit_index < bits; bit_index++) begin
+        image[8*m+entry.offset+bit_index] = ring_bit(entry.flow, start + bit_index);
+      end
+    end
+    return image;
+  endfunction
+
+  // PAGE BUFFER MODEL
+  vchk_rsp_t vchk_queue[$];
+  read_rsp_t read_queue[PL_LANES][$];
+
+  function automatic logic [ROW_W-1:0] ring_row(hfh_ring_addr_t addr);
+    logic [ROW_W-1:0] row = '0;
+    longint unsigned base = longint'(addr.page_slot) * PAGE_BYTES + addr.row * ROW_BYTES;
+    for (int i = 0; i < ROW_BYTES; i++) begin
+      if (base + i < ring[addr.flow].size()) row[8*i+:8] = ring[addr.flow][base+i];
+    end
+    return row;
+  endfunction
+
+  always @(posedge clk) page_buffer_step();
+
+  task automatic page_buffer_step();
+    if (!rst_n) begin
+      vchk_queue.delete();
+      for (int lane = 0; lane < PL_LANES; lane++) read_queue[lane].delete();
+      vchk_ready <= 1'b0;
+      vrsp_valid <= 1'b0;
+      rd_ready   <= '0;
+      rsp_valid  <= '0;
+    end else begin
+      if (vchk_valid && vchk_ready) begin
+        vchk_rsp_t rsp;
+        rsp.due = cycle + $urandom_range(latency_max, 1);
+        if (vchk_queue.size() != 0 && vchk_queue[$].due > rsp.due) rsp.due = vchk_queue[$].due;
+        rsp.set = msg_valid[vchk_flow][vchk_slot];
+        vchk_queue.push_back(rsp);
+      end
+      vrsp_valid <= 1'b0;
+      if (vchk_queue.size() != 0 && vchk_queue[0].due <= cycle) begin
+        vchk_rsp_t rsp = vchk_queue.pop_front();
+        vrsp_valid <= 1'b1;
+        vrsp_set   <= rsp.set;
+      end
+      vchk_ready <= ($urandom_range(99) < ready_percent);
+
+      for (int lane = 0; lane < PL_LANES; lane++) begin
+        if (rd_valid[lane] && rd_ready[lane]) begin
+          read_rsp_t rsp;
+          rsp.due = cycle + $urandom_range(latency_max, 1);
+          if (read_queue[lane].size() != 0 && read_queue[lane][$].due > rsp.due) begin
+            rsp.due = read_queue[lane][$].due;
+          end
+          rsp.data = ring_row(rd_addr[lane]);
+          read_queue[lane].push_back(rsp);
+        end
+        rsp_valid[lane] <= 1'b0;
+        if (read_queue[lane].size() != 0 && read_queue[lane][0].due <= cycle) begin
+          read_rsp_t rsp = read_queue[lane].pop_front();
+          rsp_valid[lane] <= 1'b1;
+          rsp_data[lane]  <= rsp.data;
+        end
+        rd_ready[lane] <= ($urandom_range(99) < ready_percent);
+      end
+    end
+  endtask
+
+  // MONITOR AND TIMING
+  always @(posedge clk) monitor_step();
+
+  task automatic monitor_step();
+    if (rst_n && monitor_on) begin
+      if (dl_clear) begin
+        last_clear = cycle;
+        clear_seen = 1'b1;
+      end
+      if (flow_evt.valid) begin
+        if (flow_evt.id != CNT_DL_LOST) report("unexpected event");
+        lost_count[flow_evt.flow]++;
+      end
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        int unsigned m = mult_of(port);
+        if (port_time[port].bf_start) begin
+          logic [RFN_W-1:0] frame = rfn[port];
+          logic [  Z_W-1:0] hyper = z[port];
+          logic [  X_W-1:0] basic = x[port];
+          bit               prepared = (bf_count[port] >= LEAD);
+          bit               clean;
+          if (sending[port]) report($sformatf("port %0d BF cut short", port));
+          clean                = !clear_seen || (last_clear + (LEAD + 1) * BF_CYCLES < cycle);
+          expect_bf[port]      = prepared ? model_bf(port, frame, hyper, basic, 1'b0) : '0;
+          expect_bf[port][7:0] = control_byte(port, frame, hyper, basic);
+          expect_exact[port]   = clean;
+          sending[port]        = 1'b1;
+          beat_index[port]     = 0;
+          got_bf[port]         = '0;
+
+          // Preparation of BF T+2 starts now and counts its lost messages
+          advance(frame, hyper, basic, LEAD);
+          void'(model_bf(port, frame, hyper, basic, 1'b1));
+
+          // Registers flip the table at the start of BF Z=0, X=0
+          if (switch_armed[port] && z[port] == 0 && x[port] == 0) begin
+            switch_armed[port] = 1'b0;
+            switch_done[port]  = 1'b1;
+            switch_rfn[port]   = rfn[port][7:0] + 1'b1;
+            table_sel[port].active   <= 1'b1;
+            table_sel[port].pending  <= 1'b1;
+            table_sel[port].flip_rfn <= rfn[port][7:0] + 1'b1;
+          end
+          frame = rfn[port];
+          hyper = z[port];
+          basic = x[port];
+          advance(frame, hyper, basic, 1);
+          rfn[port] <= frame;
+          z[port]   <= hyper;
+          x[port]   <= basic;
+          bf_count[port]++;
+        end
+
+        if (sending[port]) begin
+          if (!tx_valid[port]) report($sformatf("port %0d gap in BF", port));
+          if (beat_index[port] == 0 && !tx_bf_start[port]) report("missing bf_start");
+          got_bf[port][BEAT_W*beat_index[port]+:BEAT_W] = tx_data[port];
+          if (dl_clear) expect_exact[port] = 1'b0;
+          beat_index[port]++;
+          if (beat_index[port] == m) begin
+            bf_bits_t mask = '0;
+            sending[port] = 1'b0;
+            sent[port]++;
+            for (int unsigned i = 0; i < BEAT_W * m; i++) mask[i] = 1'b1;
+            if (!expect_exact[port]) mask = 'hff;
+            else compared[port]++;
+            if ((got_bf[port] & mask) !== (expect_bf[port] & mask)) begin
+              for (int unsigned i = 0; i < BEAT_W * m; i++) begin
+                if (mask[i] && got_bf[port][i] !== expect_bf[port][i]) begin
+                  report($sformatf(
+                         "port %0d BF %0d first bad bit %0d got %b",
+                         port,
+                         sent[port],
+                         i,
+                         got_bf[port][i]
+                         ));
+                  break;
+                end
+              end
+            end
+          end
+        end else if (tx_valid[port]) begin
+          report($sformatf("port %0d beat outside a BF", port));
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog");
+      $finish;
+    end
+  end
+
+  // TRACE
+  bit trace;
+  initial trace = $test$plusargs("TRACE");
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_time[port].bf_start) $display("%0d start port %0d", cycle, port);
+      end
+      if (u_dut.u_playout.job_take) $display("%0d take port %0d", cycle, u_dut.u_playout.job_port);
+      if (u_dut.u_playout.mg_pl_done_valid) begin
+        $display("%0d done port %0d", cycle, u_dut.u_playout.mg_pl_done_port);
+      end
+    end
+  end
+
+  // PLAY POSITION
+  always @(posedge clk) position_step();
+
+  task automatic position_step();
+    if (rst_n && monitor_on) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (bf_count[port] != 0 && !port_time[port].bf_start) begin
+          logic [RFN_W-1:0] frame = rfn[port];
+          logic [  Z_W-1:0] hyper = z[port];
+          logic [  X_W-1:0] basic = x[port];
+          advance(frame, hyper, basic, LEAD);
+          if (play_pos[port].x != basic || play_pos[port].z != hyper ||
+              play_pos[port].rfn != frame[7:0]) begin
+            report($sformatf(
+                   "port %0d play position %0d/%0d/%0d expected %0d/%0d/%0d",
+                   port,
+                   play_pos[port].rfn,
+                   play_pos[port].z,
+                   play_pos[port].x,
+                   frame[7:0],
+                   hyper,
+                   basic
+                   ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // CONFIGURATION BUILDERS
+  int unsigned next_flow;
+  int unsigned next_entry;
+
+  task automatic clear_config();
+    port_cfg    = '0;
+    flow_cfg    = '0;
+    table_entry = '0;
+    table_range = '0;
+    table_sel   = '0;
+    next_flow   = 0;
+    next_entry  = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      switch_armed[port] = 1'b0;
+      switch_done[port]  = 1'b0;
+    end
+  endtask
+
+  task automatic set_port(int unsigned port, int unsigned option, int unsigned start_phase);
+    port_cfg[port].enable      = 1'b1;
+    port_cfg[port].option      = OPTION_W'(option);
+    port_cfg[port].subchannel2 = $urandom;
+    phase[port]                = start_phase;
+    rfn[port]                  = RFN_W'($urandom);
+    z[port]                    = Z_W'($urandom_range(Z_COUNT - 1));
+    x[port]                    = X_W'($urandom);
+  endtask
+
+  // One flow with a ring of random bytes and valid bits
+  task automatic make_flow(int unsigned flow, int unsigned port, int unsigned width,
+                           int unsigned samples, int unsigned n_log2, int unsigned valid_percent);
+    int unsigned n = 1 << n_log2;
+    int unsigned data_bytes = (2 * width * samples * n + 7) / 8;
+    int unsigned slot_bytes = data_bytes + $urandom_range(8);
+    if (slot_bytes < 4 * n) slot_bytes = 4 * n;
+    flow_cfg[flow].enable     = 1'b1;
+    flow_cfg[flow].port       = PORT_W'(port);
+    flow_cfg[flow].width      = WIDTH_W'(width);
+    flow_cfg[flow].samples    = SAMPLES_W'(samples);
+    flow_cfg[flow].n_log2     = NLOG_W'(n_log2);
+    flow_cfg[flow].slot_bytes = MSG_BYTE_W'(slot_bytes);
+    ring[flow]                = new[(RING_BFS / n) * slot_bytes];
+    foreach (ring[flow][i]) ring[flow][i] = 8'($urandom);
+    for (int slot = 0; slot < RING_BFS; slot++) begin
+      msg_valid[flow][slot] = ($urandom_range(99) < valid_percent);
+    end
+  endtask
+
+  // Fills a port's range of copy 0 with containers of about the given size
+  task automatic fill_port(int unsigned port, int unsigned flows, int unsigned container_bits,
+                           bit flexible, int unsigned valid_percent);
+    int unsigned capacity = 120 * mult_of(port);
+    int unsigned offset = 0;
+    table_range[0][port].first = TABLE_IDX_W'(next_entry);
+    for (int unsigned i = 0; i < flows && next_flow < NUM_FLOWS; i++) begin
+      int unsigned width = $urandom_range(20, 8);
+      int unsigned samples;
+      int unsigned bits;
+      int unsigned gap = flexible ? 2 * $urandom_range(6) : 0;
+      if (container_bits == 0) begin
+        samples = $urandom_range(capacity / (2 * width * flows) + 1, 1);
+      end else begin
+        samples = container_bits / (2 * width);
+        if (samples == 0) samples = 1;
+      end
+      bits = 2 * width * samples;
+      if (offset + gap + bits > capacity) break;
+      offset += gap;
+      make_flow(next_flow, port, width, samples, $urandom_range(4), valid_percent);
+      table_entry[0][next_entry].flow   = FLOW_W'(next_flow);
+      table_entry[0][next_entry].offset = IQ_BIT_W'(offset);
+      offset += bits;
+      next_flow++;
+      next_entry++;
+      table_range[0][port].count = table_range[0][port].count + 1'b1;
+    end
+  endtask
+
+  // Copy 1 repeats copy 0 with one extra entry at the head of the port's range,
+  // which shifts every later index by one
+  task automatic build_switch_copy(int unsigned port, int unsigned extra_flow);
+    int unsigned index = 0;
+    int unsigned shift;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      table_range[1][p].first = TABLE_IDX_W'(index);
+      table_range[1][p].count = table_range[0][p].count;
+      if (p == port) begin
+        table_entry[1][index].flow   = FLOW_W'(extra_flow);
+        table_entry[1][index].offset = '0;
+        table_range[1][p].count      = table_range[0][p].count + 1'b1;
+        index++;
+      end
+      shift = (p == port) ? 2 * flow_cfg[extra_flow].width * flow_cfg[extra_flow].samples : 0;
+      for (int unsigned i = 0; i < table_range[0][p].count; i++) begin
+        table_entry[1][index]        = table_entry[0][table_range[0][p].first+i];
+        table_entry[1][index].offset = table_entry[1][index].offset + IQ_BIT_W'(shift);
+        index++;
+      end
+    end
+  endtask
+
+  task automatic random_ports(int unsigned valid_percent, int unsigned max_flows = 16);
+    int unsigned total = 0;
+    int unsigned flows_left = NUM_FLOWS;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int unsigned option;
+      do option = $urandom_range(11, 1); while (total + option_mult(4'(option)) > 2 * MAX_MULT);
+      total += option_mult(4'(option));
+      set_port(port, option, $urandom_range(BF_CYCLES - 1));
+      fill_port(port, $urandom_range(max_flows, 1), 0, $urandom_range(1), valid_percent);
+    end
+  endtask
+
+  // RUN CONTROL
+  task automatic start_traffic();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      bf_count[port] = 0;
+      sending[port]  = 1'b0;
+      sent[port]     = 0;
+      compared[port] = 0;
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      lost_seen[flow].delete();
+      lost_count[flow]    = 0;
+      lost_expected[flow] = 0;
+    end
+    clear_seen = 1'b0;
+    last_clear = 0;
+    monitor_on = 1'b1;
+    repeat (3) @(posedge clk);
+    running = 1'b1;
+  endtask
+
+  task automatic run_bfs(int unsigned count);
+    repeat (count * BF_CYCLES) @(posedge clk);
+  endtask
+
+  // Stops at a BF boundary of no port and waits until every job has drained
+  task automatic finish_traffic();
+    running = 1'b0;
+    repeat (3 * BF_CYCLES) @(posedge clk);
+    if (check_lost) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        if (lost_count[flow] != lost_expected[flow]) begin
+          report($sformatf(
+                 "flow %0d lost %0d expected %0d", flow, lost_count[flow], lost_expected[flow]));
+        end
+      end
+    end
+  endtask
+
+  task automatic expect_compared(int unsigned minimum);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_cfg[port].enable && compared[port] < minimum) begin
+        report($sformatf("port %0d compared %0d BFs, expected %0d", port, compared[port], minimum));
+      end
+    end
+  endtask
+
+  initial begin
+    string       name;
+    int unsigned seed;
+    if (!$value$plusargs("TEST=%s", name)) name = "basic";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    clear_config();
+    dl_clear   = 1'b0;
+    running    = 1'b0;
+    monitor_on = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      bf_count[port] = 0;
+      sending[port]  = 1'b0;
+    end
+    cycle         = 0;
+    errors        = 0;
+    check_lost    = 1'b1;
+    ready_percent = 80;
+    latency_max   = 6;
+    for (int port = 0; port < NUM_PORTS; port++) phase[port] = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (name)
+      "basic": begin
+        set_port(0, 3, 10);
+        fill_port(0, 4, 0, 1'b0, 100);
+        start_traffic();
+        run_bfs(30);
+        expect_compared(26);
+      end
+      "random": begin
+        random_ports(85);
+        start_traffic();
+        run_bfs(60);
+        expect_compared(56);
+      end
+      "lost": begin
+        random_ports(40);
+        start_traffic();
+        run_bfs(60);
+        expect_compared(56);
+      end
+      "widths": begin
+        // Every width with containers from one to several pieces
+        set_port(0, 7, 3);
+        set_port(1, 10, 50);
+        for (int width = 8; width <= 20; width++) begin
+          int unsigned port = (width % 2 == 0) ? 0 : 1;
+          int unsigned samples = (port == 0) ? $urandom_range(6, 1) : $urandom_range(25, 10);
+          make_flow(next_flow, port, width, samples, $urandom_range(4), 90);
+          next_flow++;
+        end
+        for (int port = 0; port < 2; port++) begin
+          int unsigned offset = 0;
+          table_range[0][port].first = TABLE_IDX_W'(next_entry);
+          for (int flow = 0; flow < int'(next_flow); flow ++) begin
+            if (flow_cfg[flow].port == PORT_W'(port)) begin
+              table_entry[0][next_entry].flow   = FLOW_W'(flow);
+              table_entry[0][next_entry].offset = IQ_BIT_W'(offset);
+              offset += 2 * flow_cfg[flow].width * flow_cfg[flow].samples + 2;
+              next_entry++;
+              table_range[0][port].count = table_range[0][port].count + 1'b1;
+            end
+          end
+        end
+        start_traffic();
+        run_bfs(40);
+        expect_compared(36);
+      end
+      "aligned_option9": begin
+        ready_percent = 95;
+        latency_max   = 4;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          set_port(port, 9, 20);
+          fill_port(port, 16, 180, 1'b0, 95);
+        end
+        for (int flow = 0; flow < NUM_FLOWS; flow ++) flow_cfg[flow].n_log2 = 3'd3;
+        for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+          make_flow(flow, flow_cfg[flow].port, flow_cfg[flow].width, flow_cfg[flow].samples, 3, 95);
+        end
+        start_traffic();
+        run_bfs(40);
+        expect_compared(36);
+      end
+      "aligned_option10": begin
+        ready_percent = 95;
+        latency_max   = 4;
+        set_port(0, 10, 40);
+        set_port(2, 10, 40);
+        fill_port(0, 32, 180, 1'b0, 95);
+        fill_port(2, 32, 180, 1'b1, 95);
+        start_traffic();
+        run_bfs(40);
+        expect_compared(36);
+      end
+      "table_switch": begin
+        // Port 0 flips first and gains an entry, port 1 stays on copy 0 longer
+        set_port(0, 5, 10);
+        set_port(1, 6, 60);
+        fill_port(0, 4, 100, 1'b1, 80);
+        fill_port(1, 6, 0, 1'b0, 80);
+        make_flow(next_flow, 0, 12, 4, 2, 80);
+        build_switch_copy(0, next_flow);
+        z[0] = Z_W'(Z_COUNT - 1);
+        x[0] = 8'd200;
+        z[1] = Z_W'(Z_COUNT - 1);
+        x[1] = 8'd120;
+        switch_armed[0] = 1'b1;
+        switch_armed[1] = 1'b1;
+        start_traffic();
+        run_bfs(160);
+        if (!switch_done[0] || !switch_done[1]) report("switch did not happen");
+        expect_compared(150);
+      end
+      "dl_clear": begin
+        random_ports(85);
+        check_lost = 1'b0;
+        start_traffic();
+        repeat (4) begin
+          repeat ($urandom_range(1500, 300)) @(posedge clk);
+          dl_clear = 1'b1;
+          repeat ($urandom_range(300, 1)) @(posedge clk);
+          dl_clear = 1'b0;
+        end
+        run_bfs(10);
+        expect_compared(5);
+      end
+      "backpressure": begin
+        ready_percent = 40;
+        latency_max   = 16;
+        random_ports(85, 4);
+        start_traffic();
+        run_bfs(60);
+        expect_compared(56);
+      end
+      "reset": begin
+        random_ports(85);
+        check_lost = 1'b0;
+        start_traffic();
+        repeat ($urandom_range(3000, 500)) @(posedge clk);
+        rst_n      = 1'b0;
+        running    = 1'b0;
+        monitor_on = 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n = 1'b1;
+        check_lost = 1'b1;
+        start_traffic();
+        run_bfs(30);
+        expect_compared(26);
+      end
+      default: report($sformatf("unknown test %s", name));
+    endcase
+
+    finish_traffic();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,98 @@
+// Checks of the playout engine, bound into its instance.
+module hfh_playout_assert
+  import hfh_pkg::*;
+  import hfh_playout_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            pl_pb_vchk_valid,
+    input logic                            pb_pl_vchk_ready,
+    input logic           [    FLOW_W-1:0] pl_pb_vchk_flow,
+    input logic           [MSG_SLOT_W-1:0] pl_pb_vchk_slot,
+    input logic           [  PL_LANES-1:0] pl_pb_rd_valid,
+    input logic           [  PL_LANES-1:0] pb_pl_rd_ready,
+    input hfh_ring_addr_t [  PL_LANES-1:0] pl_pb_rd_addr,
+    input logic           [ NUM_PORTS-1:0] bf_begin,
+    input logic           [ NUM_PORTS-1:0] pending_q,
+    input logic           [ NUM_PORTS-1:0] busy_q,
+    input logic                            job_take,
+    input logic           [    PORT_W-1:0] job_port,
+    input logic                            mg_pl_done_valid,
+    input logic           [    PORT_W-1:0] mg_pl_done_port,
+    input logic           [  PL_LANES-1:0] ln_mg_valid,
+    input logic           [  PL_LANES-1:0] mg_ln_pop,
+    input logic           [  PL_LANES-1:0] ct_ln_valid,
+    input logic           [  PL_LANES-1:0] ln_ct_ready
+);
+
+  // PAGE BUFFER HANDSHAKES
+  a_vchk_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pl_pb_vchk_valid && !pb_pl_vchk_ready |=>
+      pl_pb_vchk_valid && $stable(
+      pl_pb_vchk_flow
+  ) && $stable(
+      pl_pb_vchk_slot
+  ))
+  else $error("valid check request changed before it was taken");
+
+  for (genvar lane = 0; lane < PL_LANES; lane++) begin : g_lane
+    a_read_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pl_pb_rd_valid[lane] && !pb_pl_rd_ready[lane] |=>
+        pl_pb_rd_valid[lane] && $stable(
+        pl_pb_rd_addr[lane]
+    ))
+    else $error("pool read request changed before it was taken");
+
+    a_lane_accepts :
+    assert property (@(posedge clk) disable iff (!rst_n) ct_ln_valid[lane] |-> ln_ct_ready[lane])
+    else $error("piece pushed into a full lane");
+
+    a_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) mg_ln_pop[lane] |-> ln_mg_valid[lane])
+    else $error("merger popped an empty lane");
+  end
+
+  // JOBS
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_take |-> pending_q[job_port] && !busy_q[job_port])
+  else $error("job taken for a port with nothing to prepare");
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mg_pl_done_valid |-> busy_q[mg_pl_done_port])
+  else $error("job finished for an idle port");
+
+  // A job still waiting when the port's next BF starts would be replaced and
+  // its BF never prepared.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    a_keeps_up :
+    assert property (@(posedge clk) disable iff (!rst_n) bf_begin[port] |-> !pending_q[port])
+    else $error("playout fell a BF behind");
+  end
+
+endmodule
+
+bind hfh_playout hfh_playout_assert u_assert (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pl_pb_vchk_valid(pl_pb_vchk_valid),
+    .pb_pl_vchk_ready(pb_pl_vchk_ready),
+    .pl_pb_vchk_flow (pl_pb_vchk_flow),
+    .pl_pb_vchk_slot (pl_pb_vchk_slot),
+    .pl_pb_rd_valid  (pl_pb_rd_valid),
+    .pb_pl_rd_ready  (pb_pl_rd_ready),
+    .pl_pb_rd_addr   (pl_pb_rd_addr),
+    .bf_begin        (bf_begin),
+    .pending_q       (pending_q),
+    .busy_q          (busy_q),
+    .job_take        (job_take),
+    .job_port        (job_port),
+    .mg_pl_done_valid(mg_pl_done_valid),
+    .mg_pl_done_port (mg_pl_done_port),
+    .ln_mg_valid     (ln_mg_valid),
+    .mg_ln_pop       (mg_ln_pop),
+    .ct_ln_valid     (ct_ln_valid),
+    .ln_ct_ready     (ln_ct_ready)
+);

@@ -1,0 +1,276 @@
+// Downlink playout engine rebuilding every transmit BF two BFs ahead of its start.
+module hfh_playout
+  import hfh_pkg::*;
+  import hfh_playout_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    input hfh_port_cfg_t    [NUM_PORTS-1:0]                    regs_port_cfg,
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                    regs_dl_flow_cfg,
+    input hfh_table_entry_t [          1:0][TABLE_ENTRIES-1:0] regs_dl_table,
+    input hfh_table_range_t [          1:0][    NUM_PORTS-1:0] regs_dl_range,
+    input hfh_table_sel_t   [NUM_PORTS-1:0]                    regs_dl_table_sel,
+    input logic                                                regs_dl_clear,
+    input hfh_port_time_t   [NUM_PORTS-1:0]                    tim_tx_port_time,
+
+    // PAGE BUFFER
+    output logic                                       pl_pb_vchk_valid,
+    input  logic                                       pb_pl_vchk_ready,
+    output logic           [    FLOW_W-1:0]            pl_pb_vchk_flow,
+    output logic           [MSG_SLOT_W-1:0]            pl_pb_vchk_slot,
+    input  logic                                       pb_pl_vchk_rsp_valid,
+    input  logic                                       pb_pl_vchk_rsp_set,
+    output logic           [  PL_LANES-1:0]            pl_pb_rd_valid,
+    input  logic           [  PL_LANES-1:0]            pb_pl_rd_ready,
+    output hfh_ring_addr_t [  PL_LANES-1:0]            pl_pb_rd_addr,
+    input  logic           [  PL_LANES-1:0]            pb_pl_rd_rsp_valid,
+    input  logic           [  PL_LANES-1:0][ROW_W-1:0] pb_pl_rd_rsp_data,
+    output hfh_bf_pos_t    [ NUM_PORTS-1:0]            pl_play_pos,
+    output hfh_bf_pos_t    [ NUM_PORTS-1:0]            pl_pb_release_pos,
+
+    // FRAME BUFFER
+    input  logic [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0]                fb_rows,
+    input  logic [NUM_PORTS-1:0][    FB_SLOTS-1:0][FB_ADDR_W-1:0] fb_slot_base,
+    output logic [ FB_BANKS-1:0]                                  pl_fb_wr_valid,
+    output logic [ FB_BANKS-1:0][   FB_ADDR_W-1:0]                pl_fb_wr_addr,
+    output logic [ FB_BANKS-1:0][       ROW_W-1:0]                pl_fb_wr_data,
+
+    // MAPPERS
+    output logic [NUM_PORTS-1:0][FB_SLOT_W-1:0] pl_tx_next_slot,
+    output logic [NUM_PORTS-1:0][ FB_SLOTS-1:0] pl_tx_slot_ready,
+
+    output hfh_flow_evt_t pl_regs_evt
+);
+
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  // PORT JOBS
+  logic        [NUM_PORTS-1:0]                port_on;
+  logic        [NUM_PORTS-1:0]                bf_begin;
+  hfh_bf_pos_t [NUM_PORTS-1:0]                bf_now;
+  logic        [NUM_PORTS-1:0]                pending_q;
+  logic        [NUM_PORTS-1:0]                busy_q;
+  hfh_bf_pos_t [NUM_PORTS-1:0]                job_pos_q;
+  logic        [NUM_PORTS-1:0][FB_SLOT_W-1:0] job_slot_q;
+  hfh_bf_pos_t [NUM_PORTS-1:0]                busy_pos_q;
+  hfh_bf_pos_t [NUM_PORTS-1:0]                last_pos_q;
+  logic        [NUM_PORTS-1:0]                last_valid_q;
+  logic        [NUM_PORTS-1:0]                jump;
+  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] older_q;  // [i][j]: port i waits longer than j
+
+  logic                                       wk_idle;
+  logic                                       job_take;
+  logic        [   PORT_W-1:0]                job_port;
+  logic                                       mg_pl_done_valid;
+  logic        [   PORT_W-1:0]                mg_pl_done_port;
+  logic        [FB_SLOT_W-1:0]                mg_pl_done_slot;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_on[port] = regs_port_cfg[port].enable && option_valid(regs_port_cfg[port].option);
+      bf_begin[port] = port_on[port] && tim_tx_port_time[port].bf_start;
+      bf_now[port].rfn = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0];
+      bf_now[port].z = tim_tx_port_time[port].z;
+      bf_now[port].x = tim_tx_port_time[port].x;
+      jump[port] = bf_begin[port] && last_valid_q[port] &&
+          (bf_now[port] != pos_add(last_pos_q[port], 2'd1));
+    end
+  end
+
+  // OLDEST WAITING PORT
+  logic [NUM_PORTS-1:0] eligible;
+
+  always_comb begin
+    eligible = pending_q & ~busy_q;
+    job_take = 1'b0;
+    job_port = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if ((other != port) && eligible[other] && older_q[other][port]) begin
+          beaten = 1'b1;
+        end
+      end
+      if (eligible[port] && !beaten && wk_idle) begin
+        job_take = 1'b1;
+        job_port = PORT_W'(port);
+      end
+    end
+  end
+
+  // Ports starting in the same cycle are served in port order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int other = 0; other < NUM_PORTS; other++) begin
+          if (bf_begin[port] && bf_begin[other]) begin
+            older_q[port][other] <= (port < other);
+          end else if (bf_begin[port]) begin
+            older_q[port][other] <= 1'b0;
+          end else if (bf_begin[other]) begin
+            older_q[port][other] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q        <= '0;
+      busy_q           <= '0;
+      job_pos_q        <= '0;
+      job_slot_q       <= '0;
+      busy_pos_q       <= '0;
+      last_pos_q       <= '0;
+      last_valid_q     <= '0;
+      pl_play_pos      <= '0;
+      pl_tx_next_slot  <= '0;
+      pl_tx_slot_ready <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (mg_pl_done_valid && (mg_pl_done_port == PORT_W'(port))) begin
+          busy_q[port]                            <= 1'b0;
+          pl_tx_slot_ready[port][mg_pl_done_slot] <= 1'b1;
+        end
+        if (job_take && (job_port == PORT_W'(port))) begin
+          pending_q[port]  <= 1'b0;
+          busy_q[port]     <= 1'b1;
+          busy_pos_q[port] <= job_pos_q[port];
+        end
+
+        // BF T starts, preparation of BF T+2 begins in the slot T-1 used
+        if (bf_begin[port]) begin
+          pending_q[port] <= 1'b1;
+          job_pos_q[port] <= pos_add(bf_now[port], 2'd2);
+          job_slot_q[port] <= slot_next(slot_next(pl_tx_next_slot[port]));
+          pl_tx_slot_ready[port][slot_next(slot_next(pl_tx_next_slot[port]))] <= 1'b0;
+          pl_tx_next_slot[port] <= slot_next(pl_tx_next_slot[port]);
+          pl_play_pos[port] <= pos_add(bf_now[port], 2'd3);
+          last_pos_q[port] <= bf_now[port];
+          last_valid_q[port] <= 1'b1;
+        end
+
+        if (!port_on[port]) begin
+          pending_q[port]        <= 1'b0;
+          pl_tx_slot_ready[port] <= '0;
+          last_valid_q[port]     <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The first BF whose pool reads are not all done
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (busy_q[port]) begin
+        pl_pb_release_pos[port] = busy_pos_q[port];
+      end else if (pending_q[port]) begin
+        pl_pb_release_pos[port] = job_pos_q[port];
+      end else begin
+        pl_pb_release_pos[port] = pl_play_pos[port];
+      end
+    end
+  end
+
+  // TABLE WALK
+  logic         [OUT_CNT_W-1:0] wk_ct_count;
+  hfh_pl_desc_t [          1:0] wk_ct_desc;
+  logic         [          1:0] ct_wk_pop;
+
+  hfh_playout_walker #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_walker (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_port_cfg       (regs_port_cfg),
+      .regs_dl_flow_cfg    (regs_dl_flow_cfg),
+      .regs_dl_table       (regs_dl_table),
+      .regs_dl_range       (regs_dl_range),
+      .regs_dl_table_sel   (regs_dl_table_sel),
+      .regs_dl_clear       (regs_dl_clear),
+      .wk_idle             (wk_idle),
+      .job_take            (job_take),
+      .job_port            (job_port),
+      .job_rfn             (job_pos_q[job_port].rfn),
+      .job_x               (job_pos_q[job_port].x),
+      .job_slot            (job_slot_q[job_port]),
+      .job_jump            (jump),
+      .pl_pb_vchk_valid    (pl_pb_vchk_valid),
+      .pb_pl_vchk_ready    (pb_pl_vchk_ready),
+      .pl_pb_vchk_flow     (pl_pb_vchk_flow),
+      .pl_pb_vchk_slot     (pl_pb_vchk_slot),
+      .pb_pl_vchk_rsp_valid(pb_pl_vchk_rsp_valid),
+      .pb_pl_vchk_rsp_set  (pb_pl_vchk_rsp_set),
+      .wk_ct_count         (wk_ct_count),
+      .wk_ct_desc          (wk_ct_desc),
+      .ct_wk_pop           (ct_wk_pop),
+      .pl_regs_evt         (pl_regs_evt)
+  );
+
+  // PIECE CUTTER
+  logic          [PL_LANES-1:0] ln_ct_ready;
+  logic          [PL_LANES-1:0] ct_ln_valid;
+  hfh_pl_piece_t [PL_LANES-1:0] ct_ln_piece;
+
+  hfh_playout_cutter #(
+      .OUT_CNT_W(OUT_CNT_W)
+  ) u_cutter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs_dl_clear(regs_dl_clear),
+      .wk_ct_count  (wk_ct_count),
+      .wk_ct_desc   (wk_ct_desc),
+      .ct_wk_pop    (ct_wk_pop),
+      .ln_ct_ready  (ln_ct_ready),
+      .ct_ln_valid  (ct_ln_valid),
+      .ct_ln_piece  (ct_ln_piece)
+  );
+
+  // LANES
+  logic           [PL_LANES-1:0] ln_mg_valid;
+  hfh_pl_placed_t [PL_LANES-1:0] ln_mg_placed;
+  logic           [PL_LANES-1:0] mg_ln_pop;
+
+  for (genvar lane = 0; lane < PL_LANES; lane++) begin : g_lane
+    hfh_playout_lane u_lane (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .ln_ct_ready       (ln_ct_ready[lane]),
+        .ct_ln_valid       (ct_ln_valid[lane]),
+        .ct_ln_piece       (ct_ln_piece[lane]),
+        .pl_pb_rd_valid    (pl_pb_rd_valid[lane]),
+        .pb_pl_rd_ready    (pb_pl_rd_ready[lane]),
+        .pl_pb_rd_addr     (pl_pb_rd_addr[lane]),
+        .pb_pl_rd_rsp_valid(pb_pl_rd_rsp_valid[lane]),
+        .pb_pl_rd_rsp_data (pb_pl_rd_rsp_data[lane]),
+        .ln_mg_valid       (ln_mg_valid[lane]),
+        .ln_mg_placed      (ln_mg_placed[lane]),
+        .mg_ln_pop         (mg_ln_pop[lane])
+    );
+  end
+
+  // MERGER
+  hfh_playout_merger u_merger (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fb_rows         (fb_rows),
+      .fb_slot_base    (fb_slot_base),
+      .ln_mg_valid     (ln_mg_valid),
+      .ln_mg_placed    (ln_mg_placed),
+      .mg_ln_pop       (mg_ln_pop),
+      .pl_fb_wr_valid  (pl_fb_wr_valid),
+      .pl_fb_wr_addr   (pl_fb_wr_addr),
+      .pl_fb_wr_data   (pl_fb_wr_data),
+      .mg_pl_done_valid(mg_pl_done_valid),
+      .mg_pl_done_port (mg_pl_done_port),
+      .mg_pl_done_slot (mg_pl_done_slot)
+  );
+
+endmodule

@@ -1,0 +1,409 @@
+// Playout table walker turning a port's BF into container descriptors with their valid checks.
+module hfh_playout_walker
+  import hfh_pkg::*;
+  import hfh_playout_pkg::*;
+#(
+    parameter  int unsigned DESC_DEPTH = 8,
+    parameter  int unsigned VCHK_DEPTH = 8,
+    parameter  int unsigned OUT_DEPTH  = 4,
+    localparam int unsigned OUT_CNT_W  = $clog2(OUT_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    // Only the port fields that size the IQ block are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_port_cfg_t    [NUM_PORTS-1:0]                    regs_port_cfg,
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                    regs_dl_flow_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input hfh_table_entry_t [          1:0][TABLE_ENTRIES-1:0] regs_dl_table,
+    input hfh_table_range_t [          1:0][    NUM_PORTS-1:0] regs_dl_range,
+    input hfh_table_sel_t   [NUM_PORTS-1:0]                    regs_dl_table_sel,
+    input logic                                                regs_dl_clear,
+
+    // JOBS
+    output logic                 wk_idle,
+    input  logic                 job_take,
+    input  logic [   PORT_W-1:0] job_port,
+    input  logic [RFN_LOW_W-1:0] job_rfn,
+    input  logic [      X_W-1:0] job_x,
+    input  logic [FB_SLOT_W-1:0] job_slot,
+    input  logic [NUM_PORTS-1:0] job_jump,
+
+    // VALID CHECK
+    output logic                  pl_pb_vchk_valid,
+    input  logic                  pb_pl_vchk_ready,
+    output logic [    FLOW_W-1:0] pl_pb_vchk_flow,
+    output logic [MSG_SLOT_W-1:0] pl_pb_vchk_slot,
+    input  logic                  pb_pl_vchk_rsp_valid,
+    input  logic                  pb_pl_vchk_rsp_set,
+
+    // DESCRIPTORS TO THE CUTTER
+    output logic         [OUT_CNT_W-1:0] wk_ct_count,
+    output hfh_pl_desc_t [          1:0] wk_ct_desc,
+    input  logic         [          1:0] ct_wk_pop,
+
+    output hfh_flow_evt_t pl_regs_evt
+);
+
+  localparam int unsigned DESC_W = $bits(hfh_pl_desc_t);
+  localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned VCHK_CNT_W = $clog2(VCHK_DEPTH + 1);
+  localparam int unsigned VREQ_W = FLOW_W + MSG_SLOT_W;
+  localparam int unsigned MAX_NLOG = 4;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_SETUP,
+    WALK_ENTRIES
+  } walk_state_e;
+
+  // JOB STATE
+  walk_state_e                                    state_q;
+  logic         [     PORT_W-1:0]                 port_q;
+  logic         [  RFN_LOW_W-1:0]                 rfn_q;
+  logic         [        X_W-1:0]                 x_q;
+  logic         [  FB_SLOT_W-1:0]                 slot_q;
+  logic                                           copy_q;
+  logic         [TABLE_IDX_W-1:0]                 index_q;
+  logic         [TABLE_CNT_W-1:0]                 left_q;
+  logic         [   BF_BIT_W-1:0]                 iq_base_q;  // 8m, first IQ bit of the BF
+
+  // STAGE REGISTERS
+  logic                                           s1_valid_q;
+  logic                                           s1_last_q;
+  logic         [     PORT_W-1:0]                 s1_port_q;
+  logic         [  FB_SLOT_W-1:0]                 s1_slot_q;
+  logic         [        X_W-1:0]                 s1_x_q;
+  logic         [     FLOW_W-1:0]                 s1_flow_q;
+  logic         [   BF_BIT_W-1:0]                 s1_dst_q;
+
+  logic                                           s2_valid_q;
+  logic                                           s2_last_q;
+  logic                                           s2_play_q;
+  logic         [     PORT_W-1:0]                 s2_port_q;
+  logic         [  FB_SLOT_W-1:0]                 s2_slot_q;
+  logic         [     FLOW_W-1:0]                 s2_flow_q;
+  logic         [   BF_BIT_W-1:0]                 s2_dst_q;
+  logic         [ MSG_SLOT_W-1:0]                 s2_msg_slot_q;
+  logic         [   MAX_NLOG-1:0]                 s2_bf_index_q;
+  logic         [ CONT_BIT_W-1:0]                 s2_bits_q;
+  logic         [ MSG_BYTE_W-1:0]                 s2_slot_bytes_q;
+
+  // FIFO SIGNALS
+  logic                                           desc_push;
+  hfh_pl_desc_t                                   desc_in;
+  logic         [            1:0]                 desc_pop;
+  logic         [ DESC_CNT_W-1:0]                 desc_count;
+  // Only the cutter looks at the second entry of a FIFO.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [            1:0][    DESC_W-1:0] desc_head_raw;
+  hfh_pl_desc_t                                   desc_head;
+  logic                                           vreq_push;
+  logic         [     VREQ_W-1:0]                 vreq_in;
+  logic         [            1:0]                 vreq_pop;
+  logic         [ VCHK_CNT_W-1:0]                 vreq_count;
+  logic         [            1:0][    VREQ_W-1:0] vreq_head;
+  logic         [            1:0]                 vrsp_pop;
+  logic         [ VCHK_CNT_W-1:0]                 vrsp_count;
+  logic         [            1:0][           0:0] vrsp_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           out_push;
+  logic         [            1:0][    DESC_W-1:0] out_head_raw;
+  logic         [ VCHK_CNT_W-1:0]                 vchk_outstanding_q;
+
+  // PER-FLOW MESSAGE STATE
+  // Indexed by flow ID, never by table index, because the two copies can
+  // place a flow at different indices while ports switch at different times.
+  logic         [  NUM_FLOWS-1:0]                 flow_checked_q;
+  logic         [  NUM_FLOWS-1:0]                 flow_valid_q;
+  logic         [  NUM_FLOWS-1:0][MSG_SLOT_W-1:0] flow_tag_q;
+  logic         [  NUM_FLOWS-1:0]                 visited_q;  // flows met in the current job
+
+  // WALK
+  logic         [            1:0]                 in_flight;
+  logic                                           credit;
+  logic                                           issue;
+
+  assign in_flight = 2'(s1_valid_q) + 2'(s2_valid_q);
+  assign credit    = ((DESC_CNT_W + 1)'(desc_count) + (DESC_CNT_W + 1)'(in_flight) <
+                      (DESC_CNT_W + 1)'(DESC_DEPTH)) &&
+                     ((VCHK_CNT_W + 1)'(vreq_count) + (VCHK_CNT_W + 1)'(in_flight) <
+                      (VCHK_CNT_W + 1)'(VCHK_DEPTH));
+  assign issue = (state_q == WALK_ENTRIES) && credit;
+  assign wk_idle = (state_q == WALK_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= WALK_IDLE;
+      port_q    <= '0;
+      rfn_q     <= '0;
+      x_q       <= '0;
+      slot_q    <= '0;
+      copy_q    <= 1'b0;
+      index_q   <= '0;
+      left_q    <= '0;
+      iq_base_q <= '0;
+    end else begin
+      case (state_q)
+        WALK_IDLE: begin
+          if (job_take) begin
+            state_q <= WALK_SETUP;
+            port_q  <= job_port;
+            rfn_q   <= job_rfn;
+            x_q     <= job_x;
+            slot_q  <= job_slot;
+          end
+        end
+
+        // The previous copy serves BFs of radio frames before the flip
+        WALK_SETUP: begin
+          hfh_table_sel_t                 sel;
+          logic           [RFN_LOW_W-1:0] distance;
+          logic                           copy;
+          sel      = regs_dl_table_sel[port_q];
+          distance = rfn_q - sel.flip_rfn;
+          copy     = (sel.pending && distance[RFN_LOW_W-1]) ? !sel.active : sel.active;
+          copy_q    <= copy;
+          index_q   <= regs_dl_range[copy][port_q].first;
+          left_q    <= regs_dl_clear ? '0 : regs_dl_range[copy][port_q].count;
+          iq_base_q <= BF_BIT_W'(option_mult(regs_port_cfg[port_q].option)) << 3;
+          state_q   <= WALK_ENTRIES;
+        end
+
+        WALK_ENTRIES: begin
+          if (issue) begin
+            if (left_q == '0) begin
+              state_q <= WALK_IDLE;
+            end else begin
+              index_q <= index_q + 1'b1;
+              left_q  <= left_q - 1'b1;
+            end
+          end
+        end
+
+        default: state_q <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  // STAGE 1 ENTRY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_last_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= issue;
+      s1_last_q  <= (left_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      s1_port_q <= port_q;
+      s1_slot_q <= slot_q;
+      s1_x_q    <= x_q;
+      s1_flow_q <= regs_dl_table[copy_q][index_q].flow;
+      s1_dst_q  <= iq_base_q + regs_dl_table[copy_q][index_q].offset;
+    end
+  end
+
+  // STAGE 2 FLOW FORMAT
+  // Ring mapping and window fields belong to the page buffer and parser.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hfh_dl_flow_cfg_t    s1_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NLOG_W-1:0]   s1_nlog;
+  logic [MAX_NLOG-1:0] s1_index_mask;
+
+  assign s1_cfg        = regs_dl_flow_cfg[s1_flow_q];
+  assign s1_nlog       = (s1_cfg.n_log2 > NLOG_W'(MAX_NLOG)) ? NLOG_W'(MAX_NLOG) : s1_cfg.n_log2;
+  assign s1_index_mask = MAX_NLOG'((5'd1 << s1_nlog) - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_last_q  <= 1'b0;
+      s2_play_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_last_q  <= s1_last_q;
+      s2_play_q  <= s1_cfg.enable && (s1_cfg.port == s1_port_q) && !regs_dl_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_port_q       <= s1_port_q;
+      s2_slot_q       <= s1_slot_q;
+      s2_flow_q       <= s1_flow_q;
+      s2_dst_q        <= s1_dst_q;
+      s2_msg_slot_q   <= s1_x_q >> s1_nlog;
+      s2_bf_index_q   <= s1_x_q[MAX_NLOG-1:0] & s1_index_mask;
+      s2_bits_q       <= (CONT_BIT_W'(s1_cfg.width) * CONT_BIT_W'(s1_cfg.samples)) << 1;
+      s2_slot_bytes_q <= s1_cfg.slot_bytes;
+    end
+  end
+
+  // STAGE 3 RING POSITION AND CHECK
+  // The valid bit is asked for at the first BF of a message, and again when
+  // the flow state belongs to another message, as after a table switch.
+  logic                  s2_check;
+  logic [RING_BIT_W-1:0] s2_ring_bit;
+
+  assign s2_check    = (s2_bf_index_q == '0) || !flow_checked_q[s2_flow_q] ||
+                       (flow_tag_q[s2_flow_q] != s2_msg_slot_q);
+  assign s2_ring_bit = ((RING_BIT_W'(s2_msg_slot_q) * RING_BIT_W'(s2_slot_bytes_q)) << 3) +
+                       RING_BIT_W'(s2_bf_index_q) * RING_BIT_W'(s2_bits_q);
+
+  always_comb begin
+    desc_in          = '0;
+    desc_in.last     = s2_last_q;
+    desc_in.port     = s2_port_q;
+    desc_in.slot     = s2_slot_q;
+    desc_in.flow     = s2_flow_q;
+    desc_in.check    = s2_check && !s2_last_q;
+    desc_in.msg_slot = s2_msg_slot_q;
+    desc_in.ring_bit = s2_ring_bit;
+    desc_in.bits     = s2_bits_q;
+    desc_in.dst_bit  = s2_dst_q;
+  end
+
+  assign desc_push = s2_valid_q && (s2_last_q || (s2_play_q && (s2_bits_q != '0)));
+  assign vreq_push = desc_push && desc_in.check;
+  assign vreq_in   = {s2_flow_q, s2_msg_slot_q};
+
+  hfh_playout_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (desc_push),
+      .push_data(desc_in),
+      .pop      (desc_pop),
+      .count    (desc_count),
+      .head     (desc_head_raw)
+  );
+
+  // VALID CHECK REQUESTS
+  // The page buffer cannot stall its answers, so a request goes out only
+  // when its answer has a place in the response FIFO.
+  logic vchk_fire;
+
+  assign pl_pb_vchk_valid = (vreq_count != '0) &&
+                            ((VCHK_CNT_W + 1)'(vchk_outstanding_q) + (VCHK_CNT_W + 1)'(vrsp_count) <
+                             (VCHK_CNT_W + 1)'(VCHK_DEPTH));
+  assign {pl_pb_vchk_flow, pl_pb_vchk_slot} = vreq_head[0];
+  assign vchk_fire = pl_pb_vchk_valid && pb_pl_vchk_ready;
+  assign vreq_pop = {1'b0, vchk_fire};
+
+  hfh_playout_fifo #(
+      .WIDTH(VREQ_W),
+      .DEPTH(VCHK_DEPTH)
+  ) u_vreq_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (vreq_push),
+      .push_data(vreq_in),
+      .pop      (vreq_pop),
+      .count    (vreq_count),
+      .head     (vreq_head)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vchk_outstanding_q <= '0;
+    end else begin
+      vchk_outstanding_q <= vchk_outstanding_q + VCHK_CNT_W'(vchk_fire) -
+                            VCHK_CNT_W'(pb_pl_vchk_rsp_valid);
+    end
+  end
+
+  hfh_playout_fifo #(
+      .WIDTH(1),
+      .DEPTH(VCHK_DEPTH)
+  ) u_vrsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (pb_pl_vchk_rsp_valid),
+      .push_data(pb_pl_vchk_rsp_set),
+      .pop      (vrsp_pop),
+      .count    (vrsp_count),
+      .head     (vrsp_head)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visited_q <= '0;
+    end else if (s2_valid_q && s2_last_q) begin
+      visited_q <= '0;
+    end else if (s2_valid_q && s2_play_q) begin
+      visited_q[s2_flow_q] <= 1'b1;
+    end
+  end
+
+  // RESOLVE
+  logic resolve;
+  logic resolve_set;
+  logic resolve_play;
+
+  assign desc_head = desc_head_raw[0];
+  assign resolve      = (desc_count != '0) && (!desc_head.check || (vrsp_count != '0)) &&
+                        (wk_ct_count < OUT_CNT_W'(OUT_DEPTH));
+  assign resolve_set = vrsp_head[0][0];
+  assign resolve_play = desc_head.check ? resolve_set :
+                        (flow_checked_q[desc_head.flow] && flow_valid_q[desc_head.flow] &&
+                         (flow_tag_q[desc_head.flow] == desc_head.msg_slot));
+  assign desc_pop = {1'b0, resolve};
+  assign vrsp_pop = {1'b0, resolve && desc_head.check};
+  assign out_push = resolve && (desc_head.last || (resolve_play && !regs_dl_clear));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_checked_q <= '0;
+      flow_valid_q   <= '0;
+      flow_tag_q     <= '0;
+      pl_regs_evt    <= '0;
+    end else begin
+      pl_regs_evt      <= '0;
+      pl_regs_evt.id   <= CNT_DL_LOST;
+      pl_regs_evt.flow <= desc_head.flow;
+      if (resolve && desc_head.check) begin
+        flow_checked_q[desc_head.flow] <= 1'b1;
+        flow_valid_q[desc_head.flow]   <= resolve_set;
+        flow_tag_q[desc_head.flow]     <= desc_head.msg_slot;
+        pl_regs_evt.valid              <= !resolve_set && !regs_dl_clear;
+      end
+      // A flow missing from its port's BF loses its state, so that it asks
+      // for the valid bit again when it comes back in the middle of a message.
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        if (!regs_dl_flow_cfg[flow].enable || regs_dl_clear ||
+            job_jump[regs_dl_flow_cfg[flow].port] ||
+            (s2_valid_q && s2_last_q && !visited_q[flow] &&
+             (regs_dl_flow_cfg[flow].port == s2_port_q))) begin
+          flow_checked_q[flow] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // OUTPUT FIFO
+  hfh_playout_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (out_push),
+      .push_data(desc_head),
+      .pop      (ct_wk_pop),
+      .count    (wk_ct_count),
+      .head     (out_head_raw)
+  );
+
+  assign wk_ct_desc[0] = out_head_raw[0];
+  assign wk_ct_desc[1] = out_head_raw[1];
+
+endmodule
