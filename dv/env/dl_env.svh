@@ -191,7 +191,9 @@ class dl_env;
     longint last = 0;
     foreach (model.messages[i]) begin
       dl_message message = model.messages[i];
-      longint end_cycle = time_base.port_start(message.port, message.abs_bf + message.n());
+      longint end_cycle;
+      if (!message.mask[DL_ACCEPTED]) continue;
+      end_cycle = time_base.port_start(message.port, message.abs_bf + message.n());
       if (end_cycle > last) last = end_cycle;
     end
     while (now() < last + 4 * DL_BF_CYCLES) @(posedge vif.clk);

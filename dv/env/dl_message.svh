@@ -65,6 +65,13 @@ class dl_message;
     sent_n_log2 = n_log2;
     format_byte = flow_setup.format_byte();
     bits = container_bits() * n();
+
+    // A flow without a format still gets a few bytes to send
+    if (bits == 0) begin
+      data = new[4];
+      foreach (data[i]) data[i] = rng.byte_value();
+      return;
+    end
     data = new[(bits + 7) / 8];
     foreach (data[i]) data[i] = rng.byte_value();
     if (bits % 8 != 0) data[data.size()-1] &= byte'((1 << (bits % 8)) - 1);

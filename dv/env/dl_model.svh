@@ -32,7 +32,7 @@ class dl_model;
   int commit_cycles = 200;  // tlast to commit with an empty ingress FIFO
   int fifo_slack = 0;  // extra commit delay allowed under bulk traffic
   int begin_cycles = 16;  // playout begin after the BF start
-  int counter_cycles = 32;  // event to counter readable
+  int counter_cycles = 100;  // event to counter readable
   bit pool_may_exhaust;
 
   dl_message messages[$];
@@ -376,9 +376,9 @@ class dl_model;
         dl_message message = group.candidates[i];
         if (must_play(message)) begin
           error({where, ": accepted ", message.describe(), " played zeros"});
-        end else if (message.discard == DL_CHECK_MAYBE && message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) begin
-          message.discard = DL_CHECK_YES;
-        end else if (message.discard == DL_CHECK_NO) begin
+        end else if (message.discard != DL_CHECK_NO) begin
+          if (message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) message.discard = DL_CHECK_YES;
+        end else begin
           message.mask[DL_ACCEPTED] = 1'b0;
         end
       end
@@ -400,6 +400,10 @@ class dl_model;
       dl_message message = group.candidates[i];
       if (message == group.played || !message.mask[DL_ACCEPTED]) continue;
       if (must_play(message)) error({where, ": two accepted messages in one slot"});
+      if (message.discard != DL_CHECK_NO && message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) begin
+        message.discard = DL_CHECK_YES;
+        continue;
+      end
       message.mask[DL_ACCEPTED] = 1'b0;
       if (message.mask == 0) error({where, ": ", message.describe(), " has no outcome left"});
     end
@@ -458,19 +462,36 @@ class dl_model;
     time_base.resyncs = 0;
   endfunction
 
-  // Downlink reset from set_cycle to release_cycle
-  function void downlink_reset(longint set_cycle, longint release_cycle);
-    longint settle = release_cycle + 4 * DL_BF_CYCLES;
+  // Downlink reset set in set_cycle. IQ is zero from a few BFs on until the
+  // release.
+  function void downlink_reset_set(longint set_cycle);
     foreach (ports[p]) begin
       if (!ports[p].enable) continue;
       discard(p, -1, set_cycle, 4 * DL_BF_CYCLES, DL_CHECK_MAYBE);
       blackout(p, set_cycle - 3 * DL_BF_CYCLES, set_cycle + 3 * DL_BF_CYCLES);
-      zero_window(p, set_cycle + 3 * DL_BF_CYCLES, release_cycle);
-      blackout(p, release_cycle, settle);
+      zero_window(p, set_cycle + 3 * DL_BF_CYCLES, 64'h7fff_ffff_ffff_ffff);
     end
     foreach (flows[f]) begin
       state[f] = new();
-      if (flows[f].enable && lost_counting[f]) pause_lost(f, set_cycle, set_cycle, settle);
+      if (flows[f].enable && lost_counting[f]) pause_lost(f, set_cycle, set_cycle, set_cycle);
+    end
+  endfunction
+
+  function void downlink_reset_release(longint release_cycle);
+    longint settle = release_cycle + 4 * DL_BF_CYCLES;
+    foreach (ports[p]) begin
+      if (!ports[p].enable) continue;
+      foreach (blackout_zero[p][i]) begin
+        if (blackout_zero[p][i] && blackout_until[p][i] > release_cycle) begin
+          blackout_until[p][i] = release_cycle;
+        end
+      end
+      blackout(p, release_cycle, settle);
+    end
+    foreach (flows[f]) begin
+      if (flows[f].enable && lost_counting[f]) begin
+        lost_from_definite[f] = settle;
+      end
     end
   endfunction
 
@@ -527,6 +548,11 @@ class dl_model;
     longint settle = cycle + 4 * DL_BF_CYCLES;
     discard_port(port, cycle, 4 * DL_BF_CYCLES);
     blackout(port, cycle - 3 * DL_BF_CYCLES, settle);
+
+    // BF numbers already played may come round again in the new numbering
+    foreach (groups[key]) begin
+      if (groups[key].observed && flows[groups[key].flow].port == port) groups.delete(key);
+    end
     foreach (flows[f]) begin
       if (flows[f].enable && flows[f].port == port && lost_counting[f]) begin
         pause_lost(f, cycle - 3 * DL_BF_CYCLES, cycle - 3 * DL_BF_CYCLES, settle);

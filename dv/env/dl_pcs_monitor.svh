@@ -28,6 +28,10 @@ class dl_pcs_monitor extends hfh_component;
     this.setup = model.ports[port];
   endfunction
 
+  virtual function void report();
+    if (bf_seen > 0) hfh_log::info($sformatf("%s: %0d BFs, %0d checked", name, bf_seen, bf_checked));
+  endfunction
+
   virtual function void reset();
     active = 1'b0;
     previous_bf = -1;

@@ -20,9 +20,12 @@ class dl_reset_base_test extends dl_base_test;
     add_entry(1, 3);
   endfunction
 
-  // Wait until a frame is on the stream, past its first beat
+  // Wait until a frame is on the stream with beats on either side
   task automatic wait_mid_frame();
-    while (!(dl.driver.current != null && dl.driver.beat_index > 0)) env.wait_cycles(1);
+    while (!(dl.driver.current != null && dl.driver.beat_index > 0 &&
+             dl.driver.beat_index < dl.driver.current.beats() - 2)) begin
+      env.wait_cycles(1);
+    end
   endtask
 
   // Nothing in flight around a register write that the parser may race
@@ -54,12 +57,19 @@ class dl_dl_reset_test extends dl_reset_base_test;
     standard_traffic(120);
     run_bfs(40);
 
-    // Reset with a frame half sent
-    dl.driver.gap_percent = 60;
-    wait_mid_frame();
-    cut = dl.driver.current;
+    // Reset with a long frame half sent, its remaining beats held back
+    begin
+      dl_message messages[$];
+      longint a = port_bf(0) + 30;
+      for (int i = 0; i < 30; i++) messages.push_back(dl.model.new_message(0, a + i, 1000 + i));
+      cut = frame_of(messages, env.cycle);
+      dl.driver.push(cut);
+    end
+    while (!(dl.driver.current == cut && dl.driver.beat_index > 2)) env.wait_cycles(1);
+    dl.driver.gap_percent = 100;
     dl.driver.hold = 1'b1;
-    set_at = env.cycle;
+    set_at = env.cycle + 2;
+    dl.model.downlink_reset_set(set_at);
     env.regs.write_ctrl(env.regs.ctrl | HFH_CTRL_DL_RESET_MASK);
     dl.driver.gap_percent = 0;
     run_bfs(6);
@@ -74,7 +84,7 @@ class dl_dl_reset_test extends dl_reset_base_test;
     if (dl.driver.current == cut) dl.model.drop_frame(cut);
     else dl.model.error("frame finished although the reset fell inside it");
     release_at = env.cycle + 2;
-    dl.model.downlink_reset(set_at, release_at);
+    dl.model.downlink_reset_release(release_at);
     env.regs.write_ctrl(env.regs.ctrl & ~HFH_CTRL_DL_RESET_MASK);
     dl.driver.hold = 1'b0;
     env.regs.check_id();

@@ -98,8 +98,9 @@ class dl_early_limit_test extends dl_late_early_test;
       play_position = dl.time_base.port_bf_at(0, send_at) + 3;
       if (a_in - play_position < 150)
         dl.model.error($sformatf("window of %0d BFs, under 150", a_in - play_position));
-      at_limit.push_back(single(0, a_in, send_at));
-      past_limit.push_back(single(0, a_out, send_at + 12));
+      // Later rounds step back and forth from the limit to keep their slots apart
+      at_limit.push_back(single(0, a_in - round * dl.model.flows[0].n(), send_at));
+      past_limit.push_back(single(0, a_out + round * dl.model.flows[0].n(), send_at + 12));
       run_bfs(5 + 9 * round);
     end
     finish_traffic();
