@@ -159,12 +159,9 @@ module hfh_playout_cutter
   end
 
   // LANE ORDER
-  always_comb begin
-    ct_ln_valid          = '0;
-    ct_ln_piece[lane_q]  = first_piece;
-    ct_ln_piece[!lane_q] = second_piece;
-    ct_ln_valid[lane_q]  = first_valid;
-    ct_ln_valid[!lane_q] = second_valid;
-  end
+  assign ct_ln_piece[0] = lane_q ? second_piece : first_piece;
+  assign ct_ln_piece[1] = lane_q ? first_piece : second_piece;
+  assign ct_ln_valid[0] = lane_q ? second_valid : first_valid;
+  assign ct_ln_valid[1] = lane_q ? first_valid : second_valid;
 
 endmodule

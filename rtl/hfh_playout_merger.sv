@@ -75,11 +75,8 @@ module hfh_playout_merger
                     (second_offset + J_W'(second.span) < J_W'(WINDOW_ROWS));
   end
 
-  always_comb begin
-    mg_ln_pop           = '0;
-    mg_ln_pop[order_q]  = first_take;
-    mg_ln_pop[!order_q] = second_take;
-  end
+  assign mg_ln_pop[0] = order_q ? second_take : first_take;
+  assign mg_ln_pop[1] = order_q ? first_take : second_take;
 
   // DEPOSIT
   logic [WINDOW_ROWS-1:0][ROW_W-1:0] window_next;

@@ -9,7 +9,6 @@ package hfh_playout_pkg;
   localparam int unsigned FB_DEPTH = 144;  // 3 BFs of at most 48 rows over all ports
   localparam int unsigned FB_ADDR_W = 8;
   localparam int unsigned FB_BANK_DEPTH = FB_DEPTH / FB_BANKS;
-  localparam int unsigned FB_ROWS_PER_BF_MAX = 24;  // option 10
   localparam int unsigned FB_ROW_IDX_W = 5;
   localparam int unsigned FB_PHASE_W = 2;
 

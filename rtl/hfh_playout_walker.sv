@@ -134,6 +134,16 @@ module hfh_playout_walker
   assign issue = (state_q == WALK_ENTRIES) && credit;
   assign wk_idle = (state_q == WALK_IDLE);
 
+  // The previous copy serves BFs of radio frames before the flip
+  hfh_table_sel_t                 setup_sel;
+  logic           [RFN_LOW_W-1:0] setup_distance;
+  logic                           setup_copy;
+
+  assign setup_sel = regs_dl_table_sel[port_q];
+  assign setup_distance = rfn_q - setup_sel.flip_rfn;
+  assign setup_copy     = (setup_sel.pending && setup_distance[RFN_LOW_W-1]) ? !setup_sel.active
+                                                                              : setup_sel.active;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= WALK_IDLE;
@@ -157,17 +167,10 @@ module hfh_playout_walker
           end
         end
 
-        // The previous copy serves BFs of radio frames before the flip
         WALK_SETUP: begin
-          hfh_table_sel_t                 sel;
-          logic           [RFN_LOW_W-1:0] distance;
-          logic                           copy;
-          sel      = regs_dl_table_sel[port_q];
-          distance = rfn_q - sel.flip_rfn;
-          copy     = (sel.pending && distance[RFN_LOW_W-1]) ? !sel.active : sel.active;
-          copy_q    <= copy;
-          index_q   <= regs_dl_range[copy][port_q].first;
-          left_q    <= regs_dl_clear ? '0 : regs_dl_range[copy][port_q].count;
+          copy_q    <= setup_copy;
+          index_q   <= regs_dl_range[setup_copy][port_q].first;
+          left_q    <= regs_dl_clear ? '0 : regs_dl_range[setup_copy][port_q].count;
           iq_base_q <= BF_BIT_W'(option_mult(regs_port_cfg[port_q].option)) << 3;
           state_q   <= WALK_ENTRIES;
         end
