@@ -4,6 +4,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   hfh_cfg          cfg;
   hfh_ul_model     model;
   int              dump;  // common headers per frame for the tshark comparison
+  bit              verbose;
 
   // PER FLOW
   bit [SEQ_W-1:0]  next_seq[NUM_FLOWS];
@@ -28,6 +29,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   function new(hfh_cfg cfg, hfh_ul_model model, string dump_path);
     this.cfg = cfg;
     this.model = model;
+    verbose = $test$plusargs("UL_VERBOSE");
     dump = $fopen(dump_path, "w");
     if (dump == 0) hfh_log::error($sformatf("cannot open %s", dump_path));
   endfunction
@@ -247,16 +249,20 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   endfunction
 
   local function void skipped(hfh_ul_message head);
+    if (verbose) hfh_log::info($sformatf("not sent: %s, %s", head.describe(), head.reason));
     if (head.fate == UL_SEND)
       hfh_log::error($sformatf("uplink message missing: %s", head.describe()));
     if (head.drop_counted && head.epoch == model.epoch) dropped_min[head.flow]++;
     dropped_max[head.flow]++;
   endfunction
 
-  // Owed messages left at the end
+  // Owed messages left at the end, and groups the model saw only in part
   function void drain();
-    foreach (model.expected[f])
+    foreach (model.expected[f]) begin
       while (model.expected[f].size() != 0) skipped(model.expected[f].pop_front());
+      dropped_max[f] += model.drop_slack[f];
+      model.drop_slack[f] = 0;
+    end
   endfunction
 
   local function string common_header(int unsigned revision, bit c_bit, int unsigned kind,

@@ -27,11 +27,18 @@ class ul_base_test extends hfh_base_test;
     env.regs.write_eth();
   endtask
 
-  task automatic setup_port(int unsigned port, int unsigned option, int unsigned ring_least = 20);
+  task automatic setup_port(int unsigned port, int unsigned option, int unsigned ring_least = 20,
+                            bit enable = 1'b1);
     int unsigned bfs;
     bfs = hfh_reg_helper::ring_bfs(option, ring_least);
     env.regs.set_port(port, option, next_ring_page, bfs);
+    env.cfg.port[port].enable = enable;
     next_ring_page += hfh_reg_helper::ring_pages(option, bfs);
+    env.regs.write_port(port);
+  endtask
+
+  task automatic enable_port(int unsigned port);
+    env.cfg.port[port].enable = 1'b1;
     env.regs.write_port(port);
   endtask
 
@@ -172,6 +179,7 @@ class ul_base_test extends hfh_base_test;
 
     // Per-flow counters
     total = 0;
+    env.ul_scoreboard.drain();
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       int unsigned sent;
       sent = env.ul_scoreboard.total_sent[flow];

@@ -26,7 +26,7 @@ class ul_overrun_test extends ul_base_test;
 
     // Stall longer than the rings hold
     stall_start = env.cycle;
-    stall_end = stall_start + 45 * BF_CYCLES;
+    stall_end = stall_start + 150 * BF_CYCLES;
     env.ul_model.relax(stall_start - 24 * BF_CYCLES, stall_end + 24 * BF_CYCLES);
     env.mac_tx.hold = 1'b1;
     env.wait_until(stall_end);
@@ -99,13 +99,17 @@ class ul_rst_n_test extends ul_base_test;
     super.new(env, name);
   endfunction
 
+  // Ports last: a port that is enabled and in sync would only flip its table
+  // at its next radio frame boundary.
   task automatic configure();
     setup_eth();
-    setup_port(0, 8);
-    setup_port(2, 4);
+    setup_port(0, 8, 20, 1'b0);
+    setup_port(2, 4, 20, 1'b0);
     setup_flows(0, 3, 6, 12, 10, 2);
     setup_flows(2, 30, 4, 9, 6, 1);
     setup_table(4'b0001);
+    enable_port(0);
+    enable_port(2);
   endtask
 
   virtual task body();
@@ -116,8 +120,11 @@ class ul_rst_n_test extends ul_base_test;
     run_bfs(30);
     while (!env.mac_tx.in_frame()) env.wait_cycles(1);
 
-    // Everything starts again, the PCS links keep running
+    // Everything starts again, the PCS links keep running. The first BF after a
+    // port enable may arrive cut, so its discontinuity count is left open.
     next_ring_page = 0;
+    expected_sequence[0] = -1;
+    expected_sequence[2] = -1;
     env.reset_dut(8, 1'b1);
     env.regs.wait_pool_ready();
     configure();
