@@ -2,57 +2,57 @@
 module hfh_ul_demapper
   import hfh_pkg::*;
 #(
-  parameter int unsigned MSG_ENTRIES = 16,  // picks from acceptance until their reads return
-  parameter int unsigned PICK_QUEUE = 2,    // accepted picks not yet in setup
-  parameter int unsigned RSP_DEPTH = 8,     // pool rows reserved per lane
-  localparam int unsigned NUM_LANES = 2
+    parameter  int unsigned MSG_ENTRIES = 16,  // picks from acceptance until their reads return
+    parameter  int unsigned PICK_QUEUE  = 2,   // accepted picks not yet in setup
+    parameter  int unsigned RSP_DEPTH   = 8,   // pool rows reserved per lane
+    localparam int unsigned NUM_LANES   = 2
 ) (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // CONFIGURATION
-  input  hfh_port_cfg_t    [NUM_PORTS-1:0]              regs_port_cfg,
-  input  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg,
-  // The scheduler drops messages of unmapped flows before they are picked.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
-  input  hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel,
-  input  logic                                          regs_ul_clear,
+    // CONFIGURATION
+    input hfh_port_cfg_t    [NUM_PORTS-1:0]                              regs_port_cfg,
+    input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                              regs_ul_flow_cfg,
+    // The scheduler drops messages of unmapped flows before they are picked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic             [          1:0][NUM_FLOWS-1:0]               regs_ul_flow_mapped,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic             [          1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
+    input hfh_table_sel_t   [NUM_PORTS-1:0]                              regs_ul_table_sel,
+    input logic                                                          regs_ul_clear,
 
-  // PICKS
-  input  logic                                          sch_dm_pick_valid,
-  output logic                                          dm_sch_pick_ready,
-  input  hfh_ul_pick_t                                  sch_dm_pick,
+    // PICKS
+    input  logic         sch_dm_pick_valid,
+    output logic         dm_sch_pick_ready,
+    input  hfh_ul_pick_t sch_dm_pick,
 
-  // POOL READS
-  output logic             [NUM_LANES-1:0]              dm_pb_rd_valid,
-  input  logic             [NUM_LANES-1:0]              pb_dm_rd_ready,
-  output hfh_pool_addr_t   [NUM_LANES-1:0]              dm_pb_rd_addr,
-  input  logic             [NUM_LANES-1:0]              pb_dm_rd_rsp_valid,
-  input  logic             [NUM_LANES-1:0][ROW_W-1:0]   pb_dm_rd_rsp_data,
+    // POOL READS
+    output logic           [NUM_LANES-1:0]            dm_pb_rd_valid,
+    input  logic           [NUM_LANES-1:0]            pb_dm_rd_ready,
+    output hfh_pool_addr_t [NUM_LANES-1:0]            dm_pb_rd_addr,
+    input  logic           [NUM_LANES-1:0]            pb_dm_rd_rsp_valid,
+    input  logic           [NUM_LANES-1:0][ROW_W-1:0] pb_dm_rd_rsp_data,
 
-  // RING PROTECTION
-  output logic             [NUM_PORTS-1:0]              dm_fr_protect_valid,
-  output logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] dm_fr_protect_count,
+    // RING PROTECTION
+    output logic [NUM_PORTS-1:0]                 dm_fr_protect_valid,
+    output logic [NUM_PORTS-1:0][UL_BFCNT_W-1:0] dm_fr_protect_count,
 
-  // PACKETIZER
-  // One descriptor per message in pick order, then its data beats, last on the final one.
-  output logic                                          dm_pk_desc_valid,
-  input  logic                                          pk_dm_desc_ready,
-  output hfh_ul_pick_t                                  dm_pk_desc,
-  output logic                                          dm_pk_data_valid,
-  input  logic                                          pk_dm_data_ready,
-  output hfh_msg_beat_t                                 dm_pk_data,
+    // PACKETIZER
+    // One descriptor per message in pick order, then its data beats, last on the final one.
+    output logic          dm_pk_desc_valid,
+    input  logic          pk_dm_desc_ready,
+    output hfh_ul_pick_t  dm_pk_desc,
+    output logic          dm_pk_data_valid,
+    input  logic          pk_dm_data_ready,
+    output hfh_msg_beat_t dm_pk_data,
 
-  output hfh_flow_evt_t                                 dm_regs_evt
+    output hfh_flow_evt_t dm_regs_evt
 );
 
-  localparam int unsigned ENTRY_W = $clog2(MSG_ENTRIES);
+  localparam int unsigned ENTRY_W = unsigned'($clog2(MSG_ENTRIES));
   localparam int unsigned PTR_W = ENTRY_W + 1;
   localparam int unsigned CTX_DEPTH = 4;
-  localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
+  localparam int unsigned CTX_PTR_W = unsigned'($clog2(CTX_DEPTH));
   localparam int unsigned CTX_CNT_W = CTX_PTR_W + 1;
   localparam int unsigned PIECE_CNT_W = 8;
   localparam int unsigned RING_BIT_W = 19;
@@ -71,15 +71,14 @@ module hfh_ul_demapper
     logic [UL_RING_W-1:0]   ring_bfs;
     logic [IQ_BYTE_W-1:0]   iq_bytes;
     logic [IQ_BIT_W-1:0]    offset;
-    logic [UL_RING_W-1:0]   slot_a;
     logic [RING_BYTE_W-1:0] base_a;
     logic [UL_RING_W-1:0]   slot_b;
     logic [RING_BYTE_W-1:0] base_b;
   } msg_ctx_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [UL_BFCNT_W-1:0]  count;
+    logic                  valid;
+    logic [UL_BFCNT_W-1:0] count;
   } protect_t;
 
   function automatic logic count_before(input logic [UL_BFCNT_W-1:0] a,
@@ -105,26 +104,26 @@ module hfh_ul_demapper
   assign dm_regs_evt = '0;
 
   // MESSAGE TABLE
-  hfh_ul_pick_t                   entry_pick [MSG_ENTRIES];
-  logic         [NUM_LANES-1:0][PIECE_CNT_W-1:0] entry_target [MSG_ENTRIES];
-  logic         [MSG_ENTRIES-1:0] entry_cut;
-  logic         [PTR_W-1:0]       alloc_ptr;
-  logic         [PTR_W-1:0]       setup_ptr;
-  logic         [PTR_W-1:0]       desc_ptr;
-  logic         [PTR_W-1:0]       free_ptr;
-  logic         [PTR_W-1:0]       queued;
-  logic         [PTR_W-1:0]       held;
-  logic                           pick_accept;
-  logic                           setup_issue;
-  logic                           desc_send;
-  logic                           entry_free;
-  logic                           cut_done;
-  logic         [ENTRY_W-1:0]     cut_entry;
-  logic         [NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count;
-  logic         [NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count_next;
-  logic         [NUM_LANES-1:0][PIECE_CNT_W-1:0] done_count;
-  logic         [NUM_LANES-1:0]   lane_done;
-  logic         [NUM_LANES-1:0]   reads_back;
+  hfh_ul_pick_t                                    entry_pick     [MSG_ENTRIES];
+  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] entry_target   [MSG_ENTRIES];
+  logic         [MSG_ENTRIES-1:0]                  entry_cut;
+  logic         [      PTR_W-1:0]                  alloc_ptr;
+  logic         [      PTR_W-1:0]                  setup_ptr;
+  logic         [      PTR_W-1:0]                  desc_ptr;
+  logic         [      PTR_W-1:0]                  free_ptr;
+  logic         [      PTR_W-1:0]                  queued;
+  logic         [      PTR_W-1:0]                  held;
+  logic                                            pick_accept;
+  logic                                            setup_issue;
+  logic                                            desc_send;
+  logic                                            entry_free;
+  logic                                            cut_done;
+  logic         [    ENTRY_W-1:0]                  cut_entry;
+  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count;
+  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count_next;
+  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] done_count;
+  logic         [  NUM_LANES-1:0]                  lane_done;
+  logic         [  NUM_LANES-1:0]                  reads_back;
 
   assign queued = alloc_ptr - setup_ptr;
   assign held = alloc_ptr - free_ptr;
@@ -137,7 +136,7 @@ module hfh_ul_demapper
 
   // The oldest entry leaves once its descriptor is out and every piece of it is back from the pool.
   always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       logic [PIECE_CNT_W-1:0] diff;
       diff = done_count[lane] - entry_target[free_ptr[ENTRY_W-1:0]][lane];
       reads_back[lane] = !diff[PIECE_CNT_W-1];
@@ -190,40 +189,38 @@ module hfh_ul_demapper
   end
 
   // SETUP, CONFIGURATION LOOKUP
-  logic                   ctx_push;
-  logic                   ctx_pop;
-  logic [CTX_CNT_W-1:0]   ctx_count;
-  logic                   setup1_valid;
-  logic                   setup2_valid;
-  logic [CTX_CNT_W-1:0]   ctx_claimed;
-  hfh_ul_pick_t           setup_pick;
-  hfh_ul_flow_cfg_t       setup_flow_cfg;
-  hfh_port_cfg_t          setup_port_cfg;
-  hfh_table_sel_t         setup_sel;
-  logic                   setup_copy;
-  logic [RFN_LOW_W-1:0]   setup_rfn_diff;
+  logic                           ctx_push;
+  logic                           ctx_pop;
+  logic           [CTX_CNT_W-1:0] ctx_count;
+  logic                           setup1_valid;
+  logic                           setup2_valid;
+  logic           [CTX_CNT_W-1:0] ctx_claimed;
+  logic           [   FLOW_W-1:0] setup_flow;
+  logic           [   PORT_W-1:0] setup_port;
+  hfh_table_sel_t                 setup_sel;
+  logic                           setup_copy;
+  logic           [RFN_LOW_W-1:0] setup_rfn_diff;
 
   assign ctx_claimed = ctx_count + CTX_CNT_W'(setup1_valid) + CTX_CNT_W'(setup2_valid);
   assign setup_issue = !clear && (setup_ptr != alloc_ptr) && (ctx_claimed < CTX_CNT_W'(CTX_DEPTH));
-  assign setup_pick = entry_pick[setup_ptr[ENTRY_W-1:0]];
-  assign setup_flow_cfg = regs_ul_flow_cfg[setup_pick.flow];
-  assign setup_port_cfg = regs_port_cfg[setup_pick.port];
-  assign setup_sel = regs_ul_table_sel[setup_pick.port];
+  assign setup_flow = entry_pick[setup_ptr[ENTRY_W-1:0]].flow;
+  assign setup_port = entry_pick[setup_ptr[ENTRY_W-1:0]].port;
+  assign setup_sel = regs_ul_table_sel[setup_port];
 
   // A pending switch keeps the previous copy for messages of radio frames before flip_rfn.
-  assign setup_rfn_diff = setup_pick.rfn - setup_sel.flip_rfn;
+  assign setup_rfn_diff = entry_pick[setup_ptr[ENTRY_W-1:0]].rfn - setup_sel.flip_rfn;
   assign setup_copy = (setup_sel.pending && setup_rfn_diff[RFN_LOW_W-1]) ? !setup_sel.active
                                                                          : setup_sel.active;
 
-  logic [ENTRY_W-1:0]     setup1_entry;
-  logic [WIDTH_W-1:0]     setup1_width;
-  logic [SAMPLES_W-1:0]   setup1_samples;
-  logic [NLOG_W-1:0]      setup1_n_log2;
-  logic [IQ_BYTE_W-1:0]   setup1_iq_bytes;
-  logic [PAGE_W-1:0]      setup1_ring_page;
-  logic [UL_RING_W-1:0]   setup1_ring_bfs;
-  logic [IQ_BIT_W-1:0]    setup1_offset;
-  logic [UL_RING_W-1:0]   setup1_slot;
+  logic [  ENTRY_W-1:0] setup1_entry;
+  logic [  WIDTH_W-1:0] setup1_width;
+  logic [SAMPLES_W-1:0] setup1_samples;
+  logic [   NLOG_W-1:0] setup1_n_log2;
+  logic [IQ_BYTE_W-1:0] setup1_iq_bytes;
+  logic [   PAGE_W-1:0] setup1_ring_page;
+  logic [UL_RING_W-1:0] setup1_ring_bfs;
+  logic [ IQ_BIT_W-1:0] setup1_offset;
+  logic [UL_RING_W-1:0] setup1_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,19 +235,20 @@ module hfh_ul_demapper
   always_ff @(posedge clk) begin
     if (setup_issue) begin
       setup1_entry     <= setup_ptr[ENTRY_W-1:0];
-      setup1_width     <= setup_flow_cfg.width;
-      setup1_samples   <= setup_flow_cfg.samples;
-      setup1_n_log2    <= setup_flow_cfg.n_log2;
-      setup1_iq_bytes  <= option_iq_bytes(setup_port_cfg.option);
-      setup1_ring_page <= setup_port_cfg.ul_ring_base;
-      setup1_ring_bfs  <= setup_port_cfg.ul_ring_bfs;
-      setup1_offset    <= regs_ul_flow_offset[setup_copy][setup_pick.flow];
-      setup1_slot      <= setup_pick.ring_idx;
+      setup1_width     <= regs_ul_flow_cfg[setup_flow].width;
+      setup1_samples   <= regs_ul_flow_cfg[setup_flow].samples;
+      setup1_n_log2    <= regs_ul_flow_cfg[setup_flow].n_log2;
+      setup1_iq_bytes  <= option_iq_bytes(regs_port_cfg[setup_port].option);
+      setup1_ring_page <= regs_port_cfg[setup_port].ul_ring_base;
+      setup1_ring_bfs  <= regs_port_cfg[setup_port].ul_ring_bfs;
+      setup1_offset    <= regs_ul_flow_offset[setup_copy][setup_flow];
+      setup1_slot      <= entry_pick[setup_ptr[ENTRY_W-1:0]].ring_idx;
     end
   end
 
   // SETUP, CONTAINER SIZE AND FIRST SLOT
-  msg_ctx_t setup2_ctx;
+  msg_ctx_t                 setup2_ctx;
+  logic     [UL_RING_W-1:0] setup2_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,28 +263,28 @@ module hfh_ul_demapper
   always_ff @(posedge clk) begin
     if (setup1_valid) begin
       setup2_ctx.entry     <= setup1_entry;
-      setup2_ctx.cont_bits <= CONT_W'({setup1_width, 1'b0} * setup1_samples);
-      setup2_ctx.bfs       <= BF_LEFT_W'(1) << setup1_n_log2;
+      setup2_ctx.cont_bits <= CONT_W'({setup1_width, 1'b0}) * CONT_W'(setup1_samples);
+      setup2_ctx.bfs       <= BF_LEFT_W'(1'b1) << setup1_n_log2;
       setup2_ctx.ring_page <= setup1_ring_page;
       setup2_ctx.ring_bfs  <= setup1_ring_bfs;
       setup2_ctx.iq_bytes  <= setup1_iq_bytes;
       setup2_ctx.offset    <= setup1_offset;
-      setup2_ctx.slot_a    <= setup1_slot;
-      setup2_ctx.base_a    <= RING_BYTE_W'(setup1_slot * setup1_iq_bytes);
+      setup2_slot          <= setup1_slot;
+      setup2_ctx.base_a    <= RING_BYTE_W'(setup1_slot) * RING_BYTE_W'(setup1_iq_bytes);
       setup2_ctx.slot_b    <= '0;
       setup2_ctx.base_b    <= '0;
     end
   end
 
   // SETUP, SECOND SLOT AND CONTEXT FIFO
-  msg_ctx_t                 ctx_mem    [CTX_DEPTH];
+  msg_ctx_t                 ctx_mem          [CTX_DEPTH];
   msg_ctx_t                 ctx_in;
   msg_ctx_t                 ctx_head;
   logic     [CTX_PTR_W-1:0] ctx_wr_ptr;
   logic     [CTX_PTR_W-1:0] ctx_rd_ptr;
   logic     [UL_RING_W-1:0] setup2_slot_next;
 
-  assign setup2_slot_next = setup2_ctx.slot_a + 1'b1;
+  assign setup2_slot_next = setup2_slot + 1'b1;
 
   always_comb begin
     ctx_in = setup2_ctx;
@@ -330,31 +328,31 @@ module hfh_ul_demapper
 
   // PIECE CUTTER
   // Containers of up to 256 bits go out one BF per lane, larger ones as two pieces of one BF.
-  logic                   cut_busy;
-  msg_ctx_t               cut;
-  logic [CONT_W-1:0]      cut_rem;       // container bits left in BF a
-  logic [CONT_W-1:0]      cut_pos;       // container bit of the next piece
-  logic                   cut_issue;
-  logic                   cut_single;
-  logic                   cut_bf_end;
-  logic                   cut_last;
-  logic                   cut_pair;
-  logic [NUM_LANES-1:0]   lane_cmd_ready;
-  logic [RING_BIT_W-1:0]  cont_a_addr;
-  logic [RING_BIT_W-1:0]  cont_b_addr;
-  logic [RING_BIT_W-1:0]  piece_a_addr;
-  logic [RING_BIT_W-1:0]  piece_b_addr;
-  logic [PIECE_LEN_W-1:0] piece_a_len;
-  logic [PIECE_LEN_W-1:0] piece_b_len;
-  logic [CONT_W-1:0]      rem_after_a;
-  logic [UL_RING_W-1:0]   slot_b_plus1;
-  logic [UL_RING_W-1:0]   slot_b_plus2;
-  logic [UL_RING_W-1:0]   inc1_slot;
-  logic [RING_BYTE_W-1:0] inc1_base;
-  logic [UL_RING_W-1:0]   inc2_slot;
-  logic [RING_BYTE_W-1:0] inc2_base;
-  logic [RING_BIT_W-1:0]  cut_pos_wide;
-  logic [RING_BIT_W-1:0]  cut_offset_wide;
+  logic                       cut_busy;
+  msg_ctx_t                   cut;
+  logic     [     CONT_W-1:0] cut_rem;  // container bits left in BF a
+  logic     [     CONT_W-1:0] cut_pos;  // container bit of the next piece
+  logic                       cut_issue;
+  logic                       cut_single;
+  logic                       cut_bf_end;
+  logic                       cut_last;
+  logic                       cut_pair;
+  logic     [  NUM_LANES-1:0] lane_cmd_ready;
+  logic     [ RING_BIT_W-1:0] cont_a_addr;
+  logic     [ RING_BIT_W-1:0] cont_b_addr;
+  logic     [ RING_BIT_W-1:0] piece_a_addr;
+  logic     [ RING_BIT_W-1:0] piece_b_addr;
+  logic     [PIECE_LEN_W-1:0] piece_a_len;
+  logic     [PIECE_LEN_W-1:0] piece_b_len;
+  logic     [     CONT_W-1:0] rem_after_a;
+  logic     [  UL_RING_W-1:0] slot_b_plus1;
+  logic     [  UL_RING_W-1:0] slot_b_plus2;
+  logic     [  UL_RING_W-1:0] inc1_slot;
+  logic     [RING_BYTE_W-1:0] inc1_base;
+  logic     [  UL_RING_W-1:0] inc2_slot;
+  logic     [RING_BYTE_W-1:0] inc2_base;
+  logic     [ RING_BIT_W-1:0] cut_pos_wide;
+  logic     [ RING_BIT_W-1:0] cut_offset_wide;
 
   function automatic logic [PIECE_LEN_W-1:0] piece_len(input logic [CONT_W-1:0] bits);
     return (bits > CONT_W'(ROW_W)) ? PIECE_LEN_W'(ROW_W) : PIECE_LEN_W'(bits);
@@ -377,21 +375,22 @@ module hfh_ul_demapper
     if (cut_single) begin
       piece_b_addr = cont_b_addr;
       piece_b_len  = piece_len(cut.cont_bits);
-      cut_pair     = cut.bfs > BF_LEFT_W'(1);
+      cut_pair     = cut.bfs > BF_LEFT_W'(1'b1);
       cut_bf_end   = 1'b1;
     end
-    cut_last = cut_single ? (cut.bfs <= BF_LEFT_W'(2)) : (cut_bf_end && (cut.bfs == BF_LEFT_W'(1)));
+    cut_last = cut_single ? (cut.bfs <= BF_LEFT_W'(2'd2))
+                        : (cut_bf_end && (cut.bfs == BF_LEFT_W'(1'b1)));
   end
 
-  // Next ring slots after BF b, one and two steps on, wrapping at R
+  // Ring slots one and two BFs after BF b, wrapping at R
   assign slot_b_plus1 = cut.slot_b + 1'b1;
-  assign slot_b_plus2 = cut.slot_b + 2'd2;
+  assign slot_b_plus2 = cut.slot_b + UL_RING_W'(2'd2);
 
   always_comb begin
     if (slot_b_plus1 == cut.ring_bfs) begin
       inc1_slot = '0;
       inc1_base = '0;
-      inc2_slot = UL_RING_W'(1);
+      inc2_slot = UL_RING_W'(1'b1);
       inc2_base = RING_BYTE_W'(cut.iq_bytes);
     end else if (slot_b_plus2 == cut.ring_bfs) begin
       inc1_slot = slot_b_plus1;
@@ -407,9 +406,9 @@ module hfh_ul_demapper
   end
 
   assign cut_issue = !clear && cut_busy && (&lane_cmd_ready);
-  assign cut_done = cut_issue && cut_last;
+  assign cut_done  = cut_issue && cut_last;
   assign cut_entry = cut.entry;
-  assign ctx_pop = !clear && (ctx_count != '0) && (!cut_busy || cut_done);
+  assign ctx_pop   = !clear && (ctx_count != '0) && (!cut_busy || cut_done);
 
   always_comb begin
     cut_count_next[0] = cut_count[0] + PIECE_CNT_W'(cut_issue);
@@ -440,14 +439,12 @@ module hfh_ul_demapper
       cut_pos <= '0;
     end else if (cut_issue) begin
       if (cut_single) begin
-        cut.bfs    <= cut.bfs - BF_LEFT_W'(2);
-        cut.slot_a <= inc1_slot;
+        cut.bfs    <= cut.bfs - BF_LEFT_W'(2'd2);
         cut.base_a <= inc1_base;
         cut.slot_b <= inc2_slot;
         cut.base_b <= inc2_base;
       end else if (cut_bf_end) begin
-        cut.bfs    <= cut.bfs - BF_LEFT_W'(1);
-        cut.slot_a <= cut.slot_b;
+        cut.bfs    <= cut.bfs - BF_LEFT_W'(1'b1);
         cut.base_a <= cut.base_b;
         cut.slot_b <= inc1_slot;
         cut.base_b <= inc1_base;
@@ -462,54 +459,57 @@ module hfh_ul_demapper
 
   // LANES
   logic [NUM_LANES-1:0]                  lane_cmd_valid;
-  logic [NUM_LANES-1:0][RING_BIT_W-1:0]  lane_cmd_addr;
+  logic [NUM_LANES-1:0][ RING_BIT_W-1:0] lane_cmd_addr;
   logic [NUM_LANES-1:0][PIECE_LEN_W-1:0] lane_cmd_len;
   logic [NUM_LANES-1:0]                  lane_cmd_pair;
   logic [NUM_LANES-1:0]                  lane_cmd_last;
   logic [NUM_LANES-1:0]                  lane_piece_valid;
   logic [NUM_LANES-1:0]                  lane_piece_ready;
-  logic [NUM_LANES-1:0][ROW_W-1:0]       lane_piece_data;
+  logic [NUM_LANES-1:0][      ROW_W-1:0] lane_piece_data;
   logic [NUM_LANES-1:0][PIECE_LEN_W-1:0] lane_piece_len;
+  // Lane 1 never holds the first piece of a pair, so its pair and last flags are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_LANES-1:0]                  lane_piece_pair;
   logic [NUM_LANES-1:0]                  lane_piece_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign lane_cmd_valid[0] = cut_issue;
-  assign lane_cmd_addr[0] = piece_a_addr;
-  assign lane_cmd_len[0] = piece_a_len;
-  assign lane_cmd_pair[0] = cut_pair;
-  assign lane_cmd_last[0] = cut_last;
+  assign lane_cmd_addr[0]  = piece_a_addr;
+  assign lane_cmd_len[0]   = piece_a_len;
+  assign lane_cmd_pair[0]  = cut_pair;
+  assign lane_cmd_last[0]  = cut_last;
   assign lane_cmd_valid[1] = cut_issue && cut_pair;
-  assign lane_cmd_addr[1] = piece_b_addr;
-  assign lane_cmd_len[1] = piece_b_len;
-  assign lane_cmd_pair[1] = 1'b0;
-  assign lane_cmd_last[1] = cut_last;
+  assign lane_cmd_addr[1]  = piece_b_addr;
+  assign lane_cmd_len[1]   = piece_b_len;
+  assign lane_cmd_pair[1]  = 1'b0;
+  assign lane_cmd_last[1]  = cut_last;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     hfh_ul_demapper_lane #(
-      .RSP_DEPTH (RSP_DEPTH)
+        .RSP_DEPTH(RSP_DEPTH)
     ) u_lane (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .clear                (clear),
-      .cut_lane_cmd_valid   (lane_cmd_valid[lane]),
-      .lane_cut_cmd_ready   (lane_cmd_ready[lane]),
-      .cut_lane_cmd_addr    (lane_cmd_addr[lane]),
-      .cut_lane_cmd_len     (lane_cmd_len[lane]),
-      .cut_lane_cmd_page    (cut.ring_page),
-      .cut_lane_cmd_pair    (lane_cmd_pair[lane]),
-      .cut_lane_cmd_last    (lane_cmd_last[lane]),
-      .dm_pb_rd_valid       (dm_pb_rd_valid[lane]),
-      .pb_dm_rd_ready       (pb_dm_rd_ready[lane]),
-      .dm_pb_rd_addr        (dm_pb_rd_addr[lane]),
-      .pb_dm_rd_rsp_valid   (pb_dm_rd_rsp_valid[lane]),
-      .pb_dm_rd_rsp_data    (pb_dm_rd_rsp_data[lane]),
-      .lane_app_piece_valid (lane_piece_valid[lane]),
-      .app_lane_piece_ready (lane_piece_ready[lane]),
-      .lane_app_piece_data  (lane_piece_data[lane]),
-      .lane_app_piece_len   (lane_piece_len[lane]),
-      .lane_app_piece_pair  (lane_piece_pair[lane]),
-      .lane_app_piece_last  (lane_piece_last[lane]),
-      .lane_cut_piece_done  (lane_done[lane])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .clear               (clear),
+        .cut_lane_cmd_valid  (lane_cmd_valid[lane]),
+        .lane_cut_cmd_ready  (lane_cmd_ready[lane]),
+        .cut_lane_cmd_addr   (lane_cmd_addr[lane]),
+        .cut_lane_cmd_len    (lane_cmd_len[lane]),
+        .cut_lane_cmd_page   (cut.ring_page),
+        .cut_lane_cmd_pair   (lane_cmd_pair[lane]),
+        .cut_lane_cmd_last   (lane_cmd_last[lane]),
+        .dm_pb_rd_valid      (dm_pb_rd_valid[lane]),
+        .pb_dm_rd_ready      (pb_dm_rd_ready[lane]),
+        .dm_pb_rd_addr       (dm_pb_rd_addr[lane]),
+        .pb_dm_rd_rsp_valid  (pb_dm_rd_rsp_valid[lane]),
+        .pb_dm_rd_rsp_data   (pb_dm_rd_rsp_data[lane]),
+        .lane_app_piece_valid(lane_piece_valid[lane]),
+        .app_lane_piece_ready(lane_piece_ready[lane]),
+        .lane_app_piece_data (lane_piece_data[lane]),
+        .lane_app_piece_len  (lane_piece_len[lane]),
+        .lane_app_piece_pair (lane_piece_pair[lane]),
+        .lane_app_piece_last (lane_piece_last[lane]),
+        .lane_cut_piece_done (lane_done[lane])
     );
   end
 
@@ -519,7 +519,7 @@ module hfh_ul_demapper
     end else if (clear) begin
       done_count <= '0;
     end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
         done_count[lane] <= done_count[lane] + PIECE_CNT_W'(lane_done[lane]);
       end
     end
@@ -527,34 +527,34 @@ module hfh_ul_demapper
 
   // APPENDER
   hfh_ul_demapper_appender u_appender (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .clear                 (clear),
-    .lane0_app_piece_valid (lane_piece_valid[0]),
-    .app_lane0_piece_ready (lane_piece_ready[0]),
-    .lane0_app_piece_data  (lane_piece_data[0]),
-    .lane0_app_piece_len   (lane_piece_len[0]),
-    .lane0_app_piece_pair  (lane_piece_pair[0]),
-    .lane0_app_piece_last  (lane_piece_last[0]),
-    .lane1_app_piece_valid (lane_piece_valid[1]),
-    .app_lane1_piece_ready (lane_piece_ready[1]),
-    .lane1_app_piece_data  (lane_piece_data[1]),
-    .lane1_app_piece_len   (lane_piece_len[1]),
-    .app_pk_data_valid     (dm_pk_data_valid),
-    .pk_app_data_ready     (pk_dm_data_ready),
-    .app_pk_data           (dm_pk_data)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .clear                (clear),
+      .lane0_app_piece_valid(lane_piece_valid[0]),
+      .app_lane0_piece_ready(lane_piece_ready[0]),
+      .lane0_app_piece_data (lane_piece_data[0]),
+      .lane0_app_piece_len  (lane_piece_len[0]),
+      .lane0_app_piece_pair (lane_piece_pair[0]),
+      .lane0_app_piece_last (lane_piece_last[0]),
+      .lane1_app_piece_valid(lane_piece_valid[1]),
+      .app_lane1_piece_ready(lane_piece_ready[1]),
+      .lane1_app_piece_data (lane_piece_data[1]),
+      .lane1_app_piece_len  (lane_piece_len[1]),
+      .app_pk_data_valid    (dm_pk_data_valid),
+      .pk_app_data_ready    (pk_dm_data_ready),
+      .app_pk_data          (dm_pk_data)
   );
 
   // RING PROTECTION
   // The oldest first BF per port is found in two registered steps of a four-way tree.
-  logic     [MSG_ENTRIES-1:0]                entry_held;
-  protect_t [NUM_PORTS-1:0][NUM_GROUPS-1:0]  group_oldest;
+  logic     [MSG_ENTRIES-1:0]                 entry_held;
+  protect_t [  NUM_PORTS-1:0][NUM_GROUPS-1:0] group_oldest;
 
   always_comb begin
-    for (int slot = 0; slot < MSG_ENTRIES; slot++) begin
-      logic [PTR_W-1:0] age;
-      age = PTR_W'(slot) - free_ptr;
-      entry_held[slot] = age[ENTRY_W-1:0] < held[ENTRY_W-1:0] || (held == PTR_W'(MSG_ENTRIES));
+    for (int unsigned slot = 0; slot < MSG_ENTRIES; slot++) begin
+      logic [ENTRY_W-1:0] age;
+      age = ENTRY_W'(slot) - free_ptr[ENTRY_W-1:0];
+      entry_held[slot] = (age < held[ENTRY_W-1:0]) || (held == PTR_W'(MSG_ENTRIES));
     end
   end
 
@@ -568,23 +568,22 @@ module hfh_ul_demapper
       dm_fr_protect_valid <= '0;
       dm_fr_protect_count <= '0;
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         protect_t oldest;
-        for (int group = 0; group < NUM_GROUPS; group++) begin
+        for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
           protect_t found;
           found = '0;
-          for (int member = 0; member < GROUP_SIZE; member++) begin
+          for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
             protect_t candidate;
-            int slot;
-            slot = group * GROUP_SIZE + member;
-            candidate.valid = entry_held[slot] && (entry_pick[slot].port == PORT_W'(port));
-            candidate.count = entry_pick[slot].bf_count;
+            candidate.valid = entry_held[group*GROUP_SIZE+member]
+                              && (entry_pick[group*GROUP_SIZE+member].port == PORT_W'(port));
+            candidate.count = entry_pick[group*GROUP_SIZE+member].bf_count;
             found = protect_older(found, candidate);
           end
           group_oldest[port][group] <= found;
         end
         oldest = '0;
-        for (int group = 0; group < NUM_GROUPS; group++) begin
+        for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
           oldest = protect_older(oldest, group_oldest[port][group]);
         end
         dm_fr_protect_valid[port] <= oldest.valid;

@@ -2,28 +2,28 @@
 module hfh_ul_demapper_appender
   import hfh_pkg::*;
 #(
-  localparam int unsigned PIECE_LEN_W = 9
+    localparam int unsigned PIECE_LEN_W = 9
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // PIECES, LANE 0 HOLDS THE FIRST OF EVERY PAIR
-  input  logic                   lane0_app_piece_valid,
-  output logic                   app_lane0_piece_ready,
-  input  logic [ROW_W-1:0]       lane0_app_piece_data,
-  input  logic [PIECE_LEN_W-1:0] lane0_app_piece_len,
-  input  logic                   lane0_app_piece_pair,
-  input  logic                   lane0_app_piece_last,
-  input  logic                   lane1_app_piece_valid,
-  output logic                   app_lane1_piece_ready,
-  input  logic [ROW_W-1:0]       lane1_app_piece_data,
-  input  logic [PIECE_LEN_W-1:0] lane1_app_piece_len,
+    // PIECES, LANE 0 HOLDS THE FIRST OF EVERY PAIR
+    input  logic                   lane0_app_piece_valid,
+    output logic                   app_lane0_piece_ready,
+    input  logic [      ROW_W-1:0] lane0_app_piece_data,
+    input  logic [PIECE_LEN_W-1:0] lane0_app_piece_len,
+    input  logic                   lane0_app_piece_pair,
+    input  logic                   lane0_app_piece_last,
+    input  logic                   lane1_app_piece_valid,
+    output logic                   app_lane1_piece_ready,
+    input  logic [      ROW_W-1:0] lane1_app_piece_data,
+    input  logic [PIECE_LEN_W-1:0] lane1_app_piece_len,
 
-  // MESSAGE DATA
-  output logic                   app_pk_data_valid,
-  input  logic                   pk_app_data_ready,
-  output hfh_msg_beat_t          app_pk_data
+    // MESSAGE DATA
+    output logic          app_pk_data_valid,
+    input  logic          pk_app_data_ready,
+    output hfh_msg_beat_t app_pk_data
 );
 
   localparam int unsigned PAIR_W = 2 * ROW_W;
@@ -35,11 +35,11 @@ module hfh_ul_demapper_appender
   // PAIR MERGE
   logic                  pair_take;
   logic                  pair_valid;
-  logic [PAIR_W-1:0]     pair_data;
+  logic [    PAIR_W-1:0] pair_data;
   logic [PAIR_LEN_W-1:0] pair_len;
   logic                  pair_last;
   logic                  pair_accept;
-  logic [PAIR_W-1:0]     merged_data;
+  logic [    PAIR_W-1:0] merged_data;
   logic [PAIR_LEN_W-1:0] merged_len;
 
   assign pair_take = !clear && lane0_app_piece_valid
@@ -79,15 +79,15 @@ module hfh_ul_demapper_appender
 
   // ACCUMULATOR
   // Bits above fill are kept at zero, which gives the padding of the last byte.
-  logic [ACC_W-1:0]  acc;
-  logic [FILL_W-1:0] fill;
-  logic              ending;  // acc holds the end of a message
-  logic [1:0]        out_count;
-  logic              emit;
-  logic              emit_full;
-  logic [FILL_W-1:0] remaining;
-  logic [ACC_W-1:0]  acc_kept;
-  hfh_msg_beat_t     beat;
+  logic          [ ACC_W-1:0] acc;
+  logic          [FILL_W-1:0] fill;
+  logic                       ending;  // acc holds the end of a message
+  logic          [       1:0] out_count;
+  logic                       emit;
+  logic                       emit_full;
+  logic          [FILL_W-1:0] remaining;
+  logic          [ ACC_W-1:0] acc_kept;
+  hfh_msg_beat_t              beat;
 
   assign emit_full = fill >= FILL_W'(ROW_W);
   assign emit = !clear && (out_count < 2'(OUT_DEPTH)) && (emit_full || (ending && (fill != '0)));
@@ -97,7 +97,7 @@ module hfh_ul_demapper_appender
                        && ((remaining == '0) || (!ending && (remaining <= FILL_W'(ROW_W))));
 
   assign beat.data = acc[ROW_W-1:0];
-  assign beat.nbytes = emit_full ? 6'd32 : 6'((fill + FILL_W'(7)) >> 3);
+  assign beat.nbytes = emit_full ? 6'd32 : 6'((fill + FILL_W'(3'd7)) >> 3);
   assign beat.last = ending && (fill <= FILL_W'(ROW_W));
 
   always_ff @(posedge clk or negedge rst_n) begin

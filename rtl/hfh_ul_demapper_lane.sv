@@ -2,45 +2,45 @@
 module hfh_ul_demapper_lane
   import hfh_pkg::*;
 #(
-  parameter int unsigned RSP_DEPTH = 8,  // pool rows reserved per lane
-  parameter int unsigned CMD_DEPTH = 2,
-  localparam int unsigned RING_BIT_W = 19,
-  localparam int unsigned PIECE_LEN_W = 9
+    parameter  int unsigned RSP_DEPTH   = 8,   // pool rows reserved per lane
+    parameter  int unsigned CMD_DEPTH   = 2,
+    localparam int unsigned RING_BIT_W  = 19,
+    localparam int unsigned PIECE_LEN_W = 9
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // PIECE COMMANDS
-  input  logic                   cut_lane_cmd_valid,
-  output logic                   lane_cut_cmd_ready,
-  input  logic [RING_BIT_W-1:0]  cut_lane_cmd_addr,  // bit address in the ring
-  input  logic [PIECE_LEN_W-1:0] cut_lane_cmd_len,   // 1 to 256
-  input  logic [PAGE_W-1:0]      cut_lane_cmd_page,  // first page of the ring
-  input  logic                   cut_lane_cmd_pair,  // lane 1 holds the other half of the pair
-  input  logic                   cut_lane_cmd_last,  // last piece of the message
+    // PIECE COMMANDS
+    input  logic                   cut_lane_cmd_valid,
+    output logic                   lane_cut_cmd_ready,
+    input  logic [ RING_BIT_W-1:0] cut_lane_cmd_addr,   // bit address in the ring
+    input  logic [PIECE_LEN_W-1:0] cut_lane_cmd_len,    // 1 to 256
+    input  logic [     PAGE_W-1:0] cut_lane_cmd_page,   // first page of the ring
+    input  logic                   cut_lane_cmd_pair,   // lane 1 holds the other half of the pair
+    input  logic                   cut_lane_cmd_last,   // last piece of the message
 
-  // POOL READS
-  output logic                   dm_pb_rd_valid,
-  input  logic                   pb_dm_rd_ready,
-  output hfh_pool_addr_t         dm_pb_rd_addr,
-  input  logic                   pb_dm_rd_rsp_valid,
-  input  logic [ROW_W-1:0]       pb_dm_rd_rsp_data,
+    // POOL READS
+    output logic                       dm_pb_rd_valid,
+    input  logic                       pb_dm_rd_ready,
+    output hfh_pool_addr_t             dm_pb_rd_addr,
+    input  logic                       pb_dm_rd_rsp_valid,
+    input  logic           [ROW_W-1:0] pb_dm_rd_rsp_data,
 
-  // PIECES
-  output logic                   lane_app_piece_valid,
-  input  logic                   app_lane_piece_ready,
-  output logic [ROW_W-1:0]       lane_app_piece_data,
-  output logic [PIECE_LEN_W-1:0] lane_app_piece_len,
-  output logic                   lane_app_piece_pair,
-  output logic                   lane_app_piece_last,
-  output logic                   lane_cut_piece_done   // every row of a piece has returned
+    // PIECES
+    output logic                   lane_app_piece_valid,
+    input  logic                   app_lane_piece_ready,
+    output logic [      ROW_W-1:0] lane_app_piece_data,
+    output logic [PIECE_LEN_W-1:0] lane_app_piece_len,
+    output logic                   lane_app_piece_pair,
+    output logic                   lane_app_piece_last,
+    output logic                   lane_cut_piece_done    // every row of a piece has returned
 );
 
-  localparam int unsigned RSP_PTR_W = $clog2(RSP_DEPTH);
+  localparam int unsigned RSP_PTR_W = unsigned'($clog2(RSP_DEPTH));
   localparam int unsigned RSP_CNT_W = RSP_PTR_W + 1;
-  localparam int unsigned CMD_PTR_W = (CMD_DEPTH > 1) ? $clog2(CMD_DEPTH) : 1;
-  localparam int unsigned CMD_CNT_W = $clog2(CMD_DEPTH + 1);
+  localparam int unsigned CMD_PTR_W = (CMD_DEPTH > 1) ? unsigned'($clog2(CMD_DEPTH)) : 1;
+  localparam int unsigned CMD_CNT_W = unsigned'($clog2(CMD_DEPTH + 1));
   localparam int unsigned RING_ROW_W = RING_BIT_W - 8;
   localparam int unsigned OUT_DEPTH = 2;
 
@@ -68,7 +68,7 @@ module hfh_ul_demapper_lane
   } lane_piece_t;
 
   // COMMAND FIFO
-  lane_cmd_t                cmd_mem    [CMD_DEPTH];
+  lane_cmd_t                 cmd_mem    [CMD_DEPTH];
   logic      [CMD_PTR_W-1:0] cmd_wr_ptr;
   logic      [CMD_PTR_W-1:0] cmd_rd_ptr;
   logic      [CMD_CNT_W-1:0] cmd_count;
@@ -113,17 +113,15 @@ module hfh_ul_demapper_lane
   end
 
   // ROW ADDRESSES
-  logic [RING_ROW_W-1:0] head_row;
-  logic [RING_ROW_W-1:0] head_next_row;
-  logic [8:0]            head_end_bit;
-  logic                  head_two_rows;
-  hfh_pool_addr_t        head_first_addr;
-  hfh_pool_addr_t        head_second_addr;
+  logic           [RING_ROW_W-1:0] head_row;
+  logic           [RING_ROW_W-1:0] head_next_row;
+  logic                            head_two_rows;
+  hfh_pool_addr_t                  head_first_addr;
+  hfh_pool_addr_t                  head_second_addr;
 
   assign head_row = cmd_head.addr[RING_BIT_W-1:8];
   assign head_next_row = head_row + 1'b1;
-  assign head_end_bit = {1'b0, cmd_head.addr[7:0]} + cmd_head.len - 1'b1;
-  assign head_two_rows = head_end_bit[8];
+  assign head_two_rows = ({1'b0, cmd_head.addr[7:0]} + cmd_head.len) > 9'd256;
   assign head_first_addr.page = cmd_head.page + PAGE_W'(head_row[RING_ROW_W-1:ROW_IN_PAGE_W]);
   assign head_first_addr.row = head_row[ROW_IN_PAGE_W-1:0];
   assign head_second_addr.page = cmd_head.page + PAGE_W'(head_next_row[RING_ROW_W-1:ROW_IN_PAGE_W]);
@@ -136,7 +134,7 @@ module hfh_ul_demapper_lane
   logic                 issue_load;
   logic                 issue_free;
   logic                 credit_ok;
-  logic [1:0]           rows_popped;
+  logic [          1:0] rows_popped;
   logic                 wait_push;
 
   assign credit_ok = reserved_rows < RSP_CNT_W'(RSP_DEPTH);
@@ -199,12 +197,12 @@ module hfh_ul_demapper_lane
   end
 
   // WAIT FIFO
-  lane_wait_t                wait_mem    [RSP_DEPTH];
-  logic      [RSP_PTR_W-1:0] wait_wr_ptr;
-  logic      [RSP_PTR_W-1:0] wait_rd_ptr;
-  logic      [RSP_CNT_W-1:0] wait_count;
-  logic                      wait_pop;
-  lane_wait_t                wait_head;
+  lane_wait_t                 wait_mem    [RSP_DEPTH];
+  logic       [RSP_PTR_W-1:0] wait_wr_ptr;
+  logic       [RSP_PTR_W-1:0] wait_rd_ptr;
+  logic       [RSP_CNT_W-1:0] wait_count;
+  logic                       wait_pop;
+  lane_wait_t                 wait_head;
 
   assign wait_head = wait_mem[wait_rd_ptr];
 
@@ -241,7 +239,7 @@ module hfh_ul_demapper_lane
   end
 
   // RESPONSE FIFO
-  logic [ROW_W-1:0]     rsp_mem    [RSP_DEPTH];
+  logic [    ROW_W-1:0] rsp_mem         [RSP_DEPTH];
   logic [RSP_PTR_W-1:0] rsp_wr_ptr;
   logic [RSP_PTR_W-1:0] rsp_rd_ptr;
   logic [RSP_CNT_W-1:0] rsp_count;
@@ -274,34 +272,34 @@ module hfh_ul_demapper_lane
   end
 
   // PIECE ASSEMBLY
-  logic [1:0]              out_count;
-  logic                    rows_ready;
-  logic [2*ROW_W-1:0]      window;
-  logic [2*ROW_W-1:0]      window_shifted;
-  logic [ROW_W-1:0]        piece_mask;
-  lane_piece_t             assembled;
+  logic        [        1:0] out_count;
+  logic                      rows_ready;
+  logic        [2*ROW_W-1:0] window;
+  logic        [  ROW_W-1:0] window_shifted;
+  logic        [  ROW_W-1:0] piece_mask;
+  lane_piece_t               assembled;
 
-  assign rows_ready = wait_head.two_rows ? (rsp_count >= RSP_CNT_W'(2)) : (rsp_count != '0);
+  assign rows_ready = wait_head.two_rows ? (rsp_count >= RSP_CNT_W'(2'd2)) : (rsp_count != '0);
   assign wait_pop = !clear && (wait_count != '0) && rows_ready && (out_count < 2'(OUT_DEPTH));
   assign rows_popped = wait_pop ? (wait_head.two_rows ? 2'd2 : 2'd1) : 2'd0;
   assign lane_cut_piece_done = wait_pop;
 
   assign window = {rsp_mem[rsp_rd_next_ptr], rsp_mem[rsp_rd_ptr]};
-  assign window_shifted = window >> wait_head.shift;
-  assign piece_mask = wait_head.len[8] ? '1 : ((ROW_W'(1) << wait_head.len[7:0]) - 1'b1);
+  assign window_shifted = ROW_W'(window >> wait_head.shift);
+  assign piece_mask = wait_head.len[8] ? '1 : ((ROW_W'(1'b1) << wait_head.len[7:0]) - ROW_W'(1'b1));
   assign assembled = '{
-          data: window_shifted[ROW_W-1:0] & piece_mask,
+          data: window_shifted & piece_mask,
           len: wait_head.len,
           pair: wait_head.pair,
           last: wait_head.last
       };
 
   // OUTPUT FIFO
-  lane_piece_t       out_mem    [OUT_DEPTH];
-  logic              out_wr_ptr;
-  logic              out_rd_ptr;
-  logic              out_pop;
-  lane_piece_t       out_head;
+  lane_piece_t out_mem    [OUT_DEPTH];
+  logic        out_wr_ptr;
+  logic        out_rd_ptr;
+  logic        out_pop;
+  lane_piece_t out_head;
 
   assign out_head = out_mem[out_rd_ptr];
   assign lane_app_piece_valid = (out_count != '0);

@@ -2,69 +2,70 @@
 module hfh_ul_packetizer
   import hfh_pkg::*;
 #(
-  parameter int unsigned FRAME_FIFO_DEPTH = 512,  // beats, holds the largest frame
-  parameter int unsigned DESC_DEPTH = 4
+    parameter int unsigned FRAME_FIFO_DEPTH = 512,  // beats, holds the largest frame
+    parameter int unsigned DESC_DEPTH = 4
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // CONFIGURATION
-  // Only the format fields of a flow and the frame fields are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  hfh_eth_cfg_t                        regs_eth_cfg,
-  input  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]    regs_ul_flow_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                regs_ul_clear,
+    // CONFIGURATION
+    // The downlink filter fields (local_mac, rx_vlan_check) are not used on transmit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_eth_cfg_t                     regs_eth_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] regs_ul_flow_cfg,
+    input logic                             regs_ul_clear,
 
-  // DEMAPPER
-  // One descriptor per message in pick order, then its data beats, last on the final one.
-  input  logic                                dm_pk_desc_valid,
-  output logic                                pk_dm_desc_ready,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  hfh_ul_pick_t                        dm_pk_desc,  // ring position is not sent
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                dm_pk_data_valid,
-  output logic                                pk_dm_data_ready,
-  input  hfh_msg_beat_t                       dm_pk_data,
+    // DEMAPPER
+    // One descriptor per message in pick order, then its data beats, last on the final one.
+    input  logic          dm_pk_desc_valid,
+    output logic          pk_dm_desc_ready,
+    // The ring position and BF count of a pick are not sent.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hfh_ul_pick_t  dm_pk_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          dm_pk_data_valid,
+    output logic          pk_dm_data_ready,
+    input  hfh_msg_beat_t dm_pk_data,
 
-  // MAC TRANSMIT
-  output logic                                hfh_mac_tx_tvalid,
-  input  logic                                mac_hfh_tx_tready,
-  output logic [AXIS_W-1:0]                   hfh_mac_tx_tdata,
-  output logic [AXIS_KEEP_W-1:0]              hfh_mac_tx_tkeep,
-  output logic                                hfh_mac_tx_tlast,
+    // MAC TRANSMIT
+    output logic                   hfh_mac_tx_tvalid,
+    input  logic                   mac_hfh_tx_tready,
+    output logic [     AXIS_W-1:0] hfh_mac_tx_tdata,
+    output logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
+    output logic                   hfh_mac_tx_tlast,
 
-  output logic                                pk_regs_idle,
-  output hfh_flow_evt_t                       pk_regs_evt
+    output logic          pk_regs_idle,
+    output hfh_flow_evt_t pk_regs_evt
 );
 
-  localparam int unsigned DESC_PTR_W = $clog2(DESC_DEPTH);
+  localparam int unsigned DESC_PTR_W = unsigned'($clog2(DESC_DEPTH));
   localparam int unsigned DESC_CNT_W = DESC_PTR_W + 1;
   localparam int unsigned CHUNK_BYTES = 64;
-  localparam int unsigned CHUNK_CNT_W = $clog2(CHUNK_BYTES + 1);
+  localparam int unsigned CHUNK_CNT_W = unsigned'($clog2(CHUNK_BYTES + 1));
   localparam int unsigned HDR_BYTES = ECPRI_HDR_BYTES + MSG_HDR_BYTES;
   localparam int unsigned ETH_BYTES = 14;
   localparam int unsigned VLAN_BYTES = 4;
   localparam int unsigned LEN_W = MSG_BYTE_W + 1;
   localparam int unsigned MSG_CNT_W = 7;
   localparam int unsigned BEAT_CNT_W = 6;
-  localparam int unsigned FIFO_PTR_W = $clog2(FRAME_FIFO_DEPTH);
+  localparam int unsigned FIFO_PTR_W = unsigned'($clog2(FRAME_FIFO_DEPTH));
   localparam int unsigned FIFO_CNT_W = FIFO_PTR_W + 1;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = 2;
 
   typedef struct packed {
-    logic [FLOW_W-1:0]     flow;
-    logic                  cw;
-    logic [SEQ_W-1:0]      seq;
-    logic [RFN_LOW_W-1:0]  rfn;
-    logic [Z_W-1:0]        z;
-    logic [X_W-1:0]        x;
-    logic [MSG_BYTE_W-1:0] data_bytes;
-    logic [7:0]            format;
-    logic [NLOG_W-1:0]     n_log2;
-    logic [LEN_W-1:0]      len;          // headers and data
-    logic [LEN_W-1:0]      len_aligned;  // rounded up to 4 bytes
+    logic [FLOW_W-1:0] flow;
+    logic                    cw;
+    logic [SEQ_W-1:0]        seq;
+    logic [RFN_LOW_W-1:0]    rfn;
+    logic [Z_W-1:0]          z;
+    logic [X_W-1:0]          x;
+    logic [MSG_BYTE_W-1:0]   data_bytes;
+    logic [7:0]              format;
+    logic [NLOG_W-1:0]       n_log2;
+    logic [LEN_W-1:0]        len;          // headers and data
+    logic [LEN_W-1:0]        len_aligned;  // rounded up to 4 bytes
   } desc_t;
 
   typedef struct packed {
@@ -78,39 +79,39 @@ module hfh_ul_packetizer
   assign clear = regs_ul_clear;
 
   // DESCRIPTOR FIFO
-  desc_t                    desc_mem    [DESC_DEPTH];
-  desc_t                    desc_in;
-  desc_t                    desc_head;
-  desc_t                    desc_next;
-  logic [DESC_PTR_W-1:0]    desc_wr_ptr;
-  logic [DESC_PTR_W-1:0]    desc_rd_ptr;
-  logic [DESC_CNT_W-1:0]    desc_count;
-  logic                     desc_push;
-  logic                     desc_pop;
-  hfh_ul_flow_cfg_t         desc_flow_cfg;
-  logic [LEN_W-1:0]         desc_len;
+  desc_t                  desc_mem      [DESC_DEPTH];
+  desc_t                  desc_in;
+  desc_t                  desc_head;
+  logic  [     LEN_W-1:0] desc_next_len;
+  logic  [DESC_PTR_W-1:0] desc_wr_ptr;
+  logic  [DESC_PTR_W-1:0] desc_rd_ptr;
+  logic  [DESC_CNT_W-1:0] desc_count;
+  logic                   desc_push;
+  logic                   desc_pop;
+  logic  [     LEN_W-1:0] desc_len;
 
   assign pk_dm_desc_ready = !clear && (desc_count < DESC_CNT_W'(DESC_DEPTH));
   assign desc_push = dm_pk_desc_valid && pk_dm_desc_ready;
-  assign desc_flow_cfg = regs_ul_flow_cfg[dm_pk_desc.flow];
   assign desc_len = LEN_W'(dm_pk_desc.data_bytes) + LEN_W'(HDR_BYTES);
 
   always_comb begin
-    desc_in.flow        = dm_pk_desc.flow;
-    desc_in.cw          = dm_pk_desc.cw;
-    desc_in.seq         = dm_pk_desc.seq;
-    desc_in.rfn         = dm_pk_desc.rfn;
-    desc_in.z           = dm_pk_desc.z;
-    desc_in.x           = dm_pk_desc.x;
-    desc_in.data_bytes  = dm_pk_desc.data_bytes;
-    desc_in.format      = {desc_flow_cfg.compressed, 2'b00, desc_flow_cfg.width};
-    desc_in.n_log2      = desc_flow_cfg.n_log2;
-    desc_in.len         = desc_len;
-    desc_in.len_aligned = (desc_len + LEN_W'(3)) & ~LEN_W'(3);
+    desc_in.flow = dm_pk_desc.flow;
+    desc_in.cw = dm_pk_desc.cw;
+    desc_in.seq = dm_pk_desc.seq;
+    desc_in.rfn = dm_pk_desc.rfn;
+    desc_in.z = dm_pk_desc.z;
+    desc_in.x = dm_pk_desc.x;
+    desc_in.data_bytes = dm_pk_desc.data_bytes;
+    desc_in.format = {
+      regs_ul_flow_cfg[dm_pk_desc.flow].compressed, 2'b00, regs_ul_flow_cfg[dm_pk_desc.flow].width
+    };
+    desc_in.n_log2 = regs_ul_flow_cfg[dm_pk_desc.flow].n_log2;
+    desc_in.len = desc_len;
+    desc_in.len_aligned = (desc_len + LEN_W'(2'd3)) & ~LEN_W'(2'd3);
   end
 
   assign desc_head = desc_mem[desc_rd_ptr];
-  assign desc_next = desc_mem[desc_rd_ptr+1'b1];
+  assign desc_next_len = desc_mem[desc_rd_ptr+1'b1].len;
 
   always_ff @(posedge clk) begin
     if (desc_push) begin
@@ -146,64 +147,68 @@ module hfh_ul_packetizer
     BLD_PAD  = 2'd3   // minimum-size padding due
   } bld_state_e;
 
-  bld_state_e             bld_state;
-  logic [LEN_W-1:0]       frame_len;    // data field bytes up to the current message
-  logic [MSG_CNT_W-1:0]   frame_msgs;
-  logic [1:0]             gap_bytes;    // zero bytes before the next header
-  logic [5:0]             pad_bytes;    // minimum-size padding
-  logic                   concat_held;  // C of the message in BLD_DATA
-  logic                   chunk_valid;
-  logic                   chunk_accept;
-  logic                   chunk_take;
-  logic [8*CHUNK_BYTES-1:0] chunk_data;
-  logic [CHUNK_CNT_W-1:0]   chunk_count;
-  logic                     chunk_end;
-  logic                   bld_step;
-  logic                   header_step;
-  logic                   data_step;
+  bld_state_e                     bld_state;
+  logic       [        LEN_W-1:0] frame_len;  // data field bytes up to the current message
+  logic       [    MSG_CNT_W-1:0] frame_msgs;
+  logic       [              1:0] gap_bytes;  // zero bytes before the next header
+  logic       [              5:0] pad_bytes;  // minimum-size padding
+  logic                           concat_held;  // C of the message in BLD_DATA
+  logic                           chunk_valid;
+  logic                           chunk_accept;
+  logic                           chunk_take;
+  logic       [8*CHUNK_BYTES-1:0] chunk_data;
+  logic       [  CHUNK_CNT_W-1:0] chunk_count;
+  logic                           chunk_end;
+  logic                           bld_step;
+  logic                           header_step;
+  logic                           data_step;
 
   // CONCATENATION DECISION
   // The next message joins only if its descriptor is already here and the frame stays legal.
-  logic [LEN_W-1:0]       msg_start;
-  logic [LEN_W-1:0]       msg_end;
-  logic [LEN_W-1:0]       next_start;
-  logic [LEN_W:0]         next_end;
-  logic                   next_known;
-  logic                   next_fits;
-  logic                   concat;
-  logic [MSG_CNT_W-1:0]   msgs_with_this;
+  logic       [        LEN_W-1:0] msg_start;
+  logic       [        LEN_W-1:0] msg_end;
+  logic       [        LEN_W-1:0] next_start;
+  logic       [          LEN_W:0] next_end;
+  logic                           next_known;
+  logic                           next_fits;
+  logic                           concat;
+  logic       [    MSG_CNT_W-1:0] msgs_with_this;
 
   assign msg_start = (bld_state == BLD_IDLE) ? '0 : frame_len;
   assign msgs_with_this = (bld_state == BLD_IDLE) ? MSG_CNT_W'(1) : frame_msgs + 1'b1;
   assign msg_end = msg_start + desc_head.len;
   assign next_start = msg_start + desc_head.len_aligned;
-  assign next_end = (LEN_W + 1)'(next_start) + (LEN_W + 1)'(desc_next.len);
-  assign next_known = desc_count >= DESC_CNT_W'(2);
+  assign next_end = (LEN_W + 1)'(next_start) + (LEN_W + 1)'(desc_next_len);
+  assign next_known = desc_count >= DESC_CNT_W'(2'd2);
   assign next_fits = (next_end <= (LEN_W + 1)'(regs_eth_cfg.max_data_field))
                      && (msgs_with_this < MSG_CNT_W'(MAX_MSGS_PER_FRAME));
   assign concat = next_known && next_fits;
 
   // HEADER BYTES
-  logic [8*HDR_BYTES-1:0]             msg_hdr;
+  logic [             8*HDR_BYTES-1:0] msg_hdr;
   logic [8*(ETH_BYTES+VLAN_BYTES)-1:0] eth_hdr;
-  logic [SEQ_W-1:0]                   payload_size;
+  logic [                   SEQ_W-1:0] payload_size;
 
   assign payload_size = SEQ_W'(desc_head.data_bytes) + SEQ_W'(MSG_HDR_BYTES);
 
   always_comb begin
     msg_hdr = {
-      5'b00000, desc_head.n_log2,
+      5'b00000,
+      desc_head.n_log2,
       desc_head.format,
       desc_head.x,
       desc_head.z,
       desc_head.rfn,
       desc_head.seq[7:0],
       desc_head.seq[15:8],
-      2'b00, desc_head.flow,
+      2'b00,
+      desc_head.flow,
       payload_size[7:0],
       payload_size[15:8],
       desc_head.cw ? regs_eth_cfg.type_cw : regs_eth_cfg.type_iq,
-      regs_eth_cfg.revision, 3'b000, concat
+      regs_eth_cfg.revision,
+      3'b000,
+      concat
     };
   end
 
@@ -212,7 +217,7 @@ module hfh_ul_packetizer
   logic [47:0] src_mac_bytes;
 
   assign dest_mac_bytes = {<<8{regs_eth_cfg.dest_mac}};
-  assign src_mac_bytes = {<<8{regs_eth_cfg.src_mac}};
+  assign src_mac_bytes  = {<<8{regs_eth_cfg.src_mac}};
 
   always_comb begin
     logic [8*ETH_BYTES-1:0] plain;
@@ -221,8 +226,12 @@ module hfh_ul_packetizer
     };
     if (regs_eth_cfg.vlan_enable) begin
       eth_hdr = {
-        regs_eth_cfg.ethertype[7:0], regs_eth_cfg.ethertype[15:8],
-        regs_eth_cfg.vlan_tci[7:0], regs_eth_cfg.vlan_tci[15:8], 8'h00, 8'h81,
+        regs_eth_cfg.ethertype[7:0],
+        regs_eth_cfg.ethertype[15:8],
+        regs_eth_cfg.vlan_tci[7:0],
+        regs_eth_cfg.vlan_tci[15:8],
+        8'h00,
+        8'h81,
         plain[8*12-1:0]
       };
     end else begin
@@ -232,15 +241,15 @@ module hfh_ul_packetizer
 
   // CHUNK BUILD
   logic [8*CHUNK_BYTES-1:0] chunk_prefix;
-  logic [5:0]               prefix_bytes;
-  logic [AXIS_W-1:0]        beat_masked;
-  logic [AXIS_W-1:0]        beat_mask;
+  logic [              5:0] prefix_bytes;
+  logic [       AXIS_W-1:0] beat_masked;
+  logic [       AXIS_W-1:0] beat_mask;
   logic [8*CHUNK_BYTES-1:0] chunk_data_in;
-  logic [CHUNK_CNT_W-1:0]   chunk_count_in;
+  logic [  CHUNK_CNT_W-1:0] chunk_count_in;
   logic                     chunk_end_in;
 
   assign beat_mask = (dm_pk_data.nbytes >= 6'd32) ? '1
-                                                  : ((AXIS_W'(1) << {dm_pk_data.nbytes, 3'b000}) - 1'b1);
+                                                  : ((AXIS_W'(1'b1) << {dm_pk_data.nbytes, 3'b000}) - AXIS_W'(1'b1));
   assign beat_masked = dm_pk_data.data & beat_mask;
 
   always_comb begin
@@ -260,6 +269,10 @@ module hfh_ul_packetizer
         chunk_prefix = (8 * CHUNK_BYTES)'(msg_hdr) << {gap_bytes, 3'b000};
         prefix_bytes = 6'(HDR_BYTES) + 6'(gap_bytes);
       end
+      BLD_DATA, BLD_PAD: begin
+        chunk_prefix = '0;
+        prefix_bytes = '0;
+      end
       default: begin
         chunk_prefix = '0;
         prefix_bytes = '0;
@@ -268,17 +281,17 @@ module hfh_ul_packetizer
   end
 
   always_comb begin
-    chunk_data_in = chunk_prefix | ((8 * CHUNK_BYTES)'(beat_masked) << {prefix_bytes, 3'b000});
+    chunk_data_in  = chunk_prefix | ((8 * CHUNK_BYTES)'(beat_masked) << {prefix_bytes, 3'b000});
     chunk_count_in = CHUNK_CNT_W'(prefix_bytes) + CHUNK_CNT_W'(dm_pk_data.nbytes);
     if (bld_state == BLD_PAD) begin
-      chunk_data_in = '0;
+      chunk_data_in  = '0;
       chunk_count_in = CHUNK_CNT_W'(pad_bytes);
     end
   end
 
   // STEPS
   logic             this_concat;  // C of the message the beat belongs to
-  logic [LEN_W-1:0] end_len;      // data field bytes if the frame ends after this message
+  logic [LEN_W-1:0] end_len;  // data field bytes if the frame ends after this message
 
   assign chunk_take = !chunk_valid || chunk_accept;
   assign header_step = !clear && chunk_take && ((bld_state == BLD_IDLE) || (bld_state == BLD_NEXT))
@@ -297,21 +310,21 @@ module hfh_ul_packetizer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bld_state     <= BLD_IDLE;
-      frame_len     <= '0;
-      frame_msgs    <= '0;
-      gap_bytes     <= '0;
-      pad_bytes     <= '0;
+      bld_state   <= BLD_IDLE;
+      frame_len   <= '0;
+      frame_msgs  <= '0;
+      gap_bytes   <= '0;
+      pad_bytes   <= '0;
       concat_held <= 1'b0;
-      chunk_valid   <= 1'b0;
+      chunk_valid <= 1'b0;
     end else if (clear) begin
-      bld_state     <= BLD_IDLE;
-      frame_len     <= '0;
-      frame_msgs    <= '0;
-      gap_bytes     <= '0;
-      pad_bytes     <= '0;
+      bld_state   <= BLD_IDLE;
+      frame_len   <= '0;
+      frame_msgs  <= '0;
+      gap_bytes   <= '0;
+      pad_bytes   <= '0;
       concat_held <= 1'b0;
-      chunk_valid   <= 1'b0;
+      chunk_valid <= 1'b0;
     end else begin
       if (bld_step) begin
         chunk_valid <= 1'b1;
@@ -321,7 +334,7 @@ module hfh_ul_packetizer
 
       // Message start
       if (header_step) begin
-        frame_msgs    <= msgs_with_this;
+        frame_msgs  <= msgs_with_this;
         concat_held <= concat;
         if (concat) begin
           frame_len <= next_start;
@@ -372,42 +385,42 @@ module hfh_ul_packetizer
   // REALIGNER
   logic                  beat_valid;
   logic                  beat_ready;
-  logic [AXIS_W-1:0]     beat_data;
+  logic [    AXIS_W-1:0] beat_data;
   logic [BEAT_CNT_W-1:0] beat_nbytes;
   logic                  beat_last;
   logic                  realign_empty;
 
   hfh_ul_packetizer_realign #(
-    .CHUNK_BYTES (CHUNK_BYTES)
+      .CHUNK_BYTES(CHUNK_BYTES)
   ) u_realign (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .clear                (clear),
-    .bld_rea_chunk_valid  (chunk_valid),
-    .rea_bld_chunk_ready  (chunk_accept),
-    .bld_rea_chunk_data   (chunk_data),
-    .bld_rea_chunk_count  (chunk_count),
-    .bld_rea_chunk_end    (chunk_end),
-    .rea_fifo_beat_valid  (beat_valid),
-    .fifo_rea_beat_ready  (beat_ready),
-    .rea_fifo_beat_data   (beat_data),
-    .rea_fifo_beat_nbytes (beat_nbytes),
-    .rea_fifo_beat_last   (beat_last),
-    .rea_bld_empty        (realign_empty)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .clear               (clear),
+      .bld_rea_chunk_valid (chunk_valid),
+      .rea_bld_chunk_ready (chunk_accept),
+      .bld_rea_chunk_data  (chunk_data),
+      .bld_rea_chunk_count (chunk_count),
+      .bld_rea_chunk_end   (chunk_end),
+      .rea_fifo_beat_valid (beat_valid),
+      .fifo_rea_beat_ready (beat_ready),
+      .rea_fifo_beat_data  (beat_data),
+      .rea_fifo_beat_nbytes(beat_nbytes),
+      .rea_fifo_beat_last  (beat_last),
+      .rea_bld_empty       (realign_empty)
   );
 
   // FRAME FIFO
   // A frame is released to the MAC only once it is whole, so tvalid never drops inside it.
-  logic [FIFO_PTR_W-1:0] fifo_wr_ptr;
-  logic [FIFO_PTR_W-1:0] fifo_rd_ptr;
-  logic [FIFO_CNT_W-1:0] fifo_count;
-  logic [FIFO_CNT_W-1:0] frame_beats;     // beats written of the frame being built
-  logic [FIFO_CNT_W-1:0] ready_beats;     // beats of whole frames not yet read
-  logic                  fifo_write;
-  logic                  fifo_read;
-  frame_beat_t           fifo_rd_data;
-  logic                  read_pending;
-  logic [OUT_CNT_W-1:0]  out_count;
+  logic        [FIFO_PTR_W-1:0] fifo_wr_ptr;
+  logic        [FIFO_PTR_W-1:0] fifo_rd_ptr;
+  logic        [FIFO_CNT_W-1:0] fifo_count;
+  logic        [FIFO_CNT_W-1:0] frame_beats;  // beats written of the frame being built
+  logic        [FIFO_CNT_W-1:0] ready_beats;  // beats of whole frames not yet read
+  logic                         fifo_write;
+  logic                         fifo_read;
+  frame_beat_t                  fifo_rd_data;
+  logic                         read_pending;
+  logic        [ OUT_CNT_W-1:0] out_count;
 
   assign beat_ready = fifo_count < FIFO_CNT_W'(FRAME_FIFO_DEPTH);
   assign fifo_write = beat_valid;
@@ -415,16 +428,16 @@ module hfh_ul_packetizer
                      && ((out_count + OUT_CNT_W'(read_pending)) < OUT_CNT_W'(OUT_DEPTH));
 
   hfh_ram_1r1w #(
-    .WIDTH ($bits(frame_beat_t)),
-    .DEPTH (FRAME_FIFO_DEPTH)
+      .WIDTH($bits(frame_beat_t)),
+      .DEPTH(FRAME_FIFO_DEPTH)
   ) u_frame_fifo (
-    .clk     (clk),
-    .rd_req  (fifo_read),
-    .rd_addr (fifo_rd_ptr),
-    .rd_data (fifo_rd_data),
-    .wr_req  (fifo_write),
-    .wr_addr (fifo_wr_ptr),
-    .wr_data ({beat_data, beat_nbytes, beat_last})
+      .clk    (clk),
+      .rd_req (fifo_read),
+      .rd_addr(fifo_rd_ptr),
+      .rd_data(fifo_rd_data),
+      .wr_req (fifo_write),
+      .wr_addr(fifo_wr_ptr),
+      .wr_data({beat_data, beat_nbytes, beat_last})
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,7 +463,7 @@ module hfh_ul_packetizer
       if (fifo_read) begin
         fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
       end
-      fifo_count   <= fifo_count + FIFO_CNT_W'(fifo_write) - FIFO_CNT_W'(fifo_read);
+      fifo_count <= fifo_count + FIFO_CNT_W'(fifo_write) - FIFO_CNT_W'(fifo_read);
       ready_beats  <= ready_beats - FIFO_CNT_W'(fifo_read)
                       + ((fifo_write && beat_last) ? frame_beats + 1'b1 : '0);
       read_pending <= fifo_read;
@@ -458,17 +471,17 @@ module hfh_ul_packetizer
   end
 
   // OUTPUT BUFFER
-  frame_beat_t          out_mem    [OUT_DEPTH];
-  logic [1:0]           out_wr_ptr;
-  logic [1:0]           out_rd_ptr;
-  logic                 out_pop;
-  frame_beat_t          out_head;
+  frame_beat_t       out_mem    [OUT_DEPTH];
+  logic        [1:0] out_wr_ptr;
+  logic        [1:0] out_rd_ptr;
+  logic              out_pop;
+  frame_beat_t       out_head;
 
   assign out_head = out_mem[out_rd_ptr];
   assign hfh_mac_tx_tvalid = (out_count != '0);
   assign hfh_mac_tx_tdata = out_head.data;
   assign hfh_mac_tx_tkeep = (out_head.nbytes >= 6'd32) ? '1
-                                                       : ((AXIS_KEEP_W'(1) << out_head.nbytes) - 1'b1);
+                                                       : ((AXIS_KEEP_W'(1'b1) << out_head.nbytes) - AXIS_KEEP_W'(1'b1));
   assign hfh_mac_tx_tlast = out_head.last;
   assign out_pop = hfh_mac_tx_tvalid && mac_hfh_tx_tready;
 

@@ -2,42 +2,42 @@
 module hfh_ul_packetizer_realign
   import hfh_pkg::*;
 #(
-  parameter int unsigned CHUNK_BYTES = 64,
-  localparam int unsigned CHUNK_CNT_W = $clog2(CHUNK_BYTES + 1),
-  localparam int unsigned BEAT_CNT_W = 6
+    parameter  int unsigned CHUNK_BYTES = 64,
+    localparam int unsigned CHUNK_CNT_W = unsigned'($clog2(CHUNK_BYTES + 1)),
+    localparam int unsigned BEAT_CNT_W  = 6
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // CHUNKS, BYTES 0 TO COUNT-1 FROM BIT 0
-  input  logic                   bld_rea_chunk_valid,
-  output logic                   rea_bld_chunk_ready,
-  input  logic [8*CHUNK_BYTES-1:0] bld_rea_chunk_data,
-  input  logic [CHUNK_CNT_W-1:0] bld_rea_chunk_count,
-  input  logic                   bld_rea_chunk_end,   // last chunk of a frame
+    // CHUNKS, BYTES 0 TO COUNT-1 FROM BIT 0
+    input  logic                     bld_rea_chunk_valid,
+    output logic                     rea_bld_chunk_ready,
+    input  logic [8*CHUNK_BYTES-1:0] bld_rea_chunk_data,
+    input  logic [  CHUNK_CNT_W-1:0] bld_rea_chunk_count,
+    input  logic                     bld_rea_chunk_end,    // last chunk of a frame
 
-  // BEATS
-  output logic                   rea_fifo_beat_valid,
-  input  logic                   fifo_rea_beat_ready,
-  output logic [AXIS_W-1:0]      rea_fifo_beat_data,
-  output logic [BEAT_CNT_W-1:0]  rea_fifo_beat_nbytes,
-  output logic                   rea_fifo_beat_last,
+    // BEATS
+    output logic                  rea_fifo_beat_valid,
+    input  logic                  fifo_rea_beat_ready,
+    output logic [    AXIS_W-1:0] rea_fifo_beat_data,
+    output logic [BEAT_CNT_W-1:0] rea_fifo_beat_nbytes,
+    output logic                  rea_fifo_beat_last,
 
-  output logic                   rea_bld_empty
+    output logic rea_bld_empty
 );
 
   localparam int unsigned ACC_BYTES = CHUNK_BYTES + AXIS_BYTES;
-  localparam int unsigned FILL_W = $clog2(ACC_BYTES + 1);
+  localparam int unsigned FILL_W = unsigned'($clog2(ACC_BYTES + 1));
 
   // ACCUMULATOR
   // Bytes above fill are kept at zero, so padding chunks only need a count.
   logic [8*ACC_BYTES-1:0] acc;
-  logic [FILL_W-1:0]      fill;
+  logic [     FILL_W-1:0] fill;
   logic                   ending;  // acc holds the end of a frame
   logic                   emit_full;
   logic                   emit;
-  logic [FILL_W-1:0]      remaining;
+  logic [     FILL_W-1:0] remaining;
   logic [8*ACC_BYTES-1:0] acc_kept;
   logic                   accept;
 
@@ -68,7 +68,7 @@ module hfh_ul_packetizer_realign
     end else if (emit || accept) begin
       if (accept) begin
         acc    <= acc_kept | ((8 * ACC_BYTES)'(bld_rea_chunk_data) << {remaining, 3'b000});
-        fill   <= remaining + FILL_W'(bld_rea_chunk_count);
+        fill   <= remaining + bld_rea_chunk_count;
         ending <= bld_rea_chunk_end;
       end else begin
         acc    <= acc_kept;

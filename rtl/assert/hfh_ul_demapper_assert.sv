@@ -2,45 +2,49 @@
 module hfh_ul_demapper_assert
   import hfh_pkg::*;
 #(
-  parameter int unsigned MSG_ENTRIES = 16,
-  parameter int unsigned RSP_DEPTH = 8,
-  localparam int unsigned NUM_LANES = 2,
-  localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH) + 1,
-  localparam int unsigned PTR_W = $clog2(MSG_ENTRIES) + 1
+    parameter int unsigned MSG_ENTRIES = 16,
+    parameter int unsigned RSP_DEPTH = 8,
+    localparam int unsigned NUM_LANES = 2,
+    localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH) + 1,
+    localparam int unsigned PTR_W = $clog2(MSG_ENTRIES) + 1
 ) (
-  input logic                                clk,
-  input logic                                rst_n,
-  input logic                                regs_ul_clear,
-  input logic                                sch_dm_pick_valid,
-  input logic                                dm_sch_pick_ready,
-  input hfh_ul_pick_t                        sch_dm_pick,
-  input logic           [NUM_LANES-1:0]      dm_pb_rd_valid,
-  input logic           [NUM_LANES-1:0]      pb_dm_rd_ready,
-  input hfh_pool_addr_t [NUM_LANES-1:0]      dm_pb_rd_addr,
-  input logic           [NUM_LANES-1:0]      pb_dm_rd_rsp_valid,
-  input logic                                dm_pk_desc_valid,
-  input logic                                pk_dm_desc_ready,
-  input hfh_ul_pick_t                        dm_pk_desc,
-  input logic                                dm_pk_data_valid,
-  input logic                                pk_dm_data_ready,
-  input hfh_msg_beat_t                       dm_pk_data,
-  input logic           [PTR_W-1:0]          held,
-  input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_rsp_count,
-  input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_wait_count,
-  input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_reserved,
-  input logic           [NUM_LANES-1:0][RSP_CNT_W:0]   lane_in_flight,
-  input logic           [9:0]                appender_fill
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           regs_ul_clear,
+    input logic                                           sch_dm_pick_valid,
+    input logic                                           dm_sch_pick_ready,
+    input logic           [MSG_BYTE_W-1:0]                pick_data_bytes,
+    input logic           [ NUM_LANES-1:0]                dm_pb_rd_valid,
+    input logic           [ NUM_LANES-1:0]                pb_dm_rd_ready,
+    input hfh_pool_addr_t [ NUM_LANES-1:0]                dm_pb_rd_addr,
+    input logic           [ NUM_LANES-1:0]                pb_dm_rd_rsp_valid,
+    input logic                                           dm_pk_desc_valid,
+    input logic                                           pk_dm_desc_ready,
+    input hfh_ul_pick_t                                   dm_pk_desc,
+    input logic                                           dm_pk_data_valid,
+    input logic                                           pk_dm_data_ready,
+    input hfh_msg_beat_t                                  dm_pk_data,
+    input logic           [     PTR_W-1:0]                held,
+    input logic           [ NUM_LANES-1:0][RSP_CNT_W-1:0] lane_rsp_count,
+    input logic           [ NUM_LANES-1:0][RSP_CNT_W-1:0] lane_wait_count,
+    input logic           [ NUM_LANES-1:0][RSP_CNT_W-1:0] lane_reserved,
+    input logic           [ NUM_LANES-1:0][  RSP_CNT_W:0] lane_in_flight,
+    input logic           [           9:0]                appender_fill
 );
 
   // HANDSHAKES
   a_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
-    dm_pk_desc_valid && !pk_dm_desc_ready |=> dm_pk_desc_valid && $stable(dm_pk_desc))
+    dm_pk_desc_valid && !pk_dm_desc_ready |=> dm_pk_desc_valid && $stable(
+      dm_pk_desc
+  ))
   else $error("descriptor withdrawn or changed before it was taken");
 
   a_data_hold :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
-    dm_pk_data_valid && !pk_dm_data_ready |=> dm_pk_data_valid && $stable(dm_pk_data))
+    dm_pk_data_valid && !pk_dm_data_ready |=> dm_pk_data_valid && $stable(
+      dm_pk_data
+  ))
   else $error("data beat withdrawn or changed before it was taken");
 
   a_beat_size :
@@ -50,8 +54,7 @@ module hfh_ul_demapper_assert
   else $error("beat size outside 1 to 32 or short before the last beat");
 
   a_table_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    held <= PTR_W'(MSG_ENTRIES))
+  assert property (@(posedge clk) disable iff (!rst_n) held <= PTR_W'(MSG_ENTRIES))
   else $error("message table overflow");
 
   a_pick_taken_when_held :
@@ -63,7 +66,9 @@ module hfh_ul_demapper_assert
     a_read_hold :
     assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
       dm_pb_rd_valid[lane] && !pb_dm_rd_ready[lane] |=> dm_pb_rd_valid[lane]
-                                                        && $stable(dm_pb_rd_addr[lane]))
+                                                        && $stable(
+        dm_pb_rd_addr[lane]
+    ))
     else $error("pool read withdrawn or changed before it was taken");
 
     a_rsp_expected :
@@ -80,8 +85,7 @@ module hfh_ul_demapper_assert
   end
 
   a_appender_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    appender_fill <= 10'd768)
+  assert property (@(posedge clk) disable iff (!rst_n) appender_fill <= 10'd768)
   else $error("appender accumulator overflow");
 
   // DATA LENGTH
@@ -90,9 +94,9 @@ module hfh_ul_demapper_assert
   localparam int unsigned RECORD_DEPTH = 64;
   localparam int unsigned RECORD_W = $clog2(RECORD_DEPTH) + 1;
 
-  logic [MSG_BYTE_W-1:0] expect_bytes [RECORD_DEPTH];
-  logic [RECORD_W-1:0]   expect_wr;
-  logic [RECORD_W-1:0]   expect_rd;
+  logic [MSG_BYTE_W-1:0] expect_bytes[RECORD_DEPTH];
+  logic [  RECORD_W-1:0] expect_wr;
+  logic [  RECORD_W-1:0] expect_rd;
   logic [MSG_BYTE_W-1:0] seen_bytes;
   logic [MSG_BYTE_W-1:0] seen_total;
 
@@ -109,7 +113,7 @@ module hfh_ul_demapper_assert
       seen_bytes <= '0;
     end else begin
       if (sch_dm_pick_valid && dm_sch_pick_ready) begin
-        expect_bytes[expect_wr[RECORD_W-2:0]] <= sch_dm_pick.data_bytes;
+        expect_bytes[expect_wr[RECORD_W-2:0]] <= pick_data_bytes;
         expect_wr <= expect_wr + 1'b1;
       end
       if (dm_pk_data_valid && pk_dm_data_ready) begin
@@ -129,35 +133,35 @@ module hfh_ul_demapper_assert
 
   a_record_room :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
-    RECORD_W'(expect_wr - expect_rd) <= RECORD_W'(RECORD_DEPTH))
+    (expect_wr - expect_rd) <= RECORD_W'(RECORD_DEPTH))
   else $error("length record of the checker overflowed");
 
 endmodule
 
 bind hfh_ul_demapper hfh_ul_demapper_assert #(
-  .MSG_ENTRIES (MSG_ENTRIES),
-  .RSP_DEPTH   (RSP_DEPTH)
+    .MSG_ENTRIES(MSG_ENTRIES),
+    .RSP_DEPTH  (RSP_DEPTH)
 ) u_assert (
-  .clk                (clk),
-  .rst_n              (rst_n),
-  .regs_ul_clear      (regs_ul_clear),
-  .sch_dm_pick_valid  (sch_dm_pick_valid),
-  .dm_sch_pick_ready  (dm_sch_pick_ready),
-  .sch_dm_pick        (sch_dm_pick),
-  .dm_pb_rd_valid     (dm_pb_rd_valid),
-  .pb_dm_rd_ready     (pb_dm_rd_ready),
-  .dm_pb_rd_addr      (dm_pb_rd_addr),
-  .pb_dm_rd_rsp_valid (pb_dm_rd_rsp_valid),
-  .dm_pk_desc_valid   (dm_pk_desc_valid),
-  .pk_dm_desc_ready   (pk_dm_desc_ready),
-  .dm_pk_desc         (dm_pk_desc),
-  .dm_pk_data_valid   (dm_pk_data_valid),
-  .pk_dm_data_ready   (pk_dm_data_ready),
-  .dm_pk_data         (dm_pk_data),
-  .held               (held),
-  .lane_rsp_count     ({g_lane[1].u_lane.rsp_count, g_lane[0].u_lane.rsp_count}),
-  .lane_wait_count    ({g_lane[1].u_lane.wait_count, g_lane[0].u_lane.wait_count}),
-  .lane_reserved      ({g_lane[1].u_lane.reserved_rows, g_lane[0].u_lane.reserved_rows}),
-  .lane_in_flight     ({g_lane[1].u_lane.in_flight, g_lane[0].u_lane.in_flight}),
-  .appender_fill      (u_appender.fill)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs_ul_clear     (regs_ul_clear),
+    .sch_dm_pick_valid (sch_dm_pick_valid),
+    .dm_sch_pick_ready (dm_sch_pick_ready),
+    .pick_data_bytes   (sch_dm_pick.data_bytes),
+    .dm_pb_rd_valid    (dm_pb_rd_valid),
+    .pb_dm_rd_ready    (pb_dm_rd_ready),
+    .dm_pb_rd_addr     (dm_pb_rd_addr),
+    .pb_dm_rd_rsp_valid(pb_dm_rd_rsp_valid),
+    .dm_pk_desc_valid  (dm_pk_desc_valid),
+    .pk_dm_desc_ready  (pk_dm_desc_ready),
+    .dm_pk_desc        (dm_pk_desc),
+    .dm_pk_data_valid  (dm_pk_data_valid),
+    .pk_dm_data_ready  (pk_dm_data_ready),
+    .dm_pk_data        (dm_pk_data),
+    .held              (held),
+    .lane_rsp_count    ({g_lane[1].u_lane.rsp_count, g_lane[0].u_lane.rsp_count}),
+    .lane_wait_count   ({g_lane[1].u_lane.wait_count, g_lane[0].u_lane.wait_count}),
+    .lane_reserved     ({g_lane[1].u_lane.reserved_rows, g_lane[0].u_lane.reserved_rows}),
+    .lane_in_flight    ({g_lane[1].u_lane.in_flight, g_lane[0].u_lane.in_flight}),
+    .appender_fill     (u_appender.fill)
 );

@@ -2,44 +2,48 @@
 module hfh_ul_packetizer_assert
   import hfh_pkg::*;
 #(
-  parameter int unsigned FRAME_FIFO_DEPTH = 512,
-  parameter int unsigned DESC_DEPTH = 4,
-  localparam int unsigned FIFO_CNT_W = $clog2(FRAME_FIFO_DEPTH) + 1,
-  localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1,
-  localparam int unsigned LEN_W = MSG_BYTE_W + 1
+    parameter int unsigned FRAME_FIFO_DEPTH = 512,
+    parameter int unsigned DESC_DEPTH = 4,
+    localparam int unsigned FIFO_CNT_W = $clog2(FRAME_FIFO_DEPTH) + 1,
+    localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1,
+    localparam int unsigned LEN_W = MSG_BYTE_W + 1
 ) (
-  input logic                   clk,
-  input logic                   rst_n,
-  input logic                   regs_ul_clear,
-  input hfh_eth_cfg_t           regs_eth_cfg,
-  input logic                   dm_pk_desc_valid,
-  input logic                   pk_dm_desc_ready,
-  input logic                   dm_pk_data_valid,
-  input logic                   pk_dm_data_ready,
-  input hfh_msg_beat_t          dm_pk_data,
-  input logic                   hfh_mac_tx_tvalid,
-  input logic                   mac_hfh_tx_tready,
-  input logic [AXIS_W-1:0]      hfh_mac_tx_tdata,
-  input logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
-  input logic                   hfh_mac_tx_tlast,
-  input logic                   pk_regs_idle,
-  input logic [DESC_CNT_W-1:0]  desc_count,
-  input logic                   header_step,
-  input logic [FIFO_CNT_W-1:0]  fifo_count,
-  input logic [FIFO_CNT_W-1:0]  frame_beats,
-  input logic [6:0]             frame_msgs,
-  input logic [LEN_W-1:0]       frame_len,
-  input logic [1:0]             bld_state,
-  input logic [6:0]             realign_fill
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   regs_ul_clear,
+    input logic [FRAME_LEN_W-1:0] max_data_field,
+    input logic                   dm_pk_desc_valid,
+    input logic                   pk_dm_desc_ready,
+    input logic                   dm_pk_data_valid,
+    input logic                   pk_dm_data_ready,
+    input logic [            5:0] data_nbytes,
+    input logic                   hfh_mac_tx_tvalid,
+    input logic                   mac_hfh_tx_tready,
+    input logic [     AXIS_W-1:0] hfh_mac_tx_tdata,
+    input logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
+    input logic                   hfh_mac_tx_tlast,
+    input logic                   pk_regs_idle,
+    input logic [ DESC_CNT_W-1:0] desc_count,
+    input logic                   header_step,
+    input logic [ FIFO_CNT_W-1:0] fifo_count,
+    input logic [ FIFO_CNT_W-1:0] frame_beats,
+    input logic [            6:0] frame_msgs,
+    input logic [      LEN_W-1:0] frame_len,
+    input logic [            1:0] bld_state,
+    input logic [            6:0] realign_fill
 );
 
   // AXI4-STREAM
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     hfh_mac_tx_tvalid && !mac_hfh_tx_tready |=> hfh_mac_tx_tvalid
-                                                && $stable(hfh_mac_tx_tdata)
-                                                && $stable(hfh_mac_tx_tkeep)
-                                                && $stable(hfh_mac_tx_tlast))
+                                                && $stable(
+      hfh_mac_tx_tdata
+  ) && $stable(
+      hfh_mac_tx_tkeep
+  ) && $stable(
+      hfh_mac_tx_tlast
+  ))
   else $error("beat withdrawn or changed while tready was low");
 
   a_tx_no_bubble :
@@ -59,14 +63,12 @@ module hfh_ul_packetizer_assert
   else $error("tkeep not contiguous from bit 0");
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pk_regs_idle |-> !hfh_mac_tx_tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) pk_regs_idle |-> !hfh_mac_tx_tvalid)
   else $error("idle while a beat is offered");
 
   // INPUTS
   a_desc_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    desc_count <= DESC_CNT_W'(DESC_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= DESC_CNT_W'(DESC_DEPTH))
   else $error("descriptor FIFO overflow");
 
   a_data_after_desc :
@@ -86,23 +88,21 @@ module hfh_ul_packetizer_assert
   else $error("frame FIFO overflow or a frame larger than the FIFO");
 
   a_msg_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    frame_msgs <= 7'(MAX_MSGS_PER_FRAME))
+  assert property (@(posedge clk) disable iff (!rst_n) frame_msgs <= 7'(MAX_MSGS_PER_FRAME))
   else $error("more than 64 messages in a frame");
 
   a_length_limit :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
-    (bld_state != 2'd0) && (frame_msgs > 7'd1) |-> frame_len <= LEN_W'(regs_eth_cfg.max_data_field))
+    (bld_state != 2'd0) && (frame_msgs > 7'd1) |-> frame_len <= LEN_W'(max_data_field))
   else $error("chained frame over the maximum data field");
 
   a_realign_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    realign_fill <= 7'd96)
+  assert property (@(posedge clk) disable iff (!rst_n) realign_fill <= 7'd96)
   else $error("realigner overflow");
 
   a_beat_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dm_pk_data_valid && pk_dm_data_ready |-> (dm_pk_data.nbytes != '0) && (dm_pk_data.nbytes <= 6'd32))
+    dm_pk_data_valid && pk_dm_data_ready |-> (data_nbytes != '0) && (data_nbytes <= 6'd32))
   else $error("data beat size outside 1 to 32");
 
   // A descriptor handshake with nothing to hold it would be lost
@@ -113,30 +113,30 @@ module hfh_ul_packetizer_assert
 endmodule
 
 bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
-  .FRAME_FIFO_DEPTH (FRAME_FIFO_DEPTH),
-  .DESC_DEPTH       (DESC_DEPTH)
+    .FRAME_FIFO_DEPTH(FRAME_FIFO_DEPTH),
+    .DESC_DEPTH      (DESC_DEPTH)
 ) u_assert (
-  .clk               (clk),
-  .rst_n             (rst_n),
-  .regs_ul_clear     (regs_ul_clear),
-  .regs_eth_cfg      (regs_eth_cfg),
-  .dm_pk_desc_valid  (dm_pk_desc_valid),
-  .pk_dm_desc_ready  (pk_dm_desc_ready),
-  .dm_pk_data_valid  (dm_pk_data_valid),
-  .pk_dm_data_ready  (pk_dm_data_ready),
-  .dm_pk_data        (dm_pk_data),
-  .hfh_mac_tx_tvalid (hfh_mac_tx_tvalid),
-  .mac_hfh_tx_tready (mac_hfh_tx_tready),
-  .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
-  .hfh_mac_tx_tkeep  (hfh_mac_tx_tkeep),
-  .hfh_mac_tx_tlast  (hfh_mac_tx_tlast),
-  .pk_regs_idle      (pk_regs_idle),
-  .desc_count        (desc_count),
-  .header_step       (header_step),
-  .fifo_count        (fifo_count),
-  .frame_beats       (frame_beats),
-  .frame_msgs        (frame_msgs),
-  .frame_len         (frame_len),
-  .bld_state         (bld_state),
-  .realign_fill      (u_realign.fill)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_ul_clear    (regs_ul_clear),
+    .max_data_field   (regs_eth_cfg.max_data_field),
+    .dm_pk_desc_valid (dm_pk_desc_valid),
+    .pk_dm_desc_ready (pk_dm_desc_ready),
+    .dm_pk_data_valid (dm_pk_data_valid),
+    .pk_dm_data_ready (pk_dm_data_ready),
+    .data_nbytes      (dm_pk_data.nbytes),
+    .hfh_mac_tx_tvalid(hfh_mac_tx_tvalid),
+    .mac_hfh_tx_tready(mac_hfh_tx_tready),
+    .hfh_mac_tx_tdata (hfh_mac_tx_tdata),
+    .hfh_mac_tx_tkeep (hfh_mac_tx_tkeep),
+    .hfh_mac_tx_tlast (hfh_mac_tx_tlast),
+    .pk_regs_idle     (pk_regs_idle),
+    .desc_count       (desc_count),
+    .header_step      (header_step),
+    .fifo_count       (fifo_count),
+    .frame_beats      (frame_beats),
+    .frame_msgs       (frame_msgs),
+    .frame_len        (frame_len),
+    .bld_state        (bld_state),
+    .realign_fill     (u_realign.fill)
 );
