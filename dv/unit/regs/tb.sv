@@ -1,0 +1,1417 @@
+module tb;
+  import hfh_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned NUM_FLOW_EVT = 8;
+  localparam int unsigned NUM_GLOBAL_EVT = 10;
+  localparam int unsigned HISTORY = 128;
+  localparam int unsigned READ_LAG = 100;  // bound on event-to-count delay
+  localparam int unsigned CNT_ENTRIES = NUM_FLOWS * NUM_FLOW_CNT;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DUT SIGNALS
+  logic                                         psel = 1'b0;
+  logic                                         penable = 1'b0;
+  logic                                         pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0]                        paddr = '0;
+  logic [APB_DATA_W-1:0]                        pwdata = '0;
+  logic [APB_DATA_W-1:0]                        prdata;
+  logic                                         pready;
+  logic                                         pslverr;
+  logic                                         irq;
+  hfh_eth_cfg_t                                 eth_cfg;
+  hfh_port_cfg_t    [NUM_PORTS-1:0]             port_cfg;
+  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]             ul_flow_cfg;
+  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]             dl_flow_cfg;
+  logic             [1:0][NUM_FLOWS-1:0]        ul_flow_mapped;
+  logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] ul_flow_offset;
+  hfh_table_sel_t   [NUM_PORTS-1:0]             ul_table_sel;
+  hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]    dl_table;
+  hfh_table_range_t [1:0][NUM_PORTS-1:0]        dl_range;
+  hfh_table_sel_t   [NUM_PORTS-1:0]             dl_table_sel;
+  logic                                         ul_stop;
+  logic                                         ul_clear;
+  logic                                         dl_clear;
+  logic                                         pk_idle = 1'b0;
+  logic                                         pb_busy = 1'b0;
+  logic             [NUM_FLOWS-1:0]             pb_flow_busy = '0;
+  logic             [PAGE_W:0]                  pb_free_pages = 11'd889;
+  logic             [NUM_PORTS-1:0]             fr_rf_start = '0;
+  logic             [NUM_PORTS-1:0][RFN_W-1:0]  fr_rfn = '0;
+  logic             [NUM_PORTS-1:0]             fr_in_sync = '0;
+  hfh_port_time_t   [NUM_PORTS-1:0]             tx_time = '0;
+  hfh_flow_evt_t    [NUM_FLOW_EVT-1:0]          flow_evt = '0;
+  hfh_global_evt_t  [NUM_GLOBAL_EVT-1:0]        global_evt = '0;
+
+  hfh_regs dut (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .apb_hfh_psel        (psel),
+    .apb_hfh_penable     (penable),
+    .apb_hfh_pwrite      (pwrite),
+    .apb_hfh_paddr       (paddr),
+    .apb_hfh_pwdata      (pwdata),
+    .hfh_apb_prdata      (prdata),
+    .hfh_apb_pready      (pready),
+    .hfh_apb_pslverr     (pslverr),
+    .hfh_irq             (irq),
+    .regs_eth_cfg        (eth_cfg),
+    .regs_port_cfg       (port_cfg),
+    .regs_ul_flow_cfg    (ul_flow_cfg),
+    .regs_dl_flow_cfg    (dl_flow_cfg),
+    .regs_ul_flow_mapped (ul_flow_mapped),
+    .regs_ul_flow_offset (ul_flow_offset),
+    .regs_ul_table_sel   (ul_table_sel),
+    .regs_dl_table       (dl_table),
+    .regs_dl_range       (dl_range),
+    .regs_dl_table_sel   (dl_table_sel),
+    .regs_ul_stop        (ul_stop),
+    .regs_ul_clear       (ul_clear),
+    .regs_dl_clear       (dl_clear),
+    .pk_regs_idle        (pk_idle),
+    .pb_regs_busy        (pb_busy),
+    .pb_regs_flow_busy   (pb_flow_busy),
+    .pb_regs_free_pages  (pb_free_pages),
+    .fr_regs_rf_start    (fr_rf_start),
+    .fr_regs_rfn         (fr_rfn),
+    .fr_regs_in_sync     (fr_in_sync),
+    .tim_tx_port_time    (tx_time),
+    .flow_evt            (flow_evt),
+    .global_evt          (global_evt)
+  );
+
+  // TEST STATE
+  string       test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, text);
+  endtask
+
+  task automatic expect_eq(input string what, input longint seen, input longint expected);
+    if (seen != expected) begin
+      fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, seen, expected));
+    end
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // REGISTER HEADER
+  // Addresses and fields come only from the C header, so any drift between it and the RTL fails.
+  int unsigned header [string];
+
+  task automatic load_header();
+    int    fd;
+    string path;
+    string line;
+    string name;
+    string value;
+    int unsigned number;
+
+    fd = 0;
+    path = "sw/hfh_regs.h";
+    for (int up = 0; up < 12 && fd == 0; up++) begin
+      fd = $fopen(path, "r");
+      if (fd == 0) path = {"../", path};
+    end
+    if (fd == 0) begin
+      fail("cannot find sw/hfh_regs.h");
+      return;
+    end
+    while (!$feof(fd)) begin
+      void'($fgets(line, fd));
+      if ($sscanf(line, "#define %s %s", name, value) != 2) continue;
+      if (value.len() < 2 || value[0] < "0" || value[0] > "9") continue;
+      if (value[value.len()-1] == "u") value = value.substr(0, value.len() - 2);
+      if (value.len() > 2 && value[1] == "x") begin
+        void'($sscanf(value.substr(2, value.len() - 1), "%h", number));
+      end else begin
+        void'($sscanf(value, "%d", number));
+      end
+      header[name] = number;
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic int unsigned h(input string name);
+    if (!header.exists(name)) begin
+      errors++;
+      $display("ERROR: header lacks %s", name);
+      return 0;
+    end
+    return header[name];
+  endfunction
+
+  function automatic logic [15:0] port_reg(input int port, input string offset);
+    return 16'(h("HFH_PORT_BASE") + h("HFH_PORT_STRIDE") * port + h(offset));
+  endfunction
+
+  function automatic logic [15:0] flow_reg(input bit downlink, input int flow, input string offset);
+    return 16'(h(downlink ? "HFH_DL_FLOW_BASE" : "HFH_UL_FLOW_BASE")
+               + h("HFH_FLOW_STRIDE") * flow + h(offset));
+  endfunction
+
+  function automatic logic [15:0] entry_reg(input bit downlink, input int copy, input int index);
+    return 16'(h(downlink ? "HFH_DL_TABLE_BASE" : "HFH_UL_TABLE_BASE")
+               + h("HFH_TABLE_COPY_STRIDE") * copy + h("HFH_TABLE_ENTRY_OFFSET") + 4 * index);
+  endfunction
+
+  function automatic logic [15:0] range_reg(input bit downlink, input int copy, input int port);
+    return 16'(h(downlink ? "HFH_DL_TABLE_BASE" : "HFH_UL_TABLE_BASE")
+               + h("HFH_TABLE_COPY_STRIDE") * copy + h("HFH_TABLE_RANGE_OFFSET") + 4 * port);
+  endfunction
+
+  function automatic logic [15:0] flow_cnt_reg(input int flow, input int id);
+    return 16'(h("HFH_FLOW_CNT_BASE") + h("HFH_FLOW_CNT_STRIDE") * flow + 4 * id);
+  endfunction
+
+  function automatic logic [15:0] global_cnt_reg(input int id);
+    return 16'(h("HFH_GLOBAL_CNT_BASE") + 4 * id);
+  endfunction
+
+  function automatic int unsigned field(input int unsigned value, input string name);
+    return (value & h({name, "_MASK"})) >> h({name, "_SHIFT"});
+  endfunction
+
+  function automatic int unsigned place(input int unsigned value, input string name);
+    return (value << h({name, "_SHIFT"})) & h({name, "_MASK"});
+  endfunction
+
+  // APB DRIVER
+  int clear_cycle = -1;
+  int unsigned last_access = 0;  // first access cycle of the latest transfer
+
+  // One driver process serves every transfer, which keeps the inlined call sites small.
+  bit          request_write;
+  logic [15:0] request_addr;
+  logic [31:0] request_wdata;
+  logic [31:0] response_data;
+  bit          response_error;
+  event        request_event;
+  event        response_event;
+
+  initial begin
+    forever begin
+      int unsigned waits;
+      @(request_event);
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = request_write;
+      paddr   = request_addr;
+      pwdata  = request_wdata;
+      @(negedge clk);
+      penable = 1'b1;
+      last_access = cycle;
+      if (request_write && request_addr == 16'(h("HFH_CTRL"))
+          && (request_wdata & h("HFH_CTRL_CNT_CLEAR_MASK")) != 0) begin
+        clear_cycle = int'(cycle);
+      end
+      waits = 0;
+      do begin
+        @(posedge clk);
+        waits++;
+        if (waits > 1000) begin
+          fail($sformatf("no PREADY for address 0x%04h", request_addr));
+          break;
+        end
+      end while (!pready);
+      response_data  = prdata;
+      response_error = pslverr;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      ->response_event;
+    end
+  end
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit error);
+    request_write = write;
+    request_addr  = addr;
+    request_wdata = wdata;
+    ->request_event;
+    @(response_event);
+    rdata = response_data;
+    error = response_error;
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] data,
+                           input bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    bit          error;
+    apb(1'b1, addr, data, rdata, error);
+    if (error != expect_error) begin
+      fail($sformatf("write 0x%08h to 0x%04h: PSLVERR %0d, expected %0d", data, addr, error,
+                     expect_error));
+    end
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output logic [31:0] data,
+                          input bit expect_error = 1'b0);
+    bit error;
+    apb(1'b0, addr, '0, data, error);
+    if (error != expect_error) begin
+      fail($sformatf("read of 0x%04h: PSLVERR %0d, expected %0d", addr, error, expect_error));
+    end
+  endtask
+
+  task automatic check_reg(input string what, input logic [15:0] addr, input logic [31:0] expected,
+                           input logic [31:0] mask = '1);
+    logic [31:0] data;
+    read_reg(addr, data);
+    expect_eq($sformatf("%s (0x%04h)", what, addr), data & mask, expected & mask);
+  endtask
+
+  // EVENT SOURCES AND COUNTER MODEL
+  bit          events_on = 1'b0;
+  int unsigned event_percent = 30;
+  int unsigned flow_model [CNT_ENTRIES];
+  int unsigned global_model [NUM_GLOBAL_CNT];
+  int unsigned flow_history [HISTORY][CNT_ENTRIES];
+  int          last_clear = -1000;
+  bit          ul_flow_seen;
+  bit          dl_flow_seen;
+  bit [NUM_GLOBAL_CNT-1:0] global_seen_model;
+
+  function automatic int cnt_index(input int flow, input int id);
+    return flow * NUM_FLOW_CNT + id;
+  endfunction
+
+  bit events_driven = 1'b0;
+
+  always @(negedge clk) begin
+    if (events_on) begin
+      events_driven = 1'b1;
+      for (int source = 0; source < NUM_FLOW_EVT; source++) begin
+        flow_evt[source].valid = ($urandom_range(99) < event_percent);
+        flow_evt[source].id    = hfh_flow_cnt_e'($urandom_range(NUM_FLOW_CNT - 1));
+        flow_evt[source].flow  = FLOW_W'($urandom_range(NUM_FLOWS - 1));
+      end
+      for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
+        global_evt[source].valid = ($urandom_range(99) < event_percent / 3);
+        global_evt[source].id    = hfh_global_cnt_e'($urandom_range(NUM_GLOBAL_CNT - 1));
+      end
+    end else if (events_driven) begin
+      events_driven = 1'b0;
+      flow_evt      = '0;
+      global_evt    = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flow_model   <= '{default: 0};
+      global_model <= '{default: 0};
+    end else if (int'(cycle) == clear_cycle) begin
+      flow_model   <= '{default: 0};
+      global_model <= '{default: 0};
+      last_clear   <= int'(cycle);
+    end else begin
+      for (int source = 0; source < NUM_FLOW_EVT; source++) begin
+        if (flow_evt[source].valid) begin
+          flow_model[cnt_index(flow_evt[source].flow, flow_evt[source].id)]++;
+        end
+      end
+      for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
+        if (global_evt[source].valid) global_model[global_evt[source].id]++;
+      end
+    end
+    if (rst_n) begin
+      for (int source = 0; source < NUM_FLOW_EVT; source++) begin
+        if (flow_evt[source].valid) begin
+          if (flow_evt[source].id inside {CNT_UL_DROPPED, CNT_UL_DEADLINE}) ul_flow_seen = 1'b1;
+          if (flow_evt[source].id inside {[CNT_DL_LATE:CNT_DL_LOST]}) dl_flow_seen = 1'b1;
+        end
+      end
+      for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
+        if (global_evt[source].valid) global_seen_model[global_evt[source].id] = 1'b1;
+      end
+    end
+    flow_history[cycle % HISTORY] = flow_model;
+  end
+
+  // Reads a flow counter and checks it against the model at the access cycle.
+  task automatic check_flow_counter_live(input int flow, input int id);
+    logic [31:0] data;
+    bit          error;
+    int unsigned access;
+    int unsigned upper;
+    int unsigned lower;
+    apb(1'b0, flow_cnt_reg(flow, id), '0, data, error);
+    access = last_access;
+    upper = flow_history[access % HISTORY][cnt_index(flow, id)];
+    lower = (int'(access) - int'(READ_LAG) <= last_clear) ? 0
+          : flow_history[(access - READ_LAG) % HISTORY][cnt_index(flow, id)];
+    if (error || data > upper || data < lower) begin
+      fail($sformatf("flow %0d counter %0d read %0d, expected %0d to %0d (error %0d)", flow, id,
+                     data, lower, upper, error));
+    end
+  endtask
+
+  task automatic check_all_counters();
+    logic [31:0] data;
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      for (int id = 0; id < NUM_FLOW_CNT; id++) begin
+        read_reg(flow_cnt_reg(flow, id), data);
+        expect_eq($sformatf("flow %0d counter %0d", flow, id), data,
+                  flow_model[cnt_index(flow, id)]);
+      end
+    end
+    for (int id = 0; id < NUM_GLOBAL_CNT; id++) begin
+      read_reg(global_cnt_reg(id), data);
+      expect_eq($sformatf("global counter %0d", id), data, global_model[id]);
+    end
+  endtask
+
+  // RESET
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    events_on = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    wait_cycles(4);
+    if (pready !== 1'b0) fail("PREADY high during reset");
+    rst_n = 1'b1;
+    ul_flow_seen = 1'b0;
+    dl_flow_seen = 1'b0;
+    global_seen_model = '0;
+  endtask
+
+  // REGISTER LIST
+  typedef enum int {ACC_RO, ACC_RW, ACC_W1C} access_e;
+
+  typedef struct {
+    string       name;
+    logic [15:0] addr;
+    logic [31:0] reset;
+    logic [31:0] mask;        // bits that read back what was written
+    logic [31:0] pattern;     // legal value with every writable bit set
+    access_e     access;
+  } reg_spec_t;
+
+  reg_spec_t specs [$];
+
+  function automatic void add_spec(input string name, input logic [15:0] addr,
+                                   input logic [31:0] reset, input access_e access,
+                                   input logic [31:0] mask = '0, input logic [31:0] pattern = '1);
+    reg_spec_t spec;
+    spec.name    = name;
+    spec.addr    = addr;
+    spec.reset   = reset;
+    spec.access  = access;
+    spec.mask    = mask;
+    spec.pattern = pattern;
+    specs.push_back(spec);
+  endfunction
+
+  function automatic logic [31:0] flow_format_mask();
+    return h("HFH_FLOW_COMPRESSED_MASK") | h("HFH_FLOW_PORT_MASK") | h("HFH_FLOW_WIDTH_MASK")
+         | h("HFH_FLOW_N_LOG2_MASK") | h("HFH_FLOW_SAMPLES_MASK");
+  endfunction
+
+  function automatic void build_specs();
+    logic [31:0] entry_mask;
+    logic [31:0] range_mask;
+    specs.delete();
+    add_spec("ID", 16'(h("HFH_ID")), h("HFH_ID_VALUE"), ACC_RO);
+    add_spec("CTRL", 16'(h("HFH_CTRL")), 0, ACC_RW,
+             h("HFH_CTRL_UL_RESET_MASK") | h("HFH_CTRL_DL_RESET_MASK"),
+             h("HFH_CTRL_UL_RESET_MASK") | h("HFH_CTRL_DL_RESET_MASK"));
+    add_spec("STATUS", 16'(h("HFH_STATUS")), 0, ACC_RO);
+    add_spec("FREE_PAGES", 16'(h("HFH_FREE_PAGES")), 32'(pb_free_pages), ACC_RO);
+    add_spec("ERR_STATUS", 16'(h("HFH_ERR_STATUS")), 0, ACC_W1C);
+    add_spec("IRQ_MASK", 16'(h("HFH_IRQ_MASK")), h("HFH_IRQ_MASK_RESET"), ACC_RW,
+             h("HFH_ERR_ALL_MASK"));
+    add_spec("TABLE_STATUS", 16'(h("HFH_TABLE_STATUS")), 0, ACC_RO);
+    add_spec("UL_CHECK", 16'(h("HFH_UL_CHECK")), 0, ACC_RO);
+    add_spec("DL_CHECK", 16'(h("HFH_DL_CHECK")), 0, ACC_RO);
+    add_spec("DEST_MAC_LO", 16'(h("HFH_DEST_MAC_LO")), 0, ACC_RW, h("HFH_MAC_LO_MASK"));
+    add_spec("DEST_MAC_HI", 16'(h("HFH_DEST_MAC_HI")), 0, ACC_RW, h("HFH_MAC_HI_MASK"));
+    add_spec("SRC_MAC_LO", 16'(h("HFH_SRC_MAC_LO")), 0, ACC_RW, h("HFH_MAC_LO_MASK"));
+    add_spec("SRC_MAC_HI", 16'(h("HFH_SRC_MAC_HI")), 0, ACC_RW, h("HFH_MAC_HI_MASK"));
+    add_spec("LOCAL_MAC_LO", 16'(h("HFH_LOCAL_MAC_LO")), 0, ACC_RW, h("HFH_MAC_LO_MASK"));
+    add_spec("LOCAL_MAC_HI", 16'(h("HFH_LOCAL_MAC_HI")), 0, ACC_RW, h("HFH_MAC_HI_MASK"));
+    add_spec("VLAN", 16'(h("HFH_VLAN")), 0, ACC_RW,
+             h("HFH_VLAN_TCI_MASK") | h("HFH_VLAN_ENABLE_MASK") | h("HFH_VLAN_RX_CHECK_MASK"));
+    add_spec("ETHERTYPE", 16'(h("HFH_ETHERTYPE")), h("HFH_ETHERTYPE_RESET"), ACC_RW,
+             h("HFH_ETHERTYPE_VALUE_MASK"));
+    add_spec("ECPRI", 16'(h("HFH_ECPRI")), h("HFH_ECPRI_RESET"), ACC_RW,
+             h("HFH_ECPRI_REVISION_MASK") | h("HFH_ECPRI_IQ_TYPE_MASK")
+             | h("HFH_ECPRI_CW_TYPE_MASK"));
+    add_spec("MAX_DATA_FIELD", 16'(h("HFH_MAX_DATA_FIELD")), h("HFH_MAX_DATA_FIELD_RESET"),
+             ACC_RW, h("HFH_MAX_DATA_FIELD_VALUE_MASK"), h("HFH_MAX_DATA_FIELD_MAX"));
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      add_spec($sformatf("PORT_CTRL[%0d]", port), port_reg(port, "HFH_PORT_CTRL_OFFSET"), 0,
+               ACC_RW, h("HFH_PORT_CTRL_ENABLE_MASK") | h("HFH_PORT_CTRL_OPTION_MASK"),
+               ~h("HFH_PORT_CTRL_ENABLE_MASK") & ~h("HFH_PORT_CTRL_OPTION_MASK")
+               | place(h("HFH_PORT_CTRL_OPTION_MAX"), "HFH_PORT_CTRL_OPTION"));
+      add_spec($sformatf("UL_RING[%0d]", port), port_reg(port, "HFH_UL_RING_OFFSET"), 0, ACC_RW,
+               h("HFH_UL_RING_BASE_MASK") | h("HFH_UL_RING_BFS_MASK"));
+      add_spec($sformatf("TX_OFFSET[%0d]", port), port_reg(port, "HFH_TX_OFFSET_OFFSET"), 0,
+               ACC_RW, h("HFH_TX_OFFSET_VALUE_MASK"),
+               ~h("HFH_TX_OFFSET_VALUE_MASK") | h("HFH_TX_OFFSET_MAX"));
+      add_spec($sformatf("SUBCHANNEL2[%0d]", port), port_reg(port, "HFH_SUBCHANNEL2_OFFSET"), 0,
+               ACC_RW, '1);
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      add_spec($sformatf("UL_FLOW[%0d]", flow), flow_reg(0, flow, "HFH_FLOW_FORMAT_OFFSET"), 0,
+               ACC_RW, flow_format_mask(), ~h("HFH_FLOW_ENABLE_MASK"));
+      add_spec($sformatf("UL_BUDGET[%0d]", flow), flow_reg(0, flow, "HFH_UL_BUDGET_OFFSET"), 0,
+               ACC_RW, h("HFH_UL_BUDGET_VALUE_MASK"));
+      add_spec($sformatf("DL_FLOW[%0d]", flow), flow_reg(1, flow, "HFH_FLOW_FORMAT_OFFSET"), 0,
+               ACC_RW, flow_format_mask(), ~h("HFH_FLOW_ENABLE_MASK"));
+      add_spec($sformatf("DL_SLOT[%0d]", flow), flow_reg(1, flow, "HFH_DL_SLOT_OFFSET"), 0,
+               ACC_RW, h("HFH_DL_SLOT_BYTES_MASK"));
+      add_spec($sformatf("DL_MAP[%0d]", flow), flow_reg(1, flow, "HFH_DL_MAP_OFFSET"), 0,
+               ACC_RW, h("HFH_DL_MAP_BASE_MASK") | h("HFH_DL_MAP_SIZE_MASK"));
+      add_spec($sformatf("DL_SEQ[%0d]", flow), flow_reg(1, flow, "HFH_DL_SEQ_OFFSET"), 0,
+               ACC_RW, h("HFH_DL_SEQ_WINDOW_MASK"));
+    end
+    entry_mask = h("HFH_ENTRY_FLOW_MASK") | h("HFH_ENTRY_OFFSET_MASK");
+    range_mask = h("HFH_RANGE_FIRST_MASK") | h("HFH_RANGE_COUNT_MASK") | h("HFH_RANGE_FLEXIBLE_MASK");
+    for (int downlink = 0; downlink < 2; downlink++) begin
+      // Copy A is in use after reset, so only copy B takes writes.
+      for (int index = 0; index < TABLE_ENTRIES; index++) begin
+        add_spec($sformatf("%s_ENTRY[B][%0d]", downlink ? "DL" : "UL", index),
+                 entry_reg(downlink, 1, index), 0, ACC_RW, entry_mask);
+        add_spec($sformatf("%s_ENTRY[A][%0d]", downlink ? "DL" : "UL", index),
+                 entry_reg(downlink, 0, index), 0, ACC_RO);
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        add_spec($sformatf("%s_RANGE[B][%0d]", downlink ? "DL" : "UL", port),
+                 range_reg(downlink, 1, port), 0, ACC_RW, range_mask);
+        add_spec($sformatf("%s_RANGE[A][%0d]", downlink ? "DL" : "UL", port),
+                 range_reg(downlink, 0, port), 0, ACC_RO);
+      end
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow += 9) begin
+      for (int id = 0; id < NUM_FLOW_CNT; id++) begin
+        add_spec($sformatf("FLOW_CNT[%0d][%0d]", flow, id), flow_cnt_reg(flow, id), 0, ACC_RO);
+      end
+    end
+    for (int id = 0; id < NUM_GLOBAL_CNT; id++) begin
+      add_spec($sformatf("GLOBAL_CNT[%0d]", id), global_cnt_reg(id), 0, ACC_RO);
+    end
+  endfunction
+
+  // TESTS
+  task automatic test_reset_values();
+    foreach (specs[i]) check_reg(specs[i].name, specs[i].addr, specs[i].reset);
+    expect_eq("ethertype port", eth_cfg.ethertype, 16'hAEFE);
+    expect_eq("revision port", eth_cfg.revision, 1);
+    expect_eq("IQ type port", eth_cfg.type_iq, 8'h80);
+    expect_eq("CW type port", eth_cfg.type_cw, 8'h81);
+    expect_eq("max data field port", eth_cfg.max_data_field, 1500);
+    expect_eq("irq", irq, 0);
+    expect_eq("ul stop", ul_stop, 0);
+    expect_eq("dl clear", dl_clear, 0);
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] data;
+    foreach (specs[i]) begin
+      unique case (specs[i].access)
+        ACC_RO: begin
+          write_reg(specs[i].addr, 32'hFFFF_FFFF, 1'b1);
+          check_reg({specs[i].name, " after refused write"}, specs[i].addr, specs[i].reset);
+        end
+        ACC_W1C: begin
+          write_reg(specs[i].addr, 32'hFFFF_FFFF);
+          check_reg({specs[i].name, " after W1C"}, specs[i].addr, specs[i].reset);
+        end
+        ACC_RW: begin
+          write_reg(specs[i].addr, specs[i].pattern);
+          check_reg({specs[i].name, " pattern"}, specs[i].addr, specs[i].pattern & specs[i].mask);
+          write_reg(specs[i].addr, specs[i].reset);
+          check_reg({specs[i].name, " restored"}, specs[i].addr, specs[i].reset);
+        end
+      endcase
+    end
+
+    // WO bits read as zero
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
+    check_reg("CTRL after CNT_CLEAR", 16'(h("HFH_CTRL")), 0);
+    read_reg(16'(h("HFH_ID")), data);
+    expect_eq("ID code", field(data, "HFH_ID_CODE"), 16'h4846);
+  endtask
+
+  task automatic test_unmapped();
+    logic [15:0] addresses [$];
+    logic [31:0] data;
+    addresses = '{16'h0024, 16'h0040, 16'h00FC, 16'h0128, 16'h01FC, 16'h0240, 16'h0FFC,
+                  16'h1008, 16'h100C, 16'h13F8, 16'h1400, 16'h2400, 16'h3000, 16'h4104,
+                  16'h4110, 16'h4200, 16'h4300, 16'h4514, 16'h4F00, 16'h5000, 16'h7FFC,
+                  16'h8028, 16'h803C, 16'h8FE8, 16'h9060, 16'h907C, 16'h9080, 16'hA000,
+                  16'hFFFC, 16'h0001, 16'h0102, 16'h4003, 16'h8002};
+    foreach (addresses[i]) begin
+      // 0x4104 is a range register, the others are holes
+      if (addresses[i] == 16'h4104) continue;
+      read_reg(addresses[i], data, 1'b1);
+      expect_eq($sformatf("unmapped read 0x%04h", addresses[i]), data, 0);
+      write_reg(addresses[i], 32'h1234_5678, 1'b1);
+    end
+  endtask
+
+  task automatic test_locks();
+    logic [31:0] data;
+    logic [15:0] ctrl;
+
+    // Port option and ring
+    ctrl = port_reg(1, "HFH_PORT_CTRL_OFFSET");
+    write_reg(ctrl, place(3, "HFH_PORT_CTRL_OPTION") | 1);
+    write_reg(ctrl, place(5, "HFH_PORT_CTRL_OPTION") | 1, 1'b1);
+    check_reg("option kept while enabled", ctrl, place(3, "HFH_PORT_CTRL_OPTION") | 1);
+    write_reg(port_reg(1, "HFH_UL_RING_OFFSET"), 32'h0018_0010, 1'b1);
+    check_reg("ring kept while enabled", port_reg(1, "HFH_UL_RING_OFFSET"), 0);
+    write_reg(ctrl, place(3, "HFH_PORT_CTRL_OPTION"));
+    write_reg(port_reg(1, "HFH_UL_RING_OFFSET"), 32'h0018_0010);
+    write_reg(ctrl, place(12, "HFH_PORT_CTRL_OPTION"), 1'b1);
+    write_reg(ctrl, place(11, "HFH_PORT_CTRL_OPTION"));
+    expect_eq("port option out", port_cfg[1].option, 11);
+    expect_eq("port ring out", port_cfg[1].ul_ring_bfs, 24);
+
+    // Value ranges
+    write_reg(port_reg(2, "HFH_TX_OFFSET_OFFSET"), h("HFH_TX_OFFSET_MAX"));
+    write_reg(port_reg(2, "HFH_TX_OFFSET_OFFSET"), h("HFH_TX_OFFSET_MAX") + 1, 1'b1);
+    check_reg("tx offset kept", port_reg(2, "HFH_TX_OFFSET_OFFSET"), h("HFH_TX_OFFSET_MAX"));
+    write_reg(16'(h("HFH_MAX_DATA_FIELD")), 45, 1'b1);
+    write_reg(16'(h("HFH_MAX_DATA_FIELD")), 46);
+    write_reg(16'(h("HFH_MAX_DATA_FIELD")), 9001, 1'b1);
+    write_reg(16'(h("HFH_MAX_DATA_FIELD")), 9000);
+    check_reg("max data field", 16'(h("HFH_MAX_DATA_FIELD")), 9000);
+
+    // Flow formats
+    for (int downlink = 0; downlink < 2; downlink++) begin
+      logic [15:0] format;
+      logic [31:0] value;
+      format = flow_reg(downlink, 5, "HFH_FLOW_FORMAT_OFFSET");
+      value = place(2, "HFH_FLOW_PORT") | place(12, "HFH_FLOW_WIDTH") | place(4, "HFH_FLOW_SAMPLES");
+      write_reg(format, value | 1);
+      write_reg(format, value | 1 | place(3, "HFH_FLOW_N_LOG2"), 1'b1);
+      write_reg(format, (value | 1) ^ place(1, "HFH_FLOW_COMPRESSED"), 1'b1);
+      write_reg(format, value | 1);
+      write_reg(flow_reg(downlink, 5, downlink ? "HFH_DL_SEQ_OFFSET" : "HFH_UL_BUDGET_OFFSET"),
+                7, 1'b1);
+      write_reg(format, value);
+      write_reg(flow_reg(downlink, 5, downlink ? "HFH_DL_SEQ_OFFSET" : "HFH_UL_BUDGET_OFFSET"), 7);
+      check_reg("flow format after disable", format, value);
+    end
+    expect_eq("ul flow out", ul_flow_cfg[5].budget, 7);
+    expect_eq("dl flow out", dl_flow_cfg[5].seq_window, 7);
+
+    // Downlink flow still being released
+    pb_flow_busy[9] = 1'b1;
+    check_reg("flow busy bit", flow_reg(1, 9, "HFH_FLOW_FORMAT_OFFSET"), h("HFH_FLOW_BUSY_MASK"));
+    write_reg(flow_reg(1, 9, "HFH_FLOW_FORMAT_OFFSET"), 1, 1'b1);
+    write_reg(flow_reg(1, 9, "HFH_DL_MAP_OFFSET"), 3, 1'b1);
+    write_reg(flow_reg(1, 9, "HFH_DL_SLOT_OFFSET"), 3, 1'b1);
+    pb_flow_busy[9] = 1'b0;
+    write_reg(flow_reg(1, 9, "HFH_DL_MAP_OFFSET"), 3);
+    write_reg(flow_reg(0, 9, "HFH_FLOW_FORMAT_OFFSET"), 1);
+
+    // Table copy in use
+    write_reg(entry_reg(0, 0, 3), 1, 1'b1);
+    write_reg(range_reg(1, 0, 3), 1, 1'b1);
+    write_reg(entry_reg(0, 1, 3), 1);
+    write_reg(range_reg(1, 1, 3), 1);
+  endtask
+
+  // TABLE MODEL
+  typedef struct {
+    int unsigned flow;
+    int unsigned offset;
+  } entry_t;
+
+  typedef struct {
+    int unsigned first;
+    int unsigned count;
+    bit          flexible;
+  } range_t;
+
+  typedef struct {
+    bit          enable;
+    int unsigned port;
+    int unsigned width;
+    int unsigned samples;
+    int unsigned n_log2;
+  } flow_t;
+
+  entry_t      table_entries [TABLE_ENTRIES];
+  range_t      table_ranges [NUM_PORTS];
+  flow_t       flows [2][NUM_FLOWS];
+  int unsigned options [NUM_PORTS];
+  int unsigned resolved [TABLE_ENTRIES];
+  int unsigned copy_in_use [2];
+
+  function automatic int unsigned option_m(input int unsigned option);
+    int unsigned table_m [12] = '{0, 1, 2, 4, 5, 8, 10, 16, 20, 24, 48, 16};
+    return option < 12 ? table_m[option] : 0;
+  endfunction
+
+  // Expected rule and index, written from the register map.
+  function automatic void table_expect(input bit downlink, output int unsigned rule,
+                                       output int unsigned index);
+    bit seen [NUM_FLOWS];
+    rule = 0;
+    index = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (table_ranges[port].first + table_ranges[port].count > 64) begin
+        rule = 1;
+        index = port;
+        return;
+      end
+    end
+    for (int high = 1; high < NUM_PORTS; high++) begin
+      for (int low = 0; low < high; low++) begin
+        if (table_ranges[high].count > 0 && table_ranges[low].count > 0
+            && table_ranges[high].first < table_ranges[low].first + table_ranges[low].count
+            && table_ranges[low].first < table_ranges[high].first + table_ranges[high].count) begin
+          rule = 2;
+          index = high;
+          return;
+        end
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int unsigned packed_at = 0;
+      int unsigned previous_offset = 0;
+      int unsigned previous_end = 0;
+      for (int step = 0; step < table_ranges[port].count; step++) begin
+        int unsigned i = table_ranges[port].first + step;
+        flow_t       f = flows[downlink][table_entries[i].flow];
+        int unsigned start;
+        int unsigned stop;
+        bit          flexible = table_ranges[port].flexible;
+        index = i;
+        start = flexible ? table_entries[i].offset : packed_at;
+        stop = start + 2 * f.width * f.samples;
+        if (!f.enable || f.port != port || f.width < 8 || f.width > 20 || f.n_log2 > 4
+            || f.samples == 0) begin
+          rule = 3;
+        end else if (seen[table_entries[i].flow]) begin
+          rule = 4;
+        end else if (flexible && start[0]) begin
+          rule = 5;
+        end else if (flexible && step > 0 && start < previous_offset) begin
+          rule = 6;
+        end else if (flexible && step > 0 && start < previous_end) begin
+          rule = 7;
+        end else if (stop > 120 * option_m(options[port])) begin
+          rule = 8;
+        end
+        if (rule != 0) return;
+        seen[table_entries[i].flow] = 1'b1;
+        resolved[i] = start;
+        previous_offset = start;
+        previous_end = stop;
+        packed_at = stop;
+      end
+    end
+    index = 0;
+  endfunction
+
+  task automatic write_flow(input bit downlink, input int flow, input flow_t f);
+    logic [15:0] format;
+    format = flow_reg(downlink, flow, "HFH_FLOW_FORMAT_OFFSET");
+    // Disable first so that any format may follow.
+    write_reg(format, place(flows[downlink][flow].port, "HFH_FLOW_PORT")
+                      | place(flows[downlink][flow].width, "HFH_FLOW_WIDTH")
+                      | place(flows[downlink][flow].samples, "HFH_FLOW_SAMPLES")
+                      | place(flows[downlink][flow].n_log2, "HFH_FLOW_N_LOG2"));
+    write_reg(format, place(f.enable, "HFH_FLOW_ENABLE") | place(f.port, "HFH_FLOW_PORT")
+                      | place(f.width, "HFH_FLOW_WIDTH") | place(f.samples, "HFH_FLOW_SAMPLES")
+                      | place(f.n_log2, "HFH_FLOW_N_LOG2"));
+    flows[downlink][flow] = f;
+  endtask
+
+  task automatic write_options(input int unsigned new_options [NUM_PORTS]);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      write_reg(port_reg(port, "HFH_PORT_CTRL_OFFSET"), place(new_options[port],
+                                                             "HFH_PORT_CTRL_OPTION"));
+      options[port] = new_options[port];
+    end
+  endtask
+
+  task automatic write_table(input bit downlink, input int copy);
+    for (int i = 0; i < TABLE_ENTRIES; i++) begin
+      write_reg(entry_reg(downlink, copy, i), place(table_entries[i].flow, "HFH_ENTRY_FLOW")
+                                              | place(table_entries[i].offset, "HFH_ENTRY_OFFSET"));
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      write_reg(range_reg(downlink, copy, port),
+                place(table_ranges[port].first, "HFH_RANGE_FIRST")
+                | place(table_ranges[port].count, "HFH_RANGE_COUNT")
+                | place(table_ranges[port].flexible, "HFH_RANGE_FLEXIBLE"));
+    end
+  endtask
+
+  function automatic string prefix(input bit downlink);
+    return downlink ? "HFH_TABLE_STATUS_DL" : "HFH_TABLE_STATUS_UL";
+  endfunction
+
+  task automatic wait_switch_idle(input bit downlink, output logic [31:0] status);
+    int unsigned polls = 0;
+    do begin
+      read_reg(16'(h("HFH_TABLE_STATUS")), status);
+      polls++;
+    end while (field(status, {prefix(downlink), "_BUSY"}) != 0 && polls < 200);
+    if (polls >= 200) fail("table switch never finished");
+  endtask
+
+  // Writes the model table into the inactive copy, switches and checks the outcome.
+  task automatic switch_and_check_body(input bit downlink);
+    logic [31:0] status;
+    logic [31:0] check;
+    int unsigned rule;
+    int unsigned index;
+    int          target;
+    string       name;
+    name = downlink ? "DL" : "UL";
+    target = 1 - copy_in_use[downlink];
+    write_table(downlink, target);
+    table_expect(downlink, rule, index);
+    write_reg(16'(h("HFH_CTRL")), downlink ? h("HFH_CTRL_DL_SWITCH_MASK")
+                                           : h("HFH_CTRL_UL_SWITCH_MASK"));
+    wait_switch_idle(downlink, status);
+    read_reg(16'(downlink ? h("HFH_DL_CHECK") : h("HFH_UL_CHECK")), check);
+    expect_eq({name, " check rule"}, field(check, "HFH_CHECK_RULE"), rule);
+    expect_eq({name, " check index"}, field(check, "HFH_CHECK_INDEX"), index);
+    expect_eq({name, " refused"}, field(status, {prefix(downlink), "_REFUSED"}), rule != 0);
+    if (rule != 0) begin
+      expect_eq({name, " copy kept"}, field(status, {prefix(downlink), "_COPY"}),
+                copy_in_use[downlink]);
+      return;
+    end
+    copy_in_use[downlink] = target;
+    expect_eq({name, " copy"}, field(status, {prefix(downlink), "_COPY"}), target);
+    expect_eq({name, " done"}, field(status, {prefix(downlink), "_DONE"}), 1);
+    expect_eq({name, " port copies"}, field(status, {prefix(downlink), "_PORT_COPY"}),
+              target ? 4'hF : 4'h0);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int step = 0; step < table_ranges[port].count; step++) begin
+        int unsigned i = table_ranges[port].first + step;
+        if (downlink) begin
+          expect_eq($sformatf("DL entry %0d flow", i), dl_table[target][i].flow,
+                    table_entries[i].flow);
+          expect_eq($sformatf("DL entry %0d offset", i), dl_table[target][i].offset,
+                    resolved[i]);
+        end else begin
+          expect_eq($sformatf("UL flow %0d offset", table_entries[i].flow),
+                    ul_flow_offset[target][table_entries[i].flow], resolved[i]);
+        end
+      end
+      if (downlink) begin
+        expect_eq($sformatf("DL range %0d first", port), dl_range[target][port].first,
+                  table_ranges[port].first);
+        expect_eq($sformatf("DL range %0d count", port), dl_range[target][port].count,
+                  table_ranges[port].count);
+      end
+    end
+    if (!downlink) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+        bit mapped = 1'b0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int step = 0; step < table_ranges[port].count; step++) begin
+            if (table_entries[table_ranges[port].first + step].flow == flow) mapped = 1'b1;
+          end
+        end
+        expect_eq($sformatf("UL flow %0d mapped", flow), ul_flow_mapped[target][flow], mapped);
+      end
+    end
+  endtask
+
+  // Served by one process so that the long body is not copied into every caller.
+  bit   switch_downlink;
+  event switch_request_event;
+  event switch_done_event;
+
+  initial begin
+    forever begin
+      @(switch_request_event);
+      switch_and_check_body(switch_downlink);
+      ->switch_done_event;
+    end
+  end
+
+  task automatic switch_and_check(input bit downlink);
+    switch_downlink = downlink;
+    ->switch_request_event;
+    @(switch_done_event);
+  endtask
+
+  // A legal table over four ports, used as the start of every directed case.
+  task automatic base_setup(input bit downlink);
+    flow_t f;
+    write_options('{1, 3, 7, 0});
+    for (int flow = 0; flow < 8; flow++) begin
+      f.enable  = 1'b1;
+      f.port    = flow < 3 ? 0 : flow < 5 ? 1 : 2;
+      f.width   = 8 + flow;
+      f.samples = flow == 0 ? 2 : 1;
+      f.n_log2  = flow % 5;
+      write_flow(downlink, flow, f);
+    end
+  endtask
+
+  task automatic base_table();
+    foreach (table_entries[i]) table_entries[i] = '{flow: 63, offset: 0};
+    // port 0 packed: 32 + 18 + 20 = 70 of 120 bits
+    table_entries[0] = '{flow: 0, offset: 0};
+    table_entries[1] = '{flow: 1, offset: 0};
+    table_entries[2] = '{flow: 2, offset: 0};
+    // port 1 flexible: 22 bits at 100, 24 bits at 130
+    table_entries[10] = '{flow: 3, offset: 100};
+    table_entries[11] = '{flow: 4, offset: 130};
+    // port 2 packed
+    table_entries[20] = '{flow: 5, offset: 0};
+    table_entries[21] = '{flow: 6, offset: 0};
+    table_entries[22] = '{flow: 7, offset: 0};
+    table_ranges[0] = '{first: 0, count: 3, flexible: 1'b0};
+    table_ranges[1] = '{first: 10, count: 2, flexible: 1'b1};
+    table_ranges[2] = '{first: 20, count: 3, flexible: 1'b0};
+    table_ranges[3] = '{first: 40, count: 0, flexible: 1'b0};
+  endtask
+
+  task automatic test_table_rules();
+    for (int downlink = 0; downlink < 2; downlink++) begin
+      flow_t f;
+      base_setup(downlink);
+      for (int rule = 0; rule <= 8; rule++) begin
+        base_table();
+        unique case (rule)
+          1: table_ranges[2] = '{first: 62, count: 3, flexible: 1'b0};
+          2: table_ranges[1] = '{first: 2, count: 3, flexible: 1'b1};
+          3: table_entries[21].flow = 1;
+          4: table_entries[22].flow = 5;
+          5: table_entries[11].offset = 131;
+          6: table_entries[11].offset = 98;
+          7: table_entries[11].offset = 120;
+          8: table_entries[11].offset = 460;
+          default: ;
+        endcase
+        switch_and_check(downlink);
+      end
+
+      // flow disabled, then a flow with a width out of range
+      base_table();
+      f = flows[downlink][6];
+      f.enable = 1'b0;
+      write_flow(downlink, 6, f);
+      switch_and_check(downlink);
+      f.enable = 1'b1;
+      f.width = 21;
+      write_flow(downlink, 6, f);
+      switch_and_check(downlink);
+      f.width = 14;
+      write_flow(downlink, 6, f);
+
+      // packed capacity on port 0, a port with option 0, then the legal table again
+      base_table();
+      f = flows[downlink][2];
+      f.samples = 4;
+      write_flow(downlink, 2, f);
+      switch_and_check(downlink);
+      f.samples = 1;
+      write_flow(downlink, 2, f);
+      base_table();
+      table_ranges[3] = '{first: 40, count: 1, flexible: 1'b0};
+      table_entries[40] = '{flow: 8, offset: 0};
+      f = '{enable: 1'b1, port: 3, width: 8, samples: 1, n_log2: 0};
+      write_flow(downlink, 8, f);
+      switch_and_check(downlink);
+      base_table();
+      switch_and_check(downlink);
+    end
+  endtask
+
+  task automatic random_table(input bit downlink);
+    int unsigned next;
+    int unsigned opts [NUM_PORTS];
+    int unsigned option_choices [8] = '{0, 1, 2, 3, 5, 7, 10, 11};
+    flow_t f;
+    foreach (opts[port]) opts[port] = option_choices[$urandom_range(7)];
+    write_options(opts);
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      f.enable  = ($urandom_range(19) != 0);
+      f.port    = $urandom_range(3);
+      f.width   = ($urandom_range(29) == 0) ? $urandom_range(31) : $urandom_range(8, 20);
+      f.samples = ($urandom_range(49) == 0) ? 0 : $urandom_range(1, 6);
+      f.n_log2  = ($urandom_range(49) == 0) ? 5 : $urandom_range(4);
+      if (f.enable != flows[downlink][flow].enable || f.port != flows[downlink][flow].port
+          || f.width != flows[downlink][flow].width || f.samples != flows[downlink][flow].samples
+          || f.n_log2 != flows[downlink][flow].n_log2) begin
+        write_flow(downlink, flow, f);
+      end
+    end
+    next = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      table_ranges[port].first = ($urandom_range(9) == 0) ? $urandom_range(63) : next % 64;
+      table_ranges[port].count = $urandom_range(0, 16);
+      if ($urandom_range(14) == 0) table_ranges[port].count = 64;
+      table_ranges[port].flexible = $urandom_range(1);
+      next = table_ranges[port].first + table_ranges[port].count;
+    end
+    foreach (table_entries[i]) begin
+      table_entries[i].flow = $urandom_range(NUM_FLOWS - 1);
+      table_entries[i].offset = $urandom_range(8191);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int unsigned offset = 2 * $urandom_range(40);
+      for (int step = 0; step < table_ranges[port].count && table_ranges[port].first + step < 64;
+           step++) begin
+        int unsigned i = table_ranges[port].first + step;
+        int unsigned candidate;
+        if ($urandom_range(3) != 0) begin
+          // mostly pick an unused flow of this port
+          for (int tries = 0; tries < 64; tries++) begin
+            candidate = $urandom_range(NUM_FLOWS - 1);
+            if (flows[downlink][candidate].port == port) break;
+          end
+          table_entries[i].flow = candidate;
+        end
+        f = flows[downlink][table_entries[i].flow];
+        table_entries[i].offset = offset + (($urandom_range(29) == 0) ? 1 : 0);
+        if ($urandom_range(29) == 0) table_entries[i].offset = offset > 20 ? offset - 20 : 0;
+        table_entries[i].offset &= 8191;
+        offset += 2 * f.width * f.samples + 2 * $urandom_range(3);
+      end
+    end
+  endtask
+
+  task automatic test_table_random();
+    for (int round = 0; round < 30; round++) begin
+      bit downlink = round % 2;
+      random_table(downlink);
+      switch_and_check(downlink);
+    end
+  endtask
+
+  // SWITCH TIMING
+  task automatic expect_sel(input string what, input hfh_table_sel_t seen, input bit active,
+                            input bit pending, input int flip_rfn = -1);
+    if (seen.active != active || seen.pending != pending
+        || (flip_rfn >= 0 && seen.flip_rfn != 8'(flip_rfn))) begin
+      fail($sformatf("%s: active %0d pending %0d flip %0d, expected %0d %0d %0d", what,
+                     seen.active, seen.pending, seen.flip_rfn, active, pending, flip_rfn));
+    end
+  endtask
+
+  task automatic pulse_rf_start(input int port, input int rfn);
+    @(negedge clk);
+    fr_rf_start[port] = 1'b1;
+    fr_rfn[port] = 12'(rfn);
+    @(negedge clk);
+    fr_rf_start[port] = 1'b0;
+  endtask
+
+  task automatic request_good_switch(input bit downlink, output logic [31:0] status);
+    base_table();
+    write_table(downlink, 1 - copy_in_use[downlink]);
+    write_reg(16'(h("HFH_CTRL")), downlink ? h("HFH_CTRL_DL_SWITCH_MASK")
+                                           : h("HFH_CTRL_UL_SWITCH_MASK"));
+    wait_cycles(300);
+    read_reg(16'(h("HFH_TABLE_STATUS")), status);
+  endtask
+
+  task automatic test_switch_ul();
+    logic [31:0] status;
+    base_setup(1'b0);
+    for (int port = 0; port < 3; port++) begin
+      write_reg(port_reg(port, "HFH_PORT_CTRL_OFFSET"), place(options[port],
+                                                             "HFH_PORT_CTRL_OPTION") | 1);
+    end
+    fr_in_sync = 4'b0111;
+    request_good_switch(1'b0, status);
+    expect_eq("UL busy while waiting", field(status, "HFH_TABLE_STATUS_UL_BUSY"), 1);
+    expect_eq("UL copy chosen", field(status, "HFH_TABLE_STATUS_UL_COPY"), 1);
+    expect_eq("disabled port 3 flipped at once", field(status, "HFH_TABLE_STATUS_UL_PORT_COPY"),
+              4'b1000);
+    expect_sel("port 3", ul_table_sel[3], 1, 0);
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_SWITCH_MASK"), 1'b1);
+    write_reg(entry_reg(0, 0, 5), 1, 1'b1);
+    write_reg(entry_reg(0, 1, 5), 1, 1'b1);
+
+    // port 2 at its boundary, exactly one cycle after the pulse
+    @(negedge clk);
+    fr_rf_start[2] = 1'b1;
+    fr_rfn[2] = 12'h123;
+    expect_sel("port 2 before", ul_table_sel[2], 0, 0);
+    @(negedge clk);
+    fr_rf_start[2] = 1'b0;
+    expect_sel("port 2 after", ul_table_sel[2], 1, 1, 8'h23);
+    expect_sel("port 0 still old", ul_table_sel[0], 0, 0);
+    expect_sel("port 1 still old", ul_table_sel[1], 0, 0);
+
+    // port 0 loses sync while waiting
+    wait_cycles(20);
+    fr_in_sync[0] = 1'b0;
+    wait_cycles(2);
+    expect_sel("port 0 out of sync", ul_table_sel[0], 1, 0);
+    check_reg("UL still busy", 16'(h("HFH_TABLE_STATUS")), h("HFH_TABLE_STATUS_UL_BUSY_MASK"),
+              h("HFH_TABLE_STATUS_UL_BUSY_MASK") | h("HFH_TABLE_STATUS_UL_DONE_MASK"));
+
+    pulse_rf_start(1, 7);
+    expect_sel("port 1 after", ul_table_sel[1], 1, 1, 7);
+    wait_cycles(3);
+    read_reg(16'(h("HFH_TABLE_STATUS")), status);
+    expect_eq("UL idle", field(status, "HFH_TABLE_STATUS_UL_BUSY"), 0);
+    expect_eq("UL done", field(status, "HFH_TABLE_STATUS_UL_DONE"), 1);
+    expect_eq("UL pending ports", field(status, "HFH_TABLE_STATUS_UL_PORT_PENDING"), 4'b0110);
+    check_reg("switched flag", 16'(h("HFH_ERR_STATUS")), h("HFH_ERR_UL_SWITCHED_MASK"),
+              h("HFH_ERR_UL_SWITCHED_MASK"));
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_SWITCH_MASK"), 1'b1);
+    write_reg(entry_reg(0, 0, 5), 1, 1'b1);
+
+    // pending copies end at the next boundary or when the port goes idle
+    pulse_rf_start(2, 12'h124);
+    expect_sel("port 2 pending over", ul_table_sel[2], 1, 0, 8'h23);
+    write_reg(port_reg(1, "HFH_PORT_CTRL_OFFSET"), place(options[1], "HFH_PORT_CTRL_OPTION"));
+    wait_cycles(1);
+    expect_sel("port 1 disabled", ul_table_sel[1], 1, 0);
+    write_reg(entry_reg(0, 0, 5), 1);
+    copy_in_use[0] = 1;
+
+    // back to copy A with every port in sync
+    write_reg(port_reg(1, "HFH_PORT_CTRL_OFFSET"), place(options[1], "HFH_PORT_CTRL_OPTION") | 1);
+    fr_in_sync = 4'b1111;
+    request_good_switch(1'b0, status);
+    expect_eq("UL port copies before", field(status, "HFH_TABLE_STATUS_UL_PORT_COPY"), 4'b0111);
+    for (int port = 0; port < 3; port++) begin
+      pulse_rf_start(port, 40 + port);
+      expect_sel($sformatf("port %0d back", port), ul_table_sel[port], 0, 1, 40 + port);
+    end
+    wait_cycles(3);
+    check_reg("UL done again", 16'(h("HFH_TABLE_STATUS")), h("HFH_TABLE_STATUS_UL_DONE_MASK"),
+              h("HFH_TABLE_STATUS_UL_BUSY_MASK") | h("HFH_TABLE_STATUS_UL_DONE_MASK"));
+  endtask
+
+  // Transmit BF numbering stub, one BF every 87 cycles per running port
+  bit [NUM_PORTS-1:0] tx_running = '0;
+  int                 tx_phase [NUM_PORTS];
+  int                 tx_bf [NUM_PORTS];   // BF index within the radio frame
+  int                 tx_rfn [NUM_PORTS];
+
+  always @(negedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      tx_time[port] = '0;
+      if (tx_running[port]) begin
+        tx_phase[port]++;
+        if (tx_phase[port] == BF_CYCLES) begin
+          tx_phase[port] = 0;
+          tx_bf[port]++;
+          if (tx_bf[port] == BF_PER_RF) begin
+            tx_bf[port] = 0;
+            tx_rfn[port]++;
+          end
+        end
+        if (tx_phase[port] == 0) begin
+          tx_time[port].bf_start = 1'b1;
+          tx_time[port].rfn = 12'(tx_rfn[port]);
+          tx_time[port].z = 8'(tx_bf[port] / 256);
+          tx_time[port].x = 8'(tx_bf[port] % 256);
+        end
+      end
+    end
+  end
+
+  task automatic test_switch_dl();
+    logic [31:0] status;
+    int          flip_cycle [NUM_PORTS];
+    base_setup(1'b1);
+    for (int port = 0; port < 3; port++) begin
+      write_reg(port_reg(port, "HFH_PORT_CTRL_OFFSET"), place(options[port],
+                                                             "HFH_PORT_CTRL_OPTION") | 1);
+    end
+    // ports 0 and 1 run and reach Z=0, X=0 at different times, port 2 has no transmit timing
+    for (int port = 0; port < 2; port++) begin
+      tx_phase[port] = 0;
+      tx_bf[port] = BF_PER_RF - 20 - 3 * port;
+      tx_rfn[port] = 100 * (port + 1) + 255;
+    end
+    tx_running = 4'b0011;
+    request_good_switch(1'b1, status);
+    expect_eq("DL busy", field(status, "HFH_TABLE_STATUS_DL_BUSY"), 1);
+    expect_eq("idle ports flipped at once", field(status, "HFH_TABLE_STATUS_DL_PORT_COPY"),
+              4'b1100);
+    expect_sel("port 2 quiet", dl_table_sel[2], 1, 0);
+
+    fork
+      begin
+        for (int port = 0; port < 2; port++) begin
+          wait (tx_time[port].bf_start && tx_time[port].z == 0 && tx_time[port].x == 0);
+          flip_cycle[port] = int'(cycle);
+          expect_sel($sformatf("port %0d before", port), dl_table_sel[port], 0, 0);
+          @(negedge clk);
+          expect_sel($sformatf("port %0d flipped", port), dl_table_sel[port], 1, 1,
+                     (tx_rfn[port] + 1) % 256);
+        end
+      end
+      begin
+        wait_cycles(4000);
+      end
+    join_any
+    disable fork;
+    if (flip_cycle[1] - flip_cycle[0] != 3 * BF_CYCLES) begin
+      fail($sformatf("port flips %0d cycles apart", flip_cycle[1] - flip_cycle[0]));
+    end
+    wait_cycles(3);
+    read_reg(16'(h("HFH_TABLE_STATUS")), status);
+    expect_eq("DL done", field(status, "HFH_TABLE_STATUS_DL_DONE"), 1);
+    expect_eq("DL pending", field(status, "HFH_TABLE_STATUS_DL_PORT_PENDING"), 4'b0011);
+
+    // pending ends at the next radio frame on port 0 and when port 1 loses timing
+    tx_bf[0] = BF_PER_RF - 2;
+    tx_running[1] = 1'b0;
+    wait_cycles(3 * BF_CYCLES);
+    expect_sel("port 0 pending over", dl_table_sel[0], 1, 0);
+    expect_sel("port 1 quiet", dl_table_sel[1], 1, 0);
+    check_reg("DL no pending", 16'(h("HFH_TABLE_STATUS")), 0,
+              h("HFH_TABLE_STATUS_DL_PORT_PENDING_MASK"));
+    tx_running = '0;
+  endtask
+
+  // COUNTERS
+  task automatic test_counters(input bit hot, input bit with_clear);
+    int unsigned rounds;
+    event_percent = 8;
+    events_on = 1'b1;
+    rounds = 400;
+    for (int round = 0; round < rounds; round++) begin
+      if (hot) begin
+        // narrow the addresses so that the forwarding paths are exercised
+        @(negedge clk);
+        for (int source = 0; source < NUM_FLOW_EVT; source++) begin
+          flow_evt[source].flow = FLOW_W'($urandom_range(1));
+          flow_evt[source].id = hfh_flow_cnt_e'($urandom_range(1));
+        end
+      end
+      if (with_clear && $urandom_range(99) == 0) begin
+        write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
+      end else if ($urandom_range(3) == 0) begin
+        logic [31:0] data;
+        read_reg(global_cnt_reg($urandom_range(NUM_GLOBAL_CNT - 1)), data);
+      end else begin
+        check_flow_counter_live(hot ? $urandom_range(1) : $urandom_range(NUM_FLOWS - 1),
+                                hot ? $urandom_range(1) : $urandom_range(NUM_FLOW_CNT - 1));
+      end
+    end
+    events_on = 1'b0;
+    wait_cycles(200);
+    check_all_counters();
+  endtask
+
+  task automatic test_counter_clear();
+    // a clear in the middle of traffic, then a clear while the queues are full
+    test_counters(1'b0, 1'b1);
+    event_percent = 8;
+    events_on = 1'b1;
+    wait_cycles(50);
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
+    wait_cycles(50);
+    events_on = 1'b0;
+    wait_cycles(200);
+    check_all_counters();
+  endtask
+
+  // INTERRUPT
+  task automatic test_irq();
+    logic [31:0] expected;
+    event_percent = 6;
+    events_on = 1'b1;
+    wait_cycles(500);
+    events_on = 1'b0;
+    wait_cycles(10);
+    expect_eq("irq masked", irq, 0);
+    expected = {2'b00, 4'b0000, dl_flow_seen, ul_flow_seen, global_seen_model};
+    check_reg("ERR_STATUS", 16'(h("HFH_ERR_STATUS")), expected);
+
+    write_reg(16'(h("HFH_IRQ_MASK")), ~h("HFH_ERR_DL_FLOW_MASK"));
+    wait_cycles(3);
+    expect_eq("irq on DL flow error", irq, dl_flow_seen);
+    write_reg(16'(h("HFH_ERR_STATUS")), h("HFH_ERR_DL_FLOW_MASK"));
+    wait_cycles(3);
+    expect_eq("irq after W1C", irq, 0);
+    check_reg("ERR_STATUS after W1C", 16'(h("HFH_ERR_STATUS")),
+              expected & ~h("HFH_ERR_DL_FLOW_MASK"));
+
+    // an event in the cycle of the clearing write keeps the bit
+    write_reg(16'(h("HFH_ERR_STATUS")), '1);
+    write_reg(16'(h("HFH_IRQ_MASK")), ~(1 << GCNT_TIMING_RESYNC));
+    @(negedge clk);
+    global_evt[3] = '{valid: 1'b1, id: GCNT_TIMING_RESYNC};
+    @(negedge clk);
+    global_evt[3] = '0;
+    wait_cycles(3);
+    expect_eq("irq on resync", irq, 1);
+    fork
+      write_reg(16'(h("HFH_ERR_STATUS")), 1 << GCNT_TIMING_RESYNC);
+      begin
+        wait (penable);
+        global_evt[4] = '{valid: 1'b1, id: GCNT_TIMING_RESYNC};
+        @(negedge clk);
+        global_evt[4] = '0;
+      end
+    join
+    wait_cycles(3);
+    check_reg("ERR_STATUS set wins", 16'(h("HFH_ERR_STATUS")), 1 << GCNT_TIMING_RESYNC);
+    expect_eq("irq held", irq, 1);
+  endtask
+
+  // DATAPATH RESETS
+  task automatic test_datapath_resets();
+    write_reg(16'(h("HFH_DEST_MAC_LO")), 32'h0102_0304);
+    pk_idle = 1'b0;
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_RESET_MASK"));
+    expect_eq("ul stop", ul_stop, 1);
+    wait_cycles(10);
+    expect_eq("ul clear waits for the packetizer", ul_clear, 0);
+    check_reg("not cleared yet", 16'(h("HFH_STATUS")), 0, h("HFH_STATUS_UL_CLEARED_MASK"));
+    pk_idle = 1'b1;
+    wait_cycles(2);
+    expect_eq("ul clear", ul_clear, 1);
+    check_reg("cleared", 16'(h("HFH_STATUS")), h("HFH_STATUS_UL_CLEARED_MASK"),
+              h("HFH_STATUS_UL_CLEARED_MASK"));
+    pk_idle = 1'b0;
+    wait_cycles(5);
+    expect_eq("ul clear held", ul_clear, 1);
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_DL_RESET_MASK"));
+    expect_eq("ul stop released", ul_stop, 0);
+    expect_eq("ul clear released", ul_clear, 0);
+    expect_eq("dl clear", dl_clear, 1);
+    expect_eq("configuration kept", eth_cfg.dest_mac[31:0], 32'h0102_0304);
+
+    // the packetizer was already idle
+    pk_idle = 1'b1;
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_RESET_MASK"));
+    expect_eq("dl clear released", dl_clear, 0);
+    wait_cycles(2);
+    expect_eq("ul clear from idle", ul_clear, 1);
+    write_reg(16'(h("HFH_CTRL")), 0);
+    expect_eq("all released", {ul_stop, ul_clear, dl_clear}, 0);
+    pb_busy = 1'b1;
+    check_reg("pool busy", 16'(h("HFH_STATUS")), h("HFH_STATUS_POOL_BUSY_MASK"));
+    pb_busy = 1'b0;
+  endtask
+
+  // RESET IN MID-OPERATION
+  task automatic test_reset_mid_operation();
+    logic [31:0] status;
+    base_setup(1'b0);
+    base_table();
+    write_table(1'b0, 1);
+    write_reg(16'(h("HFH_ETHERTYPE")), 16'h1234);
+    write_reg(16'(h("HFH_IRQ_MASK")), 0);
+    event_percent = 8;
+    events_on = 1'b1;
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_SWITCH_MASK") | h("HFH_CTRL_UL_RESET_MASK"));
+    wait_cycles($urandom_range(5, 60));
+
+    // reset lands during the check, with events queued and a transfer in flight
+    fork
+      begin
+        logic [31:0] data;
+        bit error;
+        apb(1'b0, flow_cnt_reg(3, 3), '0, data, error);
+      end
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    psel = 1'b0;
+    penable = 1'b0;
+    events_on = 1'b0;
+    wait_cycles(1);
+    if (pready !== 1'b0) fail("PREADY high in reset");
+    wait_cycles(3);
+    if (pready !== 1'b0 || irq !== 1'b0) fail("PREADY or irq high in reset");
+
+    // setup phase in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    pwrite = 1'b0;
+    paddr = 16'(h("HFH_ID"));
+    @(negedge clk);
+    penable = 1'b1;
+    do @(posedge clk); while (!pready);
+    expect_eq("ID right after reset", prdata, h("HFH_ID_VALUE"));
+    expect_eq("no error right after reset", pslverr, 0);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    ul_flow_seen = 1'b0;
+    dl_flow_seen = 1'b0;
+    global_seen_model = '0;
+    foreach (flows[d, f]) flows[d][f] = '{default: 0};
+    copy_in_use = '{0, 0};
+
+    test_reset_values();
+    check_all_counters();
+
+    // and the block works again
+    base_setup(1'b0);
+    base_table();
+    switch_and_check(1'b0);
+  endtask
+
+  task automatic run_test(input string name);
+    unique case (name)
+      "reset_values":        test_reset_values();
+      "access_types":        test_access_types();
+      "unmapped":            test_unmapped();
+      "locks":               test_locks();
+      "table_rules":         test_table_rules();
+      "table_random":        test_table_random();
+      "switch_ul":           test_switch_ul();
+      "switch_dl":           test_switch_dl();
+      "counters":            test_counters(1'b0, 1'b0);
+      "counters_hot":        test_counters(1'b1, 1'b0);
+      "counter_clear":       test_counter_clear();
+      "irq":                 test_irq();
+      "datapath_resets":     test_datapath_resets();
+      "reset_mid_operation": test_reset_mid_operation();
+      default:               fail({"unknown test ", name});
+    endcase
+  endtask
+
+  // WATCHDOG
+  initial begin
+    wait (cycle == WATCHDOG_CYCLES);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reset_values";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    load_header();
+    build_specs();
+    apply_reset();
+    run_test(test_name);
+    wait_cycles(5);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,570 @@
+// APB register block of the gateway.
+module hfh_regs
+  import hfh_pkg::*;
+#(
+  parameter int unsigned NUM_FLOW_EVT = 8,
+  parameter int unsigned NUM_GLOBAL_EVT = 10
+) (
+  input  logic                                               clk,
+  input  logic                                               rst_n,
+
+  // APB
+  input  logic                                               apb_hfh_psel,
+  input  logic                                               apb_hfh_penable,
+  input  logic                                               apb_hfh_pwrite,
+  input  logic             [APB_ADDR_W-1:0]                  apb_hfh_paddr,
+  input  logic             [APB_DATA_W-1:0]                  apb_hfh_pwdata,
+  output logic             [APB_DATA_W-1:0]                  hfh_apb_prdata,
+  output logic                                               hfh_apb_pready,
+  output logic                                               hfh_apb_pslverr,
+  output logic                                               hfh_irq,
+
+  // CONFIGURATION
+  output hfh_eth_cfg_t                                       regs_eth_cfg,
+  output hfh_port_cfg_t    [NUM_PORTS-1:0]                   regs_port_cfg,
+  output hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                   regs_ul_flow_cfg,
+  output hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                   regs_dl_flow_cfg,
+
+  // CONTAINER TABLES
+  output logic             [1:0][NUM_FLOWS-1:0]              regs_ul_flow_mapped,
+  output logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
+  output hfh_table_sel_t   [NUM_PORTS-1:0]                   regs_ul_table_sel,
+  output hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]          regs_dl_table,
+  output hfh_table_range_t [1:0][NUM_PORTS-1:0]              regs_dl_range,
+  output hfh_table_sel_t   [NUM_PORTS-1:0]                   regs_dl_table_sel,
+
+  // DATAPATH RESETS
+  output logic                                               regs_ul_stop,
+  output logic                                               regs_ul_clear,
+  output logic                                               regs_dl_clear,
+  input  logic                                               pk_regs_idle,
+
+  // STATUS INPUTS
+  input  logic                                               pb_regs_busy,
+  input  logic             [NUM_FLOWS-1:0]                   pb_regs_flow_busy,
+  input  logic             [PAGE_W:0]                        pb_regs_free_pages,
+  input  logic             [NUM_PORTS-1:0]                   fr_regs_rf_start,
+  input  logic             [NUM_PORTS-1:0][RFN_W-1:0]        fr_regs_rfn,
+  input  logic             [NUM_PORTS-1:0]                   fr_regs_in_sync,
+  input  hfh_port_time_t   [NUM_PORTS-1:0]                   tim_tx_port_time,
+
+  // EVENTS
+  input  hfh_flow_evt_t    [NUM_FLOW_EVT-1:0]                flow_evt,
+  input  hfh_global_evt_t  [NUM_GLOBAL_EVT-1:0]              global_evt
+);
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4846_0100;
+  localparam int unsigned NUM_ERR = NUM_GLOBAL_CNT + 6;
+  localparam logic [NUM_ERR-1:0] IRQ_MASK_RESET = '1;
+  localparam int unsigned IDLE_LIMIT = 2 * BF_CYCLES;
+
+  // GLOBAL REGISTER OFFSETS
+  localparam logic [3:0] REG_ID           = 4'd0;
+  localparam logic [3:0] REG_CTRL         = 4'd1;
+  localparam logic [3:0] REG_STATUS       = 4'd2;
+  localparam logic [3:0] REG_FREE_PAGES   = 4'd3;
+  localparam logic [3:0] REG_ERR_STATUS   = 4'd4;
+  localparam logic [3:0] REG_IRQ_MASK     = 4'd5;
+  localparam logic [3:0] REG_TABLE_STATUS = 4'd6;
+  localparam logic [3:0] REG_UL_CHECK     = 4'd7;
+  localparam logic [3:0] REG_DL_CHECK     = 4'd8;
+
+  // CTRL BITS
+  localparam int unsigned CTRL_UL_RESET  = 0;
+  localparam int unsigned CTRL_DL_RESET  = 1;
+  localparam int unsigned CTRL_CNT_CLEAR = 4;
+  localparam int unsigned CTRL_UL_SWITCH = 8;
+  localparam int unsigned CTRL_DL_SWITCH = 9;
+
+  // APB ACCESS
+  logic                  pready_q;
+  logic                  pslverr_q;
+  logic [APB_DATA_W-1:0] prdata_q;
+  logic                  counter_wait_q;  // flow counter read in the pipeline
+  logic                  access;
+  logic                  bus_write;
+  logic                  bus_read;
+
+  assign access    = apb_hfh_psel && apb_hfh_penable && !pready_q && !counter_wait_q;
+  assign bus_write = access && apb_hfh_pwrite;
+  assign bus_read  = access && !apb_hfh_pwrite;
+
+  // GLOBAL DECODE
+  logic       global_sel;
+  logic [3:0] global_reg;
+
+  assign global_reg = apb_hfh_paddr[5:2];
+  assign global_sel = (apb_hfh_paddr[15:6] == '0) && (apb_hfh_paddr[1:0] == 2'b00)
+                   && (global_reg <= REG_DL_CHECK);
+
+  // SUBMODULE RESPONSES
+  logic                  cfg_hit;
+  logic                  cfg_error;
+  logic [APB_DATA_W-1:0] cfg_rdata;
+  logic                  ul_table_hit;
+  logic                  ul_table_error;
+  logic [APB_DATA_W-1:0] ul_table_rdata;
+  logic                  dl_table_hit;
+  logic                  dl_table_error;
+  logic [APB_DATA_W-1:0] dl_table_rdata;
+  logic                  cnt_hit;
+  logic                  cnt_slow;
+  logic [APB_DATA_W-1:0] cnt_rdata;
+  logic                  cnt_read_valid;
+  logic [COUNTER_W-1:0]  cnt_read_data;
+  logic                  ul_switch_blocked;
+  logic                  dl_switch_blocked;
+
+  // GLOBAL WRITE CHECK
+  logic global_error;
+
+  always_comb begin
+    unique case (global_reg)
+      REG_CTRL: begin
+        global_error = (apb_hfh_pwdata[CTRL_UL_SWITCH] && ul_switch_blocked)
+                    || (apb_hfh_pwdata[CTRL_DL_SWITCH] && dl_switch_blocked);
+      end
+      REG_ERR_STATUS, REG_IRQ_MASK: global_error = 1'b0;
+      default: global_error = 1'b1;
+    endcase
+  end
+
+  logic hit;
+  logic write_error;
+  logic global_write;
+
+  assign hit = global_sel || cfg_hit || ul_table_hit || dl_table_hit || cnt_hit;
+  assign write_error = (global_sel && global_error) || cfg_error
+                    || (ul_table_hit && ul_table_error) || (dl_table_hit && dl_table_error)
+                    || cnt_hit;
+  assign global_write = bus_write && global_sel && !global_error;
+
+  // CONTROL
+  logic ul_reset_q;
+  logic dl_reset_q;
+  logic ul_idle_seen_q;
+  logic ctrl_write;
+  logic ul_reset_next;
+  logic counter_clear;
+  logic ul_switch_request;
+  logic dl_switch_request;
+
+  assign ctrl_write        = global_write && (global_reg == REG_CTRL);
+  assign ul_reset_next     = ctrl_write ? apb_hfh_pwdata[CTRL_UL_RESET] : ul_reset_q;
+  assign counter_clear     = ctrl_write && apb_hfh_pwdata[CTRL_CNT_CLEAR];
+  assign ul_switch_request = ctrl_write && apb_hfh_pwdata[CTRL_UL_SWITCH];
+  assign dl_switch_request = ctrl_write && apb_hfh_pwdata[CTRL_DL_SWITCH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_reset_q <= 1'b0;
+      dl_reset_q <= 1'b0;
+    end else if (ctrl_write) begin
+      ul_reset_q <= apb_hfh_pwdata[CTRL_UL_RESET];
+      dl_reset_q <= apb_hfh_pwdata[CTRL_DL_RESET];
+    end
+  end
+
+  // The packetizer's idle flag only counts once it can see the stop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_idle_seen_q <= 1'b0;
+    end else begin
+      ul_idle_seen_q <= ul_reset_next && (ul_idle_seen_q || (ul_reset_q && pk_regs_idle));
+    end
+  end
+
+  assign regs_ul_stop  = ul_reset_q;
+  assign regs_ul_clear = ul_idle_seen_q;
+  assign regs_dl_clear = dl_reset_q;
+
+  // CONFIGURATION
+  hfh_regs_config u_config (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bus_write         (bus_write),
+    .bus_addr          (apb_hfh_paddr),
+    .bus_wdata         (apb_hfh_pwdata),
+    .cfg_hit           (cfg_hit),
+    .cfg_error         (cfg_error),
+    .cfg_rdata         (cfg_rdata),
+    .pb_regs_flow_busy (pb_regs_flow_busy),
+    .regs_eth_cfg      (regs_eth_cfg),
+    .regs_port_cfg     (regs_port_cfg),
+    .regs_ul_flow_cfg  (regs_ul_flow_cfg),
+    .regs_dl_flow_cfg  (regs_dl_flow_cfg)
+  );
+
+  // FORMATS SEEN BY THE TABLE CHECKS
+  logic [NUM_FLOWS-1:0]                ul_flow_enable;
+  logic [NUM_FLOWS-1:0][PORT_W-1:0]    ul_flow_port;
+  logic [NUM_FLOWS-1:0][WIDTH_W-1:0]   ul_flow_width;
+  logic [NUM_FLOWS-1:0][SAMPLES_W-1:0] ul_flow_samples;
+  logic [NUM_FLOWS-1:0][NLOG_W-1:0]    ul_flow_n_log2;
+  logic [NUM_FLOWS-1:0]                dl_flow_enable;
+  logic [NUM_FLOWS-1:0][PORT_W-1:0]    dl_flow_port;
+  logic [NUM_FLOWS-1:0][WIDTH_W-1:0]   dl_flow_width;
+  logic [NUM_FLOWS-1:0][SAMPLES_W-1:0] dl_flow_samples;
+  logic [NUM_FLOWS-1:0][NLOG_W-1:0]    dl_flow_n_log2;
+  logic [NUM_PORTS-1:0][OPTION_W-1:0]  port_option;
+
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      ul_flow_enable[flow]  = regs_ul_flow_cfg[flow].enable;
+      ul_flow_port[flow]    = regs_ul_flow_cfg[flow].port;
+      ul_flow_width[flow]   = regs_ul_flow_cfg[flow].width;
+      ul_flow_samples[flow] = regs_ul_flow_cfg[flow].samples;
+      ul_flow_n_log2[flow]  = regs_ul_flow_cfg[flow].n_log2;
+      dl_flow_enable[flow]  = regs_dl_flow_cfg[flow].enable;
+      dl_flow_port[flow]    = regs_dl_flow_cfg[flow].port;
+      dl_flow_width[flow]   = regs_dl_flow_cfg[flow].width;
+      dl_flow_samples[flow] = regs_dl_flow_cfg[flow].samples;
+      dl_flow_n_log2[flow]  = regs_dl_flow_cfg[flow].n_log2;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_option[port] = regs_port_cfg[port].option;
+    end
+  end
+
+  // RADIO FRAME BOUNDARIES
+  logic [NUM_PORTS-1:0]                ul_boundary;
+  logic [NUM_PORTS-1:0][RFN_LOW_W-1:0] ul_boundary_rfn;
+  logic [NUM_PORTS-1:0]                ul_idle;
+  logic [NUM_PORTS-1:0]                dl_boundary;
+  logic [NUM_PORTS-1:0][RFN_LOW_W-1:0] dl_boundary_rfn;
+  logic [NUM_PORTS-1:0]                dl_idle;
+  logic [NUM_PORTS-1:0][7:0]           dl_quiet_q;  // cycles since the last transmit BF start
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_boundary
+    assign ul_boundary[port]     = fr_regs_rf_start[port];
+    assign ul_boundary_rfn[port] = fr_regs_rfn[port][RFN_LOW_W-1:0];
+    assign ul_idle[port]         = !regs_port_cfg[port].enable || !fr_regs_in_sync[port];
+
+    // The playout prepares BFs ahead, so the new copy takes the radio frame after the flip.
+    assign dl_boundary[port]     = tim_tx_port_time[port].bf_start
+                                && (tim_tx_port_time[port].z == '0)
+                                && (tim_tx_port_time[port].x == '0);
+    assign dl_boundary_rfn[port] = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0] + RFN_LOW_W'(1);
+    assign dl_idle[port]         = !regs_port_cfg[port].enable
+                                || (dl_quiet_q[port] >= 8'(IDLE_LIMIT));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dl_quiet_q[port] <= 8'(IDLE_LIMIT);
+      end else if (tim_tx_port_time[port].bf_start) begin
+        dl_quiet_q[port] <= '0;
+      end else if (dl_quiet_q[port] < 8'(IDLE_LIMIT)) begin
+        dl_quiet_q[port] <= dl_quiet_q[port] + 8'd1;
+      end
+    end
+  end
+
+  // UPLINK TABLE
+  logic                                         ul_copy;
+  logic                                         ul_busy;
+  logic                                         ul_done;
+  logic                                         ul_refused;
+  logic [3:0]                                   ul_rule;
+  logic [TABLE_IDX_W-1:0]                       ul_index;
+  logic                                         ul_refused_event;
+  logic                                         ul_switched_event;
+  logic                                         ul_resolve_valid;
+  logic                                         ul_resolve_copy;
+  logic [FLOW_W-1:0]                            ul_resolve_flow;
+  logic [IQ_BIT_W-1:0]                          ul_resolve_offset;
+  logic                                         ul_resolve_begin;
+
+  // The uplink datapath looks entries up by flow, so it needs no entry order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]    ul_table_flow;
+  logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]   ul_range_first;
+  logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]   ul_range_count;
+  logic [TABLE_IDX_W-1:0]                       ul_resolve_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hfh_regs_table #(
+    .BASE (16'h4000)
+  ) u_ul_table (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bus_write         (bus_write),
+    .bus_addr          (apb_hfh_paddr),
+    .bus_wdata         (apb_hfh_pwdata),
+    .table_hit         (ul_table_hit),
+    .table_error       (ul_table_error),
+    .table_rdata       (ul_table_rdata),
+    .switch_request    (ul_switch_request),
+    .switch_blocked    (ul_switch_blocked),
+    .flow_enable       (ul_flow_enable),
+    .flow_port         (ul_flow_port),
+    .flow_width        (ul_flow_width),
+    .flow_samples      (ul_flow_samples),
+    .flow_n_log2       (ul_flow_n_log2),
+    .port_option       (port_option),
+    .port_boundary     (ul_boundary),
+    .port_boundary_rfn (ul_boundary_rfn),
+    .port_idle         (ul_idle),
+    .table_sel         (regs_ul_table_sel),
+    .status_copy       (ul_copy),
+    .status_busy       (ul_busy),
+    .status_done       (ul_done),
+    .status_refused    (ul_refused),
+    .status_rule       (ul_rule),
+    .status_index      (ul_index),
+    .refused_event     (ul_refused_event),
+    .switched_event    (ul_switched_event),
+    .table_flow        (ul_table_flow),
+    .range_first       (ul_range_first),
+    .range_count       (ul_range_count),
+    .resolve_valid     (ul_resolve_valid),
+    .resolve_copy      (ul_resolve_copy),
+    .resolve_index     (ul_resolve_index),
+    .resolve_flow      (ul_resolve_flow),
+    .resolve_offset    (ul_resolve_offset),
+    .resolve_begin     (ul_resolve_begin)
+  );
+
+  // Offsets by flow for the demapper
+  for (genvar copy = 0; copy < 2; copy++) begin : g_ul_copy
+    for (genvar flow = 0; flow < NUM_FLOWS; flow++) begin : g_ul_flow
+      logic resolve_hit;
+
+      assign resolve_hit = ul_resolve_valid && (ul_resolve_copy == 1'(copy))
+                        && (ul_resolve_flow == FLOW_W'(flow));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_ul_flow_mapped[copy][flow] <= 1'b0;
+          regs_ul_flow_offset[copy][flow] <= '0;
+        end else if (ul_resolve_begin && (ul_resolve_copy == 1'(copy))) begin
+          regs_ul_flow_mapped[copy][flow] <= 1'b0;
+        end else if (resolve_hit) begin
+          regs_ul_flow_mapped[copy][flow] <= 1'b1;
+          regs_ul_flow_offset[copy][flow] <= ul_resolve_offset;
+        end
+      end
+    end
+  end
+
+  // DOWNLINK TABLE
+  logic                                         dl_copy;
+  logic                                         dl_busy;
+  logic                                         dl_done;
+  logic                                         dl_refused;
+  logic [3:0]                                   dl_rule;
+  logic [TABLE_IDX_W-1:0]                       dl_index;
+  logic                                         dl_refused_event;
+  logic                                         dl_switched_event;
+  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]    dl_table_flow;
+  logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]   dl_range_first;
+  logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]   dl_range_count;
+  logic                                         dl_resolve_valid;
+  logic                                         dl_resolve_copy;
+  logic [TABLE_IDX_W-1:0]                       dl_resolve_index;
+  logic [IQ_BIT_W-1:0]                          dl_resolve_offset;
+
+  // Downlink entries keep their flow from the table copy and need no clear.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FLOW_W-1:0]                            dl_resolve_flow;
+  logic                                         dl_resolve_begin;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hfh_regs_table #(
+    .BASE (16'h4800)
+  ) u_dl_table (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bus_write         (bus_write),
+    .bus_addr          (apb_hfh_paddr),
+    .bus_wdata         (apb_hfh_pwdata),
+    .table_hit         (dl_table_hit),
+    .table_error       (dl_table_error),
+    .table_rdata       (dl_table_rdata),
+    .switch_request    (dl_switch_request),
+    .switch_blocked    (dl_switch_blocked),
+    .flow_enable       (dl_flow_enable),
+    .flow_port         (dl_flow_port),
+    .flow_width        (dl_flow_width),
+    .flow_samples      (dl_flow_samples),
+    .flow_n_log2       (dl_flow_n_log2),
+    .port_option       (port_option),
+    .port_boundary     (dl_boundary),
+    .port_boundary_rfn (dl_boundary_rfn),
+    .port_idle         (dl_idle),
+    .table_sel         (regs_dl_table_sel),
+    .status_copy       (dl_copy),
+    .status_busy       (dl_busy),
+    .status_done       (dl_done),
+    .status_refused    (dl_refused),
+    .status_rule       (dl_rule),
+    .status_index      (dl_index),
+    .refused_event     (dl_refused_event),
+    .switched_event    (dl_switched_event),
+    .table_flow        (dl_table_flow),
+    .range_first       (dl_range_first),
+    .range_count       (dl_range_count),
+    .resolve_valid     (dl_resolve_valid),
+    .resolve_copy      (dl_resolve_copy),
+    .resolve_index     (dl_resolve_index),
+    .resolve_flow      (dl_resolve_flow),
+    .resolve_offset    (dl_resolve_offset),
+    .resolve_begin     (dl_resolve_begin)
+  );
+
+  // Entries with resolved offsets for the playout
+  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0] dl_offset_q;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_dl_copy
+    for (genvar index = 0; index < TABLE_ENTRIES; index++) begin : g_dl_entry
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dl_offset_q[copy][index] <= '0;
+        end else if (dl_resolve_valid && (dl_resolve_copy == 1'(copy))
+                     && (dl_resolve_index == TABLE_IDX_W'(index))) begin
+          dl_offset_q[copy][index] <= dl_resolve_offset;
+        end
+      end
+
+      assign regs_dl_table[copy][index].flow   = dl_table_flow[copy][index];
+      assign regs_dl_table[copy][index].offset = dl_offset_q[copy][index];
+    end
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dl_range
+      assign regs_dl_range[copy][port].first = dl_range_first[copy][port];
+      assign regs_dl_range[copy][port].count = dl_range_count[copy][port];
+    end
+  end
+
+  // COUNTERS
+  logic [NUM_GLOBAL_CNT-1:0] global_seen;
+  logic                      ul_flow_error;
+  logic                      dl_flow_error;
+
+  hfh_regs_counters #(
+    .NUM_FLOW_EVT   (NUM_FLOW_EVT),
+    .NUM_GLOBAL_EVT (NUM_GLOBAL_EVT)
+  ) u_counters (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bus_read       (bus_read),
+    .bus_addr       (apb_hfh_paddr),
+    .cnt_hit        (cnt_hit),
+    .cnt_slow       (cnt_slow),
+    .cnt_rdata      (cnt_rdata),
+    .cnt_read_valid (cnt_read_valid),
+    .cnt_read_data  (cnt_read_data),
+    .counter_clear  (counter_clear),
+    .flow_evt       (flow_evt),
+    .global_evt     (global_evt),
+    .global_seen    (global_seen),
+    .ul_flow_error  (ul_flow_error),
+    .dl_flow_error  (dl_flow_error)
+  );
+
+  // ERRORS AND INTERRUPT
+  logic [NUM_ERR-1:0] err_status_q;
+  logic [NUM_ERR-1:0] irq_mask_q;
+  logic [NUM_ERR-1:0] err_set;
+  logic [NUM_ERR-1:0] err_clear;
+
+  assign err_set = {dl_switched_event, ul_switched_event, dl_refused_event, ul_refused_event,
+                    dl_flow_error, ul_flow_error, global_seen};
+  assign err_clear = (global_write && (global_reg == REG_ERR_STATUS))
+                   ? apb_hfh_pwdata[NUM_ERR-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_status_q <= '0;
+      irq_mask_q   <= IRQ_MASK_RESET;
+      hfh_irq      <= 1'b0;
+    end else begin
+      err_status_q <= (err_status_q & ~err_clear) | err_set;
+      if (global_write && (global_reg == REG_IRQ_MASK)) begin
+        irq_mask_q <= apb_hfh_pwdata[NUM_ERR-1:0];
+      end
+      hfh_irq <= |(err_status_q & ~irq_mask_q);
+    end
+  end
+
+  // GLOBAL READ DATA
+  logic [APB_DATA_W-1:0] global_rdata;
+
+  always_comb begin
+    global_rdata = '0;
+    unique case (global_reg)
+      REG_ID: global_rdata = ID_VALUE;
+      REG_CTRL: begin
+        global_rdata[CTRL_UL_RESET] = ul_reset_q;
+        global_rdata[CTRL_DL_RESET] = dl_reset_q;
+      end
+      REG_STATUS: begin
+        global_rdata[0] = pb_regs_busy;
+        global_rdata[1] = regs_ul_clear;
+      end
+      REG_FREE_PAGES:   global_rdata[PAGE_W:0] = pb_regs_free_pages;
+      REG_ERR_STATUS:   global_rdata[NUM_ERR-1:0] = err_status_q;
+      REG_IRQ_MASK:     global_rdata[NUM_ERR-1:0] = irq_mask_q;
+      REG_TABLE_STATUS: begin
+        global_rdata[0]     = ul_copy;
+        global_rdata[1]     = ul_busy;
+        global_rdata[2]     = ul_done;
+        global_rdata[3]     = ul_refused;
+        global_rdata[16]    = dl_copy;
+        global_rdata[17]    = dl_busy;
+        global_rdata[18]    = dl_done;
+        global_rdata[19]    = dl_refused;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          global_rdata[4+port]  = regs_ul_table_sel[port].active;
+          global_rdata[8+port]  = regs_ul_table_sel[port].pending;
+          global_rdata[20+port] = regs_dl_table_sel[port].active;
+          global_rdata[24+port] = regs_dl_table_sel[port].pending;
+        end
+      end
+      REG_UL_CHECK: begin
+        global_rdata[3:0]                = ul_rule;
+        global_rdata[8+:TABLE_IDX_W]     = ul_index;
+      end
+      REG_DL_CHECK: begin
+        global_rdata[3:0]                = dl_rule;
+        global_rdata[8+:TABLE_IDX_W]     = dl_index;
+      end
+      default: global_rdata = '0;
+    endcase
+  end
+
+  // APB RESPONSE
+  logic [APB_DATA_W-1:0] read_data;
+
+  assign read_data = (global_sel ? global_rdata : '0) | cfg_rdata | ul_table_rdata
+                   | dl_table_rdata | cnt_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q       <= 1'b0;
+      pslverr_q      <= 1'b0;
+      prdata_q       <= '0;
+      counter_wait_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b0;
+      if (counter_wait_q) begin
+        if (cnt_read_valid) begin
+          counter_wait_q <= 1'b0;
+          pready_q       <= 1'b1;
+          pslverr_q      <= 1'b0;
+          prdata_q       <= cnt_read_data;
+        end
+      end else if (bus_read && cnt_slow) begin
+        counter_wait_q <= 1'b1;
+      end else if (access) begin
+        pready_q  <= 1'b1;
+        pslverr_q <= !hit || (apb_hfh_pwrite && write_error);
+        prdata_q  <= (!hit || apb_hfh_pwrite) ? '0 : read_data;
+      end
+    end
+  end
+
+  assign hfh_apb_pready  = pready_q;
+  assign hfh_apb_pslverr = pslverr_q;
+  assign hfh_apb_prdata  = prdata_q;
+
+endmodule

@@ -1,0 +1,391 @@
+// Ethernet, port and flow configuration registers with their write locks.
+module hfh_regs_config
+  import hfh_pkg::*;
+(
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+
+  // REGISTER BUS
+  input  logic                                  bus_write,
+  input  logic [APB_ADDR_W-1:0]                 bus_addr,
+  input  logic [APB_DATA_W-1:0]                 bus_wdata,
+  output logic                                  cfg_hit,
+  output logic                                  cfg_error,
+  output logic [APB_DATA_W-1:0]                 cfg_rdata,
+
+  // CONFIGURATION
+  input  logic [NUM_FLOWS-1:0]                  pb_regs_flow_busy,
+  output hfh_eth_cfg_t                          regs_eth_cfg,
+  output hfh_port_cfg_t    [NUM_PORTS-1:0]      regs_port_cfg,
+  output hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]      regs_ul_flow_cfg,
+  output hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]      regs_dl_flow_cfg
+);
+
+  // REGISTER OFFSETS
+  localparam logic [5:0] ETH_DEST_MAC_LO  = 6'd0;
+  localparam logic [5:0] ETH_DEST_MAC_HI  = 6'd1;
+  localparam logic [5:0] ETH_SRC_MAC_LO   = 6'd2;
+  localparam logic [5:0] ETH_SRC_MAC_HI   = 6'd3;
+  localparam logic [5:0] ETH_LOCAL_MAC_LO = 6'd4;
+  localparam logic [5:0] ETH_LOCAL_MAC_HI = 6'd5;
+  localparam logic [5:0] ETH_VLAN         = 6'd6;
+  localparam logic [5:0] ETH_ETHERTYPE    = 6'd7;
+  localparam logic [5:0] ETH_ECPRI        = 6'd8;
+  localparam logic [5:0] ETH_MAX_DATA     = 6'd9;
+
+  localparam logic [1:0] PORT_CTRL        = 2'd0;
+  localparam logic [1:0] PORT_UL_RING     = 2'd1;
+  localparam logic [1:0] PORT_TX_OFFSET   = 2'd2;
+  localparam logic [1:0] PORT_SUBCHANNEL2 = 2'd3;
+
+  localparam logic [1:0] FLOW_FORMAT      = 2'd0;
+  localparam logic [1:0] FLOW_BUDGET_SLOT = 2'd1;
+  localparam logic [1:0] FLOW_MAP         = 2'd2;
+  localparam logic [1:0] FLOW_SEQ         = 2'd3;
+
+  localparam logic [OPTION_W-1:0] OPTION_MAX = 4'd11;
+  localparam int unsigned MAX_DATA_FIELD_LIMIT = 9000;
+
+  // Flow format fields shared by both directions
+  typedef struct packed {
+    logic                 enable;
+    logic                 compressed;
+    logic [PORT_W-1:0]    port;
+    logic [WIDTH_W-1:0]   width;
+    logic [NLOG_W-1:0]    n_log2;
+    logic [SAMPLES_W-1:0] samples;
+  } flow_format_t;
+
+  // Reserved bits of the register are dropped here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic flow_format_t format_unpack(input logic [APB_DATA_W-1:0] data);
+    format_unpack.enable     = data[0];
+    format_unpack.compressed = data[1];
+    format_unpack.port       = data[3:2];
+    format_unpack.width      = data[8:4];
+    format_unpack.n_log2     = data[11:9];
+    format_unpack.samples    = data[24:16];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [APB_DATA_W-1:0] format_pack(input flow_format_t format);
+    format_pack        = '0;
+    format_pack[0]     = format.enable;
+    format_pack[1]     = format.compressed;
+    format_pack[3:2]   = format.port;
+    format_pack[8:4]   = format.width;
+    format_pack[11:9]  = format.n_log2;
+    format_pack[24:16] = format.samples;
+  endfunction
+
+  // ADDRESS DECODE
+  logic                   eth_sel;
+  logic                   port_sel;
+  logic                   ul_flow_sel;
+  logic                   dl_flow_sel;
+  logic [5:0]             eth_reg;
+  logic [PORT_W-1:0]      port_index;
+  logic [1:0]             port_reg;
+  logic [FLOW_W-1:0]      flow_index;
+  logic [1:0]             flow_reg;
+
+  assign eth_reg    = bus_addr[7:2];
+  assign port_index = bus_addr[5:4];
+  assign port_reg   = bus_addr[3:2];
+  assign flow_index = bus_addr[9:4];
+  assign flow_reg   = bus_addr[3:2];
+
+  assign eth_sel     = (bus_addr[15:8] == 8'h01) && (bus_addr[1:0] == 2'b00) && (eth_reg <= ETH_MAX_DATA);
+  assign port_sel    = (bus_addr[15:6] == 10'h008) && (bus_addr[1:0] == 2'b00);
+  assign ul_flow_sel = (bus_addr[15:10] == 6'h04) && (bus_addr[1:0] == 2'b00) && !flow_reg[1];
+  assign dl_flow_sel = (bus_addr[15:10] == 6'h08) && (bus_addr[1:0] == 2'b00);
+  assign cfg_hit     = eth_sel || port_sel || ul_flow_sel || dl_flow_sel;
+
+  // SELECTED ENTRIES
+  hfh_port_cfg_t    port_cur;
+  hfh_ul_flow_cfg_t ul_cur;
+  hfh_dl_flow_cfg_t dl_cur;
+  flow_format_t     ul_cur_format;
+  flow_format_t     dl_cur_format;
+  flow_format_t     new_format;
+  logic             dl_cur_busy;
+
+  assign port_cur    = regs_port_cfg[port_index];
+  assign ul_cur      = regs_ul_flow_cfg[flow_index];
+  assign dl_cur      = regs_dl_flow_cfg[flow_index];
+  assign dl_cur_busy = pb_regs_flow_busy[flow_index];
+  assign new_format  = format_unpack(bus_wdata);
+
+  always_comb begin
+    ul_cur_format.enable     = ul_cur.enable;
+    ul_cur_format.compressed = ul_cur.compressed;
+    ul_cur_format.port       = ul_cur.port;
+    ul_cur_format.width      = ul_cur.width;
+    ul_cur_format.n_log2     = ul_cur.n_log2;
+    ul_cur_format.samples    = ul_cur.samples;
+    dl_cur_format.enable     = dl_cur.enable;
+    dl_cur_format.compressed = dl_cur.compressed;
+    dl_cur_format.port       = dl_cur.port;
+    dl_cur_format.width      = dl_cur.width;
+    dl_cur_format.n_log2     = dl_cur.n_log2;
+    dl_cur_format.samples    = dl_cur.samples;
+  end
+
+  // WRITE CHECKS
+  logic ul_format_changed;
+  logic dl_format_changed;
+  logic eth_error;
+  logic port_error;
+  logic ul_flow_error;
+  logic dl_flow_error;
+
+  // ENABLE may change on a locked flow, so it is left out of the comparison.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic format_differs(input flow_format_t a, input flow_format_t b);
+    format_differs = (a.compressed != b.compressed) || (a.port != b.port)
+                  || (a.width != b.width) || (a.n_log2 != b.n_log2)
+                  || (a.samples != b.samples);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ul_format_changed = format_differs(new_format, ul_cur_format);
+  assign dl_format_changed = format_differs(new_format, dl_cur_format);
+
+  always_comb begin
+    eth_error = 1'b0;
+    if (eth_reg == ETH_MAX_DATA) begin
+      eth_error = (bus_wdata[FRAME_LEN_W-1:0] < FRAME_LEN_W'(MIN_DATA_FIELD))
+               || (bus_wdata[FRAME_LEN_W-1:0] > FRAME_LEN_W'(MAX_DATA_FIELD_LIMIT));
+    end
+  end
+
+  always_comb begin
+    port_error = 1'b0;
+    unique case (port_reg)
+      PORT_CTRL: begin
+        port_error = (bus_wdata[7:4] > OPTION_MAX)
+                  || (port_cur.enable && (bus_wdata[7:4] != port_cur.option));
+      end
+      PORT_UL_RING:   port_error = port_cur.enable;
+      PORT_TX_OFFSET: port_error = (bus_wdata[TX_OFFSET_W-1:0] >= TX_OFFSET_W'(RF_CYCLES));
+      default:        port_error = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    if (flow_reg == FLOW_FORMAT) begin
+      ul_flow_error = ul_cur.enable && ul_format_changed;
+      dl_flow_error = dl_cur_busy || (dl_cur.enable && dl_format_changed);
+    end else begin
+      ul_flow_error = ul_cur.enable;
+      dl_flow_error = dl_cur_busy || dl_cur.enable;
+    end
+  end
+
+  assign cfg_error = (eth_sel && eth_error) || (port_sel && port_error)
+                  || (ul_flow_sel && ul_flow_error) || (dl_flow_sel && dl_flow_error);
+
+  // WRITE ENABLES
+  logic                 eth_write;
+  logic [NUM_PORTS-1:0] port_write;
+  logic [NUM_FLOWS-1:0] ul_flow_write;
+  logic [NUM_FLOWS-1:0] dl_flow_write;
+
+  assign eth_write = bus_write && eth_sel && !eth_error;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_write[port] = bus_write && port_sel && !port_error && (port_index == PORT_W'(port));
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      ul_flow_write[flow] = bus_write && ul_flow_sel && !ul_flow_error
+                         && (flow_index == FLOW_W'(flow));
+      dl_flow_write[flow] = bus_write && dl_flow_sel && !dl_flow_error
+                         && (flow_index == FLOW_W'(flow));
+    end
+  end
+
+  // ETHERNET REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_eth_cfg                <= '0;
+      regs_eth_cfg.ethertype      <= 16'hAEFE;
+      regs_eth_cfg.revision       <= 4'd1;
+      regs_eth_cfg.type_iq        <= 8'h80;
+      regs_eth_cfg.type_cw        <= 8'h81;
+      regs_eth_cfg.max_data_field <= FRAME_LEN_W'(1500);
+    end else if (eth_write) begin
+      unique case (eth_reg)
+        ETH_DEST_MAC_LO:  regs_eth_cfg.dest_mac[31:0]   <= bus_wdata;
+        ETH_DEST_MAC_HI:  regs_eth_cfg.dest_mac[47:32]  <= bus_wdata[15:0];
+        ETH_SRC_MAC_LO:   regs_eth_cfg.src_mac[31:0]    <= bus_wdata;
+        ETH_SRC_MAC_HI:   regs_eth_cfg.src_mac[47:32]   <= bus_wdata[15:0];
+        ETH_LOCAL_MAC_LO: regs_eth_cfg.local_mac[31:0]  <= bus_wdata;
+        ETH_LOCAL_MAC_HI: regs_eth_cfg.local_mac[47:32] <= bus_wdata[15:0];
+        ETH_VLAN: begin
+          regs_eth_cfg.vlan_tci      <= bus_wdata[15:0];
+          regs_eth_cfg.vlan_enable   <= bus_wdata[16];
+          regs_eth_cfg.rx_vlan_check <= bus_wdata[17];
+        end
+        ETH_ETHERTYPE: regs_eth_cfg.ethertype <= bus_wdata[15:0];
+        ETH_ECPRI: begin
+          regs_eth_cfg.revision <= bus_wdata[3:0];
+          regs_eth_cfg.type_iq  <= bus_wdata[15:8];
+          regs_eth_cfg.type_cw  <= bus_wdata[23:16];
+        end
+        default: regs_eth_cfg.max_data_field <= bus_wdata[FRAME_LEN_W-1:0];
+      endcase
+    end
+  end
+
+  // PORT REGISTERS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_port_cfg[port] <= '0;
+      end else if (port_write[port]) begin
+        unique case (port_reg)
+          PORT_CTRL: begin
+            regs_port_cfg[port].enable <= bus_wdata[0];
+            regs_port_cfg[port].option <= bus_wdata[7:4];
+          end
+          PORT_UL_RING: begin
+            regs_port_cfg[port].ul_ring_base <= bus_wdata[PAGE_W-1:0];
+            regs_port_cfg[port].ul_ring_bfs  <= bus_wdata[16+:UL_RING_W];
+          end
+          PORT_TX_OFFSET: regs_port_cfg[port].tx_offset <= bus_wdata[TX_OFFSET_W-1:0];
+          PORT_SUBCHANNEL2: regs_port_cfg[port].subchannel2 <= bus_wdata;
+        endcase
+      end
+    end
+  end
+
+  // FLOW REGISTERS
+  for (genvar flow = 0; flow < NUM_FLOWS; flow++) begin : g_flow
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_ul_flow_cfg[flow] <= '0;
+      end else if (ul_flow_write[flow]) begin
+        if (flow_reg == FLOW_FORMAT) begin
+          regs_ul_flow_cfg[flow].enable     <= new_format.enable;
+          regs_ul_flow_cfg[flow].compressed <= new_format.compressed;
+          regs_ul_flow_cfg[flow].port       <= new_format.port;
+          regs_ul_flow_cfg[flow].width      <= new_format.width;
+          regs_ul_flow_cfg[flow].n_log2     <= new_format.n_log2;
+          regs_ul_flow_cfg[flow].samples    <= new_format.samples;
+        end else begin
+          regs_ul_flow_cfg[flow].budget <= bus_wdata[BUDGET_W-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_dl_flow_cfg[flow] <= '0;
+      end else if (dl_flow_write[flow]) begin
+        unique case (flow_reg)
+          FLOW_FORMAT: begin
+            regs_dl_flow_cfg[flow].enable     <= new_format.enable;
+            regs_dl_flow_cfg[flow].compressed <= new_format.compressed;
+            regs_dl_flow_cfg[flow].port       <= new_format.port;
+            regs_dl_flow_cfg[flow].width      <= new_format.width;
+            regs_dl_flow_cfg[flow].n_log2     <= new_format.n_log2;
+            regs_dl_flow_cfg[flow].samples    <= new_format.samples;
+          end
+          FLOW_BUDGET_SLOT: regs_dl_flow_cfg[flow].slot_bytes <= bus_wdata[MSG_BYTE_W-1:0];
+          FLOW_MAP: begin
+            regs_dl_flow_cfg[flow].map_base <= bus_wdata[MAP_W-1:0];
+            regs_dl_flow_cfg[flow].map_size <= bus_wdata[16+:MAP_W];
+          end
+          FLOW_SEQ: regs_dl_flow_cfg[flow].seq_window <= bus_wdata[SEQ_W-1:0];
+        endcase
+      end
+    end
+  end
+
+  // READ DATA
+  logic [APB_DATA_W-1:0] eth_rdata;
+  logic [APB_DATA_W-1:0] port_rdata;
+  logic [APB_DATA_W-1:0] ul_flow_rdata;
+  logic [APB_DATA_W-1:0] dl_flow_rdata;
+
+  always_comb begin
+    eth_rdata = '0;
+    unique case (eth_reg)
+      ETH_DEST_MAC_LO:  eth_rdata = regs_eth_cfg.dest_mac[31:0];
+      ETH_DEST_MAC_HI:  eth_rdata[15:0] = regs_eth_cfg.dest_mac[47:32];
+      ETH_SRC_MAC_LO:   eth_rdata = regs_eth_cfg.src_mac[31:0];
+      ETH_SRC_MAC_HI:   eth_rdata[15:0] = regs_eth_cfg.src_mac[47:32];
+      ETH_LOCAL_MAC_LO: eth_rdata = regs_eth_cfg.local_mac[31:0];
+      ETH_LOCAL_MAC_HI: eth_rdata[15:0] = regs_eth_cfg.local_mac[47:32];
+      ETH_VLAN: begin
+        eth_rdata[15:0] = regs_eth_cfg.vlan_tci;
+        eth_rdata[16]   = regs_eth_cfg.vlan_enable;
+        eth_rdata[17]   = regs_eth_cfg.rx_vlan_check;
+      end
+      ETH_ETHERTYPE: eth_rdata[15:0] = regs_eth_cfg.ethertype;
+      ETH_ECPRI: begin
+        eth_rdata[3:0]   = regs_eth_cfg.revision;
+        eth_rdata[15:8]  = regs_eth_cfg.type_iq;
+        eth_rdata[23:16] = regs_eth_cfg.type_cw;
+      end
+      ETH_MAX_DATA: eth_rdata[FRAME_LEN_W-1:0] = regs_eth_cfg.max_data_field;
+      default: eth_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    port_rdata = '0;
+    unique case (port_reg)
+      PORT_CTRL: begin
+        port_rdata[0]   = port_cur.enable;
+        port_rdata[7:4] = port_cur.option;
+      end
+      PORT_UL_RING: begin
+        port_rdata[PAGE_W-1:0]    = port_cur.ul_ring_base;
+        port_rdata[16+:UL_RING_W] = port_cur.ul_ring_bfs;
+      end
+      PORT_TX_OFFSET: port_rdata[TX_OFFSET_W-1:0] = port_cur.tx_offset;
+      default:        port_rdata = port_cur.subchannel2;
+    endcase
+  end
+
+  always_comb begin
+    ul_flow_rdata = '0;
+    if (flow_reg == FLOW_FORMAT) begin
+      ul_flow_rdata = format_pack(ul_cur_format);
+    end else begin
+      ul_flow_rdata[BUDGET_W-1:0] = ul_cur.budget;
+    end
+  end
+
+  always_comb begin
+    dl_flow_rdata = '0;
+    unique case (flow_reg)
+      FLOW_FORMAT: begin
+        dl_flow_rdata     = format_pack(dl_cur_format);
+        dl_flow_rdata[31] = dl_cur_busy;
+      end
+      FLOW_BUDGET_SLOT: dl_flow_rdata[MSG_BYTE_W-1:0] = dl_cur.slot_bytes;
+      FLOW_MAP: begin
+        dl_flow_rdata[MAP_W-1:0] = dl_cur.map_base;
+        dl_flow_rdata[16+:MAP_W] = dl_cur.map_size;
+      end
+      default: dl_flow_rdata[SEQ_W-1:0] = dl_cur.seq_window;
+    endcase
+  end
+
+  always_comb begin
+    cfg_rdata = '0;
+    if (eth_sel) begin
+      cfg_rdata = eth_rdata;
+    end else if (port_sel) begin
+      cfg_rdata = port_rdata;
+    end else if (ul_flow_sel) begin
+      cfg_rdata = ul_flow_rdata;
+    end else if (dl_flow_sel) begin
+      cfg_rdata = dl_flow_rdata;
+    end
+  end
+
+endmodule
