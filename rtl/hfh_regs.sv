@@ -59,19 +59,19 @@ module hfh_regs
   localparam int unsigned IDLE_LIMIT = 2 * BF_CYCLES;
 
   // GLOBAL REGISTER OFFSETS
-  localparam logic [3:0] REG_ID           = 4'd0;
-  localparam logic [3:0] REG_CTRL         = 4'd1;
-  localparam logic [3:0] REG_STATUS       = 4'd2;
-  localparam logic [3:0] REG_FREE_PAGES   = 4'd3;
-  localparam logic [3:0] REG_ERR_STATUS   = 4'd4;
-  localparam logic [3:0] REG_IRQ_MASK     = 4'd5;
+  localparam logic [3:0] REG_ID = 4'd0;
+  localparam logic [3:0] REG_CTRL = 4'd1;
+  localparam logic [3:0] REG_STATUS = 4'd2;
+  localparam logic [3:0] REG_FREE_PAGES = 4'd3;
+  localparam logic [3:0] REG_ERR_STATUS = 4'd4;
+  localparam logic [3:0] REG_IRQ_MASK = 4'd5;
   localparam logic [3:0] REG_TABLE_STATUS = 4'd6;
-  localparam logic [3:0] REG_UL_CHECK     = 4'd7;
-  localparam logic [3:0] REG_DL_CHECK     = 4'd8;
+  localparam logic [3:0] REG_UL_CHECK = 4'd7;
+  localparam logic [3:0] REG_DL_CHECK = 4'd8;
 
   // CTRL BITS
-  localparam int unsigned CTRL_UL_RESET  = 0;
-  localparam int unsigned CTRL_DL_RESET  = 1;
+  localparam int unsigned CTRL_UL_RESET = 0;
+  localparam int unsigned CTRL_DL_RESET = 1;
   localparam int unsigned CTRL_CNT_CLEAR = 4;
   localparam int unsigned CTRL_UL_SWITCH = 8;
   localparam int unsigned CTRL_DL_SWITCH = 9;
@@ -209,17 +209,17 @@ module hfh_regs
   logic [NUM_PORTS-1:0][OPTION_W-1:0]  port_option;
 
   always_comb begin
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      ul_flow_enable[flow]  = regs_ul_flow_cfg[flow].enable;
-      ul_flow_port[flow]    = regs_ul_flow_cfg[flow].port;
-      ul_flow_width[flow]   = regs_ul_flow_cfg[flow].width;
-      ul_flow_samples[flow] = regs_ul_flow_cfg[flow].samples;
-      ul_flow_n_log2[flow]  = regs_ul_flow_cfg[flow].n_log2;
-      dl_flow_enable[flow]  = regs_dl_flow_cfg[flow].enable;
-      dl_flow_port[flow]    = regs_dl_flow_cfg[flow].port;
-      dl_flow_width[flow]   = regs_dl_flow_cfg[flow].width;
-      dl_flow_samples[flow] = regs_dl_flow_cfg[flow].samples;
-      dl_flow_n_log2[flow]  = regs_dl_flow_cfg[flow].n_log2;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      ul_flow_enable[f]  = regs_ul_flow_cfg[f].enable;
+      ul_flow_port[f]    = regs_ul_flow_cfg[f].port;
+      ul_flow_width[f]   = regs_ul_flow_cfg[f].width;
+      ul_flow_samples[f] = regs_ul_flow_cfg[f].samples;
+      ul_flow_n_log2[f]  = regs_ul_flow_cfg[f].n_log2;
+      dl_flow_enable[f]  = regs_dl_flow_cfg[f].enable;
+      dl_flow_port[f]    = regs_dl_flow_cfg[f].port;
+      dl_flow_width[f]   = regs_dl_flow_cfg[f].width;
+      dl_flow_samples[f] = regs_dl_flow_cfg[f].samples;
+      dl_flow_n_log2[f]  = regs_dl_flow_cfg[f].n_log2;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_option[port] = regs_port_cfg[port].option;
@@ -283,7 +283,7 @@ module hfh_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   hfh_regs_table #(
-    .BASE (16'h4000)
+    .BASE(16'h4000)
   ) u_ul_table (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -326,21 +326,21 @@ module hfh_regs
 
   // Offsets by flow for the demapper
   for (genvar copy = 0; copy < 2; copy++) begin : g_ul_copy
-    for (genvar flow = 0; flow < NUM_FLOWS; flow++) begin : g_ul_flow
+    for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_ul_flow
       logic resolve_hit;
 
       assign resolve_hit = ul_resolve_valid && (ul_resolve_copy == 1'(copy))
-                        && (ul_resolve_flow == FLOW_W'(flow));
+                        && (ul_resolve_flow == FLOW_W'(f));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          regs_ul_flow_mapped[copy][flow] <= 1'b0;
-          regs_ul_flow_offset[copy][flow] <= '0;
+          regs_ul_flow_mapped[copy][f] <= 1'b0;
+          regs_ul_flow_offset[copy][f] <= '0;
         end else if (ul_resolve_begin && (ul_resolve_copy == 1'(copy))) begin
-          regs_ul_flow_mapped[copy][flow] <= 1'b0;
+          regs_ul_flow_mapped[copy][f] <= 1'b0;
         end else if (resolve_hit) begin
-          regs_ul_flow_mapped[copy][flow] <= 1'b1;
-          regs_ul_flow_offset[copy][flow] <= ul_resolve_offset;
+          regs_ul_flow_mapped[copy][f] <= 1'b1;
+          regs_ul_flow_offset[copy][f] <= ul_resolve_offset;
         end
       end
     end
@@ -370,7 +370,7 @@ module hfh_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   hfh_regs_table #(
-    .BASE (16'h4800)
+    .BASE(16'h4800)
   ) u_dl_table (
     .clk               (clk),
     .rst_n             (rst_n),

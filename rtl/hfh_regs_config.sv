@@ -22,26 +22,26 @@ module hfh_regs_config
 );
 
   // REGISTER OFFSETS
-  localparam logic [5:0] ETH_DEST_MAC_LO  = 6'd0;
-  localparam logic [5:0] ETH_DEST_MAC_HI  = 6'd1;
-  localparam logic [5:0] ETH_SRC_MAC_LO   = 6'd2;
-  localparam logic [5:0] ETH_SRC_MAC_HI   = 6'd3;
+  localparam logic [5:0] ETH_DEST_MAC_LO = 6'd0;
+  localparam logic [5:0] ETH_DEST_MAC_HI = 6'd1;
+  localparam logic [5:0] ETH_SRC_MAC_LO = 6'd2;
+  localparam logic [5:0] ETH_SRC_MAC_HI = 6'd3;
   localparam logic [5:0] ETH_LOCAL_MAC_LO = 6'd4;
   localparam logic [5:0] ETH_LOCAL_MAC_HI = 6'd5;
-  localparam logic [5:0] ETH_VLAN         = 6'd6;
-  localparam logic [5:0] ETH_ETHERTYPE    = 6'd7;
-  localparam logic [5:0] ETH_ECPRI        = 6'd8;
-  localparam logic [5:0] ETH_MAX_DATA     = 6'd9;
+  localparam logic [5:0] ETH_VLAN = 6'd6;
+  localparam logic [5:0] ETH_ETHERTYPE = 6'd7;
+  localparam logic [5:0] ETH_ECPRI = 6'd8;
+  localparam logic [5:0] ETH_MAX_DATA = 6'd9;
 
-  localparam logic [1:0] PORT_CTRL        = 2'd0;
-  localparam logic [1:0] PORT_UL_RING     = 2'd1;
-  localparam logic [1:0] PORT_TX_OFFSET   = 2'd2;
+  localparam logic [1:0] PORT_CTRL = 2'd0;
+  localparam logic [1:0] PORT_UL_RING = 2'd1;
+  localparam logic [1:0] PORT_TX_OFFSET = 2'd2;
   localparam logic [1:0] PORT_SUBCHANNEL2 = 2'd3;
 
-  localparam logic [1:0] FLOW_FORMAT      = 2'd0;
+  localparam logic [1:0] FLOW_FORMAT = 2'd0;
   localparam logic [1:0] FLOW_BUDGET_SLOT = 2'd1;
-  localparam logic [1:0] FLOW_MAP         = 2'd2;
-  localparam logic [1:0] FLOW_SEQ         = 2'd3;
+  localparam logic [1:0] FLOW_MAP = 2'd2;
+  localparam logic [1:0] FLOW_SEQ = 2'd3;
 
   localparam logic [OPTION_W-1:0] OPTION_MAX = 4'd11;
   localparam int unsigned MAX_DATA_FIELD_LIMIT = 9000;
@@ -197,11 +197,11 @@ module hfh_regs_config
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_write[port] = bus_write && port_sel && !port_error && (port_index == PORT_W'(port));
     end
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      ul_flow_write[flow] = bus_write && ul_flow_sel && !ul_flow_error
-                         && (flow_index == FLOW_W'(flow));
-      dl_flow_write[flow] = bus_write && dl_flow_sel && !dl_flow_error
-                         && (flow_index == FLOW_W'(flow));
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      ul_flow_write[f] = bus_write && ul_flow_sel && !ul_flow_error
+                         && (flow_index == FLOW_W'(f));
+      dl_flow_write[f] = bus_write && dl_flow_sel && !dl_flow_error
+                         && (flow_index == FLOW_W'(f));
     end
   end
 
@@ -261,43 +261,43 @@ module hfh_regs_config
   end
 
   // FLOW REGISTERS
-  for (genvar flow = 0; flow < NUM_FLOWS; flow++) begin : g_flow
+  for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        regs_ul_flow_cfg[flow] <= '0;
-      end else if (ul_flow_write[flow]) begin
+        regs_ul_flow_cfg[f] <= '0;
+      end else if (ul_flow_write[f]) begin
         if (flow_reg == FLOW_FORMAT) begin
-          regs_ul_flow_cfg[flow].enable     <= new_format.enable;
-          regs_ul_flow_cfg[flow].compressed <= new_format.compressed;
-          regs_ul_flow_cfg[flow].port       <= new_format.port;
-          regs_ul_flow_cfg[flow].width      <= new_format.width;
-          regs_ul_flow_cfg[flow].n_log2     <= new_format.n_log2;
-          regs_ul_flow_cfg[flow].samples    <= new_format.samples;
+          regs_ul_flow_cfg[f].enable     <= new_format.enable;
+          regs_ul_flow_cfg[f].compressed <= new_format.compressed;
+          regs_ul_flow_cfg[f].port       <= new_format.port;
+          regs_ul_flow_cfg[f].width      <= new_format.width;
+          regs_ul_flow_cfg[f].n_log2     <= new_format.n_log2;
+          regs_ul_flow_cfg[f].samples    <= new_format.samples;
         end else begin
-          regs_ul_flow_cfg[flow].budget <= bus_wdata[BUDGET_W-1:0];
+          regs_ul_flow_cfg[f].budget <= bus_wdata[BUDGET_W-1:0];
         end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        regs_dl_flow_cfg[flow] <= '0;
-      end else if (dl_flow_write[flow]) begin
+        regs_dl_flow_cfg[f] <= '0;
+      end else if (dl_flow_write[f]) begin
         unique case (flow_reg)
           FLOW_FORMAT: begin
-            regs_dl_flow_cfg[flow].enable     <= new_format.enable;
-            regs_dl_flow_cfg[flow].compressed <= new_format.compressed;
-            regs_dl_flow_cfg[flow].port       <= new_format.port;
-            regs_dl_flow_cfg[flow].width      <= new_format.width;
-            regs_dl_flow_cfg[flow].n_log2     <= new_format.n_log2;
-            regs_dl_flow_cfg[flow].samples    <= new_format.samples;
+            regs_dl_flow_cfg[f].enable     <= new_format.enable;
+            regs_dl_flow_cfg[f].compressed <= new_format.compressed;
+            regs_dl_flow_cfg[f].port       <= new_format.port;
+            regs_dl_flow_cfg[f].width      <= new_format.width;
+            regs_dl_flow_cfg[f].n_log2     <= new_format.n_log2;
+            regs_dl_flow_cfg[f].samples    <= new_format.samples;
           end
-          FLOW_BUDGET_SLOT: regs_dl_flow_cfg[flow].slot_bytes <= bus_wdata[MSG_BYTE_W-1:0];
+          FLOW_BUDGET_SLOT: regs_dl_flow_cfg[f].slot_bytes <= bus_wdata[MSG_BYTE_W-1:0];
           FLOW_MAP: begin
-            regs_dl_flow_cfg[flow].map_base <= bus_wdata[MAP_W-1:0];
-            regs_dl_flow_cfg[flow].map_size <= bus_wdata[16+:MAP_W];
+            regs_dl_flow_cfg[f].map_base <= bus_wdata[MAP_W-1:0];
+            regs_dl_flow_cfg[f].map_size <= bus_wdata[16+:MAP_W];
           end
-          FLOW_SEQ: regs_dl_flow_cfg[flow].seq_window <= bus_wdata[SEQ_W-1:0];
+          FLOW_SEQ: regs_dl_flow_cfg[f].seq_window <= bus_wdata[SEQ_W-1:0];
         endcase
       end
     end

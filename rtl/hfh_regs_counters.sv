@@ -94,7 +94,7 @@ module hfh_regs_counters
     grant       = '0;
     grant_valid = 1'b0;
     for (int step = NUM_FLOW_EVT - 1; step >= 0; step--) begin
-      if (!fifo_empty[rr_ptr + SOURCE_W'(step)]) begin
+      if (!fifo_empty[rr_ptr+SOURCE_W'(step)]) begin
         grant       = rr_ptr + SOURCE_W'(step);
         grant_valid = 1'b1;
       end

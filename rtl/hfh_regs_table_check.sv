@@ -36,15 +36,15 @@ module hfh_regs_table_check
 );
 
   // RULE CODES
-  localparam logic [3:0] RULE_NONE          = 4'd0;
-  localparam logic [3:0] RULE_RANGE         = 4'd1;
+  localparam logic [3:0] RULE_NONE = 4'd0;
+  localparam logic [3:0] RULE_RANGE = 4'd1;
   localparam logic [3:0] RULE_RANGE_OVERLAP = 4'd2;
-  localparam logic [3:0] RULE_FLOW          = 4'd3;
-  localparam logic [3:0] RULE_FLOW_TWICE    = 4'd4;
-  localparam logic [3:0] RULE_ODD_OFFSET    = 4'd5;
-  localparam logic [3:0] RULE_ORDER         = 4'd6;
-  localparam logic [3:0] RULE_OVERLAP       = 4'd7;
-  localparam logic [3:0] RULE_CAPACITY      = 4'd8;
+  localparam logic [3:0] RULE_FLOW = 4'd3;
+  localparam logic [3:0] RULE_FLOW_TWICE = 4'd4;
+  localparam logic [3:0] RULE_ODD_OFFSET = 4'd5;
+  localparam logic [3:0] RULE_ORDER = 4'd6;
+  localparam logic [3:0] RULE_OVERLAP = 4'd7;
+  localparam logic [3:0] RULE_CAPACITY = 4'd8;
 
   localparam int unsigned END_W = 16;
   localparam int unsigned SIZE_W = WIDTH_W + SAMPLES_W + 1;
@@ -86,7 +86,7 @@ module hfh_regs_table_check
   logic [TABLE_IDX_W-1:0] range_index;
 
   always_comb begin
-    logic [TABLE_CNT_W:0] range_end [NUM_PORTS];
+    logic [TABLE_CNT_W:0] range_end[NUM_PORTS];
     range_rule  = RULE_NONE;
     range_index = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin

@@ -32,8 +32,7 @@ module hfh_regs_assert
   input logic                                  dl_switch_blocked
 );
 
-  function automatic logic copy_in_use(input hfh_table_sel_t [NUM_PORTS-1:0] sel,
-                                       input logic copy);
+  function automatic logic copy_in_use(input hfh_table_sel_t [NUM_PORTS-1:0] sel, input logic copy);
     copy_in_use = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (sel[port].pending || (sel[port].active == copy)) copy_in_use = 1'b1;
@@ -41,60 +40,76 @@ module hfh_regs_assert
   endfunction
 
   // APB
-  a_pready_in_access : assert property (@(posedge clk) disable iff (!rst_n)
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
     hfh_apb_pready |-> apb_hfh_psel && apb_hfh_penable)
   else $error("PREADY outside an access phase");
 
-  a_pready_single : assert property (@(posedge clk) disable iff (!rst_n)
-    hfh_apb_pready |=> !hfh_apb_pready)
+  a_pready_single :
+  assert property (@(posedge clk) disable iff (!rst_n) hfh_apb_pready |=> !hfh_apb_pready)
   else $error("PREADY held for a second cycle");
 
   // EVENT INPUTS
   for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_flow_source
-    a_flow_id : assert property (@(posedge clk) disable iff (!rst_n)
+    a_flow_id :
+    assert property (@(posedge clk) disable iff (!rst_n)
       flow_evt[source].valid |-> flow_evt[source].id <= CNT_DL_LOST)
     else $error("flow event source %0d sent an unknown counter", source);
 
-    a_fifo_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+    a_fifo_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
       fifo_push[source] && fifo_full[source] |-> fifo_pop[source])
     else $error("flow event queue %0d overflowed", source);
 
-    a_fifo_pop_nonempty : assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_pop[source] |-> !fifo_empty[source]);
+    a_fifo_pop_nonempty :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_pop[source] |-> !fifo_empty[source]);
   end
 
   for (genvar source = 0; source < NUM_GLOBAL_EVT; source++) begin : g_global_source
-    a_global_id : assert property (@(posedge clk) disable iff (!rst_n)
+    a_global_id :
+    assert property (@(posedge clk) disable iff (!rst_n)
       global_evt[source].valid |-> global_evt[source].id <= GCNT_PORT3_UL_OVERRUN)
     else $error("global event source %0d sent an unknown counter", source);
   end
 
   // DATAPATH RESETS
-  a_clear_inside_stop : assert property (@(posedge clk) disable iff (!rst_n)
-    regs_ul_clear |-> regs_ul_stop);
+  a_clear_inside_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ul_clear |-> regs_ul_stop);
 
   // TABLE SWITCH
-  a_ul_request_allowed : assert property (@(posedge clk) disable iff (!rst_n)
-    ul_switch_request |-> !ul_switch_blocked);
+  a_ul_request_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) ul_switch_request |-> !ul_switch_blocked);
 
-  a_dl_request_allowed : assert property (@(posedge clk) disable iff (!rst_n)
-    dl_switch_request |-> !dl_switch_blocked);
+  a_dl_request_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_switch_request |-> !dl_switch_blocked);
 
-  a_ul_resolve_idle_copy : assert property (@(posedge clk) disable iff (!rst_n)
-    ul_resolve_valid |-> !copy_in_use(regs_ul_table_sel, ul_resolve_copy))
+  a_ul_resolve_idle_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ul_resolve_valid |-> !copy_in_use(
+      regs_ul_table_sel, ul_resolve_copy
+  ))
   else $error("uplink check wrote a copy that a port uses");
 
-  a_dl_resolve_idle_copy : assert property (@(posedge clk) disable iff (!rst_n)
-    dl_resolve_valid |-> !copy_in_use(regs_dl_table_sel, dl_resolve_copy))
+  a_dl_resolve_idle_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_resolve_valid |-> !copy_in_use(
+      regs_dl_table_sel, dl_resolve_copy
+  ))
   else $error("downlink check wrote a copy that a port uses");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    a_ul_flip_in_switch : assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(regs_ul_table_sel[port].active) |-> $past(ul_busy))
+    a_ul_flip_in_switch :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        regs_ul_table_sel[port].active
+    ) |-> $past(
+        ul_busy
+    ))
     else $error("uplink port %0d changed copy outside a switch", port);
 
-    a_dl_flip_in_switch : assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(regs_dl_table_sel[port].active) |-> $past(dl_busy))
+    a_dl_flip_in_switch :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        regs_dl_table_sel[port].active
+    ) |-> $past(
+        dl_busy
+    ))
     else $error("downlink port %0d changed copy outside a switch", port);
   end
 

@@ -1,0 +1,316 @@
+module tb;
+  import hfh_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 12_000_000;
+  localparam int unsigned SETTLE = 40;  // cycles a port may take to realign
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DUT SIGNALS
+  logic                            rf_start = 1'b0;
+  logic [RFN_W-1:0]                rf_rfn = '0;
+  hfh_port_cfg_t  [NUM_PORTS-1:0]  port_cfg = '0;
+  hfh_time_t                       local_time;
+  hfh_port_time_t [NUM_PORTS-1:0]  port_time;
+  logic           [NUM_PORTS-1:0]  renumber;
+  hfh_global_evt_t                 evt;
+
+  hfh_timing dut (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tu_hfh_rf_start  (rf_start),
+    .tu_hfh_rfn       (rf_rfn),
+    .regs_port_cfg    (port_cfg),
+    .tim_local_time   (local_time),
+    .tim_tx_port_time (port_time),
+    .tim_tx_renumber  (renumber),
+    .tim_regs_evt     (evt)
+  );
+
+  // TEST STATE
+  string       test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // MODEL
+  bit          locked = 1'b0;
+  int unsigned model_rfn;
+  int unsigned model_pos;          // cycles since the local radio frame start
+  int unsigned resyncs = 0;
+  int unsigned resync_events = 0;
+  int          settle_until [NUM_PORTS];
+  int unsigned renumbers [NUM_PORTS];
+  int unsigned bf_starts [NUM_PORTS];
+  logic [TX_OFFSET_W-1:0] last_offset [NUM_PORTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      locked = 1'b0;
+      foreach (settle_until[port]) settle_until[port] = 0;
+    end else begin
+      if (rf_start) begin
+        if (locked && (model_pos != 0 || model_rfn != rf_rfn)) resyncs++;
+        if (!locked || model_pos != 0 || model_rfn != rf_rfn) begin
+          foreach (settle_until[port]) settle_until[port] = int'(cycle) + SETTLE;
+        end
+        locked = 1'b1;
+        model_rfn = rf_rfn;
+        model_pos = 1;
+      end else if (locked) begin
+        model_pos++;
+        if (model_pos == RF_CYCLES) begin
+          model_pos = 0;
+          model_rfn = (model_rfn + 1) % 4096;
+        end
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_cfg[port].tx_offset != last_offset[port] && locked) begin
+          settle_until[port] = int'(cycle) + SETTLE;
+        end
+        last_offset[port] = port_cfg[port].tx_offset;
+        if (renumber[port]) renumbers[port]++;
+        if (port_time[port].bf_start) bf_starts[port]++;
+      end
+      if (evt.valid) begin
+        if (evt.id != GCNT_TIMING_RESYNC) fail("timing event with a wrong counter");
+        resync_events++;
+      end
+    end
+  end
+
+  // Compares the outputs with the model in the middle of every cycle.
+  always @(negedge clk) begin
+    if (rst_n && locked) begin
+      int unsigned bf;
+      int          port_pos;
+      int unsigned port_rfn;
+      bf = model_pos / BF_CYCLES;
+      if (local_time.cycle != model_pos % BF_CYCLES || local_time.x != bf % 256
+          || local_time.z != bf / 256 || local_time.rfn != model_rfn) begin
+        fail($sformatf("local time %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d", local_time.rfn,
+                       local_time.z, local_time.x, local_time.cycle, model_rfn, bf / 256,
+                       bf % 256, model_pos % BF_CYCLES));
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_pos = int'(model_pos) - int'(port_cfg[port].tx_offset);
+        port_rfn = model_rfn;
+        if (port_pos < 0) begin
+          port_pos += RF_CYCLES;
+          port_rfn = (port_rfn + 4095) % 4096;
+        end
+        bf = port_pos / BF_CYCLES;
+        if (int'(cycle) > settle_until[port]) begin
+          if (port_time[port].bf_start != (port_pos % BF_CYCLES == 0)) begin
+            fail($sformatf("port %0d BF start %0d at position %0d", port, port_time[port].bf_start,
+                           port_pos));
+          end else if (port_time[port].bf_start && (port_time[port].rfn != port_rfn
+                       || port_time[port].z != bf / 256 || port_time[port].x != bf % 256)) begin
+            fail($sformatf("port %0d BF %0d/%0d/%0d, expected %0d/%0d/%0d", port,
+                           port_time[port].rfn, port_time[port].z, port_time[port].x, port_rfn,
+                           bf / 256, bf % 256));
+          end
+        end
+      end
+    end
+  end
+
+  // STIMULUS
+  task automatic pulse(input int unsigned rfn);
+    @(negedge clk);
+    rf_start = 1'b1;
+    rf_rfn = 12'(rfn);
+    @(negedge clk);
+    rf_start = 1'b0;
+  endtask
+
+  // Pulses so that the pulse cycle is the first cycle of the next local radio frame.
+  task automatic pulse_on_schedule();
+    @(negedge clk);
+    while (model_pos != RF_CYCLES - 1) @(negedge clk);
+    @(negedge clk);
+    rf_start = 1'b1;
+    rf_rfn = 12'(model_rfn);
+    @(negedge clk);
+    rf_start = 1'b0;
+  endtask
+
+  task automatic set_offsets(input int unsigned offsets [NUM_PORTS]);
+    @(negedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) port_cfg[port].tx_offset = 22'(offsets[port]);
+  endtask
+
+  task automatic expect_count(input string what, input int unsigned seen,
+                              input int unsigned expected);
+    if (seen != expected) fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
+  endtask
+
+  // TESTS
+  task automatic test_lock();
+    set_offsets('{0, 1, 87, 300});
+    wait_cycles(500);
+    expect_count("BF starts before lock", bf_starts[0] + bf_starts[1], 0);
+    expect_eq_time("time before lock", local_time, '0);
+    pulse(12'd77);
+    wait_cycles(20 * BF_CYCLES);
+    pulse_on_schedule();
+    wait_cycles(1000);
+    expect_count("resyncs", resync_events, 0);
+    expect_count("renumbers", renumbers[0] + renumbers[1] + renumbers[2] + renumbers[3], 0);
+    if (bf_starts[3] < 20) fail("port 3 never ran");
+  endtask
+
+  task automatic expect_eq_time(input string what, input hfh_time_t seen,
+                                input hfh_time_t expected);
+    if (seen != expected) fail(what);
+  endtask
+
+  task automatic test_free_run();
+    int unsigned offsets [NUM_PORTS];
+    foreach (offsets[port]) offsets[port] = $urandom_range(RF_CYCLES - 1);
+    offsets[0] = RF_CYCLES - 1;
+    set_offsets(offsets);
+    pulse(12'd4095);
+    wait_cycles(RF_CYCLES + RF_CYCLES / 5);
+    expect_count("resyncs", resync_events, 0);
+    expect_count("rfn after wrap", local_time.rfn, 0);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (bf_starts[port] < BF_PER_RF) fail($sformatf("port %0d sent %0d BFs", port,
+                                                      bf_starts[port]));
+    end
+  endtask
+
+  task automatic test_resync();
+    set_offsets('{5, 1000, 22272, 3000000});
+    pulse(12'd10);
+    wait_cycles(5000);
+    pulse(12'd10);       // off schedule
+    wait_cycles(3000);
+    expect_count("resync after early pulse", resync_events, 1);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      expect_count($sformatf("port %0d renumbered", port), renumbers[port], 1);
+    end
+    pulse_on_schedule();
+    wait_cycles(100);
+    expect_count("no resync on schedule", resync_events, 1);
+    @(negedge clk);
+    while (model_pos != RF_CYCLES - 1) @(negedge clk);
+    @(negedge clk);
+    rf_start = 1'b1;
+    rf_rfn = 12'((model_rfn + 7) % 4096);  // right cycle, wrong number
+    @(negedge clk);
+    rf_start = 1'b0;
+    wait_cycles(3000);
+    expect_count("resync on a wrong number", resync_events, 2);
+    expect_count("resyncs seen by the model", resyncs, 2);
+  endtask
+
+  task automatic test_offsets();
+    int unsigned offsets [NUM_PORTS];
+    int unsigned last_set [NUM_PORTS] = '{0, 0, 0, 0};
+    pulse(12'd300);
+    wait_cycles(200);
+    for (int round = 0; round < 6; round++) begin
+      int unsigned earlier [NUM_PORTS];
+      foreach (offsets[port]) begin
+        unique case ($urandom_range(3))
+          0: offsets[port] = $urandom_range(200);
+          1: offsets[port] = RF_CYCLES - 1 - $urandom_range(200);
+          default: offsets[port] = $urandom_range(RF_CYCLES - 1);
+        endcase
+      end
+      earlier = renumbers;
+      set_offsets(offsets);
+      wait_cycles(3 * BF_CYCLES + $urandom_range(200));
+      foreach (offsets[port]) begin
+        expect_count($sformatf("port %0d renumbers", port), renumbers[port] - earlier[port],
+                     offsets[port] != last_set[port]);
+        last_set[port] = offsets[port];
+      end
+    end
+    // rewriting the same offset is not a jump
+    begin
+      int unsigned earlier [NUM_PORTS];
+      earlier = renumbers;
+      set_offsets(offsets);
+      wait_cycles(200);
+      foreach (offsets[port]) expect_count("same offset", renumbers[port], earlier[port]);
+      // a whole number of radio frames away would be the same numbering, one cycle is not
+      offsets[1] = (offsets[1] + 1) % RF_CYCLES;
+      set_offsets(offsets);
+      wait_cycles(200);
+      expect_count("one cycle jump", renumbers[1], earlier[1] + 1);
+    end
+  endtask
+
+  task automatic test_reset_mid_operation();
+    set_offsets('{10, 20, 30, 40});
+    pulse(12'd1);
+    wait_cycles(2000 + $urandom_range(500));
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    if (port_time[0].bf_start || evt.valid || local_time != '0) fail("outputs active in reset");
+    // a pulse in the first cycle after reset locks again
+    @(negedge clk);
+    rst_n = 1'b1;
+    rf_start = 1'b1;
+    rf_rfn = 12'd900;
+    @(negedge clk);
+    rf_start = 1'b0;
+    wait_cycles(3000);
+    expect_count("no resync after reset", resync_events, 0);
+    if (bf_starts[3] < 10) fail("port 3 idle after reset");
+  endtask
+
+  task automatic run_test(input string name);
+    unique case (name)
+      "lock":                test_lock();
+      "free_run":            test_free_run();
+      "resync":              test_resync();
+      "offsets":             test_offsets();
+      "reset_mid_operation": test_reset_mid_operation();
+      default:               fail({"unknown test ", name});
+    endcase
+  endtask
+
+  // WATCHDOG
+  initial begin
+    wait (cycle == WATCHDOG_CYCLES);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "lock";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    foreach (renumbers[port]) renumbers[port] = 0;
+    foreach (bf_starts[port]) bf_starts[port] = 0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    run_test(test_name);
+    wait_cycles(5);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule
