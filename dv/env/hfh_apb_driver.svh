@@ -5,6 +5,7 @@ class hfh_apb_driver;
   int unsigned       transfers;
   int unsigned       max_wait;
   bit                active;  // a transfer owns the bus or waits for it
+  event              access_phase;  // first access cycle driven, a write takes effect at its end
 
   function new(virtual hfh_top_if vif);
     this.vif = vif;
@@ -40,6 +41,7 @@ class hfh_apb_driver;
     // ACCESS
     @(negedge vif.clk);
     vif.apb_hfh_penable = 1'b1;
+    ->access_phase;
     waits = 0;
     forever begin
       #1;

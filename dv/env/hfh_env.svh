@@ -50,7 +50,7 @@ class hfh_env;
 
   // Inputs at time 0, before the first clock edge
   function void idle_inputs();
-    vif.rst_n = 1'b0;
+    vif.rst_n = 1'b1;
     vif.pcs_hfh_rx_valid = '0;
     vif.pcs_hfh_rx_data = '0;
     vif.pcs_hfh_rx_bf_start = '0;
@@ -98,7 +98,10 @@ class hfh_env;
   // rst_n falls and rises at falling clock edges. With access_at_release an
   // APB read of ID has its setup phase in the first cycle with rst_n high.
   task automatic reset_dut(int unsigned cycles = 8, bit access_at_release = 1'b0);
-    @(negedge vif.clk);
+    // Power-on reset falls before the first clock edge, so every asynchronous
+    // reset sees a falling edge whatever the random initial state.
+    if (cycle == 0) #100;
+    else @(negedge vif.clk);
     vif.rst_n = 1'b0;
     foreach (components[i]) components[i].reset();
     cfg.set_defaults();

@@ -247,9 +247,24 @@ class hfh_reg_helper;
   endtask
 
   // RESETS
+  // The model learns of UL_RESET in the cycle the write takes effect, not when
+  // the transfer returns, because BFs keep arriving during the wait states.
+  task automatic write_ctrl_noted(bit [31:0] value, bit releasing);
+    ctrl = value;
+    fork
+      write(HFH_CTRL, value);
+    join_none
+    @(apb.access_phase);
+    if (ul_model != null) begin
+      if (releasing) ul_model.ul_reset_cleared(hfh_log::cycle);
+      else ul_model.ul_reset_set(hfh_log::cycle);
+    end
+    apb.bus.get(1);
+    apb.bus.put(1);
+  endtask
+
   task automatic ul_reset_set();
-    write_ctrl(ctrl | HFH_CTRL_UL_RESET_MASK);
-    if (ul_model != null) ul_model.ul_reset_set(hfh_log::cycle);
+    write_ctrl_noted(ctrl | HFH_CTRL_UL_RESET_MASK, 1'b0);
   endtask
 
   task automatic ul_reset_wait_cleared();
@@ -258,7 +273,6 @@ class hfh_reg_helper;
   endtask
 
   task automatic ul_reset_release();
-    write_ctrl(ctrl & ~HFH_CTRL_UL_RESET_MASK);
-    if (ul_model != null) ul_model.ul_reset_cleared(hfh_log::cycle);
+    write_ctrl_noted(ctrl & ~HFH_CTRL_UL_RESET_MASK, 1'b1);
   endtask
 endclass

@@ -59,6 +59,7 @@ class ul_reset_test extends ul_base_test;
     int unsigned next_flow;
     bit [31:0] value;
     int unsigned frames;
+    longint unsigned window;
 
     setup_eth();
     setup_port(0, 7);
@@ -71,7 +72,7 @@ class ul_reset_test extends ul_base_test;
     setup_table(4'b0101);
     start_timing();
     for (int unsigned port = 0; port < NUM_PORTS; port++)
-      start_port(port, 8'd60, X_W'(env.rng.range(0, 255)), -1, BEATS_BACK_TO_BACK);
+      start_port(port, 8'd60, X_W'(env.rng.range(0, 255)), 0, BEATS_BACK_TO_BACK);
     run_bfs(40);
 
     // Reset lands inside a frame, which must still end with tlast
@@ -83,7 +84,13 @@ class ul_reset_test extends ul_base_test;
       hfh_log::error("frame in progress at the uplink reset did not end");
     run_bfs(10);
 
-    // Access on the register port in the first cycle after the reset ends
+    // The releasing write takes effect at the end of its first access cycle,
+    // two cycles after the call, so every port starts a BF in the next cycle.
+    // The register port is read right after the write.
+    window = env.pcs_rx[0].window_start;
+    while (window < env.cycle + 8) window += BF_CYCLES;
+    env.wait_until(window - 3);
+    #2;
     env.regs.ul_reset_release();
     env.regs.read(HFH_STATUS, value);
     if ((value & HFH_STATUS_UL_CLEARED_MASK) != 0)

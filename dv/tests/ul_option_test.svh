@@ -1,10 +1,12 @@
 // One port and one flow at a given line-rate option
 class ul_option_test extends ul_base_test;
   int unsigned option;
+  bit          timing = 1'b1;  // no radio frame pulse means no deadline runs
 
-  function new(hfh_env env, string name, int unsigned option);
+  function new(hfh_env env, string name, int unsigned option, bit timing = 1'b1);
     super.new(env, name);
     this.option = option;
+    this.timing = timing;
   endfunction
 
   static function int unsigned message_bytes(int unsigned width, int unsigned samples,
@@ -37,7 +39,7 @@ class ul_option_test extends ul_base_test;
 
     setup_eth(env.rng.chance(50), max_data_field);
     setup_port(0, option);
-    setup_flow(flow, 0, width, samples, n_log2);
+    setup_flow(flow, 0, width, samples, n_log2, timing ? 255 : 0);
     flows.push_back(flow);
     if (env.rng.chance(50)) begin
       setup_packed_table(flows);
@@ -49,7 +51,7 @@ class ul_option_test extends ul_base_test;
       env.regs.ul_table_initial();
     end
 
-    start_timing();
+    if (timing) start_timing();
     start_port(0, Z_W'(env.rng.range(0, Z_COUNT - 1)), X_W'(env.rng.range(0, 255)));
     run_bfs(12 * (1 << n_log2) + 20);
     stop_and_drain();

@@ -20,6 +20,10 @@ package ul_tests_pkg;
       return option_test;
     end
     case (name)
+      "ul_no_timing": begin
+        option_test = new(env, name, 6, 1'b0);
+        return option_test;
+      end
       "ul_mixed_ports": begin
         ul_mixed_ports_test test = new(env, name);
         return test;
