@@ -4,9 +4,13 @@ module hfh_page_buffer
 #(
     parameter int unsigned DL_FIRST_PAGE = 135  // pages 0 to 134 hold the uplink rings
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
+    input logic clk,
+    input logic rst_n,
+
+    // The pool starts at the fixed page DL_FIRST_PAGE, so the port rings are not read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
     input logic                             regs_dl_clear,
     input logic             [NUM_PORTS-1:0] tim_tx_renumber,
@@ -85,12 +89,6 @@ module hfh_page_buffer
     logic [ROW_W-1:0]         data;
   } parser_stage_t;
 
-  // regs_port_cfg is not used: the downlink pool starts at the fixed page DL_FIRST_PAGE.
-  /* verilator lint_off UNUSEDSIGNAL */
-  hfh_port_cfg_t [NUM_PORTS-1:0] unused_port_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_port_cfg = regs_port_cfg;
-
   logic          [NUM_CLIENTS-1:0]                 push_valid;
   logic          [NUM_CLIENTS-1:0]                 push_skip;
   logic          [NUM_CLIENTS-1:0]                 push_nopage;
@@ -119,19 +117,6 @@ module hfh_page_buffer
   logic          [  NUM_LANES-1:0][     MAP_W-1:0] lookup_entry;
   logic          [  NUM_LANES-1:0]                 lookup_mapped;
   logic          [  NUM_LANES-1:0][    PAGE_W-1:0] lookup_page;
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                            map_result_valid;
-  logic                                            map_result_alloc;
-  logic                                            alloc_valid;
-  logic          [     PAGE_W-1:0]                 alloc_page;
-  logic                                            release_valid;
-  logic          [     PAGE_W-1:0]                 release_page;
-  logic                                            map_write_valid;
-  logic          [      MAP_W-1:0]                 map_write_entry;
-  logic                                            map_write_mapped;
-  logic          [     PAGE_W-1:0]                 map_write_page;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic          [  NUM_FLOWS-1:0]                 flow_busy;
   logic                                            sweep_map_valid;
@@ -240,7 +225,7 @@ module hfh_page_buffer
       if (pl_pb_rd_valid[lane] && pb_pl_rd_ready[lane]) begin
         lane_lookup[lane].row <= pl_pb_rd_addr[lane].row;
         lookup_entry[lane]    <= regs_dl_flow_cfg[pl_pb_rd_addr[lane].flow].map_base +
-            MAP_W'(pl_pb_rd_addr[lane].page_slot);
+            pl_pb_rd_addr[lane].page_slot;
       end
       if (lane_lookup_valid[lane]) begin
         lane_result[lane].row <= lane_lookup[lane].row;
@@ -281,9 +266,8 @@ module hfh_page_buffer
       map_op_entry = sweep_map_entry;
     end else begin
       map_op_alloc = 1'b1;
-      map_op_drop = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_cfg[rp_pb_wr.addr.flow].enable;
-      map_op_entry = regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_base +
-          MAP_W'(rp_pb_wr.addr.page_slot);
+      map_op_drop  = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_cfg[rp_pb_wr.addr.flow].enable;
+      map_op_entry = regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_base + rp_pb_wr.addr.page_slot;
     end
   end
 
@@ -369,33 +353,23 @@ module hfh_page_buffer
       .MAP_ENTRIES(MAP_ENTRIES),
       .NUM_LANES  (NUM_LANES)
   ) u_dl_map (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (regs_dl_clear),
-      .busy            (map_busy),
-      .op_valid        (map_op_valid),
-      .op_ready        (map_op_ready),
-      .op_alloc        (map_op_alloc),
-      .op_drop         (map_op_drop),
-      .op_entry        (map_op_entry),
-      .result_valid    (map_result_valid),
-      .result_alloc    (map_result_alloc),
-      .result_mapped   (map_result_mapped),
-      .result_nopage   (map_result_nopage),
-      .result_page     (map_result_page),
-      .lookup_valid    (lookup_valid),
-      .lookup_entry    (lookup_entry),
-      .lookup_mapped   (lookup_mapped),
-      .lookup_page     (lookup_page),
-      .free_count      (pb_regs_free_pages),
-      .alloc_valid     (alloc_valid),
-      .alloc_page      (alloc_page),
-      .release_valid   (release_valid),
-      .release_page    (release_page),
-      .map_write_valid (map_write_valid),
-      .map_write_entry (map_write_entry),
-      .map_write_mapped(map_write_mapped),
-      .map_write_page  (map_write_page)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (regs_dl_clear),
+      .busy         (map_busy),
+      .op_valid     (map_op_valid),
+      .op_ready     (map_op_ready),
+      .op_alloc     (map_op_alloc),
+      .op_drop      (map_op_drop),
+      .op_entry     (map_op_entry),
+      .result_mapped(map_result_mapped),
+      .result_nopage(map_result_nopage),
+      .result_page  (map_result_page),
+      .lookup_valid (lookup_valid),
+      .lookup_entry (lookup_entry),
+      .lookup_mapped(lookup_mapped),
+      .lookup_page  (lookup_page),
+      .free_count   (pb_regs_free_pages)
   );
 
   // VALID BITS

@@ -62,7 +62,6 @@ module hfh_pool_array
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_queue
     localparam int unsigned DEPTH = DEEP_CLIENTS[client] ? 4 : 2;
     request_t                         pushed;
-    logic     [$clog2(DEPTH + 1)-1:0] count;
 
     always_comb begin
       pushed.skip        = push_skip[client];
@@ -75,8 +74,9 @@ module hfh_pool_array
     end
 
     hfh_pool_queue #(
-        .WIDTH($bits(request_t)),
-        .DEPTH(DEPTH)
+        .WIDTH  ($bits(request_t)),
+        .DEPTH  (DEPTH),
+        .COUNT_W(COUNT_W)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -85,10 +85,9 @@ module hfh_pool_array
         .pop       (pop[client]),
         .head_valid(head_valid[client]),
         .head_data (head[client]),
-        .count     (count)
+        .count     (queue_count[client])
     );
 
-    assign queue_count[client]      = COUNT_W'(count);
     assign head_bank_row[client]    = head[client].bank_row;
     assign head_byte_enable[client] = head[client].byte_enable;
     assign head_data[client]        = head[client].data;
@@ -96,8 +95,8 @@ module hfh_pool_array
 
   // BANK REQUESTS
   always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
         bank_request[bank][client] = head_valid[client] && !head[client].skip &&
             (head[client].bank == BANK_W'(bank));
       end
@@ -106,9 +105,9 @@ module hfh_pool_array
 
   // Skipped requests leave the queue at once and keep their place in the response order.
   always_comb begin
-    for (int client = 0; client < NUM_CLIENTS; client++) begin
+    for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       pop[client] = head_valid[client] && head[client].skip;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         pop[client] = pop[client] || bank_grant[bank][client];
       end
     end
@@ -119,7 +118,7 @@ module hfh_pool_array
     logic [NUM_CLIENTS-1:0] client_write;
 
     always_comb begin
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
+      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
         client_write[client] = head[client].write;
       end
     end
@@ -147,20 +146,20 @@ module hfh_pool_array
       tag_read_valid <= '0;
       rsp_valid <= '0;
     end else begin
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
+      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
         tag_grant_valid[client] <= pop[client];
       end
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
+      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
         tag_read_valid[client] <= tag_grant_valid[client];
       end
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
+      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
         rsp_valid[client] <= tag_read_valid[client];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_CLIENTS; client++) begin
+    for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       if (pop[client]) begin
         tag_grant[client].skip   <= head[client].skip;
         tag_grant[client].nopage <= head[client].nopage;

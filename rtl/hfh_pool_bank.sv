@@ -53,8 +53,8 @@ module hfh_pool_bank
   always_comb begin
     granted = 1'b0;
     winner  = '0;
-    for (int client = NUM_CLIENTS - 1; client >= 0; client--) begin
-      if (request_masked[client]) begin
+    for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
+      if (request_masked[client] && !granted) begin
         granted = 1'b1;
         winner  = ($clog2(NUM_CLIENTS))'(client);
       end
@@ -70,7 +70,7 @@ module hfh_pool_bank
 
   // MERGE
   always_comb begin
-    for (int byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
+    for (int unsigned byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
       merged[8*byte_index+:8] = rmw_merge.byte_enable[byte_index] ?
           rmw_merge.data[8*byte_index+:8] : bank_rdata[8*byte_index+:8];
     end

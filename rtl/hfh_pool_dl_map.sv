@@ -20,8 +20,6 @@ module hfh_pool_dl_map #(
     input  logic               op_alloc,       // translate, allocate when unmapped
     input  logic               op_drop,        // translate only, never allocate
     input  logic [ENTRY_W-1:0] op_entry,
-    output logic               result_valid,
-    output logic               result_alloc,
     output logic               result_mapped,
     output logic               result_nopage,
     output logic [ PAGE_W-1:0] result_page,
@@ -33,15 +31,7 @@ module hfh_pool_dl_map #(
     output logic [NUM_LANES-1:0][ PAGE_W-1:0] lookup_page,
 
     // STATUS
-    output logic [COUNT_W-1:0] free_count,
-    output logic               alloc_valid,
-    output logic [ PAGE_W-1:0] alloc_page,
-    output logic               release_valid,
-    output logic [ PAGE_W-1:0] release_page,
-    output logic               map_write_valid,
-    output logic [ENTRY_W-1:0] map_write_entry,
-    output logic               map_write_mapped,
-    output logic [ PAGE_W-1:0] map_write_page
+    output logic [COUNT_W-1:0] free_count
 );
 
   localparam int unsigned INIT_CYCLES = (MAP_ENTRIES > POOL_PAGES) ? MAP_ENTRIES : POOL_PAGES;
@@ -194,8 +184,6 @@ module hfh_pool_dl_map #(
     end
   end
 
-  assign result_valid = op_decide_valid;
-  assign result_alloc = op_decide.alloc;
 
   // PAGE MAP COPIES
   // The master copy serves the operation pipeline, and each read lane has its own
@@ -219,7 +207,7 @@ module hfh_pool_dl_map #(
     hfh_ram_1r1w #(
         .WIDTH($bits(entry_t)),
         .DEPTH(MAP_ENTRIES)
-    ) u_map (
+    ) u_lane_map (
         .clk    (clk),
         .rd_req (lookup_valid[lane]),
         .rd_addr(lookup_entry[lane]),
@@ -297,15 +285,5 @@ module hfh_pool_dl_map #(
       .wr_addr(free_wr_addr),
       .wr_data(free_wr_data)
   );
-
-  // STATUS
-  assign alloc_valid      = free_pop;
-  assign alloc_page       = free_head;
-  assign release_valid    = free_push;
-  assign release_page     = free_push_page;
-  assign map_write_valid  = map_wr_req && !init_active;
-  assign map_write_entry  = map_wr_addr;
-  assign map_write_mapped = map_wr_data.mapped;
-  assign map_write_page   = map_wr_data.page;
 
 endmodule

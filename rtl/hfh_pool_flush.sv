@@ -65,7 +65,7 @@ module hfh_pool_flush
       pending    <= '0;
       count_lost <= '0;
     end else begin
-      for (int index = 0; index < NUM_FLOWS; index++) begin
+      for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
         enabled[index] <= regs_dl_flow_cfg[index].enable;
         if ((state == ST_COUNT) && (lost_bits == '0) && (word == 2'd3) &&
             (flow == FLOW_W'(index))) begin
@@ -90,8 +90,8 @@ module hfh_pool_flush
   always_comb begin
     pick_valid = 1'b0;
     pick       = '0;
-    for (int index = NUM_FLOWS - 1; index >= 0; index--) begin
-      if (pending[index]) begin
+    for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
+      if (pending[index] && !pick_valid) begin
         pick_valid = 1'b1;
         pick       = FLOW_W'(index);
       end
@@ -167,7 +167,7 @@ module hfh_pool_flush
   // Slots from the release position up to the play position have been begun
   // and do not count.
   always_comb begin
-    for (int index = 0; index < 64; index++) begin
+    for (int unsigned index = 0; index < 64; index++) begin
       logic [MSG_SLOT_W-1:0] slot;
       logic                  begun;
       slot = {word, 6'(index)};

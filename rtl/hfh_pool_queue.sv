@@ -2,8 +2,8 @@
 module hfh_pool_queue #(
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned DEPTH   = 2,
-    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic               clk,
     input  logic               rst_n,

@@ -99,7 +99,7 @@ module hfh_pool_sweep
       computed.slot       <= next_slot;
       computed.page       <= next_byte[8+:PAGE_SLOT_W];
       computed.ring_pages <= (PAGE_SLOT_W + 1)'((next_ring_bytes + 22'd255) >> 8);
-      computed.ring_slots <= (MSG_SLOT_W + 1)'(9'd256 >> next_n_log2);
+      computed.ring_slots <= 9'd256 >> next_n_log2;
       computed.map_base   <= regs_dl_flow_cfg[next_flow].map_base;
     end
   end
@@ -155,13 +155,13 @@ module hfh_pool_sweep
     end
     slot_end  = {1'b0, slot[7:6], 6'd0} + 9'(slot_high);
     slot_next = (slot_end >= sweeping.ring_slots) ? '0 : slot_end[MSG_SLOT_W-1:0];
-    for (int index = 0; index < 64; index++) begin
+    for (int unsigned index = 0; index < 64; index++) begin
       clear_mask[index] = (7'(index) >= slot_low) && (7'(index) < slot_high);
     end
   end
 
   assign map_valid   = active && started[sweeping.flow] && (page != sweeping.page);
-  assign map_entry   = sweeping.map_base + MAP_W'(page);
+  assign map_entry   = sweeping.map_base + page;
   assign clear_valid = active && started[sweeping.flow] && (slot != sweeping.slot);
   assign clear_flow  = sweeping.flow;
   assign clear_word  = slot[7:6];
@@ -178,7 +178,7 @@ module hfh_pool_sweep
       if (active && !started[sweeping.flow]) begin
         started[sweeping.flow] <= 1'b1;
       end
-      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
         if (busy || flow_busy[flow] || !regs_dl_flow_cfg[flow].enable) begin
           started[flow] <= 1'b0;
         end

@@ -192,7 +192,7 @@ module hfh_pool_valid
     if (!rst_n) begin
       play_linear <= '0;
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         play_linear[port] <= linear_pos(play_pos[port].rfn, play_pos[port].z, play_pos[port].x);
       end
     end
@@ -249,6 +249,8 @@ module hfh_pool_valid
             ram_wr_req = 1'b1;
             ram_wr_data[op_decide.bit_index] = 1'b1;
           end
+        end
+        OP_VCHK, OP_QUERY: begin
         end
         default: begin
         end

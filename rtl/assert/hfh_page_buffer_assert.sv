@@ -9,6 +9,7 @@ module hfh_page_buffer_assert
     input logic                             clk,
     input logic                             rst_n,
     input logic                             busy,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
     input logic             [     PAGE_W:0] pb_regs_free_pages,
     input logic                             alloc_valid,
     input logic             [   PAGE_W-1:0] alloc_page,
@@ -116,6 +117,21 @@ module hfh_page_buffer_assert
   assert property (@(posedge clk) disable iff (!rst_n || busy)
       map_write_valid |-> (map_write_mapped ? alloc_valid : release_valid));
 
+  // UPLINK RINGS BELOW THE POOL
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ring
+    int unsigned ring_bytes;
+    int unsigned ring_end;
+
+    assign ring_bytes = 15 * int'(option_mult(
+        regs_port_cfg[port].option
+    )) * int'(regs_port_cfg[port].ul_ring_bfs);
+    assign ring_end = int'(regs_port_cfg[port].ul_ring_base) + (ring_bytes + PAGE_BYTES - 1) / PAGE_BYTES;
+
+    a_ring_below_pool :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_port_cfg[port].enable |-> (ring_end <= DL_FIRST_PAGE));
+  end
+
   // CLIENT ADDRESSES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
     a_framer_uplink_page :
@@ -193,6 +209,48 @@ module hfh_page_buffer_assert
 
 endmodule
 
+// Pool events are taken from inside the page map
 bind hfh_page_buffer hfh_page_buffer_assert #(
     .DL_FIRST_PAGE(DL_FIRST_PAGE)
-) u_page_buffer_assert (.*);
+) u_page_buffer_assert (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(busy),
+    .regs_port_cfg(regs_port_cfg),
+    .pb_regs_free_pages(pb_regs_free_pages),
+    .alloc_valid(u_dl_map.free_pop),
+    .alloc_page(u_dl_map.free_head),
+    .release_valid(u_dl_map.free_push),
+    .release_page(u_dl_map.free_push_page),
+    .map_write_valid(u_dl_map.map_wr_req && !u_dl_map.init_active),
+    .map_write_entry(u_dl_map.map_wr_addr),
+    .map_write_mapped(u_dl_map.map_wr_data.mapped),
+    .map_write_page(u_dl_map.map_wr_data.page),
+    .regs_dl_flow_cfg(regs_dl_flow_cfg),
+    .fr_pb_wr_valid(fr_pb_wr_valid),
+    .pb_fr_wr_ready(pb_fr_wr_ready),
+    .fr_pb_wr(fr_pb_wr),
+    .pb_fr_wr_done(pb_fr_wr_done),
+    .dm_pb_rd_valid(dm_pb_rd_valid),
+    .pb_dm_rd_ready(pb_dm_rd_ready),
+    .dm_pb_rd_addr(dm_pb_rd_addr),
+    .pb_dm_rd_rsp_valid(pb_dm_rd_rsp_valid),
+    .rp_pb_wr_valid(rp_pb_wr_valid),
+    .pb_rp_wr_ready(pb_rp_wr_ready),
+    .rp_pb_wr(rp_pb_wr),
+    .pb_rp_wr_done(pb_rp_wr_done),
+    .pb_rp_wr_nopage(pb_rp_wr_nopage),
+    .rp_pb_vq_valid(rp_pb_vq_valid),
+    .pb_rp_vq_ready(pb_rp_vq_ready),
+    .pb_rp_vq_rsp_valid(pb_rp_vq_rsp_valid),
+    .rp_pb_commit_valid(rp_pb_commit_valid),
+    .pb_rp_commit_ready(pb_rp_commit_ready),
+    .pb_rp_commit_rsp_valid(pb_rp_commit_rsp_valid),
+    .pl_pb_vchk_valid(pl_pb_vchk_valid),
+    .pb_pl_vchk_ready(pb_pl_vchk_ready),
+    .pb_pl_vchk_rsp_valid(pb_pl_vchk_rsp_valid),
+    .pl_pb_rd_valid(pl_pb_rd_valid),
+    .pb_pl_rd_ready(pb_pl_rd_ready),
+    .pl_pb_rd_addr(pl_pb_rd_addr),
+    .pb_pl_rd_rsp_valid(pb_pl_rd_rsp_valid)
+);

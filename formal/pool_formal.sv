@@ -1,0 +1,168 @@
+// Formal harness of the downlink page map and free list at a small size.
+module hfh_pool_formal (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clear,
+    input logic       op_valid,
+    input logic       op_alloc,
+    input logic       op_drop,
+    input logic [1:0] op_entry
+);
+
+  localparam int unsigned NUM_PAGES = 8;
+  localparam int unsigned FIRST_PAGE = 2;
+  localparam int unsigned MAP_ENTRIES = 4;
+  localparam int unsigned POOL_PAGES = NUM_PAGES - FIRST_PAGE;
+
+  logic       busy;
+  logic       op_ready;
+  logic       result_mapped;
+  logic       result_nopage;
+  logic [2:0] result_page;
+  logic       lookup_mapped;
+  logic       result_valid;
+  logic       result_alloc;
+  logic [2:0] lookup_page;
+  logic [3:0] free_count;
+  logic       alloc_valid;
+  logic [2:0] alloc_page;
+  logic       release_valid;
+  logic [2:0] release_page;
+  logic       map_write_valid;
+  logic [1:0] map_write_entry;
+  logic       map_write_mapped;
+  logic [2:0] map_write_page;
+
+  hfh_pool_dl_map #(
+      .NUM_PAGES  (NUM_PAGES),
+      .FIRST_PAGE (FIRST_PAGE),
+      .MAP_ENTRIES(MAP_ENTRIES),
+      .NUM_LANES  (1)
+  ) u_dl_map (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .busy         (busy),
+      .op_valid     (op_valid),
+      .op_ready     (op_ready),
+      .op_alloc     (op_alloc),
+      .op_drop      (op_drop),
+      .op_entry     (op_entry),
+      .result_mapped(result_mapped),
+      .result_nopage(result_nopage),
+      .result_page  (result_page),
+      .lookup_valid (1'b0),
+      .lookup_entry ('0),
+      .lookup_mapped(lookup_mapped),
+      .lookup_page  (lookup_page),
+      .free_count   (free_count)
+  );
+
+  // EVENTS INSIDE THE PAGE MAP
+  assign result_valid     = u_dl_map.op_decide_valid;
+  assign result_alloc     = u_dl_map.op_decide.alloc;
+  assign alloc_valid      = u_dl_map.free_pop;
+  assign alloc_page       = u_dl_map.free_head;
+  assign release_valid    = u_dl_map.free_push;
+  assign release_page     = u_dl_map.free_push_page;
+  assign map_write_valid  = u_dl_map.map_wr_req && !u_dl_map.init_active;
+  assign map_write_entry  = u_dl_map.map_wr_addr;
+  assign map_write_mapped = u_dl_map.map_wr_data.mapped;
+  assign map_write_page   = u_dl_map.map_wr_data.page;
+
+  // RESET AT THE START
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  // SHADOW STATE
+  logic [  NUM_PAGES-1:0] page_free;
+  logic [MAP_ENTRIES-1:0] entry_mapped;
+  logic [            2:0] entry_page                                            [MAP_ENTRIES];
+  logic [            1:0] entry_read;  // entry of the operation reading the map
+  logic [            1:0] entry_decide;  // entry of the operation deciding
+  logic [            3:0] mapped_count;
+  logic [            3:0] free_total;
+
+  always_ff @(posedge clk) begin
+    entry_read   <= op_entry;
+    entry_decide <= entry_read;
+    if (busy) begin
+      page_free    <= 8'b1111_1100;
+      entry_mapped <= '0;
+    end else begin
+      if (alloc_valid) begin
+        page_free[alloc_page] <= 1'b0;
+      end
+      if (release_valid) begin
+        page_free[release_page] <= 1'b1;
+      end
+      if (map_write_valid) begin
+        entry_mapped[map_write_entry] <= map_write_mapped;
+        if (map_write_mapped) begin
+          entry_page[map_write_entry] <= map_write_page;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    mapped_count = '0;
+    free_total   = '0;
+    for (int entry = 0; entry < MAP_ENTRIES; entry++) begin
+      mapped_count = mapped_count + 4'(entry_mapped[entry]);
+    end
+    for (int page = 0; page < NUM_PAGES; page++) begin
+      free_total = free_total + 4'(page_free[page]);
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (started && rst_n && !busy) begin
+      // page conservation
+      assert (free_count + mapped_count == 4'(POOL_PAGES));
+      assert (free_total == free_count);
+
+      // no double free, and pages are only taken from the free ones
+      if (release_valid) begin
+        assert (!page_free[release_page]);
+      end
+      if (alloc_valid) begin
+        assert (page_free[alloc_page]);
+      end
+
+      // no page mapped twice, and a mapped page is never free
+      for (int first = 0; first < MAP_ENTRIES; first++) begin
+        if (entry_mapped[first]) begin
+          assert (!page_free[entry_page[first]]);
+          assert (entry_page[first] >= 3'(FIRST_PAGE));
+        end
+        for (int second = first + 1; second < MAP_ENTRIES; second++) begin
+          assert (!(entry_mapped[first] && entry_mapped[second] &&
+                    (entry_page[first] == entry_page[second])));
+        end
+      end
+
+      // translations agree with the shadow map
+      if (result_valid && result_alloc && result_mapped && !alloc_valid) begin
+        assert (entry_mapped[entry_decide] && (entry_page[entry_decide] == result_page));
+      end
+      if (result_valid && result_alloc && !result_mapped) begin
+        assert (!entry_mapped[entry_decide]);
+      end
+      if (result_nopage) begin
+        assert (free_count == '0);
+      end
+    end
+  end
+
+endmodule
