@@ -7,7 +7,7 @@ Access and errors
 ~~~~~~~~~~~~~~~~~
 
 Every transfer takes at least one wait state. ``hfh_apb_pready`` rises in the
-second cycle of the access phase, or in the third for a per-flow counter,
+second cycle of the access phase, or in the fourth for a per-flow counter,
 because those counters sit in a RAM. A write takes effect at the
 end of the first cycle of its access phase. While ``rst_n`` is low
 ``hfh_apb_pready`` is low.
@@ -188,7 +188,8 @@ Global registers
      - 2
      - RO
      - 0
-     - the last accepted uplink switch has flipped every port
+     - the last uplink switch request passed its check and has flipped every
+       port
    * -
      -
      - ``UL_REFUSED``
@@ -601,8 +602,10 @@ Table check
 ~~~~~~~~~~~
 
 The hardware first checks the four ranges and then walks the entries port by
-port, in entry order. The first failure ends the check. ``INDEX`` names the
-port for rules 1 and 2 and the entry otherwise.
+port, in entry order. The first failure ends the check. Rule 1 is checked on
+every port before rule 2, and a lower port number or entry index goes first.
+``INDEX`` names the port for rules 1 and 2 and the entry otherwise. Of the
+entry rules, the lowest rule number that fails is reported.
 
 .. list-table::
    :header-rows: 1

@@ -119,7 +119,7 @@ module hfh_regs
   logic global_error;
 
   always_comb begin
-    unique case (global_reg)
+    case (global_reg)
       REG_CTRL: begin
         global_error = (apb_hfh_pwdata[CTRL_UL_SWITCH] && ul_switch_blocked)
                     || (apb_hfh_pwdata[CTRL_DL_SWITCH] && dl_switch_blocked);
@@ -209,7 +209,7 @@ module hfh_regs
   logic [NUM_PORTS-1:0][OPTION_W-1:0]  port_option;
 
   always_comb begin
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
       ul_flow_enable[f]  = regs_ul_flow_cfg[f].enable;
       ul_flow_port[f]    = regs_ul_flow_cfg[f].port;
       ul_flow_width[f]   = regs_ul_flow_cfg[f].width;
@@ -221,7 +221,7 @@ module hfh_regs
       dl_flow_samples[f] = regs_dl_flow_cfg[f].samples;
       dl_flow_n_log2[f]  = regs_dl_flow_cfg[f].n_log2;
     end
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_option[port] = regs_port_cfg[port].option;
     end
   end
@@ -244,7 +244,7 @@ module hfh_regs
     assign dl_boundary[port]     = tim_tx_port_time[port].bf_start
                                 && (tim_tx_port_time[port].z == '0)
                                 && (tim_tx_port_time[port].x == '0);
-    assign dl_boundary_rfn[port] = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0] + RFN_LOW_W'(1);
+    assign dl_boundary_rfn[port] = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0] + RFN_LOW_W'(1'b1);
     assign dl_idle[port]         = !regs_port_cfg[port].enable
                                 || (dl_quiet_q[port] >= 8'(IDLE_LIMIT));
 
@@ -274,13 +274,6 @@ module hfh_regs
   logic [IQ_BIT_W-1:0]                          ul_resolve_offset;
   logic                                         ul_resolve_begin;
 
-  // The uplink datapath looks entries up by flow, so it needs no entry order.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]    ul_table_flow;
-  logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]   ul_range_first;
-  logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]   ul_range_count;
-  logic [TABLE_IDX_W-1:0]                       ul_resolve_index;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hfh_regs_table #(
     .BASE(16'h4000)
@@ -313,12 +306,15 @@ module hfh_regs
     .status_index      (ul_index),
     .refused_event     (ul_refused_event),
     .switched_event    (ul_switched_event),
-    .table_flow        (ul_table_flow),
-    .range_first       (ul_range_first),
-    .range_count       (ul_range_count),
+    // The uplink looks its offsets up by flow, so entry order and ranges stay inside.
+    /* verilator lint_off PINCONNECTEMPTY */
+    .table_flow        (),
+    .range_first       (),
+    .range_count       (),
     .resolve_valid     (ul_resolve_valid),
     .resolve_copy      (ul_resolve_copy),
-    .resolve_index     (ul_resolve_index),
+    .resolve_index     (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .resolve_flow      (ul_resolve_flow),
     .resolve_offset    (ul_resolve_offset),
     .resolve_begin     (ul_resolve_begin)
@@ -329,14 +325,14 @@ module hfh_regs
     for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_ul_flow
       logic resolve_hit;
 
-      assign resolve_hit = ul_resolve_valid && (ul_resolve_copy == 1'(copy))
-                        && (ul_resolve_flow == FLOW_W'(f));
+      assign resolve_hit = ul_resolve_valid && (ul_resolve_copy == 1'(unsigned'(copy)))
+                        && (ul_resolve_flow == FLOW_W'(unsigned'(f)));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           regs_ul_flow_mapped[copy][f] <= 1'b0;
           regs_ul_flow_offset[copy][f] <= '0;
-        end else if (ul_resolve_begin && (ul_resolve_copy == 1'(copy))) begin
+        end else if (ul_resolve_begin && (ul_resolve_copy == 1'(unsigned'(copy)))) begin
           regs_ul_flow_mapped[copy][f] <= 1'b0;
         end else if (resolve_hit) begin
           regs_ul_flow_mapped[copy][f] <= 1'b1;
@@ -363,11 +359,6 @@ module hfh_regs
   logic [TABLE_IDX_W-1:0]                       dl_resolve_index;
   logic [IQ_BIT_W-1:0]                          dl_resolve_offset;
 
-  // Downlink entries keep their flow from the table copy and need no clear.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [FLOW_W-1:0]                            dl_resolve_flow;
-  logic                                         dl_resolve_begin;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hfh_regs_table #(
     .BASE(16'h4800)
@@ -406,9 +397,12 @@ module hfh_regs
     .resolve_valid     (dl_resolve_valid),
     .resolve_copy      (dl_resolve_copy),
     .resolve_index     (dl_resolve_index),
-    .resolve_flow      (dl_resolve_flow),
+    // Downlink entries take their flow from the table copy and need no clear.
+    /* verilator lint_off PINCONNECTEMPTY */
+    .resolve_flow      (),
     .resolve_offset    (dl_resolve_offset),
-    .resolve_begin     (dl_resolve_begin)
+    .resolve_begin     ()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Entries with resolved offsets for the playout
@@ -419,8 +413,8 @@ module hfh_regs
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           dl_offset_q[copy][index] <= '0;
-        end else if (dl_resolve_valid && (dl_resolve_copy == 1'(copy))
-                     && (dl_resolve_index == TABLE_IDX_W'(index))) begin
+        end else if (dl_resolve_valid && (dl_resolve_copy == 1'(unsigned'(copy)))
+                     && (dl_resolve_index == TABLE_IDX_W'(unsigned'(index)))) begin
           dl_offset_q[copy][index] <= dl_resolve_offset;
         end
       end
@@ -491,7 +485,7 @@ module hfh_regs
 
   always_comb begin
     global_rdata = '0;
-    unique case (global_reg)
+    case (global_reg)
       REG_ID: global_rdata = ID_VALUE;
       REG_CTRL: begin
         global_rdata[CTRL_UL_RESET] = ul_reset_q;
@@ -513,7 +507,7 @@ module hfh_regs
         global_rdata[17]    = dl_busy;
         global_rdata[18]    = dl_done;
         global_rdata[19]    = dl_refused;
-        for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
           global_rdata[4+port]  = regs_ul_table_sel[port].active;
           global_rdata[8+port]  = regs_ul_table_sel[port].pending;
           global_rdata[20+port] = regs_dl_table_sel[port].active;

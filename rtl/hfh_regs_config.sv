@@ -161,7 +161,7 @@ module hfh_regs_config
 
   always_comb begin
     port_error = 1'b0;
-    unique case (port_reg)
+    case (port_reg)
       PORT_CTRL: begin
         port_error = (bus_wdata[7:4] > OPTION_MAX)
                   || (port_cur.enable && (bus_wdata[7:4] != port_cur.option));
@@ -194,10 +194,10 @@ module hfh_regs_config
   assign eth_write = bus_write && eth_sel && !eth_error;
 
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_write[port] = bus_write && port_sel && !port_error && (port_index == PORT_W'(port));
     end
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
       ul_flow_write[f] = bus_write && ul_flow_sel && !ul_flow_error
                          && (flow_index == FLOW_W'(f));
       dl_flow_write[f] = bus_write && dl_flow_sel && !dl_flow_error
@@ -215,7 +215,7 @@ module hfh_regs_config
       regs_eth_cfg.type_cw        <= 8'h81;
       regs_eth_cfg.max_data_field <= FRAME_LEN_W'(1500);
     end else if (eth_write) begin
-      unique case (eth_reg)
+      case (eth_reg)
         ETH_DEST_MAC_LO:  regs_eth_cfg.dest_mac[31:0]   <= bus_wdata;
         ETH_DEST_MAC_HI:  regs_eth_cfg.dest_mac[47:32]  <= bus_wdata[15:0];
         ETH_SRC_MAC_LO:   regs_eth_cfg.src_mac[31:0]    <= bus_wdata;
@@ -311,7 +311,7 @@ module hfh_regs_config
 
   always_comb begin
     eth_rdata = '0;
-    unique case (eth_reg)
+    case (eth_reg)
       ETH_DEST_MAC_LO:  eth_rdata = regs_eth_cfg.dest_mac[31:0];
       ETH_DEST_MAC_HI:  eth_rdata[15:0] = regs_eth_cfg.dest_mac[47:32];
       ETH_SRC_MAC_LO:   eth_rdata = regs_eth_cfg.src_mac[31:0];
@@ -336,7 +336,7 @@ module hfh_regs_config
 
   always_comb begin
     port_rdata = '0;
-    unique case (port_reg)
+    case (port_reg)
       PORT_CTRL: begin
         port_rdata[0]   = port_cur.enable;
         port_rdata[7:4] = port_cur.option;
@@ -361,7 +361,7 @@ module hfh_regs_config
 
   always_comb begin
     dl_flow_rdata = '0;
-    unique case (flow_reg)
+    case (flow_reg)
       FLOW_FORMAT: begin
         dl_flow_rdata     = format_pack(dl_cur_format);
         dl_flow_rdata[31] = dl_cur_busy;

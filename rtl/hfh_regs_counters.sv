@@ -59,14 +59,16 @@ module hfh_regs_counters
   logic [NUM_FLOW_EVT-1:0]            fifo_push;
   logic [NUM_FLOW_EVT-1:0]            fifo_pop;
   logic [NUM_FLOW_EVT-1:0]            fifo_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_FLOW_EVT-1:0]            fifo_full;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_FLOW_EVT-1:0]            fifo_full;
+  logic [NUM_FLOW_EVT-1:0]            event_valid;
   logic [NUM_FLOW_EVT-1:0][EVT_W-1:0] fifo_data;
 
   for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_fifo
-    assign fifo_push[source] = flow_evt[source].valid && !counter_clear
-                            && (flow_evt[source].id < 4'(NUM_FLOW_CNT));
+    assign event_valid[source] = flow_evt[source].valid && !counter_clear
+                              && (flow_evt[source].id <= CNT_DL_LOST);
+
+    // A full queue drops the event rather than overwrite its oldest entry, and the checker flags it.
+    assign fifo_push[source] = event_valid[source] && (!fifo_full[source] || fifo_pop[source]);
 
     hfh_regs_event_fifo #(
       .WIDTH (EVT_W),
@@ -93,8 +95,8 @@ module hfh_regs_counters
   always_comb begin
     grant       = '0;
     grant_valid = 1'b0;
-    for (int step = NUM_FLOW_EVT - 1; step >= 0; step--) begin
-      if (!fifo_empty[rr_ptr+SOURCE_W'(step)]) begin
+    for (int unsigned step = 0; step < NUM_FLOW_EVT; step++) begin
+      if (!grant_valid && !fifo_empty[rr_ptr+SOURCE_W'(step)]) begin
         grant       = rr_ptr + SOURCE_W'(step);
         grant_valid = 1'b1;
       end
@@ -113,7 +115,7 @@ module hfh_regs_counters
     if (!rst_n) begin
       rr_ptr <= '0;
     end else if (pick) begin
-      rr_ptr <= grant + SOURCE_W'(1);
+      rr_ptr <= grant + SOURCE_W'(1'b1);
     end
   end
 
@@ -217,7 +219,7 @@ module hfh_regs_counters
       s3_valid <= s2_valid && !counter_clear;
       if (s1_valid && !s1_read) begin
         s2_addr  <= s1_addr;
-        s2_value <= s1_base + COUNTER_W'(1);
+        s2_value <= s1_base + COUNTER_W'(1'b1);
       end
       if (s2_valid) begin
         s3_addr  <= s2_addr;
@@ -256,9 +258,9 @@ module hfh_regs_counters
 
     always_comb begin
       hits = '0;
-      for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
-        if (global_stage[source].valid && (global_stage[source].id == 5'(counter))) begin
-          hits = hits + HITS_W'(1);
+      for (int unsigned source = 0; source < NUM_GLOBAL_EVT; source++) begin
+        if (global_stage[source].valid && (global_stage[source].id == hfh_global_cnt_e'(counter))) begin
+          hits = hits + HITS_W'(1'b1);
         end
       end
     end
@@ -286,18 +288,18 @@ module hfh_regs_counters
       global_seen   <= '0;
       ul_flow_error <= 1'b0;
       dl_flow_error <= 1'b0;
-      for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
-        if (global_evt[source].valid && (global_evt[source].id < 5'(NUM_GLOBAL_CNT))) begin
+      for (int unsigned source = 0; source < NUM_GLOBAL_EVT; source++) begin
+        if (global_evt[source].valid && (global_evt[source].id <= GCNT_PORT3_UL_OVERRUN)) begin
           global_seen[global_evt[source].id] <= 1'b1;
         end
       end
-      for (int source = 0; source < NUM_FLOW_EVT; source++) begin
+      for (int unsigned source = 0; source < NUM_FLOW_EVT; source++) begin
         if (flow_evt[source].valid) begin
           unique case (flow_evt[source].id)
             CNT_UL_DROPPED, CNT_UL_DEADLINE: ul_flow_error <= 1'b1;
             CNT_DL_LATE, CNT_DL_EARLY, CNT_DL_DUPLICATE, CNT_DL_SEQUENCE, CNT_DL_FORMAT,
             CNT_DL_LOST: dl_flow_error <= 1'b1;
-            default: ;
+            CNT_UL_SENT, CNT_DL_ACCEPTED: ;
           endcase
         end
       end

@@ -36,15 +36,15 @@ module hfh_regs_event_fifo #(
       count     <= '0;
     end else begin
       if (push) begin
-        write_ptr <= write_ptr + PTR_W'(1);
+        write_ptr <= write_ptr + PTR_W'(1'b1);
       end
       if (pop) begin
-        read_ptr <= read_ptr + PTR_W'(1);
+        read_ptr <= read_ptr + PTR_W'(1'b1);
       end
       if (push && !pop) begin
-        count <= count + (PTR_W + 1)'(1);
+        count <= count + (PTR_W + 1)'(1'b1);
       end else if (pop && !push) begin
-        count <= count - (PTR_W + 1)'(1);
+        count <= count - (PTR_W + 1)'(1'b1);
       end
     end
   end

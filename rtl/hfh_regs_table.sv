@@ -88,8 +88,8 @@ module hfh_regs_table
     for (genvar index = 0; index < TABLE_ENTRIES; index++) begin : g_entry
       logic entry_write;
 
-      assign entry_write = write_ok && entry_sel && (copy_sel == 1'(copy))
-                        && (entry_index == TABLE_IDX_W'(index));
+      assign entry_write = write_ok && entry_sel && (copy_sel == 1'(unsigned'(copy)))
+                        && (entry_index == TABLE_IDX_W'(unsigned'(index)));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -105,8 +105,8 @@ module hfh_regs_table
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_range
       logic range_write;
 
-      assign range_write = write_ok && range_sel && (copy_sel == 1'(copy))
-                        && (range_port == PORT_W'(port));
+      assign range_write = write_ok && range_sel && (copy_sel == 1'(unsigned'(copy)))
+                        && (range_port == PORT_W'(unsigned'(port)));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -229,7 +229,7 @@ module hfh_regs_table
   assign switch_blocked = status_busy || (pending != '0);
 
   always_comb begin
-    for (int copy = 0; copy < 2; copy++) begin
+    for (int unsigned copy = 0; copy < 2; copy++) begin
       copy_locked[copy] = switch_blocked || (status_copy == 1'(copy));
     end
   end

@@ -89,26 +89,27 @@ module hfh_regs_table_check
     logic [TABLE_CNT_W:0] range_end[NUM_PORTS];
     range_rule  = RULE_NONE;
     range_index = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       range_end[port] = {1'b0, TABLE_CNT_W'(range_first[copy_q][port])}
                       + {1'b0, range_count[copy_q][port]};
     end
 
-    for (int high = NUM_PORTS - 1; high > 0; high--) begin
-      for (int low = high - 1; low >= 0; low--) begin
-        if ((range_count[copy_q][high] != '0) && (range_count[copy_q][low] != '0)
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if ((range_rule == RULE_NONE) && (range_end[port] > (TABLE_CNT_W + 1)'(TABLE_ENTRIES))) begin
+        range_rule  = RULE_RANGE;
+        range_index = TABLE_IDX_W'(port);
+      end
+    end
+
+    for (int unsigned high = 1; high < NUM_PORTS; high++) begin
+      for (int unsigned low = 0; low < high; low++) begin
+        if ((range_rule == RULE_NONE)
+            && (range_count[copy_q][high] != '0) && (range_count[copy_q][low] != '0)
             && ({2'b00, range_first[copy_q][high]} < range_end[low])
             && ({2'b00, range_first[copy_q][low]} < range_end[high])) begin
           range_rule  = RULE_RANGE_OVERLAP;
           range_index = TABLE_IDX_W'(high);
         end
-      end
-    end
-
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (range_end[port] > (TABLE_CNT_W + 1)'(TABLE_ENTRIES)) begin
-        range_rule  = RULE_RANGE;
-        range_index = TABLE_IDX_W'(port);
       end
     end
   end
@@ -152,7 +153,7 @@ module hfh_regs_table_check
   logic last_entry;
   logic last_port;
 
-  assign last_entry = (remaining_q == TABLE_CNT_W'(1));
+  assign last_entry = (remaining_q == TABLE_CNT_W'(1'b1));
   assign last_port  = (port_q == PORT_W'(NUM_PORTS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,7 +188,7 @@ module hfh_regs_table_check
       check_done    <= 1'b0;
       resolve_valid <= 1'b0;
 
-      unique case (state)
+      case (state)
         CHECK_IDLE: begin
           if (check_start) begin
             copy_q <= check_copy;
@@ -226,7 +227,7 @@ module hfh_regs_table_check
             check_index <= '0;
             state       <= CHECK_IDLE;
           end else begin
-            port_q <= port_q + PORT_W'(1);
+            port_q <= port_q + PORT_W'(1'b1);
           end
         end
 
@@ -267,8 +268,8 @@ module hfh_regs_table_check
             prev_end_q              <= entry_end;
             // The capacity rule keeps every passing end within 5,760 bits.
             packed_offset_q         <= IQ_BIT_W'(entry_end);
-            cursor_q                <= cursor_q + TABLE_IDX_W'(1);
-            remaining_q             <= remaining_q - TABLE_CNT_W'(1);
+            cursor_q                <= cursor_q + TABLE_IDX_W'(1'b1);
+            remaining_q             <= remaining_q - TABLE_CNT_W'(1'b1);
             if (!last_entry) begin
               state <= CHECK_ENTRY;
             end else if (last_port) begin
@@ -278,7 +279,7 @@ module hfh_regs_table_check
               check_index <= '0;
               state       <= CHECK_IDLE;
             end else begin
-              port_q <= port_q + PORT_W'(1);
+              port_q <= port_q + PORT_W'(1'b1);
               state  <= CHECK_PORT;
             end
           end

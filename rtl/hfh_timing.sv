@@ -31,16 +31,16 @@ module hfh_timing
   function automatic hfh_time_t time_advance(input hfh_time_t now);
     time_advance = now;
     if (now.cycle != CYCLE_W'(BF_CYCLES - 1)) begin
-      time_advance.cycle = now.cycle + CYCLE_W'(1);
+      time_advance.cycle = now.cycle + CYCLE_W'(1'b1);
     end else begin
       time_advance.cycle = '0;
-      time_advance.x     = now.x + X_W'(1);
+      time_advance.x     = now.x + X_W'(1'b1);
       if (now.x == '1) begin
         if (now.z == Z_W'(Z_COUNT - 1)) begin
           time_advance.z   = '0;
-          time_advance.rfn = now.rfn + RFN_W'(1);
+          time_advance.rfn = now.rfn + RFN_W'(1'b1);
         end else begin
-          time_advance.z = now.z + Z_W'(1);
+          time_advance.z = now.z + Z_W'(1'b1);
         end
       end
     end
@@ -70,8 +70,8 @@ module hfh_timing
         local_q.rfn   <= tu_hfh_rfn;
         local_q.z     <= '0;
         local_q.x     <= '0;
-        local_q.cycle <= CYCLE_W'(1);
-        local_pos_q   <= POS_W'(1);
+        local_q.cycle <= CYCLE_W'(1'b1);
+        local_pos_q   <= POS_W'(1'b1);
         locked_q      <= 1'b1;
         align_all_q   <= 1'b1;
         if (locked_q) begin
@@ -83,7 +83,7 @@ module hfh_timing
         if (local_pos_q == POS_W'(RF_CYCLES - 1)) begin
           local_pos_q <= '0;
         end else begin
-          local_pos_q <= local_pos_q + POS_W'(1);
+          local_pos_q <= local_pos_q + POS_W'(1'b1);
         end
       end
     end
@@ -140,21 +140,21 @@ module hfh_timing
         quotient_q   <= '0;
       end else if (align_trigger) begin
         align_busy_q <= 1'b1;
-        align_step_q <= STEP_W'(1);
+        align_step_q <= STEP_W'(1'b1);
         align_raw_q  <= RAW_W'(local_pos_q) + RAW_W'(ALIGN_LEAD)
                       - RAW_W'(regs_port_cfg[port].tx_offset);
         align_rfn_q  <= local_q.rfn;
       end else if (align_busy_q) begin
-        align_step_q <= align_step_q + STEP_W'(1);
-        if (align_step_q == STEP_W'(1)) begin
+        align_step_q <= align_step_q + STEP_W'(1'b1);
+        if (align_step_q == STEP_W'(1'b1)) begin
           remainder_q <= '0;
           quotient_q  <= '0;
           if (align_raw_q[RAW_W-1]) begin
             dividend_q  <= POS_W'(align_raw_q + RAW_W'(RF_CYCLES));
-            align_rfn_q <= align_rfn_q - RFN_W'(1);
+            align_rfn_q <= align_rfn_q - RFN_W'(1'b1);
           end else if (align_raw_q >= RAW_W'(RF_CYCLES)) begin
             dividend_q  <= POS_W'(align_raw_q - RAW_W'(RF_CYCLES));
-            align_rfn_q <= align_rfn_q + RFN_W'(1);
+            align_rfn_q <= align_rfn_q + RFN_W'(1'b1);
           end else begin
             dividend_q <= POS_W'(align_raw_q);
           end

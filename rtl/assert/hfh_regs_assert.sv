@@ -12,7 +12,7 @@ module hfh_regs_assert
   input logic                                  hfh_apb_pready,
   input hfh_flow_evt_t   [NUM_FLOW_EVT-1:0]    flow_evt,
   input hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]  global_evt,
-  input logic            [NUM_FLOW_EVT-1:0]    fifo_push,
+  input logic            [NUM_FLOW_EVT-1:0]    event_valid,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_pop,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_full,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_empty,
@@ -58,7 +58,7 @@ module hfh_regs_assert
 
     a_fifo_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_push[source] && fifo_full[source] |-> fifo_pop[source])
+      event_valid[source] && fifo_full[source] |-> fifo_pop[source])
     else $error("flow event queue %0d overflowed", source);
 
     a_fifo_pop_nonempty :
@@ -126,7 +126,7 @@ bind hfh_regs hfh_regs_assert #(
   .hfh_apb_pready    (hfh_apb_pready),
   .flow_evt          (flow_evt),
   .global_evt        (global_evt),
-  .fifo_push         (u_counters.fifo_push),
+  .event_valid         (u_counters.event_valid),
   .fifo_pop          (u_counters.fifo_pop),
   .fifo_full         (u_counters.fifo_full),
   .fifo_empty        (u_counters.fifo_empty),

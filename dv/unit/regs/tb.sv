@@ -198,6 +198,7 @@ module tb;
   logic [31:0] request_wdata;
   logic [31:0] response_data;
   bit          response_error;
+  int unsigned response_waits;  // access cycles up to and including the one with PREADY
   event        request_event;
   event        response_event;
 
@@ -229,6 +230,7 @@ module tb;
       end while (!pready);
       response_data  = prdata;
       response_error = pslverr;
+      response_waits = waits;
       @(negedge clk);
       psel    = 1'b0;
       penable = 1'b0;
@@ -540,6 +542,14 @@ module tb;
         end
       endcase
     end
+
+    // PREADY in the second access cycle, or the fourth for a flow counter
+    read_reg(16'(h("HFH_ID")), data);
+    expect_eq("access cycles of a register", response_waits, 2);
+    read_reg(flow_cnt_reg(7, 3), data);
+    expect_eq("access cycles of a flow counter", response_waits, 4);
+    read_reg(global_cnt_reg(7), data);
+    expect_eq("access cycles of a global counter", response_waits, 2);
 
     // WO bits read as zero
     write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
