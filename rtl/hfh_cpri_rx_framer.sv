@@ -130,7 +130,7 @@ module hfh_cpri_rx_framer
       in_valid_q     <= pcs_hfh_rx_valid && cfg_enable_q;
       in_start_q     <= pcs_hfh_rx_bf_start;
       in_sync_q      <= pcs_hfh_rx_sync && cfg_enable_q;
-      in_sync_prev_q <= in_sync_q;
+      in_sync_prev_q <= in_sync_q && cfg_enable_q;
     end
   end
 
@@ -196,7 +196,8 @@ module hfh_cpri_rx_framer
   assign short_close = beat_start && bf_open_q;
   assign timeout_close = bf_open_q && !beat_start && !beat_cont
                          && (bf_age_q == CYCLE_W'(BF_CYCLES - 1));
-  assign sync_fall = in_sync_prev_q && !in_sync_q;
+  // Turning the port off is not a loss of sync
+  assign sync_fall = in_sync_prev_q && !in_sync_q && cfg_enable_q;
   assign control_byte = in_data_q[7:0];
 
   // Successor of the previous BF, X wraps into Z and Z wraps at 150

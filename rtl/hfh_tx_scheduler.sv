@@ -36,6 +36,7 @@ module hfh_tx_scheduler
   localparam int unsigned TICK_W = 16;
   localparam int unsigned MAX_N = 16;
   localparam int unsigned OVERWRITE_MARGIN = 4;
+  localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
 
   typedef struct packed {
     logic                  have;      // first BF of the next message known
@@ -336,6 +337,7 @@ module hfh_tx_scheduler
 
   // STAGE 3
   logic [ UL_RING_W-1:0] s2_ring_bfs;
+  logic                  s2_mult_one;
   logic [UL_BFCNT_W-1:0] s2_n;
   logic [    TICK_W-1:0] s2_late_by;
   logic [         X_W:0] s2_x_sum;
@@ -343,6 +345,10 @@ module hfh_tx_scheduler
   logic [   UL_RING_W:0] s2_slot_sum;
 
   assign s2_ring_bfs = regs_port_cfg[s2_port_q].ul_ring_bfs;
+
+  // The framer pads the last row of a BF, and at m = 1 that row reaches three slots ahead. One
+  // more BF of margin keeps a BF written before the demapper protects this message off its slot.
+  assign s2_mult_one = (option_mult(regs_port_cfg[s2_port_q].option) == MULT_W'('d1));
   assign s2_n = UL_BFCNT_W'('d1) << s2_nlog_q;
   assign s2_late_by = tick_q - s2_state_q.deadline;
   assign s2_x_sum = {1'b0, s2_state_q.x} + (X_W + 1)'(s2_n);
@@ -365,7 +371,9 @@ module hfh_tx_scheduler
       s3_nlog_q <= s2_nlog_q;
       s3_mapped_q <= s2_mapped_q;
       s3_late_q <= (s2_late_by != '0) && !s2_late_by[TICK_W-1];
-      s3_overwrite_limit_q <= UL_BFCNT_W'(s2_ring_bfs) - UL_BFCNT_W'(OVERWRITE_MARGIN);
+      s3_overwrite_limit_q <= UL_BFCNT_W'(s2_ring_bfs)
+                              - (s2_mult_one ? UL_BFCNT_W'(OVERWRITE_MARGIN_M1)
+                                             : UL_BFCNT_W'(OVERWRITE_MARGIN));
       s3_bits_q <= (18'(s2_width_q) * 18'(s2_samples_q)) << s2_nlog_q;
       s3_next_first_q <= s2_state_q.first + s2_n;
       s3_next_slot_q       <= (s2_slot_sum >= (UL_RING_W + 1)'(s2_ring_bfs))

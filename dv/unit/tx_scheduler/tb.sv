@@ -86,6 +86,7 @@ module tb;
   // Each port reports one BF every 87 cycles at its own phase, like a framer.
   typedef struct {
     bit          good;
+    bit          jump;
     int unsigned z;
     int unsigned x;
     int unsigned rfn;
@@ -98,6 +99,7 @@ module tb;
   int unsigned port_x          [NUM_PORTS];
   int unsigned port_rfn        [NUM_PORTS];
   int unsigned bad_percent = 0;
+  int          port_jump_at    [NUM_PORTS];
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
   int unsigned bf_tick = 0;
@@ -113,8 +115,10 @@ module tb;
         hfh_ul_bf_done_t d;
         bf_rec_t r;
         int unsigned slot;
-        slot = port_count[p] % ring_of(p);
-        r.good = (($urandom % 100) >= bad_percent);
+        slot   = port_count[p] % ring_of(p);
+        r.jump = (port_jump_at[p] == int'(port_count[p]));
+        if (r.jump) port_x[p] = (port_x[p] + 5 + ($urandom % 50)) % 256;
+        r.good = (($urandom % 100) >= bad_percent) && !r.jump;
         r.z = port_z[p];
         r.x = port_x[p];
         r.rfn = port_rfn[p];
@@ -151,6 +155,7 @@ module tb;
 
   msg_t          flow_msgs            [NUM_FLOWS] [$];
   int            flow_start           [NUM_FLOWS];
+  bit            flow_rebase          [NUM_FLOWS];
   int unsigned   flow_seq             [NUM_FLOWS];
   int unsigned   flow_sent            [NUM_FLOWS];
   int unsigned   flow_dropped         [NUM_FLOWS];
@@ -173,43 +178,46 @@ module tb;
     return flow_cfg[f].enable && port_cfg[flow_cfg[f].port].enable && !ul_clear;
   endfunction
 
-  // Group tracking at every BF done, sampled as the DUT sees it
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (done_valid[p]) port_newest[p] = done[p].bf_count;
-      end
-      for (int f = 0; f < NUM_FLOWS; f++) begin
-        int unsigned p;
-        int unsigned n;
-        p = flow_cfg[f].port;
-        if (!flow_active(f)) begin
+  // Group tracking at every BF done, after any decision of the same cycle as in the DUT
+  task automatic track_groups();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (done_valid[p]) port_newest[p] = done[p].bf_count;
+    end
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      int unsigned p;
+      int unsigned n;
+      bit jump;
+      p = flow_cfg[f].port;
+      if (!flow_active(f)) begin
+        flow_start[f]  = -1;
+        flow_rebase[f] = 0;
+        flow_msgs[f].delete();
+        due_cycle[f].delete();
+        flow_seq[f] = 0;
+      end else if (done_valid[p]) begin
+        n = n_of(f);
+        jump = port_bfs[p][done[p].bf_count].jump;
+        if (jump && (flow_msgs[f].size() != 0)) flow_rebase[f] = 1;
+        if ((done[p].x % n) == 0) flow_start[f] = done[p].bf_count;
+        else if (jump) flow_start[f] = -1;
+        if (((done[p].x % n) == n - 1) && (flow_start[f] >= 0)
+            && (done[p].bf_count == flow_start[f] + n - 1)) begin
+          msg_t m;
+          bf_rec_t r;
+          r = port_bfs[p][flow_start[f]];
+          m.first = flow_start[f];
+          m.slot = flow_start[f] % ring_of(p);
+          m.z = r.z;
+          m.x = r.x;
+          m.rfn = r.rfn;
+          m.deadline = tick + flow_cfg[f].budget;
+          flow_msgs[f].push_back(m);
+          due_cycle[f].push_back(cycle);
           flow_start[f] = -1;
-          flow_msgs[f].delete();
-          due_cycle[f].delete();
-          flow_seq[f] = 0;
-        end else if (done_valid[p]) begin
-          n = n_of(f);
-          if ((done[p].x % n) == 0) flow_start[f] = done[p].bf_count;
-          if (((done[p].x % n) == n - 1) && (flow_start[f] >= 0)
-              && (done[p].bf_count == flow_start[f] + n - 1)) begin
-            msg_t m;
-            bf_rec_t r;
-            r = port_bfs[p][flow_start[f]];
-            m.first = flow_start[f];
-            m.slot = flow_start[f] % ring_of(p);
-            m.z = r.z;
-            m.x = r.x;
-            m.rfn = r.rfn;
-            m.deadline = tick + flow_cfg[f].budget;
-            flow_msgs[f].push_back(m);
-            due_cycle[f].push_back(cycle);
-            flow_start[f] = -1;
-          end
         end
       end
     end
-  end
+  endtask
 
   // Decision check at the DUT's resolution point
   function automatic bit mapped_for(input int unsigned f, input int unsigned rfn);
@@ -226,6 +234,7 @@ module tb;
     if (rst_n && ul_clear) begin
       expect_out.delete();
       expect_evt_valid = 0;
+      track_groups();
     end else if (rst_n) begin
       // Event one cycle after the decision
       if (expect_evt_valid != 0) begin
@@ -267,6 +276,14 @@ module tb;
           m = flow_msgs[f].pop_front();
           if (cycle - due_cycle[f][0] > max_wait) max_wait = cycle - due_cycle[f][0];
           void'(due_cycle[f].pop_front());
+
+          // After a jump on the port the flow starts over at the next aligned group
+          if (flow_rebase[f] || (done_valid[p] && port_bfs[p][done[p].bf_count].jump)) begin
+            flow_msgs[f].delete();
+            due_cycle[f].delete();
+            flow_start[f] = -1;
+          end
+          flow_rebase[f] = 0;
           if (dut.s3_state_q.first != UL_BFCNT_W'(m.first)) begin
             fail($sformatf(
                  "flow %0d resolved first BF %0d, expected %0d", f, dut.s3_state_q.first, m.first));
@@ -274,7 +291,8 @@ module tb;
           all_good = 1;
           for (int i = 0; i < n; i++) all_good &= ring_good[p][(m.slot+i)%r];
           newest = done_valid[p] ? done[p].bf_count : UL_BFCNT_W'(port_newest[p]);
-          overwritten = ((newest - UL_BFCNT_W'(m.first)) > UL_BFCNT_W'(r - 4));
+          overwritten = ((newest - UL_BFCNT_W'(m.first))
+                         > UL_BFCNT_W'(r - ((port_cfg[p].option == 4'd1) ? 5 : 4)));
           pass = all_good && !overwritten && mapped_for(f, m.rfn);
           late_by = 16'(tick_prev - m.deadline);
           late = (late_by != 0) && !late_by[15];
@@ -353,6 +371,7 @@ module tb;
         end
       end
       pick_ready <= (($urandom % 100) < ready_percent);
+      track_groups();
     end
   end
 
@@ -402,6 +421,7 @@ module tb;
       port_x[p] = (p * 61) % 256;
       port_rfn[p] = 4000 + p;
       port_newest[p] = -1;
+      port_jump_at[p] = -1;
     end
   endtask
 
@@ -537,6 +557,7 @@ module tb;
 
   task automatic test_overwrite();
     setup_ports(2, 0);
+    port_cfg[1].option = 4'd1;
     for (int f = 0; f < 10; f++) setup_flow(f, f % 2, f % 3, 6);
     start_ports();
     run_bfs(20);
@@ -547,6 +568,40 @@ module tb;
     drain();
     final_checks(1);
     if (total_dropped < 40) fail("overwritten messages were not dropped");
+  endtask
+
+  // X jumps on three ports, one of them while messages wait under a stop
+  task automatic test_jump();
+    setup_ports(3, 0);
+    for (int f = 0; f < 30; f++) setup_flow(f, f % 3, $urandom % 5, 3 + $urandom % 6);
+    port_jump_at[0] = 40;
+    port_jump_at[1] = 77;
+    port_jump_at[2] = 120;
+    start_ports();
+    run_bfs(115);
+    ul_stop <= 1'b1;
+    run_bfs(10);
+    ul_stop <= 1'b0;
+    run_bfs(60);
+    drain();
+    final_checks(1);
+  endtask
+
+  // Flows switched on and off under traffic
+  task automatic test_enable();
+    setup_ports(4, 0);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      setup_flow(f, f % 4, $urandom % 5, 2 + $urandom % 8);
+      flow_cfg[f].enable = (f % 2 == 0);
+    end
+    ready_percent = 80;
+    start_ports();
+    for (int i = 0; i < 60; i++) begin
+      repeat (20 + $urandom % 150) @(posedge clk);
+      flow_cfg[$urandom%NUM_FLOWS].enable ^= 1'b1;
+    end
+    drain();
+    final_checks(1);
   endtask
 
   task automatic test_stop_clear();
@@ -638,6 +693,8 @@ module tb;
       "rate64": test_rate64();
       "overwrite": test_overwrite();
       "stop_clear": test_stop_clear();
+      "jump": test_jump();
+      "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
       default: fail($sformatf("unknown test %s", test_name));
