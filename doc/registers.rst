@@ -391,7 +391,8 @@ Port p uses addresses 0x0200 + 0x10·p to 0x020C + 0x10·p.
      - 21:0
      - RW
      - 0
-     - transmit delay from local time in cycles, legal 0 to 3,340,799
+     - transmit delay from local time in cycles, legal 0 to 3,340,799,
+       see below
    * - 0xC
      - ``SUBCHANNEL2``
      - ``VALUE``
@@ -399,6 +400,12 @@ Port p uses addresses 0x0200 + 0x10·p to 0x020C + 0x10·p.
      - RW
      - 0
      - byte Xs is sent in control word X = 2 + 64·Xs
+
+The port's BF numbering is computed anew after local time locks or
+resynchronizes and after a ``TX_OFFSET`` write while locked. The port keeps its
+old numbering for 33 cycles after the pulse or the end of the write, then
+jumps to the new one. A BF that the new numbering starts within those 33
+cycles is not started.
 
 Flow registers
 ~~~~~~~~~~~~~~
@@ -573,7 +580,7 @@ We switch a direction's table in these steps:
    ``TABLE_STATUS.UL_COPY`` (or ``DL_COPY``) does not name.
 #. Software writes 1 to ``CTRL.UL_SWITCH`` (or ``DL_SWITCH``).
    ``UL_BUSY`` rises and the hardware checks the copy.
-#. A copy that fails the check is refused: ``UL_BUSY`` falls, ``UL_REFUSED``
+#. A copy that fails the check is refused. ``UL_BUSY`` falls, ``UL_REFUSED``
    and ``ERR_STATUS.UL_REFUSED`` are set and ``UL_CHECK`` names the first
    failing rule. No port changes copy.
 #. A copy that passes becomes ``UL_COPY``. Each port then flips to it at its

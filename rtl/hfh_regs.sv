@@ -306,7 +306,7 @@ module hfh_regs
     .status_index      (ul_index),
     .refused_event     (ul_refused_event),
     .switched_event    (ul_switched_event),
-    // The uplink looks its offsets up by flow, so entry order and ranges stay inside.
+    // The uplink finds its offsets by flow and needs neither entry order nor ranges.
     /* verilator lint_off PINCONNECTEMPTY */
     .table_flow        (),
     .range_first       (),

@@ -945,6 +945,39 @@ module tb;
       base_table();
       switch_and_check(downlink);
     end
+    test_table_full();
+  endtask
+
+  // A full table on one port is the longest check and must end within 270 cycles.
+  task automatic test_table_full();
+    logic [31:0] status;
+    int unsigned start;
+    flow_t       f;
+    write_options('{0, 0, 10, 0});
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      f = '{enable: 1'b1, port: 2, width: 8 + flow % 13, samples: 1 + flow % 3, n_log2: 0};
+      write_flow(1'b0, flow, f);
+    end
+    foreach (table_ranges[port]) table_ranges[port] = '{first: 0, count: 0, flexible: 1'b0};
+    table_ranges[2] = '{first: 0, count: 64, flexible: 1'b0};
+    foreach (table_entries[i]) table_entries[i] = '{flow: 63 - i, offset: 0};
+    write_table(1'b0, 1 - copy_in_use[0]);
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_SWITCH_MASK"));
+    start = last_access;
+    do read_reg(16'(h("HFH_TABLE_STATUS")), status);
+    while (field(status, "HFH_TABLE_STATUS_UL_BUSY") != 0 && cycle < start + 1000);
+    if (last_access - start > 270) fail($sformatf("full table check took %0d cycles",
+                                                  last_access - start));
+    expect_eq("full table accepted", field(status, "HFH_TABLE_STATUS_UL_REFUSED"), 0);
+    copy_in_use[0] = 1 - copy_in_use[0];
+    for (int i = 0; i < TABLE_ENTRIES; i++) begin
+      int unsigned expected = 0;
+      for (int prior = 0; prior < i; prior++) begin
+        expected += 2 * flows[0][63 - prior].width * flows[0][63 - prior].samples;
+      end
+      expect_eq($sformatf("packed offset of entry %0d", i),
+                ul_flow_offset[copy_in_use[0]][63 - i], expected);
+    end
   endtask
 
   task automatic random_table(input bit downlink);
