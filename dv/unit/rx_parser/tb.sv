@@ -1,0 +1,155 @@
+module tb;
+  import hfh_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  // CLOCK, RESET AND KNOBS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = !clk;
+
+  int seed = 1;
+  string test_name = "single";
+  longint cycle = 0;
+  longint max_cycles = 400_000;
+  int errors = 0;
+
+  int gap_pct = 0;  // MAC tvalid gaps
+  int wr_stall_pct = 0;  // page buffer backpressure
+  int vq_stall_pct = 0;
+  int commit_stall_pct = 0;
+  int rsp_delay_max = 3;
+  int page_limit = 1_000_000;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  hfh_eth_cfg_t                     eth_cfg;
+  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] flow_cfg;
+  logic                             dl_clear = 1'b0;
+  logic                             pb_busy = 1'b0;
+  logic                             tvalid = 1'b0;
+  logic                             tready;
+  logic [AXIS_W-1:0]                tdata = '0;
+  logic [AXIS_KEEP_W-1:0]           tkeep = '0;
+  logic                             tlast = 1'b0;
+  logic                             tuser = 1'b0;
+  hfh_bf_pos_t [NUM_PORTS-1:0]      play_pos;
+  hfh_bf_pos_t [NUM_PORTS-1:0]      swept_pos;
+  logic                             wr_valid;
+  logic                             wr_ready = 1'b0;
+  hfh_ring_wr_t                     wr;
+  logic                             wr_done = 1'b0;
+  logic                             wr_nopage = 1'b0;
+  logic                             vq_valid;
+  logic                             vq_ready = 1'b0;
+  logic [FLOW_W-1:0]                vq_flow;
+  logic [MSG_SLOT_W-1:0]            vq_slot;
+  logic                             vq_rsp_valid = 1'b0;
+  logic                             vq_rsp_set = 1'b0;
+  logic                             commit_valid;
+  logic                             commit_ready = 1'b0;
+  hfh_commit_t                      commit;
+  logic                             commit_rsp_valid = 1'b0;
+  hfh_commit_result_e               commit_rsp_result = COMMIT_ACCEPTED;
+  hfh_flow_evt_t [1:0]              flow_evt;
+  hfh_global_evt_t [1:0]            global_evt;
+
+  hfh_rx_parser u_dut (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .regs_eth_cfg            (eth_cfg),
+    .regs_dl_flow_cfg        (flow_cfg),
+    .regs_dl_clear           (dl_clear),
+    .pb_busy                 (pb_busy),
+    .mac_hfh_rx_tvalid       (tvalid),
+    .hfh_mac_rx_tready       (tready),
+    .mac_hfh_rx_tdata        (tdata),
+    .mac_hfh_rx_tkeep        (tkeep),
+    .mac_hfh_rx_tlast        (tlast),
+    .mac_hfh_rx_tuser        (tuser),
+    .pl_rp_play_pos          (play_pos),
+    .pb_rp_swept_pos         (swept_pos),
+    .rp_pb_wr_valid          (wr_valid),
+    .pb_rp_wr_ready          (wr_ready),
+    .rp_pb_wr                (wr),
+    .pb_rp_wr_done           (wr_done),
+    .pb_rp_wr_nopage         (wr_nopage),
+    .rp_pb_vq_valid          (vq_valid),
+    .pb_rp_vq_ready          (vq_ready),
+    .rp_pb_vq_flow           (vq_flow),
+    .rp_pb_vq_slot           (vq_slot),
+    .pb_rp_vq_rsp_valid      (vq_rsp_valid),
+    .pb_rp_vq_rsp_set        (vq_rsp_set),
+    .rp_pb_commit_valid      (commit_valid),
+    .pb_rp_commit_ready      (commit_ready),
+    .rp_pb_commit            (commit),
+    .pb_rp_commit_rsp_valid  (commit_rsp_valid),
+    .pb_rp_commit_rsp_result (commit_rsp_result),
+    .rp_regs_flow_evt        (flow_evt),
+    .rp_regs_global_evt      (global_evt)
+  );
+
+  function automatic void fail(string text);
+    $display("[%0d] ERROR %s", cycle, text);
+    errors++;
+  endfunction
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  `include "tb_model.svh"
+  `include "tb_pool.svh"
+  `include "tb_mac.svh"
+  `include "tb_tests.svh"
+
+  // TRACE
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("TRACE");
+
+  always @(posedge clk) begin
+    if (!trace || !rst_n) begin
+    end else if (u_dut.ck_wr_valid && u_dut.wr_ck_ready)
+      $display("[%0d] msg end=%0d flow=%0d slot=%0d st=%0d wr=%0d idx=%0d off=%0d len=%0d rb=%0d", cycle,
+               u_dut.ck_wr_msg.end_marker, u_dut.ck_wr_msg.entry.flow, u_dut.ck_wr_msg.entry.slot,
+               u_dut.ck_wr_msg.entry.status, u_dut.ck_wr_msg.write, u_dut.ck_wr_msg.index,
+               u_dut.ck_wr_msg.data_offset, u_dut.ck_wr_msg.data_bytes, u_dut.ck_wr_msg.ring_byte);
+    if (trace && u_dut.wk_ck_valid && u_dut.ck_wk_ready)
+      $display("[%0d] desc end=%0d flowb=%0d x=%0d psize=%0d off=%0d", cycle, u_dut.wk_ck_desc.end_marker,
+               u_dut.wk_ck_desc.header.flow_byte, u_dut.wk_ck_desc.header.x, u_dut.wk_ck_desc.header.payload_size,
+               u_dut.wk_ck_desc.data_offset);
+    if (trace && wr_valid && wr_ready)
+      $display("[%0d] write flow=%0d ps=%0d row=%0d be=%h", cycle, wr.addr.flow, wr.addr.page_slot, wr.addr.row, wr.byte_enable);
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $display("watchdog: test %s did not finish in %0d cycles", test_name, max_cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  initial begin
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    default_config();
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    run_test(test_name);
+    wait_idle();
+    final_checks();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,192 @@
+// PAGE BUFFER MODEL
+// Row writes with byte enables into per-flow rings, pages taken on first write,
+// valid bits set by accepted commits. Answers come back in order after a random delay.
+
+byte unsigned pool_ring[int];  // flow << 24 | ring byte
+bit pool_page[int];
+int pool_pages = 0;
+bit pool_valid[int];
+int writes_outstanding = 0;
+
+longint done_due[$];
+bit done_nopage[$];
+longint vq_due[$];
+bit vq_answer[$];
+longint commit_due[$];
+hfh_commit_result_e commit_answer[$];
+longint last_activity = 0;
+
+function automatic longint due_time();
+  return cycle + longint'($urandom_range(rsp_delay_max, 1));
+endfunction
+
+function automatic void pool_clear();
+  pool_ring.delete();
+  pool_page.delete();
+  pool_pages = 0;
+  pool_valid.delete();
+  writes_outstanding = 0;
+  done_due.delete();
+  done_nopage.delete();
+  vq_due.delete();
+  vq_answer.delete();
+  commit_due.delete();
+  commit_answer.delete();
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || dl_clear) begin
+    pool_clear();
+    wr_done <= 1'b0;
+    vq_rsp_valid <= 1'b0;
+    commit_rsp_valid <= 1'b0;
+  end else begin
+    // Row writes
+    if (wr_valid && wr_ready) begin
+      automatic int flow = int'(wr.addr.flow);
+      automatic int page = flow * 4096 + int'(wr.addr.page_slot);
+      automatic bit nopage = 1'b0;
+      last_activity = cycle;
+      if (wr.byte_enable == '0) fail("row write without byte enables");
+      if (!pool_page.exists(page)) begin
+        if (pool_pages < page_limit) begin
+          pool_page[page] = 1'b1;
+          pool_pages++;
+        end else begin
+          nopage = 1'b1;
+        end
+      end
+      if (!nopage) begin
+        for (int b = 0; b < ROW_BYTES; b++) begin
+          if (wr.byte_enable[b]) begin
+            automatic int ring_byte = int'(wr.addr.page_slot) * PAGE_BYTES + int'(wr.addr.row) * ROW_BYTES + b;
+            automatic int key = (flow << 24) | ring_byte;
+            automatic byte unsigned value = wr.data[8*b+:8];
+            automatic int slot = ring_byte / int'(flow_cfg[flow].slot_bytes);
+            if (pool_valid.exists(flow * 256 + slot)) begin
+              fail($sformatf("write into committed slot, flow %0d ring byte %0d", flow, ring_byte));
+            end
+            if (!allow_any.exists(key)
+                && !(allow_value.exists(key) && allow_value[key][value])) begin
+              fail($sformatf("unexpected write, flow %0d ring byte %0d value %02x", flow,
+                             ring_byte, value));
+            end
+            pool_ring[key] = value;
+          end
+        end
+      end
+      writes_outstanding++;
+      done_due.push_back(due_time());
+      done_nopage.push_back(nopage);
+    end
+    if (done_due.size() != 0 && done_due[0] <= cycle) begin
+      void'(done_due.pop_front());
+      wr_done <= 1'b1;
+      wr_nopage <= done_nopage.pop_front();
+      writes_outstanding--;
+    end else begin
+      wr_done <= 1'b0;
+      wr_nopage <= 1'($urandom);
+    end
+
+    // Valid-bit queries
+    if (vq_valid && vq_ready) begin
+      last_activity = cycle;
+      vq_due.push_back(due_time());
+      vq_answer.push_back(pool_valid.exists(int'(vq_flow) * 256 + int'(vq_slot)));
+    end
+    if (vq_due.size() != 0 && vq_due[0] <= cycle) begin
+      void'(vq_due.pop_front());
+      vq_rsp_valid <= 1'b1;
+      vq_rsp_set <= vq_answer.pop_front();
+    end else begin
+      vq_rsp_valid <= 1'b0;
+      vq_rsp_set <= 1'($urandom);
+    end
+
+    // Commits
+    if (commit_valid && commit_ready) begin
+      automatic hfh_commit_result_e result;
+      automatic int key = int'(commit.flow) * 256 + int'(commit.slot);
+      last_activity = cycle;
+      if (writes_outstanding != 0 || wr_done) fail("commit before the frame's writes are done");
+      got_commits.push_back('{flow: commit.flow, port: commit.port, slot: commit.slot,
+                              rfn: commit.rfn, z: commit.z, x: commit.x});
+      if (forced_result.exists(commits_seen)) result = forced_result[commits_seen];
+      else if (pool_valid.exists(key)) result = COMMIT_DUPLICATE;
+      else result = COMMIT_ACCEPTED;
+      commits_seen++;
+      if (result == COMMIT_ACCEPTED) pool_valid[key] = 1'b1;
+      commit_due.push_back(due_time());
+      commit_answer.push_back(result);
+    end
+    if (commit_due.size() != 0 && commit_due[0] <= cycle) begin
+      void'(commit_due.pop_front());
+      commit_rsp_valid <= 1'b1;
+      commit_rsp_result <= commit_answer.pop_front();
+    end else begin
+      commit_rsp_valid <= 1'b0;
+      commit_rsp_result <= hfh_commit_result_e'($urandom_range(3));
+    end
+  end
+
+  wr_ready <= !chance(wr_stall_pct);
+  vq_ready <= !chance(vq_stall_pct);
+  commit_ready <= !chance(commit_stall_pct);
+end
+
+// EVENT MONITOR
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int i = 0; i < 2; i++) begin
+      if (flow_evt[i].valid) begin
+        got_flow_cnt[flow_evt[i].id][flow_evt[i].flow]++;
+        last_activity = cycle;
+      end
+      if (global_evt[i].valid) begin
+        got_global_cnt[global_evt[i].id]++;
+        last_activity = cycle;
+      end
+    end
+  end
+end
+
+function automatic void final_checks();
+  for (int id = 0; id < NUM_FLOW_CNT; id++) begin
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      if (got_flow_cnt[id][f] != exp_flow_cnt[id][f]) begin
+        fail($sformatf("flow counter %s flow %0d: got %0d expected %0d",
+                       hfh_flow_cnt_e'(id), f, got_flow_cnt[id][f], exp_flow_cnt[id][f]));
+      end
+    end
+  end
+  for (int id = 0; id < NUM_GLOBAL_CNT; id++) begin
+    if (got_global_cnt[id] != exp_global_cnt[id]) begin
+      fail($sformatf("global counter %s: got %0d expected %0d", hfh_global_cnt_e'(id),
+                     got_global_cnt[id], exp_global_cnt[id]));
+    end
+  end
+  if (got_commits.size() != exp_commits.size()) begin
+    fail($sformatf("%0d commits, expected %0d", got_commits.size(), exp_commits.size()));
+  end
+  foreach (exp_commits[i]) begin
+    if (i < got_commits.size() && got_commits[i] != exp_commits[i]) begin
+      fail($sformatf("commit %0d: got flow %0d slot %0d (%0d,%0d,%0d) expected flow %0d slot %0d (%0d,%0d,%0d)",
+                     i, got_commits[i].flow, got_commits[i].slot, got_commits[i].rfn,
+                     got_commits[i].z, got_commits[i].x, exp_commits[i].flow,
+                     exp_commits[i].slot, exp_commits[i].rfn, exp_commits[i].z,
+                     exp_commits[i].x));
+      break;
+    end
+  end
+  foreach (exp_ring[key]) begin
+    if (!pool_ring.exists(key) || pool_ring[key] != exp_ring[key]) begin
+      fail($sformatf("ring flow %0d byte %0d: got %02x expected %02x", key >> 24,
+                     key & 24'hffffff, pool_ring.exists(key) ? pool_ring[key] : 0,
+                     exp_ring[key]));
+      break;
+    end
+  end
+  $display("%0d frames sent, %0d commits, %0d accepted bytes checked", frames_sent,
+           got_commits.size(), exp_ring.size());
+endfunction

@@ -1,0 +1,506 @@
+// TESTS
+
+localparam int FLOW_A = 3;  // port 0, w 16, k 2, N 4, M 32, window 8
+localparam int FLOW_B = 10;  // port 1, w 15, k 1, N 1, M 5
+localparam int FLOW_C = 20;  // port 2, w 12, k 5, N 8, M 130, window 16
+localparam int FLOW_D = 63;  // port 3, w 8, k 1, N 1, M 4, 16-byte messages
+localparam int FLOW_E = 40;  // port 0, w 20, k 16, N 16, M 1280
+localparam int SMALL_FLOWS[5] = '{63, 50, 51, 52, 53};
+
+int next_seq[NUM_FLOWS];
+bit slot_used[int];
+
+function automatic void default_config();
+  eth_cfg = '0;
+  eth_cfg.local_mac = 48'h02_00_00_00_00_01;
+  eth_cfg.dest_mac = 48'h02_00_00_00_00_99;
+  eth_cfg.src_mac = 48'h02_00_00_00_00_01;
+  eth_cfg.vlan_tci = 16'h0005;
+  eth_cfg.ethertype = 16'hAEFE;
+  eth_cfg.revision = 4'd1;
+  eth_cfg.type_iq = 8'h80;
+  eth_cfg.type_cw = 8'h81;
+  eth_cfg.max_data_field = 14'd1500;
+  flow_cfg = '0;
+  set_flow(FLOW_A, 0, 16, 2, 2, 32, 8);
+  set_flow(FLOW_B, 1, 15, 1, 0, 5, 0);
+  set_flow(FLOW_C, 2, 12, 5, 3, 130, 16);
+  set_flow(FLOW_E, 0, 20, 16, 4, 1280, 100);
+  foreach (SMALL_FLOWS[i]) set_flow(SMALL_FLOWS[i], i % 4, 8, 1, 0, 4, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    play_pos[p] = '{rfn: 8'd10, z: 8'd5, x: 8'd0};
+    swept_pos[p] = '{rfn: 8'd10, z: 8'd4, x: 8'd254};
+  end
+endfunction
+
+// A message for an unused slot of the flow within the window, x below 176
+function automatic tb_msg fresh(int flow);
+  int n = flow_n(flow);
+  int x;
+  tb_msg m;
+  do begin
+    x = $urandom_range(175 / n) * n;
+  end while (slot_used.exists(flow * 256 + x / n) && slot_used.size() < 2000);
+  slot_used[flow * 256 + x / n] = 1'b1;
+  m = new(flow, next_seq[flow], 10, 5, x);
+  next_seq[flow]++;
+  return m;
+endfunction
+
+function automatic tb_msg at(int flow, int seq, int rfn, int z, int x);
+  tb_msg m = new(flow, seq, rfn, z, x);
+  return m;
+endfunction
+
+task automatic one(tb_msg m, bit judge = 1'b1);
+  tb_frame fr = new();
+  fr.msgs.push_back(m);
+  send(fr, judge);
+endtask
+
+task automatic random_frames(int count, int flows[$], int max_msgs);
+  repeat (count) begin
+    tb_frame fr = new();
+    int bytes = 0;
+    int msgs = $urandom_range(max_msgs, 1);
+    for (int i = 0; i < msgs; i++) begin
+      int flow = flows[$urandom_range(flows.size() - 1)];
+      int size = 12 + flow_data_bytes(flow) + 3;
+      if (bytes + size > 1500) break;
+      bytes += size;
+      fr.msgs.push_back(fresh(flow));
+    end
+    fr.extra_pad = chance(20) ? $urandom_range(40) : 0;
+    send(fr);
+  end
+endtask
+
+// SCENARIOS
+task automatic test_single();
+  one(at(FLOW_A, 0, 10, 5, 8));
+endtask
+
+task automatic test_concat();
+  tb_frame fr = new();
+  fr.msgs.push_back(fresh(FLOW_B));
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.msgs.push_back(fresh(FLOW_C));
+  fr.msgs.push_back(fresh(FLOW_D));
+  fr.msgs.push_back(fresh(FLOW_B));
+  send(fr);
+  one(fresh(FLOW_E));
+  random_frames(40, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 8);
+  random_frames(4, '{FLOW_E}, 1);
+endtask
+
+task automatic test_checks();
+  tb_frame fr;
+  tb_msg m;
+
+  // Revision, type and disabled flow
+  m = fresh(FLOW_A);
+  m.revision = 2;
+  one(m);
+  m = fresh(FLOW_B);
+  m.msg_type = 'h81;
+  one(m);
+  m = at(5, 0, 10, 5, 0);
+  m.format = 'h08;
+  m.n_byte = 0;
+  m.data_len = 2;
+  one(m);
+
+  // Format field, log2 N, payload size, X alignment, Z range, flow byte
+  m = fresh(FLOW_A);
+  m.format = 'h0f;
+  one(m);
+  m = fresh(FLOW_A);
+  m.n_byte = 3;
+  one(m);
+  m = fresh(FLOW_A);
+  m.data_len = flow_data_bytes(FLOW_A) + 4;
+  one(m);
+  m = at(FLOW_A, 50, 10, 5, 6);
+  one(m);
+  m = at(FLOW_B, 50, 10, 150, 6);
+  one(m);
+  m = fresh(FLOW_C);
+  m.flow_byte = 'h40 | FLOW_C;
+  one(m);
+  m = fresh(FLOW_C);
+  m.format = 'h8c;
+  one(m);
+
+  // Late and early
+  one(at(FLOW_A, 60, 10, 4, 252));
+  one(at(FLOW_A, 61, 10, 5, 220));
+  one(at(FLOW_A, 62, 10, 5, 216));
+  one(at(FLOW_A, 63, 10, 6, 0));
+
+  // Duplicates across frames and inside one frame
+  one(at(FLOW_B, 70, 10, 5, 100));
+  one(at(FLOW_B, 71, 10, 5, 100));
+  fr = new();
+  fr.msgs.push_back(at(FLOW_D, 72, 10, 5, 100));
+  fr.msgs.push_back(at(FLOW_B, 73, 10, 5, 101));
+  fr.msgs.push_back(at(FLOW_D, 74, 10, 5, 100));
+  send(fr);
+
+  // Several failures in one chain, good messages between them
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_C));
+  m = fresh(FLOW_A);
+  m.revision = 3;
+  fr.msgs.push_back(m);
+  fr.msgs.push_back(fresh(FLOW_B));
+  fr.msgs.push_back(at(FLOW_D, 80, 9, 149, 255));
+  fr.msgs.push_back(fresh(FLOW_D));
+  send(fr);
+endtask
+
+task automatic test_overrun();
+  tb_frame fr;
+  tb_msg m;
+
+  // Third message runs past the end, the first two stay
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.msgs.push_back(fresh(FLOW_B));
+  fr.msgs.push_back(fresh(FLOW_C));
+  fr.msgs.push_back(fresh(FLOW_D));
+  fr.cut_to = 14 + 44 + 16 + 12 + 60;
+  send(fr);
+
+  // Payload size larger than what follows, in the middle of a chain
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_B));
+  m = fresh(FLOW_A);
+  m.payload = 500;
+  fr.msgs.push_back(m);
+  fr.msgs.push_back(fresh(FLOW_D));
+  send(fr);
+
+  // C=1 on the last message with nothing after it
+  fr = new();
+  for (int i = 0; i < 4; i++) fr.msgs.push_back(fresh(FLOW_A));
+  fr.msgs[3].concat = 1;
+  send(fr);
+
+  // A header cut by the end of the frame
+  fr = new();
+  for (int i = 0; i < 5; i++) fr.msgs.push_back(fresh(FLOW_D));
+  fr.msgs[4].concat = 1;
+  fr.extra_pad = 2;
+  send(fr);
+
+  one(fresh(FLOW_A));
+endtask
+
+task automatic test_excess();
+  int counts[4] = '{64, 65, 66, 65};
+  foreach (counts[c]) begin
+    tb_frame fr = new();
+    for (int i = 0; i < counts[c]; i++) begin
+      int k = c * 67 + i;
+      fr.msgs.push_back(at(SMALL_FLOWS[k / 176], i, 10, 5, k % 176));
+    end
+    if (c == 3) begin
+      fr.msgs[64].payload = 400;
+    end
+    send(fr);
+  end
+  one(fresh(FLOW_C));
+endtask
+
+task automatic test_frames();
+  tb_frame fr;
+
+  // Bad frame with good messages, then its messages again in a good frame
+  fr = new();
+  fr.msgs.push_back(at(FLOW_A, 1, 10, 5, 40));
+  fr.msgs.push_back(at(FLOW_B, 1, 10, 5, 40));
+  fr.bad = 1'b1;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(at(FLOW_A, 1, 10, 5, 40));
+  fr.msgs.push_back(at(FLOW_B, 1, 10, 5, 40));
+  send(fr);
+
+  // Filters
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.destination = 48'h02_00_00_00_00_02;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.ethertype = 16'h0800;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.vlan = 1'b1;
+  send(fr);
+
+  // Runt and oversize
+  fr = new();
+  fr.cut_to = 10;
+  send(fr);
+  fr = new();
+  fr.cut_to = 13;
+  fr.bad = 1'b1;
+  send(fr);
+  fr = new();
+  for (int i = 0; i < 3; i++) fr.msgs.push_back(at(FLOW_C, 90 + i, 10, 5, 8 * i + 100));
+  send(fr);
+  wait_idle();
+  eth_cfg.max_data_field = 14'd300;
+  fr = new();
+  for (int i = 0; i < 3; i++) fr.msgs.push_back(at(FLOW_C, 90 + i, 10, 5, 8 * i + 100));
+  send(fr);
+  fr = new();
+  for (int i = 0; i < 2; i++) fr.msgs.push_back(at(FLOW_C, 95 + i, 10, 5, 8 * i + 140));
+  send(fr);
+  wait_idle();
+
+  // VLAN tag required, VID compared
+  eth_cfg.max_data_field = 14'd1500;
+  eth_cfg.vlan_enable = 1'b1;
+  eth_cfg.rx_vlan_check = 1'b1;
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.vlan = 1'b1;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_B));
+  fr.vlan = 1'b1;
+  fr.tci = 16'h2006;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_B));
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_D));
+  fr.vlan = 1'b1;
+  fr.tci = 16'he005;
+  send(fr);
+  wait_idle();
+  eth_cfg.rx_vlan_check = 1'b0;
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_C));
+  fr.vlan = 1'b1;
+  fr.tci = 16'h0007;
+  send(fr);
+endtask
+
+task automatic test_window();
+  int seqs[12] = '{100, 103, 101, 96, 95, 112, 130, 140, 141, 141, 60, 142};
+  tb_frame fr;
+  foreach (seqs[i]) begin
+    one(at(FLOW_A, seqs[i], 10, 5, 4 * i));
+  end
+
+  // Same flow several times in one frame, A moves only at commit
+  fr = new();
+  fr.msgs.push_back(at(FLOW_A, 150, 10, 5, 100));
+  fr.msgs.push_back(at(FLOW_A, 149, 10, 5, 104));
+  fr.msgs.push_back(at(FLOW_A, 143, 10, 5, 108));
+  send(fr);
+
+  // A window failure that is also late does not count towards the restart
+  one(at(FLOW_A, 300, 10, 5, 112));
+  one(at(FLOW_A, 310, 10, 4, 112));
+  one(at(FLOW_A, 320, 10, 5, 116));
+  one(at(FLOW_A, 330, 10, 5, 120));
+  one(at(FLOW_A, 340, 10, 5, 124));
+  one(at(FLOW_A, 341, 10, 5, 128));
+
+  // A flow without a window, and sequence wrap
+  one(at(FLOW_C, 65535, 10, 5, 0));
+  one(at(FLOW_C, 3, 10, 5, 8));
+  one(at(FLOW_C, 0, 10, 5, 16));
+  one(at(FLOW_B, 9, 10, 5, 0));
+  one(at(FLOW_B, 40000, 10, 5, 1));
+endtask
+
+task automatic test_limits();
+  // Late limit on every flow, and the early limit and one BF below it
+  int flows[5] = '{FLOW_A, FLOW_B, FLOW_C, FLOW_D, FLOW_E};
+  foreach (flows[i]) begin
+    int f = flows[i];
+    int n = flow_n(f);
+    int first_early = -1;
+    one(at(f, 1, 10, 4, 256 - n));
+    one(at(f, 2, 10, 5, 0));
+    for (int x = 0; x < 256; x += n) begin
+      if (first_early < 0 && is_early(f, 10, 5, x, flow_data_bytes(f))) first_early = x;
+    end
+    if (first_early < n) fail($sformatf("no early limit found for flow %0d", f));
+    one(at(f, 3, 10, 5, first_early - n));
+    one(at(f, 4, 10, 5, first_early));
+    one(at(f, 5, 10, 6, 0));
+  end
+  wait_idle();
+
+  // Radio frame number wrap between play position and message
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    play_pos[p] = '{rfn: 8'd255, z: 8'd149, x: 8'd200};
+    swept_pos[p] = '{rfn: 8'd255, z: 8'd149, x: 8'd198};
+  end
+  one(at(FLOW_B, 20, 0, 0, 3));
+  one(at(FLOW_B, 21, 255, 149, 199));
+  one(at(FLOW_B, 22, 255, 149, 201));
+  one(at(FLOW_D, 23, 0, 0, 150));
+  one(at(FLOW_D, 24, 0, 1, 0));
+  one(at(FLOW_D, 25, 128, 0, 0));
+endtask
+
+task automatic test_pool();
+  page_limit = 6;
+  random_frames(20, '{FLOW_A, FLOW_B, FLOW_C}, 5);
+endtask
+
+task automatic test_commit_result();
+  forced_result[1] = COMMIT_LATE;
+  forced_result[3] = COMMIT_DUPLICATE;
+  forced_result[4] = COMMIT_FLUSHED;
+  random_frames(4, '{FLOW_A, FLOW_B, FLOW_C}, 3);
+endtask
+
+task automatic test_stress();
+  gap_pct = 30;
+  wr_stall_pct = 40;
+  vq_stall_pct = 40;
+  commit_stall_pct = 40;
+  rsp_delay_max = 8;
+  random_frames(60, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 10);
+  random_frames(3, '{FLOW_E}, 1);
+endtask
+
+task automatic test_small();
+  longint start;
+  int beats = 0;
+  slot_used.delete();
+  repeat (14) begin
+    tb_frame fr = new();
+    repeat (60) fr.msgs.push_back(fresh(SMALL_FLOWS[$urandom_range(4)]));
+    send(fr);
+    beats += (fr.bytes.size() + 31) / 32;
+  end
+  start = cycle;
+  wait_idle();
+  $display("%0d beats of 16-byte messages in %0d cycles", beats, cycle - start - 300);
+endtask
+
+task automatic test_clear();
+  tb_frame fr;
+
+  random_frames(3, '{FLOW_A, FLOW_B}, 4);
+  wait_idle();
+
+  // Reset in mid-frame, the rest of that frame is discarded
+  fr = new();
+  for (int i = 0; i < 20; i++) fr.msgs.push_back(fresh(FLOW_B));
+  send(fr, 1'b0);
+  wait (beats_accepted == 3);
+  @(posedge clk);
+  dl_clear <= 1'b1;
+  model_clear();
+  repeat (10) begin
+    @(posedge clk);
+    if (tready) fail("tready high during the downlink reset");
+  end
+  dl_clear <= 1'b0;
+  slot_used.delete();
+  random_frames(3, '{FLOW_A, FLOW_C}, 4);
+  wait_idle();
+
+  // Reset between frames with the next frame offered in the first cycle after it
+  @(posedge clk);
+  dl_clear <= 1'b1;
+  model_clear();
+  slot_used.delete();
+  random_frames(2, '{FLOW_A, FLOW_D}, 4);
+  repeat (5) @(posedge clk);
+  dl_clear <= 1'b0;
+  @(posedge clk);
+  if (!(tvalid && tready)) fail("first beat after the downlink reset not taken");
+  wait_idle();
+
+  // Reset while a frame waits for its commits
+  fr = new();
+  for (int i = 0; i < 10; i++) fr.msgs.push_back(fresh(FLOW_C));
+  send(fr, 1'b0);
+  wait (commit_valid);
+  @(posedge clk);
+  dl_clear <= 1'b1;
+  model_clear();
+  repeat (3) @(posedge clk);
+  clear_counts();
+  dl_clear <= 1'b0;
+  slot_used.delete();
+  random_frames(3, '{FLOW_A, FLOW_B, FLOW_C}, 4);
+endtask
+
+task automatic test_reset();
+  tb_frame fr;
+
+  // The page buffer initializes after reset, tready stays low
+  pb_busy <= 1'b1;
+  random_frames(2, '{FLOW_A, FLOW_B}, 3);
+  repeat (20) begin
+    @(posedge clk);
+    if (tready) fail("tready high while the page buffer is busy");
+  end
+  pb_busy <= 1'b0;
+  wait_idle();
+
+  // Reset in mid-frame
+  fr = new();
+  for (int i = 0; i < 20; i++) fr.msgs.push_back(fresh(FLOW_B));
+  send(fr, 1'b0);
+  wait (beats_accepted == 2);
+  rst_n <= 1'b0;
+  pb_busy <= 1'b1;
+  mac_abort <= 1'b1;
+  model_clear();
+  repeat (3) @(posedge clk);
+  clear_counts();
+  rst_n <= 1'b1;
+  mac_abort <= 1'b0;
+  slot_used.delete();
+  random_frames(2, '{FLOW_C, FLOW_D}, 4);
+  repeat (8) @(posedge clk);
+  pb_busy <= 1'b0;
+  @(posedge clk);
+  if (!(tvalid && tready)) fail("first beat after the page buffer is ready not taken");
+endtask
+
+// The counts seen so far are dropped with the frame in flight
+function automatic void clear_counts();
+  for (int id = 0; id < NUM_FLOW_CNT; id++) begin
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      exp_flow_cnt[id][f] = got_flow_cnt[id][f];
+    end
+  end
+  for (int id = 0; id < NUM_GLOBAL_CNT; id++) exp_global_cnt[id] = got_global_cnt[id];
+  exp_commits = got_commits;
+endfunction
+
+task automatic run_test(string name);
+  case (name)
+    "single": test_single();
+    "concat": test_concat();
+    "checks": test_checks();
+    "overrun": test_overrun();
+    "excess": test_excess();
+    "frames": test_frames();
+    "window": test_window();
+    "limits": test_limits();
+    "pool": test_pool();
+    "commit_result": test_commit_result();
+    "stress": test_stress();
+    "small": test_small();
+    "clear": test_clear();
+    "reset": test_reset();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

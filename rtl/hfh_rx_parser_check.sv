@@ -1,0 +1,455 @@
+// Per-message checks of the downlink receive parser, in the order that decides the outcome.
+module hfh_rx_parser_check
+  import hfh_pkg::*;
+  import hfh_rx_parser_pkg::*;
+(
+  input  logic                             clk,
+  input  logic                             rst_n,
+  input  logic                             regs_dl_clear,
+  input  hfh_eth_cfg_t                     regs_eth_cfg,
+  input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+  input  hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
+  input  hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
+
+  input  logic                             wk_ck_valid,
+  output logic                             ck_wk_ready,
+  input  hfh_rp_desc_t                     wk_ck_desc,
+
+  output logic [FLOW_W-1:0]                ck_cm_seq_flow,
+  input  logic                             cm_ck_seq_known,
+  input  logic [SEQ_W-1:0]                 cm_ck_seq_last,
+  input  logic                             cm_ck_frame_done,
+
+  output logic                             rp_pb_vq_valid,
+  input  logic                             pb_rp_vq_ready,
+  output logic [FLOW_W-1:0]                rp_pb_vq_flow,
+  output logic [MSG_SLOT_W-1:0]            rp_pb_vq_slot,
+  input  logic                             pb_rp_vq_rsp_valid,
+  input  logic                             pb_rp_vq_rsp_set,
+
+  output logic                             ck_wr_valid,
+  input  logic                             wr_ck_ready,
+  output hfh_rp_msg_t                      ck_wr_msg
+);
+
+  localparam int unsigned PEND_DEPTH = 4;
+  localparam int unsigned PEND_W = 2;
+  localparam int signed   RF_SPAN = BF_PER_RF * 256;  // BFs in 256 radio frames
+  localparam int signed   HF_SPAN = Z_COUNT * 256;  // hyperframes in 256 radio frames
+  localparam int unsigned DIST_W = 26;
+  localparam int unsigned HF_DIST_W = 18;
+
+  // INPUT QUEUE
+  hfh_rp_desc_t in_mem [2];
+  logic         in_wr;
+  logic         in_rd;
+  logic [1:0]   in_count;
+  hfh_rp_desc_t in_head;
+  logic         advance;
+  logic         take;
+  logic         frame_open;  // messages of a frame have entered the pipeline
+  logic         frame_in_flight;  // an end of frame is not yet fully committed
+
+  assign ck_wk_ready = (in_count != 2'd2);
+  assign in_head = in_mem[in_rd];
+
+  // A frame enters only after the previous one has committed, so that its window,
+  // duplicate and valid-bit checks see every earlier commit.
+  assign take = advance && (in_count != 2'd0) && (frame_open || !frame_in_flight);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wr           <= 1'b0;
+      in_rd           <= 1'b0;
+      in_count        <= '0;
+      frame_open      <= 1'b0;
+      frame_in_flight <= 1'b0;
+    end else if (regs_dl_clear) begin
+      in_wr           <= 1'b0;
+      in_rd           <= 1'b0;
+      in_count        <= '0;
+      frame_open      <= 1'b0;
+      frame_in_flight <= 1'b0;
+    end else begin
+      if (wk_ck_valid && ck_wk_ready) begin
+        in_wr <= !in_wr;
+      end
+      if (take) begin
+        in_rd <= !in_rd;
+      end
+      in_count <= in_count + 2'(wk_ck_valid && ck_wk_ready) - 2'(take);
+      if (take) begin
+        frame_open <= !in_head.end_marker;
+      end
+      if (take && in_head.end_marker) begin
+        frame_in_flight <= 1'b1;
+      end else if (cm_ck_frame_done) begin
+        frame_in_flight <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wk_ck_valid && ck_wk_ready) begin
+      in_mem[in_wr] <= wk_ck_desc;
+    end
+  end
+
+  // STAGE 1: DESCRIPTOR
+  logic         s1_valid;
+  hfh_rp_desc_t s1;
+
+  // STAGE 2: FLOW LOOKUP AND FIELD CHECKS
+  logic                         s2_valid;
+  hfh_rp_desc_t                 s2;
+  hfh_dl_flow_cfg_t             s2_cfg;
+  logic                         s2_revision_bad;
+  logic                         s2_unknown;
+  logic                         s2_field_bad;
+  logic                         s2_window_bad;
+  logic [MSG_SLOT_W-1:0]        s2_slot;
+  logic [MSG_SLOT_W-1:0]        s2_swept_slot;
+  logic [WIDTH_W+SAMPLES_W-1:0] s2_width_samples;
+  logic [SAMPLES_W+3:0]         s2_samples_total;
+  logic signed [8:0]            s2_play_rfn_diff;
+  logic signed [9:0]            s2_play_z_diff;
+  logic signed [9:0]            s2_play_x_diff;
+  logic signed [8:0]            s2_swept_rfn_diff;
+  logic signed [9:0]            s2_swept_z_diff;
+
+  hfh_dl_flow_cfg_t cfg1;
+  hfh_bf_pos_t      play1;
+  hfh_bf_pos_t      swept1;
+  logic [FLOW_W-1:0] flow1;
+  logic [SEQ_W-1:0]  seq_diff1;
+  logic signed [SEQ_W+1:0] seq_diff1_ext;
+  logic signed [SEQ_W+1:0] window1;
+  logic [4:0]        n1;
+
+  assign flow1 = s1.header.flow_byte[FLOW_W-1:0];
+  assign cfg1 = regs_dl_flow_cfg[flow1];
+  assign play1 = pl_rp_play_pos[cfg1.port];
+  assign swept1 = pb_rp_swept_pos[cfg1.port];
+  assign ck_cm_seq_flow = flow1;
+  assign seq_diff1 = s1.header.seq - cm_ck_seq_last;
+  assign seq_diff1_ext = (SEQ_W + 2)'(signed'(seq_diff1));
+  assign window1 = (SEQ_W + 2)'(cfg1.seq_window);
+  assign n1 = 5'd1 << cfg1.n_log2;
+
+  // Samples over 12 by a reciprocal, exact below 8,192 samples
+  logic [SAMPLES_W+3:0] blocks2;
+  logic [SAMPLES_W+19:0] blocks_product2;
+
+  assign blocks_product2 = (SAMPLES_W + 20)'(s2_samples_total) * (SAMPLES_W + 20)'(43_691);
+  assign blocks2 = (SAMPLES_W + 4)'(blocks_product2 >> 19);
+
+  // STAGE 3: PRODUCTS
+  logic                         s3_valid;
+  hfh_rp_desc_t                 s3;
+  hfh_dl_flow_cfg_t             s3_cfg;
+  logic                         s3_revision_bad;
+  logic                         s3_unknown;
+  logic                         s3_field_bad;
+  logic                         s3_window_bad;
+  logic [MSG_SLOT_W-1:0]        s3_slot;
+  logic [19:0]                  s3_plain_bytes;
+  logic [SAMPLES_W+3:0]         s3_blocks;
+  logic [3:0]                   s3_block_rest;
+  logic [RING_BYTE_W-1:0]       s3_ring_byte;
+  logic [RING_BYTE_W-1:0]       s3_swept_ring_byte;
+  logic signed [DIST_W-1:0]     s3_play_dist;
+  logic signed [HF_DIST_W-1:0]  s3_swept_hf_dist;
+
+  // STAGE 4: LIMITS
+  logic                         s4_valid;
+  hfh_rp_desc_t                 s4;
+  hfh_dl_flow_cfg_t             s4_cfg;
+  logic                         s4_revision_bad;
+  logic                         s4_unknown;
+  logic                         s4_field_bad;
+  logic                         s4_window_bad;
+  logic [MSG_SLOT_W-1:0]        s4_slot;
+  logic [19:0]                  s4_plain_bytes;
+  logic [19:0]                  s4_packed_bytes;
+  logic [RING_BYTE_W-1:0]       s4_ring_byte;
+  logic [RING_BYTE_W:0]         s4_ring_end;
+  logic [RING_BYTE_W-1:0]       s4_swept_page_start;
+  logic                         s4_late;
+  logic signed [HF_DIST_W-1:0]  s4_hf_ahead;
+
+  // STAGE 5: OUTCOME
+  logic                         s5_valid;
+  hfh_rp_msg_t                  s5;
+  logic                         s5_query;
+  logic                         s5_go;
+
+  // Duplicate filter of the frame, indexed by message number
+  logic [MAX_MSGS_PER_FRAME-1:0]                   cam_valid;
+  logic [MAX_MSGS_PER_FRAME-1:0][FLOW_W-1:0]       cam_flow;
+  logic [MAX_MSGS_PER_FRAME-1:0][MSG_SLOT_W-1:0]   cam_slot;
+  logic                                            cam_hit;
+
+  logic [PEND_W:0] pend_count;
+  logic            pend_space;
+
+  assign pend_space = (pend_count < (PEND_W + 1)'(PEND_DEPTH));
+  assign s5_go = s5_valid && pend_space && (!s5_query || pb_rp_vq_ready);
+  assign advance = !s5_valid || s5_go;
+
+  assign rp_pb_vq_valid = s5_valid && s5_query && pend_space;
+  assign rp_pb_vq_flow  = s5.entry.flow;
+  assign rp_pb_vq_slot  = s5.entry.slot;
+
+  always_comb begin
+    cam_hit = 1'b0;
+    for (int i = 0; i < MAX_MSGS_PER_FRAME; i++) begin
+      if (cam_valid[i] && (cam_flow[i] == s4.header.flow_byte[FLOW_W-1:0])
+          && (cam_slot[i] == s4_slot)) begin
+        cam_hit = 1'b1;
+      end
+    end
+  end
+
+  // Stage 4 to 5 outcome
+  logic [19:0]           expected4;
+  logic                  size_bad4;
+  logic                  early4;
+  hfh_rp_status_e        status4;
+  logic                  window_only4;
+  logic [15:0]           data_bytes4;
+
+  always_comb begin
+    expected4 = s4_cfg.compressed ? s4_packed_bytes : s4_plain_bytes;
+    size_bad4 = (20'(s4.header.payload_size) != expected4 + 20'(MSG_HDR_BYTES));
+    data_bytes4 = s4.header.payload_size - 16'(MSG_HDR_BYTES);
+    early4 = (s4_hf_ahead >= HF_DIST_W'(2))
+             || ((s4_hf_ahead == HF_DIST_W'(1))
+                 && (s4_ring_end > (RING_BYTE_W + 1)'(s4_swept_page_start)));
+    window_only4 = 1'b0;
+    if (s4_revision_bad) begin
+      status4 = RP_REVISION;
+    end else if (s4_unknown) begin
+      status4 = RP_UNKNOWN;
+    end else if (s4_field_bad || size_bad4) begin
+      status4 = RP_FORMAT;
+    end else if (s4_window_bad) begin
+      status4 = RP_SEQUENCE;
+      window_only4 = !s4_late && !early4 && !cam_hit;
+    end else if (s4_late) begin
+      status4 = RP_LATE;
+    end else if (early4) begin
+      status4 = RP_EARLY;
+    end else if (cam_hit) begin
+      status4 = RP_DUPLICATE;
+    end else begin
+      status4 = RP_OK;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s3_valid  <= 1'b0;
+      s4_valid  <= 1'b0;
+      s5_valid  <= 1'b0;
+      s5_query  <= 1'b0;
+      cam_valid <= '0;
+    end else if (regs_dl_clear) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s3_valid  <= 1'b0;
+      s4_valid  <= 1'b0;
+      s5_valid  <= 1'b0;
+      s5_query  <= 1'b0;
+      cam_valid <= '0;
+    end else if (advance) begin
+      s1_valid <= take;
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+      s5_valid <= s4_valid;
+      s5_query <= s4_valid && !s4.end_marker && ((status4 == RP_OK) || window_only4);
+      if (s4_valid && s4.end_marker) begin
+        cam_valid <= '0;
+      end else if (s4_valid && ((status4 == RP_OK) || window_only4)) begin
+        cam_valid[s4.index] <= 1'b1;
+      end
+    end
+  end
+
+  // Pipeline data, no control state
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      // STAGE 1
+      s1 <= in_head;
+
+      // STAGE 2
+      s2                <= s1;
+      s2_cfg            <= cfg1;
+      s2_revision_bad   <= (s1.header.revision != regs_eth_cfg.revision);
+      s2_unknown        <= (s1.header.msg_type != regs_eth_cfg.type_iq) || !cfg1.enable;
+      s2_field_bad      <= (s1.header.flow_byte[7:FLOW_W] != '0)
+                           || (s1.header.format != {cfg1.compressed, 2'b00, cfg1.width})
+                           || (s1.header.n_byte != {5'd0, cfg1.n_log2})
+                           || ((s1.header.x & X_W'(n1 - 5'd1)) != '0)
+                           || (s1.header.z > Z_W'(Z_MAX));
+      s2_window_bad     <= cm_ck_seq_known && (cfg1.seq_window != '0)
+                           && !((seq_diff1_ext + window1 > 0) && (seq_diff1_ext <= window1));
+      s2_slot           <= s1.header.x >> cfg1.n_log2;
+      s2_swept_slot     <= swept1.x >> cfg1.n_log2;
+      s2_width_samples  <= cfg1.width * cfg1.samples;
+      s2_samples_total  <= (SAMPLES_W + 4)'(cfg1.samples) << cfg1.n_log2;
+      s2_play_rfn_diff  <= 9'(signed'(s1.header.rfn - play1.rfn));
+      s2_play_z_diff    <= signed'(10'(s1.header.z)) - signed'(10'(play1.z));
+      s2_play_x_diff    <= signed'(10'(s1.header.x)) - signed'(10'(play1.x));
+      s2_swept_rfn_diff <= 9'(signed'(s1.header.rfn - swept1.rfn));
+      s2_swept_z_diff   <= signed'(10'(s1.header.z)) - signed'(10'(swept1.z));
+
+      // STAGE 3
+      s3                 <= s2;
+      s3_cfg             <= s2_cfg;
+      s3_revision_bad    <= s2_revision_bad;
+      s3_unknown         <= s2_unknown;
+      s3_field_bad       <= s2_field_bad;
+      s3_window_bad      <= s2_window_bad;
+      s3_slot            <= s2_slot;
+      s3_plain_bytes     <= ((20'(s2_width_samples) << (s2_cfg.n_log2 + 3'd1)) + 20'd7) >> 3;
+      s3_blocks          <= blocks2;
+      s3_block_rest      <= 4'(s2_samples_total - (SAMPLES_W + 4)'(blocks2) * (SAMPLES_W + 4)'(12));
+      s3_ring_byte       <= RING_BYTE_W'(s2_slot) * RING_BYTE_W'(s2_cfg.slot_bytes);
+      s3_swept_ring_byte <= RING_BYTE_W'(s2_swept_slot) * RING_BYTE_W'(s2_cfg.slot_bytes);
+      s3_play_dist       <= DIST_W'(s2_play_rfn_diff) * DIST_W'(BF_PER_RF)
+                            + DIST_W'(s2_play_z_diff) * DIST_W'(RING_BFS)
+                            + DIST_W'(s2_play_x_diff);
+      s3_swept_hf_dist   <= HF_DIST_W'(s2_swept_rfn_diff) * HF_DIST_W'(Z_COUNT)
+                            + HF_DIST_W'(s2_swept_z_diff);
+
+      // STAGE 4
+      s4                  <= s3;
+      s4_cfg              <= s3_cfg;
+      s4_revision_bad     <= s3_revision_bad;
+      s4_unknown          <= s3_unknown;
+      s4_field_bad        <= s3_field_bad;
+      s4_window_bad       <= s3_window_bad;
+      s4_slot             <= s3_slot;
+      s4_plain_bytes      <= s3_plain_bytes;
+      s4_packed_bytes     <= 20'(s3_blocks) * (20'(s3_cfg.width) * 20'd3 + 20'd1)
+                             + ((s3_block_rest != '0)
+                                ? 20'd1 + ((20'(s3_block_rest) * 20'(s3_cfg.width) + 20'd3) >> 2)
+                                : 20'd0);
+      s4_ring_byte        <= s3_ring_byte;
+      s4_ring_end         <= (RING_BYTE_W + 1)'(s3_ring_byte)
+                             + (RING_BYTE_W + 1)'(s3.header.payload_size - 16'(MSG_HDR_BYTES));
+      s4_swept_page_start <= {s3_swept_ring_byte[RING_BYTE_W-1:8], 8'd0};
+      s4_late             <= ((s3_play_dist < 0) && (s3_play_dist >= -DIST_W'(RF_SPAN / 2)))
+                             || (s3_play_dist >= DIST_W'(RF_SPAN / 2));
+      if (s3_swept_hf_dist < -HF_DIST_W'(HF_SPAN / 2)) begin
+        s4_hf_ahead <= s3_swept_hf_dist + HF_DIST_W'(HF_SPAN);
+      end else if (s3_swept_hf_dist >= HF_DIST_W'(HF_SPAN / 2)) begin
+        s4_hf_ahead <= s3_swept_hf_dist - HF_DIST_W'(HF_SPAN);
+      end else begin
+        s4_hf_ahead <= s3_swept_hf_dist;
+      end
+
+      // STAGE 5
+      s5                   <= '0;
+      s5.end_marker        <= s4.end_marker;
+      s5.frame_end         <= s4.frame_end;
+      s5.index             <= s4.index;
+      s5.data_offset       <= s4.data_offset;
+      s5.data_bytes        <= MSG_BYTE_W'(data_bytes4);
+      s5.ring_byte         <= s4_ring_byte;
+      s5.write             <= (status4 == RP_OK) || window_only4;
+      s5.entry.status      <= status4;
+      s5.entry.window_only <= window_only4;
+      s5.entry.flow        <= s4.header.flow_byte[FLOW_W-1:0];
+      s5.entry.port        <= s4_cfg.port;
+      s5.entry.slot        <= s4_slot;
+      s5.entry.rfn         <= s4.header.rfn;
+      s5.entry.z           <= s4.header.z;
+      s5.entry.x           <= s4.header.x;
+      s5.entry.seq         <= s4.header.seq;
+    end
+    if (advance && s4_valid && !s4.end_marker) begin
+      cam_flow[s4.index] <= s4.header.flow_byte[FLOW_W-1:0];
+      cam_slot[s4.index] <= s4_slot;
+    end
+  end
+
+  // PENDING QUEUE AND VALID-BIT ANSWERS
+  hfh_rp_msg_t                pend_mem   [PEND_DEPTH];
+  logic        [PEND_DEPTH-1:0] pend_query;
+  logic        [PEND_W-1:0]   pend_wr;
+  logic        [PEND_W-1:0]   pend_rd;
+  logic        [PEND_DEPTH-1:0] answer_mem;
+  logic        [PEND_W-1:0]   answer_wr;
+  logic        [PEND_W-1:0]   answer_rd;
+  logic        [PEND_W:0]     answer_count;
+  logic                       head_ready;
+  logic                       head_set;
+  logic                       pop;
+
+  assign head_ready = (pend_count != '0) && (!pend_query[pend_rd] || (answer_count != '0));
+  assign head_set   = pend_query[pend_rd] && answer_mem[answer_rd];
+  assign ck_wr_valid = head_ready;
+  assign pop = head_ready && wr_ck_ready;
+
+  always_comb begin
+    ck_wr_msg = pend_mem[pend_rd];
+    if (head_set) begin
+      ck_wr_msg.write = 1'b0;
+      ck_wr_msg.entry.window_only = 1'b0;
+      if (ck_wr_msg.entry.status == RP_OK) begin
+        ck_wr_msg.entry.status = RP_DUPLICATE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_wr      <= '0;
+      pend_rd      <= '0;
+      pend_count   <= '0;
+      pend_query   <= '0;
+      answer_wr    <= '0;
+      answer_rd    <= '0;
+      answer_count <= '0;
+    end else if (regs_dl_clear) begin
+      pend_wr      <= '0;
+      pend_rd      <= '0;
+      pend_count   <= '0;
+      pend_query   <= '0;
+      answer_wr    <= '0;
+      answer_rd    <= '0;
+      answer_count <= '0;
+    end else begin
+      if (s5_go) begin
+        pend_wr             <= pend_wr + 1'b1;
+        pend_query[pend_wr] <= s5_query;
+      end
+      if (pop) begin
+        pend_rd <= pend_rd + 1'b1;
+      end
+      pend_count <= pend_count + (PEND_W + 1)'(s5_go) - (PEND_W + 1)'(pop);
+      if (pb_rp_vq_rsp_valid) begin
+        answer_wr <= answer_wr + 1'b1;
+      end
+      if (pop && pend_query[pend_rd]) begin
+        answer_rd <= answer_rd + 1'b1;
+      end
+      answer_count <= answer_count + (PEND_W + 1)'(pb_rp_vq_rsp_valid)
+                      - (PEND_W + 1)'(pop && pend_query[pend_rd]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s5_go) begin
+      pend_mem[pend_wr] <= s5;
+    end
+    if (pb_rp_vq_rsp_valid) begin
+      answer_mem[answer_wr] <= pb_rp_vq_rsp_set;
+    end
+  end
+
+endmodule

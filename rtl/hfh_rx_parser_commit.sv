@@ -1,0 +1,387 @@
+// Commit list, sequence window state and event counting of the downlink receive parser.
+module hfh_rx_parser_commit
+  import hfh_pkg::*;
+  import hfh_rx_parser_pkg::*;
+(
+  input  logic                             clk,
+  input  logic                             rst_n,
+  input  logic                             regs_dl_clear,
+  input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+
+  input  logic                             wr_cm_list_valid,
+  input  logic [MSG_IDX_W-1:0]             wr_cm_list_index,
+  input  hfh_rp_entry_t                    wr_cm_list_entry,
+  input  logic                             wr_cm_tag_valid,
+  input  logic [MSG_IDX_W-1:0]             wr_cm_tag_index,
+  output logic                             cm_wr_tag_full,
+  input  logic                             wr_cm_end_valid,
+  output logic                             cm_wr_end_ready,
+  input  hfh_rp_frame_end_t                wr_cm_end,
+
+  input  logic                             pb_rp_wr_done,
+  input  logic                             pb_rp_wr_nopage,
+
+  input  logic [FLOW_W-1:0]                ck_cm_seq_flow,
+  output logic                             cm_ck_seq_known,
+  output logic [SEQ_W-1:0]                 cm_ck_seq_last,
+  output logic                             cm_ck_frame_done,
+
+  output logic                             rp_pb_commit_valid,
+  input  logic                             pb_rp_commit_ready,
+  output hfh_commit_t                      rp_pb_commit,
+  input  logic                             pb_rp_commit_rsp_valid,
+  input  hfh_commit_result_e               pb_rp_commit_rsp_result,
+
+  output hfh_flow_evt_t    [1:0]           rp_regs_flow_evt,
+  output hfh_global_evt_t  [1:0]           rp_regs_global_evt
+);
+
+  localparam int unsigned TAG_DEPTH = 16;
+  localparam int unsigned TAG_PTR_W = 4;
+  localparam int unsigned FLIGHT_DEPTH = 4;
+  localparam int unsigned FLIGHT_PTR_W = 2;
+  localparam int unsigned ENTRY_W = $bits(hfh_rp_entry_t);
+  localparam logic [1:0]  RESTART_RUN = 2'd3;  // the fourth window failure restarts
+
+  typedef enum logic [1:0] {
+    CM_IDLE,
+    CM_LIST,
+    CM_DRAIN
+  } cm_state_e;
+
+  // WRITE COMPLETION
+  // Row writes complete in the order they were issued, so each done pulse belongs
+  // to the oldest outstanding tag.
+  logic [MSG_IDX_W-1:0]          tag_mem [TAG_DEPTH];
+  logic [TAG_PTR_W-1:0]          tag_wr;
+  logic [TAG_PTR_W-1:0]          tag_rd;
+  logic [TAG_PTR_W:0]            tag_count;
+  logic                          tag_pop;
+  logic [MAX_MSGS_PER_FRAME-1:0] no_page;
+
+  assign cm_wr_tag_full = (tag_count == (TAG_PTR_W + 1)'(TAG_DEPTH));
+  assign tag_pop = pb_rp_wr_done && (tag_count != '0);
+
+  // LIST
+  cm_state_e            state;
+  hfh_rp_frame_end_t    frame_end;
+  logic [MSG_CNT_W-1:0] read_index;
+  logic                 read_req;
+  logic [ENTRY_W-1:0]   read_data;
+  hfh_rp_entry_t        entry;
+  logic                 p1_valid;
+  logic [MSG_IDX_W-1:0] p1_index;
+  logic                 p1_fire;
+  logic                 p1_commit;
+  logic                 p1_restart;
+  logic [1:0]           p1_run;
+  logic                 p1_run_write;
+  hfh_flow_evt_t        p1_flow_evt;
+  hfh_global_evt_t      p1_global_evt;
+  logic [1:0]           run_count [NUM_FLOWS];
+  logic                 frame_drop;
+
+  hfh_ram_1r1w #(
+    .WIDTH (ENTRY_W),
+    .DEPTH (MAX_MSGS_PER_FRAME)
+  ) u_list (
+    .clk     (clk),
+    .rd_req  (read_req),
+    .rd_addr (read_index[MSG_IDX_W-1:0]),
+    .rd_data (read_data),
+    .wr_req  (wr_cm_list_valid),
+    .wr_addr (wr_cm_list_index),
+    .wr_data (wr_cm_list_entry)
+  );
+
+  assign entry = read_data;
+  assign frame_drop = |wr_cm_end.flags;
+  assign cm_wr_end_ready = (state == CM_IDLE) && (tag_count == '0);
+
+  // IN-FLIGHT COMMITS
+  logic [FLOW_W-1:0]       flight_flow [FLIGHT_DEPTH];
+  logic [SEQ_W-1:0]        flight_seq [FLIGHT_DEPTH];
+  logic [FLIGHT_DEPTH-1:0] flight_restart;
+  logic [FLIGHT_PTR_W-1:0] flight_wr;
+  logic [FLIGHT_PTR_W-1:0] flight_rd;
+  logic [FLIGHT_PTR_W:0]   flight_count;
+  logic                    flight_space;
+  logic                    rsp;
+
+  assign flight_space = (flight_count < (FLIGHT_PTR_W + 1)'(FLIGHT_DEPTH));
+  assign rsp = pb_rp_commit_rsp_valid && (flight_count != '0);
+
+  // ENTRY OUTCOME
+  // The run of window failures moves only on a window-only failure or a commit.
+  always_comb begin
+    p1_commit     = 1'b0;
+    p1_restart    = 1'b0;
+    p1_run_write  = 1'b0;
+    p1_run        = 2'd0;
+    p1_flow_evt   = '0;
+    p1_global_evt = '0;
+    p1_flow_evt.flow = entry.flow;
+    case (entry.status)
+      RP_REVISION: begin
+        p1_global_evt = '{valid: 1'b1, id: GCNT_RX_REVISION};
+      end
+      RP_UNKNOWN: begin
+        p1_global_evt = '{valid: 1'b1, id: GCNT_RX_UNKNOWN};
+      end
+      RP_FORMAT: begin
+        p1_flow_evt.valid = 1'b1;
+        p1_flow_evt.id    = CNT_DL_FORMAT;
+      end
+      RP_SEQUENCE: begin
+        if (entry.window_only && !no_page[p1_index]
+            && (run_count[entry.flow] == RESTART_RUN)) begin
+          p1_commit    = 1'b1;
+          p1_restart   = 1'b1;
+          p1_run_write = 1'b1;
+        end else begin
+          p1_flow_evt.valid = 1'b1;
+          p1_flow_evt.id    = CNT_DL_SEQUENCE;
+          p1_run_write      = entry.window_only && !no_page[p1_index];
+          p1_run            = run_count[entry.flow] + 2'd1;
+        end
+      end
+      RP_LATE: begin
+        p1_flow_evt.valid = 1'b1;
+        p1_flow_evt.id    = CNT_DL_LATE;
+      end
+      RP_EARLY: begin
+        p1_flow_evt.valid = 1'b1;
+        p1_flow_evt.id    = CNT_DL_EARLY;
+      end
+      RP_DUPLICATE: begin
+        p1_flow_evt.valid = 1'b1;
+        p1_flow_evt.id    = CNT_DL_DUPLICATE;
+      end
+      default: begin
+        if (no_page[p1_index]) begin
+          p1_global_evt = '{valid: 1'b1, id: GCNT_POOL_EXHAUSTED};
+        end else begin
+          p1_commit    = 1'b1;
+          p1_run_write = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  assign p1_fire  = p1_valid && (!p1_commit || (pb_rp_commit_ready && flight_space));
+  assign read_req = (state == CM_LIST) && (read_index < frame_end.keep)
+                    && (!p1_valid || p1_fire);
+
+  assign rp_pb_commit_valid = p1_valid && p1_commit && flight_space;
+  assign rp_pb_commit.flow  = entry.flow;
+  assign rp_pb_commit.port  = entry.port;
+  assign rp_pb_commit.slot  = entry.slot;
+  assign rp_pb_commit.rfn   = entry.rfn;
+  assign rp_pb_commit.z     = entry.z;
+  assign rp_pb_commit.x     = entry.x;
+
+  // FRAME SEQUENCE
+  hfh_global_evt_t frame_evt;
+  hfh_global_evt_t excess_evt;
+
+  always_comb begin
+    frame_evt  = '0;
+    excess_evt = '0;
+    if (wr_cm_end.flags.runt) begin
+      frame_evt = '{valid: 1'b1, id: GCNT_RX_RUNT};
+    end else if (wr_cm_end.flags.filtered) begin
+      frame_evt = '{valid: 1'b1, id: GCNT_RX_FILTERED};
+    end else if (wr_cm_end.flags.oversize) begin
+      frame_evt = '{valid: 1'b1, id: GCNT_RX_OVERSIZE};
+    end else if (wr_cm_end.flags.bad) begin
+      frame_evt = '{valid: 1'b1, id: GCNT_RX_BAD_FRAME};
+    end else begin
+      frame_evt  = '{valid: wr_cm_end.overrun, id: GCNT_RX_CHAIN_OVERRUN};
+      excess_evt = '{valid: wr_cm_end.excess, id: GCNT_RX_EXCESS_MSG};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state              <= CM_IDLE;
+      frame_end          <= '0;
+      read_index         <= '0;
+      p1_valid           <= 1'b0;
+      p1_index           <= '0;
+      cm_ck_frame_done   <= 1'b0;
+      rp_regs_flow_evt   <= '0;
+      rp_regs_global_evt <= '0;
+    end else if (regs_dl_clear) begin
+      state              <= CM_IDLE;
+      frame_end          <= '0;
+      read_index         <= '0;
+      p1_valid           <= 1'b0;
+      p1_index           <= '0;
+      cm_ck_frame_done   <= 1'b0;
+      rp_regs_flow_evt   <= '0;
+      rp_regs_global_evt <= '0;
+    end else begin
+      cm_ck_frame_done   <= 1'b0;
+      rp_regs_flow_evt   <= '0;
+      rp_regs_global_evt <= '0;
+
+      case (state)
+        CM_IDLE: begin
+          read_index <= '0;
+          if (wr_cm_end_valid && cm_wr_end_ready) begin
+            frame_end                <= wr_cm_end;
+            rp_regs_global_evt[1]    <= frame_evt;
+            rp_regs_global_evt[0]    <= excess_evt;
+            state <= (frame_drop || (wr_cm_end.keep == '0)) ? CM_DRAIN : CM_LIST;
+          end
+        end
+        CM_LIST: begin
+          if (read_req) begin
+            read_index <= read_index + 1'b1;
+            p1_index   <= read_index[MSG_IDX_W-1:0];
+            p1_valid   <= 1'b1;
+          end else if (p1_fire) begin
+            p1_valid <= 1'b0;
+          end
+          if (p1_fire) begin
+            rp_regs_flow_evt[0]   <= p1_flow_evt;
+            rp_regs_global_evt[0] <= p1_global_evt;
+          end
+          if (!read_req && (read_index == frame_end.keep) && (!p1_valid || p1_fire)) begin
+            state <= CM_DRAIN;
+          end
+        end
+        default: begin
+          if ((flight_count == '0) && !rsp) begin
+            state            <= CM_IDLE;
+            cm_ck_frame_done <= 1'b1;
+          end
+        end
+      endcase
+
+      if (rsp) begin
+        rp_regs_flow_evt[1].flow <= flight_flow[flight_rd];
+        case (pb_rp_commit_rsp_result)
+          COMMIT_ACCEPTED: begin
+            rp_regs_flow_evt[1].valid <= 1'b1;
+            rp_regs_flow_evt[1].id    <= CNT_DL_ACCEPTED;
+          end
+          COMMIT_LATE: begin
+            rp_regs_flow_evt[1].valid <= 1'b1;
+            rp_regs_flow_evt[1].id    <= CNT_DL_LATE;
+          end
+          COMMIT_DUPLICATE: begin
+            rp_regs_flow_evt[1].valid <= 1'b1;
+            rp_regs_flow_evt[1].id    <= CNT_DL_DUPLICATE;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // TAGS AND IN-FLIGHT QUEUE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wr         <= '0;
+      tag_rd         <= '0;
+      tag_count      <= '0;
+      no_page        <= '0;
+      flight_wr      <= '0;
+      flight_rd      <= '0;
+      flight_count   <= '0;
+      flight_restart <= '0;
+    end else if (regs_dl_clear) begin
+      tag_wr         <= '0;
+      tag_rd         <= '0;
+      tag_count      <= '0;
+      no_page        <= '0;
+      flight_wr      <= '0;
+      flight_rd      <= '0;
+      flight_count   <= '0;
+      flight_restart <= '0;
+    end else begin
+      if (wr_cm_tag_valid) begin
+        tag_wr <= tag_wr + 1'b1;
+      end
+      if (tag_pop) begin
+        tag_rd <= tag_rd + 1'b1;
+      end
+      tag_count <= tag_count + (TAG_PTR_W + 1)'(wr_cm_tag_valid) - (TAG_PTR_W + 1)'(tag_pop);
+      if (cm_ck_frame_done) begin
+        no_page <= '0;
+      end else if (tag_pop && pb_rp_wr_nopage) begin
+        no_page[tag_mem[tag_rd]] <= 1'b1;
+      end
+
+      if (rp_pb_commit_valid && pb_rp_commit_ready) begin
+        flight_wr                 <= flight_wr + 1'b1;
+        flight_restart[flight_wr] <= p1_restart;
+      end
+      if (rsp) begin
+        flight_rd <= flight_rd + 1'b1;
+      end
+      flight_count <= flight_count
+                      + (FLIGHT_PTR_W + 1)'(rp_pb_commit_valid && pb_rp_commit_ready)
+                      - (FLIGHT_PTR_W + 1)'(rsp);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_cm_tag_valid) begin
+      tag_mem[tag_wr] <= wr_cm_tag_index;
+    end
+    if (rp_pb_commit_valid && pb_rp_commit_ready) begin
+      flight_flow[flight_wr] <= entry.flow;
+      flight_seq[flight_wr]  <= entry.seq;
+    end
+  end
+
+  // SEQUENCE WINDOW STATE
+  logic [SEQ_W-1:0]     seq_last [NUM_FLOWS];
+  logic [NUM_FLOWS-1:0] seq_known;
+  logic [FLOW_W-1:0]    rsp_flow;
+  logic [SEQ_W-1:0]     rsp_seq;
+  logic [SEQ_W-1:0]     rsp_diff;
+  logic                 rsp_update;
+
+  assign cm_ck_seq_known = seq_known[ck_cm_seq_flow];
+  assign cm_ck_seq_last  = seq_last[ck_cm_seq_flow];
+  assign rsp_flow = flight_flow[flight_rd];
+  assign rsp_seq = flight_seq[flight_rd];
+  assign rsp_diff = rsp_seq - seq_last[rsp_flow];
+  assign rsp_update = rsp && (pb_rp_commit_rsp_result == COMMIT_ACCEPTED)
+                      && (flight_restart[flight_rd] || !seq_known[rsp_flow]
+                          || (!rsp_diff[SEQ_W-1] && (rsp_diff != '0)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_known <= '0;
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        run_count[f] <= '0;
+      end
+    end else begin
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (regs_dl_clear || !regs_dl_flow_cfg[f].enable) begin
+          seq_known[f] <= 1'b0;
+          run_count[f] <= '0;
+        end else begin
+          if (rsp_update && (rsp_flow == FLOW_W'(f))) begin
+            seq_known[f] <= 1'b1;
+          end
+          if (p1_fire && p1_run_write && (entry.flow == FLOW_W'(f))) begin
+            run_count[f] <= p1_run;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_update) begin
+      seq_last[rsp_flow] <= rsp_seq;
+    end
+  end
+
+endmodule

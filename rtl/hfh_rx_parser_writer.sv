@@ -1,0 +1,287 @@
+// Writes message data into the flow rings as byte-aligned rows.
+module hfh_rx_parser_writer
+  import hfh_pkg::*;
+  import hfh_rx_parser_pkg::*;
+(
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 regs_dl_clear,
+
+  input  logic                 wk_wr_beat_valid,
+  output logic                 wr_wk_beat_ready,
+  input  hfh_rp_beat_t         wk_wr_beat,
+
+  input  logic                 ck_wr_valid,
+  output logic                 wr_ck_ready,
+  input  hfh_rp_msg_t          ck_wr_msg,
+
+  output logic                 rp_pb_wr_valid,
+  input  logic                 pb_rp_wr_ready,
+  output hfh_ring_wr_t         rp_pb_wr,
+
+  output logic                 wr_cm_list_valid,
+  output logic [MSG_IDX_W-1:0] wr_cm_list_index,
+  output hfh_rp_entry_t        wr_cm_list_entry,
+
+  output logic                 wr_cm_tag_valid,
+  output logic [MSG_IDX_W-1:0] wr_cm_tag_index,
+  input  logic                 cm_wr_tag_full,
+
+  output logic                 wr_cm_end_valid,
+  input  logic                 cm_wr_end_ready,
+  output hfh_rp_frame_end_t    wr_cm_end
+);
+
+  localparam int unsigned BEAT_DEPTH = 8;
+  localparam int unsigned BEAT_PTR_W = 3;
+
+  typedef enum logic [1:0] {
+    WR_IDLE,
+    WR_ROWS,
+    WR_END
+  } wr_state_e;
+
+  // BEAT QUEUE
+  hfh_rp_beat_t          beat_mem [BEAT_DEPTH];
+  logic [BEAT_PTR_W-1:0] beat_wr;
+  logic [BEAT_PTR_W-1:0] beat_rd;
+  logic [BEAT_PTR_W:0]   beat_count;
+  logic [BEAT_IDX_W-1:0] front_index;  // data field beat number of beat_mem[beat_rd]
+  hfh_rp_beat_t          near [3];  // the three oldest beats
+  logic                  pop;
+
+  assign wr_wk_beat_ready = (beat_count < (BEAT_PTR_W + 1)'(BEAT_DEPTH));
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      near[i] = beat_mem[beat_rd+BEAT_PTR_W'(i)];
+    end
+  end
+
+  // MESSAGE STATE
+  wr_state_e                state;
+  logic [OFFSET_W-1:0]      consume;  // data field bytes below this are no longer needed
+  logic [FLOW_W-1:0]        msg_flow;
+  logic [MSG_IDX_W-1:0]     msg_index;
+  logic [RING_ROW_W-1:0]    msg_row;
+  logic [RING_ROW_W-1:0]    msg_row_last;
+  logic                     msg_first;
+  logic [4:0]               msg_lane_first;
+  logic [4:0]               msg_lane_last;
+  logic signed [OFFSET_W:0] msg_row_start;  // data field offset of ring byte 0 of the row
+  logic [OFFSET_W-1:0]      msg_data_offset;
+  logic [OFFSET_W-1:0]      msg_data_end;
+  logic [4:0]               msg_delta;
+  hfh_rp_frame_end_t        frame_end;
+
+  // ROW SELECTION
+  logic                     last_row;
+  logic [OFFSET_W-1:0]      first_used;
+  logic [OFFSET_W-1:0]      last_used;
+  logic [BEAT_IDX_W-1:0]    first_beat;
+  logic [BEAT_IDX_W-1:0]    last_beat;
+  logic [BEAT_IDX_W-1:0]    low_beat_plus;
+  logic [BEAT_IDX_W-1:0]    rel_first;
+  logic [BEAT_IDX_W-1:0]    rel_last;
+  logic [BEAT_IDX_W-1:0]    rel_low;
+  logic                     available;
+  logic                     abandon;
+  logic                     w1_free;
+  logic                     fire;
+  logic [OFFSET_W:0]        row_start_plus;
+
+  assign last_row       = (msg_row == msg_row_last);
+  assign row_start_plus = (OFFSET_W + 1)'(msg_row_start + (OFFSET_W + 1)'(AXIS_BYTES));
+  assign first_used     = msg_first ? msg_data_offset : OFFSET_W'(msg_row_start);
+  assign last_used      = last_row ? (msg_data_end - 1'b1)
+                                   : OFFSET_W'(msg_row_start + (OFFSET_W + 1)'(AXIS_BYTES - 1));
+  assign first_beat     = first_used[OFFSET_W-1:5];
+  assign last_beat      = last_used[OFFSET_W-1:5];
+  assign low_beat_plus  = row_start_plus[OFFSET_W-1:5];
+  assign rel_first      = first_beat - front_index;
+  assign rel_last       = last_beat - front_index;
+  assign rel_low        = low_beat_plus - front_index;
+  assign available      = ((BEAT_IDX_W + 1)'(beat_count) > (BEAT_IDX_W + 1)'(rel_last));
+
+  // A message whose bytes run past the last beat of the frame is cut here, and
+  // the end of frame drops it as a chain overrun.
+  assign abandon = ((beat_count >= 1) && near[0].last && (rel_last > 0))
+                   || ((beat_count >= 2) && near[1].last && (rel_last > 1));
+  assign fire = (state == WR_ROWS) && (rel_first <= 1) && available && !abandon
+                && !cm_wr_tag_full && w1_free;
+
+  // BEAT RELEASE
+  assign wr_cm_end_valid = (state == WR_END) && (beat_count != '0) && near[0].last;
+  assign wr_cm_end = frame_end;
+  assign pop = (beat_count != '0)
+               && ((state == WR_END) ? (!near[0].last || cm_wr_end_ready)
+                                     : (!near[0].last && (front_index < consume[OFFSET_W-1:5])));
+
+  // MESSAGE INTAKE
+  logic [RING_BYTE_W-1:0] ring_end;
+
+  assign wr_ck_ready = (state == WR_IDLE);
+  assign ring_end = ck_wr_msg.ring_byte + RING_BYTE_W'(ck_wr_msg.data_bytes) - 1'b1;
+  assign wr_cm_list_valid = ck_wr_valid && wr_ck_ready && !ck_wr_msg.end_marker;
+  assign wr_cm_list_index = ck_wr_msg.index;
+  assign wr_cm_list_entry = ck_wr_msg.entry;
+  assign wr_cm_tag_valid = fire;
+  assign wr_cm_tag_index = msg_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_wr     <= '0;
+      beat_rd     <= '0;
+      beat_count  <= '0;
+      front_index <= '0;
+      state       <= WR_IDLE;
+      consume     <= '0;
+      frame_end   <= '0;
+    end else if (regs_dl_clear) begin
+      beat_wr     <= '0;
+      beat_rd     <= '0;
+      beat_count  <= '0;
+      front_index <= '0;
+      state       <= WR_IDLE;
+      consume     <= '0;
+      frame_end   <= '0;
+    end else begin
+      if (wk_wr_beat_valid && wr_wk_beat_ready) begin
+        beat_wr <= beat_wr + 1'b1;
+      end
+      if (pop) begin
+        beat_rd <= beat_rd + 1'b1;
+      end
+      beat_count <= beat_count + (BEAT_PTR_W + 1)'(wk_wr_beat_valid && wr_wk_beat_ready)
+                    - (BEAT_PTR_W + 1)'(pop);
+      if (pop && near[0].last) begin
+        front_index <= '0;
+      end else if (pop) begin
+        front_index <= front_index + 1'b1;
+      end
+
+      case (state)
+        WR_IDLE: begin
+          if (ck_wr_valid && ck_wr_msg.end_marker) begin
+            state     <= WR_END;
+            frame_end <= ck_wr_msg.frame_end;
+          end else if (ck_wr_valid) begin
+            if (ck_wr_msg.write && (ck_wr_msg.data_bytes != '0)) begin
+              state   <= WR_ROWS;
+              consume <= ck_wr_msg.data_offset;
+            end else begin
+              consume <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
+            end
+          end
+        end
+        WR_ROWS: begin
+          if (abandon || (fire && last_row)) begin
+            state   <= WR_IDLE;
+            consume <= msg_data_end;
+          end else if (fire) begin
+            consume <= OFFSET_W'(row_start_plus);
+          end
+        end
+        default: begin
+          if (wr_cm_end_valid && cm_wr_end_ready) begin
+            state   <= WR_IDLE;
+            consume <= '0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wk_wr_beat_valid && wr_wk_beat_ready) begin
+      beat_mem[beat_wr] <= wk_wr_beat;
+    end
+    if ((state == WR_IDLE) && ck_wr_valid && !ck_wr_msg.end_marker) begin
+      msg_flow        <= ck_wr_msg.entry.flow;
+      msg_index       <= ck_wr_msg.index;
+      msg_row         <= ck_wr_msg.ring_byte[RING_BYTE_W-1:5];
+      msg_row_last    <= ring_end[RING_BYTE_W-1:5];
+      msg_first       <= 1'b1;
+      msg_lane_first  <= ck_wr_msg.ring_byte[4:0];
+      msg_lane_last   <= ring_end[4:0];
+      msg_row_start   <= signed'((OFFSET_W + 1)'(ck_wr_msg.data_offset))
+                         - signed'((OFFSET_W + 1)'(ck_wr_msg.ring_byte[4:0]));
+      msg_data_offset <= ck_wr_msg.data_offset;
+      msg_data_end    <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
+      msg_delta       <= ck_wr_msg.data_offset[4:0] - ck_wr_msg.ring_byte[4:0];
+    end else if (fire) begin
+      msg_row       <= msg_row + 1'b1;
+      msg_first     <= 1'b0;
+      msg_row_start <= signed'(row_start_plus);
+    end
+  end
+
+  // ROW ASSEMBLY, STAGE 1
+  logic                     w1_valid;
+  logic [AXIS_W-1:0]        w1_high;
+  logic [AXIS_W-1:0]        w1_low;
+  logic [4:0]               w1_delta;
+  hfh_ring_addr_t           w1_addr;
+  logic [ROW_BYTES-1:0]     w1_enable;
+  logic                     w2_free;
+  logic [ROW_BYTES-1:0]     enable_next;
+  logic [4:0]               lane_low;
+  logic [4:0]               lane_high;
+
+  assign w2_free = !rp_pb_wr_valid || pb_rp_wr_ready;
+  assign w1_free = !w1_valid || w2_free;
+  assign lane_low  = msg_first ? msg_lane_first : 5'd0;
+  assign lane_high = last_row ? msg_lane_last : 5'd31;
+
+  always_comb begin
+    for (int b = 0; b < ROW_BYTES; b++) begin
+      enable_next[b] = (5'(b) >= lane_low) && (5'(b) <= lane_high);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w1_valid       <= 1'b0;
+      rp_pb_wr_valid <= 1'b0;
+    end else if (regs_dl_clear) begin
+      w1_valid       <= 1'b0;
+      rp_pb_wr_valid <= 1'b0;
+    end else begin
+      if (w1_free) begin
+        w1_valid <= fire;
+      end
+      if (w2_free) begin
+        rp_pb_wr_valid <= w1_valid;
+      end
+    end
+  end
+
+  // Row bytes at or above the delta lane come from the older beat
+  logic [AXIS_W-1:0] mix;
+  logic [AXIS_W-1:0] rotated;
+
+  always_comb begin
+    for (int j = 0; j < ROW_BYTES; j++) begin
+      mix[8*j+:8] = (5'(j) >= w1_delta) ? w1_low[8*j+:8] : w1_high[8*j+:8];
+    end
+    rotated = AXIS_W'({mix, mix} >> {w1_delta, 3'd0});
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      w1_high        <= near[rel_low[1:0]].data;
+      w1_low         <= (rel_low[1:0] == 2'd0) ? near[0].data : near[rel_low[1:0]-2'd1].data;
+      w1_delta       <= msg_delta;
+      w1_enable      <= enable_next;
+      w1_addr.flow   <= msg_flow;
+      w1_addr.page_slot <= PAGE_SLOT_W'(msg_row >> ROW_IN_PAGE_W);
+      w1_addr.row    <= msg_row[ROW_IN_PAGE_W-1:0];
+    end
+    if (w2_free && w1_valid) begin
+      rp_pb_wr.addr        <= w1_addr;
+      rp_pb_wr.byte_enable <= w1_enable;
+      rp_pb_wr.data        <= rotated;
+    end
+  end
+
+endmodule
