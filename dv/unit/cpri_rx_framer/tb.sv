@@ -95,6 +95,7 @@ module tb;
   int unsigned             done_due         [                      $];
   int unsigned             stall_left = 0;
   int unsigned             ready_left = 0;
+  bit                      busy_hold = 0;
   int unsigned             rows_written = 0;
 
   always @(posedge clk) begin
@@ -106,7 +107,9 @@ module tb;
     end
     wr_done <= (done_due.size() != 0) && (done_due[0] <= cycle);
     if ((done_due.size() != 0) && (done_due[0] <= cycle)) void'(done_due.pop_front());
-    if (stall_left != 0) begin
+    if (busy_hold) begin
+      wr_ready <= 1'b0;
+    end else if (stall_left != 0) begin
       stall_left--;
       wr_ready <= 1'b0;
       if (stall_left == 0) ready_left = 3;
@@ -549,6 +552,47 @@ module tb;
     send_stream(z, x, rfn_tx, ring_bfs + 3);
   endtask
 
+  // Page buffer initializing, then a BF left unfinished, a silent BF period and stray beats
+  task automatic test_busy_gap();
+    int unsigned z = 20;
+    int unsigned x = 100;
+    int unsigned rfn_tx = 5;
+    bf_send_t bf;
+    configure(6, 40);
+    repeat (4) @(posedge clk);
+    send_stream(z, x, rfn_tx, 4);
+
+    pb_busy <= 1'b1;
+    busy_hold = 1;
+    for (int n = 0; n < 3; n++) begin
+      bf = '{z: z, x: x, rfn: rfn_tx, beats: mult, sync_drop: 0, expect_good: 0,
+             expect_overrun: 0};
+      send_bf(bf);
+      x++;
+    end
+    pb_busy <= 1'b0;
+    busy_hold = 0;
+    send_stream(z, x, rfn_tx, 3);
+
+    bf = '{z: z, x: x, rfn: rfn_tx, beats: 2, sync_drop: 0, expect_good: 1, expect_overrun: 0};
+    send_bf(bf);
+    x += 2;
+    repeat (BF_CYCLES) @(posedge clk);
+    send_stream(z, x, rfn_tx, 3);
+
+    // Beats without a BF start are counted once per run
+    repeat (3) begin
+      @(posedge clk);
+      pcs_valid <= 1'b1;
+      pcs_bf_start <= 1'b0;
+    end
+    @(posedge clk);
+    pcs_valid <= 1'b0;
+    events_expected[GCNT_PORT0_SEQUENCE+PORT]++;
+    repeat (BF_CYCLES - 4) @(posedge clk);
+    send_stream(z, x, rfn_tx, ring_bfs);
+  endtask
+
   task automatic test_backpressure();
     int unsigned z = 1;
     int unsigned x = 1;
@@ -601,6 +645,7 @@ module tb;
       "protect": test_protect();
       "stop_clear": test_stop_clear();
       "backpressure": test_backpressure();
+      "busy_gap": test_busy_gap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
