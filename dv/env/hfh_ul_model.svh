@@ -100,7 +100,7 @@ class hfh_ul_model extends hfh_bf_listener;
   function void ul_reset_set(longint unsigned cycle);
     intake_stopped = 1'b1;
     foreach (expected[f])
-      foreach (expected[f][i])
+      for (int unsigned i = 0; i < expected[f].size(); i++)
         if (expected[f][i].fate == UL_SEND) begin
           expected[f][i].fate = UL_EITHER;
           expected[f][i].drop_counted = 1'b0;
