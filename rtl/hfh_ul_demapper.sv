@@ -2,9 +2,9 @@
 module hfh_ul_demapper
   import hfh_pkg::*;
 #(
-    parameter  int unsigned MSG_ENTRIES = 16,  // picks from acceptance until their reads return
     parameter  int unsigned PICK_QUEUE  = 2,   // accepted picks not yet in setup
     parameter  int unsigned RSP_DEPTH   = 8,   // pool rows reserved per lane
+    localparam int unsigned MSG_ENTRIES = 16,  // picks from acceptance until their reads return
     localparam int unsigned NUM_LANES   = 2
 ) (
     input logic clk,
@@ -405,25 +405,42 @@ module hfh_ul_demapper
     end
   end
 
-  assign cut_issue = !clear && cut_busy && (&lane_cmd_ready);
-  assign cut_done  = cut_issue && cut_last;
+  // LANE COMMANDS
+  logic [NUM_LANES-1:0]                  lane_cmd_valid;
+  logic [NUM_LANES-1:0][ RING_BIT_W-1:0] lane_cmd_addr;
+  logic [NUM_LANES-1:0][PIECE_LEN_W-1:0] lane_cmd_len;
+  logic [NUM_LANES-1:0]                  lane_cmd_pair;
+  logic [NUM_LANES-1:0]                  lane_cmd_last;
+
+  // A lone piece goes to first_lane and hands first place to the other lane, so single-piece
+  // messages keep both lanes reading.
+  logic                                  first_lane;
+
+  assign cut_issue = !clear && cut_busy && lane_cmd_ready[first_lane]
+                     && (!cut_pair || lane_cmd_ready[!first_lane]);
+  assign cut_done = cut_issue && cut_last;
   assign cut_entry = cut.entry;
-  assign ctx_pop   = !clear && (ctx_count != '0) && (!cut_busy || cut_done);
+  assign ctx_pop = !clear && (ctx_count != '0) && (!cut_busy || cut_done);
 
   always_comb begin
-    cut_count_next[0] = cut_count[0] + PIECE_CNT_W'(cut_issue);
-    cut_count_next[1] = cut_count[1] + PIECE_CNT_W'(cut_issue && cut_pair);
+    cut_count_next[0] = cut_count[0] + PIECE_CNT_W'(lane_cmd_valid[0]);
+    cut_count_next[1] = cut_count[1] + PIECE_CNT_W'(lane_cmd_valid[1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cut_busy  <= 1'b0;
-      cut_count <= '0;
+      cut_busy   <= 1'b0;
+      cut_count  <= '0;
+      first_lane <= 1'b0;
     end else if (clear) begin
-      cut_busy  <= 1'b0;
-      cut_count <= '0;
+      cut_busy   <= 1'b0;
+      cut_count  <= '0;
+      first_lane <= 1'b0;
     end else begin
       cut_count <= cut_count_next;
+      if (cut_issue && !cut_pair) begin
+        first_lane <= !first_lane;
+      end
       if (ctx_pop) begin
         cut_busy <= 1'b1;
       end else if (cut_done) begin
@@ -458,31 +475,29 @@ module hfh_ul_demapper
   end
 
   // LANES
-  logic [NUM_LANES-1:0]                  lane_cmd_valid;
-  logic [NUM_LANES-1:0][ RING_BIT_W-1:0] lane_cmd_addr;
-  logic [NUM_LANES-1:0][PIECE_LEN_W-1:0] lane_cmd_len;
-  logic [NUM_LANES-1:0]                  lane_cmd_pair;
-  logic [NUM_LANES-1:0]                  lane_cmd_last;
   logic [NUM_LANES-1:0]                  lane_piece_valid;
   logic [NUM_LANES-1:0]                  lane_piece_ready;
   logic [NUM_LANES-1:0][      ROW_W-1:0] lane_piece_data;
   logic [NUM_LANES-1:0][PIECE_LEN_W-1:0] lane_piece_len;
-  // Lane 1 never holds the first piece of a pair, so its pair and last flags are not read.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_LANES-1:0]                  lane_piece_pair;
   logic [NUM_LANES-1:0]                  lane_piece_last;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lane_cmd_valid[0] = cut_issue;
-  assign lane_cmd_addr[0]  = piece_a_addr;
-  assign lane_cmd_len[0]   = piece_a_len;
-  assign lane_cmd_pair[0]  = cut_pair;
-  assign lane_cmd_last[0]  = cut_last;
-  assign lane_cmd_valid[1] = cut_issue && cut_pair;
-  assign lane_cmd_addr[1]  = piece_b_addr;
-  assign lane_cmd_len[1]   = piece_b_len;
-  assign lane_cmd_pair[1]  = 1'b0;
-  assign lane_cmd_last[1]  = cut_last;
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      if (first_lane == 1'(lane)) begin
+        lane_cmd_valid[lane] = cut_issue;
+        lane_cmd_addr[lane]  = piece_a_addr;
+        lane_cmd_len[lane]   = piece_a_len;
+        lane_cmd_pair[lane]  = cut_pair;
+      end else begin
+        lane_cmd_valid[lane] = cut_issue && cut_pair;
+        lane_cmd_addr[lane]  = piece_b_addr;
+        lane_cmd_len[lane]   = piece_b_len;
+        lane_cmd_pair[lane]  = 1'b0;
+      end
+      lane_cmd_last[lane] = cut_last;
+    end
+  end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     hfh_ul_demapper_lane #(
@@ -540,21 +555,39 @@ module hfh_ul_demapper
       .app_lane1_piece_ready(lane_piece_ready[1]),
       .lane1_app_piece_data (lane_piece_data[1]),
       .lane1_app_piece_len  (lane_piece_len[1]),
+      .lane1_app_piece_pair (lane_piece_pair[1]),
+      .lane1_app_piece_last (lane_piece_last[1]),
       .app_pk_data_valid    (dm_pk_data_valid),
       .pk_app_data_ready    (pk_dm_data_ready),
       .app_pk_data          (dm_pk_data)
   );
 
   // RING PROTECTION
-  // The oldest first BF per port is found in two registered steps of a four-way tree.
-  logic     [MSG_ENTRIES-1:0]                 entry_held;
-  protect_t [  NUM_PORTS-1:0][NUM_GROUPS-1:0] group_oldest;
+  // The oldest first BF per port is found by a four-way tree in two registered steps, so the
+  // outputs follow the table two cycles late.
+  logic     [MSG_ENTRIES-1:0]                  entry_held;
+  protect_t [  NUM_PORTS-1:0][MSG_ENTRIES-1:0] candidate;
+  protect_t [  NUM_PORTS-1:0][ NUM_GROUPS-1:0] group_oldest;
+  protect_t [  NUM_PORTS-1:0]                  port_oldest;
+
+  function automatic protect_t oldest_of_four(input protect_t a, input protect_t b,
+                                              input protect_t c, input protect_t d);
+    return protect_older(protect_older(a, b), protect_older(c, d));
+  endfunction
 
   always_comb begin
     for (int unsigned slot = 0; slot < MSG_ENTRIES; slot++) begin
       logic [ENTRY_W-1:0] age;
       age = ENTRY_W'(slot) - free_ptr[ENTRY_W-1:0];
       entry_held[slot] = (age < held[ENTRY_W-1:0]) || (held == PTR_W'(MSG_ENTRIES));
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned slot = 0; slot < MSG_ENTRIES; slot++) begin
+        candidate[port][slot].valid = entry_held[slot] && (entry_pick[slot].port == PORT_W'(port));
+        candidate[port][slot].count = entry_pick[slot].bf_count;
+      end
+      port_oldest[port] = oldest_of_four(group_oldest[port][0], group_oldest[port][1],
+                                         group_oldest[port][2], group_oldest[port][3]);
     end
   end
 
@@ -569,25 +602,16 @@ module hfh_ul_demapper
       dm_fr_protect_count <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        protect_t oldest;
         for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-          protect_t found;
-          found = '0;
-          for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
-            protect_t candidate;
-            candidate.valid = entry_held[group*GROUP_SIZE+member]
-                              && (entry_pick[group*GROUP_SIZE+member].port == PORT_W'(port));
-            candidate.count = entry_pick[group*GROUP_SIZE+member].bf_count;
-            found = protect_older(found, candidate);
-          end
-          group_oldest[port][group] <= found;
+          group_oldest[port][group] <= oldest_of_four(
+              candidate[port][GROUP_SIZE*group],
+              candidate[port][GROUP_SIZE*group+1],
+              candidate[port][GROUP_SIZE*group+2],
+              candidate[port][GROUP_SIZE*group+3]
+          );
         end
-        oldest = '0;
-        for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-          oldest = protect_older(oldest, group_oldest[port][group]);
-        end
-        dm_fr_protect_valid[port] <= oldest.valid;
-        dm_fr_protect_count[port] <= oldest.count;
+        dm_fr_protect_valid[port] <= port_oldest[port].valid;
+        dm_fr_protect_count[port] <= port_oldest[port].count;
       end
     end
   end

@@ -8,7 +8,7 @@ module hfh_ul_demapper_appender
     input logic rst_n,
     input logic clear,
 
-    // PIECES, LANE 0 HOLDS THE FIRST OF EVERY PAIR
+    // PIECES
     input  logic                   lane0_app_piece_valid,
     output logic                   app_lane0_piece_ready,
     input  logic [      ROW_W-1:0] lane0_app_piece_data,
@@ -19,6 +19,8 @@ module hfh_ul_demapper_appender
     output logic                   app_lane1_piece_ready,
     input  logic [      ROW_W-1:0] lane1_app_piece_data,
     input  logic [PIECE_LEN_W-1:0] lane1_app_piece_len,
+    input  logic                   lane1_app_piece_pair,
+    input  logic                   lane1_app_piece_last,
 
     // MESSAGE DATA
     output logic          app_pk_data_valid,
@@ -33,39 +35,64 @@ module hfh_ul_demapper_appender
   localparam int unsigned OUT_DEPTH = 2;
 
   // PAIR MERGE
-  logic                  pair_take;
-  logic                  pair_valid;
-  logic [    PAIR_W-1:0] pair_data;
-  logic [PAIR_LEN_W-1:0] pair_len;
-  logic                  pair_last;
-  logic                  pair_accept;
-  logic [    PAIR_W-1:0] merged_data;
-  logic [PAIR_LEN_W-1:0] merged_len;
+  // A lone piece moves the first piece of the next pair to the other lane, as in the cutter.
+  logic                   first_lane;
+  logic                   first_valid;
+  logic [      ROW_W-1:0] first_data;
+  logic [PIECE_LEN_W-1:0] first_len;
+  logic                   first_pair;
+  logic                   first_last;
+  logic                   second_valid;
+  logic [      ROW_W-1:0] second_data;
+  logic [PIECE_LEN_W-1:0] second_len;
+  logic                   pair_take;
+  logic                   pair_valid;
+  logic [     PAIR_W-1:0] pair_data;
+  logic [ PAIR_LEN_W-1:0] pair_len;
+  logic                   pair_last;
+  logic                   pair_accept;
+  logic [     PAIR_W-1:0] merged_data;
+  logic [ PAIR_LEN_W-1:0] merged_len;
 
-  assign pair_take = !clear && lane0_app_piece_valid
-                     && (!lane0_app_piece_pair || lane1_app_piece_valid)
+  assign first_valid = first_lane ? lane1_app_piece_valid : lane0_app_piece_valid;
+  assign first_data = first_lane ? lane1_app_piece_data : lane0_app_piece_data;
+  assign first_len = first_lane ? lane1_app_piece_len : lane0_app_piece_len;
+  assign first_pair = first_lane ? lane1_app_piece_pair : lane0_app_piece_pair;
+  assign first_last = first_lane ? lane1_app_piece_last : lane0_app_piece_last;
+  assign second_valid = first_lane ? lane0_app_piece_valid : lane1_app_piece_valid;
+  assign second_data = first_lane ? lane0_app_piece_data : lane1_app_piece_data;
+  assign second_len = first_lane ? lane0_app_piece_len : lane1_app_piece_len;
+
+  assign pair_take = !clear && first_valid && (!first_pair || second_valid)
                      && (!pair_valid || pair_accept);
-  assign app_lane0_piece_ready = pair_take;
-  assign app_lane1_piece_ready = pair_take && lane0_app_piece_pair;
+  assign app_lane0_piece_ready = pair_take && (!first_lane || first_pair);
+  assign app_lane1_piece_ready = pair_take && (first_lane || first_pair);
 
   always_comb begin
-    merged_data = PAIR_W'(lane0_app_piece_data);
-    merged_len  = PAIR_LEN_W'(lane0_app_piece_len);
-    if (lane0_app_piece_pair) begin
-      merged_data = merged_data | (PAIR_W'(lane1_app_piece_data) << lane0_app_piece_len);
-      merged_len  = merged_len + PAIR_LEN_W'(lane1_app_piece_len);
+    merged_data = PAIR_W'(first_data);
+    merged_len  = PAIR_LEN_W'(first_len);
+    if (first_pair) begin
+      merged_data = merged_data | (PAIR_W'(second_data) << first_len);
+      merged_len  = merged_len + PAIR_LEN_W'(second_len);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_valid <= 1'b0;
+      first_lane <= 1'b0;
     end else if (clear) begin
       pair_valid <= 1'b0;
-    end else if (pair_take) begin
-      pair_valid <= 1'b1;
-    end else if (pair_accept) begin
-      pair_valid <= 1'b0;
+      first_lane <= 1'b0;
+    end else begin
+      if (pair_take) begin
+        pair_valid <= 1'b1;
+      end else if (pair_accept) begin
+        pair_valid <= 1'b0;
+      end
+      if (pair_take && !first_pair) begin
+        first_lane <= !first_lane;
+      end
     end
   end
 
@@ -73,7 +100,7 @@ module hfh_ul_demapper_appender
     if (pair_take) begin
       pair_data <= merged_data;
       pair_len  <= merged_len;
-      pair_last <= lane0_app_piece_last;
+      pair_last <= first_last;
     end
   end
 

@@ -587,6 +587,27 @@ module tb;
     regs_ul_clear = 1'b0;
   endtask
 
+  // Resets the DUT and the pool model in mid-traffic. Picks are offered again in the first
+  // cycle after the release.
+  task automatic reset_midway(input int unsigned hold_cycles);
+    @(posedge clk);
+    #0.3 rst_n = 1'b0;
+    sch_dm_pick_valid = 1'b0;
+    repeat (hold_cycles) @(posedge clk);
+    pick_q.delete();
+    sent_q.delete();
+    desc_expect_q.delete();
+    data_expect_q.delete();
+    held_q.delete();
+    got_bytes.delete();
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      rd_q[lane].delete();
+      lane_last_due[lane] = cycle;
+    end
+    queue_random_picks(100, 1'b0);
+    #0.5 rst_n = 1'b1;
+  endtask
+
   // TESTS
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -676,6 +697,17 @@ module tb;
         queue_random_picks(100, 1'b0);
         wait_drained(100_000);
       end
+      "reset": begin
+        config_flows(1'b1, 8, 20, 40, -1);
+        rsp_delay_max = 20;
+        data_ready_pct = 60;
+        for (int round = 0; round < 4; round++) begin
+          queue_random_picks(60, 1'b0);
+          repeat ($urandom_range(150, 10)) @(posedge clk);
+          reset_midway($urandom_range(4, 1));
+        end
+        wait_drained(100_000);
+      end
       "budget": begin
         // 64 flows of 180-bit containers at N = 8 on four ports of 24 units, one ring each
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -701,6 +733,43 @@ module tb;
         end
         wait_drained(10_000);
         $display("budget: 64 messages of 8 BFs in %0d cycles (budget 696)",
+                 last_beat_cycle - first_pick_cycle);
+        if (last_beat_cycle - first_pick_cycle > 696) begin
+          fail("budget exceeded");
+        end
+      end
+      "budget_mixed": begin
+        // Per port of 24 units: five 544-bit and ten 16-bit containers at N = 8, close to the
+        // most pieces per BF that the IQ block allows
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          regs_port_cfg[port].option = OPTION_W'(9);
+          regs_port_cfg[port].ul_ring_bfs = UL_RING_W'(24);
+          flow_list[port].delete();
+        end
+        regs_ul_table_sel = '0;
+        for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+          int unsigned index;
+          index = flow / NUM_PORTS;
+          regs_ul_flow_cfg[flow] = '0;
+          regs_ul_flow_cfg[flow].port = PORT_W'(flow % NUM_PORTS);
+          regs_ul_flow_cfg[flow].n_log2 = NLOG_W'(3);
+          if (index < 15) begin
+            regs_ul_flow_cfg[flow].enable = 1'b1;
+            regs_ul_flow_cfg[flow].width = WIDTH_W'((index < 5) ? 16 : 8);
+            regs_ul_flow_cfg[flow].samples = SAMPLES_W'((index < 5) ? 17 : 1);
+            regs_ul_flow_offset[0][flow] = IQ_BIT_W'((index < 5) ? index * 544 : 2720 + (index - 5) * 16);
+            flow_list[flow % NUM_PORTS].push_back(flow);
+          end
+        end
+        rsp_delay_min = 4;
+        rsp_delay_max = 4;
+        for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+          if (regs_ul_flow_cfg[flow].enable) begin
+            pick_q.push_back(make_pick(flow, 0));
+          end
+        end
+        wait_drained(20_000);
+        $display("budget: %0d messages of 8 BFs in %0d cycles (budget 696)", msgs_checked,
                  last_beat_cycle - first_pick_cycle);
         if (last_beat_cycle - first_pick_cycle > 696) begin
           fail("budget exceeded");

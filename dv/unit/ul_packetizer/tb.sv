@@ -450,6 +450,32 @@ module tb;
     end
   endtask
 
+  // Resets the DUT in mid-frame and drops what the model had in flight. A descriptor is
+  // offered again in the first cycle after the release.
+  task automatic reset_midway(input int unsigned hold_cycles);
+    @(posedge clk);
+    #0.3 rst_n = 1'b0;
+    dm_pk_desc_valid = 1'b0;
+    dm_pk_data_valid = 1'b0;
+    repeat (hold_cycles) @(posedge clk);
+    feed_q.delete();
+    data_q.delete();
+    sent_q.delete();
+    frame_bytes.delete();
+    in_frame = 1'b0;
+    prev_stall = 1'b0;
+    data_pos = 0;
+    desc_hold = 0;
+    // Messages built before the reset never finish, so counting restarts
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      seq_next[flow] = 0;
+      sent_events[flow] = 0;
+    end
+    msgs_seen = 0;
+    queue_msgs(40, 2, 300);
+    #0.5 rst_n = 1'b1;
+  endtask
+
   // TESTS
   initial begin
     int unsigned messages_total;
@@ -560,6 +586,16 @@ module tb;
           end
         end
         queue_msgs(60, 2, 300);
+        wait_drained(100_000);
+      end
+      "reset": begin
+        data_valid_pct = 70;
+        tready_pct = 60;
+        for (int round = 0; round < 5; round++) begin
+          queue_msgs(60, 2, 300);
+          repeat ($urandom_range(300, 20)) @(posedge clk);
+          reset_midway($urandom_range(4, 1));
+        end
         wait_drained(100_000);
       end
       default: begin
