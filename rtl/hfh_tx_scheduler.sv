@@ -163,6 +163,7 @@ module hfh_tx_scheduler
   logic         [       Z_W-1:0]                s3_next_z_q;
   logic         [       X_W-1:0]                s3_next_x_q;
   logic         [    TICK_W-1:0]                s3_next_deadline_q;
+  logic         [     SEQ_W-1:0]                s3_next_seq_q;
 
   // Decision outputs
   logic                                         resolve_valid;
@@ -208,7 +209,7 @@ module hfh_tx_scheduler
       // Picked message leaves, the next one follows N BFs later
       if (resolve_here) begin
         state_mid.busy     = 1'b0;
-        state_mid.seq      = flow_q[f].seq + SEQ_W'(resolve_sent);
+        state_mid.seq      = resolve_sent ? s3_next_seq_q : flow_q[f].seq;
         state_mid.first    = s3_next_first_q;
         state_mid.slot     = s3_next_slot_q;
         state_mid.rfn      = s3_next_rfn_q;
@@ -386,6 +387,7 @@ module hfh_tx_scheduler
       s3_next_rfn_q        <= (s2_hf_wrap && (s2_state_q.z == Z_W'(Z_COUNT - 1)))
                               ? s2_state_q.rfn + RFN_LOW_W'('d1) : s2_state_q.rfn;
       s3_next_deadline_q <= s2_state_q.deadline + s2_n;
+      s3_next_seq_q <= s2_state_q.seq + SEQ_W'('d1);
       for (int unsigned i = 0; i < MAX_N; i++) begin
         logic [UL_RING_W:0] sum;
         sum = {1'b0, s2_state_q.slot} + (UL_RING_W + 1)'(i);
