@@ -278,6 +278,7 @@ module tb;
 
   // EVENT SOURCES AND COUNTER MODEL
   bit          events_on = 1'b0;
+  bit          hot_mode = 1'b0;  // events on two flows and two counters only
   int unsigned event_percent = 30;
   int unsigned flow_model [CNT_ENTRIES];
   int unsigned global_model [NUM_GLOBAL_CNT];
@@ -298,8 +299,8 @@ module tb;
       events_driven = 1'b1;
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
         flow_evt[source].valid = ($urandom_range(99) < event_percent);
-        flow_evt[source].id    = hfh_flow_cnt_e'($urandom_range(NUM_FLOW_CNT - 1));
-        flow_evt[source].flow  = FLOW_W'($urandom_range(NUM_FLOWS - 1));
+        flow_evt[source].id    = hfh_flow_cnt_e'($urandom_range(hot_mode ? 1 : NUM_FLOW_CNT - 1));
+        flow_evt[source].flow  = FLOW_W'($urandom_range(hot_mode ? 1 : NUM_FLOWS - 1));
       end
       for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
         global_evt[source].valid = ($urandom_range(99) < event_percent / 3);
@@ -1232,15 +1233,9 @@ module tb;
     event_percent = 8;
     events_on = 1'b1;
     rounds = 400;
+    // narrow addresses exercise the forwarding paths
+    hot_mode = hot;
     for (int round = 0; round < rounds; round++) begin
-      if (hot) begin
-        // narrow the addresses so that the forwarding paths are exercised
-        @(negedge clk);
-        for (int source = 0; source < NUM_FLOW_EVT; source++) begin
-          flow_evt[source].flow = FLOW_W'($urandom_range(1));
-          flow_evt[source].id = hfh_flow_cnt_e'($urandom_range(1));
-        end
-      end
       if (with_clear && $urandom_range(99) == 0) begin
         write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
       end else if ($urandom_range(3) == 0) begin
