@@ -787,8 +787,12 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
      - ``PORTn_UL_OVERRUN``
      - received BFs discarded because their ring slot was protected
 
-Events reach the counters through a queue per source, so a counter can lag
-its event by a few cycles, but no event is lost. A read includes every event
+Events reach the counters through a queue of 8 events per source, and the
+counter RAM takes one event per cycle from all sources together. A counter
+can therefore lag its event by a few cycles. No event is lost while the
+sources together stay below one event per cycle on average, which the
+message rates of the datapath allow. An event that finds its queue full is
+dropped, and the checker reports it. A read includes every event
 presented to the register block at least 100 cycles before the first cycle of
 its access phase and no event presented in that cycle or later.
 
