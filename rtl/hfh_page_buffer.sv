@@ -71,6 +71,10 @@ module hfh_page_buffer
 );
 
   // CLIENTS IN PRIORITY ORDER
+  // Framers come first because a CPRI port never stalls and their row assembly
+  // holds only a few rows. The playout lanes follow for their deadline every BF,
+  // then the parser, whose ingress FIFO absorbs waits, and the demapper last,
+  // which has the most slack. A read-modify-write write-back beats them all.
   localparam int unsigned NUM_CLIENTS = 9;
   localparam int unsigned CLIENT_FRAMER = 0;
   localparam int unsigned CLIENT_PLAY = 4;
@@ -440,7 +444,7 @@ module hfh_page_buffer
       .regs_dl_flow_cfg(regs_dl_flow_cfg),
       .tim_tx_renumber (tim_tx_renumber),
       .play_pos        (pl_pb_play_pos),
-      .release_pos     (pl_pb_release_pos),
+      .swept_pos       (pb_rp_swept_pos),
       .flow_busy       (flow_busy),
       .map_valid       (flush_map_valid),
       .map_ready       (flush_map_ready),

@@ -8,7 +8,7 @@ module hfh_pool_flush
     input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
     input  logic             [NUM_PORTS-1:0] tim_tx_renumber,
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] play_pos,
-    input  hfh_bf_pos_t      [NUM_PORTS-1:0] release_pos,
+    input  hfh_bf_pos_t      [NUM_PORTS-1:0] swept_pos,
     output logic             [NUM_FLOWS-1:0] flow_busy,
 
     // PAGE SLOT FREE
@@ -36,25 +36,27 @@ module hfh_pool_flush
     ST_COUNT
   } state_e;
 
-  state_e                  state;
-  logic   [ NUM_FLOWS-1:0] pending;
-  logic   [ NUM_FLOWS-1:0] count_lost;
-  logic   [ NUM_FLOWS-1:0] enabled;
-  logic   [    FLOW_W-1:0] pick;
-  logic                    pick_valid;
-  logic   [    FLOW_W-1:0] flow;
-  logic                    flow_count_lost;
-  logic   [     MAP_W-1:0] map_base;
-  logic   [       MAP_W:0] map_size;
-  logic   [       MAP_W:0] entry_index;
-  logic   [    NLOG_W-1:0] n_log2;
-  logic   [    PORT_W-1:0] port;
-  logic   [MSG_SLOT_W-1:0] slot_play;
-  logic   [MSG_SLOT_W-1:0] slot_release;
-  logic   [           1:0] word;
-  logic   [          63:0] lost_bits;
-  logic   [          63:0] unplayed;
-  logic                    last_entry;
+  state_e                           state;
+  logic   [ NUM_FLOWS-1:0]          pending;
+  logic   [ NUM_FLOWS-1:0]          count_lost;
+  logic   [ NUM_FLOWS-1:0]          enabled;
+  logic   [    FLOW_W-1:0]          pick;
+  logic                             pick_valid;
+  logic   [    FLOW_W-1:0]          flow;
+  logic                             flow_count_lost;
+  logic   [     MAP_W-1:0]          map_base;
+  logic   [       MAP_W:0]          map_size;
+  logic   [       MAP_W:0]          entry_index;
+  logic   [    NLOG_W-1:0]          n_log2;
+  logic   [    PORT_W-1:0]          port;
+  logic   [MSG_SLOT_W-1:0]          slot_play;
+  logic   [MSG_SLOT_W-1:0]          slot_swept;
+  logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_play_x;  // positions when the port was renumbered
+  logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_swept_x;
+  logic   [           1:0]          word;
+  logic   [          63:0]          lost_bits;
+  logic   [          63:0]          unplayed;
+  logic                             last_entry;
 
   // REQUESTS
   // A renumbered port loses every committed message not yet begun, so its
@@ -159,22 +161,32 @@ module hfh_pool_flush
     if ((state == ST_COUNT) && (lost_bits == '0)) begin
       word <= word + 1'b1;
     end
-    slot_play    <= play_pos[port].x >> n_log2;
-    slot_release <= release_pos[port].x >> n_log2;
+    slot_play  <= renumber_play_x[port] >> n_log2;
+    slot_swept <= renumber_swept_x[port] >> n_log2;
   end
 
   // LOST MESSAGES
-  // Slots from the release position up to the play position have been begun
-  // and do not count.
+  // The positions are taken in the cycle of the renumber pulse, before the
+  // playout jumps. Slots from the swept position up to the play position have
+  // been begun and do not count, and every valid bit behind the swept position
+  // is already clear.
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+      if (tim_tx_renumber[index]) begin
+        renumber_play_x[index]  <= play_pos[index].x;
+        renumber_swept_x[index] <= swept_pos[index].x;
+      end
+    end
+  end
   always_comb begin
     for (int unsigned index = 0; index < 64; index++) begin
       logic [MSG_SLOT_W-1:0] slot;
       logic                  begun;
       slot = {word, 6'(index)};
-      if (slot_release <= slot_play) begin
-        begun = (slot >= slot_release) && (slot < slot_play);
+      if (slot_swept <= slot_play) begin
+        begun = (slot >= slot_swept) && (slot < slot_play);
       end else begin
-        begun = (slot >= slot_release) || (slot < slot_play);
+        begun = (slot >= slot_swept) || (slot < slot_play);
       end
       unplayed[index] = flow_count_lost && !begun;
     end

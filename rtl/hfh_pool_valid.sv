@@ -68,29 +68,28 @@ module hfh_pool_valid
     logic [5:0]              bit_index;
     logic [63:0]             mask;
     logic [FLOW_W-1:0] flow;
-    logic [PORT_W-1:0]       port;
     logic [POS_W-1:0]        position;
+    logic [POS_W-1:0]        play;       // play position when the commit was taken
   } op_t;
 
-  logic                            init_active;
-  logic [     WORD_W:0]            init_count;
-  op_t                             op_issue;
-  op_t                             op_decide;
-  logic                            op_issue_valid;
-  logic                            op_decide_valid;
-  logic [         63:0]            ram_rdata;
-  logic [         63:0]            current;
-  logic                            last_write_valid;
-  logic [   WORD_W-1:0]            last_write_word;
-  logic [         63:0]            last_write_bits;
-  logic                            ram_wr_req;
-  logic [   WORD_W-1:0]            ram_wr_addr;
-  logic [         63:0]            ram_wr_data;
-  logic [NUM_PORTS-1:0][POS_W-1:0] play_linear;
-  logic [      POS_W:0]            distance;
-  logic                            late;
-  logic                            flushed;
-  logic                            bit_set;
+  logic              init_active;
+  logic [  WORD_W:0] init_count;
+  op_t               op_issue;
+  op_t               op_decide;
+  logic              op_issue_valid;
+  logic              op_decide_valid;
+  logic [      63:0] ram_rdata;
+  logic [      63:0] current;
+  logic              last_write_valid;
+  logic [WORD_W-1:0] last_write_word;
+  logic [      63:0] last_write_bits;
+  logic              ram_wr_req;
+  logic [WORD_W-1:0] ram_wr_addr;
+  logic [      63:0] ram_wr_data;
+  logic [   POS_W:0] distance;
+  logic              late;
+  logic              flushed;
+  logic              bit_set;
 
   function automatic logic [POS_W-1:0] linear_pos(input logic [RFN_LOW_W-1:0] rfn,
                                                   input logic [Z_W-1:0] z, input logic [X_W-1:0] x);
@@ -116,8 +115,10 @@ module hfh_pool_valid
   assign busy = init_active || clear;
 
   // ARBITRATION
-  // Playout checks come ahead of commits. The order in which the two reach this
-  // point decides whether a message meeting its first BF plays or is late.
+  // Playout checks come ahead of commits. A commit compares against the play
+  // position of the cycle it is taken in, so a commit taken before the playout
+  // moves past its first BF is accepted and seen by the playout check, and one
+  // taken later is late.
   always_comb begin
     flush_ready  = !busy && !hold;
     vchk_ready   = !flush_valid;
@@ -148,12 +149,14 @@ module hfh_pool_valid
       op_issue.bit_index <= vchk_slot[5:0];
       op_issue.flow      <= vchk_flow;
     end else if (commit_valid && commit_ready) begin
-      op_issue.kind      <= OP_COMMIT;
-      op_issue.word      <= {commit.flow, commit.slot[7:6]};
+      op_issue.kind <= OP_COMMIT;
+      op_issue.word <= {commit.flow, commit.slot[7:6]};
       op_issue.bit_index <= commit.slot[5:0];
-      op_issue.flow      <= commit.flow;
-      op_issue.port      <= commit.port;
-      op_issue.position  <= linear_pos(commit.rfn, commit.z, commit.x);
+      op_issue.flow <= commit.flow;
+      op_issue.position <= linear_pos(commit.rfn, commit.z, commit.x);
+      op_issue.play <= linear_pos(
+          play_pos[commit.port].rfn, play_pos[commit.port].z, play_pos[commit.port].x
+      );
     end else if (sweep_valid && sweep_ready) begin
       op_issue.kind <= OP_SWEEP;
       op_issue.word <= {sweep_flow, sweep_word};
@@ -182,19 +185,8 @@ module hfh_pool_valid
       op_decide.bit_index <= op_issue.bit_index;
       op_decide.mask      <= op_issue.mask;
       op_decide.flow      <= op_issue.flow;
-      op_decide.port      <= op_issue.port;
       op_decide.position  <= op_issue.position;
-    end
-  end
-
-  // PLAY POSITIONS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      play_linear <= '0;
-    end else begin
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        play_linear[port] <= linear_pos(play_pos[port].rfn, play_pos[port].z, play_pos[port].x);
-      end
+      op_decide.play      <= op_issue.play;
     end
   end
 
@@ -220,7 +212,7 @@ module hfh_pool_valid
   // DECISION
   // Late when the first BF is behind the play position, as a signed distance
   // modulo 256 radio frames.
-  assign distance = {1'b0, op_decide.position} - {1'b0, play_linear[op_decide.port]};
+  assign distance = {1'b0, op_decide.position} - {1'b0, op_decide.play};
   assign late = distance[POS_W] ? (distance >= (~POS_HALF + 1'b1)) : (distance >= POS_HALF);
   assign flushed = init_active || flow_busy[op_decide.flow] ||
       !regs_dl_flow_cfg[op_decide.flow].enable;
@@ -289,7 +281,8 @@ module hfh_pool_valid
   always_ff @(posedge clk) begin
     if (op_decide_valid) begin
       flush_rsp_bits <= current & op_decide.mask;
-      vchk_rsp_set   <= bit_set && !init_active;
+      // A flow being flushed plays nothing, even from bits not yet cleared.
+      vchk_rsp_set   <= bit_set && !flushed;
       vq_rsp_set     <= bit_set;
       if (flushed) begin
         commit_rsp_result <= COMMIT_FLUSHED;

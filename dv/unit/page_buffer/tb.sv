@@ -508,6 +508,15 @@ module tb;
     end
   end
 
+  // POOL ACTIVITY
+  int unsigned allocations = 0;
+  int unsigned releases = 0;
+
+  always @(posedge clk) begin
+    allocations += int'(u_dut.u_dl_map.free_pop);
+    releases += int'(u_dut.u_dl_map.free_push);
+  end
+
   // HELPERS
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
@@ -857,6 +866,14 @@ module tb;
     playout_check(2, 21, 1'b1);
     wait_idle();
 
+    // The commit taken one cycle before the play position moves: it is accepted
+    // and the check sees it.
+    commit_message(2, 1, 22, 0, 0, 44, COMMIT_ACCEPTED);
+    do @(posedge clk); while (!(rp_pb_commit_valid && pb_rp_commit_ready));
+    vchk_queue.push_back('{2, 22, 1'b1});
+    pl_pb_play_pos[1] <= '{rfn: '0, z: '0, x: 8'd45};
+    wait_idle();
+
     // Wrap of the radio frame number: rfn 255 is behind rfn 0.
     pl_pb_play_pos[1] <= '{rfn: 8'd0, z: '0, x: 8'd2};
     @(posedge clk);
@@ -959,9 +976,12 @@ module tb;
     wait_sweep_passes(1);
     lost_events[6] = 0;
     lost_events[7] = 0;
+    // The playout jumps in the cycle after the pulse.
     tim_tx_renumber[1] <= 1'b1;
     @(posedge clk);
     tim_tx_renumber[1] <= 1'b0;
+    playout_check(6, 10, 1'b0);
+    set_positions(1, 200, 190);
     @(posedge clk);
     @(posedge clk);
     while (pb_regs_flow_busy[6]) @(posedge clk);
@@ -1053,6 +1073,95 @@ module tb;
     test_smoke();
   endtask
 
+  // A read taken in the cycle after a write's done pulse returns the new data.
+  task automatic test_read_after_write();
+    configure_flow(10, 0, 0, 64, 700, 64);
+    for (int index = 0; index < 200; index++) begin
+      int          page_slot;
+      int          row;
+      logic [31:0] byte_enable;
+      page_slot   = $urandom_range(0, 3);
+      row         = $urandom_range(0, 7);
+      byte_enable = chance(50) ? '1 : 32'($urandom());
+      ring_write(10, page_slot, row, byte_enable, random_row());
+      do @(posedge clk); while (!pb_rp_wr_done);
+      ring_read(index % 2, 10, page_slot, row);
+      @(posedge clk);
+      if (!pl_pb_rd_valid[index%2] || !pb_pl_rd_ready[index%2]) begin
+        fail("read not taken in the cycle after the done pulse");
+      end
+    end
+    wait_idle();
+  endtask
+
+  // Random downlink traffic with moving positions, disables and renumbers. The
+  // checker watches the pool, and once every flow is disabled every page must
+  // be back on the free list.
+  task automatic test_random_pool();
+    int unsigned position;
+    predict  = 1'b0;
+    rate_rp  = 90;
+    rate_pl  = 90;
+    position = 0;
+    for (int flow = 0; flow < 8; flow ++) begin
+      configure_flow(flow, flow % 4, flow % 5, 48 + 16 * flow, 160 * flow, 160);
+    end
+    for (int step = 0; step < 120; step++) begin
+      position += 1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        pl_pb_play_pos[port] <= '{rfn: '0, z: Z_W'(position / 256), x: X_W'(position)};
+        pl_pb_release_pos[port] <= '{
+            rfn: '0,
+            z: Z_W'((position - 2) / 256),
+            x: X_W'(position - 2)
+        };
+      end
+      for (int index = 0; index < 30; index++) begin
+        int flow;
+        flow = $urandom_range(0, 7);
+        ring_write(flow, $urandom_range(0, 159), $urandom_range(0, 7), 32'($urandom()),
+                   random_row());
+        ring_read(index % 2, flow, $urandom_range(0, 159), $urandom_range(0, 7));
+        commit_message(flow, flow % 4, $urandom_range(0, 255), 0, position / 256 + 1,
+                       $urandom_range(0, 255), COMMIT_ACCEPTED);
+        valid_query(flow, $urandom_range(0, 255), 1'b0);
+        playout_check(flow, $urandom_range(0, 255), 1'b0);
+      end
+      if (chance(5)) begin
+        int flow;
+        flow = $urandom_range(0, 7);
+        regs_dl_flow_cfg[flow].enable <= 1'b0;
+        wait_cycles(3);
+        regs_dl_flow_cfg[flow].enable <= !pb_regs_flow_busy[flow];
+      end
+      for (int flow = 0; flow < 8; flow ++) begin
+        if (!regs_dl_flow_cfg[flow].enable && !pb_regs_flow_busy[flow]) begin
+          regs_dl_flow_cfg[flow].enable <= 1'b1;
+        end
+      end
+      if (chance(5)) begin
+        tim_tx_renumber[$urandom_range(0, 3)] <= 1'b1;
+        @(posedge clk);
+        tim_tx_renumber <= '0;
+      end
+      wait_cycles(87);
+    end
+    wait_idle();
+    if (pb_regs_free_pages == POOL_PAGES) begin
+      fail("no page was ever mapped");
+    end
+    for (int flow = 0; flow < 8; flow ++) begin
+      regs_dl_flow_cfg[flow].enable <= 1'b0;
+    end
+    wait_cycles(3);
+    while (pb_regs_flow_busy != '0) @(posedge clk);
+    wait_cycles(10);
+    if (pb_regs_free_pages != POOL_PAGES) begin
+      fail($sformatf("%0d pages lost", POOL_PAGES - pb_regs_free_pages));
+    end
+    checks++;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1083,22 +1192,25 @@ module tb;
     check_free_pages("after initialization");
 
     case (test_name)
-      "smoke":         test_smoke();
-      "random_uplink": test_random_uplink();
-      "bank_priority": test_bank_priority();
-      "rmw":           test_rmw();
-      "exhaustion":    test_exhaustion();
-      "commit":        test_commit();
-      "sweep":         test_sweep();
-      "flow_disable":  test_flow_disable();
-      "renumber":      test_renumber();
-      "dl_clear":      test_dl_clear();
-      "reset_traffic": test_reset_traffic();
-      default:         fail($sformatf("unknown test %s", test_name));
+      "smoke":            test_smoke();
+      "random_uplink":    test_random_uplink();
+      "bank_priority":    test_bank_priority();
+      "rmw":              test_rmw();
+      "exhaustion":       test_exhaustion();
+      "commit":           test_commit();
+      "sweep":            test_sweep();
+      "flow_disable":     test_flow_disable();
+      "renumber":         test_renumber();
+      "dl_clear":         test_dl_clear();
+      "reset_traffic":    test_reset_traffic();
+      "read_after_write": test_read_after_write();
+      "random_pool":      test_random_pool();
+      default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
     wait_idle();
-    $display("%0d responses checked in %0d cycles", checks, cycle);
+    $display("%0d responses checked in %0d cycles, %0d pages allocated and %0d released", checks,
+             cycle, allocations, releases);
     if (checks == 0) begin
       fail("nothing was checked");
     end
