@@ -18,6 +18,7 @@ module hfh_cpri_tx_mapper
     // PREPARED BFS
     input logic [   FB_SLOT_W-1:0]                pl_tx_next_slot,
     input logic [    FB_SLOTS-1:0]                pl_tx_slot_ready,
+    input logic                                   pl_tx_discard,
     input logic [FB_ROW_IDX_W-1:0]                fb_rows,
     input logic [    FB_SLOTS-1:0][FB_ADDR_W-1:0] fb_slot_base,
 
@@ -77,7 +78,8 @@ module hfh_cpri_tx_mapper
 
   // A BF is sent from the buffer only when its first rows are already held.
   // Otherwise it goes out with zero IQ and its rows are skipped.
-  assign bf_good = (fetch_slot_q == pl_tx_next_slot) && (level_q >= threshold) && (threshold != '0);
+  assign bf_good = (fetch_slot_q == pl_tx_next_slot) && (level_q >= threshold) &&
+      (threshold != '0) && !pl_tx_discard;
   assign flush = bf_begin && !bf_good;
 
   // BEAT SEQUENCE

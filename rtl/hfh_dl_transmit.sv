@@ -48,6 +48,7 @@ module hfh_dl_transmit
   logic [ FB_BANKS-1:0][       ROW_W-1:0]                pl_fb_wr_data;
   logic [NUM_PORTS-1:0][   FB_SLOT_W-1:0]                pl_tx_next_slot;
   logic [NUM_PORTS-1:0][    FB_SLOTS-1:0]                pl_tx_slot_ready;
+  logic [NUM_PORTS-1:0]                                  pl_tx_discard;
   logic [NUM_PORTS-1:0]                                  fb_tx_rd_open;
   logic [NUM_PORTS-1:0]                                  fb_tx_rd_bank;
   logic [NUM_PORTS-1:0]                                  tx_fb_rd_valid;
@@ -86,6 +87,7 @@ module hfh_dl_transmit
       .pl_fb_wr_data       (pl_fb_wr_data),
       .pl_tx_next_slot     (pl_tx_next_slot),
       .pl_tx_slot_ready    (pl_tx_slot_ready),
+      .pl_tx_discard       (pl_tx_discard),
       .pl_regs_evt         (pl_regs_evt)
   );
 
@@ -117,6 +119,7 @@ module hfh_dl_transmit
         .tim_tx_port_time   (tim_tx_port_time[port]),
         .pl_tx_next_slot    (pl_tx_next_slot[port]),
         .pl_tx_slot_ready   (pl_tx_slot_ready[port]),
+        .pl_tx_discard      (pl_tx_discard[port]),
         .fb_rows            (fb_rows[port]),
         .fb_slot_base       (fb_slot_base[port]),
         .fb_tx_rd_open      (fb_tx_rd_open[port]),

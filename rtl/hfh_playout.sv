@@ -40,6 +40,7 @@ module hfh_playout
     // MAPPERS
     output logic [NUM_PORTS-1:0][FB_SLOT_W-1:0] pl_tx_next_slot,
     output logic [NUM_PORTS-1:0][ FB_SLOTS-1:0] pl_tx_slot_ready,
+    output logic [NUM_PORTS-1:0]                pl_tx_discard,
 
     output hfh_flow_evt_t pl_regs_evt
 );
@@ -59,6 +60,7 @@ module hfh_playout
   hfh_bf_pos_t [NUM_PORTS-1:0]                last_pos_q;
   logic        [NUM_PORTS-1:0]                last_valid_q;
   logic        [NUM_PORTS-1:0]                jump;
+  logic        [NUM_PORTS-1:0]                stale_q;  // job in flight was begun before a jump
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] older_q;  // [i][j]: port i waits longer than j
 
   logic                                       wk_idle;
@@ -79,6 +81,8 @@ module hfh_playout
           (bf_now[port] != pos_add(last_pos_q[port], 2'd1));
     end
   end
+
+  assign pl_tx_discard = jump;
 
   // OLDEST WAITING PORT
   logic [NUM_PORTS-1:0] eligible;
@@ -128,6 +132,7 @@ module hfh_playout
       job_pos_q        <= '0;
       job_slot_q       <= '0;
       busy_pos_q       <= '0;
+      stale_q          <= '0;
       last_pos_q       <= '0;
       last_valid_q     <= '0;
       pl_play_pos      <= '0;
@@ -137,7 +142,8 @@ module hfh_playout
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (mg_pl_done_valid && (mg_pl_done_port == PORT_W'(port))) begin
           busy_q[port]                            <= 1'b0;
-          pl_tx_slot_ready[port][mg_pl_done_slot] <= 1'b1;
+          stale_q[port]                           <= 1'b0;
+          pl_tx_slot_ready[port][mg_pl_done_slot] <= !stale_q[port];
         end
         if (job_take && (job_port == PORT_W'(port))) begin
           pending_q[port]  <= 1'b0;
@@ -155,6 +161,12 @@ module hfh_playout
           pl_play_pos[port] <= pos_add(bf_now[port], 2'd3);
           last_pos_q[port] <= bf_now[port];
           last_valid_q[port] <= 1'b1;
+        end
+
+        // BFs prepared under the old numbering are never sent
+        if (jump[port]) begin
+          pl_tx_slot_ready[port] <= '0;
+          stale_q[port] <= busy_q[port] || (job_take && (job_port == PORT_W'(port)));
         end
 
         if (!port_on[port]) begin

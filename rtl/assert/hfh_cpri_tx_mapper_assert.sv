@@ -11,6 +11,7 @@ module hfh_cpri_tx_mapper_assert
     input logic                  port_on,
     input logic [    MULT_W-1:0] mult,
     input logic                  bf_begin,
+    input logic                  pl_tx_discard,
     input logic                  bf_good,
     input logic                  send,
     input logic                  pop,
@@ -25,7 +26,8 @@ module hfh_cpri_tx_mapper_assert
 );
 
   // WARM-UP
-  // The first two BFs after the port comes up were never prepared.
+  // The first two BFs after the port comes up, or after its numbering
+  // jumps, were never prepared.
   logic [1:0] started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -33,6 +35,8 @@ module hfh_cpri_tx_mapper_assert
       started_q <= '0;
     end else if (!port_on) begin
       started_q <= '0;
+    end else if (bf_begin && pl_tx_discard) begin
+      started_q <= 2'd1;
     end else if (bf_begin && (started_q != 2'd2)) begin
       started_q <= started_q + 1'b1;
     end
@@ -40,7 +44,7 @@ module hfh_cpri_tx_mapper_assert
 
   // PREPARED BEFORE SENT
   a_bf_prepared :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_begin && (started_q == 2'd2) |-> bf_good)
+  assert property (@(posedge clk) disable iff (!rst_n) bf_begin && !pl_tx_discard && (started_q == 2'd2) |-> bf_good)
   else $error("BF sent before the playout prepared it");
 
   // PREFETCH FIFO
@@ -94,6 +98,7 @@ bind hfh_cpri_tx_mapper hfh_cpri_tx_mapper_assert #(
     .port_on            (port_on),
     .mult               (mult),
     .bf_begin           (bf_begin),
+    .pl_tx_discard      (pl_tx_discard),
     .bf_good            (bf_good),
     .send               (send),
     .pop                (pop),

@@ -25,6 +25,9 @@ module tb;
   hfh_port_time_t [NUM_PORTS-1:0]                                  port_time;
   logic           [NUM_PORTS-1:0][   FB_SLOT_W-1:0]                next_slot;
   logic           [NUM_PORTS-1:0][    FB_SLOTS-1:0]                slot_ready;
+  logic           [NUM_PORTS-1:0]                                  discard;
+  bit                                                              jump_request [NUM_PORTS];
+  bit                                                              job_stale;
   logic           [ FB_BANKS-1:0]                                  wr_valid;
   logic           [ FB_BANKS-1:0][   FB_ADDR_W-1:0]                wr_addr;
   logic           [ FB_BANKS-1:0][       ROW_W-1:0]                wr_data;
@@ -70,6 +73,7 @@ module tb;
         .tim_tx_port_time   (port_time[port]),
         .pl_tx_next_slot    (next_slot[port]),
         .pl_tx_slot_ready   (slot_ready[port]),
+        .pl_tx_discard      (discard[port]),
         .fb_rows            (fb_rows[port]),
         .fb_slot_base       (fb_slot_base[port]),
         .fb_tx_rd_open      (rd_open[port]),
@@ -101,6 +105,12 @@ module tb;
       port_time[port].rfn      = rfn[port];
       port_time[port].z        = z[port];
       port_time[port].x        = x[port];
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      discard[port] = port_time[port].bf_start && jump_request[port];
     end
   end
 
@@ -215,6 +225,13 @@ module tb;
   // BF n starts, two per cycle, one job at a time.
   always @(posedge clk) begin
     if (rst_n) begin
+      // A renumbered BF and the one prepared before it go out with zero IQ
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (discard[port]) begin
+          images[port].delete(sent_count[port]);
+          images[port].delete(sent_count[port] + 1);
+        end
+      end
       for (int port = 0; port < NUM_PORTS; port++) check_port(port);
 
       wr_valid <= '0;
@@ -224,7 +241,7 @@ module tb;
           job_wait--;
         end else if (job_row >= fb_rows[job.port]) begin
           job_busy = 1'b0;
-          slot_ready[job.port][job.slot] <= 1'b1;
+          if (!job_stale) slot_ready[job.port][job.slot] <= 1'b1;
         end else begin
           for (int lane = 0; lane < FB_BANKS; lane++) begin
             if (job_row + lane < fb_rows[job.port]) begin
@@ -237,12 +254,22 @@ module tb;
         end
       end
       if (!job_busy && jobs.size() != 0) begin
-        job      = jobs.pop_front();
-        job_busy = 1'b1;
-        job_row  = 0;
-        job_wait = job.delay;
+        job       = jobs.pop_front();
+        job_stale = 1'b0;
+        job_busy  = 1'b1;
+        job_row   = 0;
+        job_wait  = job.delay;
       end
 
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (discard[port]) begin
+          job_t kept[$];
+          foreach (jobs[i]) if (jobs[i].port != port) kept.push_back(jobs[i]);
+          jobs = kept;
+          if (job_busy && job.port == port) job_stale = 1'b1;
+          jump_request[port] = 1'b0;
+        end
+      end
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (port_time[port].bf_start && port_cfg[port].enable) begin
           job_t next_job;
@@ -255,6 +282,7 @@ module tb;
           images[port][sent_count[port]+2] = next_job.image;
           jobs.push_back(next_job);
           slot_ready[port][prep] <= 1'b0;
+          if (discard[port]) slot_ready[port] <= '0;
           next_slot[port] <= FB_SLOT_W'((next_slot[port] + 1) % FB_SLOTS);
           sent_count[port]++;
         end
@@ -298,6 +326,7 @@ module tb;
       checked[port]    = 0;
       next_slot[port]  = '0;
       slot_ready[port] = '0;
+      jump_request[port] = 1'b0;
     end
     jobs.delete();
     job_busy = 1'b0;
@@ -406,6 +435,21 @@ module tb;
           dl_clear = 1'b1;
           repeat ($urandom_range(400, 1)) @(posedge clk);
           dl_clear = 1'b0;
+        end
+        run_bfs(4);
+        expect_checked(40);
+      end
+      "renumber": begin
+        random_mix();
+        start_traffic();
+        repeat (8) begin
+          int unsigned port;
+          repeat ($urandom_range(1500, 300)) @(posedge clk);
+          @(negedge clk);
+          port = $urandom_range(NUM_PORTS - 1);
+          x[port] = X_W'($urandom);
+          z[port] = Z_W'($urandom_range(Z_COUNT - 1));
+          jump_request[port] = 1'b1;
         end
         run_bfs(4);
         expect_checked(40);

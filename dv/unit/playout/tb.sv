@@ -87,41 +87,43 @@ module tb;
   );
 
   // TEST STATE
-  int unsigned              cycle;
-  int unsigned              errors;
-  bit                       running;
-  bit                       monitor_on;
-  bit                       check_lost;
-  int unsigned              ready_percent;
-  int unsigned              latency_max;
-  int unsigned              phase         [NUM_PORTS];
-  logic         [RFN_W-1:0] rfn           [NUM_PORTS];
-  logic         [  Z_W-1:0] z             [NUM_PORTS];
-  logic         [  X_W-1:0] x             [NUM_PORTS];
-  int unsigned              bf_count      [NUM_PORTS];
-  int unsigned              last_clear;
-  bit                       clear_seen;
+  int unsigned cycle;
+  int unsigned errors;
+  bit running;
+  bit monitor_on;
+  bit check_lost;
+  int unsigned ready_percent;
+  int unsigned latency_max;
+  int unsigned phase[NUM_PORTS];
+  logic [RFN_W-1:0] rfn[NUM_PORTS];
+  logic [Z_W-1:0] z[NUM_PORTS];
+  logic [X_W-1:0] x[NUM_PORTS];
+  int unsigned bf_count[NUM_PORTS];
+  bit jumped[NUM_PORTS];
+  int unsigned jump_count[NUM_PORTS];  // BF count at the last renumbering
+  int unsigned last_clear;
+  bit clear_seen;
 
   // Ring contents and valid bits of the page buffer model
-  byte unsigned             ring          [NUM_FLOWS] [];
-  bit                       msg_valid     [NUM_FLOWS] [RING_BFS];
+  byte unsigned ring[NUM_FLOWS][];
+  bit msg_valid[NUM_FLOWS][RING_BFS];
 
   // Table switch as the register block performs it
-  bit                       switch_armed  [NUM_PORTS];
-  bit                       switch_done   [NUM_PORTS];
-  logic         [      7:0] switch_rfn    [NUM_PORTS];
+  bit switch_armed[NUM_PORTS];
+  bit switch_done[NUM_PORTS];
+  logic [7:0] switch_rfn[NUM_PORTS];
 
   // Reference results
-  bit                       lost_seen     [NUM_FLOWS] [longint];
-  int unsigned              lost_count    [NUM_FLOWS];
-  int unsigned              lost_expected [NUM_FLOWS];
-  bf_bits_t                 expect_bf     [NUM_PORTS];
-  bit                       expect_exact  [NUM_PORTS];
-  bf_bits_t                 got_bf        [NUM_PORTS];
-  int unsigned              beat_index    [NUM_PORTS];
-  bit                       sending       [NUM_PORTS];
-  int unsigned              sent          [NUM_PORTS];
-  int unsigned              compared      [NUM_PORTS];
+  bit lost_seen[NUM_FLOWS][longint];
+  int unsigned lost_count[NUM_FLOWS];
+  int unsigned lost_expected[NUM_FLOWS];
+  bf_bits_t expect_bf[NUM_PORTS];
+  bit expect_exact[NUM_PORTS];
+  bf_bits_t got_bf[NUM_PORTS];
+  int unsigned beat_index[NUM_PORTS];
+  bit sending[NUM_PORTS];
+  int unsigned sent[NUM_PORTS];
+  int unsigned compared[NUM_PORTS];
 
   task automatic report(string text);
     errors++;
@@ -294,8 +296,15 @@ module tb;
           logic [RFN_W-1:0] frame = rfn[port];
           logic [  Z_W-1:0] hyper = z[port];
           logic [  X_W-1:0] basic = x[port];
-          bit               prepared = (bf_count[port] >= LEAD);
+          bit               prepared;
           bit               clean;
+          // The renumbered BF and the one after it were prepared for the old numbering
+          if (jumped[port]) begin
+            jumped[port]     = 1'b0;
+            jump_count[port] = bf_count[port];
+          end
+          prepared = (bf_count[port] >= LEAD) &&
+              !(bf_count[port] >= jump_count[port] && bf_count[port] < jump_count[port] + LEAD);
           if (sending[port]) report($sformatf("port %0d BF cut short", port));
           clean                = !clear_seen || (last_clear + (LEAD + 1) * BF_CYCLES < cycle);
           expect_bf[port]      = prepared ? model_bf(port, frame, hyper, basic, 1'b0) : '0;
@@ -392,7 +401,7 @@ module tb;
   task automatic position_step();
     if (rst_n && monitor_on) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (bf_count[port] != 0 && !port_time[port].bf_start) begin
+        if (bf_count[port] != 0 && !port_time[port].bf_start && !jumped[port]) begin
           logic [RFN_W-1:0] frame = rfn[port];
           logic [  Z_W-1:0] hyper = z[port];
           logic [  X_W-1:0] basic = x[port];
@@ -531,10 +540,12 @@ module tb;
   // RUN CONTROL
   task automatic start_traffic();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      bf_count[port] = 0;
-      sending[port]  = 1'b0;
-      sent[port]     = 0;
-      compared[port] = 0;
+      bf_count[port]   = 0;
+      sending[port]    = 1'b0;
+      sent[port]       = 0;
+      jumped[port]     = 1'b0;
+      jump_count[port] = 1 << 30;
+      compared[port]   = 0;
     end
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       lost_seen[flow].delete();
@@ -660,6 +671,21 @@ module tb;
         run_bfs(40);
         expect_compared(36);
       end
+      "worst_budget": begin
+        // 64 flows at N=1 ask for a valid bit in every BF, 109 pieces per BF
+        ready_percent = 95;
+        latency_max   = 4;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          set_port(port, 9, 20);
+          fill_port(port, 16, 180, 1'b0, 90);
+        end
+        for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+          make_flow(flow, flow_cfg[flow].port, flow_cfg[flow].width, flow_cfg[flow].samples, 0, 90);
+        end
+        start_traffic();
+        run_bfs(40);
+        expect_compared(36);
+      end
       "aligned_option10": begin
         ready_percent = 95;
         latency_max   = 4;
@@ -710,6 +736,22 @@ module tb;
         start_traffic();
         run_bfs(60);
         expect_compared(56);
+      end
+      "renumber": begin
+        random_ports(85);
+        start_traffic();
+        repeat (6) begin
+          int unsigned port;
+          repeat ($urandom_range(1200, 400)) @(posedge clk);
+          @(negedge clk);
+          port         = $urandom_range(NUM_PORTS - 1);
+          rfn[port]    = RFN_W'($urandom);
+          z[port]      = Z_W'($urandom_range(Z_COUNT - 1));
+          x[port]      = X_W'($urandom);
+          jumped[port] = 1'b1;
+        end
+        run_bfs(6);
+        expect_compared(40);
       end
       "reset": begin
         random_ports(85);
