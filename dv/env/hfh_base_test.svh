@@ -16,9 +16,11 @@ class hfh_base_test;
   endtask
 
   task run();
+    int unsigned reset_cycles;
+    if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 8;
     hfh_log::info($sformatf("test %s seed %0d", name, env.seed));
     env.run();
-    env.reset_dut();
+    env.reset_dut(reset_cycles);
     env.regs.wait_pool_ready();
     body();
     final_checks();

@@ -22,6 +22,8 @@ class hfh_ul_message;
   string           reason;
   longint unsigned first_cycle;  // first beat of the first BF
   longint unsigned last_sample_cycle;  // beat holding the last container bit
+  longint unsigned due_cycle;  // last beat of the last BF
+  longint unsigned deadline_cycle;
 
   function string describe();
     return $sformatf("flow %0d port %0d rfn %0d Z %0d X %0d", flow, port, rfn, z, x);
@@ -328,6 +330,8 @@ class hfh_ul_model extends hfh_bf_listener;
       end
       message.last_sample_cycle = records[n-1].bf.iq_bit_cycle(offset + bits - 1);
     end
+    message.due_cycle = records[records.size()-1].bf.beat_cycle[$];
+    message.deadline_cycle = message.due_cycle + longint'(cfg.ul_flow[flow].budget) * BF_CYCLES;
     groups++;
     expected[flow].push_back(message);
   endfunction

@@ -13,6 +13,16 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   int unsigned     dropped_min[NUM_FLOWS];
   int unsigned     dropped_max[NUM_FLOWS];
   int unsigned     total_sent[NUM_FLOWS];  // not cleared by an uplink reset
+  int unsigned     late_possible[NUM_FLOWS];  // sent messages that may count DEADLINE
+
+  // EARLIEST DEADLINE FIRST
+  // Due times here are the last beat at the PCS pins. The framer may write the
+  // row that ends a BF only with the next BF's first bytes, so the hardware can
+  // see a message as due up to a BF later, hence the tolerance.
+  bit              check_order = 1'b1;
+  int unsigned     order_tolerance = 2 * BF_CYCLES;
+  hfh_ul_message   recent[$];  // last messages sent, oldest first
+  int unsigned     order_errors;
 
   // FRAME STATISTICS
   int unsigned     frames;
@@ -35,12 +45,14 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   endfunction
 
   function void reset();
+    recent.delete();
     foreach (next_seq[f]) begin
       next_seq[f] = 0;
       sent[f] = 0;
       dropped_min[f] = 0;
       dropped_max[f] = 0;
       total_sent[f] = 0;
+      late_possible[f] = 0;
       flow_epoch[f] = model.epoch;
     end
   endfunction
@@ -225,9 +237,32 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       end
       latency_count++;
     end
+    if (frame.byte_cycle(at) + order_tolerance >= message.deadline_cycle) late_possible[flow]++;
+    check_pick_order(message, where);
     sent[flow]++;
     total_sent[flow]++;
     return common_header(cfg.eth.revision, c_bit, cfg.eth.type_iq, model_size);
+  endfunction
+
+  // A message sent after another must not have been due earlier with an earlier
+  // deadline, or the scheduler passed it over.
+  local function void check_pick_order(hfh_ul_message message, string where);
+    if (!check_order || message.fate != UL_SEND) return;
+    foreach (recent[i]) begin
+      hfh_ul_message earlier;
+      earlier = recent[i];
+      if (message.due_cycle + order_tolerance < earlier.due_cycle &&
+          message.deadline_cycle + order_tolerance < earlier.deadline_cycle) begin
+        order_errors++;
+        hfh_log::error($sformatf("%s: %s sent after %s, due %0d and %0d cycles earlier", where,
+                                 message.describe(), earlier.describe(),
+                                 earlier.due_cycle - message.due_cycle,
+                                 earlier.deadline_cycle - message.deadline_cycle));
+        break;
+      end
+    end
+    recent.push_back(message);
+    if (recent.size() > 256) void'(recent.pop_front());
   endfunction
 
   // Skip the flow's owed messages up to this one, each skip must be allowed

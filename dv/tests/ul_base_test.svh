@@ -198,9 +198,9 @@ class ul_base_test extends hfh_base_test;
       if (expect_no_deadline && value != 0)
         hfh_log::error($sformatf("flow %0d DEADLINE counter %0d with no deadline at risk", flow,
                                  value));
-      else if (value > sent)
-        hfh_log::error($sformatf("flow %0d DEADLINE counter %0d over %0d sent", flow, value,
-                                 sent));
+      else if (value > env.ul_scoreboard.late_possible[flow])
+        hfh_log::error($sformatf("flow %0d DEADLINE counter %0d, only %0d left near or past their deadline",
+                                 flow, value, env.ul_scoreboard.late_possible[flow]));
     end
 
     // Port counters
