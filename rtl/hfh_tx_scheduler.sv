@@ -37,6 +37,7 @@ module hfh_tx_scheduler
   localparam int unsigned MAX_N = 16;
   localparam int unsigned OVERWRITE_MARGIN = 4;
   localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
+  localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1;
 
   typedef struct packed {
     logic                  have;      // first BF of the next message known
@@ -59,7 +60,7 @@ module hfh_tx_scheduler
   } port_event_t;
 
   // BF TICKS
-  // Deadlines run on local BF starts, so nothing falls due while local time is unlocked.
+  // The tick counts local BF starts, so no deadline passes while local time is unlocked.
   logic [ TICK_W-1:0] tick_q;
   logic [CYCLE_W-1:0] cycle_prev_q;
 
@@ -261,19 +262,23 @@ module hfh_tx_scheduler
 
     assign flow_eligible[f] = active && flow_q[f].due && !flow_q[f].busy;
 
-    // Deadlines of due messages lie within 256 BFs of now, so nine bits order them
+    // Nine bits order the deadlines that lie within 256 BFs of now. A message overdue by more
+    // sorts late, but by then its BFs have been overwritten and it will be dropped anyway.
     assign flow_key[f] = (flow_q[f].deadline[KEY_W-1:0] - tick_q[KEY_W-1:0])
                          ^ {1'b1, {(KEY_W - 1) {1'b0}}};
   end
 
   // SELECTION
-  logic [2:0] pick_fifo_count;
-  logic [2:0] pick_inflight;
-  logic       pick_pop;
+  logic [PICK_CNT_W-1:0] pick_fifo_count;
+  logic [PICK_CNT_W-1:0] pick_inflight;
+  logic                  pick_pop;
 
-  assign pick_inflight = 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q);
+  // Every pick in the pipeline holds a place in the queue
+  assign pick_inflight = PICK_CNT_W'(s1_valid_q) + PICK_CNT_W'(s2_valid_q)
+                         + PICK_CNT_W'(s3_valid_q);
   assign pick_enable = !regs_ul_stop && !regs_ul_clear
-                       && ((pick_fifo_count - 3'(pick_pop) + pick_inflight) < 3'(PICK_FIFO_DEPTH));
+                       && ((pick_fifo_count - PICK_CNT_W'(pick_pop) + pick_inflight)
+                           < PICK_CNT_W'(PICK_FIFO_DEPTH));
 
   hfh_tx_scheduler_select #(
       .KEY_W(KEY_W)
@@ -478,7 +483,7 @@ module hfh_tx_scheduler
     end else begin
       pick_wr_ptr_q   <= pick_wr_ptr_q + PICK_PTR_W'(pick_push);
       pick_rd_ptr_q   <= pick_rd_ptr_q + PICK_PTR_W'(pick_pop);
-      pick_fifo_count <= pick_fifo_count + 3'(pick_push) - 3'(pick_pop);
+      pick_fifo_count <= pick_fifo_count + PICK_CNT_W'(pick_push) - PICK_CNT_W'(pick_pop);
     end
   end
 

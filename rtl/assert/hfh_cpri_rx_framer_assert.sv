@@ -28,7 +28,9 @@ module hfh_cpri_rx_framer_assert
     input logic                              short_close,
     input logic                              timeout_close,
     input logic                              fr_sch_bf_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the slot and good flag are checked
     input hfh_ul_bf_done_t                   fr_sch_bf_done,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic            [UL_RING_MAX-1:0] fr_sch_ring_good,
     input logic            [  UL_RING_W-1:0] cfg_ring_bfs_q
 );

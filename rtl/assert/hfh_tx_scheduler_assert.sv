@@ -2,26 +2,27 @@
 module hfh_tx_scheduler_assert
   import hfh_pkg::*;
 #(
-    parameter int unsigned PICK_FIFO_DEPTH = 4
+    parameter int unsigned PICK_FIFO_DEPTH = 4,
+    localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
-    input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] regs_ul_flow_cfg,
-    input logic                             regs_ul_clear,
-    input logic                             regs_ul_stop,
-    input logic                             sch_dm_pick_valid,
-    input logic                             dm_sch_pick_ready,
-    input hfh_ul_pick_t                     sch_dm_pick,
-    input logic             [NUM_FLOWS-1:0] flow_eligible,
-    input logic                             select_valid,
-    input logic             [   FLOW_W-1:0] select_flow,
-    input logic                             resolve_valid,
-    input logic             [   FLOW_W-1:0] s3_flow_q,
-    input logic                             pick_push,
-    input logic                             pick_pop,
-    input logic             [          2:0] pick_fifo_count,
-    input logic             [          2:0] pick_inflight
+    input logic                              clk,
+    input logic                              rst_n,
+    input hfh_port_cfg_t    [ NUM_PORTS-1:0] regs_port_cfg,
+    input hfh_ul_flow_cfg_t [ NUM_FLOWS-1:0] regs_ul_flow_cfg,
+    input logic                              regs_ul_clear,
+    input logic                              regs_ul_stop,
+    input logic                              sch_dm_pick_valid,
+    input logic                              dm_sch_pick_ready,
+    input hfh_ul_pick_t                      sch_dm_pick,
+    input logic             [ NUM_FLOWS-1:0] flow_eligible,
+    input logic                              select_valid,
+    input logic             [    FLOW_W-1:0] select_flow,
+    input logic                              resolve_valid,
+    input logic             [    FLOW_W-1:0] s3_flow_q,
+    input logic                              pick_push,
+    input logic                              pick_pop,
+    input logic             [PICK_CNT_W-1:0] pick_fifo_count,
+    input logic             [PICK_CNT_W-1:0] pick_inflight
 );
 
   // Flows with a pick between selection and resolution
@@ -63,12 +64,12 @@ module hfh_tx_scheduler_assert
   // PICK QUEUE
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
-    pick_push && !pick_pop |-> pick_fifo_count < 3'(PICK_FIFO_DEPTH))
+    pick_push && !pick_pop |-> pick_fifo_count < PICK_CNT_W'(PICK_FIFO_DEPTH))
   else $error("pick queue overflow");
 
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    4'(pick_fifo_count) + 4'(pick_inflight) <= 4'(PICK_FIFO_DEPTH))
+    pick_fifo_count + pick_inflight <= PICK_CNT_W'(PICK_FIFO_DEPTH))
   else $error("more picks in flight than the queue can take");
 
   a_pick_hold :
