@@ -51,14 +51,28 @@ module hfh_playout_cutter
     make_piece           = piece;
   endfunction
 
-  function automatic hfh_pl_desc_t advance(input hfh_pl_desc_t desc,
-                                           input logic [PIECE_LEN_W-1:0] len);
-    hfh_pl_desc_t next;
-    next          = desc;
-    next.ring_bit = desc.ring_bit + RING_BIT_W'(len);
-    next.dst_bit  = desc.dst_bit + BF_BIT_W'(len);
-    next.bits     = desc.bits - CONT_BIT_W'(len);
-    advance       = next;
+  // Rest of a container after its first piece, or after its first two
+  // pieces, computed from the descriptor alone to keep the cut shallow
+  function automatic hfh_pl_desc_t skip_rows(input hfh_pl_desc_t desc, input logic two);
+    hfh_pl_desc_t                   next;
+    logic         [PIECE_LEN_W-1:0] room;
+    logic         [ CONT_BIT_W-1:0] taken;
+    room = PIECE_LEN_W'(ROW_BITS) - PIECE_LEN_W'(desc.ring_bit[ROW_BIT_W-1:0]);
+    taken = CONT_BIT_W'(room) + (two ? CONT_BIT_W'(ROW_BITS) : '0);
+    next = desc;
+    next.ring_bit = {
+      desc.ring_bit[RING_BIT_W-1:ROW_BIT_W] + (RING_BIT_W - ROW_BIT_W)'(two ? 2 : 1),
+      {ROW_BIT_W{1'b0}}
+    };
+    next.dst_bit = desc.dst_bit + BF_BIT_W'(taken);
+    next.bits = desc.bits - taken;
+    skip_rows = next;
+  endfunction
+
+  function automatic logic spans(input hfh_pl_desc_t desc, input logic two);
+    logic [PIECE_LEN_W-1:0] room;
+    room  = PIECE_LEN_W'(ROW_BITS) - PIECE_LEN_W'(desc.ring_bit[ROW_BIT_W-1:0]);
+    spans = desc.bits > (CONT_BIT_W'(room) + (two ? CONT_BIT_W'(ROW_BITS) : '0));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -94,9 +108,9 @@ module hfh_playout_cutter
     first_valid     = 1'b0;
     second_valid    = 1'b0;
     first_len       = piece_len(current);
-    rest            = advance(current, first_len);
-    second_len      = piece_len(rest);
-    next_rest       = advance(rest, second_len);
+    rest            = skip_rows(current, 1'b0);
+    second_len      = spans(current, 1'b1) ? PIECE_LEN_W'(ROW_BITS) : PIECE_LEN_W'(rest.bits);
+    next_rest       = skip_rows(current, 1'b1);
     first_piece     = make_piece(current, first_len);
     second_piece    = make_piece(rest, second_len);
     head_valid_next = head_valid_q;
@@ -112,19 +126,18 @@ module hfh_playout_cutter
     end else if (lanes_ready) begin
       first_valid = 1'b1;
       fresh       = head_valid_q ? 2'd0 : 2'd1;
-      if (!current.last && (rest.bits != '0)) begin
+      if (!current.last && spans(current, 1'b0)) begin
         // Second piece from the same container, starting on a row boundary
         second_valid    = 1'b1;
-        head_valid_next = (next_rest.bits != '0);
+        head_valid_next = spans(current, 1'b1);
         head_next       = next_rest;
       end else if (!current.last && following_valid && !(regs_dl_clear && !following.last)) begin
         // Second piece from the following descriptor
         second_len      = piece_len(following);
         second_valid    = 1'b1;
         second_piece    = make_piece(following, second_len);
-        next_rest       = advance(following, second_len);
-        head_valid_next = !following.last && (next_rest.bits != '0);
-        head_next       = next_rest;
+        head_valid_next = !following.last && spans(following, 1'b0);
+        head_next       = skip_rows(following, 1'b0);
         fresh           = fresh + 1'b1;
       end else begin
         head_valid_next = 1'b0;
