@@ -4,12 +4,12 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 20
 prove: mode prove
+prove: depth 12
 
 [engines]
-bmc: smtbmc bitwuzla
-prove: abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top hfh_pool_formal hfh_ram_1r1w.sv hfh_pool_dl_map.sv pool_formal.sv

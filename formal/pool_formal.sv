@@ -165,4 +165,78 @@ module hfh_pool_formal (
     end
   end
 
+  // INDUCTIVE STRENGTHENING
+  // These tie the RAM contents and the pipeline registers to the shadow, so
+  // that the properties above can be proved by induction.
+  localparam int unsigned INIT_CYCLES = (MAP_ENTRIES > POOL_PAGES) ? MAP_ENTRIES : POOL_PAGES;
+
+  logic [3:0] map_word   [MAP_ENTRIES];
+  logic [2:0] free_word  [NUM_PAGES];
+  logic [2:0] free_slot  [NUM_PAGES];
+  logic [3:0] decide_word;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
+      map_word[entry] = u_dl_map.u_map.g_flops.mem[entry];
+    end
+    for (int unsigned slot = 0; slot < NUM_PAGES; slot++) begin
+      free_word[slot] = u_dl_map.u_free_list.g_flops.mem[slot];
+      free_slot[slot] = 3'(u_dl_map.free_read_ptr + 3'(slot));
+    end
+    decide_word = u_dl_map.map_current;
+  end
+
+  always_comb begin
+    if (started && rst_n && u_dl_map.init_active) begin
+      assert (u_dl_map.init_count < 3'(INIT_CYCLES));
+      assert (!u_dl_map.op_read_valid);
+      if (u_dl_map.init_count != '0) begin
+        assert (!u_dl_map.op_decide_valid);
+        assert (u_dl_map.free_read_ptr == '0);
+        assert (u_dl_map.free_write_ptr == 3'(POOL_PAGES));
+        assert (free_count == 4'(POOL_PAGES));
+        assert (!u_dl_map.free_bypass);
+      end
+      for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
+        if (entry < u_dl_map.init_count) begin
+          assert (!map_word[entry][3]);
+        end
+      end
+      for (int unsigned slot = 0; slot < POOL_PAGES; slot++) begin
+        if (slot < u_dl_map.init_count) begin
+          assert (free_word[slot] == 3'(FIRST_PAGE + slot));
+        end
+      end
+    end
+    if (started && rst_n && !busy) begin
+      assert (u_dl_map.free_write_ptr == 3'(u_dl_map.free_read_ptr + 3'(free_count)));
+      assert (u_dl_map.free_head == free_word[u_dl_map.free_read_ptr]);
+      for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
+        assert (map_word[entry][3] == entry_mapped[entry]);
+        if (entry_mapped[entry]) begin
+          assert (map_word[entry][2:0] == entry_page[entry]);
+        end
+      end
+      if (u_dl_map.last_write_valid) begin
+        assert (map_word[u_dl_map.last_write_entry] == u_dl_map.last_write_word);
+      end
+      if (u_dl_map.op_decide_valid) begin
+        assert (decide_word == map_word[u_dl_map.op_decide.entry]);
+      end
+      for (int unsigned first = 0; first < NUM_PAGES; first++) begin
+        if (first < free_count) begin
+          assert (page_free[free_word[free_slot[first]]]);
+          for (int unsigned second = first + 1; second < NUM_PAGES; second++) begin
+            if (second < free_count) begin
+              assert (free_word[free_slot[first]] != free_word[free_slot[second]]);
+            end
+          end
+        end
+      end
+      for (int unsigned page = 0; page < FIRST_PAGE; page++) begin
+        assert (!page_free[page]);
+      end
+    end
+  end
+
 endmodule
