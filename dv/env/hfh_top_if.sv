@@ -1,4 +1,3 @@
-// Pin-level view of hfh_top shared by the testbench classes.
 interface hfh_top_if
   import hfh_pkg::*;
 (

@@ -1,5 +1,3 @@
-// Checks every uplink frame against the frame rules and every message against
-// the model, in order per flow.
 class hfh_ul_scoreboard extends hfh_frame_listener;
   hfh_cfg          cfg;
   hfh_ul_model     model;

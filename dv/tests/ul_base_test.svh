@@ -1,5 +1,3 @@
-// Uplink test scaffolding: standard configuration, traffic start, drain and the
-// end-of-test comparisons against the model.
 class ul_base_test extends hfh_base_test;
   int unsigned     next_ring_page;
   int unsigned     drain_cycles = 4_000;
