@@ -11,8 +11,10 @@ export SDC_FILE = $(HFH_ROOT)/syn/constraint.sdc
 export VERILOG_TOP_PARAMS = $(shell sed -e 's/-G//g' -e 's/=/ /g' $(HFH_ROOT)/syn/params_$(HFH_BUILD).txt)
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+# Resource sharing is skipped because its SAT pass ran for over 30 minutes on
+# this design without finishing
+export SYNTH_ARGS = -noabc -noshare
+export SYNTH_HIERARCHICAL = 0
 
 # SRAM macros behind the RAM wrappers
 HFH_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
