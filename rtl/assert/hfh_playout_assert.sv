@@ -3,26 +3,34 @@ module hfh_playout_assert
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            pl_pb_vchk_valid,
-    input logic                            pb_pl_vchk_ready,
-    input logic           [    FLOW_W-1:0] pl_pb_vchk_flow,
-    input logic           [MSG_SLOT_W-1:0] pl_pb_vchk_slot,
-    input logic           [  PL_LANES-1:0] pl_pb_rd_valid,
-    input logic           [  PL_LANES-1:0] pb_pl_rd_ready,
-    input hfh_ring_addr_t [  PL_LANES-1:0] pl_pb_rd_addr,
-    input logic           [ NUM_PORTS-1:0] bf_begin,
-    input logic           [ NUM_PORTS-1:0] pending_q,
-    input logic           [ NUM_PORTS-1:0] busy_q,
-    input logic                            job_take,
-    input logic           [    PORT_W-1:0] job_port,
-    input logic                            mg_pl_done_valid,
-    input logic           [    PORT_W-1:0] mg_pl_done_port,
-    input logic           [  PL_LANES-1:0] ln_mg_valid,
-    input logic           [  PL_LANES-1:0] mg_ln_pop,
-    input logic           [  PL_LANES-1:0] ct_ln_valid,
-    input logic           [  PL_LANES-1:0] ln_ct_ready
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   pl_pb_vchk_valid,
+    input logic                                   pb_pl_vchk_ready,
+    input logic           [      FLOW_W-1:0]      pl_pb_vchk_flow,
+    input logic           [  MSG_SLOT_W-1:0]      pl_pb_vchk_slot,
+    input logic           [    PL_LANES-1:0]      pl_pb_rd_valid,
+    input logic           [    PL_LANES-1:0]      pb_pl_rd_ready,
+    input hfh_ring_addr_t [    PL_LANES-1:0]      pl_pb_rd_addr,
+    input logic           [   NUM_PORTS-1:0]      bf_begin,
+    input logic           [   NUM_PORTS-1:0]      pending_q,
+    input logic           [   NUM_PORTS-1:0]      busy_q,
+    input logic                                   job_take,
+    input logic           [      PORT_W-1:0]      job_port,
+    input logic                                   mg_pl_done_valid,
+    input logic           [      PORT_W-1:0]      mg_pl_done_port,
+    input logic           [    PL_LANES-1:0]      ln_mg_valid,
+    input logic           [    PL_LANES-1:0]      mg_ln_pop,
+    input logic           [    PL_LANES-1:0]      ct_ln_valid,
+    input logic           [    PL_LANES-1:0]      ln_ct_ready,
+    input logic                                   merger_first_valid,
+    input logic                                   merger_first_last,
+    input logic           [FB_ROW_IDX_W-1:0]      merger_first_row,
+    input logic           [  FB_ROW_IDX_W:0]      merger_row_q,
+    input logic           [             1:0]      cutter_pop,
+    input logic           [             2:0]      cutter_count,
+    input logic           [    PL_LANES-1:0][3:0] lane_meta_count,
+    input logic           [    PL_LANES-1:0][3:0] lane_data_count
 );
 
   // PAGE BUFFER HANDSHAKES
@@ -54,6 +62,24 @@ module hfh_playout_assert
     else $error("merger popped an empty lane");
   end
 
+  // ORDER
+  a_pieces_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merger_first_valid && !merger_first_last |->
+      ((FB_ROW_IDX_W + 1)'(merger_first_row) >= merger_row_q))
+  else $error("piece behind rows already written");
+
+  a_cutter_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(cutter_pop) <= cutter_count)
+  else $error("cutter popped more descriptors than held");
+
+  for (genvar lane = 0; lane < PL_LANES; lane++) begin : g_lane_data
+    a_data_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lane_data_count[lane] <= lane_meta_count[lane])
+    else $error("pool answer without a read in flight");
+  end
+
   // JOBS
   a_take_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,24 +101,32 @@ module hfh_playout_assert
 endmodule
 
 bind hfh_playout hfh_playout_assert u_assert (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .pl_pb_vchk_valid(pl_pb_vchk_valid),
-    .pb_pl_vchk_ready(pb_pl_vchk_ready),
-    .pl_pb_vchk_flow (pl_pb_vchk_flow),
-    .pl_pb_vchk_slot (pl_pb_vchk_slot),
-    .pl_pb_rd_valid  (pl_pb_rd_valid),
-    .pb_pl_rd_ready  (pb_pl_rd_ready),
-    .pl_pb_rd_addr   (pl_pb_rd_addr),
-    .bf_begin        (bf_begin),
-    .pending_q       (pending_q),
-    .busy_q          (busy_q),
-    .job_take        (job_take),
-    .job_port        (job_port),
-    .mg_pl_done_valid(mg_pl_done_valid),
-    .mg_pl_done_port (mg_pl_done_port),
-    .ln_mg_valid     (ln_mg_valid),
-    .mg_ln_pop       (mg_ln_pop),
-    .ct_ln_valid     (ct_ln_valid),
-    .ln_ct_ready     (ln_ct_ready)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pl_pb_vchk_valid  (pl_pb_vchk_valid),
+    .pb_pl_vchk_ready  (pb_pl_vchk_ready),
+    .pl_pb_vchk_flow   (pl_pb_vchk_flow),
+    .pl_pb_vchk_slot   (pl_pb_vchk_slot),
+    .pl_pb_rd_valid    (pl_pb_rd_valid),
+    .pb_pl_rd_ready    (pb_pl_rd_ready),
+    .pl_pb_rd_addr     (pl_pb_rd_addr),
+    .bf_begin          (bf_begin),
+    .pending_q         (pending_q),
+    .busy_q            (busy_q),
+    .job_take          (job_take),
+    .job_port          (job_port),
+    .mg_pl_done_valid  (mg_pl_done_valid),
+    .mg_pl_done_port   (mg_pl_done_port),
+    .ln_mg_valid       (ln_mg_valid),
+    .mg_ln_pop         (mg_ln_pop),
+    .ct_ln_valid       (ct_ln_valid),
+    .ln_ct_ready       (ln_ct_ready),
+    .merger_first_valid(u_merger.first_valid),
+    .merger_first_last (u_merger.first.last),
+    .merger_first_row  (u_merger.first.row),
+    .merger_row_q      (u_merger.row_q),
+    .cutter_pop        (ct_wk_pop),
+    .cutter_count      (wk_ct_count),
+    .lane_meta_count   ({g_lane[1].u_lane.meta_count, g_lane[0].u_lane.meta_count}),
+    .lane_data_count   ({g_lane[1].u_lane.data_count, g_lane[0].u_lane.data_count})
 );
