@@ -193,57 +193,56 @@ module tb;
   task automatic config_flows(input bit flexible, input int unsigned min_width,
                               input int unsigned max_width, input int unsigned max_samples,
                               input int signed fixed_nlog, input bit sweep_width = 1'b0);
-    int unsigned used[NUM_PORTS][2];
+    int unsigned used[NUM_PORTS];
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       flow_list[port].delete();
-      used[port][0] = 0;
-      used[port][1] = 0;
+      used[port] = 0;
     end
     regs_ul_flow_offset = '0;
     regs_ul_flow_mapped = '0;
+
+    // Formats, as many flows as fit
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       int unsigned port;
       int unsigned width;
       int unsigned samples;
-      int unsigned bits;
-      int unsigned iq_bits;
-      bit placed;
       port = $urandom_range(NUM_PORTS - 1);
-      iq_bits = 120 * port_mult(port);
       width = sweep_width ? min_width + flow % (max_width - min_width + 1)
                           : $urandom_range(max_width, min_width);
       samples = $urandom_range(max_samples, 1);
-      bits = 2 * width * samples;
       regs_ul_flow_cfg[flow] = '0;
       regs_ul_flow_cfg[flow].port = PORT_W'(port);
       regs_ul_flow_cfg[flow].width = WIDTH_W'(width);
       regs_ul_flow_cfg[flow].samples = SAMPLES_W'(samples);
       regs_ul_flow_cfg[flow].n_log2 = NLOG_W'((fixed_nlog >= 0) ? fixed_nlog : $urandom_range(4));
-      placed = 1'b1;
-      for (int copy = 0; copy < 2; copy++) begin
-        int unsigned gap;
-        gap = flexible ? 2 * $urandom_range(40) : 0;
-        if (used[port][copy] + gap + bits > iq_bits) begin
-          placed = 1'b0;
+      if (used[port] + 2 * width * samples <= 120 * port_mult(port)) begin
+        used[port] += 2 * width * samples;
+        regs_ul_flow_cfg[flow].enable = 1'b1;
+        flow_list[port].push_back(flow);
+      end
+    end
+
+    // Copy 0 places a port's flows in flow order, copy 1 in reverse, so the copies differ
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        int unsigned pos;
+        int unsigned left;
+        pos = 0;
+        left = used[port];
+        for (int unsigned index = 0; index < flow_list[port].size(); index++) begin
+          int unsigned flow;
+          int unsigned gap;
+          flow = flow_list[port][(copy == 0) ? index : flow_list[port].size() - 1 - index];
+          gap = flexible ? 2 * $urandom_range(40) : 0;
+          if (pos + gap + left > 120 * port_mult(port)) begin
+            gap = 0;
+          end
+          regs_ul_flow_offset[copy][flow] = IQ_BIT_W'(pos + gap);
+          regs_ul_flow_mapped[copy][flow] = 1'b1;
+          pos += gap + cont_bits(flow);
+          left -= cont_bits(flow);
         end
       end
-      if (!placed) begin
-        regs_ul_flow_cfg[flow].enable = 1'b0;
-        continue;
-      end
-      for (int copy = 0; copy < 2; copy++) begin
-        int unsigned gap;
-        gap = flexible ? 2 * $urandom_range(40) : 0;
-        if (used[port][copy] + gap + bits > iq_bits) begin
-          gap = 0;
-        end
-        regs_ul_flow_offset[copy][flow] = IQ_BIT_W'(used[port][copy] + gap);
-        used[port][copy] += gap + bits;
-        regs_ul_flow_mapped[copy][flow] = 1'b1;
-      end
-      regs_ul_flow_cfg[flow].enable = 1'b1;
-      regs_ul_flow_cfg[flow].width = WIDTH_W'(width);
-      flow_list[port].push_back(flow);
     end
   endtask
 
