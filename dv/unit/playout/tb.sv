@@ -634,13 +634,16 @@ module tb;
         set_port(0, 7, 3);
         set_port(1, 10, 50);
         for (int width = 8; width <= 20; width++) begin
-          int unsigned port = (width % 2 == 0) ? 0 : 1;
-          int unsigned samples = (port == 0) ? $urandom_range(6, 1) : $urandom_range(25, 10);
+          int unsigned port;
+          int unsigned samples;
+          port    = (width % 2 == 0) ? 0 : 1;
+          samples = (port == 0) ? $urandom_range(6, 1) : $urandom_range(25, 10);
           make_flow(next_flow, port, width, samples, $urandom_range(4), 90);
           next_flow++;
         end
         for (int port = 0; port < 2; port++) begin
-          int unsigned offset = 0;
+          int unsigned offset;
+          offset = 0;
           table_range[0][port].first = TABLE_IDX_W'(next_entry);
           for (int flow = 0; flow < int'(next_flow); flow ++) begin
             if (flow_cfg[flow].port == PORT_W'(port)) begin
