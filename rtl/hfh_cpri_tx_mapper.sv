@@ -119,7 +119,7 @@ module hfh_cpri_tx_mapper
       8'd128: control_byte = tim_tx_port_time.rfn[7:0];
       8'd192: control_byte = {4'd0, tim_tx_port_time.rfn[RFN_W-1:8]};
       8'd2, 8'd66, 8'd130, 8'd194:
-      control_byte = regs_port_cfg.subchannel2[8*tim_tx_port_time.x[7:6]+:8];
+      control_byte = regs_port_cfg.subchannel2[{tim_tx_port_time.x[7:6], 3'b000}+:8];
       default: control_byte = '0;
     endcase
   end

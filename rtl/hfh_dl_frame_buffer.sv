@@ -37,11 +37,11 @@ module hfh_dl_frame_buffer
   always_comb begin
     logic [FB_ADDR_W-1:0] base;
     base = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       logic [MULT_W:0] mult;
       mult = {1'b0, option_mult(regs_port_cfg[port].option)} + 1'b1;
       rows_next[port] = regs_port_cfg[port].enable ? FB_ROW_IDX_W'(mult >> 1) : '0;
-      for (int slot = 0; slot < FB_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < FB_SLOTS; slot++) begin
         slot_base_next[port][slot] = base;
         base = base + FB_ADDR_W'(rows_next[port]);
       end
@@ -73,7 +73,7 @@ module hfh_dl_frame_buffer
   end
 
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       logic [FB_PHASE_W-1:0] distance;
       distance = phase - FB_PHASE_W'(port);
       fb_tx_rd_open[port] = !distance[0];
@@ -93,16 +93,16 @@ module hfh_dl_frame_buffer
   logic [FB_BANKS-1:0][     PORT_W-1:0] rsp_port_q;
 
   always_comb begin
-    for (int bank = 0; bank < FB_BANKS; bank++) begin
+    for (int unsigned bank = 0; bank < FB_BANKS; bank++) begin
       logic [FB_ADDR_W-1:0] addr;
-      bank_rd_port[bank] = PORT_W'(phase) ^ PORT_W'(2 * bank);
+      bank_rd_port[bank] = phase ^ PORT_W'(2 * bank);
       addr               = tx_fb_rd_addr[bank_rd_port[bank]];
       bank_rd_req[bank]  = tx_fb_rd_valid[bank_rd_port[bank]] && (addr[0] == 1'(bank));
       bank_rd_addr[bank] = addr[FB_ADDR_W-1:1];
       bank_wr_req[bank]  = 1'b0;
       bank_wr_addr[bank] = '0;
       bank_wr_data[bank] = '0;
-      for (int lane = 0; lane < FB_BANKS; lane++) begin
+      for (int unsigned lane = 0; lane < FB_BANKS; lane++) begin
         if (pl_fb_wr_valid[lane] && (pl_fb_wr_addr[lane][0] == 1'(bank))) begin
           bank_wr_req[bank]  = 1'b1;
           bank_wr_addr[bank] = pl_fb_wr_addr[lane][FB_ADDR_W-1:1];
@@ -139,10 +139,10 @@ module hfh_dl_frame_buffer
   end
 
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       fb_tx_rd_rsp_valid[port] = 1'b0;
       fb_tx_rd_rsp_data[port]  = bank_rd_data[0];
-      for (int bank = 0; bank < FB_BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < FB_BANKS; bank++) begin
         if (rsp_valid_q[bank] && (rsp_port_q[bank] == PORT_W'(port))) begin
           fb_tx_rd_rsp_valid[port] = 1'b1;
           fb_tx_rd_rsp_data[port]  = bank_rd_data[bank];

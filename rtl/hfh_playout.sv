@@ -71,7 +71,7 @@ module hfh_playout
   logic        [FB_SLOT_W-1:0]                mg_pl_done_slot;
 
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_on[port] = regs_port_cfg[port].enable && option_valid(regs_port_cfg[port].option);
       bf_begin[port] = port_on[port] && tim_tx_port_time[port].bf_start;
       bf_now[port].rfn = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0];
@@ -91,10 +91,10 @@ module hfh_playout
     eligible = pending_q & ~busy_q;
     job_take = 1'b0;
     job_port = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       logic beaten;
       beaten = 1'b0;
-      for (int other = 0; other < NUM_PORTS; other++) begin
+      for (int unsigned other = 0; other < NUM_PORTS; other++) begin
         if ((other != port) && eligible[other] && older_q[other][port]) begin
           beaten = 1'b1;
         end
@@ -111,8 +111,8 @@ module hfh_playout
     if (!rst_n) begin
       older_q <= '0;
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        for (int other = 0; other < NUM_PORTS; other++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned other = 0; other < NUM_PORTS; other++) begin
           if (bf_begin[port] && bf_begin[other]) begin
             older_q[port][other] <= (port < other);
           end else if (bf_begin[port]) begin
@@ -139,7 +139,7 @@ module hfh_playout
       pl_tx_next_slot  <= '0;
       pl_tx_slot_ready <= '0;
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (mg_pl_done_valid && (mg_pl_done_port == PORT_W'(port))) begin
           busy_q[port]                            <= 1'b0;
           stale_q[port]                           <= 1'b0;
@@ -180,7 +180,7 @@ module hfh_playout
 
   // The first BF whose pool reads are not all done
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (busy_q[port]) begin
         pl_pb_release_pos[port] = busy_pos_q[port];
       end else if (pending_q[port]) begin

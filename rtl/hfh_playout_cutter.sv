@@ -61,7 +61,7 @@ module hfh_playout_cutter
     taken = CONT_BIT_W'(room) + (two ? CONT_BIT_W'(ROW_BITS) : '0);
     next = desc;
     next.ring_bit = {
-      desc.ring_bit[RING_BIT_W-1:ROW_BIT_W] + (RING_BIT_W - ROW_BIT_W)'(two ? 2 : 1),
+      desc.ring_bit[RING_BIT_W-1:ROW_BIT_W] + {{(RING_BIT_W - ROW_BIT_W - 2) {1'b0}}, two, !two},
       {ROW_BIT_W{1'b0}}
     };
     next.dst_bit = desc.dst_bit + BF_BIT_W'(taken);
@@ -95,7 +95,7 @@ module hfh_playout_cutter
   assign lanes_ready     = &ln_ct_ready;
   assign current_valid   = head_valid_q || (wk_ct_count != '0);
   assign current         = head_valid_q ? head_q : wk_ct_desc[0];
-  assign following_valid = head_valid_q ? (wk_ct_count != '0) : (wk_ct_count >= OUT_CNT_W'(2));
+  assign following_valid = head_valid_q ? (wk_ct_count != '0) : (wk_ct_count >= OUT_CNT_W'(2'd2));
   assign following       = head_valid_q ? wk_ct_desc[0] : wk_ct_desc[1];
 
   always_comb begin

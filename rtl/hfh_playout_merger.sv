@@ -29,6 +29,9 @@ module hfh_playout_merger
   localparam int unsigned WINDOW_ROWS = 3;
   localparam int unsigned J_W = FB_ROW_IDX_W + 1;
 
+  typedef logic [WINDOW_ROWS*ROW_W-1:0] window_bits_t;
+  typedef logic [WINDOW_ROWS-1:0][ROW_W-1:0] window_rows_t;
+
   // WINDOW
   // Rows row_q to row_q+2 of the BF being built. Pieces arrive in offset
   // order, so every row below the next piece's first row is complete.
@@ -63,7 +66,7 @@ module hfh_playout_merger
     logic [J_W-1:0] available;
     limit = first.last ? rows : J_W'(first.row);
     available = (limit > row_q) ? (limit - row_q) : '0;
-    writes = first_valid ? ((available > J_W'(2)) ? J_W'(2) : available) : '0;
+    writes = first_valid ? ((available > J_W'(2'd2)) ? J_W'(2'd2) : available) : '0;
     row_next = row_q + writes;
     first_offset = J_W'(first.row) - row_next;
     second_offset = J_W'(second.row) - row_next;
@@ -86,9 +89,9 @@ module hfh_playout_merger
     logic [WINDOW_ROWS*ROW_W-1:0] result;
     result = '0;
     case (offset)
-      J_W'(0): result = {{ROW_W{1'b0}}, data};
-      J_W'(1): result = {data, {ROW_W{1'b0}}};
-      J_W'(2): result = {data[ROW_W-1:0], {2 * ROW_W{1'b0}}};
+      J_W'(2'd0): result = {{ROW_W{1'b0}}, data};
+      J_W'(2'd1): result = {data, {ROW_W{1'b0}}};
+      J_W'(2'd2): result = {data[ROW_W-1:0], {2 * ROW_W{1'b0}}};
       default: result = '0;
     endcase
     place = result;
@@ -97,9 +100,9 @@ module hfh_playout_merger
   always_comb begin
     logic [WINDOW_ROWS*ROW_W-1:0] shifted;
     case (writes)
-      J_W'(1): shifted = {{ROW_W{1'b0}}, window_q[2], window_q[1]};
-      J_W'(2): shifted = {{2 * ROW_W{1'b0}}, window_q[2]};
-      default: shifted = window_q;
+      J_W'(2'd1): shifted = {{ROW_W{1'b0}}, window_q[2], window_q[1]};
+      J_W'(2'd2): shifted = {{2 * ROW_W{1'b0}}, window_q[2]};
+      default: shifted = window_bits_t'(window_q);
     endcase
     if (first_take) begin
       shifted = shifted | place(first.data, first_offset);
@@ -107,7 +110,7 @@ module hfh_playout_merger
     if (second_take) begin
       shifted = shifted | place(second.data, second_offset);
     end
-    window_next = job_done ? '0 : shifted;
+    window_next = job_done ? window_rows_t'('0) : window_rows_t'(shifted);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,7 +142,7 @@ module hfh_playout_merger
       mg_pl_done_slot  <= '0;
     end else begin
       pl_fb_wr_valid[0] <= (writes != '0);
-      pl_fb_wr_valid[1] <= (writes == J_W'(2));
+      pl_fb_wr_valid[1] <= (writes == J_W'(2'd2));
       mg_pl_done_valid  <= job_done;
       mg_pl_done_port   <= first.port;
       mg_pl_done_slot   <= first.slot;

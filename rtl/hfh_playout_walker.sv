@@ -381,7 +381,7 @@ module hfh_playout_walker
       end
       // A flow missing from its port's BF loses its state, so that it asks
       // for the valid bit again when it comes back in the middle of a message.
-      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
         if (!regs_dl_flow_cfg[flow].enable || regs_dl_clear ||
             job_jump[regs_dl_flow_cfg[flow].port] ||
             (s2_valid_q && s2_last_q && !visited_q[flow] &&
