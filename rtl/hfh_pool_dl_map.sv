@@ -184,7 +184,6 @@ module hfh_pool_dl_map #(
     end
   end
 
-
   // PAGE MAP COPIES
   // The master copy serves the operation pipeline, and each read lane has its own
   // copy so that every lane can translate one row per cycle.

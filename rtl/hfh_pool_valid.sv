@@ -1,4 +1,4 @@
-// Valid bits of the downlink message slots, with commits and playout checks in one pipeline.
+// Valid bits of the downlink message slots in four flow-interleaved banks.
 module hfh_pool_valid
   import hfh_pkg::*;
 (
@@ -49,8 +49,9 @@ module hfh_pool_valid
     output hfh_commit_result_e                  commit_rsp_result
 );
 
-  localparam int unsigned WORDS = NUM_FLOWS * RING_BFS / 64;
-  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned VALID_BANKS = 4;  // banked on flow bits 1:0
+  localparam int unsigned BANK_WORDS = NUM_FLOWS * RING_BFS / 64 / VALID_BANKS;
+  localparam int unsigned BANK_WORD_W = $clog2(BANK_WORDS);
   localparam int unsigned POS_W = 24;  // BF position over 256 radio frames
   localparam logic [POS_W:0] POS_HALF = 25'd4_915_200;
 
@@ -64,7 +65,7 @@ module hfh_pool_valid
 
   typedef struct packed {
     op_e                     kind;
-    logic [WORD_W-1:0]       word;
+    logic [BANK_WORD_W-1:0]  word;
     logic [5:0]              bit_index;
     logic [63:0]             mask;
     logic [FLOW_W-1:0] flow;
@@ -72,24 +73,32 @@ module hfh_pool_valid
     logic [POS_W-1:0]        play;       // play position when the commit was taken
   } op_t;
 
-  logic              init_active;
-  logic [  WORD_W:0] init_count;
-  op_t               op_issue;
-  op_t               op_decide;
-  logic              op_issue_valid;
-  logic              op_decide_valid;
-  logic [      63:0] ram_rdata;
-  logic [      63:0] current;
-  logic              last_write_valid;
-  logic [WORD_W-1:0] last_write_word;
-  logic [      63:0] last_write_bits;
-  logic              ram_wr_req;
-  logic [WORD_W-1:0] ram_wr_addr;
-  logic [      63:0] ram_wr_data;
-  logic [   POS_W:0] distance;
-  logic              late;
-  logic              flushed;
-  logic              bit_set;
+  typedef struct packed {
+    logic               set;
+    hfh_commit_result_e result;
+    logic [63:0]        bits;
+  } response_t;
+
+  logic                        init_active;
+  logic      [  BANK_WORD_W:0] init_count;
+  logic      [            1:0] flush_bank;
+  logic      [            1:0] vchk_bank;
+  logic      [            1:0] commit_bank;
+  logic      [            1:0] sweep_bank;
+  logic      [            1:0] vq_bank;
+  logic                        open;
+  logic      [VALID_BANKS-1:0] flush_grant;
+  logic      [VALID_BANKS-1:0] vchk_grant;
+  logic      [VALID_BANKS-1:0] commit_grant;
+  logic      [VALID_BANKS-1:0] sweep_grant;
+  logic      [VALID_BANKS-1:0] vq_grant;
+  logic      [      POS_W-1:0] commit_position;
+  logic      [      POS_W-1:0] commit_play;
+  response_t [VALID_BANKS-1:0] response;
+  logic      [VALID_BANKS-1:0] response_flush;
+  logic      [VALID_BANKS-1:0] response_vchk;
+  logic      [VALID_BANKS-1:0] response_commit;
+  logic      [VALID_BANKS-1:0] response_query;
 
   function automatic logic [POS_W-1:0] linear_pos(input logic [RFN_LOW_W-1:0] rfn,
                                                   input logic [Z_W-1:0] z, input logic [X_W-1:0] x);
@@ -108,190 +117,260 @@ module hfh_pool_valid
       init_count  <= '0;
     end else if (init_active) begin
       init_count  <= init_count + 1'b1;
-      init_active <= (init_count != (WORD_W + 1)'(WORDS - 1));
+      init_active <= (init_count != (BANK_WORD_W + 1)'(BANK_WORDS - 1));
     end
   end
 
-  assign busy = init_active || clear;
+  assign busy        = init_active || clear;
+  assign open        = !busy && !hold;
 
   // ARBITRATION
-  // Playout checks come ahead of commits. A commit compares against the play
-  // position of the cycle it is taken in, so a commit taken before the playout
-  // moves past its first BF is accepted and seen by the playout check, and one
-  // taken later is late.
-  always_comb begin
-    flush_ready  = !busy && !hold;
-    vchk_ready   = !flush_valid;
-    commit_ready = !busy && !hold && !flush_valid && !vchk_valid;
-    sweep_ready  = !busy && !hold && !flush_valid && !vchk_valid && !commit_valid;
-    vq_ready     = !busy && !hold && !flush_valid && !vchk_valid && !commit_valid && !sweep_valid;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_issue_valid <= 1'b0;
-    end else begin
-      op_issue_valid <= (flush_valid && flush_ready) || (vchk_valid && vchk_ready) ||
-          (commit_valid && commit_ready) || (sweep_valid && sweep_ready) ||
-          (vq_valid && vq_ready);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush_valid && flush_ready) begin
-      op_issue.kind <= OP_FLUSH;
-      op_issue.word <= {flush_flow, flush_word};
-      op_issue.mask <= flush_mask;
-      op_issue.flow <= flush_flow;
-    end else if (vchk_valid && vchk_ready) begin
-      op_issue.kind      <= OP_VCHK;
-      op_issue.word      <= {vchk_flow, vchk_slot[7:6]};
-      op_issue.bit_index <= vchk_slot[5:0];
-      op_issue.flow      <= vchk_flow;
-    end else if (commit_valid && commit_ready) begin
-      op_issue.kind <= OP_COMMIT;
-      op_issue.word <= {commit.flow, commit.slot[7:6]};
-      op_issue.bit_index <= commit.slot[5:0];
-      op_issue.flow <= commit.flow;
-      op_issue.position <= linear_pos(commit.rfn, commit.z, commit.x);
-      op_issue.play <= linear_pos(
-          play_pos[commit.port].rfn, play_pos[commit.port].z, play_pos[commit.port].x
-      );
-    end else if (sweep_valid && sweep_ready) begin
-      op_issue.kind <= OP_SWEEP;
-      op_issue.word <= {sweep_flow, sweep_word};
-      op_issue.mask <= sweep_mask;
-      op_issue.flow <= sweep_flow;
-    end else if (vq_valid && vq_ready) begin
-      op_issue.kind      <= OP_QUERY;
-      op_issue.word      <= {vq_flow, vq_slot[7:6]};
-      op_issue.bit_index <= vq_slot[5:0];
-      op_issue.flow      <= vq_flow;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_decide_valid <= 1'b0;
-    end else begin
-      op_decide_valid <= op_issue_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_issue_valid) begin
-      op_decide.kind      <= op_issue.kind;
-      op_decide.word      <= op_issue.word;
-      op_decide.bit_index <= op_issue.bit_index;
-      op_decide.mask      <= op_issue.mask;
-      op_decide.flow      <= op_issue.flow;
-      op_decide.position  <= op_issue.position;
-      op_decide.play      <= op_issue.play;
-    end
-  end
-
-  // FORWARDING
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_write_valid <= 1'b0;
-    end else begin
-      last_write_valid <= ram_wr_req;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ram_wr_req) begin
-      last_write_word <= ram_wr_addr;
-      last_write_bits <= ram_wr_data;
-    end
-  end
-
-  assign current = (last_write_valid && (last_write_word == op_decide.word)) ?
-      last_write_bits : ram_rdata;
-
-  // DECISION
-  // Late when the first BF is behind the play position, as a signed distance
-  // modulo 256 radio frames.
-  assign distance = {1'b0, op_decide.position} - {1'b0, op_decide.play};
-  assign late = distance[POS_W] ? (distance >= (~POS_HALF + 1'b1)) : (distance >= POS_HALF);
-  assign flushed = init_active || flow_busy[op_decide.flow] ||
-      !regs_dl_flow_cfg[op_decide.flow].enable;
-  assign bit_set = current[op_decide.bit_index];
+  // Each bank takes one operation per cycle. Playout checks come ahead of
+  // commits. A commit compares against the play position of the cycle it is
+  // taken in, so a commit taken before the playout moves past its first BF is
+  // accepted and seen by the playout check, and one taken later is late.
+  assign flush_bank  = flush_flow[1:0];
+  assign vchk_bank   = vchk_flow[1:0];
+  assign commit_bank = commit.flow[1:0];
+  assign sweep_bank  = sweep_flow[1:0];
+  assign vq_bank     = vq_flow[1:0];
 
   always_comb begin
-    ram_wr_req  = 1'b0;
-    ram_wr_addr = op_decide.word;
-    ram_wr_data = current;
-    if (init_active) begin
-      ram_wr_req  = 1'b1;
-      ram_wr_addr = WORD_W'(init_count);
-      ram_wr_data = '0;
-    end else if (op_decide_valid) begin
-      case (op_decide.kind)
-        OP_FLUSH: begin
-          ram_wr_req  = 1'b1;
-          ram_wr_data = '0;
-        end
-        OP_SWEEP: begin
-          ram_wr_req  = 1'b1;
-          ram_wr_data = current & ~op_decide.mask;
-        end
-        OP_COMMIT: begin
-          if (!flushed && !late && !bit_set) begin
-            ram_wr_req = 1'b1;
-            ram_wr_data[op_decide.bit_index] = 1'b1;
-          end
-        end
-        OP_VCHK, OP_QUERY: begin
-        end
-        default: begin
-        end
-      endcase
+    flush_ready = open;
+    vchk_ready = !(flush_valid && (flush_bank == vchk_bank));
+    commit_ready = open && !(flush_valid && (flush_bank == commit_bank)) &&
+        !(vchk_valid && (vchk_bank == commit_bank));
+    sweep_ready  = open && !(flush_valid && (flush_bank == sweep_bank)) &&
+        !(vchk_valid && (vchk_bank == sweep_bank)) &&
+        !(commit_valid && (commit_bank == sweep_bank));
+    vq_ready     = open && !(flush_valid && (flush_bank == vq_bank)) &&
+        !(vchk_valid && (vchk_bank == vq_bank)) && !(commit_valid && (commit_bank == vq_bank)) &&
+        !(sweep_valid && (sweep_bank == vq_bank));
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < VALID_BANKS; bank++) begin
+      flush_grant[bank]  = flush_valid && flush_ready && (flush_bank == 2'(bank));
+      vchk_grant[bank]   = vchk_valid && vchk_ready && (vchk_bank == 2'(bank));
+      commit_grant[bank] = commit_valid && commit_ready && (commit_bank == 2'(bank));
+      sweep_grant[bank]  = sweep_valid && sweep_ready && (sweep_bank == 2'(bank));
+      vq_grant[bank]     = vq_valid && vq_ready && (vq_bank == 2'(bank));
     end
   end
 
-  hfh_ram_1r1w #(
-      .WIDTH(64),
-      .DEPTH(WORDS)
-  ) u_ram (
-      .clk    (clk),
-      .rd_req (op_issue_valid),
-      .rd_addr(op_issue.word),
-      .rd_data(ram_rdata),
-      .wr_req (ram_wr_req),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data)
+  assign commit_position = linear_pos(commit.rfn, commit.z, commit.x);
+  assign commit_play = linear_pos(
+      play_pos[commit.port].rfn, play_pos[commit.port].z, play_pos[commit.port].x
   );
 
-  // RESPONSES
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_rsp_valid  <= 1'b0;
-      vchk_rsp_valid   <= 1'b0;
-      vq_rsp_valid     <= 1'b0;
-      commit_rsp_valid <= 1'b0;
-    end else begin
-      flush_rsp_valid  <= op_decide_valid && (op_decide.kind == OP_FLUSH);
-      vchk_rsp_valid   <= op_decide_valid && (op_decide.kind == OP_VCHK);
-      vq_rsp_valid     <= op_decide_valid && (op_decide.kind == OP_QUERY);
-      commit_rsp_valid <= op_decide_valid && (op_decide.kind == OP_COMMIT);
+  // BANKS
+  for (genvar bank = 0; bank < VALID_BANKS; bank++) begin : g_bank
+    op_t                    op_issue;
+    op_t                    op_decide;
+    logic                   op_issue_valid;
+    logic                   op_decide_valid;
+    logic [           63:0] ram_rdata;
+    logic [           63:0] current;
+    logic                   last_write_valid;
+    logic [BANK_WORD_W-1:0] last_write_word;
+    logic [           63:0] last_write_bits;
+    logic                   ram_wr_req;
+    logic [BANK_WORD_W-1:0] ram_wr_addr;
+    logic [           63:0] ram_wr_data;
+    logic [        POS_W:0] distance;
+    logic                   late;
+    logic                   flushed;
+    logic                   bit_set;
+
+    // ISSUE
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_issue_valid <= 1'b0;
+      end else begin
+        op_issue_valid <= flush_grant[bank] || vchk_grant[bank] || commit_grant[bank] ||
+            sweep_grant[bank] || vq_grant[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (flush_grant[bank]) begin
+        op_issue.kind <= OP_FLUSH;
+        op_issue.word <= {flush_flow[FLOW_W-1:2], flush_word};
+        op_issue.mask <= flush_mask;
+        op_issue.flow <= flush_flow;
+      end else if (vchk_grant[bank]) begin
+        op_issue.kind      <= OP_VCHK;
+        op_issue.word      <= {vchk_flow[FLOW_W-1:2], vchk_slot[7:6]};
+        op_issue.bit_index <= vchk_slot[5:0];
+        op_issue.flow      <= vchk_flow;
+      end else if (commit_grant[bank]) begin
+        op_issue.kind      <= OP_COMMIT;
+        op_issue.word      <= {commit.flow[FLOW_W-1:2], commit.slot[7:6]};
+        op_issue.bit_index <= commit.slot[5:0];
+        op_issue.flow      <= commit.flow;
+        op_issue.position  <= commit_position;
+        op_issue.play      <= commit_play;
+      end else if (sweep_grant[bank]) begin
+        op_issue.kind <= OP_SWEEP;
+        op_issue.word <= {sweep_flow[FLOW_W-1:2], sweep_word};
+        op_issue.mask <= sweep_mask;
+        op_issue.flow <= sweep_flow;
+      end else if (vq_grant[bank]) begin
+        op_issue.kind      <= OP_QUERY;
+        op_issue.word      <= {vq_flow[FLOW_W-1:2], vq_slot[7:6]};
+        op_issue.bit_index <= vq_slot[5:0];
+        op_issue.flow      <= vq_flow;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_decide_valid <= 1'b0;
+      end else begin
+        op_decide_valid <= op_issue_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (op_issue_valid) begin
+        op_decide <= op_issue;
+      end
+    end
+
+    // FORWARDING
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_write_valid <= 1'b0;
+      end else begin
+        last_write_valid <= ram_wr_req;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ram_wr_req) begin
+        last_write_word <= ram_wr_addr;
+        last_write_bits <= ram_wr_data;
+      end
+    end
+
+    assign current = (last_write_valid && (last_write_word == op_decide.word)) ?
+        last_write_bits : ram_rdata;
+
+    // DECISION
+    // Late when the first BF is behind the play position, as a signed distance
+    // modulo 256 radio frames.
+    assign distance = {1'b0, op_decide.position} - {1'b0, op_decide.play};
+    assign late = distance[POS_W] ? (distance >= (~POS_HALF + 1'b1)) : (distance >= POS_HALF);
+    assign flushed = init_active || flow_busy[op_decide.flow] ||
+        !regs_dl_flow_cfg[op_decide.flow].enable;
+    assign bit_set = current[op_decide.bit_index];
+
+    always_comb begin
+      ram_wr_req  = 1'b0;
+      ram_wr_addr = op_decide.word;
+      ram_wr_data = current;
+      if (init_active) begin
+        ram_wr_req  = 1'b1;
+        ram_wr_addr = BANK_WORD_W'(init_count);
+        ram_wr_data = '0;
+      end else if (op_decide_valid) begin
+        case (op_decide.kind)
+          OP_FLUSH: begin
+            ram_wr_req  = 1'b1;
+            ram_wr_data = '0;
+          end
+          OP_SWEEP: begin
+            ram_wr_req  = 1'b1;
+            ram_wr_data = current & ~op_decide.mask;
+          end
+          OP_COMMIT: begin
+            if (!flushed && !late && !bit_set) begin
+              ram_wr_req = 1'b1;
+              ram_wr_data[op_decide.bit_index] = 1'b1;
+            end
+          end
+          OP_VCHK, OP_QUERY: begin
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+
+    hfh_ram_1r1w #(
+        .WIDTH(64),
+        .DEPTH(BANK_WORDS)
+    ) u_ram (
+        .clk    (clk),
+        .rd_req (op_issue_valid),
+        .rd_addr(op_issue.word),
+        .rd_data(ram_rdata),
+        .wr_req (ram_wr_req),
+        .wr_addr(ram_wr_addr),
+        .wr_data(ram_wr_data)
+    );
+
+    // RESPONSES
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        response_flush[bank]  <= 1'b0;
+        response_vchk[bank]   <= 1'b0;
+        response_commit[bank] <= 1'b0;
+        response_query[bank]  <= 1'b0;
+      end else begin
+        response_flush[bank]  <= op_decide_valid && (op_decide.kind == OP_FLUSH);
+        response_vchk[bank]   <= op_decide_valid && (op_decide.kind == OP_VCHK);
+        response_commit[bank] <= op_decide_valid && (op_decide.kind == OP_COMMIT);
+        response_query[bank]  <= op_decide_valid && (op_decide.kind == OP_QUERY);
+      end
+    end
+
+    // A flow being flushed plays nothing, even from bits not yet cleared.
+    always_ff @(posedge clk) begin
+      if (op_decide_valid) begin
+        response[bank].bits <= current & op_decide.mask;
+        response[bank].set  <= bit_set && ((op_decide.kind == OP_QUERY) || !flushed);
+        if (flushed) begin
+          response[bank].result <= COMMIT_FLUSHED;
+        end else if (late) begin
+          response[bank].result <= COMMIT_LATE;
+        end else if (bit_set) begin
+          response[bank].result <= COMMIT_DUPLICATE;
+        end else begin
+          response[bank].result <= COMMIT_ACCEPTED;
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (op_decide_valid) begin
-      flush_rsp_bits <= current & op_decide.mask;
-      // A flow being flushed plays nothing, even from bits not yet cleared.
-      vchk_rsp_set   <= bit_set && !flushed;
-      vq_rsp_set     <= bit_set;
-      if (flushed) begin
-        commit_rsp_result <= COMMIT_FLUSHED;
-      end else if (late) begin
-        commit_rsp_result <= COMMIT_LATE;
-      end else if (bit_set) begin
-        commit_rsp_result <= COMMIT_DUPLICATE;
-      end else begin
-        commit_rsp_result <= COMMIT_ACCEPTED;
+  // RESPONSE MERGE
+  // Every port issues at most one operation per cycle and every bank has the
+  // same latency, so at most one bank answers each port in a cycle.
+  always_comb begin
+    flush_rsp_valid   = 1'b0;
+    flush_rsp_bits    = '0;
+    vchk_rsp_valid    = 1'b0;
+    vchk_rsp_set      = 1'b0;
+    commit_rsp_valid  = 1'b0;
+    commit_rsp_result = COMMIT_ACCEPTED;
+    vq_rsp_valid      = 1'b0;
+    vq_rsp_set        = 1'b0;
+    for (int unsigned bank = 0; bank < VALID_BANKS; bank++) begin
+      if (response_flush[bank]) begin
+        flush_rsp_valid = 1'b1;
+        flush_rsp_bits  = response[bank].bits;
+      end
+      if (response_vchk[bank]) begin
+        vchk_rsp_valid = 1'b1;
+        vchk_rsp_set   = response[bank].set;
+      end
+      if (response_commit[bank]) begin
+        commit_rsp_valid  = 1'b1;
+        commit_rsp_result = response[bank].result;
+      end
+      if (response_query[bank]) begin
+        vq_rsp_valid = 1'b1;
+        vq_rsp_set   = response[bank].set;
       end
     end
   end

@@ -1162,6 +1162,33 @@ module tb;
     checks++;
   endtask
 
+  // Queries, commits and playout checks on different flows each take one
+  // operation per cycle together.
+  task automatic test_valid_throughput();
+    int unsigned start;
+    int unsigned took;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      configure_flow(flow, flow % 4, 0, 32, 32 * flow, 32);
+    end
+    start = cycle;
+    for (int index = 0; index < 256; index++) begin
+      commit_message(index % 64, (index % 64) % 4, 100 + index / 64, 0, 1, 100 + index / 64,
+                     COMMIT_ACCEPTED);
+      valid_query((index + 1) % 64, 200, 1'b0);
+      playout_check((index + 2) % 64, 210, 1'b0);
+    end
+    wait_idle();
+    took = cycle - start - 8;
+    $display("768 valid bit operations in %0d cycles", took);
+    if (took > 300) begin
+      fail($sformatf("valid bit operations took %0d cycles", took));
+    end
+    for (int index = 0; index < 256; index++) begin
+      valid_query(index % 64, 100 + index / 64, 1'b1);
+    end
+    wait_idle();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1205,6 +1232,7 @@ module tb;
       "reset_traffic":    test_reset_traffic();
       "read_after_write": test_read_after_write();
       "random_pool":      test_random_pool();
+      "valid_throughput": test_valid_throughput();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
