@@ -54,7 +54,15 @@ end
 // Build a frame, judge it in the model unless it will be cut by a reset, and queue it
 task automatic send(tb_frame fr, bit judge = 1'b1);
   build_frame(fr);
-  if (judge) model_frame(fr.bytes, fr.bad);
+  if (judge) begin
+    model_frame(fr.bytes, fr.bad);
+  end else begin
+    foreach (fr.msgs[i]) begin
+      tb_msg m = fr.msgs[i];
+      allow_bytes(m.flow, (m.x / flow_n(m.flow)) * flow_cfg[m.flow].slot_bytes, m.data,
+                  m.data.size());
+    end
+  end
   mac_frames.push_back(fr);
 endtask
 

@@ -187,6 +187,14 @@ function automatic void final_checks();
       break;
     end
   end
+  for (int id = 0; id < NUM_GLOBAL_CNT; id++) begin
+    if (exp_global_cnt[id] != 0) $display("  %s %0d", hfh_global_cnt_e'(id), exp_global_cnt[id]);
+  end
+  for (int id = 0; id < NUM_FLOW_CNT; id++) begin
+    int total = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) total += exp_flow_cnt[id][f];
+    if (total != 0) $display("  %s %0d", hfh_flow_cnt_e'(id), total);
+  end
   $display("%0d frames sent, %0d commits, %0d accepted bytes checked", frames_sent,
            got_commits.size(), exp_ring.size());
 endfunction

@@ -38,9 +38,10 @@ function automatic tb_msg fresh(int flow);
   int n = flow_n(flow);
   int x;
   tb_msg m;
-  do begin
-    x = $urandom_range(175 / n) * n;
-  end while (slot_used.exists(flow * 256 + x / n) && slot_used.size() < 2000);
+  x = $urandom_range(175 / n) * n;
+  for (int i = 0; i < 176 && slot_used.exists(flow * 256 + x / n); i += n) begin
+    x = (x + n) % (176 / n * n);
+  end
   slot_used[flow * 256 + x / n] = 1'b1;
   m = new(flow, next_seq[flow], 10, 5, x);
   next_seq[flow]++;
@@ -249,15 +250,15 @@ task automatic test_frames();
   fr.bad = 1'b1;
   send(fr);
   fr = new();
-  for (int i = 0; i < 3; i++) fr.msgs.push_back(at(FLOW_C, 90 + i, 10, 5, 8 * i + 100));
+  for (int i = 0; i < 3; i++) fr.msgs.push_back(at(FLOW_C, 90 + i, 10, 5, 8 * i + 96));
   send(fr);
   wait_idle();
   eth_cfg.max_data_field = 14'd300;
   fr = new();
-  for (int i = 0; i < 3; i++) fr.msgs.push_back(at(FLOW_C, 90 + i, 10, 5, 8 * i + 100));
+  for (int i = 0; i < 3; i++) fr.msgs.push_back(at(FLOW_C, 90 + i, 10, 5, 8 * i + 96));
   send(fr);
   fr = new();
-  for (int i = 0; i < 2; i++) fr.msgs.push_back(at(FLOW_C, 95 + i, 10, 5, 8 * i + 140));
+  for (int i = 0; i < 2; i++) fr.msgs.push_back(at(FLOW_C, 95 + i, 10, 5, 8 * i + 136));
   send(fr);
   wait_idle();
 
