@@ -125,6 +125,16 @@ module hfh_playout
     end
   end
 
+  logic [NUM_PORTS-1:0] done_now;
+  logic [NUM_PORTS-1:0] take_now;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      done_now[port] = mg_pl_done_valid && (mg_pl_done_port == PORT_W'(port));
+      take_now[port] = job_take && (job_port == PORT_W'(port));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q        <= '0;
@@ -140,12 +150,12 @@ module hfh_playout
       pl_tx_slot_ready <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (mg_pl_done_valid && (mg_pl_done_port == PORT_W'(port))) begin
+        if (done_now[port]) begin
           busy_q[port]                            <= 1'b0;
           stale_q[port]                           <= 1'b0;
           pl_tx_slot_ready[port][mg_pl_done_slot] <= !stale_q[port];
         end
-        if (job_take && (job_port == PORT_W'(port))) begin
+        if (take_now[port]) begin
           pending_q[port]  <= 1'b0;
           busy_q[port]     <= 1'b1;
           busy_pos_q[port] <= job_pos_q[port];
@@ -166,10 +176,11 @@ module hfh_playout
         // BFs prepared under the old numbering are never sent
         if (jump[port]) begin
           pl_tx_slot_ready[port] <= '0;
-          stale_q[port] <= busy_q[port] || (job_take && (job_port == PORT_W'(port)));
+          stale_q[port] <= (busy_q[port] && !done_now[port]) || take_now[port];
         end
 
         if (!port_on[port]) begin
+          stale_q[port]          <= (busy_q[port] && !done_now[port]) || take_now[port];
           pending_q[port]        <= 1'b0;
           pl_tx_slot_ready[port] <= '0;
           last_valid_q[port]     <= 1'b0;
