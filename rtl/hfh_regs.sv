@@ -260,23 +260,28 @@ module hfh_regs
   end
 
   // UPLINK TABLE
-  logic                                         ul_copy;
-  logic                                         ul_busy;
-  logic                                         ul_done;
-  logic                                         ul_refused;
-  logic [3:0]                                   ul_rule;
-  logic [TABLE_IDX_W-1:0]                       ul_index;
-  logic                                         ul_refused_event;
-  logic                                         ul_switched_event;
-  logic                                         ul_resolve_valid;
-  logic                                         ul_resolve_copy;
-  logic [FLOW_W-1:0]                            ul_resolve_flow;
-  logic [IQ_BIT_W-1:0]                          ul_resolve_offset;
-  logic                                         ul_resolve_begin;
-
+  logic                                           ul_copy;
+  logic                                           ul_busy;
+  logic                                           ul_done;
+  logic                                           ul_refused;
+  logic [3:0]                                     ul_rule;
+  logic [TABLE_IDX_W-1:0]                         ul_index;
+  logic                                           ul_refused_event;
+  logic                                           ul_switched_event;
+  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]      ul_table_flow;
+  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0]    ul_table_offset;
+  logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]     ul_range_first;
+  logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]     ul_range_count;
+  logic [1:0][NUM_PORTS-1:0]                      ul_range_flexible;
+  logic                                           ul_resolve_valid;
+  logic                                           ul_resolve_copy;
+  logic [FLOW_W-1:0]                              ul_resolve_flow;
+  logic [IQ_BIT_W-1:0]                            ul_resolve_offset;
+  logic                                           ul_resolve_begin;
 
   hfh_regs_table #(
-    .BASE(16'h4000)
+    .BASE        (16'h4000),
+    .KEY_BY_FLOW (1'b1)
   ) u_ul_table (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -285,7 +290,6 @@ module hfh_regs
     .bus_wdata         (apb_hfh_pwdata),
     .table_hit         (ul_table_hit),
     .table_error       (ul_table_error),
-    .table_rdata       (ul_table_rdata),
     .switch_request    (ul_switch_request),
     .switch_blocked    (ul_switch_blocked),
     .flow_enable       (ul_flow_enable),
@@ -306,16 +310,14 @@ module hfh_regs
     .status_index      (ul_index),
     .refused_event     (ul_refused_event),
     .switched_event    (ul_switched_event),
-    // The uplink finds its offsets by flow and needs neither entry order nor ranges.
-    /* verilator lint_off PINCONNECTEMPTY */
-    .table_flow        (),
-    .range_first       (),
-    .range_count       (),
+    .table_flow        (ul_table_flow),
+    .table_offset      (ul_table_offset),
+    .range_first       (ul_range_first),
+    .range_count       (ul_range_count),
+    .range_flexible    (ul_range_flexible),
     .resolve_valid     (ul_resolve_valid),
     .resolve_copy      (ul_resolve_copy),
-    .resolve_index     (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .resolve_flow      (ul_resolve_flow),
+    .resolve_key       (ul_resolve_flow),
     .resolve_offset    (ul_resolve_offset),
     .resolve_begin     (ul_resolve_begin)
   );
@@ -343,25 +345,28 @@ module hfh_regs
   end
 
   // DOWNLINK TABLE
-  logic                                         dl_copy;
-  logic                                         dl_busy;
-  logic                                         dl_done;
-  logic                                         dl_refused;
-  logic [3:0]                                   dl_rule;
-  logic [TABLE_IDX_W-1:0]                       dl_index;
-  logic                                         dl_refused_event;
-  logic                                         dl_switched_event;
-  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]    dl_table_flow;
-  logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]   dl_range_first;
-  logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]   dl_range_count;
-  logic                                         dl_resolve_valid;
-  logic                                         dl_resolve_copy;
-  logic [TABLE_IDX_W-1:0]                       dl_resolve_index;
-  logic [IQ_BIT_W-1:0]                          dl_resolve_offset;
-
+  logic                                           dl_copy;
+  logic                                           dl_busy;
+  logic                                           dl_done;
+  logic                                           dl_refused;
+  logic [3:0]                                     dl_rule;
+  logic [TABLE_IDX_W-1:0]                         dl_index;
+  logic                                           dl_refused_event;
+  logic                                           dl_switched_event;
+  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]      dl_table_flow;
+  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0]    dl_table_offset;
+  logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]     dl_range_first;
+  logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]     dl_range_count;
+  logic [1:0][NUM_PORTS-1:0]                      dl_range_flexible;
+  logic                                           dl_resolve_valid;
+  logic                                           dl_resolve_copy;
+  logic [TABLE_IDX_W-1:0]                         dl_resolve_index;
+  logic [IQ_BIT_W-1:0]                            dl_resolve_offset;
+  logic                                           dl_resolve_begin;
 
   hfh_regs_table #(
-    .BASE(16'h4800)
+    .BASE        (16'h4800),
+    .KEY_BY_FLOW (1'b0)
   ) u_dl_table (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -370,7 +375,6 @@ module hfh_regs
     .bus_wdata         (apb_hfh_pwdata),
     .table_hit         (dl_table_hit),
     .table_error       (dl_table_error),
-    .table_rdata       (dl_table_rdata),
     .switch_request    (dl_switch_request),
     .switch_blocked    (dl_switch_blocked),
     .flow_enable       (dl_flow_enable),
@@ -392,26 +396,26 @@ module hfh_regs
     .refused_event     (dl_refused_event),
     .switched_event    (dl_switched_event),
     .table_flow        (dl_table_flow),
+    .table_offset      (dl_table_offset),
     .range_first       (dl_range_first),
     .range_count       (dl_range_count),
+    .range_flexible    (dl_range_flexible),
     .resolve_valid     (dl_resolve_valid),
     .resolve_copy      (dl_resolve_copy),
-    .resolve_index     (dl_resolve_index),
-    // Downlink entries take their flow from the table copy and need no clear.
-    /* verilator lint_off PINCONNECTEMPTY */
-    .resolve_flow      (),
+    .resolve_key       (dl_resolve_index),
     .resolve_offset    (dl_resolve_offset),
-    .resolve_begin     ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .resolve_begin     (dl_resolve_begin)
   );
 
-  // Entries with resolved offsets for the playout
+  // Entries with resolved offsets for the playout, zero outside the port ranges
   logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0] dl_offset_q;
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_dl_copy
     for (genvar index = 0; index < TABLE_ENTRIES; index++) begin : g_dl_entry
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          dl_offset_q[copy][index] <= '0;
+        end else if (dl_resolve_begin && (dl_resolve_copy == 1'(unsigned'(copy)))) begin
           dl_offset_q[copy][index] <= '0;
         end else if (dl_resolve_valid && (dl_resolve_copy == 1'(unsigned'(copy)))
                      && (dl_resolve_index == TABLE_IDX_W'(unsigned'(index)))) begin
@@ -428,6 +432,42 @@ module hfh_regs
       assign regs_dl_range[copy][port].count = dl_range_count[copy][port];
     end
   end
+
+  // TABLE READ DATA
+  function automatic logic [APB_DATA_W-1:0] table_read(
+      input logic copy, input logic range, input logic [TABLE_IDX_W-1:0] index,
+      input logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0] flows,
+      input logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0] offsets,
+      input logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0] firsts,
+      input logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0] counts,
+      input logic [1:0][NUM_PORTS-1:0] flexible);
+    logic [PORT_W-1:0] port;
+    port       = index[PORT_W-1:0];
+    table_read = '0;
+    if (!range) begin
+      table_read[FLOW_W-1:0]   = flows[copy][index];
+      table_read[16+:IQ_BIT_W] = offsets[copy][index];
+    end else begin
+      table_read[TABLE_IDX_W-1:0] = firsts[copy][port];
+      table_read[8+:TABLE_CNT_W]  = counts[copy][port];
+      table_read[16]              = flexible[copy][port];
+    end
+  endfunction
+
+  logic                   table_copy;
+  logic                   table_range;
+  logic [TABLE_IDX_W-1:0] table_index;
+
+  assign table_copy  = apb_hfh_paddr[10];
+  assign table_range = apb_hfh_paddr[8];
+  assign table_index = apb_hfh_paddr[7:2];
+
+  assign ul_table_rdata = ul_table_hit ? table_read(table_copy, table_range, table_index,
+                                                    ul_table_flow, ul_table_offset, ul_range_first,
+                                                    ul_range_count, ul_range_flexible) : '0;
+  assign dl_table_rdata = dl_table_hit ? table_read(table_copy, table_range, table_index,
+                                                    dl_table_flow, dl_table_offset, dl_range_first,
+                                                    dl_range_count, dl_range_flexible) : '0;
 
   // COUNTERS
   logic [NUM_GLOBAL_CNT-1:0] global_seen;

@@ -2,7 +2,8 @@
 module hfh_regs_table
   import hfh_pkg::*;
 #(
-  parameter logic [APB_ADDR_W-1:0] BASE = 16'h4000
+  parameter logic [APB_ADDR_W-1:0] BASE        = 16'h4000,
+  parameter bit                    KEY_BY_FLOW = 1'b1  // resolved entries keyed by flow, else by index
 ) (
   input  logic                                          clk,
   input  logic                                          rst_n,
@@ -15,7 +16,6 @@ module hfh_regs_table
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                                          table_hit,
   output logic                                          table_error,
-  output logic [APB_DATA_W-1:0]                         table_rdata,
 
   // SWITCH REQUEST
   input  logic                                          switch_request,
@@ -47,19 +47,16 @@ module hfh_regs_table
 
   // TABLE CONTENTS
   output logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]     table_flow,
+  output logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0]   table_offset,
   output logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]    range_first,
   output logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]    range_count,
+  output logic [1:0][NUM_PORTS-1:0]                     range_flexible,
   output logic                                          resolve_valid,
   output logic                                          resolve_copy,
-  output logic [TABLE_IDX_W-1:0]                        resolve_index,
-  output logic [FLOW_W-1:0]                             resolve_flow,
+  output logic [FLOW_W-1:0]                             resolve_key,
   output logic [IQ_BIT_W-1:0]                           resolve_offset,
   output logic                                          resolve_begin
 );
-
-  // STORAGE
-  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0] table_offset;
-  logic [1:0][NUM_PORTS-1:0]                   range_flexible;
 
   // ADDRESS DECODE
   logic                   region_sel;
@@ -122,22 +119,11 @@ module hfh_regs_table
     end
   end
 
-  // READ DATA
-  always_comb begin
-    table_rdata = '0;
-    if (entry_sel) begin
-      table_rdata[FLOW_W-1:0]     = table_flow[copy_sel][entry_index];
-      table_rdata[16+:IQ_BIT_W]   = table_offset[copy_sel][entry_index];
-    end else if (range_sel) begin
-      table_rdata[TABLE_IDX_W-1:0] = range_first[copy_sel][range_port];
-      table_rdata[8+:TABLE_CNT_W]  = range_count[copy_sel][range_port];
-      table_rdata[16]              = range_flexible[copy_sel][range_port];
-    end
-  end
-
   // CHECK
-  logic check_done;
-  logic check_pass;
+  logic                   check_done;
+  logic                   check_pass;
+  logic [TABLE_IDX_W-1:0] resolve_index;
+  logic [FLOW_W-1:0]      resolve_flow;
 
   hfh_regs_table_check u_check (
     .clk            (clk),
@@ -165,6 +151,7 @@ module hfh_regs_table
     .resolve_offset (resolve_offset)
   );
 
+  assign resolve_key   = KEY_BY_FLOW ? resolve_flow : resolve_index;
   assign resolve_copy  = !status_copy;
   assign resolve_begin = switch_request;
 
