@@ -28,7 +28,7 @@ class ul_mixed_ports_test extends ul_base_test;
     bit [NUM_PORTS-1:0] flexible;
 
     pick_options(options);
-    setup_eth(env.rng.chance(50));
+    setup_eth(env.rng.chance(50), env.cfg.eth.max_data_field);
     for (int unsigned port = 0; port < ports_used; port++) setup_port(port, options[port]);
     next_flow = env.rng.range(0, 3);
     for (int unsigned port = 0; port < ports_used; port++)
@@ -247,5 +247,41 @@ class ul_discontinuity_test extends ul_base_test;
     expected_sequence[0] = 1;
     run_bfs(40);
     stop_and_drain();
+  endtask
+endclass
+
+// Random ports, flows, frame limit, backpressure and one line fault
+class ul_random_test extends ul_mixed_ports_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int unsigned max_data_field;
+    int unsigned port;
+    ports_used = env.rng.range(1, NUM_PORTS);
+    flows_per_port = env.rng.range(1, 16);
+    max_n_log2 = env.rng.range(0, 4);
+    max_data_field = env.rng.chance(30) ? env.rng.range(200, 9000) : 1500;
+    env.cfg.eth.max_data_field = FRAME_LEN_W'(max_data_field);
+    env.mac_tx.mode = hfh_ready_mode_e'(env.rng.range(0, 2));
+    env.mac_tx.stall_percent = env.rng.range(10, 60);
+    foreach (env.pcs_rx[p])
+      env.pcs_rx[p].spacing = env.rng.chance(50) ? BEATS_RANDOM : BEATS_BACK_TO_BACK;
+    fork
+      super.body();
+      begin
+        env.wait_cycles(env.rng.range(40, 80) * BF_CYCLES);
+        port = env.rng.range(0, ports_used - 1);
+        expected_sequence[port] = -1;
+        if (env.rng.chance(50)) begin
+          env.pcs_rx[port].jump(env.rng.range(1, 300));
+        end else begin
+          env.pcs_rx[port].lose_sync(env.cycle + env.rng.range(1, 200),
+                                     env.rng.range(1, 5 * BF_CYCLES));
+          expected_sync_loss[port] = 1;
+        end
+      end
+    join
   endtask
 endclass

@@ -28,6 +28,10 @@ package ul_tests_pkg;
         ul_mixed_ports_test test = new(env, name);
         return test;
       end
+      "ul_random": begin
+        ul_random_test test = new(env, name);
+        return test;
+      end
       "ul_flows64": begin
         ul_flows64_test test = new(env, name);
         return test;
