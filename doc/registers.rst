@@ -658,8 +658,8 @@ entries before it on that port, and the datapath uses those offsets.
 Locks
 ~~~~~
 
-Some writes are refused while the datapath depends on the register. Writes
-to a port, a flow or a table copy are refused:
+A write is refused when the datapath depends on the register at that moment
+or when its value is out of range. The cases are:
 
 .. list-table::
    :header-rows: 1
@@ -789,13 +789,14 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
 
 Events reach the counters through a queue of 8 events per source, and the
 counter RAM takes one event per cycle from all sources together. A counter
-can therefore lag its event by a few cycles. No event is lost while the
-sources together stay below one event per cycle on average. That holds with
-messages of 8 BFs on all 64 flows, but many flows with N = 1 in both
-directions can exceed it. An event that finds its queue full is dropped, and
-the checker reports it. A read includes every event
+can therefore lag its event by a few cycles. A read includes every event
 presented to the register block at least 100 cycles before the first cycle of
 its access phase and no event presented in that cycle or later.
+
+No event is lost while the sources together stay below one event per cycle
+on average. That holds with messages of 8 BFs on all 64 flows, but many flows
+with N = 1 in both directions can exceed it. An event that finds its queue
+full is dropped, and the checker reports it.
 
 Writing ``CTRL.CNT_CLEAR`` clears every counter in the cycle the write takes
 effect, so there is no clear in progress and a read that follows returns
