@@ -184,7 +184,7 @@ module tb;
       regs_port_cfg[port].ul_ring_base = PAGE_W'(port * PORT_PAGES);
       regs_port_cfg[port].ul_ring_bfs = UL_RING_W'(ring_for(port_mult(port)));
       regs_ul_table_sel[port].active = 1'(($urandom_range(1)));
-      regs_ul_table_sel[port].pending = 1'(($urandom_range(1)));
+      regs_ul_table_sel[port].pending = (port % 2 == 0) || 1'($urandom_range(1));
       regs_ul_table_sel[port].flip_rfn = 8'($urandom);
     end
   endtask

@@ -53,6 +53,7 @@ module tb;
     byte_q_t      data;
     longint       desc_cycle;   // descriptor handshake
     longint       first_cycle;  // first data beat handshake
+    longint       last_cycle;   // last data beat handshake
   } msg_t;
 
   string       test_name;
@@ -195,6 +196,7 @@ module tb;
       end
       data_pos += dm_pk_data.nbytes;
       if (dm_pk_data.last) begin
+        data_q[0].last_cycle = cycle;
         sent_q.push_back(data_q.pop_front());
         data_pos = 0;
       end
@@ -208,6 +210,8 @@ module tb;
 
   byte_q_t frame_bytes;
   bit      in_frame = 1'b0;
+  longint  frame_start = 0;
+  longint  latency_max = 0;  // last data beat in to the first beat of its frame out
   logic    prev_stall = 1'b0;
   logic [AXIS_W-1:0] prev_data;
   logic [AXIS_KEEP_W-1:0] prev_keep;
@@ -241,6 +245,9 @@ module tb;
         end
         if (!hfh_mac_tx_tlast && nbytes != 32) begin
           fail("partial beat before tlast");
+        end
+        if (!in_frame) begin
+          frame_start = cycle;
         end
         for (int unsigned b = 0; b < nbytes; b++) begin
           frame_bytes.push_back(hfh_mac_tx_tdata[8*b+:8]);
@@ -310,6 +317,9 @@ module tb;
         return;
       end
       want = sent_q.pop_front();
+      if (frame_start - want.last_cycle > latency_max) begin
+        latency_max = frame_start - want.last_cycle;
+      end
       msgs++;
       msgs_seen++;
       c_bit = frame_bytes[pos] & 1;
@@ -588,6 +598,12 @@ module tb;
         queue_msgs(60, 2, 300);
         wait_drained(100_000);
       end
+      "latency": begin
+        // 64 messages of 192 bytes as from one aligned burst, MAC always ready
+        desc_lead_max = 0;
+        queue_msgs(64, 192, 192);
+        wait_drained(20_000);
+      end
       "reset": begin
         data_valid_pct = 70;
         tready_pct = 60;
@@ -612,6 +628,8 @@ module tb;
     end
     $display("%0d frames, %0d messages, %0d chained, %0d padded, %0d full", frames_seen, msgs_seen,
              chained_seen, padded_seen, full_count_seen);
+    $display("latency from a message's last data beat to its frame's first beat: at most %0d cycles",
+             latency_max);
     if (msgs_seen == 0) begin
       fail("no message checked");
     end
