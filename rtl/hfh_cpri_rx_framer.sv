@@ -74,16 +74,16 @@ module hfh_cpri_rx_framer
   logic [UL_BFCNT_W-1:0] cfg_overrun_limit;
   logic                  port_active;
 
-  // The last row of a BF is flushed padded and rewritten when the next BF fills it. For
-  // m = 1 or 2 that padded row reaches two or three slots ahead, so the overrun margin
-  // grows from R-2 to R-3 or R-4 to keep the padding out of the protected slot.
+  // The last row of a BF is flushed padded and rewritten when the next BF fills it. At m = 1
+  // that padded row can reach three slots ahead (a BF in slot 14 mod 32 ends on a row's first
+  // byte), so the overrun limit drops from R-2 to R-4 to keep the padding off the protected slot.
   always_comb begin
     cfg_mult = option_mult(regs_port_cfg.option);
-    case (cfg_mult)
-      MULT_W'('d1): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d4);
-      MULT_W'('d2): cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d3);
-      default:    cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d2);
-    endcase
+    if (cfg_mult == MULT_W'('d1)) begin
+      cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d4);
+    end else begin
+      cfg_overrun_limit = UL_BFCNT_W'(regs_port_cfg.ul_ring_bfs) - UL_BFCNT_W'('d2);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -479,14 +479,30 @@ module tb;
     send_stream(z, x, rfn_tx, 2 * ring_bfs);
   endtask
 
-  task automatic test_protect();
+  // The protected BF's bytes must survive every BF written up to the limit, including the
+  // padded last row, which reaches further ahead at m = 1 and 2.
+  task automatic check_slot(input int unsigned count);
+    int unsigned slot;
+    slot = count % ring_bfs;
+    for (int unsigned i = 0; i < iq_bytes; i++) begin
+      int unsigned rb;
+      rb = slot * iq_bytes + i;
+      if (pool[(ring_base*8)+(rb/32)][8*(rb%32)+:8] !== iq_byte(count, i)) begin
+        fail($sformatf("protected BF %0d byte %0d overwritten", count, i));
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_protect(input int unsigned option);
     int unsigned z = 0;
     int unsigned x = 40;
     int unsigned rfn_tx = 9;
     int unsigned limit;
+    int unsigned protected_count;
     bf_send_t bf;
-    configure(5, 64);
-    limit = ring_bfs - 2;
+    configure(option, 64);
+    limit = ring_bfs - ((mult == 1) ? 4 : 2);
     repeat (4) @(posedge clk);
     protect_valid <= 1'b1;
     protect_count <= '0;
@@ -506,8 +522,32 @@ module tb;
       send_bf(bf);
       x++;
     end
-    protect_count <= UL_BFCNT_W'(limit + 4);
-    send_stream(z, x, rfn_tx, 10);
+    settle();
+    check_slot(0);
+
+    // At m = 1 a BF in slot 14 mod 32 pads into the third slot ahead, so protect slot 17
+    protect_valid <= 1'b0;
+    send_stream(z, x, rfn_tx, 1);
+    while ((model_count % ring_bfs) != (17 % ring_bfs)) send_stream(z, x, rfn_tx, 1);
+    protected_count = model_count;
+    protect_valid <= 1'b1;
+    protect_count <= UL_BFCNT_W'(protected_count);
+    send_stream(z, x, rfn_tx, limit + 1);
+    for (int n = 0; n < 2; n++) begin
+      bf = '{
+          z: z,
+          x: x,
+          rfn: rfn_tx,
+          beats: mult,
+          sync_drop: 0,
+          expect_good: 0,
+          expect_overrun: 1
+      };
+      send_bf(bf);
+      x++;
+    end
+    settle();
+    check_slot(protected_count);
     protect_valid <= 1'b0;
     send_stream(z, x, rfn_tx, ring_bfs);
   endtask
@@ -565,8 +605,15 @@ module tb;
     pb_busy <= 1'b1;
     busy_hold = 1;
     for (int n = 0; n < 3; n++) begin
-      bf = '{z: z, x: x, rfn: rfn_tx, beats: mult, sync_drop: 0, expect_good: 0,
-             expect_overrun: 0};
+      bf = '{
+          z: z,
+          x: x,
+          rfn: rfn_tx,
+          beats: mult,
+          sync_drop: 0,
+          expect_good: 0,
+          expect_overrun: 0
+      };
       send_bf(bf);
       x++;
     end
@@ -574,7 +621,15 @@ module tb;
     busy_hold = 0;
     send_stream(z, x, rfn_tx, 3);
 
-    bf = '{z: z, x: x, rfn: rfn_tx, beats: 2, sync_drop: 0, expect_good: 1, expect_overrun: 0};
+    bf = '{
+        z: z,
+        x: x,
+        rfn: rfn_tx,
+        beats: 2,
+        sync_drop: 0,
+        expect_good: 1,
+        expect_overrun: 0
+    };
     send_bf(bf);
     x += 2;
     repeat (BF_CYCLES) @(posedge clk);
@@ -642,7 +697,10 @@ module tb;
       "rfn_wrap": test_rfn_wrap();
       "faults_1": test_faults(1);
       "faults_9": test_faults(9);
-      "protect": test_protect();
+      "protect": test_protect(5);
+      "protect_1": test_protect(1);
+      "protect_2": test_protect(2);
+      "protect_10": test_protect(10);
       "stop_clear": test_stop_clear();
       "backpressure": test_backpressure();
       "busy_gap": test_busy_gap();
