@@ -299,7 +299,8 @@ module hfh_pool_valid
 
     hfh_ram_1r1w #(
         .WIDTH(64),
-        .DEPTH(BANK_WORDS)
+        .DEPTH(BANK_WORDS),
+        .MACRO(1'b1)
     ) u_ram (
         .clk    (clk),
         .rd_req (op_issue_valid),

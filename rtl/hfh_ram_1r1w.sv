@@ -1,7 +1,11 @@
 // Two-port RAM wrapper with one read and one write port, read data one cycle after the request.
 module hfh_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    // Read by the synthesis mapping only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit MACRO = 1'b0,  // macros even for 4,096 bits or less
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -15,10 +19,10 @@ module hfh_ram_1r1w #(
 
 `ifdef SYNTHESIS
   // ASAP7 MACROS
-  // Arrays of 4,096 bits or less stay in flops. Larger ones are tiled from the
-  // fakeregfile macro with the least total area for their shape. Read data is
-  // then only valid in the cycle after the read, and a read and a write to one
-  // address in the same cycle return undefined data.
+  // Arrays of 4,096 bits or less stay in flops unless MACRO is set. Others
+  // are tiled from the fakeregfile macro with the least total area for their
+  // shape. Read data is then only valid in the cycle after the read, and a read
+  // and a write to one address in the same cycle return undefined data.
   localparam int unsigned NUM_MACROS = 3;
   localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{128, 64, 32};
   localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{64, 64, 46};
@@ -42,7 +46,7 @@ module hfh_ram_1r1w #(
     return best;
   endfunction
 
-  if (WIDTH * DEPTH <= 4096) begin : g_flops
+  if (!MACRO && (WIDTH * DEPTH <= 4096)) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin

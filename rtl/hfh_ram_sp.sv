@@ -1,7 +1,11 @@
 // Single-port RAM wrapper, one access per cycle, read data one cycle after the request.
 module hfh_ram_sp #(
-    parameter  int unsigned WIDTH  = 256,
-    parameter  int unsigned DEPTH  = 256,
+    parameter int unsigned WIDTH = 256,
+    parameter int unsigned DEPTH = 256,
+    // Read by the synthesis mapping only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit MACRO = 1'b0,  // macros even for 4,096 bits or less
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -14,10 +18,10 @@ module hfh_ram_sp #(
 
 `ifdef SYNTHESIS
   // ASAP7 MACROS
-  // Arrays of 4,096 bits or less stay in flops. Larger ones are tiled from the
-  // one-port fakeram7 macro with the least total area for their shape. Read
-  // data is then only valid in the cycle after the read, because a macro also
-  // drives its output on writes.
+  // Arrays of 4,096 bits or less stay in flops unless MACRO is set. Others
+  // are tiled from the one-port fakeram7 macro with the least total area for
+  // their shape. Read data is then only valid in the cycle after the read,
+  // because a macro also drives its output on writes.
   localparam int unsigned NUM_MACROS = 9;
   localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{256, 64, 2048, 256, 128, 256, 64, 64, 64};
   localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{256, 256, 39, 32, 64, 34, 21, 25, 28};
@@ -41,7 +45,7 @@ module hfh_ram_sp #(
     return best;
   endfunction
 
-  if (WIDTH * DEPTH <= 4096) begin : g_flops
+  if (!MACRO && (WIDTH * DEPTH <= 4096)) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
