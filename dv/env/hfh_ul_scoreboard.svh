@@ -22,6 +22,11 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   hfh_ul_message   recent[$];  // last messages sent, oldest first
   int unsigned     order_errors;
 
+  // Messages sent later than their ring can hold them, only the few picked
+  // before their BFs would be overwritten may do so
+  int unsigned     held_past_ring;
+  string           held_example;
+
   // FRAME STATISTICS
   int unsigned     frames;
   int unsigned     messages;
@@ -44,6 +49,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
 
   function void reset();
     recent.delete();
+    held_past_ring = 0;
     foreach (next_seq[f]) begin
       next_seq[f] = 0;
       sent[f] = 0;
@@ -236,6 +242,11 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       latency_count++;
     end
     if (frame.byte_cycle(at) + order_tolerance >= message.deadline_cycle) late_possible[flow]++;
+    if (frame.byte_cycle(at) - message.first_cycle >
+        longint'(cfg.port[message.port].ul_ring_bfs + 2) * BF_CYCLES) begin
+      held_past_ring++;
+      held_example = message.describe();
+    end
     check_pick_order(message, where);
     sent[flow]++;
     total_sent[flow]++;
