@@ -6,7 +6,6 @@ package hfh_pkg;
   localparam int unsigned PORT_W = 2;
   localparam int unsigned NUM_FLOWS = 64;
   localparam int unsigned FLOW_W = 6;
-  localparam int unsigned NUM_CW_FLOWS = 4;
 
   // CPRI TIMING
   localparam int unsigned BF_CYCLES = 87;
@@ -27,10 +26,8 @@ package hfh_pkg;
   localparam int unsigned OPTION_W = 4;
   localparam int unsigned MULT_W = 6;  // m up to 48
   localparam int unsigned MAX_MULT = 48;
-  localparam int unsigned IQ_BITS_PER_UNIT = 120;
   localparam int unsigned IQ_BIT_W = 13;  // up to 5,760 IQ bits per BF
   localparam int unsigned IQ_BYTE_W = 10;  // up to 720 IQ bytes per BF
-  localparam int unsigned TCW_MAX_BYTES = 16;
 
   // CONTAINERS AND MESSAGES
   localparam int unsigned WIDTH_W = 5;  // w or mantissa width, 8 to 20

@@ -54,6 +54,13 @@ module hfh_top
   output logic                             hfh_irq
 );
 
+  // OPTIONS
+  // The compressor pair and the control-word tunnel are not built yet, so a
+  // build that asks for them stops at elaboration.
+  if (HFH_COMPRESSION || HFH_CW_TUNNEL) begin : g_options_missing
+    $error("HFH_COMPRESSION and HFH_CW_TUNNEL are not available in this release");
+  end
+
   localparam int unsigned NUM_UL_LANES = 2;
   localparam int unsigned NUM_DL_LANES = 2;
   localparam int unsigned NUM_FLOW_EVT = 8;
