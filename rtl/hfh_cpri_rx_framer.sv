@@ -200,7 +200,7 @@ module hfh_cpri_rx_framer
   assign sync_fall = in_sync_prev_q && !in_sync_q && cfg_enable_q;
   assign control_byte = in_data_q[7:0];
 
-  // Successor of the previous BF, X wraps into Z and Z wraps at 150
+  // Successor of this BF, X wraps into Z and Z wraps at 150
   always_comb begin
     succ_x = expect_x_q;
     succ_z = expect_z_q;
