@@ -45,10 +45,15 @@ class hfh_apb_driver;
     waits = 0;
     forever begin
       #1;
-      if (vif.hfh_apb_pready === 1'b1) break;
-      if (vif.hfh_apb_pready !== 1'b0)
+      if (vif.rst_n === 1'b0) begin
+        if (vif.hfh_apb_pready !== 1'b0)
+          hfh_log::error($sformatf("APB pready is %b during rst_n", vif.hfh_apb_pready));
+      end else if (vif.hfh_apb_pready === 1'b1) begin
+        break;
+      end else if (vif.hfh_apb_pready !== 1'b0) begin
         hfh_log::error($sformatf("APB pready is %b at address 0x%04x", vif.hfh_apb_pready,
                                  address));
+      end
       waits++;
       if (waits > wait_limit) begin
         hfh_log::error($sformatf("APB access to 0x%04x waits over %0d cycles", address,

@@ -96,7 +96,10 @@ class hfh_mac_tx_model extends hfh_component;
   virtual function void sample(longint unsigned cycle);
     bit valid;
     valid = vif.hfh_mac_tx_tvalid;
-    if (vif.rst_n !== 1'b1) return;
+    if (vif.rst_n !== 1'b1) begin
+      if (vif.hfh_mac_tx_tvalid !== 1'b0) hfh_log::error("mac_tx: tvalid not low during rst_n");
+      return;
+    end
     if ($isunknown(vif.hfh_mac_tx_tvalid)) begin
       hfh_log::error("mac_tx: tvalid is unknown");
       return;

@@ -82,7 +82,10 @@ class ul_reset_test extends ul_base_test;
     env.regs.ul_reset_wait_cleared();
     if (env.mac_tx.in_frame() || env.mac_tx.frames == frames)
       hfh_log::error("frame in progress at the uplink reset did not end");
+    frames = env.mac_tx.frames;
     run_bfs(10);
+    if (env.mac_tx.frames != frames || env.mac_tx.in_frame())
+      hfh_log::error("uplink stream active while UL_RESET holds it clear");
 
     // The releasing write takes effect at the end of its first access cycle,
     // two cycles after the call, so every port starts a BF in the next cycle.
