@@ -112,9 +112,6 @@ module hfh_rx_parser
   logic              ck_wr_valid;
   logic              wr_ck_ready;
   hfh_rp_msg_t       ck_wr_msg;
-  logic [FLOW_W-1:0] ck_cm_seq_flow;
-  logic              cm_ck_seq_known;
-  logic [SEQ_W-1:0]  cm_ck_seq_last;
   logic              cm_ck_frame_done;
 
   hfh_rx_parser_check u_check (
@@ -128,9 +125,6 @@ module hfh_rx_parser
     .wk_ck_valid        (wk_ck_valid),
     .ck_wk_ready        (ck_wk_ready),
     .wk_ck_desc         (wk_ck_desc),
-    .ck_cm_seq_flow     (ck_cm_seq_flow),
-    .cm_ck_seq_known    (cm_ck_seq_known),
-    .cm_ck_seq_last     (cm_ck_seq_last),
     .cm_ck_frame_done   (cm_ck_frame_done),
     .rp_pb_vq_valid     (rp_pb_vq_valid),
     .pb_rp_vq_ready     (pb_rp_vq_ready),
@@ -145,10 +139,10 @@ module hfh_rx_parser
 
   // RING WRITER
   logic                 wr_cm_list_valid;
-  logic [MSG_IDX_W-1:0] wr_cm_list_index;
+  hfh_rp_tag_t          wr_cm_list_index;
   hfh_rp_entry_t        wr_cm_list_entry;
   logic                 wr_cm_tag_valid;
-  logic [MSG_IDX_W-1:0] wr_cm_tag_index;
+  hfh_rp_tag_t          wr_cm_tag_index;
   logic                 cm_wr_tag_full;
   logic                 wr_cm_end_valid;
   logic                 cm_wr_end_ready;
@@ -160,7 +154,8 @@ module hfh_rx_parser
     .regs_dl_clear    (regs_dl_clear),
     .wk_wr_beat_valid (wk_wr_beat_valid),
     .wr_wk_beat_ready (wr_wk_beat_ready),
-    .wk_wr_beat       (wk_wr_beat),
+    .wk_wr_beat_data  (wk_wr_beat.data),
+    .wk_wr_beat_last  (wk_wr_beat.last),
     .ck_wr_valid      (ck_wr_valid),
     .wr_ck_ready      (wr_ck_ready),
     .ck_wr_msg        (ck_wr_msg),
@@ -195,9 +190,6 @@ module hfh_rx_parser
     .wr_cm_end               (wr_cm_end),
     .pb_rp_wr_done           (pb_rp_wr_done),
     .pb_rp_wr_nopage         (pb_rp_wr_nopage),
-    .ck_cm_seq_flow          (ck_cm_seq_flow),
-    .cm_ck_seq_known         (cm_ck_seq_known),
-    .cm_ck_seq_last          (cm_ck_seq_last),
     .cm_ck_frame_done        (cm_ck_frame_done),
     .rp_pb_commit_valid      (rp_pb_commit_valid),
     .pb_rp_commit_ready      (pb_rp_commit_ready),

@@ -15,9 +15,6 @@ module hfh_rx_parser_check
   output logic                             ck_wk_ready,
   input  hfh_rp_desc_t                     wk_ck_desc,
 
-  output logic [FLOW_W-1:0]                ck_cm_seq_flow,
-  input  logic                             cm_ck_seq_known,
-  input  logic [SEQ_W-1:0]                 cm_ck_seq_last,
   input  logic                             cm_ck_frame_done,
 
   output logic                             rp_pb_vq_valid,
@@ -32,8 +29,9 @@ module hfh_rx_parser_check
   output hfh_rp_msg_t                      ck_wr_msg
 );
 
-  localparam int unsigned PEND_DEPTH = 4;
-  localparam int unsigned PEND_W = 2;
+  localparam int unsigned PEND_DEPTH = 8;
+  localparam int unsigned PEND_W = 3;
+  localparam logic [1:0]  MAX_IN_FLIGHT = 2'd2;
   localparam int signed   RF_SPAN = BF_PER_RF * 256;  // BFs in 256 radio frames
   localparam int signed   HF_SPAN = Z_COUNT * 256;  // hyperframes in 256 radio frames
   localparam int unsigned DIST_W = 26;
@@ -48,28 +46,29 @@ module hfh_rx_parser_check
   logic         advance;
   logic         take;
   logic         frame_open;  // messages of a frame have entered the pipeline
-  logic         frame_in_flight;  // an end of frame is not yet fully committed
+  logic [1:0]   frames_in_flight;  // ends of frame not yet fully committed
 
   assign ck_wk_ready = (in_count != 2'd2);
   assign in_head = in_mem[in_rd];
 
-  // A frame enters only after the previous one has committed, so that its window,
-  // duplicate and valid-bit checks see every earlier commit.
-  assign take = advance && (in_count != 2'd0) && (frame_open || !frame_in_flight);
+  // A frame may be checked and written while the one before it commits. A third
+  // waits, because list entries and duplicate filters are banked by frame parity.
+  assign take = advance_front && (in_count != 2'd0)
+                && (frame_open || (frames_in_flight < MAX_IN_FLIGHT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_wr           <= 1'b0;
       in_rd           <= 1'b0;
       in_count        <= '0;
-      frame_open      <= 1'b0;
-      frame_in_flight <= 1'b0;
+      frame_open       <= 1'b0;
+      frames_in_flight <= '0;
     end else if (regs_dl_clear) begin
       in_wr           <= 1'b0;
       in_rd           <= 1'b0;
       in_count        <= '0;
-      frame_open      <= 1'b0;
-      frame_in_flight <= 1'b0;
+      frame_open       <= 1'b0;
+      frames_in_flight <= '0;
     end else begin
       if (wk_ck_valid && ck_wk_ready) begin
         in_wr <= !in_wr;
@@ -81,11 +80,8 @@ module hfh_rx_parser_check
       if (take) begin
         frame_open <= !in_head.end_marker;
       end
-      if (take && in_head.end_marker) begin
-        frame_in_flight <= 1'b1;
-      end else if (cm_ck_frame_done) begin
-        frame_in_flight <= 1'b0;
-      end
+      frames_in_flight <= frames_in_flight + 2'(take && in_head.end_marker)
+                          - 2'(cm_ck_frame_done);
     end
   end
 
@@ -106,7 +102,6 @@ module hfh_rx_parser_check
   logic                         s2_revision_bad;
   logic                         s2_unknown;
   logic                         s2_field_bad;
-  logic                         s2_window_bad;
   logic [MSG_SLOT_W-1:0]        s2_slot;
   logic [MSG_SLOT_W-1:0]        s2_swept_slot;
   logic [WIDTH_W+SAMPLES_W-1:0] s2_width_samples;
@@ -121,19 +116,12 @@ module hfh_rx_parser_check
   hfh_bf_pos_t      play1;
   hfh_bf_pos_t      swept1;
   logic [FLOW_W-1:0] flow1;
-  logic [SEQ_W-1:0]  seq_diff1;
-  logic signed [SEQ_W+1:0] seq_diff1_ext;
-  logic signed [SEQ_W+1:0] window1;
   logic [4:0]        n1;
 
   assign flow1 = s1.header.flow_byte[FLOW_W-1:0];
   assign cfg1 = regs_dl_flow_cfg[flow1];
   assign play1 = pl_rp_play_pos[cfg1.port];
   assign swept1 = pb_rp_swept_pos[cfg1.port];
-  assign ck_cm_seq_flow = flow1;
-  assign seq_diff1 = s1.header.seq - cm_ck_seq_last;
-  assign seq_diff1_ext = (SEQ_W + 2)'(signed'(seq_diff1));
-  assign window1 = (SEQ_W + 2)'(cfg1.seq_window);
   assign n1 = 5'd1 << cfg1.n_log2;
 
   // Samples over 12 by a reciprocal, exact below 8,192 samples
@@ -150,7 +138,6 @@ module hfh_rx_parser_check
   logic                         s3_revision_bad;
   logic                         s3_unknown;
   logic                         s3_field_bad;
-  logic                         s3_window_bad;
   logic [MSG_SLOT_W-1:0]        s3_slot;
   logic [19:0]                  s3_plain_bytes;
   logic [SAMPLES_W+3:0]         s3_blocks;
@@ -167,7 +154,6 @@ module hfh_rx_parser_check
   logic                         s4_revision_bad;
   logic                         s4_unknown;
   logic                         s4_field_bad;
-  logic                         s4_window_bad;
   logic [MSG_SLOT_W-1:0]        s4_slot;
   logic [19:0]                  s4_plain_bytes;
   logic [19:0]                  s4_packed_bytes;
@@ -183,11 +169,15 @@ module hfh_rx_parser_check
   logic                         s5_query;
   logic                         s5_go;
 
-  // Duplicate filter of the frame, indexed by message number
-  logic [MAX_MSGS_PER_FRAME-1:0]                   cam_valid;
-  logic [MAX_MSGS_PER_FRAME-1:0][FLOW_W-1:0]       cam_flow;
-  logic [MAX_MSGS_PER_FRAME-1:0][MSG_SLOT_W-1:0]   cam_slot;
-  logic                                            cam_hit;
+  // Duplicate filters of the two frames in flight, indexed by message number
+  logic [1:0][MAX_MSGS_PER_FRAME-1:0]                 cam_valid;
+  logic [1:0][MAX_MSGS_PER_FRAME-1:0][FLOW_W-1:0]     cam_flow;
+  logic [1:0][MAX_MSGS_PER_FRAME-1:0][MSG_SLOT_W-1:0] cam_slot;
+  logic [1:0]                                         cam_hit;
+  logic                                               bank;  // frame now being checked
+  logic                                               done_bank;  // oldest frame in flight
+  logic                                               advance_front;
+  logic                                               s4_wait;
 
   logic [PEND_W:0] pend_count;
   logic            pend_space;
@@ -196,16 +186,24 @@ module hfh_rx_parser_check
   assign s5_go = s5_valid && pend_space && (!s5_query || pb_rp_vq_ready);
   assign advance = !s5_valid || s5_go;
 
+  // A message for a slot that the previous frame may still commit waits for that
+  // commit, so that its valid-bit query sees the outcome.
+  assign s4_wait = s4_valid && !s4.end_marker && cam_hit[!bank] && !cam_hit[bank]
+                   && (status4 == RP_OK);
+  assign advance_front = advance && !s4_wait;
+
   assign rp_pb_vq_valid = s5_valid && s5_query && pend_space;
   assign rp_pb_vq_flow  = s5.entry.flow;
   assign rp_pb_vq_slot  = s5.entry.slot;
 
   always_comb begin
-    cam_hit = 1'b0;
-    for (int i = 0; i < MAX_MSGS_PER_FRAME; i++) begin
-      if (cam_valid[i] && (cam_flow[i] == s4.header.flow_byte[FLOW_W-1:0])
-          && (cam_slot[i] == s4_slot)) begin
-        cam_hit = 1'b1;
+    cam_hit = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < MAX_MSGS_PER_FRAME; i++) begin
+        if (cam_valid[b][i] && (cam_flow[b][i] == s4.header.flow_byte[FLOW_W-1:0])
+            && (cam_slot[b][i] == s4_slot)) begin
+          cam_hit[b] = 1'b1;
+        end
       end
     end
   end
@@ -215,7 +213,6 @@ module hfh_rx_parser_check
   logic                  size_bad4;
   logic                  early4;
   hfh_rp_status_e        status4;
-  logic                  window_only4;
   logic [15:0]           data_bytes4;
 
   always_comb begin
@@ -225,21 +222,17 @@ module hfh_rx_parser_check
     early4 = (s4_hf_ahead >= HF_DIST_W'(2))
              || ((s4_hf_ahead == HF_DIST_W'(1))
                  && (s4_ring_end > (RING_BYTE_W + 1)'(s4_swept_page_start)));
-    window_only4 = 1'b0;
     if (s4_revision_bad) begin
       status4 = RP_REVISION;
     end else if (s4_unknown) begin
       status4 = RP_UNKNOWN;
     end else if (s4_field_bad || size_bad4) begin
       status4 = RP_FORMAT;
-    end else if (s4_window_bad) begin
-      status4 = RP_SEQUENCE;
-      window_only4 = !s4_late && !early4 && !cam_hit;
     end else if (s4_late) begin
       status4 = RP_LATE;
     end else if (early4) begin
       status4 = RP_EARLY;
-    end else if (cam_hit) begin
+    end else if (cam_hit[bank]) begin
       status4 = RP_DUPLICATE;
     end else begin
       status4 = RP_OK;
@@ -255,6 +248,8 @@ module hfh_rx_parser_check
       s5_valid  <= 1'b0;
       s5_query  <= 1'b0;
       cam_valid <= '0;
+      bank      <= 1'b0;
+      done_bank <= 1'b0;
     end else if (regs_dl_clear) begin
       s1_valid  <= 1'b0;
       s2_valid  <= 1'b0;
@@ -263,24 +258,34 @@ module hfh_rx_parser_check
       s5_valid  <= 1'b0;
       s5_query  <= 1'b0;
       cam_valid <= '0;
-    end else if (advance) begin
-      s1_valid <= take;
-      s2_valid <= s1_valid;
-      s3_valid <= s2_valid;
-      s4_valid <= s3_valid;
-      s5_valid <= s4_valid;
-      s5_query <= s4_valid && !s4.end_marker && ((status4 == RP_OK) || window_only4);
-      if (s4_valid && s4.end_marker) begin
-        cam_valid <= '0;
-      end else if (s4_valid && ((status4 == RP_OK) || window_only4)) begin
-        cam_valid[s4.index] <= 1'b1;
+      bank      <= 1'b0;
+      done_bank <= 1'b0;
+    end else begin
+      if (advance_front) begin
+        s1_valid <= take;
+        s2_valid <= s1_valid;
+        s3_valid <= s2_valid;
+        s4_valid <= s3_valid;
+      end
+      if (advance) begin
+        s5_valid <= s4_valid && !s4_wait;
+        s5_query <= s4_valid && !s4_wait && !s4.end_marker && (status4 == RP_OK);
+      end
+      if (advance_front && s4_valid && s4.end_marker) begin
+        bank <= !bank;
+      end else if (advance_front && s4_valid && (status4 == RP_OK)) begin
+        cam_valid[bank][s4.index] <= 1'b1;
+      end
+      if (cm_ck_frame_done) begin
+        cam_valid[done_bank] <= '0;
+        done_bank <= !done_bank;
       end
     end
   end
 
   // Pipeline data, no control state
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance_front) begin
       // STAGE 1
       s1 <= in_head;
 
@@ -294,8 +299,6 @@ module hfh_rx_parser_check
                            || (s1.header.n_byte != {5'd0, cfg1.n_log2})
                            || ((s1.header.x & X_W'(n1 - 5'd1)) != '0)
                            || (s1.header.z > Z_W'(Z_MAX));
-      s2_window_bad     <= cm_ck_seq_known && (cfg1.seq_window != '0)
-                           && !((seq_diff1_ext + window1 > 0) && (seq_diff1_ext <= window1));
       s2_slot           <= s1.header.x >> cfg1.n_log2;
       s2_swept_slot     <= swept1.x >> cfg1.n_log2;
       s2_width_samples  <= cfg1.width * cfg1.samples;
@@ -312,7 +315,6 @@ module hfh_rx_parser_check
       s3_revision_bad    <= s2_revision_bad;
       s3_unknown         <= s2_unknown;
       s3_field_bad       <= s2_field_bad;
-      s3_window_bad      <= s2_window_bad;
       s3_slot            <= s2_slot;
       s3_plain_bytes     <= ((20'(s2_width_samples) << (s2_cfg.n_log2 + 3'd1)) + 20'd7) >> 3;
       s3_blocks          <= blocks2;
@@ -331,7 +333,6 @@ module hfh_rx_parser_check
       s4_revision_bad     <= s3_revision_bad;
       s4_unknown          <= s3_unknown;
       s4_field_bad        <= s3_field_bad;
-      s4_window_bad       <= s3_window_bad;
       s4_slot             <= s3_slot;
       s4_plain_bytes      <= s3_plain_bytes;
       s4_packed_bytes     <= 20'(s3_blocks) * (20'(s3_cfg.width) * 20'd3 + 20'd1)
@@ -360,9 +361,8 @@ module hfh_rx_parser_check
       s5.data_offset       <= s4.data_offset;
       s5.data_bytes        <= MSG_BYTE_W'(data_bytes4);
       s5.ring_byte         <= s4_ring_byte;
-      s5.write             <= (status4 == RP_OK) || window_only4;
+      s5.write             <= (status4 == RP_OK);
       s5.entry.status      <= status4;
-      s5.entry.window_only <= window_only4;
       s5.entry.flow        <= s4.header.flow_byte[FLOW_W-1:0];
       s5.entry.port        <= s4_cfg.port;
       s5.entry.slot        <= s4_slot;
@@ -371,9 +371,9 @@ module hfh_rx_parser_check
       s5.entry.x           <= s4.header.x;
       s5.entry.seq         <= s4.header.seq;
     end
-    if (advance && s4_valid && !s4.end_marker) begin
-      cam_flow[s4.index] <= s4.header.flow_byte[FLOW_W-1:0];
-      cam_slot[s4.index] <= s4_slot;
+    if (advance_front && s4_valid && !s4.end_marker) begin
+      cam_flow[bank][s4.index] <= s4.header.flow_byte[FLOW_W-1:0];
+      cam_slot[bank][s4.index] <= s4_slot;
     end
   end
 
@@ -399,10 +399,7 @@ module hfh_rx_parser_check
     ck_wr_msg = pend_mem[pend_rd];
     if (head_set) begin
       ck_wr_msg.write = 1'b0;
-      ck_wr_msg.entry.window_only = 1'b0;
-      if (ck_wr_msg.entry.status == RP_OK) begin
-        ck_wr_msg.entry.status = RP_DUPLICATE;
-      end
+      ck_wr_msg.entry.status = RP_DUPLICATE;
     end
   end
 

@@ -9,10 +9,10 @@ module hfh_rx_parser_commit
   input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
 
   input  logic                             wr_cm_list_valid,
-  input  logic [MSG_IDX_W-1:0]             wr_cm_list_index,
+  input  hfh_rp_tag_t                      wr_cm_list_index,
   input  hfh_rp_entry_t                    wr_cm_list_entry,
   input  logic                             wr_cm_tag_valid,
-  input  logic [MSG_IDX_W-1:0]             wr_cm_tag_index,
+  input  hfh_rp_tag_t                      wr_cm_tag_index,
   output logic                             cm_wr_tag_full,
   input  logic                             wr_cm_end_valid,
   output logic                             cm_wr_end_ready,
@@ -21,9 +21,6 @@ module hfh_rx_parser_commit
   input  logic                             pb_rp_wr_done,
   input  logic                             pb_rp_wr_nopage,
 
-  input  logic [FLOW_W-1:0]                ck_cm_seq_flow,
-  output logic                             cm_ck_seq_known,
-  output logic [SEQ_W-1:0]                 cm_ck_seq_last,
   output logic                             cm_ck_frame_done,
 
   output logic                             rp_pb_commit_valid,
@@ -38,8 +35,9 @@ module hfh_rx_parser_commit
 
   localparam int unsigned TAG_DEPTH = 16;
   localparam int unsigned TAG_PTR_W = 4;
-  localparam int unsigned FLIGHT_DEPTH = 4;
-  localparam int unsigned FLIGHT_PTR_W = 2;
+  localparam int unsigned FLIGHT_DEPTH = 8;
+  localparam int unsigned FLIGHT_PTR_W = 3;
+  localparam int unsigned LIST_DEPTH = 2 * MAX_MSGS_PER_FRAME;
   localparam int unsigned ENTRY_W = $bits(hfh_rp_entry_t);
   localparam logic [1:0]  RESTART_RUN = 2'd3;  // the fourth window failure restarts
 
@@ -52,15 +50,18 @@ module hfh_rx_parser_commit
   // WRITE COMPLETION
   // Row writes complete in the order they were issued, so each done pulse belongs
   // to the oldest outstanding tag.
-  logic [MSG_IDX_W-1:0]          tag_mem [TAG_DEPTH];
-  logic [TAG_PTR_W-1:0]          tag_wr;
-  logic [TAG_PTR_W-1:0]          tag_rd;
-  logic [TAG_PTR_W:0]            tag_count;
-  logic                          tag_pop;
-  logic [MAX_MSGS_PER_FRAME-1:0] no_page;
+  hfh_rp_tag_t                        tag_mem [TAG_DEPTH];
+  logic [TAG_PTR_W-1:0]               tag_wr;
+  logic [TAG_PTR_W-1:0]               tag_rd;
+  logic [TAG_PTR_W:0]                 tag_count;
+  logic                               tag_pop;
+  logic [1:0][MAX_MSGS_PER_FRAME-1:0] no_page;
+  logic                               frame;  // parity of the frame to commit next
+  logic                               frame_written;  // none of its writes outstanding
 
   assign cm_wr_tag_full = (tag_count == (TAG_PTR_W + 1)'(TAG_DEPTH));
   assign tag_pop = pb_rp_wr_done && (tag_count != '0);
+  assign frame_written = (tag_count == '0) || (tag_mem[tag_rd].frame != frame);
 
   // LIST
   cm_state_e            state;
@@ -83,20 +84,32 @@ module hfh_rx_parser_commit
 
   hfh_ram_1r1w #(
     .WIDTH (ENTRY_W),
-    .DEPTH (MAX_MSGS_PER_FRAME)
+    .DEPTH (LIST_DEPTH)
   ) u_list (
     .clk     (clk),
     .rd_req  (read_req),
-    .rd_addr (read_index[MSG_IDX_W-1:0]),
+    .rd_addr ({frame, read_index[MSG_IDX_W-1:0]}),
     .rd_data (read_data),
     .wr_req  (wr_cm_list_valid),
     .wr_addr (wr_cm_list_index),
     .wr_data (wr_cm_list_entry)
   );
 
+  // ENDS OF FRAME
+  // Queued so that the writer can go on with the next frame while the rows of this
+  // one complete. At most two frames are in flight.
+  hfh_rp_frame_end_t end_mem [2];
+  logic              end_wr;
+  logic              end_rd;
+  logic [1:0]        end_count;
+  hfh_rp_frame_end_t end_head;
+  logic              frame_start;
+
+  assign cm_wr_end_ready = (end_count != 2'd2);
+  assign end_head = end_mem[end_rd];
+  assign frame_start = (state == CM_IDLE) && (end_count != '0) && frame_written;
   assign entry = read_data;
-  assign frame_drop = |wr_cm_end.flags;
-  assign cm_wr_end_ready = (state == CM_IDLE) && (tag_count == '0);
+  assign frame_drop = |end_head.flags;
 
   // IN-FLIGHT COMMITS
   logic [FLOW_W-1:0]       flight_flow [FLIGHT_DEPTH];
@@ -112,7 +125,29 @@ module hfh_rx_parser_commit
   assign rsp = pb_rp_commit_rsp_valid && (flight_count != '0);
 
   // ENTRY OUTCOME
-  // The run of window failures moves only on a window-only failure or a commit.
+  // SEQUENCE WINDOW AT FRAME START
+  // Every message of a frame is judged against the window as it was when the frame
+  // began to commit, and the run of window failures moves only on a window-only
+  // failure or a commit.
+  logic [SEQ_W-1:0]        start_last [NUM_FLOWS];
+  logic [NUM_FLOWS-1:0]    start_known;
+  logic [SEQ_W-1:0]        window;
+  logic signed [SEQ_W+1:0] window_ext;
+  logic signed [SEQ_W+1:0] seq_diff_ext;
+  logic [SEQ_W-1:0]        seq_diff;
+  logic                    window_fail;
+  logic                    window_only;
+  logic                    entry_no_page;
+
+  assign window       = regs_dl_flow_cfg[entry.flow].seq_window;
+  assign window_ext   = (SEQ_W + 2)'(window);
+  assign seq_diff     = entry.seq - start_last[entry.flow];
+  assign seq_diff_ext = (SEQ_W + 2)'(signed'(seq_diff));
+  assign window_fail  = start_known[entry.flow] && (window != '0)
+                        && !((seq_diff_ext + window_ext > 0) && (seq_diff_ext <= window_ext));
+  assign window_only  = (entry.status == RP_OK);
+  assign entry_no_page = no_page[frame][p1_index];
+
   always_comb begin
     p1_commit     = 1'b0;
     p1_restart    = 1'b0;
@@ -121,30 +156,26 @@ module hfh_rx_parser_commit
     p1_flow_evt   = '0;
     p1_global_evt = '0;
     p1_flow_evt.flow = entry.flow;
-    case (entry.status)
-      RP_REVISION: begin
-        p1_global_evt = '{valid: 1'b1, id: GCNT_RX_REVISION};
-      end
-      RP_UNKNOWN: begin
-        p1_global_evt = '{valid: 1'b1, id: GCNT_RX_UNKNOWN};
-      end
-      RP_FORMAT: begin
+    if (entry.status == RP_REVISION) begin
+      p1_global_evt = '{valid: 1'b1, id: GCNT_RX_REVISION};
+    end else if (entry.status == RP_UNKNOWN) begin
+      p1_global_evt = '{valid: 1'b1, id: GCNT_RX_UNKNOWN};
+    end else if (entry.status == RP_FORMAT) begin
+      p1_flow_evt.valid = 1'b1;
+      p1_flow_evt.id    = CNT_DL_FORMAT;
+    end else if (window_fail) begin
+      if (window_only && !entry_no_page && (run_count[entry.flow] == RESTART_RUN)) begin
+        p1_commit    = 1'b1;
+        p1_restart   = 1'b1;
+        p1_run_write = 1'b1;
+      end else begin
         p1_flow_evt.valid = 1'b1;
-        p1_flow_evt.id    = CNT_DL_FORMAT;
+        p1_flow_evt.id    = CNT_DL_SEQUENCE;
+        p1_run_write      = window_only && !entry_no_page;
+        p1_run            = run_count[entry.flow] + 2'd1;
       end
-      RP_SEQUENCE: begin
-        if (entry.window_only && !no_page[p1_index]
-            && (run_count[entry.flow] == RESTART_RUN)) begin
-          p1_commit    = 1'b1;
-          p1_restart   = 1'b1;
-          p1_run_write = 1'b1;
-        end else begin
-          p1_flow_evt.valid = 1'b1;
-          p1_flow_evt.id    = CNT_DL_SEQUENCE;
-          p1_run_write      = entry.window_only && !no_page[p1_index];
-          p1_run            = run_count[entry.flow] + 2'd1;
-        end
-      end
+    end else begin
+      case (entry.status)
       RP_LATE: begin
         p1_flow_evt.valid = 1'b1;
         p1_flow_evt.id    = CNT_DL_LATE;
@@ -158,14 +189,15 @@ module hfh_rx_parser_commit
         p1_flow_evt.id    = CNT_DL_DUPLICATE;
       end
       default: begin
-        if (no_page[p1_index]) begin
+        if (entry_no_page) begin
           p1_global_evt = '{valid: 1'b1, id: GCNT_POOL_EXHAUSTED};
         end else begin
           p1_commit    = 1'b1;
           p1_run_write = 1'b1;
         end
       end
-    endcase
+      endcase
+    end
   end
 
   assign p1_fire  = p1_valid && (!p1_commit || (pb_rp_commit_ready && flight_space));
@@ -187,23 +219,24 @@ module hfh_rx_parser_commit
   always_comb begin
     frame_evt  = '0;
     excess_evt = '0;
-    if (wr_cm_end.flags.runt) begin
+    if (end_head.flags.runt) begin
       frame_evt = '{valid: 1'b1, id: GCNT_RX_RUNT};
-    end else if (wr_cm_end.flags.filtered) begin
+    end else if (end_head.flags.filtered) begin
       frame_evt = '{valid: 1'b1, id: GCNT_RX_FILTERED};
-    end else if (wr_cm_end.flags.oversize) begin
+    end else if (end_head.flags.oversize) begin
       frame_evt = '{valid: 1'b1, id: GCNT_RX_OVERSIZE};
-    end else if (wr_cm_end.flags.bad) begin
+    end else if (end_head.flags.bad) begin
       frame_evt = '{valid: 1'b1, id: GCNT_RX_BAD_FRAME};
     end else begin
-      frame_evt  = '{valid: wr_cm_end.overrun, id: GCNT_RX_CHAIN_OVERRUN};
-      excess_evt = '{valid: wr_cm_end.excess, id: GCNT_RX_EXCESS_MSG};
+      frame_evt  = '{valid: end_head.overrun, id: GCNT_RX_CHAIN_OVERRUN};
+      excess_evt = '{valid: end_head.excess, id: GCNT_RX_EXCESS_MSG};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state              <= CM_IDLE;
+      frame              <= 1'b0;
       frame_end          <= '0;
       read_index         <= '0;
       p1_valid           <= 1'b0;
@@ -213,6 +246,7 @@ module hfh_rx_parser_commit
       rp_regs_global_evt <= '0;
     end else if (regs_dl_clear) begin
       state              <= CM_IDLE;
+      frame              <= 1'b0;
       frame_end          <= '0;
       read_index         <= '0;
       p1_valid           <= 1'b0;
@@ -228,11 +262,11 @@ module hfh_rx_parser_commit
       case (state)
         CM_IDLE: begin
           read_index <= '0;
-          if (wr_cm_end_valid && cm_wr_end_ready) begin
-            frame_end                <= wr_cm_end;
-            rp_regs_global_evt[1]    <= frame_evt;
-            rp_regs_global_evt[0]    <= excess_evt;
-            state <= (frame_drop || (wr_cm_end.keep == '0)) ? CM_DRAIN : CM_LIST;
+          if (frame_start) begin
+            frame_end             <= end_head;
+            rp_regs_global_evt[1] <= frame_evt;
+            rp_regs_global_evt[0] <= excess_evt;
+            state <= (frame_drop || (end_head.keep == '0)) ? CM_DRAIN : CM_LIST;
           end
         end
         CM_LIST: begin
@@ -254,6 +288,7 @@ module hfh_rx_parser_commit
         default: begin
           if ((flight_count == '0) && !rsp) begin
             state            <= CM_IDLE;
+            frame            <= !frame;
             cm_ck_frame_done <= 1'b1;
           end
         end
@@ -287,6 +322,9 @@ module hfh_rx_parser_commit
       tag_wr         <= '0;
       tag_rd         <= '0;
       tag_count      <= '0;
+      end_wr         <= 1'b0;
+      end_rd         <= 1'b0;
+      end_count      <= '0;
       no_page        <= '0;
       flight_wr      <= '0;
       flight_rd      <= '0;
@@ -296,6 +334,9 @@ module hfh_rx_parser_commit
       tag_wr         <= '0;
       tag_rd         <= '0;
       tag_count      <= '0;
+      end_wr         <= 1'b0;
+      end_rd         <= 1'b0;
+      end_count      <= '0;
       no_page        <= '0;
       flight_wr      <= '0;
       flight_rd      <= '0;
@@ -309,10 +350,18 @@ module hfh_rx_parser_commit
         tag_rd <= tag_rd + 1'b1;
       end
       tag_count <= tag_count + (TAG_PTR_W + 1)'(wr_cm_tag_valid) - (TAG_PTR_W + 1)'(tag_pop);
+      if (wr_cm_end_valid && cm_wr_end_ready) begin
+        end_wr <= !end_wr;
+      end
+      if (frame_start) begin
+        end_rd <= !end_rd;
+      end
+      end_count <= end_count + 2'(wr_cm_end_valid && cm_wr_end_ready) - 2'(frame_start);
       if (cm_ck_frame_done) begin
-        no_page <= '0;
-      end else if (tag_pop && pb_rp_wr_nopage) begin
-        no_page[tag_mem[tag_rd]] <= 1'b1;
+        no_page[!frame] <= '0;
+      end
+      if (tag_pop && pb_rp_wr_nopage) begin
+        no_page[tag_mem[tag_rd].frame][tag_mem[tag_rd].index] <= 1'b1;
       end
 
       if (rp_pb_commit_valid && pb_rp_commit_ready) begin
@@ -332,6 +381,9 @@ module hfh_rx_parser_commit
     if (wr_cm_tag_valid) begin
       tag_mem[tag_wr] <= wr_cm_tag_index;
     end
+    if (wr_cm_end_valid && cm_wr_end_ready) begin
+      end_mem[end_wr] <= wr_cm_end;
+    end
     if (rp_pb_commit_valid && pb_rp_commit_ready) begin
       flight_flow[flight_wr] <= entry.flow;
       flight_seq[flight_wr]  <= entry.seq;
@@ -346,8 +398,6 @@ module hfh_rx_parser_commit
   logic [SEQ_W-1:0]     rsp_diff;
   logic                 rsp_update;
 
-  assign cm_ck_seq_known = seq_known[ck_cm_seq_flow];
-  assign cm_ck_seq_last  = seq_last[ck_cm_seq_flow];
   assign rsp_flow = flight_flow[flight_rd];
   assign rsp_seq = flight_seq[flight_rd];
   assign rsp_diff = rsp_seq - seq_last[rsp_flow];
@@ -357,16 +407,21 @@ module hfh_rx_parser_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_known <= '0;
+      seq_known   <= '0;
+      start_known <= '0;
       for (int f = 0; f < NUM_FLOWS; f++) begin
         run_count[f] <= '0;
       end
     end else begin
       for (int f = 0; f < NUM_FLOWS; f++) begin
         if (regs_dl_clear || !regs_dl_flow_cfg[f].enable) begin
-          seq_known[f] <= 1'b0;
-          run_count[f] <= '0;
+          seq_known[f]   <= 1'b0;
+          start_known[f] <= 1'b0;
+          run_count[f]   <= '0;
         end else begin
+          if (frame_start) begin
+            start_known[f] <= seq_known[f];
+          end
           if (rsp_update && (rsp_flow == FLOW_W'(f))) begin
             seq_known[f] <= 1'b1;
           end
@@ -381,6 +436,9 @@ module hfh_rx_parser_commit
   always_ff @(posedge clk) begin
     if (rsp_update) begin
       seq_last[rsp_flow] <= rsp_seq;
+    end
+    if (frame_start) begin
+      start_last <= seq_last;
     end
   end
 

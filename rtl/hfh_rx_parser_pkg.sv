@@ -70,22 +70,26 @@ package hfh_rx_parser_pkg;
     hfh_rp_frame_end_t    frame_end;
   } hfh_rp_desc_t;
 
-  // First failing check, in the order they are applied
+  // First failing check other than the sequence window, which is applied at commit
   typedef enum logic [2:0] {
     RP_OK        = 3'd0,
     RP_REVISION  = 3'd1,
     RP_UNKNOWN   = 3'd2,
     RP_FORMAT    = 3'd3,
-    RP_SEQUENCE  = 3'd4,
-    RP_LATE      = 3'd5,
-    RP_EARLY     = 3'd6,
-    RP_DUPLICATE = 3'd7
+    RP_LATE      = 3'd4,
+    RP_EARLY     = 3'd5,
+    RP_DUPLICATE = 3'd6
   } hfh_rp_status_e;
+
+  // Message number with the parity of its frame, two frames being in flight at most
+  typedef struct packed {
+    logic                 frame;
+    logic [MSG_IDX_W-1:0] index;
+  } hfh_rp_tag_t;
 
   // Commit list entry
   typedef struct packed {
     hfh_rp_status_e        status;
-    logic                  window_only;  // failed the sequence window alone
     logic [FLOW_W-1:0]     flow;
     logic [PORT_W-1:0]     port;
     logic [MSG_SLOT_W-1:0] slot;

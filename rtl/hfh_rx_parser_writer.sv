@@ -9,7 +9,8 @@ module hfh_rx_parser_writer
 
   input  logic                 wk_wr_beat_valid,
   output logic                 wr_wk_beat_ready,
-  input  hfh_rp_beat_t         wk_wr_beat,
+  input  logic [AXIS_W-1:0]    wk_wr_beat_data,
+  input  logic                 wk_wr_beat_last,
 
   input  logic                 ck_wr_valid,
   output logic                 wr_ck_ready,
@@ -20,11 +21,11 @@ module hfh_rx_parser_writer
   output hfh_ring_wr_t         rp_pb_wr,
 
   output logic                 wr_cm_list_valid,
-  output logic [MSG_IDX_W-1:0] wr_cm_list_index,
+  output hfh_rp_tag_t          wr_cm_list_index,
   output hfh_rp_entry_t        wr_cm_list_entry,
 
   output logic                 wr_cm_tag_valid,
-  output logic [MSG_IDX_W-1:0] wr_cm_tag_index,
+  output hfh_rp_tag_t          wr_cm_tag_index,
   input  logic                 cm_wr_tag_full,
 
   output logic                 wr_cm_end_valid,
@@ -32,8 +33,10 @@ module hfh_rx_parser_writer
   output hfh_rp_frame_end_t    wr_cm_end
 );
 
-  localparam int unsigned BEAT_DEPTH = 8;
-  localparam int unsigned BEAT_PTR_W = 3;
+  // Deep enough to cover the check latency at one message per beat, and at
+  // exactly 4,096 bits of data it can stay in flops.
+  localparam int unsigned BEAT_DEPTH = 16;
+  localparam int unsigned BEAT_PTR_W = 4;
 
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -41,25 +44,34 @@ module hfh_rx_parser_writer
     WR_END
   } wr_state_e;
 
+  typedef struct packed {
+    logic [AXIS_W-1:0] data;
+    logic              last;
+  } near_beat_t;
+
   // BEAT QUEUE
-  hfh_rp_beat_t          beat_mem [BEAT_DEPTH];
+  logic [AXIS_W-1:0]     beat_data [BEAT_DEPTH];
+  logic [BEAT_DEPTH-1:0] beat_last;
   logic [BEAT_PTR_W-1:0] beat_wr;
   logic [BEAT_PTR_W-1:0] beat_rd;
   logic [BEAT_PTR_W:0]   beat_count;
   logic [BEAT_IDX_W-1:0] front_index;  // data field beat number of beat_mem[beat_rd]
-  hfh_rp_beat_t          near [3];  // the three oldest beats
+  near_beat_t            near [3];  // the three oldest beats
   logic                  pop;
 
   assign wr_wk_beat_ready = (beat_count < (BEAT_PTR_W + 1)'(BEAT_DEPTH));
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
-      near[i] = beat_mem[beat_rd+BEAT_PTR_W'(i)];
+      near[i].data = beat_data[beat_rd+BEAT_PTR_W'(i)];
+      near[i].last = beat_last[beat_rd+BEAT_PTR_W'(i)];
     end
   end
 
   // MESSAGE STATE
   wr_state_e                state;
+  logic                     frame;  // parity of the frame being written
+  logic                     load;
   logic [OFFSET_W-1:0]      consume;  // data field bytes below this are no longer needed
   logic [FLOW_W-1:0]        msg_flow;
   logic [MSG_IDX_W-1:0]     msg_index;
@@ -120,13 +132,15 @@ module hfh_rx_parser_writer
   // MESSAGE INTAKE
   logic [RING_BYTE_W-1:0] ring_end;
 
-  assign wr_ck_ready = (state == WR_IDLE);
+  // The next message is taken in the cycle the last row of the current one goes
+  assign wr_ck_ready = (state == WR_IDLE) || ((state == WR_ROWS) && fire && last_row);
+  assign load = ck_wr_valid && wr_ck_ready;
   assign ring_end = ck_wr_msg.ring_byte + RING_BYTE_W'(ck_wr_msg.data_bytes) - 1'b1;
-  assign wr_cm_list_valid = ck_wr_valid && wr_ck_ready && !ck_wr_msg.end_marker;
-  assign wr_cm_list_index = ck_wr_msg.index;
+  assign wr_cm_list_valid = load && !ck_wr_msg.end_marker;
+  assign wr_cm_list_index = '{frame: frame, index: ck_wr_msg.index};
   assign wr_cm_list_entry = ck_wr_msg.entry;
   assign wr_cm_tag_valid = fire;
-  assign wr_cm_tag_index = msg_index;
+  assign wr_cm_tag_index = '{frame: frame, index: msg_index};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,6 +149,7 @@ module hfh_rx_parser_writer
       beat_count  <= '0;
       front_index <= '0;
       state       <= WR_IDLE;
+      frame       <= 1'b0;
       consume     <= '0;
       frame_end   <= '0;
     end else if (regs_dl_clear) begin
@@ -143,6 +158,7 @@ module hfh_rx_parser_writer
       beat_count  <= '0;
       front_index <= '0;
       state       <= WR_IDLE;
+      frame       <= 1'b0;
       consume     <= '0;
       frame_end   <= '0;
     end else begin
@@ -160,43 +176,34 @@ module hfh_rx_parser_writer
         front_index <= front_index + 1'b1;
       end
 
-      case (state)
-        WR_IDLE: begin
-          if (ck_wr_valid && ck_wr_msg.end_marker) begin
-            state     <= WR_END;
-            frame_end <= ck_wr_msg.frame_end;
-          end else if (ck_wr_valid) begin
-            if (ck_wr_msg.write && (ck_wr_msg.data_bytes != '0)) begin
-              state   <= WR_ROWS;
-              consume <= ck_wr_msg.data_offset;
-            end else begin
-              consume <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
-            end
-          end
-        end
-        WR_ROWS: begin
-          if (abandon || (fire && last_row)) begin
-            state   <= WR_IDLE;
-            consume <= msg_data_end;
-          end else if (fire) begin
-            consume <= OFFSET_W'(row_start_plus);
-          end
-        end
-        default: begin
-          if (wr_cm_end_valid && cm_wr_end_ready) begin
-            state   <= WR_IDLE;
-            consume <= '0;
-          end
-        end
-      endcase
+      if (load && ck_wr_msg.end_marker) begin
+        state     <= WR_END;
+        frame_end <= ck_wr_msg.frame_end;
+      end else if (load && ck_wr_msg.write && (ck_wr_msg.data_bytes != '0)) begin
+        state   <= WR_ROWS;
+        consume <= ck_wr_msg.data_offset;
+      end else if (load) begin
+        state   <= WR_IDLE;
+        consume <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
+      end else if ((state == WR_ROWS) && (abandon || (fire && last_row))) begin
+        state   <= WR_IDLE;
+        consume <= msg_data_end;
+      end else if ((state == WR_ROWS) && fire) begin
+        consume <= OFFSET_W'(row_start_plus);
+      end else if ((state == WR_END) && wr_cm_end_valid && cm_wr_end_ready) begin
+        state   <= WR_IDLE;
+        frame   <= !frame;
+        consume <= '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (wk_wr_beat_valid && wr_wk_beat_ready) begin
-      beat_mem[beat_wr] <= wk_wr_beat;
+      beat_data[beat_wr] <= wk_wr_beat_data;
+      beat_last[beat_wr] <= wk_wr_beat_last;
     end
-    if ((state == WR_IDLE) && ck_wr_valid && !ck_wr_msg.end_marker) begin
+    if (load && !ck_wr_msg.end_marker) begin
       msg_flow        <= ck_wr_msg.entry.flow;
       msg_index       <= ck_wr_msg.index;
       msg_row         <= ck_wr_msg.ring_byte[RING_BYTE_W-1:5];

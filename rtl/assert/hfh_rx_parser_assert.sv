@@ -70,10 +70,6 @@ module hfh_rx_parser_assert
   a_write_has_bytes : assert property (@(posedge clk) disable iff (!rst_n)
     rp_pb_wr_valid |-> (rp_pb_wr.byte_enable != '0));
 
-  // A commit may only follow the completion of every row write of its frame
-  a_commit_after_writes : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
-    rp_pb_commit_valid |-> ((writes_open == '0) && !rp_pb_wr_valid));
-
   // ANSWERS MATCH REQUESTS
   a_done_expected : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     pb_rp_wr_done |-> (writes_open != '0));

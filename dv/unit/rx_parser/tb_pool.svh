@@ -7,6 +7,8 @@ bit pool_page[int];
 int pool_pages = 0;
 bit pool_valid[int];
 int writes_outstanding = 0;
+int slot_writes_open[int];  // flow * 256 + slot
+int done_slot[$];
 
 longint done_due[$];
 bit done_nopage[$];
@@ -28,6 +30,8 @@ function automatic void pool_clear();
   writes_outstanding = 0;
   done_due.delete();
   done_nopage.delete();
+  done_slot.delete();
+  slot_writes_open.delete();
   vq_due.delete();
   vq_answer.delete();
   commit_due.delete();
@@ -46,7 +50,15 @@ always @(posedge clk) begin
       automatic int flow = int'(wr.addr.flow);
       automatic int page = flow * 4096 + int'(wr.addr.page_slot);
       automatic bit nopage = 1'b0;
+      automatic int first_lane = 0;
+      automatic int slot_key;
       last_activity = cycle;
+      while (first_lane < ROW_BYTES - 1 && !wr.byte_enable[first_lane]) first_lane++;
+      slot_key = flow * 256 + (int'(wr.addr.page_slot) * PAGE_BYTES + int'(wr.addr.row) * ROW_BYTES
+                               + first_lane) / int'(flow_cfg[flow].slot_bytes);
+      if (!slot_writes_open.exists(slot_key)) slot_writes_open[slot_key] = 0;
+      slot_writes_open[slot_key]++;
+      done_slot.push_back(slot_key);
       if (wr.byte_enable == '0) fail("row write without byte enables");
       if (!pool_page.exists(page)) begin
         if (pool_pages < page_limit) begin
@@ -83,6 +95,7 @@ always @(posedge clk) begin
       void'(done_due.pop_front());
       wr_done <= 1'b1;
       wr_nopage <= done_nopage.pop_front();
+      slot_writes_open[done_slot.pop_front()]--;
       writes_outstanding--;
     end else begin
       wr_done <= 1'b0;
@@ -109,7 +122,10 @@ always @(posedge clk) begin
       automatic hfh_commit_result_e result;
       automatic int key = int'(commit.flow) * 256 + int'(commit.slot);
       last_activity = cycle;
-      if (writes_outstanding != 0 || wr_done) fail("commit before the frame's writes are done");
+      if (slot_writes_open.exists(key) && slot_writes_open[key] != 0) begin
+        fail($sformatf("commit of flow %0d slot %0d before its writes are done", commit.flow,
+                       commit.slot));
+      end
       got_commits.push_back('{flow: commit.flow, port: commit.port, slot: commit.slot,
                               rfn: commit.rfn, z: commit.z, x: commit.x});
       if (forced_result.exists(commits_seen)) result = forced_result[commits_seen];

@@ -6,6 +6,8 @@ localparam int FLOW_C = 20;  // port 2, w 12, k 5, N 8, M 130, window 16
 localparam int FLOW_D = 63;  // port 3, w 8, k 1, N 1, M 4, 16-byte messages
 localparam int FLOW_E = 40;  // port 0, w 20, k 16, N 16, M 1280
 localparam int SMALL_FLOWS[5] = '{63, 50, 51, 52, 53};
+localparam int RATE_FLOWS[4] = '{30, 31, 32, 33};  // 32-byte messages
+localparam real LINE_BYTES_PER_CYCLE = 50.0e9 / 8.0 / 334.08e6;
 
 int next_seq[NUM_FLOWS];
 bit slot_used[int];
@@ -27,6 +29,7 @@ function automatic void default_config();
   set_flow(FLOW_C, 2, 12, 5, 3, 130, 16);
   set_flow(FLOW_E, 0, 20, 16, 4, 1280, 100);
   foreach (SMALL_FLOWS[i]) set_flow(SMALL_FLOWS[i], i % 4, 8, 1, 0, 4, 0);
+  foreach (RATE_FLOWS[i]) set_flow(RATE_FLOWS[i], i, 10, 8, 0, 20, 0);
   for (int p = 0; p < NUM_PORTS; p++) begin
     play_pos[p] = '{rfn: 8'd10, z: 8'd5, x: 8'd0};
     swept_pos[p] = '{rfn: 8'd10, z: 8'd4, x: 8'd254};
@@ -391,6 +394,26 @@ task automatic test_small();
   $display("%0d beats of 16-byte messages in %0d cycles", beats, cycle - start - 300);
 endtask
 
+// Frames of 32-byte messages offered back to back must pass at 50 Gb/s
+task automatic test_rate();
+  longint start;
+  longint bytes = 0;
+  real rate;
+  repeat (14) begin
+    tb_frame fr = new();
+    repeat (46) fr.msgs.push_back(fresh(RATE_FLOWS[$urandom_range(3)]));
+    send(fr);
+    bytes += fr.bytes.size();
+  end
+  wait (tvalid);
+  start = cycle;
+  wait_idle();
+  rate = real'(bytes) / real'(cycle - start - 300);
+  $display("%0d bytes in %0d cycles, %.2f bytes per cycle, line rate %.2f", bytes,
+           cycle - start - 300, rate, LINE_BYTES_PER_CYCLE);
+  if (rate < LINE_BYTES_PER_CYCLE) fail("32-byte messages slower than the line rate");
+endtask
+
 task automatic test_clear();
   tb_frame fr;
 
@@ -500,6 +523,7 @@ task automatic run_test(string name);
     "commit_result": test_commit_result();
     "stress": test_stress();
     "small": test_small();
+    "rate": test_rate();
     "clear": test_clear();
     "reset": test_reset();
     default: fail($sformatf("unknown test %s", name));
