@@ -286,7 +286,12 @@ module hfh_ul_demapper_lane
 
   assign window = {rsp_mem[rsp_rd_next_ptr], rsp_mem[rsp_rd_ptr]};
   assign window_shifted = ROW_W'(window >> wait_head.shift);
-  assign piece_mask = wait_head.len[8] ? '1 : ((ROW_W'(1'b1) << wait_head.len[7:0]) - ROW_W'(1'b1));
+  // A compare per bit avoids the 256-bit borrow chain of (1 << len) - 1
+  always_comb begin
+    for (int unsigned position = 0; position < ROW_W; position++) begin
+      piece_mask[position] = PIECE_LEN_W'(position) < wait_head.len;
+    end
+  end
   assign assembled = '{
           data: window_shifted & piece_mask,
           len: wait_head.len,

@@ -248,8 +248,11 @@ module hfh_ul_packetizer
   logic [  CHUNK_CNT_W-1:0] chunk_count_in;
   logic                     chunk_end_in;
 
-  assign beat_mask = (dm_pk_data.nbytes >= 6'd32) ? '1
-                                                  : ((AXIS_W'(1'b1) << {dm_pk_data.nbytes, 3'b000}) - AXIS_W'(1'b1));
+  always_comb begin
+    for (int unsigned position = 0; position < AXIS_BYTES; position++) begin
+      beat_mask[8*position+:8] = {8{6'(position) < dm_pk_data.nbytes}};
+    end
+  end
   assign beat_masked = dm_pk_data.data & beat_mask;
 
   always_comb begin
@@ -480,8 +483,11 @@ module hfh_ul_packetizer
   assign out_head = out_mem[out_rd_ptr];
   assign hfh_mac_tx_tvalid = (out_count != '0);
   assign hfh_mac_tx_tdata = out_head.data;
-  assign hfh_mac_tx_tkeep = (out_head.nbytes >= 6'd32) ? '1
-                                                       : ((AXIS_KEEP_W'(1'b1) << out_head.nbytes) - AXIS_KEEP_W'(1'b1));
+  always_comb begin
+    for (int unsigned position = 0; position < AXIS_KEEP_W; position++) begin
+      hfh_mac_tx_tkeep[position] = BEAT_CNT_W'(position) < out_head.nbytes;
+    end
+  end
   assign hfh_mac_tx_tlast = out_head.last;
   assign out_pop = hfh_mac_tx_tvalid && mac_hfh_tx_tready;
 
