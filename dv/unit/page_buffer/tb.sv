@@ -1189,6 +1189,50 @@ module tb;
     wait_idle();
   endtask
 
+  // With every flow enabled and pages freed each BF, the swept position stays
+  // within two BFs of the release position.
+  task automatic test_sweep_lag();
+    int unsigned position;
+    int          lag;
+    int          worst;
+    predict  = 1'b0;
+    position = 4;
+    worst    = 0;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      configure_flow(flow, flow % 4, 0, 32, 32 * flow, 32);
+    end
+    for (int step = 0; step < 200; step++) begin
+      position += 1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        pl_pb_play_pos[port] <= '{rfn: '0, z: Z_W'(position / 256), x: X_W'(position)};
+        pl_pb_release_pos[port] <= '{
+            rfn: '0,
+            z: Z_W'((position - 2) / 256),
+            x: X_W'(position - 2)
+        };
+      end
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        ring_write(flow, ((position + 8) % 256) / 8, 0, '1, random_row());
+      end
+      repeat (87) begin
+        @(posedge clk);
+        lag = (int'(pl_pb_release_pos[0].x) - int'(pb_rp_swept_pos[0].x) + 256) % 256;
+        if (step > 4 && lag > worst) begin
+          worst = lag;
+        end
+      end
+    end
+    wait_idle();
+    $display("swept position at most %0d BFs behind the release position", worst);
+    if (worst > 2) begin
+      fail($sformatf("swept position %0d BFs behind", worst));
+    end
+    if (releases < 200) begin
+      fail($sformatf("only %0d pages released", releases));
+    end
+    checks++;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1233,6 +1277,7 @@ module tb;
       "read_after_write": test_read_after_write();
       "random_pool":      test_random_pool();
       "valid_throughput": test_valid_throughput();
+      "sweep_lag":        test_sweep_lag();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
