@@ -92,6 +92,8 @@ module tb;
   bit running;
   bit monitor_on;
   bit check_lost;
+  bit use_answers;  // expect what the valid check answered, for bits that change
+  bit answered[NUM_FLOWS][RING_BFS];
   int unsigned ready_percent;
   int unsigned latency_max;
   int unsigned phase[NUM_PORTS];
@@ -200,7 +202,7 @@ module tb;
       int unsigned      bits = 2 * cfg.width * cfg.samples;
       longint unsigned  start;
       if (!cfg.enable || cfg.port != port) continue;
-      if (!msg_valid[entry.flow][slot]) begin
+      if (!(use_answers ? answered[entry.flow][slot] : msg_valid[entry.flow][slot])) begin
         longint key = (longint'(frame) * Z_COUNT + hyper) * RING_BFS + slot;
         if (count_lost && !lost_seen[entry.flow].exists(key)) begin
           lost_seen[entry.flow][key] = 1'b1;
@@ -245,6 +247,7 @@ module tb;
         rsp.due = cycle + $urandom_range(latency_max, 1);
         if (vchk_queue.size() != 0 && vchk_queue[$].due > rsp.due) rsp.due = vchk_queue[$].due;
         rsp.set = msg_valid[vchk_flow][vchk_slot];
+        answered[vchk_flow][vchk_slot] = rsp.set;
         vchk_queue.push_back(rsp);
       end
       vrsp_valid <= 1'b0;
@@ -602,6 +605,7 @@ module tb;
     cycle         = 0;
     errors        = 0;
     check_lost    = 1'b1;
+    use_answers   = 1'b0;
     ready_percent = 80;
     latency_max   = 6;
     for (int port = 0; port < NUM_PORTS; port++) phase[port] = 0;
@@ -755,6 +759,24 @@ module tb;
         end
         run_bfs(6);
         expect_compared(40);
+      end
+      "valid_changes": begin
+        // Valid bits set and cleared at any time, the answer at a message's
+        // first BF decides all its BFs
+        random_ports(50);
+        check_lost  = 1'b0;
+        use_answers = 1'b1;
+        start_traffic();
+        repeat (60 * BF_CYCLES / 4) begin
+          int unsigned    flow;
+          logic [X_W-1:0] basic;
+          repeat (4) @(posedge clk);
+          @(negedge clk);
+          flow = $urandom_range(next_flow - 1);
+          basic = x[flow_cfg[flow].port] + X_W'($urandom_range(4));
+          msg_valid[flow][basic>>flow_cfg[flow].n_log2] = 1'($urandom);
+        end
+        expect_compared(56);
       end
       "reset": begin
         random_ports(85);
