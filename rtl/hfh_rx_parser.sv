@@ -3,44 +3,44 @@ module hfh_rx_parser
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
 (
-  input  logic                             clk,
-  input  logic                             rst_n,
-  input  hfh_eth_cfg_t                     regs_eth_cfg,
-  input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
-  input  logic                             regs_dl_clear,
-  input  logic                             pb_busy,
+    input logic                             clk,
+    input logic                             rst_n,
+    input hfh_eth_cfg_t                     regs_eth_cfg,
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input logic                             regs_dl_clear,
+    input logic                             pb_busy,
 
-  input  logic                             mac_hfh_rx_tvalid,
-  output logic                             hfh_mac_rx_tready,
-  input  logic [AXIS_W-1:0]                mac_hfh_rx_tdata,
-  input  logic [AXIS_KEEP_W-1:0]           mac_hfh_rx_tkeep,
-  input  logic                             mac_hfh_rx_tlast,
-  input  logic                             mac_hfh_rx_tuser,
+    input  logic                   mac_hfh_rx_tvalid,
+    output logic                   hfh_mac_rx_tready,
+    input  logic [     AXIS_W-1:0] mac_hfh_rx_tdata,
+    input  logic [AXIS_KEEP_W-1:0] mac_hfh_rx_tkeep,
+    input  logic                   mac_hfh_rx_tlast,
+    input  logic                   mac_hfh_rx_tuser,
 
-  input  hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
-  input  hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
+    input hfh_bf_pos_t [NUM_PORTS-1:0] pl_rp_play_pos,
+    input hfh_bf_pos_t [NUM_PORTS-1:0] pb_rp_swept_pos,
 
-  output logic                             rp_pb_wr_valid,
-  input  logic                             pb_rp_wr_ready,
-  output hfh_ring_wr_t                     rp_pb_wr,
-  input  logic                             pb_rp_wr_done,
-  input  logic                             pb_rp_wr_nopage,
+    output logic         rp_pb_wr_valid,
+    input  logic         pb_rp_wr_ready,
+    output hfh_ring_wr_t rp_pb_wr,
+    input  logic         pb_rp_wr_done,
+    input  logic         pb_rp_wr_nopage,
 
-  output logic                             rp_pb_vq_valid,
-  input  logic                             pb_rp_vq_ready,
-  output logic [FLOW_W-1:0]                rp_pb_vq_flow,
-  output logic [MSG_SLOT_W-1:0]            rp_pb_vq_slot,
-  input  logic                             pb_rp_vq_rsp_valid,
-  input  logic                             pb_rp_vq_rsp_set,
+    output logic                  rp_pb_vq_valid,
+    input  logic                  pb_rp_vq_ready,
+    output logic [    FLOW_W-1:0] rp_pb_vq_flow,
+    output logic [MSG_SLOT_W-1:0] rp_pb_vq_slot,
+    input  logic                  pb_rp_vq_rsp_valid,
+    input  logic                  pb_rp_vq_rsp_set,
 
-  output logic                             rp_pb_commit_valid,
-  input  logic                             pb_rp_commit_ready,
-  output hfh_commit_t                      rp_pb_commit,
-  input  logic                             pb_rp_commit_rsp_valid,
-  input  hfh_commit_result_e               pb_rp_commit_rsp_result,
+    output logic               rp_pb_commit_valid,
+    input  logic               pb_rp_commit_ready,
+    output hfh_commit_t        rp_pb_commit,
+    input  logic               pb_rp_commit_rsp_valid,
+    input  hfh_commit_result_e pb_rp_commit_rsp_result,
 
-  output hfh_flow_evt_t    [1:0]           rp_regs_flow_evt,
-  output hfh_global_evt_t  [1:0]           rp_regs_global_evt
+    output hfh_flow_evt_t   [1:0] rp_regs_flow_evt,
+    output hfh_global_evt_t [1:0] rp_regs_global_evt
 );
 
   // INGRESS FIFO
@@ -49,19 +49,19 @@ module hfh_rx_parser
   hfh_rp_in_beat_t ig_fc_beat;
 
   hfh_rx_parser_ingress u_ingress (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .regs_dl_clear     (regs_dl_clear),
-    .pb_busy           (pb_busy),
-    .mac_hfh_rx_tvalid (mac_hfh_rx_tvalid),
-    .hfh_mac_rx_tready (hfh_mac_rx_tready),
-    .mac_hfh_rx_tdata  (mac_hfh_rx_tdata),
-    .mac_hfh_rx_tkeep  (mac_hfh_rx_tkeep),
-    .mac_hfh_rx_tlast  (mac_hfh_rx_tlast),
-    .mac_hfh_rx_tuser  (mac_hfh_rx_tuser),
-    .ig_fc_valid       (ig_fc_valid),
-    .fc_ig_ready       (fc_ig_ready),
-    .ig_fc_beat        (ig_fc_beat)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_dl_clear    (regs_dl_clear),
+      .pb_busy          (pb_busy),
+      .mac_hfh_rx_tvalid(mac_hfh_rx_tvalid),
+      .hfh_mac_rx_tready(hfh_mac_rx_tready),
+      .mac_hfh_rx_tdata (mac_hfh_rx_tdata),
+      .mac_hfh_rx_tkeep (mac_hfh_rx_tkeep),
+      .mac_hfh_rx_tlast (mac_hfh_rx_tlast),
+      .mac_hfh_rx_tuser (mac_hfh_rx_tuser),
+      .ig_fc_valid      (ig_fc_valid),
+      .fc_ig_ready      (fc_ig_ready),
+      .ig_fc_beat       (ig_fc_beat)
   );
 
   // FRAME CHECKS
@@ -71,133 +71,135 @@ module hfh_rx_parser
   hfh_rp_frame_flags_t fc_wk_flags;
 
   hfh_rx_parser_frame u_frame (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .regs_dl_clear (regs_dl_clear),
-    .regs_eth_cfg  (regs_eth_cfg),
-    .ig_fc_valid   (ig_fc_valid),
-    .fc_ig_ready   (fc_ig_ready),
-    .ig_fc_beat    (ig_fc_beat),
-    .fc_wk_valid   (fc_wk_valid),
-    .wk_fc_ready   (wk_fc_ready),
-    .fc_wk_beat    (fc_wk_beat),
-    .fc_wk_flags   (fc_wk_flags)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs_dl_clear(regs_dl_clear),
+      .regs_eth_cfg (regs_eth_cfg),
+      .ig_fc_valid  (ig_fc_valid),
+      .fc_ig_ready  (fc_ig_ready),
+      .ig_fc_beat   (ig_fc_beat),
+      .fc_wk_valid  (fc_wk_valid),
+      .wk_fc_ready  (wk_fc_ready),
+      .fc_wk_beat   (fc_wk_beat),
+      .fc_wk_flags  (fc_wk_flags)
   );
 
   // CHAIN WALKER
-  logic         wk_wr_beat_valid;
-  logic         wr_wk_beat_ready;
-  hfh_rp_beat_t wk_wr_beat;
-  logic         wk_ck_valid;
-  logic         ck_wk_ready;
-  hfh_rp_desc_t wk_ck_desc;
+  logic                      wk_wr_beat_valid;
+  logic                      wr_wk_beat_ready;
+  logic         [AXIS_W-1:0] wk_wr_beat_data;
+  logic                      wk_wr_beat_last;
+  logic                      wk_ck_valid;
+  logic                      ck_wk_ready;
+  hfh_rp_desc_t              wk_ck_desc;
 
   hfh_rx_parser_walker u_walker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .regs_dl_clear    (regs_dl_clear),
-    .fc_wk_valid      (fc_wk_valid),
-    .wk_fc_ready      (wk_fc_ready),
-    .fc_wk_beat       (fc_wk_beat),
-    .fc_wk_flags      (fc_wk_flags),
-    .wk_wr_beat_valid (wk_wr_beat_valid),
-    .wr_wk_beat_ready (wr_wk_beat_ready),
-    .wk_wr_beat       (wk_wr_beat),
-    .wk_ck_valid      (wk_ck_valid),
-    .ck_wk_ready      (ck_wk_ready),
-    .wk_ck_desc       (wk_ck_desc)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_dl_clear   (regs_dl_clear),
+      .fc_wk_valid     (fc_wk_valid),
+      .wk_fc_ready     (wk_fc_ready),
+      .fc_wk_beat      (fc_wk_beat),
+      .fc_wk_flags     (fc_wk_flags),
+      .wk_wr_beat_valid(wk_wr_beat_valid),
+      .wr_wk_beat_ready(wr_wk_beat_ready),
+      .wk_wr_beat_data (wk_wr_beat_data),
+      .wk_wr_beat_last (wk_wr_beat_last),
+      .wk_ck_valid     (wk_ck_valid),
+      .ck_wk_ready     (ck_wk_ready),
+      .wk_ck_desc      (wk_ck_desc)
   );
 
   // MESSAGE CHECKS
-  logic              ck_wr_valid;
-  logic              wr_ck_ready;
-  hfh_rp_msg_t       ck_wr_msg;
-  logic              cm_ck_frame_done;
+  logic        ck_wr_valid;
+  logic        wr_ck_ready;
+  hfh_rp_msg_t ck_wr_msg;
+  logic        cm_ck_frame_done;
 
   hfh_rx_parser_check u_check (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .regs_dl_clear      (regs_dl_clear),
-    .regs_eth_cfg       (regs_eth_cfg),
-    .regs_dl_flow_cfg   (regs_dl_flow_cfg),
-    .pl_rp_play_pos     (pl_rp_play_pos),
-    .pb_rp_swept_pos    (pb_rp_swept_pos),
-    .wk_ck_valid        (wk_ck_valid),
-    .ck_wk_ready        (ck_wk_ready),
-    .wk_ck_desc         (wk_ck_desc),
-    .cm_ck_frame_done   (cm_ck_frame_done),
-    .rp_pb_vq_valid     (rp_pb_vq_valid),
-    .pb_rp_vq_ready     (pb_rp_vq_ready),
-    .rp_pb_vq_flow      (rp_pb_vq_flow),
-    .rp_pb_vq_slot      (rp_pb_vq_slot),
-    .pb_rp_vq_rsp_valid (pb_rp_vq_rsp_valid),
-    .pb_rp_vq_rsp_set   (pb_rp_vq_rsp_set),
-    .ck_wr_valid        (ck_wr_valid),
-    .wr_ck_ready        (wr_ck_ready),
-    .ck_wr_msg          (ck_wr_msg)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_dl_clear     (regs_dl_clear),
+      .regs_eth_cfg      (regs_eth_cfg),
+      .regs_dl_flow_cfg  (regs_dl_flow_cfg),
+      .pl_rp_play_pos    (pl_rp_play_pos),
+      .pb_rp_swept_pos   (pb_rp_swept_pos),
+      .wk_ck_valid       (wk_ck_valid),
+      .ck_wk_ready       (ck_wk_ready),
+      .wk_ck_desc        (wk_ck_desc),
+      .cm_ck_frame_done  (cm_ck_frame_done),
+      .rp_pb_vq_valid    (rp_pb_vq_valid),
+      .pb_rp_vq_ready    (pb_rp_vq_ready),
+      .rp_pb_vq_flow     (rp_pb_vq_flow),
+      .rp_pb_vq_slot     (rp_pb_vq_slot),
+      .pb_rp_vq_rsp_valid(pb_rp_vq_rsp_valid),
+      .pb_rp_vq_rsp_set  (pb_rp_vq_rsp_set),
+      .ck_wr_valid       (ck_wr_valid),
+      .wr_ck_ready       (wr_ck_ready),
+      .ck_wr_msg         (ck_wr_msg)
   );
 
   // RING WRITER
-  logic                 wr_cm_list_valid;
-  hfh_rp_tag_t          wr_cm_list_index;
-  hfh_rp_entry_t        wr_cm_list_entry;
-  logic                 wr_cm_tag_valid;
-  hfh_rp_tag_t          wr_cm_tag_index;
-  logic                 cm_wr_tag_full;
-  logic                 wr_cm_end_valid;
-  logic                 cm_wr_end_ready;
-  hfh_rp_frame_end_t    wr_cm_end;
+  logic              wr_cm_list_valid;
+  hfh_rp_tag_t       wr_cm_list_index;
+  hfh_rp_entry_t     wr_cm_list_entry;
+  logic              wr_cm_tag_valid;
+  hfh_rp_tag_t       wr_cm_tag_index;
+  logic              cm_wr_tag_full;
+  logic              wr_cm_end_valid;
+  logic              cm_wr_end_ready;
+  hfh_rp_frame_end_t wr_cm_end;
 
   hfh_rx_parser_writer u_writer (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .regs_dl_clear    (regs_dl_clear),
-    .wk_wr_beat_valid (wk_wr_beat_valid),
-    .wr_wk_beat_ready (wr_wk_beat_ready),
-    .wk_wr_beat_data  (wk_wr_beat.data),
-    .wk_wr_beat_last  (wk_wr_beat.last),
-    .ck_wr_valid      (ck_wr_valid),
-    .wr_ck_ready      (wr_ck_ready),
-    .ck_wr_msg        (ck_wr_msg),
-    .rp_pb_wr_valid   (rp_pb_wr_valid),
-    .pb_rp_wr_ready   (pb_rp_wr_ready),
-    .rp_pb_wr         (rp_pb_wr),
-    .wr_cm_list_valid (wr_cm_list_valid),
-    .wr_cm_list_index (wr_cm_list_index),
-    .wr_cm_list_entry (wr_cm_list_entry),
-    .wr_cm_tag_valid  (wr_cm_tag_valid),
-    .wr_cm_tag_index  (wr_cm_tag_index),
-    .cm_wr_tag_full   (cm_wr_tag_full),
-    .wr_cm_end_valid  (wr_cm_end_valid),
-    .cm_wr_end_ready  (cm_wr_end_ready),
-    .wr_cm_end        (wr_cm_end)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_dl_clear   (regs_dl_clear),
+      .wk_wr_beat_valid(wk_wr_beat_valid),
+      .wr_wk_beat_ready(wr_wk_beat_ready),
+      .wk_wr_beat_data (wk_wr_beat_data),
+      .wk_wr_beat_last (wk_wr_beat_last),
+      .ck_wr_valid     (ck_wr_valid),
+      .wr_ck_ready     (wr_ck_ready),
+      .ck_wr_msg       (ck_wr_msg),
+      .rp_pb_wr_valid  (rp_pb_wr_valid),
+      .pb_rp_wr_ready  (pb_rp_wr_ready),
+      .rp_pb_wr        (rp_pb_wr),
+      .wr_cm_list_valid(wr_cm_list_valid),
+      .wr_cm_list_index(wr_cm_list_index),
+      .wr_cm_list_entry(wr_cm_list_entry),
+      .wr_cm_tag_valid (wr_cm_tag_valid),
+      .wr_cm_tag_index (wr_cm_tag_index),
+      .cm_wr_tag_full  (cm_wr_tag_full),
+      .wr_cm_end_valid (wr_cm_end_valid),
+      .cm_wr_end_ready (cm_wr_end_ready),
+      .wr_cm_end       (wr_cm_end)
   );
 
   // COMMIT LIST
   hfh_rx_parser_commit u_commit (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .regs_dl_clear           (regs_dl_clear),
-    .regs_dl_flow_cfg        (regs_dl_flow_cfg),
-    .wr_cm_list_valid        (wr_cm_list_valid),
-    .wr_cm_list_index        (wr_cm_list_index),
-    .wr_cm_list_entry        (wr_cm_list_entry),
-    .wr_cm_tag_valid         (wr_cm_tag_valid),
-    .wr_cm_tag_index         (wr_cm_tag_index),
-    .cm_wr_tag_full          (cm_wr_tag_full),
-    .wr_cm_end_valid         (wr_cm_end_valid),
-    .cm_wr_end_ready         (cm_wr_end_ready),
-    .wr_cm_end               (wr_cm_end),
-    .pb_rp_wr_done           (pb_rp_wr_done),
-    .pb_rp_wr_nopage         (pb_rp_wr_nopage),
-    .cm_ck_frame_done        (cm_ck_frame_done),
-    .rp_pb_commit_valid      (rp_pb_commit_valid),
-    .pb_rp_commit_ready      (pb_rp_commit_ready),
-    .rp_pb_commit            (rp_pb_commit),
-    .pb_rp_commit_rsp_valid  (pb_rp_commit_rsp_valid),
-    .pb_rp_commit_rsp_result (pb_rp_commit_rsp_result),
-    .rp_regs_flow_evt        (rp_regs_flow_evt),
-    .rp_regs_global_evt      (rp_regs_global_evt)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_dl_clear          (regs_dl_clear),
+      .regs_dl_flow_cfg       (regs_dl_flow_cfg),
+      .wr_cm_list_valid       (wr_cm_list_valid),
+      .wr_cm_list_index       (wr_cm_list_index),
+      .wr_cm_list_entry       (wr_cm_list_entry),
+      .wr_cm_tag_valid        (wr_cm_tag_valid),
+      .wr_cm_tag_index        (wr_cm_tag_index),
+      .cm_wr_tag_full         (cm_wr_tag_full),
+      .wr_cm_end_valid        (wr_cm_end_valid),
+      .cm_wr_end_ready        (cm_wr_end_ready),
+      .wr_cm_end              (wr_cm_end),
+      .pb_rp_wr_done          (pb_rp_wr_done),
+      .pb_rp_wr_nopage        (pb_rp_wr_nopage),
+      .cm_ck_frame_done       (cm_ck_frame_done),
+      .rp_pb_commit_valid     (rp_pb_commit_valid),
+      .pb_rp_commit_ready     (pb_rp_commit_ready),
+      .rp_pb_commit           (rp_pb_commit),
+      .pb_rp_commit_rsp_valid (pb_rp_commit_rsp_valid),
+      .pb_rp_commit_rsp_result(pb_rp_commit_rsp_result),
+      .rp_regs_flow_evt       (rp_regs_flow_evt),
+      .rp_regs_global_evt     (rp_regs_global_evt)
   );
 
 endmodule

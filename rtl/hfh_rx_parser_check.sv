@@ -3,50 +3,63 @@ module hfh_rx_parser_check
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
 (
-  input  logic                             clk,
-  input  logic                             rst_n,
-  input  logic                             regs_dl_clear,
-  input  hfh_eth_cfg_t                     regs_eth_cfg,
-  input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
-  input  hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
-  input  hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             regs_dl_clear,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the revision and the IQ message type are used here
+    input hfh_eth_cfg_t                     regs_eth_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
+    input hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
 
-  input  logic                             wk_ck_valid,
-  output logic                             ck_wk_ready,
-  input  hfh_rp_desc_t                     wk_ck_desc,
+    input  logic         wk_ck_valid,
+    output logic         ck_wk_ready,
+    input  hfh_rp_desc_t wk_ck_desc,
 
-  input  logic                             cm_ck_frame_done,
+    input logic cm_ck_frame_done,
 
-  output logic                             rp_pb_vq_valid,
-  input  logic                             pb_rp_vq_ready,
-  output logic [FLOW_W-1:0]                rp_pb_vq_flow,
-  output logic [MSG_SLOT_W-1:0]            rp_pb_vq_slot,
-  input  logic                             pb_rp_vq_rsp_valid,
-  input  logic                             pb_rp_vq_rsp_set,
+    output logic                  rp_pb_vq_valid,
+    input  logic                  pb_rp_vq_ready,
+    output logic [    FLOW_W-1:0] rp_pb_vq_flow,
+    output logic [MSG_SLOT_W-1:0] rp_pb_vq_slot,
+    input  logic                  pb_rp_vq_rsp_valid,
+    input  logic                  pb_rp_vq_rsp_set,
 
-  output logic                             ck_wr_valid,
-  input  logic                             wr_ck_ready,
-  output hfh_rp_msg_t                      ck_wr_msg
+    output logic        ck_wr_valid,
+    input  logic        wr_ck_ready,
+    output hfh_rp_msg_t ck_wr_msg
 );
 
   localparam int unsigned PEND_DEPTH = 8;
   localparam int unsigned PEND_W = 3;
-  localparam logic [1:0]  MAX_IN_FLIGHT = 2'd2;
-  localparam int signed   RF_SPAN = BF_PER_RF * 256;  // BFs in 256 radio frames
-  localparam int signed   HF_SPAN = Z_COUNT * 256;  // hyperframes in 256 radio frames
+  localparam logic [1:0] MAX_IN_FLIGHT = 2'd2;
+  localparam int signed RF_SPAN = BF_PER_RF * 256;  // BFs in 256 radio frames
+  localparam int signed HF_SPAN = Z_COUNT * 256;  // hyperframes in 256 radio frames
   localparam int unsigned DIST_W = 26;
   localparam int unsigned HF_DIST_W = 18;
+  localparam logic signed [DIST_W-1:0] BFS_PER_RF = DIST_W'(BF_PER_RF);
+  localparam logic signed [DIST_W-1:0] BFS_PER_HF = DIST_W'(RING_BFS);
+  localparam logic signed [DIST_W-1:0] HALF_RF_SPAN = DIST_W'(RF_SPAN / 2);
+  localparam logic signed [HF_DIST_W-1:0] HFS_PER_RF = HF_DIST_W'(Z_COUNT);
+  localparam logic signed [HF_DIST_W-1:0] FULL_HF_SPAN = HF_DIST_W'(HF_SPAN);
+  localparam logic signed [HF_DIST_W-1:0] HALF_HF_SPAN = HF_DIST_W'(HF_SPAN / 2);
+  localparam logic [SAMPLES_W+19:0] TWELFTH = 43_691;  // 2^19 / 12, rounded up
+  localparam logic [SAMPLES_W+3:0] BLOCK_SAMPLES = 12;
 
   // INPUT QUEUE
-  hfh_rp_desc_t in_mem [2];
-  logic         in_wr;
-  logic         in_rd;
-  logic [1:0]   in_count;
+  hfh_rp_desc_t in_mem[2];
+  logic in_wr;
+  logic in_rd;
+  logic [1:0] in_count;
   hfh_rp_desc_t in_head;
-  logic         advance;
-  logic         take;
-  logic         frame_open;  // messages of a frame have entered the pipeline
-  logic [1:0]   frames_in_flight;  // ends of frame not yet fully committed
+  logic advance;
+  logic advance_front;  // stages 1 to 4, held while a message waits on the last frame
+  logic s4_wait;
+  logic take;
+  logic frame_open;  // messages of a frame have entered the pipeline
+  logic [1:0] frames_in_flight;  // ends of frame not yet fully committed
 
   assign ck_wk_ready = (in_count != 2'd2);
   assign in_head = in_mem[in_rd];
@@ -58,15 +71,15 @@ module hfh_rx_parser_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_wr           <= 1'b0;
-      in_rd           <= 1'b0;
-      in_count        <= '0;
+      in_wr            <= 1'b0;
+      in_rd            <= 1'b0;
+      in_count         <= '0;
       frame_open       <= 1'b0;
       frames_in_flight <= '0;
     end else if (regs_dl_clear) begin
-      in_wr           <= 1'b0;
-      in_rd           <= 1'b0;
-      in_count        <= '0;
+      in_wr            <= 1'b0;
+      in_rd            <= 1'b0;
+      in_count         <= '0;
       frame_open       <= 1'b0;
       frames_in_flight <= '0;
     end else begin
@@ -80,8 +93,7 @@ module hfh_rx_parser_check
       if (take) begin
         frame_open <= !in_head.end_marker;
       end
-      frames_in_flight <= frames_in_flight + 2'(take && in_head.end_marker)
-                          - 2'(cm_ck_frame_done);
+      frames_in_flight <= frames_in_flight + 2'(take && in_head.end_marker) - 2'(cm_ck_frame_done);
     end
   end
 
@@ -92,31 +104,40 @@ module hfh_rx_parser_check
   end
 
   // STAGE 1: DESCRIPTOR
-  logic         s1_valid;
+  logic s1_valid;
   hfh_rp_desc_t s1;
 
   // STAGE 2: FLOW LOOKUP AND FIELD CHECKS
-  logic                         s2_valid;
-  hfh_rp_desc_t                 s2;
-  hfh_dl_flow_cfg_t             s2_cfg;
-  logic                         s2_revision_bad;
-  logic                         s2_unknown;
-  logic                         s2_field_bad;
-  logic [MSG_SLOT_W-1:0]        s2_slot;
-  logic [MSG_SLOT_W-1:0]        s2_swept_slot;
+  logic s2_valid;
+  hfh_rp_desc_t s2;
+  struct packed {
+    logic                  compressed;
+    logic [PORT_W-1:0]     port;
+    logic [WIDTH_W-1:0]    width;
+    logic [NLOG_W-1:0]     n_log2;
+    logic [MSG_BYTE_W-1:0] slot_bytes;
+  } s2_cfg;
+  logic s2_revision_bad;
+  logic s2_unknown;
+  logic s2_field_bad;
+  logic [MSG_SLOT_W-1:0] s2_slot;
+  logic [MSG_SLOT_W-1:0] s2_swept_slot;
   logic [WIDTH_W+SAMPLES_W-1:0] s2_width_samples;
-  logic [SAMPLES_W+3:0]         s2_samples_total;
-  logic signed [8:0]            s2_play_rfn_diff;
-  logic signed [9:0]            s2_play_z_diff;
-  logic signed [9:0]            s2_play_x_diff;
-  logic signed [8:0]            s2_swept_rfn_diff;
-  logic signed [9:0]            s2_swept_z_diff;
+  logic [SAMPLES_W+3:0] s2_samples_total;
+  logic signed [8:0] s2_play_rfn_diff;
+  logic signed [9:0] s2_play_z_diff;
+  logic signed [9:0] s2_play_x_diff;
+  logic signed [8:0] s2_swept_rfn_diff;
+  logic signed [9:0] s2_swept_z_diff;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // The page map and window fields of the flow are used elsewhere
   hfh_dl_flow_cfg_t cfg1;
-  hfh_bf_pos_t      play1;
-  hfh_bf_pos_t      swept1;
+  // verilator lint_on UNUSEDSIGNAL
+  hfh_bf_pos_t play1;
+  hfh_bf_pos_t swept1;
   logic [FLOW_W-1:0] flow1;
-  logic [4:0]        n1;
+  logic [4:0] n1;
 
   assign flow1 = s1.header.flow_byte[FLOW_W-1:0];
   assign cfg1 = regs_dl_flow_cfg[flow1];
@@ -125,62 +146,70 @@ module hfh_rx_parser_check
   assign n1 = 5'd1 << cfg1.n_log2;
 
   // Samples over 12 by a reciprocal, exact below 8,192 samples
-  logic [SAMPLES_W+3:0] blocks2;
+  logic [ SAMPLES_W+3:0] blocks2;
   logic [SAMPLES_W+19:0] blocks_product2;
 
-  assign blocks_product2 = (SAMPLES_W + 20)'(s2_samples_total) * (SAMPLES_W + 20)'(43_691);
+  assign blocks_product2 = (SAMPLES_W + 20)'(s2_samples_total) * TWELFTH;
   assign blocks2 = (SAMPLES_W + 4)'(blocks_product2 >> 19);
 
   // STAGE 3: PRODUCTS
-  logic                         s3_valid;
-  hfh_rp_desc_t                 s3;
-  hfh_dl_flow_cfg_t             s3_cfg;
-  logic                         s3_revision_bad;
-  logic                         s3_unknown;
-  logic                         s3_field_bad;
-  logic [MSG_SLOT_W-1:0]        s3_slot;
-  logic [19:0]                  s3_plain_bytes;
-  logic [SAMPLES_W+3:0]         s3_blocks;
-  logic [3:0]                   s3_block_rest;
-  logic [RING_BYTE_W-1:0]       s3_ring_byte;
-  logic [RING_BYTE_W-1:0]       s3_swept_ring_byte;
-  logic signed [DIST_W-1:0]     s3_play_dist;
-  logic signed [HF_DIST_W-1:0]  s3_swept_hf_dist;
+  logic s3_valid;
+  hfh_rp_desc_t s3;
+  logic s3_compressed;
+  logic [PORT_W-1:0] s3_port;
+  logic [WIDTH_W-1:0] s3_width;
+  logic s3_revision_bad;
+  logic s3_unknown;
+  logic s3_field_bad;
+  logic [MSG_SLOT_W-1:0] s3_slot;
+  logic [19:0] s3_plain_bytes;
+  logic [SAMPLES_W+3:0] s3_blocks;
+  logic [3:0] s3_block_rest;
+  logic [RING_BYTE_W-1:0] s3_ring_byte;
+  logic [RING_BYTE_W-9:0] s3_swept_page;
+  logic signed [DIST_W-1:0] s3_play_dist;
+  logic signed [HF_DIST_W-1:0] s3_swept_hf_dist;
 
   // STAGE 4: LIMITS
-  logic                         s4_valid;
-  hfh_rp_desc_t                 s4;
-  hfh_dl_flow_cfg_t             s4_cfg;
-  logic                         s4_revision_bad;
-  logic                         s4_unknown;
-  logic                         s4_field_bad;
-  logic [MSG_SLOT_W-1:0]        s4_slot;
-  logic [19:0]                  s4_plain_bytes;
-  logic [19:0]                  s4_packed_bytes;
-  logic [RING_BYTE_W-1:0]       s4_ring_byte;
-  logic [RING_BYTE_W:0]         s4_ring_end;
-  logic [RING_BYTE_W-1:0]       s4_swept_page_start;
-  logic                         s4_late;
-  logic signed [HF_DIST_W-1:0]  s4_hf_ahead;
+  logic s4_valid;
+  hfh_rp_desc_t s4;
+  logic s4_compressed;
+  logic [PORT_W-1:0] s4_port;
+  logic s4_revision_bad;
+  logic s4_unknown;
+  logic s4_field_bad;
+  logic [MSG_SLOT_W-1:0] s4_slot;
+  logic [19:0] s4_plain_bytes;
+  logic [19:0] s4_packed_bytes;
+  logic [RING_BYTE_W-1:0] s4_ring_byte;
+  logic [RING_BYTE_W:0] s4_ring_end;
+  logic [RING_BYTE_W-1:0] s4_swept_page_start;
+  logic s4_late;
+  logic signed [HF_DIST_W-1:0] s4_hf_ahead;
+
+  // Stage 4 to 5 outcome
+  logic [19:0] expected4;
+  logic size_bad4;
+  logic early4;
+  hfh_rp_status_e status4;
+  logic [MSG_BYTE_W-1:0] data_bytes4;
 
   // STAGE 5: OUTCOME
-  logic                         s5_valid;
-  hfh_rp_msg_t                  s5;
-  logic                         s5_query;
-  logic                         s5_go;
+  logic s5_valid;
+  hfh_rp_msg_t s5;
+  logic s5_query;
+  logic s5_go;
 
   // Duplicate filters of the two frames in flight, indexed by message number
-  logic [1:0][MAX_MSGS_PER_FRAME-1:0]                 cam_valid;
-  logic [1:0][MAX_MSGS_PER_FRAME-1:0][FLOW_W-1:0]     cam_flow;
+  logic [1:0][MAX_MSGS_PER_FRAME-1:0] cam_valid;
+  logic [1:0][MAX_MSGS_PER_FRAME-1:0][FLOW_W-1:0] cam_flow;
   logic [1:0][MAX_MSGS_PER_FRAME-1:0][MSG_SLOT_W-1:0] cam_slot;
-  logic [1:0]                                         cam_hit;
-  logic                                               bank;  // frame now being checked
-  logic                                               done_bank;  // oldest frame in flight
-  logic                                               advance_front;
-  logic                                               s4_wait;
+  logic [1:0] cam_hit;
+  logic bank;  // frame now being checked
+  logic done_bank;  // oldest frame in flight
 
   logic [PEND_W:0] pend_count;
-  logic            pend_space;
+  logic pend_space;
 
   assign pend_space = (pend_count < (PEND_W + 1)'(PEND_DEPTH));
   assign s5_go = s5_valid && pend_space && (!s5_query || pb_rp_vq_ready);
@@ -193,13 +222,13 @@ module hfh_rx_parser_check
   assign advance_front = advance && !s4_wait;
 
   assign rp_pb_vq_valid = s5_valid && s5_query && pend_space;
-  assign rp_pb_vq_flow  = s5.entry.flow;
-  assign rp_pb_vq_slot  = s5.entry.slot;
+  assign rp_pb_vq_flow = s5.entry.flow;
+  assign rp_pb_vq_slot = s5.entry.slot;
 
   always_comb begin
     cam_hit = '0;
-    for (int b = 0; b < 2; b++) begin
-      for (int i = 0; i < MAX_MSGS_PER_FRAME; i++) begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned i = 0; i < MAX_MSGS_PER_FRAME; i++) begin
         if (cam_valid[b][i] && (cam_flow[b][i] == s4.header.flow_byte[FLOW_W-1:0])
             && (cam_slot[b][i] == s4_slot)) begin
           cam_hit[b] = 1'b1;
@@ -208,17 +237,11 @@ module hfh_rx_parser_check
     end
   end
 
-  // Stage 4 to 5 outcome
-  logic [19:0]           expected4;
-  logic                  size_bad4;
-  logic                  early4;
-  hfh_rp_status_e        status4;
-  logic [15:0]           data_bytes4;
 
   always_comb begin
-    expected4 = s4_cfg.compressed ? s4_packed_bytes : s4_plain_bytes;
+    expected4 = s4_compressed ? s4_packed_bytes : s4_plain_bytes;
     size_bad4 = (20'(s4.header.payload_size) != expected4 + 20'(MSG_HDR_BYTES));
-    data_bytes4 = s4.header.payload_size - 16'(MSG_HDR_BYTES);
+    data_bytes4 = MSG_BYTE_W'(s4.header.payload_size) - MSG_BYTE_W'(MSG_HDR_BYTES);
     early4 = (s4_hf_ahead >= HF_DIST_W'(2))
              || ((s4_hf_ahead == HF_DIST_W'(1))
                  && (s4_ring_end > (RING_BYTE_W + 1)'(s4_swept_page_start)));
@@ -290,86 +313,95 @@ module hfh_rx_parser_check
       s1 <= in_head;
 
       // STAGE 2
-      s2                <= s1;
-      s2_cfg            <= cfg1;
-      s2_revision_bad   <= (s1.header.revision != regs_eth_cfg.revision);
-      s2_unknown        <= (s1.header.msg_type != regs_eth_cfg.type_iq) || !cfg1.enable;
+      s2 <= s1;
+      s2_cfg <= '{
+          compressed: cfg1.compressed,
+          port: cfg1.port,
+          width: cfg1.width,
+          n_log2: cfg1.n_log2,
+          slot_bytes: cfg1.slot_bytes
+      };
+      s2_revision_bad <= (s1.header.revision != regs_eth_cfg.revision);
+      s2_unknown <= (s1.header.msg_type != regs_eth_cfg.type_iq) || !cfg1.enable;
       s2_field_bad      <= (s1.header.flow_byte[7:FLOW_W] != '0)
                            || (s1.header.format != {cfg1.compressed, 2'b00, cfg1.width})
                            || (s1.header.n_byte != {5'd0, cfg1.n_log2})
                            || ((s1.header.x & X_W'(n1 - 5'd1)) != '0)
                            || (s1.header.z > Z_W'(Z_MAX));
-      s2_slot           <= s1.header.x >> cfg1.n_log2;
-      s2_swept_slot     <= swept1.x >> cfg1.n_log2;
-      s2_width_samples  <= cfg1.width * cfg1.samples;
-      s2_samples_total  <= (SAMPLES_W + 4)'(cfg1.samples) << cfg1.n_log2;
-      s2_play_rfn_diff  <= 9'(signed'(s1.header.rfn - play1.rfn));
-      s2_play_z_diff    <= signed'(10'(s1.header.z)) - signed'(10'(play1.z));
-      s2_play_x_diff    <= signed'(10'(s1.header.x)) - signed'(10'(play1.x));
+      s2_slot <= s1.header.x >> cfg1.n_log2;
+      s2_swept_slot <= swept1.x >> cfg1.n_log2;
+      s2_width_samples <= (WIDTH_W + SAMPLES_W)'(cfg1.width) * (WIDTH_W + SAMPLES_W)'(cfg1.samples);
+      s2_samples_total <= (SAMPLES_W + 4)'(cfg1.samples) << cfg1.n_log2;
+      s2_play_rfn_diff <= 9'(signed'(s1.header.rfn - play1.rfn));
+      s2_play_z_diff <= signed'(10'(s1.header.z)) - signed'(10'(play1.z));
+      s2_play_x_diff <= signed'(10'(s1.header.x)) - signed'(10'(play1.x));
       s2_swept_rfn_diff <= 9'(signed'(s1.header.rfn - swept1.rfn));
-      s2_swept_z_diff   <= signed'(10'(s1.header.z)) - signed'(10'(swept1.z));
+      s2_swept_z_diff <= signed'(10'(s1.header.z)) - signed'(10'(swept1.z));
 
       // STAGE 3
-      s3                 <= s2;
-      s3_cfg             <= s2_cfg;
-      s3_revision_bad    <= s2_revision_bad;
-      s3_unknown         <= s2_unknown;
-      s3_field_bad       <= s2_field_bad;
-      s3_slot            <= s2_slot;
-      s3_plain_bytes     <= ((20'(s2_width_samples) << (s2_cfg.n_log2 + 3'd1)) + 20'd7) >> 3;
-      s3_blocks          <= blocks2;
-      s3_block_rest      <= 4'(s2_samples_total - (SAMPLES_W + 4)'(blocks2) * (SAMPLES_W + 4)'(12));
-      s3_ring_byte       <= RING_BYTE_W'(s2_slot) * RING_BYTE_W'(s2_cfg.slot_bytes);
-      s3_swept_ring_byte <= RING_BYTE_W'(s2_swept_slot) * RING_BYTE_W'(s2_cfg.slot_bytes);
-      s3_play_dist       <= DIST_W'(s2_play_rfn_diff) * DIST_W'(BF_PER_RF)
-                            + DIST_W'(s2_play_z_diff) * DIST_W'(RING_BFS)
+      s3 <= s2;
+      s3_compressed <= s2_cfg.compressed;
+      s3_port <= s2_cfg.port;
+      s3_width <= s2_cfg.width;
+      s3_revision_bad <= s2_revision_bad;
+      s3_unknown <= s2_unknown;
+      s3_field_bad <= s2_field_bad;
+      s3_slot <= s2_slot;
+      s3_plain_bytes <= ((20'(s2_width_samples) << (s2_cfg.n_log2 + 3'd1)) + 20'd7) >> 3;
+      s3_blocks <= blocks2;
+      s3_block_rest <= 4'(s2_samples_total - blocks2 * BLOCK_SAMPLES);
+      s3_ring_byte <= RING_BYTE_W'(s2_slot) * RING_BYTE_W'(s2_cfg.slot_bytes);
+      s3_swept_page      <= (RING_BYTE_W - 8)'((RING_BYTE_W'(s2_swept_slot)
+                                                 * RING_BYTE_W'(s2_cfg.slot_bytes)) >> 8);
+      s3_play_dist       <= DIST_W'(s2_play_rfn_diff) * BFS_PER_RF
+                            + DIST_W'(s2_play_z_diff) * BFS_PER_HF
                             + DIST_W'(s2_play_x_diff);
-      s3_swept_hf_dist   <= HF_DIST_W'(s2_swept_rfn_diff) * HF_DIST_W'(Z_COUNT)
-                            + HF_DIST_W'(s2_swept_z_diff);
+      s3_swept_hf_dist <= HF_DIST_W'(s2_swept_rfn_diff) * HFS_PER_RF + HF_DIST_W'(s2_swept_z_diff);
 
       // STAGE 4
-      s4                  <= s3;
-      s4_cfg              <= s3_cfg;
-      s4_revision_bad     <= s3_revision_bad;
-      s4_unknown          <= s3_unknown;
-      s4_field_bad        <= s3_field_bad;
-      s4_slot             <= s3_slot;
-      s4_plain_bytes      <= s3_plain_bytes;
-      s4_packed_bytes     <= 20'(s3_blocks) * (20'(s3_cfg.width) * 20'd3 + 20'd1)
+      s4 <= s3;
+      s4_compressed <= s3_compressed;
+      s4_port <= s3_port;
+      s4_revision_bad <= s3_revision_bad;
+      s4_unknown <= s3_unknown;
+      s4_field_bad <= s3_field_bad;
+      s4_slot <= s3_slot;
+      s4_plain_bytes <= s3_plain_bytes;
+      s4_packed_bytes     <= 20'(s3_blocks) * (20'(s3_width) * 20'd3 + 20'd1)
                              + ((s3_block_rest != '0)
-                                ? 20'd1 + ((20'(s3_block_rest) * 20'(s3_cfg.width) + 20'd3) >> 2)
+                                ? 20'd1 + ((20'(s3_block_rest) * 20'(s3_width) + 20'd3) >> 2)
                                 : 20'd0);
-      s4_ring_byte        <= s3_ring_byte;
+      s4_ring_byte <= s3_ring_byte;
       s4_ring_end         <= (RING_BYTE_W + 1)'(s3_ring_byte)
                              + (RING_BYTE_W + 1)'(s3.header.payload_size - 16'(MSG_HDR_BYTES));
-      s4_swept_page_start <= {s3_swept_ring_byte[RING_BYTE_W-1:8], 8'd0};
-      s4_late             <= ((s3_play_dist < 0) && (s3_play_dist >= -DIST_W'(RF_SPAN / 2)))
-                             || (s3_play_dist >= DIST_W'(RF_SPAN / 2));
-      if (s3_swept_hf_dist < -HF_DIST_W'(HF_SPAN / 2)) begin
-        s4_hf_ahead <= s3_swept_hf_dist + HF_DIST_W'(HF_SPAN);
-      end else if (s3_swept_hf_dist >= HF_DIST_W'(HF_SPAN / 2)) begin
-        s4_hf_ahead <= s3_swept_hf_dist - HF_DIST_W'(HF_SPAN);
+      s4_swept_page_start <= {s3_swept_page, 8'd0};
+      s4_late             <= ((s3_play_dist < 0) && (s3_play_dist >= -HALF_RF_SPAN))
+                             || (s3_play_dist >= HALF_RF_SPAN);
+      if (s3_swept_hf_dist < -HALF_HF_SPAN) begin
+        s4_hf_ahead <= s3_swept_hf_dist + FULL_HF_SPAN;
+      end else if (s3_swept_hf_dist >= HALF_HF_SPAN) begin
+        s4_hf_ahead <= s3_swept_hf_dist - FULL_HF_SPAN;
       end else begin
         s4_hf_ahead <= s3_swept_hf_dist;
       end
 
       // STAGE 5
-      s5                   <= '0;
-      s5.end_marker        <= s4.end_marker;
-      s5.frame_end         <= s4.frame_end;
-      s5.index             <= s4.index;
-      s5.data_offset       <= s4.data_offset;
-      s5.data_bytes        <= MSG_BYTE_W'(data_bytes4);
-      s5.ring_byte         <= s4_ring_byte;
-      s5.write             <= (status4 == RP_OK);
-      s5.entry.status      <= status4;
-      s5.entry.flow        <= s4.header.flow_byte[FLOW_W-1:0];
-      s5.entry.port        <= s4_cfg.port;
-      s5.entry.slot        <= s4_slot;
-      s5.entry.rfn         <= s4.header.rfn;
-      s5.entry.z           <= s4.header.z;
-      s5.entry.x           <= s4.header.x;
-      s5.entry.seq         <= s4.header.seq;
+      s5              <= '0;
+      s5.end_marker   <= s4.end_marker;
+      s5.frame_end    <= s4.frame_end;
+      s5.index        <= s4.index;
+      s5.data_offset  <= s4.data_offset;
+      s5.data_bytes   <= data_bytes4;
+      s5.ring_byte    <= s4_ring_byte;
+      s5.write        <= (status4 == RP_OK);
+      s5.entry.status <= status4;
+      s5.entry.flow   <= s4.header.flow_byte[FLOW_W-1:0];
+      s5.entry.port   <= s4_port;
+      s5.entry.slot   <= s4_slot;
+      s5.entry.rfn    <= s4.header.rfn;
+      s5.entry.z      <= s4.header.z;
+      s5.entry.x      <= s4.header.x;
+      s5.entry.seq    <= s4.header.seq;
     end
     if (advance_front && s4_valid && !s4.end_marker) begin
       cam_flow[bank][s4.index] <= s4.header.flow_byte[FLOW_W-1:0];
@@ -378,20 +410,20 @@ module hfh_rx_parser_check
   end
 
   // PENDING QUEUE AND VALID-BIT ANSWERS
-  hfh_rp_msg_t                pend_mem   [PEND_DEPTH];
+  hfh_rp_msg_t                  pend_mem     [PEND_DEPTH];
   logic        [PEND_DEPTH-1:0] pend_query;
-  logic        [PEND_W-1:0]   pend_wr;
-  logic        [PEND_W-1:0]   pend_rd;
+  logic        [    PEND_W-1:0] pend_wr;
+  logic        [    PEND_W-1:0] pend_rd;
   logic        [PEND_DEPTH-1:0] answer_mem;
-  logic        [PEND_W-1:0]   answer_wr;
-  logic        [PEND_W-1:0]   answer_rd;
-  logic        [PEND_W:0]     answer_count;
-  logic                       head_ready;
-  logic                       head_set;
-  logic                       pop;
+  logic        [    PEND_W-1:0] answer_wr;
+  logic        [    PEND_W-1:0] answer_rd;
+  logic        [      PEND_W:0] answer_count;
+  logic                         head_ready;
+  logic                         head_set;
+  logic                         pop;
 
   assign head_ready = (pend_count != '0) && (!pend_query[pend_rd] || (answer_count != '0));
-  assign head_set   = pend_query[pend_rd] && answer_mem[answer_rd];
+  assign head_set = pend_query[pend_rd] && answer_mem[answer_rd];
   assign ck_wr_valid = head_ready;
   assign pop = head_ready && wr_ck_ready;
 

@@ -3,34 +3,34 @@ module hfh_rx_parser_commit
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
 (
-  input  logic                             clk,
-  input  logic                             rst_n,
-  input  logic                             regs_dl_clear,
-  input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             regs_dl_clear,
+    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
 
-  input  logic                             wr_cm_list_valid,
-  input  hfh_rp_tag_t                      wr_cm_list_index,
-  input  hfh_rp_entry_t                    wr_cm_list_entry,
-  input  logic                             wr_cm_tag_valid,
-  input  hfh_rp_tag_t                      wr_cm_tag_index,
-  output logic                             cm_wr_tag_full,
-  input  logic                             wr_cm_end_valid,
-  output logic                             cm_wr_end_ready,
-  input  hfh_rp_frame_end_t                wr_cm_end,
+    input  logic              wr_cm_list_valid,
+    input  hfh_rp_tag_t       wr_cm_list_index,
+    input  hfh_rp_entry_t     wr_cm_list_entry,
+    input  logic              wr_cm_tag_valid,
+    input  hfh_rp_tag_t       wr_cm_tag_index,
+    output logic              cm_wr_tag_full,
+    input  logic              wr_cm_end_valid,
+    output logic              cm_wr_end_ready,
+    input  hfh_rp_frame_end_t wr_cm_end,
 
-  input  logic                             pb_rp_wr_done,
-  input  logic                             pb_rp_wr_nopage,
+    input logic pb_rp_wr_done,
+    input logic pb_rp_wr_nopage,
 
-  output logic                             cm_ck_frame_done,
+    output logic cm_ck_frame_done,
 
-  output logic                             rp_pb_commit_valid,
-  input  logic                             pb_rp_commit_ready,
-  output hfh_commit_t                      rp_pb_commit,
-  input  logic                             pb_rp_commit_rsp_valid,
-  input  hfh_commit_result_e               pb_rp_commit_rsp_result,
+    output logic               rp_pb_commit_valid,
+    input  logic               pb_rp_commit_ready,
+    output hfh_commit_t        rp_pb_commit,
+    input  logic               pb_rp_commit_rsp_valid,
+    input  hfh_commit_result_e pb_rp_commit_rsp_result,
 
-  output hfh_flow_evt_t    [1:0]           rp_regs_flow_evt,
-  output hfh_global_evt_t  [1:0]           rp_regs_global_evt
+    output hfh_flow_evt_t   [1:0] rp_regs_flow_evt,
+    output hfh_global_evt_t [1:0] rp_regs_global_evt
 );
 
   localparam int unsigned TAG_DEPTH = 16;
@@ -39,7 +39,7 @@ module hfh_rx_parser_commit
   localparam int unsigned FLIGHT_PTR_W = 3;
   localparam int unsigned LIST_DEPTH = 2 * MAX_MSGS_PER_FRAME;
   localparam int unsigned ENTRY_W = $bits(hfh_rp_entry_t);
-  localparam logic [1:0]  RESTART_RUN = 2'd3;  // the fourth window failure restarts
+  localparam logic [1:0] RESTART_RUN = 2'd3;  // the fourth window failure restarts
 
   typedef enum logic [1:0] {
     CM_IDLE,
@@ -50,60 +50,60 @@ module hfh_rx_parser_commit
   // WRITE COMPLETION
   // Row writes complete in the order they were issued, so each done pulse belongs
   // to the oldest outstanding tag.
-  hfh_rp_tag_t                        tag_mem [TAG_DEPTH];
-  logic [TAG_PTR_W-1:0]               tag_wr;
-  logic [TAG_PTR_W-1:0]               tag_rd;
-  logic [TAG_PTR_W:0]                 tag_count;
-  logic                               tag_pop;
+  hfh_rp_tag_t tag_mem[TAG_DEPTH];
+  logic [TAG_PTR_W-1:0] tag_wr;
+  logic [TAG_PTR_W-1:0] tag_rd;
+  logic [TAG_PTR_W:0] tag_count;
+  logic tag_pop;
   logic [1:0][MAX_MSGS_PER_FRAME-1:0] no_page;
-  logic                               frame;  // parity of the frame to commit next
-  logic                               frame_written;  // none of its writes outstanding
+  logic frame;  // parity of the frame to commit next
+  logic frame_written;  // none of its writes outstanding
 
   assign cm_wr_tag_full = (tag_count == (TAG_PTR_W + 1)'(TAG_DEPTH));
   assign tag_pop = pb_rp_wr_done && (tag_count != '0);
   assign frame_written = (tag_count == '0) || (tag_mem[tag_rd].frame != frame);
 
   // LIST
-  cm_state_e            state;
-  hfh_rp_frame_end_t    frame_end;
-  logic [MSG_CNT_W-1:0] read_index;
-  logic                 read_req;
-  logic [ENTRY_W-1:0]   read_data;
-  hfh_rp_entry_t        entry;
-  logic                 p1_valid;
-  logic [MSG_IDX_W-1:0] p1_index;
-  logic                 p1_fire;
-  logic                 p1_commit;
-  logic                 p1_restart;
-  logic [1:0]           p1_run;
-  logic                 p1_run_write;
-  hfh_flow_evt_t        p1_flow_evt;
-  hfh_global_evt_t      p1_global_evt;
-  logic [1:0]           run_count [NUM_FLOWS];
-  logic                 frame_drop;
+  cm_state_e                       state;
+  logic            [MSG_CNT_W-1:0] frame_keep;
+  logic            [MSG_CNT_W-1:0] read_index;
+  logic                            read_req;
+  logic            [  ENTRY_W-1:0] read_data;
+  hfh_rp_entry_t                   entry;
+  logic                            p1_valid;
+  logic            [MSG_IDX_W-1:0] p1_index;
+  logic                            p1_fire;
+  logic                            p1_commit;
+  logic                            p1_restart;
+  logic            [          1:0] p1_run;
+  logic                            p1_run_write;
+  hfh_flow_evt_t                   p1_flow_evt;
+  hfh_global_evt_t                 p1_global_evt;
+  logic            [          1:0] run_count     [NUM_FLOWS];
+  logic                            frame_drop;
 
   hfh_ram_1r1w #(
-    .WIDTH (ENTRY_W),
-    .DEPTH (LIST_DEPTH)
+      .WIDTH(ENTRY_W),
+      .DEPTH(LIST_DEPTH)
   ) u_list (
-    .clk     (clk),
-    .rd_req  (read_req),
-    .rd_addr ({frame, read_index[MSG_IDX_W-1:0]}),
-    .rd_data (read_data),
-    .wr_req  (wr_cm_list_valid),
-    .wr_addr (wr_cm_list_index),
-    .wr_data (wr_cm_list_entry)
+      .clk    (clk),
+      .rd_req (read_req),
+      .rd_addr({frame, read_index[MSG_IDX_W-1:0]}),
+      .rd_data(read_data),
+      .wr_req (wr_cm_list_valid),
+      .wr_addr(wr_cm_list_index),
+      .wr_data(wr_cm_list_entry)
   );
 
   // ENDS OF FRAME
   // Queued so that the writer can go on with the next frame while the rows of this
   // one complete. At most two frames are in flight.
-  hfh_rp_frame_end_t end_mem [2];
-  logic              end_wr;
-  logic              end_rd;
-  logic [1:0]        end_count;
-  hfh_rp_frame_end_t end_head;
-  logic              frame_start;
+  hfh_rp_frame_end_t       end_mem     [2];
+  logic                    end_wr;
+  logic                    end_rd;
+  logic              [1:0] end_count;
+  hfh_rp_frame_end_t       end_head;
+  logic                    frame_start;
 
   assign cm_wr_end_ready = (end_count != 2'd2);
   assign end_head = end_mem[end_rd];
@@ -112,12 +112,12 @@ module hfh_rx_parser_commit
   assign frame_drop = |end_head.flags;
 
   // IN-FLIGHT COMMITS
-  logic [FLOW_W-1:0]       flight_flow [FLIGHT_DEPTH];
-  logic [SEQ_W-1:0]        flight_seq [FLIGHT_DEPTH];
+  logic [      FLOW_W-1:0] flight_flow    [FLIGHT_DEPTH];
+  logic [       SEQ_W-1:0] flight_seq     [FLIGHT_DEPTH];
   logic [FLIGHT_DEPTH-1:0] flight_restart;
   logic [FLIGHT_PTR_W-1:0] flight_wr;
   logic [FLIGHT_PTR_W-1:0] flight_rd;
-  logic [FLIGHT_PTR_W:0]   flight_count;
+  logic [  FLIGHT_PTR_W:0] flight_count;
   logic                    flight_space;
   logic                    rsp;
 
@@ -129,32 +129,32 @@ module hfh_rx_parser_commit
   // Every message of a frame is judged against the window as it was when the frame
   // began to commit, and the run of window failures moves only on a window-only
   // failure or a commit.
-  logic [SEQ_W-1:0]        start_last [NUM_FLOWS];
-  logic [NUM_FLOWS-1:0]    start_known;
-  logic [SEQ_W-1:0]        window;
-  logic signed [SEQ_W+1:0] window_ext;
-  logic signed [SEQ_W+1:0] seq_diff_ext;
-  logic [SEQ_W-1:0]        seq_diff;
-  logic                    window_fail;
-  logic                    window_only;
-  logic                    entry_no_page;
+  logic        [    SEQ_W-1:0] start_last    [NUM_FLOWS];
+  logic        [NUM_FLOWS-1:0] start_known;
+  logic        [    SEQ_W-1:0] window;
+  logic signed [    SEQ_W+1:0] window_ext;
+  logic signed [    SEQ_W+1:0] seq_diff_ext;
+  logic        [    SEQ_W-1:0] seq_diff;
+  logic                        window_fail;
+  logic                        window_only;
+  logic                        entry_no_page;
 
-  assign window       = regs_dl_flow_cfg[entry.flow].seq_window;
-  assign window_ext   = (SEQ_W + 2)'(window);
-  assign seq_diff     = entry.seq - start_last[entry.flow];
-  assign seq_diff_ext = (SEQ_W + 2)'(signed'(seq_diff));
+  assign window = regs_dl_flow_cfg[entry.flow].seq_window;
+  assign window_ext = signed'((SEQ_W + 2)'(window));
+  assign seq_diff = entry.seq - start_last[entry.flow];
+  assign seq_diff_ext = signed'((SEQ_W + 2)'(signed'(seq_diff)));
   assign window_fail  = start_known[entry.flow] && (window != '0)
                         && !((seq_diff_ext + window_ext > 0) && (seq_diff_ext <= window_ext));
-  assign window_only  = (entry.status == RP_OK);
+  assign window_only = (entry.status == RP_OK);
   assign entry_no_page = no_page[frame][p1_index];
 
   always_comb begin
-    p1_commit     = 1'b0;
-    p1_restart    = 1'b0;
-    p1_run_write  = 1'b0;
-    p1_run        = 2'd0;
-    p1_flow_evt   = '0;
-    p1_global_evt = '0;
+    p1_commit        = 1'b0;
+    p1_restart       = 1'b0;
+    p1_run_write     = 1'b0;
+    p1_run           = 2'd0;
+    p1_flow_evt      = '0;
+    p1_global_evt    = '0;
     p1_flow_evt.flow = entry.flow;
     if (entry.status == RP_REVISION) begin
       p1_global_evt = '{valid: 1'b1, id: GCNT_RX_REVISION};
@@ -174,43 +174,33 @@ module hfh_rx_parser_commit
         p1_run_write      = window_only && !entry_no_page;
         p1_run            = run_count[entry.flow] + 2'd1;
       end
+    end else if (entry.status == RP_LATE) begin
+      p1_flow_evt.valid = 1'b1;
+      p1_flow_evt.id    = CNT_DL_LATE;
+    end else if (entry.status == RP_EARLY) begin
+      p1_flow_evt.valid = 1'b1;
+      p1_flow_evt.id    = CNT_DL_EARLY;
+    end else if (entry.status == RP_DUPLICATE) begin
+      p1_flow_evt.valid = 1'b1;
+      p1_flow_evt.id    = CNT_DL_DUPLICATE;
+    end else if (entry_no_page) begin
+      p1_global_evt = '{valid: 1'b1, id: GCNT_POOL_EXHAUSTED};
     end else begin
-      case (entry.status)
-      RP_LATE: begin
-        p1_flow_evt.valid = 1'b1;
-        p1_flow_evt.id    = CNT_DL_LATE;
-      end
-      RP_EARLY: begin
-        p1_flow_evt.valid = 1'b1;
-        p1_flow_evt.id    = CNT_DL_EARLY;
-      end
-      RP_DUPLICATE: begin
-        p1_flow_evt.valid = 1'b1;
-        p1_flow_evt.id    = CNT_DL_DUPLICATE;
-      end
-      default: begin
-        if (entry_no_page) begin
-          p1_global_evt = '{valid: 1'b1, id: GCNT_POOL_EXHAUSTED};
-        end else begin
-          p1_commit    = 1'b1;
-          p1_run_write = 1'b1;
-        end
-      end
-      endcase
+      p1_commit    = 1'b1;
+      p1_run_write = 1'b1;
     end
   end
 
-  assign p1_fire  = p1_valid && (!p1_commit || (pb_rp_commit_ready && flight_space));
-  assign read_req = (state == CM_LIST) && (read_index < frame_end.keep)
-                    && (!p1_valid || p1_fire);
+  assign p1_fire = p1_valid && (!p1_commit || (pb_rp_commit_ready && flight_space));
+  assign read_req = (state == CM_LIST) && (read_index < frame_keep) && (!p1_valid || p1_fire);
 
   assign rp_pb_commit_valid = p1_valid && p1_commit && flight_space;
-  assign rp_pb_commit.flow  = entry.flow;
-  assign rp_pb_commit.port  = entry.port;
-  assign rp_pb_commit.slot  = entry.slot;
-  assign rp_pb_commit.rfn   = entry.rfn;
-  assign rp_pb_commit.z     = entry.z;
-  assign rp_pb_commit.x     = entry.x;
+  assign rp_pb_commit.flow = entry.flow;
+  assign rp_pb_commit.port = entry.port;
+  assign rp_pb_commit.slot = entry.slot;
+  assign rp_pb_commit.rfn = entry.rfn;
+  assign rp_pb_commit.z = entry.z;
+  assign rp_pb_commit.x = entry.x;
 
   // FRAME SEQUENCE
   hfh_global_evt_t frame_evt;
@@ -237,7 +227,7 @@ module hfh_rx_parser_commit
     if (!rst_n) begin
       state              <= CM_IDLE;
       frame              <= 1'b0;
-      frame_end          <= '0;
+      frame_keep         <= '0;
       read_index         <= '0;
       p1_valid           <= 1'b0;
       p1_index           <= '0;
@@ -247,7 +237,7 @@ module hfh_rx_parser_commit
     end else if (regs_dl_clear) begin
       state              <= CM_IDLE;
       frame              <= 1'b0;
-      frame_end          <= '0;
+      frame_keep         <= '0;
       read_index         <= '0;
       p1_valid           <= 1'b0;
       p1_index           <= '0;
@@ -263,10 +253,10 @@ module hfh_rx_parser_commit
         CM_IDLE: begin
           read_index <= '0;
           if (frame_start) begin
-            frame_end             <= end_head;
+            frame_keep            <= end_head.keep;
             rp_regs_global_evt[1] <= frame_evt;
             rp_regs_global_evt[0] <= excess_evt;
-            state <= (frame_drop || (end_head.keep == '0)) ? CM_DRAIN : CM_LIST;
+            state                 <= (frame_drop || (end_head.keep == '0)) ? CM_DRAIN : CM_LIST;
           end
         end
         CM_LIST: begin
@@ -281,16 +271,19 @@ module hfh_rx_parser_commit
             rp_regs_flow_evt[0]   <= p1_flow_evt;
             rp_regs_global_evt[0] <= p1_global_evt;
           end
-          if (!read_req && (read_index == frame_end.keep) && (!p1_valid || p1_fire)) begin
+          if (!read_req && (read_index == frame_keep) && (!p1_valid || p1_fire)) begin
             state <= CM_DRAIN;
           end
         end
-        default: begin
+        CM_DRAIN: begin
           if ((flight_count == '0) && !rsp) begin
             state            <= CM_IDLE;
             frame            <= !frame;
             cm_ck_frame_done <= 1'b1;
           end
+        end
+        default: begin
+          state <= CM_IDLE;
         end
       endcase
 
@@ -308,6 +301,8 @@ module hfh_rx_parser_commit
           COMMIT_DUPLICATE: begin
             rp_regs_flow_evt[1].valid <= 1'b1;
             rp_regs_flow_evt[1].id    <= CNT_DL_DUPLICATE;
+          end
+          COMMIT_FLUSHED: begin
           end
           default: begin
           end
@@ -391,11 +386,11 @@ module hfh_rx_parser_commit
   end
 
   // SEQUENCE WINDOW STATE
-  logic [SEQ_W-1:0]     seq_last [NUM_FLOWS];
+  logic [    SEQ_W-1:0] seq_last   [NUM_FLOWS];
   logic [NUM_FLOWS-1:0] seq_known;
-  logic [FLOW_W-1:0]    rsp_flow;
-  logic [SEQ_W-1:0]     rsp_seq;
-  logic [SEQ_W-1:0]     rsp_diff;
+  logic [   FLOW_W-1:0] rsp_flow;
+  logic [    SEQ_W-1:0] rsp_seq;
+  logic [    SEQ_W-1:0] rsp_diff;
   logic                 rsp_update;
 
   assign rsp_flow = flight_flow[flight_rd];
@@ -409,11 +404,11 @@ module hfh_rx_parser_commit
     if (!rst_n) begin
       seq_known   <= '0;
       start_known <= '0;
-      for (int f = 0; f < NUM_FLOWS; f++) begin
+      for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
         run_count[f] <= '0;
       end
     end else begin
-      for (int f = 0; f < NUM_FLOWS; f++) begin
+      for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
         if (regs_dl_clear || !regs_dl_flow_cfg[f].enable) begin
           seq_known[f]   <= 1'b0;
           start_known[f] <= 1'b0;

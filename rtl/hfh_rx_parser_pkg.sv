@@ -55,10 +55,10 @@ package hfh_rx_parser_pkg;
   } hfh_rp_header_t;
 
   typedef struct packed {
-    hfh_rp_frame_flags_t    flags;
-    logic                   overrun;
-    logic                   excess;
-    logic [MSG_CNT_W-1:0]   keep;  // leading messages that may commit
+    hfh_rp_frame_flags_t  flags;
+    logic                 overrun;
+    logic                 excess;
+    logic [MSG_CNT_W-1:0] keep;     // leading messages that may commit
   } hfh_rp_frame_end_t;
 
   // Walker output, one message header or the end of a frame
@@ -89,14 +89,14 @@ package hfh_rx_parser_pkg;
 
   // Commit list entry
   typedef struct packed {
-    hfh_rp_status_e        status;
-    logic [FLOW_W-1:0]     flow;
-    logic [PORT_W-1:0]     port;
-    logic [MSG_SLOT_W-1:0] slot;
-    logic [RFN_LOW_W-1:0]  rfn;
-    logic [Z_W-1:0]        z;
-    logic [X_W-1:0]        x;
-    logic [SEQ_W-1:0]      seq;
+    hfh_rp_status_e          status;
+    logic [FLOW_W-1:0] flow;
+    logic [PORT_W-1:0]       port;
+    logic [MSG_SLOT_W-1:0]   slot;
+    logic [RFN_LOW_W-1:0]    rfn;
+    logic [Z_W-1:0]          z;
+    logic [X_W-1:0]          x;
+    logic [SEQ_W-1:0]        seq;
   } hfh_rp_entry_t;
 
   // Checked message, or the end of a frame

@@ -3,68 +3,72 @@ module hfh_rx_parser_walker
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  logic                regs_dl_clear,
+    input logic clk,
+    input logic rst_n,
+    input logic regs_dl_clear,
 
-  input  logic                fc_wk_valid,
-  output logic                wk_fc_ready,
-  input  hfh_rp_beat_t        fc_wk_beat,
-  input  hfh_rp_frame_flags_t fc_wk_flags,
+    input  logic                fc_wk_valid,
+    output logic                wk_fc_ready,
+    input  hfh_rp_beat_t        fc_wk_beat,
+    input  hfh_rp_frame_flags_t fc_wk_flags,
 
-  output logic                wk_wr_beat_valid,
-  input  logic                wr_wk_beat_ready,
-  output hfh_rp_beat_t        wk_wr_beat,
+    output logic              wk_wr_beat_valid,
+    input  logic              wr_wk_beat_ready,
+    output logic [AXIS_W-1:0] wk_wr_beat_data,
+    output logic              wk_wr_beat_last,
 
-  output logic                wk_ck_valid,
-  input  logic                ck_wk_ready,
-  output hfh_rp_desc_t        wk_ck_desc
+    output logic         wk_ck_valid,
+    input  logic         ck_wk_ready,
+    output hfh_rp_desc_t wk_ck_desc
 );
 
   // WINDOW OF TWO BEATS
-  hfh_rp_beat_t        window [2];
-  hfh_rp_frame_flags_t window_flags [2];
-  logic [1:0]          window_count;
-  logic                advance;
-  logic                fill;
+  hfh_rp_beat_t              window       [2];
+  hfh_rp_frame_flags_t       window_flags [2];
+  logic                [1:0] window_count;
+  logic                      advance;
+  logic                      fill;
 
   assign wk_fc_ready = (window_count != 2'd2) || advance;
   assign fill = fc_wk_valid && wk_fc_ready;
 
   // CHAIN STATE
   logic [BEAT_IDX_W-1:0] beat_index;  // of window[0]
-  logic                  header_pending;
-  logic [OFFSET_W-1:0]   header_offset;
-  logic [OFFSET_W-1:0]   message_end;
-  logic [MSG_CNT_W-1:0]  message_count;
-  logic                  last_listed;  // last walked message is in the commit list
-  logic                  excess;
+  logic header_pending;
+  logic [OFFSET_W-1:0] header_offset;
+  logic [OFFSET_W-1:0] message_end;
+  logic [MSG_CNT_W-1:0] message_count;
+  logic last_listed;  // last walked message is in the commit list
+  logic excess;
 
   // HEADER EXTRACTION
-  logic                  cur_valid;
-  logic                  cur_last;
-  logic [OFFSET_W-1:0]   data_length;
-  logic [OFFSET_W-1:0]   header_end;
-  logic [2*AXIS_W-1:0]   pair;
+  logic cur_valid;
+  logic cur_last;
+  logic [OFFSET_W-1:0] data_length;
+  logic [OFFSET_W-1:0] header_end;
+  logic [2*AXIS_W-1:0] pair;
+  // verilator lint_off UNUSEDSIGNAL
+  // The reserved bits of the common header are ignored on receive
   logic [MSG_ALL_HDR_BYTES*8-1:0] header_bytes;
-  hfh_rp_header_t        header;
-  logic                  header_here;
-  logic                  header_cut;
-  logic                  header_ready;
-  logic                  parse;
-  logic                  listed;
-  logic [OFFSET_W-1:0]   next_end;
-  logic [OFFSET_W-1:0]   next_header;
-  logic                  next_here;
-  logic                  end_frame;
-  logic                  message_over;
-  logic                  past_limit;
+  // verilator lint_on UNUSEDSIGNAL
+  hfh_rp_header_t header;
+  logic header_here;
+  logic header_cut;
+  logic header_ready;
+  logic parse;
+  logic listed;
+  logic [OFFSET_W-1:0] next_end;
+  logic [OFFSET_W-1:0] next_header;
+  logic next_here;
+  logic end_frame;
+  logic message_over;
+  logic past_limit;
 
-  assign cur_valid   = (window_count != 2'd0);
-  assign cur_last    = window[0].last;
-  assign data_length = {beat_index, 5'd0} + OFFSET_W'(window[0].nbytes);
-  assign header_end  = header_offset + OFFSET_W'(MSG_ALL_HDR_BYTES);
-  assign pair        = {window[1].data, window[0].data};
+  assign cur_valid    = (window_count != 2'd0);
+  assign cur_last     = window[0].last;
+  assign data_length  = {beat_index, 5'd0} + OFFSET_W'(window[0].nbytes);
+  assign header_end   = header_offset + OFFSET_W'(MSG_ALL_HDR_BYTES);
+  assign pair         = {window[1].data, window[0].data};
   assign header_bytes = (MSG_ALL_HDR_BYTES * 8)'(pair >> {header_offset[4:0], 3'd0});
 
   always_comb begin
@@ -83,18 +87,17 @@ module hfh_rx_parser_walker
 
   // A header that starts in window[0] blocks its advance until it is parsed, unless
   // the frame ends first, which is a chain overrun.
-  assign header_here  = cur_valid && header_pending
-                        && (header_offset[OFFSET_W-1:5] == beat_index);
-  assign header_cut   = cur_last && (header_end > data_length);
+  assign header_here = cur_valid && header_pending && (header_offset[OFFSET_W-1:5] == beat_index);
+  assign header_cut = cur_last && (header_end > data_length);
   assign header_ready = header_here && !header_cut
                         && ((header_offset[4:0] <= 5'(AXIS_BYTES - MSG_ALL_HDR_BYTES))
                             || (window_count == 2'd2));
-  assign listed       = (message_count < MSG_CNT_W'(MAX_MSGS_PER_FRAME));
-  assign parse        = header_ready && (!listed || ck_wk_ready);
+  assign listed = (message_count < MSG_CNT_W'(MAX_MSGS_PER_FRAME));
+  assign parse = header_ready && (!listed || ck_wk_ready);
 
-  assign next_end    = header_offset + OFFSET_W'(ECPRI_HDR_BYTES) + OFFSET_W'(header.payload_size);
+  assign next_end = header_offset + OFFSET_W'(ECPRI_HDR_BYTES) + OFFSET_W'(header.payload_size);
   assign next_header = {next_end[OFFSET_W-1:2] + (OFFSET_W - 2)'(next_end[1:0] != 2'd0), 2'd0};
-  assign next_here   = header.concat && (next_header[OFFSET_W-1:5] == beat_index);
+  assign next_here = header.concat && (next_header[OFFSET_W-1:5] == beat_index);
 
   // Window[0] moves on when no header is left in it. A last beat waits for a cycle
   // without a parse so that the end of frame has the descriptor port alone.
@@ -112,24 +115,24 @@ module hfh_rx_parser_walker
 
   // OUTPUTS
   assign wk_wr_beat_valid = advance;
-  assign wk_wr_beat       = window[0];
+  assign wk_wr_beat_data = window[0].data;
+  assign wk_wr_beat_last = window[0].last;
 
   always_comb begin
     wk_ck_valid = 1'b0;
     wk_ck_desc  = '0;
     if (header_ready && listed) begin
-      wk_ck_valid             = 1'b1;
-      wk_ck_desc.header       = header;
-      wk_ck_desc.data_offset  = header_end;
-      wk_ck_desc.index        = message_count[MSG_IDX_W-1:0];
+      wk_ck_valid            = 1'b1;
+      wk_ck_desc.header      = header;
+      wk_ck_desc.data_offset = header_end;
+      wk_ck_desc.index       = message_count[MSG_IDX_W-1:0];
     end else if (end_frame && cur_valid && wr_wk_beat_ready) begin
-      wk_ck_valid                     = 1'b1;
-      wk_ck_desc.end_marker           = 1'b1;
-      wk_ck_desc.frame_end.flags      = window_flags[0];
-      wk_ck_desc.frame_end.overrun    = header_pending || message_over;
-      wk_ck_desc.frame_end.excess     = excess || (past_limit && !message_over);
-      wk_ck_desc.frame_end.keep       = message_count
-                                        - MSG_CNT_W'(message_over && last_listed);
+      wk_ck_valid                  = 1'b1;
+      wk_ck_desc.end_marker        = 1'b1;
+      wk_ck_desc.frame_end.flags   = window_flags[0];
+      wk_ck_desc.frame_end.overrun = header_pending || message_over;
+      wk_ck_desc.frame_end.excess  = excess || (past_limit && !message_over);
+      wk_ck_desc.frame_end.keep    = message_count - MSG_CNT_W'(message_over && last_listed);
     end
   end
 

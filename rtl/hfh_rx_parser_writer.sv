@@ -3,34 +3,34 @@ module hfh_rx_parser_writer
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 regs_dl_clear,
+    input logic clk,
+    input logic rst_n,
+    input logic regs_dl_clear,
 
-  input  logic                 wk_wr_beat_valid,
-  output logic                 wr_wk_beat_ready,
-  input  logic [AXIS_W-1:0]    wk_wr_beat_data,
-  input  logic                 wk_wr_beat_last,
+    input  logic              wk_wr_beat_valid,
+    output logic              wr_wk_beat_ready,
+    input  logic [AXIS_W-1:0] wk_wr_beat_data,
+    input  logic              wk_wr_beat_last,
 
-  input  logic                 ck_wr_valid,
-  output logic                 wr_ck_ready,
-  input  hfh_rp_msg_t          ck_wr_msg,
+    input  logic        ck_wr_valid,
+    output logic        wr_ck_ready,
+    input  hfh_rp_msg_t ck_wr_msg,
 
-  output logic                 rp_pb_wr_valid,
-  input  logic                 pb_rp_wr_ready,
-  output hfh_ring_wr_t         rp_pb_wr,
+    output logic         rp_pb_wr_valid,
+    input  logic         pb_rp_wr_ready,
+    output hfh_ring_wr_t rp_pb_wr,
 
-  output logic                 wr_cm_list_valid,
-  output hfh_rp_tag_t          wr_cm_list_index,
-  output hfh_rp_entry_t        wr_cm_list_entry,
+    output logic          wr_cm_list_valid,
+    output hfh_rp_tag_t   wr_cm_list_index,
+    output hfh_rp_entry_t wr_cm_list_entry,
 
-  output logic                 wr_cm_tag_valid,
-  output hfh_rp_tag_t          wr_cm_tag_index,
-  input  logic                 cm_wr_tag_full,
+    output logic        wr_cm_tag_valid,
+    output hfh_rp_tag_t wr_cm_tag_index,
+    input  logic        cm_wr_tag_full,
 
-  output logic                 wr_cm_end_valid,
-  input  logic                 cm_wr_end_ready,
-  output hfh_rp_frame_end_t    wr_cm_end
+    output logic              wr_cm_end_valid,
+    input  logic              cm_wr_end_ready,
+    output hfh_rp_frame_end_t wr_cm_end
 );
 
   // Deep enough to cover the check latency at one message per beat, and at
@@ -50,70 +50,69 @@ module hfh_rx_parser_writer
   } near_beat_t;
 
   // BEAT QUEUE
-  logic [AXIS_W-1:0]     beat_data [BEAT_DEPTH];
+  logic [AXIS_W-1:0] beat_data[BEAT_DEPTH];
   logic [BEAT_DEPTH-1:0] beat_last;
   logic [BEAT_PTR_W-1:0] beat_wr;
   logic [BEAT_PTR_W-1:0] beat_rd;
-  logic [BEAT_PTR_W:0]   beat_count;
+  logic [BEAT_PTR_W:0] beat_count;
   logic [BEAT_IDX_W-1:0] front_index;  // data field beat number of beat_mem[beat_rd]
-  near_beat_t            near [3];  // the three oldest beats
-  logic                  pop;
+  near_beat_t near[3];  // the three oldest beats
+  logic pop;
 
   assign wr_wk_beat_ready = (beat_count < (BEAT_PTR_W + 1)'(BEAT_DEPTH));
 
   always_comb begin
-    for (int i = 0; i < 3; i++) begin
+    for (int unsigned i = 0; i < 3; i++) begin
       near[i].data = beat_data[beat_rd+BEAT_PTR_W'(i)];
       near[i].last = beat_last[beat_rd+BEAT_PTR_W'(i)];
     end
   end
 
   // MESSAGE STATE
-  wr_state_e                state;
-  logic                     frame;  // parity of the frame being written
-  logic                     load;
-  logic [OFFSET_W-1:0]      consume;  // data field bytes below this are no longer needed
-  logic [FLOW_W-1:0]        msg_flow;
-  logic [MSG_IDX_W-1:0]     msg_index;
-  logic [RING_ROW_W-1:0]    msg_row;
-  logic [RING_ROW_W-1:0]    msg_row_last;
-  logic                     msg_first;
-  logic [4:0]               msg_lane_first;
-  logic [4:0]               msg_lane_last;
-  logic signed [OFFSET_W:0] msg_row_start;  // data field offset of ring byte 0 of the row
-  logic [OFFSET_W-1:0]      msg_data_offset;
-  logic [OFFSET_W-1:0]      msg_data_end;
-  logic [4:0]               msg_delta;
-  hfh_rp_frame_end_t        frame_end;
+  wr_state_e state;
+  logic frame;  // parity of the frame being written
+  logic load;
+  logic [BEAT_IDX_W-1:0] consume;  // beats below this one are no longer needed
+  logic [FLOW_W-1:0] msg_flow;
+  logic [MSG_IDX_W-1:0] msg_index;
+  logic [RING_ROW_W-1:0] msg_row;
+  logic [RING_ROW_W-1:0] msg_row_last;
+  logic msg_first;
+  logic [4:0] msg_lane_first;
+  logic [4:0] msg_lane_last;
+  logic [OFFSET_W:0] msg_row_base;  // data field offset of ring byte 0 of the row, plus 32
+  logic [BEAT_IDX_W-1:0] msg_data_beat;
+  logic [OFFSET_W-1:0] msg_data_end;
+  logic [4:0] msg_delta;
+  hfh_rp_frame_end_t frame_end;
 
   // ROW SELECTION
-  logic                     last_row;
-  logic [OFFSET_W-1:0]      first_used;
-  logic [OFFSET_W-1:0]      last_used;
-  logic [BEAT_IDX_W-1:0]    first_beat;
-  logic [BEAT_IDX_W-1:0]    last_beat;
-  logic [BEAT_IDX_W-1:0]    low_beat_plus;
-  logic [BEAT_IDX_W-1:0]    rel_first;
-  logic [BEAT_IDX_W-1:0]    rel_last;
-  logic [BEAT_IDX_W-1:0]    rel_low;
-  logic                     available;
-  logic                     abandon;
-  logic                     w1_free;
-  logic                     fire;
-  logic [OFFSET_W:0]        row_start_plus;
+  logic last_row;
+  logic [1:0] low_pick;
+  logic [BEAT_IDX_W-1:0] first_beat;
+  logic [BEAT_IDX_W-1:0] last_beat;
+  logic [BEAT_IDX_W-1:0] low_beat_plus;
+  logic [BEAT_IDX_W-1:0] rel_first;
+  logic [BEAT_IDX_W-1:0] rel_last;
 
-  assign last_row       = (msg_row == msg_row_last);
-  assign row_start_plus = (OFFSET_W + 1)'(msg_row_start + (OFFSET_W + 1)'(AXIS_BYTES));
-  assign first_used     = msg_first ? msg_data_offset : OFFSET_W'(msg_row_start);
-  assign last_used      = last_row ? (msg_data_end - 1'b1)
-                                   : OFFSET_W'(msg_row_start + (OFFSET_W + 1)'(AXIS_BYTES - 1));
-  assign first_beat     = first_used[OFFSET_W-1:5];
-  assign last_beat      = last_used[OFFSET_W-1:5];
-  assign low_beat_plus  = row_start_plus[OFFSET_W-1:5];
-  assign rel_first      = first_beat - front_index;
-  assign rel_last       = last_beat - front_index;
-  assign rel_low        = low_beat_plus - front_index;
-  assign available      = ((BEAT_IDX_W + 1)'(beat_count) > (BEAT_IDX_W + 1)'(rel_last));
+  logic available;
+  logic abandon;
+  logic w1_free;
+  logic fire;
+  logic [OFFSET_W:0] row_base_next;
+
+  assign last_row = (msg_row == msg_row_last);
+  assign row_base_next = msg_row_base + (OFFSET_W + 1)'(AXIS_BYTES);
+  assign low_beat_plus = BEAT_IDX_W'(msg_row_base >> 5);
+
+  // Beats holding the first and last data field bytes of the row
+  assign first_beat = msg_first ? msg_data_beat : (low_beat_plus - 1'b1);
+  assign last_beat  = last_row ? BEAT_IDX_W'((msg_data_end - 1'b1) >> 5)
+                               : BEAT_IDX_W'((msg_row_base - 1'b1) >> 5);
+  assign rel_first = first_beat - front_index;
+  assign rel_last = last_beat - front_index;
+  assign low_pick = 2'(low_beat_plus - front_index);
+  assign available = ((BEAT_IDX_W + 1)'(beat_count) > (BEAT_IDX_W + 1)'(rel_last));
 
   // A message whose bytes run past the last beat of the frame is cut here, and
   // the end of frame drops it as a chain overrun.
@@ -127,10 +126,13 @@ module hfh_rx_parser_writer
   assign wr_cm_end = frame_end;
   assign pop = (beat_count != '0)
                && ((state == WR_END) ? (!near[0].last || cm_wr_end_ready)
-                                     : (!near[0].last && (front_index < consume[OFFSET_W-1:5])));
+                                     : (!near[0].last && (front_index < consume)));
 
   // MESSAGE INTAKE
   logic [RING_BYTE_W-1:0] ring_end;
+  logic [ BEAT_IDX_W-1:0] skip_beat;
+
+  assign skip_beat = BEAT_IDX_W'((ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes)) >> 5);
 
   // The next message is taken in the cycle the last row of the current one goes
   assign wr_ck_ready = (state == WR_IDLE) || ((state == WR_ROWS) && fire && last_row);
@@ -181,15 +183,15 @@ module hfh_rx_parser_writer
         frame_end <= ck_wr_msg.frame_end;
       end else if (load && ck_wr_msg.write && (ck_wr_msg.data_bytes != '0)) begin
         state   <= WR_ROWS;
-        consume <= ck_wr_msg.data_offset;
+        consume <= ck_wr_msg.data_offset[OFFSET_W-1:5];
       end else if (load) begin
         state   <= WR_IDLE;
-        consume <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
+        consume <= skip_beat;
       end else if ((state == WR_ROWS) && (abandon || (fire && last_row))) begin
         state   <= WR_IDLE;
-        consume <= msg_data_end;
+        consume <= msg_data_end[OFFSET_W-1:5];
       end else if ((state == WR_ROWS) && fire) begin
-        consume <= OFFSET_W'(row_start_plus);
+        consume <= BEAT_IDX_W'(row_base_next >> 5) - 1'b1;
       end else if ((state == WR_END) && wr_cm_end_valid && cm_wr_end_ready) begin
         state   <= WR_IDLE;
         frame   <= !frame;
@@ -204,44 +206,44 @@ module hfh_rx_parser_writer
       beat_last[beat_wr] <= wk_wr_beat_last;
     end
     if (load && !ck_wr_msg.end_marker) begin
-      msg_flow        <= ck_wr_msg.entry.flow;
-      msg_index       <= ck_wr_msg.index;
-      msg_row         <= ck_wr_msg.ring_byte[RING_BYTE_W-1:5];
-      msg_row_last    <= ring_end[RING_BYTE_W-1:5];
-      msg_first       <= 1'b1;
-      msg_lane_first  <= ck_wr_msg.ring_byte[4:0];
-      msg_lane_last   <= ring_end[4:0];
-      msg_row_start   <= signed'((OFFSET_W + 1)'(ck_wr_msg.data_offset))
-                         - signed'((OFFSET_W + 1)'(ck_wr_msg.ring_byte[4:0]));
-      msg_data_offset <= ck_wr_msg.data_offset;
-      msg_data_end    <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
-      msg_delta       <= ck_wr_msg.data_offset[4:0] - ck_wr_msg.ring_byte[4:0];
+      msg_flow <= ck_wr_msg.entry.flow;
+      msg_index <= ck_wr_msg.index;
+      msg_row <= ck_wr_msg.ring_byte[RING_BYTE_W-1:5];
+      msg_row_last <= ring_end[RING_BYTE_W-1:5];
+      msg_first <= 1'b1;
+      msg_lane_first <= ck_wr_msg.ring_byte[4:0];
+      msg_lane_last <= ring_end[4:0];
+      msg_row_base    <= (OFFSET_W + 1)'(ck_wr_msg.data_offset) + (OFFSET_W + 1)'(AXIS_BYTES)
+                         - (OFFSET_W + 1)'(ck_wr_msg.ring_byte[4:0]);
+      msg_data_beat <= ck_wr_msg.data_offset[OFFSET_W-1:5];
+      msg_data_end <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
+      msg_delta <= ck_wr_msg.data_offset[4:0] - ck_wr_msg.ring_byte[4:0];
     end else if (fire) begin
-      msg_row       <= msg_row + 1'b1;
-      msg_first     <= 1'b0;
-      msg_row_start <= signed'(row_start_plus);
+      msg_row      <= msg_row + 1'b1;
+      msg_first    <= 1'b0;
+      msg_row_base <= row_base_next;
     end
   end
 
   // ROW ASSEMBLY, STAGE 1
-  logic                     w1_valid;
-  logic [AXIS_W-1:0]        w1_high;
-  logic [AXIS_W-1:0]        w1_low;
-  logic [4:0]               w1_delta;
-  hfh_ring_addr_t           w1_addr;
-  logic [ROW_BYTES-1:0]     w1_enable;
-  logic                     w2_free;
-  logic [ROW_BYTES-1:0]     enable_next;
-  logic [4:0]               lane_low;
-  logic [4:0]               lane_high;
+  logic                           w1_valid;
+  logic           [   AXIS_W-1:0] w1_high;
+  logic           [   AXIS_W-1:0] w1_low;
+  logic           [          4:0] w1_delta;
+  hfh_ring_addr_t                 w1_addr;
+  logic           [ROW_BYTES-1:0] w1_enable;
+  logic                           w2_free;
+  logic           [ROW_BYTES-1:0] enable_next;
+  logic           [          4:0] lane_low;
+  logic           [          4:0] lane_high;
 
-  assign w2_free = !rp_pb_wr_valid || pb_rp_wr_ready;
-  assign w1_free = !w1_valid || w2_free;
+  assign w2_free   = !rp_pb_wr_valid || pb_rp_wr_ready;
+  assign w1_free   = !w1_valid || w2_free;
   assign lane_low  = msg_first ? msg_lane_first : 5'd0;
   assign lane_high = last_row ? msg_lane_last : 5'd31;
 
   always_comb begin
-    for (int b = 0; b < ROW_BYTES; b++) begin
+    for (int unsigned b = 0; b < ROW_BYTES; b++) begin
       enable_next[b] = (5'(b) >= lane_low) && (5'(b) <= lane_high);
     end
   end
@@ -268,7 +270,7 @@ module hfh_rx_parser_writer
   logic [AXIS_W-1:0] rotated;
 
   always_comb begin
-    for (int j = 0; j < ROW_BYTES; j++) begin
+    for (int unsigned j = 0; j < ROW_BYTES; j++) begin
       mix[8*j+:8] = (5'(j) >= w1_delta) ? w1_low[8*j+:8] : w1_high[8*j+:8];
     end
     rotated = AXIS_W'({mix, mix} >> {w1_delta, 3'd0});
@@ -276,13 +278,13 @@ module hfh_rx_parser_writer
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      w1_high        <= near[rel_low[1:0]].data;
-      w1_low         <= (rel_low[1:0] == 2'd0) ? near[0].data : near[rel_low[1:0]-2'd1].data;
-      w1_delta       <= msg_delta;
-      w1_enable      <= enable_next;
-      w1_addr.flow   <= msg_flow;
+      w1_high           <= near[low_pick].data;
+      w1_low            <= (low_pick == 2'd0) ? near[0].data : near[low_pick-2'd1].data;
+      w1_delta          <= msg_delta;
+      w1_enable         <= enable_next;
+      w1_addr.flow      <= msg_flow;
       w1_addr.page_slot <= PAGE_SLOT_W'(msg_row >> ROW_IN_PAGE_W);
-      w1_addr.row    <= msg_row[ROW_IN_PAGE_W-1:0];
+      w1_addr.row       <= msg_row[ROW_IN_PAGE_W-1:0];
     end
     if (w2_free && w1_valid) begin
       rp_pb_wr.addr        <= w1_addr;

@@ -2,27 +2,27 @@
 module hfh_rx_parser_assert
   import hfh_pkg::*;
 (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic                  regs_dl_clear,
-  input logic                  pb_busy,
-  input logic                  mac_hfh_rx_tvalid,
-  input logic                  hfh_mac_rx_tready,
-  input logic                  rp_pb_wr_valid,
-  input logic                  pb_rp_wr_ready,
-  input hfh_ring_wr_t          rp_pb_wr,
-  input logic                  pb_rp_wr_done,
-  input logic                  rp_pb_vq_valid,
-  input logic                  pb_rp_vq_ready,
-  input logic [FLOW_W-1:0]     rp_pb_vq_flow,
-  input logic [MSG_SLOT_W-1:0] rp_pb_vq_slot,
-  input logic                  pb_rp_vq_rsp_valid,
-  input logic                  rp_pb_commit_valid,
-  input logic                  pb_rp_commit_ready,
-  input hfh_commit_t           rp_pb_commit,
-  input logic                  pb_rp_commit_rsp_valid,
-  input hfh_flow_evt_t [1:0]   rp_regs_flow_evt,
-  input hfh_global_evt_t [1:0] rp_regs_global_evt
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             regs_dl_clear,
+    input logic                             pb_busy,
+    input logic                             mac_hfh_rx_tvalid,
+    input logic                             hfh_mac_rx_tready,
+    input logic                             rp_pb_wr_valid,
+    input logic                             pb_rp_wr_ready,
+    input hfh_ring_wr_t                     rp_pb_wr,
+    input logic                             pb_rp_wr_done,
+    input logic                             rp_pb_vq_valid,
+    input logic                             pb_rp_vq_ready,
+    input logic            [    FLOW_W-1:0] rp_pb_vq_flow,
+    input logic            [MSG_SLOT_W-1:0] rp_pb_vq_slot,
+    input logic                             pb_rp_vq_rsp_valid,
+    input logic                             rp_pb_commit_valid,
+    input logic                             pb_rp_commit_ready,
+    input hfh_commit_t                      rp_pb_commit,
+    input logic                             pb_rp_commit_rsp_valid,
+    input hfh_flow_evt_t   [           1:0] rp_regs_flow_evt,
+    input hfh_global_evt_t [           1:0] rp_regs_global_evt
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -52,42 +52,60 @@ module hfh_rx_parser_assert
   end
 
   // INGRESS
-  a_tready_held_low : assert property (@(posedge clk) disable iff (!rst_n)
+  a_tready_held_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (regs_dl_clear || pb_busy) |-> !hfh_mac_rx_tready);
 
   // REQUESTS HELD UNTIL TAKEN
-  a_write_stable : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
-    (rp_pb_wr_valid && !pb_rp_wr_ready) |=> (rp_pb_wr_valid && $stable(rp_pb_wr)));
+  a_write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (rp_pb_wr_valid && !pb_rp_wr_ready) |=> (rp_pb_wr_valid && $stable(
+      rp_pb_wr
+  )));
 
-  a_query_stable : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+  a_query_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     (rp_pb_vq_valid && !pb_rp_vq_ready)
-    |=> (rp_pb_vq_valid && $stable(rp_pb_vq_flow) && $stable(rp_pb_vq_slot)));
+    |=> (rp_pb_vq_valid && $stable(
+      rp_pb_vq_flow
+  ) && $stable(
+      rp_pb_vq_slot
+  )));
 
-  a_commit_stable : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+  a_commit_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     (rp_pb_commit_valid && !pb_rp_commit_ready)
-    |=> (rp_pb_commit_valid && $stable(rp_pb_commit)));
+    |=> (rp_pb_commit_valid && $stable(
+      rp_pb_commit
+  )));
 
-  a_write_has_bytes : assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_has_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rp_pb_wr_valid |-> (rp_pb_wr.byte_enable != '0));
 
   // ANSWERS MATCH REQUESTS
-  a_done_expected : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     pb_rp_wr_done |-> (writes_open != '0));
 
-  a_query_answer_expected : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+  a_query_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     pb_rp_vq_rsp_valid |-> (queries_open != '0));
 
-  a_commit_answer_expected : assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+  a_commit_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     pb_rp_commit_rsp_valid |-> (commits_open != '0));
 
   // EVENTS
   for (genvar i = 0; i < 2; i++) begin : g_events
-    a_flow_event_id : assert property (@(posedge clk) disable iff (!rst_n)
+    a_flow_event_id :
+    assert property (@(posedge clk) disable iff (!rst_n)
       rp_regs_flow_evt[i].valid
       |-> (rp_regs_flow_evt[i].id inside {CNT_DL_ACCEPTED, CNT_DL_LATE, CNT_DL_EARLY,
                                           CNT_DL_DUPLICATE, CNT_DL_SEQUENCE, CNT_DL_FORMAT}));
 
-    a_global_event_id : assert property (@(posedge clk) disable iff (!rst_n)
+    a_global_event_id :
+    assert property (@(posedge clk) disable iff (!rst_n)
       rp_regs_global_evt[i].valid
       |-> (rp_regs_global_evt[i].id inside {GCNT_RX_BAD_FRAME, GCNT_RX_FILTERED,
                                             GCNT_RX_OVERSIZE, GCNT_RX_RUNT,
@@ -97,8 +115,10 @@ module hfh_rx_parser_assert
   end
 
   // ACCESS RIGHT AFTER A DOWNLINK RESET
-  c_tready_after_clear : cover property (@(posedge clk) disable iff (!rst_n)
-    $fell(regs_dl_clear) && mac_hfh_rx_tvalid && hfh_mac_rx_tready);
+  c_tready_after_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      regs_dl_clear
+  ) && mac_hfh_rx_tvalid && hfh_mac_rx_tready);
 
 endmodule
 
