@@ -258,6 +258,7 @@ class dl_env;
   task automatic finish();
     foreach (monitors[p]) if (cfg.port[p].enable) monitors[p].check_alive(now());
     check_counters();
+    model.summary();
     hfh_log::info($sformatf("dl: %0d messages in %0d frames, %0d unresolved, %0d BFs checked",
                             model.messages.size(), model.frames.size(), model.unresolved(),
                             checked_bfs()));

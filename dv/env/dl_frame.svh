@@ -17,6 +17,7 @@ class dl_frame;
 
   // Timing
   longint due_cycle;  // earliest cycle for the first beat
+  bit queued;  // other frames may still sit in the ingress FIFO
   longint first_cycle = -1;
   longint last_cycle = -1;
 

@@ -13,6 +13,10 @@ class dl_mac_driver extends hfh_component;
   bit hold;  // no new frame starts
   int frames_sent;
   longint beats_sent;
+  longint stall_cycles;  // tvalid high, tready low
+  longint previous_tlast = -1_000_000;
+  int previous_beats;
+  longint worst_start;
 
   bit tvalid;
   bit [AXIS_W-1:0] tdata;
@@ -20,8 +24,11 @@ class dl_mac_driver extends hfh_component;
   bit tlast;
   bit tuser;
 
+  bit trace;
+
   function new(virtual hfh_top_if vif, dl_model model, int unsigned seed);
     super.new("dl_mac_rx");
+    trace = $test$plusargs("DL_TRACE");
     this.vif = vif;
     this.model = model;
     rng = new(seed, 300);
@@ -61,11 +68,21 @@ class dl_mac_driver extends hfh_component;
   endfunction
 
   virtual function void sample(longint unsigned cycle);
+    if (tvalid && vif.hfh_mac_rx_tready !== 1'b1 && vif.rst_n === 1'b1) begin
+      stall_cycles++;
+      if (current != null) current.queued = 1'b1;
+    end
     if (vif.rst_n !== 1'b1 && vif.hfh_mac_rx_tready === 1'b1) begin
       hfh_log::error("dl: hfh_mac_rx_tready high while rst_n is low");
     end
     if (!(tvalid && vif.hfh_mac_rx_tready === 1'b1)) return;
-    if (beat_index == 0) current.first_cycle = longint'(cycle);
+    if (beat_index == 0) begin
+      current.first_cycle = longint'(cycle);
+      // The previous frame may still be in the ingress FIFO
+      if (current.first_cycle < previous_tlast + 2 * previous_beats + 32) current.queued = 1'b1;
+      if (current.first_cycle - current.due_cycle > worst_start)
+        worst_start = current.first_cycle - current.due_cycle;
+    end
     beats_sent++;
     tvalid = 1'b0;
     if (!tlast) begin
@@ -73,7 +90,14 @@ class dl_mac_driver extends hfh_component;
       return;
     end
     current.last_cycle = longint'(cycle);
+    previous_tlast = current.last_cycle;
+    previous_beats = current.beats();
     frames_sent++;
+    if (trace) begin
+      hfh_log::info($sformatf("dl frame %0d: %0d messages, %0d bytes, due %0d, cycles %0d to %0d", current.id,
+                              current.messages.size(), current.bytes.size(), current.due_cycle, current.first_cycle,
+                              current.last_cycle));
+    end
     model.frame_done(current);
     if (capture != null) capture.frame_done(current);
     current = null;
@@ -86,7 +110,10 @@ class dl_mac_driver extends hfh_component;
   endfunction
 
   virtual function void report();
-    hfh_log::info($sformatf("%s: %0d frames, %0d beats, %0d waiting", name, frames_sent,
-                            beats_sent, pending.size()));
+    hfh_log::info($sformatf("%s: %0d frames, %0d beats, %0d waiting, %0d cycles stalled, frames up to %0d cycles behind",
+                            name, frames_sent, beats_sent, pending.size(), stall_cycles, worst_start));
+    if (current != null)
+      hfh_log::info($sformatf("%s: frame %0d stuck at beat %0d of %0d since cycle %0d", name,
+                              current.id, beat_index, current.beats(), current.first_cycle));
   endfunction
 endclass

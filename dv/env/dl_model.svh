@@ -30,7 +30,8 @@ class dl_model;
 
   // Bounds of the timing that the specification leaves open
   int commit_cycles = 200;  // tlast to commit with an empty ingress FIFO
-  int fifo_slack = 0;  // extra commit delay allowed under bulk traffic
+  int fifo_slack = 0;  // extra commit delay allowed for every frame
+  int queued_slack = 1000;  // and for frames that may queue behind others
   int begin_cycles = 16;  // playout begin after the BF start
   int counter_cycles = 100;  // event to counter readable
   bit pool_may_exhaust;
@@ -62,6 +63,7 @@ class dl_model;
   function new(dl_time time_base, int unsigned seed);
     this.time_base = time_base;
     rng = new(seed, 301);
+    void'($value$plusargs("DL_PRINT=%d", play_print_limit));
     foreach (flows[f]) begin
       flows[f] = new();
       state[f] = new();
@@ -116,6 +118,17 @@ class dl_model;
     hfh_log::error({"dl: ", text});
   endfunction
 
+  // Playout mismatches come in runs, so only the first few are printed to
+  // leave room for the counter comparisons
+  int play_errors;
+  int play_print_limit = 12;
+
+  function void play_error(string text);
+    play_errors++;
+    errors++;
+    if (play_errors <= play_print_limit) hfh_log::error({"dl: ", text});
+  endfunction
+
   function dl_message new_message(int flow, longint abs_bf, int seq);
     dl_message message = new(next_message_id++);
     message.flow = flow;
@@ -159,10 +172,16 @@ class dl_model;
     return lap + ((position - lap) / 256) * 256 + flow.ring_bytes();
   endfunction
 
+  // The commit bound holds only for a frame that found the ingress FIFO
+  // empty, so frames behind others get a wide band.
+  function longint slack_of(dl_frame frame);
+    return commit_cycles + fifo_slack + (frame.queued ? queued_slack : 0);
+  endfunction
+
   function dl_check_e late_check(dl_message message, dl_frame frame);
     longint start = begin_cycle(message.port, message.abs_bf);
     if (frame.last_cycle > start) return DL_CHECK_YES;
-    if (frame.last_cycle >= start - commit_cycles - fifo_slack) return DL_CHECK_MAYBE;
+    if (frame.last_cycle >= start - slack_of(frame)) return DL_CHECK_MAYBE;
     return DL_CHECK_NO;
   endfunction
 
@@ -172,7 +191,7 @@ class dl_model;
     longint bf_bytes = (flow.slot_bytes + flow.n() - 1) / flow.n();
     longint swept_min = time_base.port_bf_at(message.port, frame.first_cycle) + 2 - 3;
     longint swept_max =
-        time_base.port_bf_at(message.port, frame.last_cycle + commit_cycles + fifo_slack) + 3;
+        time_base.port_bf_at(message.port, frame.last_cycle + slack_of(frame)) + 3;
     if (last_byte >= early_limit(flow, swept_max) + bf_bytes) return DL_CHECK_YES;
     if (last_byte < early_limit(flow, swept_min) - bf_bytes) return DL_CHECK_NO;
     return DL_CHECK_MAYBE;
@@ -356,16 +375,16 @@ class dl_model;
                       dl_abs_x(abs_bf));
 
     if (!groups.exists(key)) begin
-      if (!zero) error({where, ": samples played where no message was accepted"});
+      if (!zero) play_error({where, ": samples played where no message was accepted"});
       return;
     end
     group = groups[key];
 
     // Later BFs follow the first one seen
     if (group.observed) begin
-      if (group.played == null && !zero) error({where, ": samples in a message that played zeros"});
+      if (group.played == null && !zero) play_error({where, ": samples in a message that played zeros"});
       if (group.played != null && !same_bits(group.played, bf_index, bits)) begin
-        error({where, ": ", group.played.describe(), " played only in part"});
+        play_error({where, ": ", group.played.describe(), " played only in part"});
       end
       return;
     end
@@ -375,7 +394,10 @@ class dl_model;
       foreach (group.candidates[i]) begin
         dl_message message = group.candidates[i];
         if (must_play(message)) begin
-          error({where, ": accepted ", message.describe(), " played zeros"});
+          dl_frame frame = frames_by_id(message.frame_id);
+          play_error($sformatf("%s: accepted %s played zeros (frame %0d tlast %0d, begin %0d)",
+                               where, message.describe(), frame.id, frame.last_cycle,
+                               begin_cycle(message.port, message.abs_bf)));
         end else if (message.discard != DL_CHECK_NO) begin
           if (message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) message.discard = DL_CHECK_YES;
         end else begin
@@ -391,7 +413,7 @@ class dl_model;
       end
     end
     if (group.played == null) begin
-      error({where, ": samples match no accepted message"});
+      play_error({where, ": samples match no accepted message"});
       return;
     end
     group.played.mask = dl_mask_t'(1) << DL_ACCEPTED;
@@ -399,13 +421,13 @@ class dl_model;
     foreach (group.candidates[i]) begin
       dl_message message = group.candidates[i];
       if (message == group.played || !message.mask[DL_ACCEPTED]) continue;
-      if (must_play(message)) error({where, ": two accepted messages in one slot"});
+      if (must_play(message)) play_error({where, ": two accepted messages in one slot"});
       if (message.discard != DL_CHECK_NO && message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) begin
         message.discard = DL_CHECK_YES;
         continue;
       end
       message.mask[DL_ACCEPTED] = 1'b0;
-      if (message.mask == 0) error({where, ": ", message.describe(), " has no outcome left"});
+      if (message.mask == 0) play_error({where, ": ", message.describe(), " has no outcome left"});
     end
   endfunction
 
@@ -422,7 +444,7 @@ class dl_model;
       begin_at = begin_cycle(port, message.abs_bf);
       if (begin_at <= cycle - margin) continue;
       if (frame.last_cycle > cycle + margin) continue;
-      if (frame.last_cycle + commit_cycles + fifo_slack < cycle - margin && begin_at > cycle + margin) begin
+      if (frame.last_cycle + slack_of(frame) < cycle - margin && begin_at > cycle + margin) begin
         message.discard = DL_CHECK_YES;
         message.discard_lost = lost;
       end else begin
@@ -663,6 +685,29 @@ class dl_model;
   endfunction
 
   // Messages whose outcome the run never settled
+  function string outcome_totals();
+    int totals[DL_NUM_OUTCOMES];
+    string text = "";
+    foreach (messages[i]) begin
+      for (int o = 0; o < DL_NUM_OUTCOMES; o++) begin
+        if (messages[i].mask == (dl_mask_t'(1) << o)) totals[o]++;
+      end
+    end
+    for (int o = 0; o < DL_NUM_OUTCOMES; o++) begin
+      dl_outcome_e outcome = dl_outcome_e'(o);
+      if (totals[o] > 0) text = {text, $sformatf(" %s %0d", outcome.name(), totals[o])};
+    end
+    return text;
+  endfunction
+
+  function void summary();
+    hfh_log::info({"dl: outcomes", outcome_totals()});
+    if (play_errors > play_print_limit) begin
+      hfh_log::info($sformatf("dl: %0d playout mismatches in all", play_errors));
+      hfh_log::errors += play_errors - play_print_limit;
+    end
+  endfunction
+
   function int unresolved();
     int count;
     foreach (messages[i]) if ($countones(messages[i].mask) > 1) count++;
