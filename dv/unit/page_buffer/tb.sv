@@ -784,6 +784,14 @@ module tb;
   // Partial rows of neighbouring messages merge by read-modify-write.
   task automatic test_rmw();
     configure_flow(1, 0, 0, 20, 64, 32);
+
+    // Two messages of 20 bytes share rows 0 and 1 of page slot 0, back to back.
+    ring_write(1, 0, 0, 32'h000f_ffff, random_row());
+    ring_write(1, 0, 0, 32'hfff0_0000, random_row());
+    ring_write(1, 0, 1, 32'h0000_00ff, random_row());
+    ring_write(1, 0, 1, 32'h000f_ff00, random_row());
+    wait_idle();
+    read_back_ring(1, 0, 1);
     for (int round = 0; round < 40; round++) begin
       rate_rp = chance(50) ? 100 : 40;
       rate_pl = chance(50) ? 100 : 50;
