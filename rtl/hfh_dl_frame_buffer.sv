@@ -31,6 +31,9 @@ module hfh_dl_frame_buffer
   // LAYOUT
   // Each port owns three BF slots of ceil(m/2) rows, packed in port order. The
   // sum over ports of m is at most 96, so the layout never passes 144 rows.
+  // The layout follows the options alone, so that enabling or disabling a
+  // port never moves the slots of a port that is sending. Changing the option
+  // of a port moves the slots of the ports above it.
   logic [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0] rows_next;
   logic [NUM_PORTS-1:0][FB_SLOTS-1:0][FB_ADDR_W-1:0] slot_base_next;
 
@@ -40,7 +43,7 @@ module hfh_dl_frame_buffer
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       logic [MULT_W:0] mult;
       mult = {1'b0, option_mult(regs_port_cfg[port].option)} + 1'b1;
-      rows_next[port] = regs_port_cfg[port].enable ? FB_ROW_IDX_W'(mult >> 1) : '0;
+      rows_next[port] = FB_ROW_IDX_W'(mult >> 1);
       for (int unsigned slot = 0; slot < FB_SLOTS; slot++) begin
         slot_base_next[port][slot] = base;
         base = base + FB_ADDR_W'(rows_next[port]);

@@ -778,6 +778,25 @@ module tb;
         end
         expect_compared(56);
       end
+      "port_toggle": begin
+        // A port switched off between BFs and on again starts over
+        random_ports(85);
+        start_traffic();
+        repeat (5) begin
+          int unsigned port;
+          repeat ($urandom_range(900, 300)) @(posedge clk);
+          port = $urandom_range(NUM_PORTS - 1);
+          while (sending[port] || ((cycle + 2) % BF_CYCLES == phase[port])) @(posedge clk);
+          @(negedge clk);
+          port_cfg[port].enable = 1'b0;
+          repeat ($urandom_range(400, 20)) @(posedge clk);
+          @(negedge clk);
+          bf_count[port] = 0;
+          port_cfg[port].enable = 1'b1;
+        end
+        run_bfs(6);
+        expect_compared(30);
+      end
       "reset": begin
         random_ports(85);
         check_lost = 1'b0;
