@@ -151,7 +151,9 @@ port's ``TX_OFFSET`` register (0 to 3,340,799 cycles). The port's BF
 while locked makes a port's numbering jump, the port is renumbered: every
 downlink message stored for its flows is discarded without being played, each
 discarded committed message counts ``LOST``, and new messages are judged
-against the new numbering.
+against the new numbering. The new numbering takes effect 33 cycles after the
+pulse or the register write, and a BF that it would start within those 33
+cycles is not sent.
 
 CPRI receive
 ------------
