@@ -7,6 +7,7 @@ localparam int FLOW_D = 63;  // port 3, w 8, k 1, N 1, M 4, 16-byte messages
 localparam int FLOW_E = 40;  // port 0, w 20, k 16, N 16, M 1280
 localparam int SMALL_FLOWS[5] = '{63, 50, 51, 52, 53};
 localparam int RATE_FLOWS[4] = '{30, 31, 32, 33};  // 32-byte messages
+localparam int PACKED_FLOWS[2] = '{44, 45};  // compressed
 localparam real LINE_BYTES_PER_CYCLE = 50.0e9 / 8.0 / 334.08e6;
 
 int next_seq[NUM_FLOWS];
@@ -30,6 +31,10 @@ function automatic void default_config();
   set_flow(FLOW_E, 0, 20, 16, 4, 1280, 100);
   foreach (SMALL_FLOWS[i]) set_flow(SMALL_FLOWS[i], i % 4, 8, 1, 0, 4, 0);
   foreach (RATE_FLOWS[i]) set_flow(RATE_FLOWS[i], i, 10, 8, 0, 20, 0);
+  set_flow(PACKED_FLOWS[0], 1, 9, 5, 1, 24, 0);
+  flow_cfg[PACKED_FLOWS[0]].compressed = 1'b1;
+  set_flow(PACKED_FLOWS[1], 2, 14, 13, 2, 192, 0);
+  flow_cfg[PACKED_FLOWS[1]].compressed = 1'b1;
   for (int p = 0; p < NUM_PORTS; p++) begin
     play_pos[p] = '{rfn: 8'd10, z: 8'd5, x: 8'd0};
     swept_pos[p] = '{rfn: 8'd10, z: 8'd4, x: 8'd254};
@@ -414,6 +419,59 @@ task automatic test_rate();
   if (rate < LINE_BYTES_PER_CYCLE) fail("32-byte messages slower than the line rate");
 endtask
 
+// Frames back to back on the same slots, with commits slowed down so that the
+// second frame is checked while the first one still commits
+task automatic test_adjacent();
+  int waits = 0;
+  commit_stall_pct = 70;
+  rsp_delay_max = 6;
+  fork
+    forever begin
+      @(posedge clk);
+      if (u_dut.u_check.s4_wait) waits++;
+    end
+  join_none
+  for (int i = 0; i < 6; i++) begin
+    tb_frame fr = new();
+    tb_msg m;
+    // Accepted, then a duplicate in the next frame
+    fr.msgs.push_back(at(FLOW_B, 10 * i, 10, 5, 20 + i));
+    // Failing the window only, then a good message for the same slot
+    m = at(FLOW_A, (i == 0) ? 500 : 900, 10, 5, 4 * i + 60);
+    fr.msgs.push_back(m);
+    for (int j = 0; j < 8; j++) fr.msgs.push_back(fresh(FLOW_D));
+    send(fr);
+    fr = new();
+    fr.msgs.push_back(at(FLOW_B, 10 * i + 1, 10, 5, 20 + i));
+    fr.msgs.push_back(at(FLOW_A, 500 + i, 10, 5, 4 * i + 60));
+    send(fr);
+    // A bad frame, then the same slot in a good one
+    fr = new();
+    fr.msgs.push_back(at(FLOW_C, i, 10, 5, 8 * i + 96));
+    fr.bad = 1'b1;
+    send(fr);
+    fr = new();
+    fr.msgs.push_back(at(FLOW_C, i, 10, 5, 8 * i + 96));
+    send(fr);
+  end
+  wait_idle();
+  $display("%0d cycles with a message waiting on the previous frame", waits);
+  if (waits == 0) fail("no message waited on the previous frame's commits");
+endtask
+
+// Compressed flows, payload size from blocks of 12 samples
+task automatic test_compressed();
+  tb_msg m;
+  for (int i = 0; i < 6; i++) one(fresh(PACKED_FLOWS[i % 2]));
+  m = fresh(PACKED_FLOWS[0]);
+  m.data_len = flow_data_bytes(PACKED_FLOWS[0]) - 1;
+  one(m);
+  m = fresh(PACKED_FLOWS[1]);
+  m.format = 'h0e;
+  one(m);
+  random_frames(6, '{PACKED_FLOWS[0], PACKED_FLOWS[1], FLOW_B}, 6);
+endtask
+
 task automatic test_clear();
   tb_frame fr;
 
@@ -524,6 +582,8 @@ task automatic run_test(string name);
     "stress": test_stress();
     "small": test_small();
     "rate": test_rate();
+    "adjacent": test_adjacent();
+    "compressed": test_compressed();
     "clear": test_clear();
     "reset": test_reset();
     default: fail($sformatf("unknown test %s", name));
