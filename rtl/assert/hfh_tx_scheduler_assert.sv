@@ -20,6 +20,9 @@ module hfh_tx_scheduler_assert
     input logic                              resolve_valid,
     input logic             [    FLOW_W-1:0] s3_flow_q,
     input logic                              pick_push,
+    /* verilator lint_off UNUSEDSIGNAL */  // flow and sequence number only
+    input hfh_ul_pick_t                      s3_pick,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                              pick_pop,
     input logic             [PICK_CNT_W-1:0] pick_fifo_count,
     input logic             [PICK_CNT_W-1:0] pick_inflight
@@ -47,6 +50,33 @@ module hfh_tx_scheduler_assert
       end
     end
   end
+
+  // SEQUENCE NUMBERS
+  // Every message queued for sending carries the flow's next number, 0 after enable or clear.
+  logic [NUM_FLOWS-1:0][SEQ_W-1:0] next_seq_q;
+  logic                            seq_in_order;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_q <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (regs_ul_clear || !regs_ul_flow_cfg[f].enable
+            || !regs_port_cfg[regs_ul_flow_cfg[f].port].enable) begin
+          next_seq_q[f] <= '0;
+        end
+      end
+      if (pick_push && !regs_ul_clear) begin
+        next_seq_q[s3_pick.flow] <= s3_pick.seq + SEQ_W'(1'b1);
+      end
+    end
+  end
+
+  assign seq_in_order = (s3_pick.seq == next_seq_q[s3_pick.flow]);
+
+  a_seq_no_skip :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear) pick_push |-> seq_in_order)
+  else $error("uplink sequence number skipped or repeated");
 
   // SELECTION
   a_pick_eligible :
@@ -102,6 +132,7 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .resolve_valid    (resolve_valid),
     .s3_flow_q        (s3_flow_q),
     .pick_push        (pick_push),
+    .s3_pick          (s3_pick),
     .pick_pop         (pick_pop),
     .pick_fifo_count  (pick_fifo_count),
     .pick_inflight    (pick_inflight)
