@@ -8,7 +8,7 @@ TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test unit-test top-test elab formal model synth clean
+.PHONY: all lint test unit-test top-test elab formal model synth clean mutants
 
 all: lint elab test
 
@@ -53,3 +53,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 2
