@@ -26,9 +26,14 @@ module hfh_pool_bank
   logic                           granted;
   logic [$clog2(NUM_CLIENTS)-1:0] winner;
   logic                           winner_partial;
+  logic                           combine_read;
+  logic                           combine_merge;
+  logic                           combining;  // grant folded into a read-modify-write
+  logic                           fresh_rmw;
   logic [              ROW_W-1:0] merged;
   rmw_t                           rmw_read;  // read issued, data not back yet
   rmw_t                           rmw_merge;  // data back, write-back this cycle
+  rmw_t                           rmw_next;  // read in flight with any combined write
   logic                           rmw_read_valid;
   logic                           rmw_merge_valid;
 
@@ -38,15 +43,22 @@ module hfh_pool_bank
   logic [              ROW_W-1:0] ram_wdata;
 
   // ARBITRATION
-  // The read-modify-write client is held off the bank until its write-back is
-  // issued, so a second partial write to the row merges into the first.
+  // While a read-modify-write is in flight the bank takes further writes of the
+  // read-modify-write client only to the same row, and folds them into the
+  // write-back. Back-to-back partial writes of neighbouring messages then cost
+  // one cycle each, and the row stays atomic against every other client.
+  assign combine_read = rmw_read_valid && client_write[RMW_CLIENT] &&
+      (client_bank_row[RMW_CLIENT] == rmw_read.bank_row);
+  assign combine_merge = rmw_merge_valid && client_write[RMW_CLIENT] &&
+      (client_bank_row[RMW_CLIENT] == rmw_merge.bank_row);
+
   always_comb begin
     request_masked = client_request;
-    if (rmw_read_valid || rmw_merge_valid) begin
-      request_masked[RMW_CLIENT] = 1'b0;
-    end
     if (rmw_merge_valid) begin
       request_masked = '0;
+      request_masked[RMW_CLIENT] = client_request[RMW_CLIENT] && combine_merge;
+    end else if (rmw_read_valid) begin
+      request_masked[RMW_CLIENT] = client_request[RMW_CLIENT] && combine_read;
     end
   end
 
@@ -67,12 +79,31 @@ module hfh_pool_bank
   end
 
   assign winner_partial = client_write[winner] && (client_byte_enable[winner] != '1);
+  assign combining = granted && (winner == ($clog2(
+      NUM_CLIENTS
+  ))'(RMW_CLIENT)) && (rmw_read_valid || rmw_merge_valid);
+  assign fresh_rmw = granted && winner_partial && !combining;
 
   // MERGE
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
       merged[8*byte_index+:8] = rmw_merge.byte_enable[byte_index] ?
           rmw_merge.data[8*byte_index+:8] : bank_rdata[8*byte_index+:8];
+      if (combining && rmw_merge_valid && client_byte_enable[RMW_CLIENT][byte_index]) begin
+        merged[8*byte_index+:8] = client_data[RMW_CLIENT][8*byte_index+:8];
+      end
+    end
+  end
+
+  always_comb begin
+    rmw_next = rmw_read;
+    if (combining && rmw_read_valid) begin
+      rmw_next.byte_enable = rmw_read.byte_enable | client_byte_enable[RMW_CLIENT];
+      for (int unsigned byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
+        if (client_byte_enable[RMW_CLIENT][byte_index]) begin
+          rmw_next.data[8*byte_index+:8] = client_data[RMW_CLIENT][8*byte_index+:8];
+        end
+      end
     end
   end
 
@@ -82,21 +113,19 @@ module hfh_pool_bank
       rmw_read_valid  <= 1'b0;
       rmw_merge_valid <= 1'b0;
     end else begin
-      rmw_read_valid  <= granted && winner_partial;
+      rmw_read_valid  <= fresh_rmw;
       rmw_merge_valid <= rmw_read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (granted && winner_partial) begin
+    if (fresh_rmw) begin
       rmw_read.bank_row    <= client_bank_row[winner];
       rmw_read.byte_enable <= client_byte_enable[winner];
       rmw_read.data        <= client_data[winner];
     end
     if (rmw_read_valid) begin
-      rmw_merge.bank_row    <= rmw_read.bank_row;
-      rmw_merge.byte_enable <= rmw_read.byte_enable;
-      rmw_merge.data        <= rmw_read.data;
+      rmw_merge <= rmw_next;
     end
   end
 
@@ -105,7 +134,7 @@ module hfh_pool_bank
     if (!rst_n) begin
       ram_req <= 1'b0;
     end else begin
-      ram_req <= granted || rmw_merge_valid;
+      ram_req <= (granted && !combining) || rmw_merge_valid;
     end
   end
 
@@ -114,7 +143,7 @@ module hfh_pool_bank
       ram_write <= 1'b1;
       ram_addr  <= rmw_merge.bank_row;
       ram_wdata <= merged;
-    end else if (granted) begin
+    end else if (granted && !combining) begin
       ram_write <= client_write[winner] && !winner_partial;
       ram_addr  <= client_bank_row[winner];
       ram_wdata <= client_data[winner];

@@ -326,11 +326,11 @@ module hfh_pool_valid
       end
     end
 
-    // A flow being flushed plays nothing, even from bits not yet cleared.
+    // A flow being flushed reports no valid bit, even one not yet cleared.
     always_ff @(posedge clk) begin
       if (op_decide_valid) begin
         response[bank].bits <= current & op_decide.mask;
-        response[bank].set  <= bit_set && ((op_decide.kind == OP_QUERY) || !flushed);
+        response[bank].set  <= bit_set && !flushed;
         if (flushed) begin
           response[bank].result <= COMMIT_FLUSHED;
         end else if (late) begin

@@ -792,6 +792,21 @@ module tb;
     ring_write(1, 0, 1, 32'h000f_ff00, random_row());
     wait_idle();
     read_back_ring(1, 0, 1);
+
+    // A run of partial writes into one row goes at one per cycle.
+    begin
+      int unsigned start;
+      start = cycle;
+      for (int index = 0; index < 64; index++) begin
+        ring_write(1, 1, 2, 32'(1) << (index % 32), random_row());
+      end
+      while (rp_queue.size() != 0 || rp_pb_wr_valid) @(posedge clk);
+      if (cycle - start > 80) begin
+        fail($sformatf("64 partial writes into one row took %0d cycles", cycle - start));
+      end
+      wait_idle();
+      read_back_ring(1, 1, 1);
+    end
     for (int round = 0; round < 40; round++) begin
       rate_rp = chance(50) ? 100 : 40;
       rate_pl = chance(50) ? 100 : 50;
