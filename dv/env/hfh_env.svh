@@ -41,7 +41,6 @@ class hfh_env;
     mac_tx.add_listener(ul_scoreboard);
     mac_tx.add_listener(ul_pcap);
     regs.ul_model = ul_model;
-    regs.ul_scoreboard = ul_scoreboard;
   endfunction
 
   function void add(hfh_component component);

@@ -3,7 +3,6 @@ class hfh_reg_helper;
   hfh_apb_driver    apb;
   hfh_cfg           cfg;
   hfh_ul_model      ul_model;
-  hfh_ul_scoreboard ul_scoreboard;
   bit [31:0]        ctrl;  // last value written to CTRL
   int unsigned      ul_copy;  // TABLE_STATUS.UL_COPY as last seen
   int unsigned      dl_copy;
@@ -153,14 +152,21 @@ class hfh_reg_helper;
                                          value.n_log2, value.samples));
     if (value.enable && !ul_flow_on[flow]) begin
       cfg.ul_flow_enabled_at[flow] = hfh_log::cycle;
-      if (ul_scoreboard != null) ul_scoreboard.flow_enabled(flow);
+      if (ul_model != null) ul_model.flow_enabled(flow);
     end
     ul_flow_on[flow] = value.enable;
   endtask
 
+  // The model stops expecting the flow once the write has taken effect, and
+  // what it still owed may be sent or dropped.
   task automatic disable_ul_flow(int unsigned flow);
+    hfh_ul_flow_cfg_t value;
+    value = cfg.ul_flow[flow];
+    write(HFH_UL_FLOW(flow), flow_format(1'b0, value.compressed, value.port, value.width,
+                                         value.n_log2, value.samples));
     cfg.ul_flow[flow].enable = 1'b0;
-    write_ul_flow(flow);
+    ul_flow_on[flow] = 1'b0;
+    if (ul_model != null) ul_model.flow_disabled(flow);
   endtask
 
   // TABLES

@@ -9,6 +9,7 @@ class hfh_ul_message;
   int unsigned     flow;
   int unsigned     port;
   int unsigned     epoch;  // uplink resets seen before the group
+  int unsigned     generation;  // enables of the flow before the group
   bit [RFN_W-1:0]  rfn;
   bit              rfn_known;
   bit [Z_W-1:0]    z;
@@ -43,6 +44,7 @@ class hfh_ul_model extends hfh_bf_listener;
   hfh_cfg          cfg;
   hfh_ul_message   expected[NUM_FLOWS][$];
   int unsigned     epoch;
+  int unsigned     generation[NUM_FLOWS];
   int unsigned     groups;
 
   // PER PORT
@@ -71,9 +73,11 @@ class hfh_ul_model extends hfh_bf_listener;
   int unsigned     open_group[NUM_FLOWS];
 
   int unsigned     unsure_margin = 8;  // cycles around an enable or reset edge
+  bit              verbose;
 
   function new(hfh_cfg cfg);
     this.cfg = cfg;
+    verbose = $test$plusargs("UL_VERBOSE");
   endfunction
 
   // rst_n: nothing owed survives
@@ -97,6 +101,21 @@ class hfh_ul_model extends hfh_bf_listener;
     rfn_known[port] = 1'b0;
     bfn_low_seen[port] = 1'b0;
     unsure_until[port] = cycle + unsure_margin;
+  endfunction
+
+  // Sequence numbers restart with every enable
+  function void flow_enabled(int unsigned flow);
+    generation[flow]++;
+  endfunction
+
+  // What the flow still owes may go either way
+  function void flow_disabled(int unsigned flow);
+    foreach (expected[flow][i])
+      if (expected[flow][i].fate == UL_SEND) begin
+        expected[flow][i].fate = UL_EITHER;
+        expected[flow][i].drop_counted = 1'b0;
+        expected[flow][i].reason = "flow disabled before it was sent";
+      end
   endfunction
 
   function void ul_reset_set(longint unsigned cycle);
@@ -253,6 +272,7 @@ class hfh_ul_model extends hfh_bf_listener;
     message.flow = flow;
     message.port = port;
     message.epoch = epoch;
+    message.generation = generation[flow];
     message.n_log2 = cfg.ul_flow[flow].n_log2;
     message.width = cfg.ul_flow[flow].width;
     message.samples = cfg.ul_flow[flow].samples;
@@ -290,9 +310,16 @@ class hfh_ul_model extends hfh_bf_listener;
     message.first_cycle = records[0].bf.beat_cycle[0];
     message.rfn_known = rfn_known[port] && records[0].bf.index >= rfn_known_from[port];
 
-    // Groups before the flow was enabled are owed nothing
+    // Groups before the flow was enabled are owed nothing. A group whose first
+    // BF was still arriving, or waiting for its last ring row, at the enable may
+    // go either way, as may one within the APB wait states of it.
     enabled_at = cfg.ul_flow_enabled_at[flow];
-    if (message.first_cycle < enabled_at) return;
+    if (records[0].bf.beat_cycle[$] + BF_CYCLES + unsure_margin < enabled_at) begin
+      if (verbose)
+        hfh_log::info($sformatf("owed nothing: %s starts at %0d, flow enabled at %0d",
+                                message.describe(), message.first_cycle, enabled_at));
+      return;
+    end
     if (message.first_cycle < enabled_at + unsure_margin && message.fate == UL_SEND) begin
       message.fate = UL_EITHER;
       message.drop_counted = 1'b0;

@@ -7,6 +7,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   // PER FLOW
   bit [SEQ_W-1:0]  next_seq[NUM_FLOWS];
   int unsigned     flow_epoch[NUM_FLOWS];
+  int unsigned     flow_generation[NUM_FLOWS];
   int unsigned     sent[NUM_FLOWS];
   int unsigned     dropped_min[NUM_FLOWS];
   int unsigned     dropped_max[NUM_FLOWS];
@@ -59,12 +60,6 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       late_possible[f] = 0;
       flow_epoch[f] = model.epoch;
     end
-  endfunction
-
-  // Start counting a flow afresh when software enables it
-  function void flow_enabled(int unsigned flow);
-    next_seq[flow] = 0;
-    flow_epoch[flow] = model.epoch;
   endfunction
 
   local function int unsigned get16(hfh_eth_frame frame, int unsigned at);
@@ -203,8 +198,9 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
                                model_size, message.describe()));
 
     // MESSAGE HEADER
-    if (message.epoch != flow_epoch[flow]) begin
+    if (message.epoch != flow_epoch[flow] || message.generation != flow_generation[flow]) begin
       flow_epoch[flow] = message.epoch;
+      flow_generation[flow] = message.generation;
       next_seq[flow] = 0;
     end
     if (get16(frame, at + 5) != next_seq[flow])

@@ -172,6 +172,21 @@ class ul_table_switch_test extends ul_base_test;
     start_port(1, 8'd149, 8'd210);
     run_bfs(20);
 
+    // A copy with an odd flexible offset is refused and changes nothing
+    next_table = env.regs.ul_inactive_table();
+    next_table.clear();
+    next_table.packed_port[0] = 1'b1;
+    for (int unsigned flow = 0; flow < 5; flow++) next_table.add(0, flow);
+    next_table.add(1, 6, 0);
+    next_table.add(1, 7, 101);
+    env.regs.ul_switch(refused);
+    if (!refused) hfh_log::error("uplink table with an odd offset accepted");
+    env.regs.read(HFH_UL_CHECK, status);
+    if ((status & HFH_CHECK_RULE_MASK) != HFH_RULE_ODD_OFFSET ||
+        ((status & HFH_CHECK_INDEX_MASK) >> HFH_CHECK_INDEX_SHIFT) != 6)
+      hfh_log::error($sformatf("UL_CHECK 0x%08x after an odd offset in entry 6", status));
+    run_bfs(4);
+
     // New copy: flow 12 first on port 0, flow 3 gone, port 1 reversed and flexible
     next_table = env.regs.ul_inactive_table();
     next_table.clear();
@@ -186,8 +201,8 @@ class ul_table_switch_test extends ul_base_test;
     env.regs.ul_switch(refused);
     if (refused) hfh_log::error("uplink table switch refused");
 
-    // Port 1 flips after about 46 BFs, port 0 after about 96
-    run_bfs(110);
+    // Port 1 flips after about 42 BFs, port 0 after about 92
+    run_bfs(106);
     env.regs.read(HFH_TABLE_STATUS, status);
     if ((status & HFH_TABLE_STATUS_UL_BUSY_MASK) != 0 ||
         (status & HFH_TABLE_STATUS_UL_DONE_MASK) == 0)
@@ -195,6 +210,43 @@ class ul_table_switch_test extends ul_base_test;
     if (env.ul_model.flips[0] != 2 || env.ul_model.flips[1] != 2)
       hfh_log::error($sformatf("model saw %0d and %0d flips", env.ul_model.flips[0],
                                env.ul_model.flips[1]));
+    run_bfs(20);
+    stop_and_drain();
+  endtask
+endclass
+
+// Flows disabled and enabled again under traffic restart their sequence at 0
+class ul_flow_toggle_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    setup_eth();
+    setup_port(0, 7);
+    setup_port(1, 3);
+    setup_flows(0, 0, 5, 16, 4, 1);
+    setup_flows(1, 5, 3, 12, 4, 2);
+    setup_table(4'b0010);
+    start_timing();
+    start_port(0, 8'd70, 8'd3);
+    start_port(1, 8'd70, 8'd90);
+    run_bfs(30);
+
+    env.regs.disable_ul_flow(2);
+    env.regs.disable_ul_flow(6);
+    run_bfs(15);
+    env.cfg.ul_flow[2].enable = 1'b1;
+    env.regs.write_ul_flow(2);
+    run_bfs(2);
+    env.cfg.ul_flow[6].enable = 1'b1;
+    env.regs.write_ul_flow(6);
+    run_bfs(20);
+
+    // Off and on again inside one message
+    env.regs.disable_ul_flow(0);
+    env.cfg.ul_flow[0].enable = 1'b1;
+    env.regs.write_ul_flow(0);
     run_bfs(20);
     stop_and_drain();
   endtask

@@ -92,6 +92,10 @@ package ul_tests_pkg;
         ul_rst_n_test test = new(env, name);
         return test;
       end
+      "ul_flow_toggle": begin
+        ul_flow_toggle_test test = new(env, name);
+        return test;
+      end
       "ul_table_switch": begin
         ul_table_switch_test test = new(env, name);
         return test;
