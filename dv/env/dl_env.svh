@@ -37,6 +37,7 @@ class dl_env;
   int table_copy;  // downlink copy in use
   int pool_pages;  // free pages after initialization
   int peak_pages;
+  bit show_counters;
 
   function new(virtual hfh_top_if vif, hfh_reg_helper regs, hfh_cfg cfg, int unsigned seed);
     this.vif = vif;
@@ -47,6 +48,7 @@ class dl_env;
     driver = new(vif, model, seed);
     foreach (monitors[p]) monitors[p] = new(vif, p, model);
     timing = new(vif, model);
+    show_counters = $test$plusargs("DL_COUNTERS");
   endfunction
 
   function void components(ref hfh_component list[$]);
@@ -205,6 +207,7 @@ class dl_env;
 
     // Per flow
     foreach (model.flows[f]) begin
+      string line = "";
       if (!model.flows[f].enable && !model.flow_used(f)) continue;
       foreach (DL_FLOW_CNT[i]) begin
         hfh_flow_cnt_e id = DL_FLOW_CNT[i];
@@ -213,7 +216,9 @@ class dl_env;
         if (id == CNT_DL_LOST) model.expected_lost(f, read_at, lo, hi);
         else model.expected_flow(f, outcome_of(id), lo, hi);
         compare($sformatf("flow %0d %s", f, id.name()), value, lo, hi);
+        line = {line, $sformatf(" %0d", value)};
       end
+      if (show_counters) hfh_log::info($sformatf("flow %0d counters%s", f, line));
     end
 
     // Global

@@ -17,6 +17,9 @@ class dl_base_test extends hfh_base_test;
       foreach (list[i]) env.add(list[i]);
     end
     traffic = new(dl.model, dl.driver, env.seed);
+
+    // Counter comparisons come after the playout mismatches and must show
+    hfh_log::print_limit = 200;
   endfunction
 
   // CONFIGURATION

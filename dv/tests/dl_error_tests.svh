@@ -114,33 +114,22 @@ class dl_small_messages_test extends dl_base_test;
 
   virtual task body();
     longint from_cycle;
-    int enabled = NUM_FLOWS;
     set_eth();
     for (int p = 0; p < NUM_PORTS; p++) set_port(p, 5, 29 * p);
-    void'($value$plusargs("DL_ENABLE=%d", enabled));
-    for (int f = 0; f < enabled; f++) set_flow(f, f % 4, 8, 2, 0);
-    for (int f = 0; f < enabled; f++) add_entry(f % 4, f);
+    for (int f = 0; f < NUM_FLOWS; f++) set_flow(f, f % 4, 8, 2, 0);
+    for (int f = 0; f < NUM_FLOWS; f++) add_entry(f % 4, f);
     traffic.pack_messages = 64;
-    void'($value$plusargs("DL_PACK=%d", traffic.pack_messages));
     start();
     traffic.use_enabled_flows();
-    begin
-      int count;
-      if ($value$plusargs("DL_FLOWS=%d", count)) while (traffic.flows.size() > count) void'(traffic.flows.pop_back());
-    end
 
-    // A burst of 40 BFs of traffic for every flow, sent at once
-    from_cycle = env.cycle + 12 * BF_CYCLES;
+    // A burst of 40 BFs of traffic for every flow, sent at once. The parser
+    // takes about 50 BFs for it, so the targets start 60 BFs ahead.
+    from_cycle = env.cycle + 60 * BF_CYCLES;
     traffic.burst_due = env.cycle + 2;
     traffic.lead_min = 0;
     traffic.lead_max = 0;
     traffic.make(from_cycle, from_cycle + 40 * BF_CYCLES);
-    begin
-      int spacing;
-      if ($value$plusargs("DL_SPACING=%d", spacing))
-        foreach (dl.driver.pending[i]) dl.driver.pending[i].due_cycle += i * spacing;
-    end
-    bfs = 60;
+    bfs = 110;
     finish_traffic();
   endtask
 
