@@ -44,10 +44,3 @@ rtl/hfh_ul_demapper_lane.sv
 rtl/hfh_ul_packetizer.sv
 rtl/hfh_ul_packetizer_realign.sv
 rtl/hfh_top.sv
-rtl/hfh_rx_parser_pkg.sv
-rtl/hfh_rx_parser_ingress.sv
-rtl/hfh_rx_parser_frame.sv
-rtl/hfh_rx_parser_walker.sv
-rtl/hfh_rx_parser_check.sv
-rtl/hfh_rx_parser_writer.sv
-rtl/hfh_rx_parser_commit.sv

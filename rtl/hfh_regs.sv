@@ -50,6 +50,7 @@ module hfh_regs
 
   // EVENTS
   input  hfh_flow_evt_t    [NUM_FLOW_EVT-1:0]                flow_evt,
+  output logic             [NUM_FLOW_EVT-1:0]                regs_flow_evt_ready,
   input  hfh_global_evt_t  [NUM_GLOBAL_EVT-1:0]              global_evt
 );
 
@@ -489,6 +490,7 @@ module hfh_regs
     .cnt_read_data  (cnt_read_data),
     .counter_clear  (counter_clear),
     .flow_evt       (flow_evt),
+    .flow_evt_ready (regs_flow_evt_ready),
     .global_evt     (global_evt),
     .global_seen    (global_seen),
     .ul_flow_error  (ul_flow_error),

@@ -21,6 +21,7 @@ module hfh_regs_counters
 
   // EVENTS
   input  hfh_flow_evt_t   [NUM_FLOW_EVT-1:0]     flow_evt,
+  output logic            [NUM_FLOW_EVT-1:0]     flow_evt_ready,
   input  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]   global_evt,
   output logic            [NUM_GLOBAL_CNT-1:0]   global_seen,
   output logic                                   ul_flow_error,
@@ -82,7 +83,8 @@ module hfh_regs_counters
       .pop       (fifo_pop[source]),
       .pop_data  (fifo_data[source]),
       .empty     (fifo_empty[source]),
-      .full      (fifo_full[source])
+      .full      (fifo_full[source]),
+      .room      (flow_evt_ready[source])
     );
   end
 

@@ -2,6 +2,7 @@
 module hfh_regs_event_fifo #(
   parameter int unsigned WIDTH = 10,
   parameter int unsigned DEPTH = 8,
+  parameter int unsigned RESERVE = 5,  // entries kept for events already in flight
   localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
   input  logic             clk,
@@ -12,7 +13,8 @@ module hfh_regs_event_fifo #(
   input  logic             pop,
   output logic [WIDTH-1:0] pop_data,
   output logic             empty,
-  output logic             full
+  output logic             full,
+  output logic             room
 );
 
   logic [WIDTH-1:0] slots [DEPTH];
@@ -22,6 +24,7 @@ module hfh_regs_event_fifo #(
 
   assign empty    = (count == '0);
   assign full     = (count == (PTR_W + 1)'(DEPTH));
+  assign room     = (count <= (PTR_W + 1)'(DEPTH - RESERVE));
   assign pop_data = slots[read_ptr];
 
   // POINTERS

@@ -90,6 +90,9 @@ module hfh_top
   logic                                          regs_ul_clear;
   logic                                          regs_dl_clear;
   hfh_flow_evt_t    [NUM_FLOW_EVT-1:0]           flow_evt;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the scheduler throttles on its counter queue
+  logic             [NUM_FLOW_EVT-1:0]           regs_flow_evt_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   hfh_global_evt_t  [NUM_GLOBAL_EVT-1:0]         global_evt;
 
   // TIME
@@ -200,6 +203,7 @@ module hfh_top
     .fr_regs_in_sync     (fr_regs_in_sync),
     .tim_tx_port_time    (tim_tx_port_time),
     .flow_evt            (flow_evt),
+    .regs_flow_evt_ready (regs_flow_evt_ready),
     .global_evt          (global_evt)
   );
 
@@ -265,7 +269,8 @@ module hfh_top
     .sch_dm_pick_valid    (sch_dm_pick_valid),
     .dm_sch_pick_ready    (dm_sch_pick_ready),
     .sch_dm_pick          (sch_dm_pick),
-    .sch_regs_evt         (flow_evt[0])
+    .sch_regs_evt         (flow_evt[0]),
+    .regs_sch_evt_ready   (regs_flow_evt_ready[0])
   );
 
   hfh_ul_demapper u_ul_demapper (

@@ -29,7 +29,8 @@ module hfh_tx_scheduler
     output hfh_ul_pick_t sch_dm_pick,
 
     // EVENTS
-    output hfh_flow_evt_t sch_regs_evt
+    output hfh_flow_evt_t sch_regs_evt,
+    input  logic          regs_sch_evt_ready
 );
 
   localparam int unsigned KEY_W = 9;
@@ -273,10 +274,12 @@ module hfh_tx_scheduler
   logic [PICK_CNT_W-1:0] pick_inflight;
   logic                  pick_pop;
 
-  // Every pick in the pipeline holds a place in the queue
+  // Every pick in the pipeline holds a place in the queue. A pick also needs
+  // room in the counter queue, because a drop or a deadline miss can follow
+  // every pick and the counters take one event per cycle for all sources.
   assign pick_inflight = PICK_CNT_W'(s1_valid_q) + PICK_CNT_W'(s2_valid_q)
                          + PICK_CNT_W'(s3_valid_q);
-  assign pick_enable = !regs_ul_stop && !regs_ul_clear
+  assign pick_enable = !regs_ul_stop && !regs_ul_clear && regs_sch_evt_ready
                        && ((pick_fifo_count - PICK_CNT_W'(pick_pop) + pick_inflight)
                            < PICK_CNT_W'(PICK_FIFO_DEPTH));
 

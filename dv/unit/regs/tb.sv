@@ -81,6 +81,7 @@ module tb;
     .fr_regs_in_sync     (fr_in_sync),
     .tim_tx_port_time    (tx_time),
     .flow_evt            (flow_evt),
+    .regs_flow_evt_ready (),
     .global_evt          (global_evt)
   );
 

@@ -40,7 +40,8 @@ module tb;
       .sch_dm_pick_valid   (pick_valid),
       .dm_sch_pick_ready   (pick_ready),
       .sch_dm_pick         (pick),
-      .sch_regs_evt        (evt)
+      .sch_regs_evt        (evt),
+      .regs_sch_evt_ready  (1'b1)
   );
 
   // TEST STATE
