@@ -418,6 +418,8 @@ module hfh_rx_parser_check
   logic        [    PEND_W-1:0] answer_wr;
   logic        [    PEND_W-1:0] answer_rd;
   logic        [      PEND_W:0] answer_count;
+  logic        [      PEND_W:0] queries_open;
+  logic                         answer_take;
   logic                         head_ready;
   logic                         head_set;
   logic                         pop;
@@ -426,6 +428,10 @@ module hfh_rx_parser_check
   assign head_set = pend_query[pend_rd] && answer_mem[answer_rd];
   assign ck_wr_valid = head_ready;
   assign pop = head_ready && wr_ck_ready;
+
+  // An answer without an open query is dropped, so that a late answer to a query
+  // made before a downlink reset cannot shift the queue
+  assign answer_take = pb_rp_vq_rsp_valid && (queries_open != '0);
 
   always_comb begin
     ck_wr_msg = pend_mem[pend_rd];
@@ -444,6 +450,7 @@ module hfh_rx_parser_check
       answer_wr    <= '0;
       answer_rd    <= '0;
       answer_count <= '0;
+      queries_open <= '0;
     end else if (regs_dl_clear) begin
       pend_wr      <= '0;
       pend_rd      <= '0;
@@ -452,6 +459,7 @@ module hfh_rx_parser_check
       answer_wr    <= '0;
       answer_rd    <= '0;
       answer_count <= '0;
+      queries_open <= '0;
     end else begin
       if (s5_go) begin
         pend_wr             <= pend_wr + 1'b1;
@@ -461,13 +469,15 @@ module hfh_rx_parser_check
         pend_rd <= pend_rd + 1'b1;
       end
       pend_count <= pend_count + (PEND_W + 1)'(s5_go) - (PEND_W + 1)'(pop);
-      if (pb_rp_vq_rsp_valid) begin
+      if (answer_take) begin
         answer_wr <= answer_wr + 1'b1;
       end
+      queries_open <= queries_open + (PEND_W + 1)'(rp_pb_vq_valid && pb_rp_vq_ready)
+                      - (PEND_W + 1)'(answer_take);
       if (pop && pend_query[pend_rd]) begin
         answer_rd <= answer_rd + 1'b1;
       end
-      answer_count <= answer_count + (PEND_W + 1)'(pb_rp_vq_rsp_valid)
+      answer_count <= answer_count + (PEND_W + 1)'(answer_take)
                       - (PEND_W + 1)'(pop && pend_query[pend_rd]);
     end
   end
@@ -476,7 +486,7 @@ module hfh_rx_parser_check
     if (s5_go) begin
       pend_mem[pend_wr] <= s5;
     end
-    if (pb_rp_vq_rsp_valid) begin
+    if (answer_take) begin
       answer_mem[answer_wr] <= pb_rp_vq_rsp_set;
     end
   end

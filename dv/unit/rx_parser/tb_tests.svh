@@ -322,6 +322,15 @@ task automatic test_window();
   one(at(FLOW_A, 340, 10, 5, 124));
   one(at(FLOW_A, 341, 10, 5, 128));
 
+  // Later messages of a flow in one frame are judged against the window as it was
+  // when the frame began, not after the commits of earlier ones
+  wait_idle();
+  fr = new();
+  fr.msgs.push_back(at(FLOW_A, 349, 10, 5, 140));
+  for (int i = 0; i < 6; i++) fr.msgs.push_back(fresh(FLOW_D));
+  fr.msgs.push_back(at(FLOW_A, 356, 10, 5, 144));
+  send(fr);
+
   // A flow without a window, and sequence wrap
   one(at(FLOW_C, 65535, 10, 5, 0));
   one(at(FLOW_C, 3, 10, 5, 8));
