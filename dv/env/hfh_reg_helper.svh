@@ -110,11 +110,12 @@ class hfh_reg_helper;
     cfg.port[port].ul_ring_bfs = UL_RING_W'(ring_bfs);
   endfunction
 
-  // Smallest legal ring of at least the given BFs and the pages it takes
+  // Smallest legal ring of at least the given BFs, else the largest legal one
   static function int unsigned ring_bfs(int unsigned option, int unsigned least);
     int unsigned m;
     m = option_mult(OPTION_W'(option));
     for (int unsigned r = least; r < UL_RING_MAX; r++) if ((r * m) % 32 == 0) return r;
+    for (int unsigned r = UL_RING_MAX - 1; r >= 20; r--) if ((r * m) % 32 == 0) return r;
     return 0;
   endfunction
 

@@ -38,7 +38,9 @@ class ul_option_test extends ul_base_test;
                             samples, 1 << n_log2, max_data_field));
 
     setup_eth(env.rng.chance(50), max_data_field);
-    setup_port(0, option);
+    // A 16-BF message stays protected while it streams out at line rate, so
+    // the ring holds the message and the BFs that arrive meanwhile.
+    setup_port(0, option, 2 * (1 << n_log2) + 4 > 20 ? 2 * (1 << n_log2) + 4 : 20);
     setup_flow(flow, 0, width, samples, n_log2, timing ? 255 : 0);
     flows.push_back(flow);
     if (env.rng.chance(50)) begin

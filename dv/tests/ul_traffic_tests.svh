@@ -4,6 +4,7 @@ class ul_mixed_ports_test extends ul_base_test;
   int unsigned flows_per_port = 4;
   int unsigned max_n_log2 = 4;
   int unsigned bfs = 120;
+  int unsigned ring_least = 36;  // room for a 16-BF message and the BFs behind it
 
   function new(hfh_env env, string name);
     super.new(env, name);
@@ -17,7 +18,7 @@ class ul_mixed_ports_test extends ul_base_test;
       foreach (options[p]) begin
         options[p] = env.rng.range(1, 11);
         pages += hfh_reg_helper::ring_pages(options[p],
-                                            hfh_reg_helper::ring_bfs(options[p], 20));
+                                            hfh_reg_helper::ring_bfs(options[p], ring_least));
       end
     end while (pages > 135);
   endfunction
@@ -29,7 +30,8 @@ class ul_mixed_ports_test extends ul_base_test;
 
     pick_options(options);
     setup_eth(env.rng.chance(50), env.cfg.eth.max_data_field);
-    for (int unsigned port = 0; port < ports_used; port++) setup_port(port, options[port]);
+    for (int unsigned port = 0; port < ports_used; port++)
+      setup_port(port, options[port], ring_least);
     next_flow = env.rng.range(0, 3);
     for (int unsigned port = 0; port < ports_used; port++)
       setup_random_flows(port, next_flow, flows_per_port, max_n_log2, next_flow);
