@@ -8,7 +8,7 @@ TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test unit-test top-test elab formal model synth clean mutants
+.PHONY: all lint test unit-test top-test elab formal model synth clean mutants coverage
 
 all: lint elab test
 
@@ -56,3 +56,11 @@ clean:
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 2
+
+coverage:
+	rm -rf $(BUILD)/coverage
+	@HFH_VERILATOR_ARGS="--coverage-line --coverage-user" HFH_COVERAGE_DAT=1 \
+	  python3 dv/run_tests.py $(UNIT_TESTS) $(TOP_TESTS) --build $(BUILD)/coverage --jobs $(JOBS); \
+	  status=$$?; \
+	  python3 scripts/coverage.py $(UNIT_TESTS) $(TOP_TESTS) --build $(BUILD)/coverage || exit 1; \
+	  exit $$status

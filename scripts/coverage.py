@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+FILE_LIST = ROOT / "rtl" / "hfh_minimal.f"
+THRESHOLD = 90.0
+ARM_COMMENTS = ("if", "else", "elsif", "case")
+
+
+def read_list(path):
+    items = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            items.append(line)
+    return items
+
+
+def is_rtl(name):
+    return name.startswith("rtl/") and not name.startswith("rtl/assert/")
+
+
+def line_set(text):
+    lines = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+# COVERAGE DATA
+def expected_files(folders, build):
+    files = []
+    for folder in folders:
+        rel = (ROOT / folder).resolve().relative_to(ROOT)
+        for test in read_list(ROOT / rel / "tests.txt"):
+            name, _, seed = test.partition(":")
+            files.append(build / rel / f"coverage_{name}_{seed or '1'}.dat")
+    return files
+
+
+def parse(path, points, errors):
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if text.startswith("#") or not text.strip():
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            errors.append(f"{path}:{number}: unparsed line")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""),
+               fields.get("t", ""), fields.get("o", ""), fields.get("S", ""))
+        points[key] += int(match.group(2))
+
+
+# EXCLUSIONS
+def read_exclusions(errors):
+    ranges = []
+    if not EXCLUSIONS.exists():
+        return ranges
+    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)", text.strip())
+        if not match:
+            errors.append(f"{EXCLUSIONS.name}:{number}: needs 'file:line[-line] reason'")
+            continue
+        first = int(match.group(2))
+        ranges.append([match.group(1), first, int(match.group(3) or first), number, 0])
+    return ranges
+
+
+def excluded(ranges, name, line):
+    for entry in ranges:
+        if entry[0] == name and entry[1] <= line <= entry[2]:
+            entry[4] += 1
+            return True
+    return False
+
+
+# SUMMARY
+def summarize(points, ranges):
+    lines = collections.defaultdict(dict)
+    arms = collections.defaultdict(dict)
+    for (name, line, column, kind, comment, spans), count in points.items():
+        if not is_rtl(name) or kind not in ("line", "branch"):
+            continue
+        for source_line in line_set(spans) if spans else {line}:
+            if not excluded(ranges, name, source_line):
+                lines[name][source_line] = lines[name].get(source_line, 0) + count
+        if (kind == "branch" or comment in ARM_COMMENTS) and not excluded(ranges, name, line):
+            arm = (line, column, comment)
+            arms[name][arm] = arms[name].get(arm, 0) + count
+    return lines, arms
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folders", nargs="+")
+    parser.add_argument("--build", default="build/coverage")
+    opts = parser.parse_args()
+    build = (ROOT / opts.build).resolve()
+    errors = []
+
+    points = collections.Counter()
+    data = expected_files(opts.folders, build)
+    for path in data:
+        if path.exists():
+            parse(path, points, errors)
+        else:
+            errors.append(f"missing coverage data {path.relative_to(ROOT)}")
+    ranges = read_exclusions(errors)
+
+    # Merged file and annotated sources for reading by hand
+    present = [str(path) for path in data if path.exists()]
+    merged = build / "merged.dat"
+    annotated = build / "annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    if present:
+        result = subprocess.run(["verilator_coverage", "--write", str(merged), "--annotate",
+                                 str(annotated), "--annotate-all", *present],
+                                cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        if result.returncode != 0:
+            errors.append("verilator_coverage failed:\n" + result.stdout[-2000:])
+
+    lines, arms = summarize(points, ranges)
+    for entry in ranges:
+        if entry[4] == 0:
+            errors.append(f"{EXCLUSIONS.name}:{entry[3]}: {entry[0]}:{entry[1]} matches no coverage point")
+    for name in read_list(FILE_LIST):
+        if re.search(r"^\s*module\b", (ROOT / name).read_text(), re.M) and name not in lines:
+            errors.append(f"no coverage data for {name}")
+
+    # Per-file table and uncovered lines
+    report = []
+    row = "{:<40} {:>7} {:>7} {:>7} {:>7}"
+    report.append(row.format("file", "lines", "line %", "arms", "arm %"))
+    totals = [0, 0, 0, 0]
+    below = []
+    for name in sorted(set(lines) | set(arms)):
+        counts = [sum(1 for c in lines[name].values() if c), len(lines[name]),
+                  sum(1 for c in arms[name].values() if c), len(arms[name])]
+        totals = [a + b for a, b in zip(totals, counts)]
+        line_pct = percent(counts[0], counts[1])
+        arm_pct = percent(counts[2], counts[3])
+        report.append(row.format(name[4:], f"{counts[0]}/{counts[1]}", f"{line_pct:.1f}",
+                                 f"{counts[2]}/{counts[3]}", f"{arm_pct:.1f}"))
+        if min(line_pct, arm_pct) < THRESHOLD:
+            below.append(name)
+    line_total = percent(totals[0], totals[1])
+    arm_total = percent(totals[2], totals[3])
+    report.append(row.format("total", f"{totals[0]}/{totals[1]}", f"{line_total:.1f}",
+                             f"{totals[2]}/{totals[3]}", f"{arm_total:.1f}"))
+
+    report.append("")
+    report.append("cover points")
+    for (name, line, column, kind, comment, spans), count in sorted(points.items()):
+        if kind not in ("line", "branch"):
+            report.append(f"  {name}:{line} {comment or kind}: {count}")
+    if not any(key[3] not in ("line", "branch") for key in points):
+        report.append("  none found")
+
+    detail = ["uncovered lines"]
+    for name in sorted(lines):
+        missed = sorted(line for line, count in lines[name].items() if not count)
+        if missed:
+            detail.append(f"  {name}: {','.join(map(str, missed))}")
+    detail.append("uncovered branch arms")
+    for name in sorted(arms):
+        missed = sorted(f"{line}:{comment}" for (line, column, comment), count in arms[name].items()
+                        if not count)
+        if missed:
+            detail.append(f"  {name}: {' '.join(missed)}")
+
+    (build / "coverage.txt").write_text("\n".join(report + [""] + detail) + "\n")
+    print("\n".join(report))
+    print(f"\n{len(present)} of {len(data)} test runs merged, details in "
+          f"{(build / 'coverage.txt').relative_to(ROOT)} and {annotated.relative_to(ROOT)}/")
+    if below:
+        print("files below {:.0f}%: {}".format(THRESHOLD, " ".join(n[4:] for n in below)))
+    for error in errors:
+        print(f"ERROR {error}")
+
+    failed = errors or line_total < THRESHOLD or arm_total < THRESHOLD
+    print("coverage " + ("FAILED" if failed else "passed")
+          + f": lines {line_total:.1f}%, branch arms {arm_total:.1f}%, threshold {THRESHOLD:.0f}%")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
