@@ -110,6 +110,7 @@ class hfh_ul_model extends hfh_bf_listener;
 
   // What the flow still owes may go either way
   function void flow_disabled(int unsigned flow);
+    if (verbose) hfh_log::info($sformatf("flow %0d disabled", flow));
     foreach (expected[flow][i])
       if (expected[flow][i].fate == UL_SEND) begin
         expected[flow][i].fate = UL_EITHER;
