@@ -16,37 +16,41 @@ module hfh_pool_bank
     output logic [      ROW_W-1:0]                 bank_rdata
 );
 
+  localparam int unsigned WINNER_W = $clog2(NUM_CLIENTS);
+
   typedef struct packed {
     logic [BANK_ROW_W-1:0] bank_row;
     logic [ROW_BYTES-1:0]  byte_enable;
     logic [ROW_W-1:0]      data;
   } rmw_t;
 
-  logic [        NUM_CLIENTS-1:0] request_masked;
-  logic                           granted;
-  logic [$clog2(NUM_CLIENTS)-1:0] winner;
-  logic                           winner_partial;
-  logic                           combine_read;
-  logic                           combine_merge;
-  logic                           combining;  // grant folded into a read-modify-write
-  logic                           fresh_rmw;
-  logic [              ROW_W-1:0] merged;
-  rmw_t                           rmw_read;  // read issued, data not back yet
-  rmw_t                           rmw_merge;  // data back, write-back this cycle
-  rmw_t                           rmw_next;  // read in flight with any combined write
-  logic                           rmw_read_valid;
-  logic                           rmw_merge_valid;
+  logic [NUM_CLIENTS-1:0] request_masked;
+  logic                   granted;
+  logic [   WINNER_W-1:0] winner;
+  logic                   winner_partial;
+  logic                   combine_read;
+  logic                   combine_merge;
+  logic                   combining;  // grant folded into a read-modify-write
+  logic                   fresh_rmw;
+  logic [      ROW_W-1:0] merged;
+  rmw_t                   rmw_read;  // read issued, data not back yet
+  rmw_t                   rmw_merge;  // data back, write-back this cycle
+  rmw_t                   rmw_next;  // read in flight with any combined write
+  logic                   rmw_read_valid;
+  logic                   rmw_merge_valid;
 
-  logic                           ram_req;
-  logic                           ram_write;
-  logic [         BANK_ROW_W-1:0] ram_addr;
-  logic [              ROW_W-1:0] ram_wdata;
+  logic                   ram_req;
+  logic                   ram_write;
+  logic [ BANK_ROW_W-1:0] ram_addr;
+  logic [      ROW_W-1:0] ram_wdata;
 
   // ARBITRATION
-  // While a read-modify-write is in flight the bank takes further writes of the
-  // read-modify-write client only to the same row, and folds them into the
-  // write-back. Back-to-back partial writes of neighbouring messages then cost
-  // one cycle each, and the row stays atomic against every other client.
+  // A partial row is read, merged and written back two cycles later, and the
+  // write-back takes the bank for its cycle. Meanwhile further writes of the
+  // read-modify-write client to a row in flight are folded into its write-back,
+  // so that the row stays atomic and runs of partial rows cost one cycle each.
+  // A partial row elsewhere in the bank may start its read while another is in
+  // flight.
   assign combine_read = rmw_read_valid && client_write[RMW_CLIENT] &&
       (client_bank_row[RMW_CLIENT] == rmw_read.bank_row);
   assign combine_merge = rmw_merge_valid && client_write[RMW_CLIENT] &&
@@ -56,9 +60,7 @@ module hfh_pool_bank
     request_masked = client_request;
     if (rmw_merge_valid) begin
       request_masked = '0;
-      request_masked[RMW_CLIENT] = client_request[RMW_CLIENT] && combine_merge;
-    end else if (rmw_read_valid) begin
-      request_masked[RMW_CLIENT] = client_request[RMW_CLIENT] && combine_read;
+      request_masked[RMW_CLIENT] = client_request[RMW_CLIENT] && (combine_read || combine_merge);
     end
   end
 
@@ -68,7 +70,7 @@ module hfh_pool_bank
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       if (request_masked[client] && !granted) begin
         granted = 1'b1;
-        winner  = ($clog2(NUM_CLIENTS))'(client);
+        winner  = WINNER_W'(client);
       end
     end
   end
@@ -79,9 +81,8 @@ module hfh_pool_bank
   end
 
   assign winner_partial = client_write[winner] && (client_byte_enable[winner] != '1);
-  assign combining = granted && (winner == ($clog2(
-      NUM_CLIENTS
-  ))'(RMW_CLIENT)) && (rmw_read_valid || rmw_merge_valid);
+  assign combining = granted && (winner == WINNER_W'(RMW_CLIENT)) &&
+      (combine_read || combine_merge);
   assign fresh_rmw = granted && winner_partial && !combining;
 
   // MERGE
@@ -89,7 +90,7 @@ module hfh_pool_bank
     for (int unsigned byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
       merged[8*byte_index+:8] = rmw_merge.byte_enable[byte_index] ?
           rmw_merge.data[8*byte_index+:8] : bank_rdata[8*byte_index+:8];
-      if (combining && rmw_merge_valid && client_byte_enable[RMW_CLIENT][byte_index]) begin
+      if (combining && combine_merge && client_byte_enable[RMW_CLIENT][byte_index]) begin
         merged[8*byte_index+:8] = client_data[RMW_CLIENT][8*byte_index+:8];
       end
     end
@@ -97,7 +98,7 @@ module hfh_pool_bank
 
   always_comb begin
     rmw_next = rmw_read;
-    if (combining && rmw_read_valid) begin
+    if (combining && combine_read) begin
       rmw_next.byte_enable = rmw_read.byte_enable | client_byte_enable[RMW_CLIENT];
       for (int unsigned byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
         if (client_byte_enable[RMW_CLIENT][byte_index]) begin
@@ -128,6 +129,7 @@ module hfh_pool_bank
       rmw_merge <= rmw_next;
     end
   end
+
 
   // RAM INPUT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin

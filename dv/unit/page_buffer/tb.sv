@@ -831,6 +831,21 @@ module tb;
     check_free_pages("after partial writes");
   endtask
 
+  // Partial rows alternate between two rows of one bank, so that each starts
+  // its read while the other is in flight.
+  task automatic test_rmw_pair();
+    configure_flow(1, 0, 0, 20, 64, 32);
+    ring_write(1, 0, 0, '1, random_row());
+    ring_write(1, 1, 0, '1, random_row());
+    ring_write(1, 2, 0, '1, random_row());
+    wait_idle();
+    for (int index = 0; index < 64; index++) begin
+      ring_write(1, (index % 2) * 2, $urandom_range(0, 1), 32'($urandom()), random_row());
+    end
+    wait_idle();
+    read_back_ring(1, 0, 3);
+  endtask
+
   // Pages come from the free list on first write until the pool is empty.
   task automatic test_exhaustion();
     int flows;
@@ -1290,6 +1305,7 @@ module tb;
       "random_uplink":    test_random_uplink();
       "bank_priority":    test_bank_priority();
       "rmw":              test_rmw();
+      "rmw_pair":         test_rmw_pair();
       "exhaustion":       test_exhaustion();
       "commit":           test_commit();
       "sweep":            test_sweep();
