@@ -167,6 +167,36 @@ always @(posedge clk) begin
   end
 end
 
+// LATENCY
+// From the tlast of a frame to the end of its commits, for frames that found the
+// ingress FIFO empty. Measured through the parser's frame-done pulse.
+longint tlast_cycle[$];
+bit tlast_quiet[$];
+bit frame_quiet = 1'b0;
+bit monitor_in_frame = 1'b0;
+longint worst_latency = 0;
+
+always @(posedge clk) begin
+  if (!rst_n || dl_clear) begin
+    tlast_cycle.delete();
+    tlast_quiet.delete();
+    monitor_in_frame = 1'b0;
+  end else begin
+    if (tvalid && tready && !monitor_in_frame) begin
+      frame_quiet = (u_dut.u_ingress.ram_count == 0) && !u_dut.ig_fc_valid;
+    end
+    if (tvalid && tready) monitor_in_frame = !tlast;
+    if (tvalid && tready && tlast) begin
+      tlast_cycle.push_back(cycle);
+      tlast_quiet.push_back(frame_quiet);
+    end
+    if (u_dut.cm_ck_frame_done && tlast_cycle.size() != 0) begin
+      automatic longint took = cycle - tlast_cycle.pop_front();
+      if (tlast_quiet.pop_front() && took > worst_latency) worst_latency = took;
+    end
+  end
+end
+
 function automatic void final_checks();
   for (int id = 0; id < NUM_FLOW_CNT; id++) begin
     for (int f = 0; f < NUM_FLOWS; f++) begin
@@ -211,6 +241,7 @@ function automatic void final_checks();
     for (int f = 0; f < NUM_FLOWS; f++) total += exp_flow_cnt[id][f];
     if (total != 0) $display("  %s %0d", hfh_flow_cnt_e'(id), total);
   end
+  $display("worst tlast to commit end after an empty ingress FIFO: %0d cycles", worst_latency);
   $display("%0d frames sent, %0d commits, %0d accepted bytes checked", frames_sent,
            got_commits.size(), exp_ring.size());
 endfunction

@@ -481,6 +481,20 @@ task automatic test_compressed();
   random_frames(6, '{PACKED_FLOWS[0], PACKED_FLOWS[1], FLOW_B}, 6);
 endtask
 
+// Two frames of 64 messages back to back after a pause, the second one's commits
+// wait for the first one's
+task automatic test_latency();
+  repeat (3) begin
+    repeat (2) begin
+      tb_frame fr = new();
+      repeat (64) fr.msgs.push_back(fresh(SMALL_FLOWS[$urandom_range(4)]));
+      send(fr);
+    end
+    wait_idle();
+  end
+  if (worst_latency > 200) fail("a frame took more than 200 cycles from tlast to its last commit");
+endtask
+
 task automatic test_clear();
   tb_frame fr;
 
@@ -593,6 +607,7 @@ task automatic run_test(string name);
     "rate": test_rate();
     "adjacent": test_adjacent();
     "compressed": test_compressed();
+    "latency": test_latency();
     "clear": test_clear();
     "reset": test_reset();
     default: fail($sformatf("unknown test %s", name));
