@@ -124,7 +124,6 @@ module hfh_rx_parser_commit
   assign flight_space = (flight_count < (FLIGHT_PTR_W + 1)'(FLIGHT_DEPTH));
   assign rsp = pb_rp_commit_rsp_valid && (flight_count != '0);
 
-  // ENTRY OUTCOME
   // SEQUENCE WINDOW AT FRAME START
   // Every message of a frame is judged against the window as it was when the frame
   // began to commit, and the run of window failures moves only on a window-only
@@ -148,6 +147,7 @@ module hfh_rx_parser_commit
   assign window_only = (entry.status == RP_OK);
   assign entry_no_page = no_page[frame][p1_index];
 
+  // ENTRY OUTCOME
   always_comb begin
     p1_commit        = 1'b0;
     p1_restart       = 1'b0;

@@ -55,7 +55,7 @@ module hfh_rx_parser_writer
   logic [BEAT_PTR_W-1:0] beat_wr;
   logic [BEAT_PTR_W-1:0] beat_rd;
   logic [BEAT_PTR_W:0] beat_count;
-  logic [BEAT_IDX_W-1:0] front_index;  // data field beat number of beat_mem[beat_rd]
+  logic [BEAT_IDX_W-1:0] front_index;  // data field beat number of the oldest beat
   near_beat_t near[3];  // the three oldest beats
   logic pop;
 
