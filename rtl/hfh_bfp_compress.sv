@@ -19,9 +19,9 @@ module hfh_bfp_compress
     output logic                bfp_dm_ready,
     input  logic [SAMPLE_W-1:0] dm_bfp_i,
     input  logic [SAMPLE_W-1:0] dm_bfp_q,
-    input  logic                dm_bfp_last,      // last sample of the message
-    input  logic [ WIDTH_W-1:0] dm_bfp_width,     // w, 8 to 20
-    input  logic [ WIDTH_W-1:0] dm_bfp_mantissa,  // M, 8 to 16
+    input  logic                dm_bfp_last,     // last sample of the message
+    input  logic [ WIDTH_W-1:0] dm_bfp_width,    // w, 8 to 20
+    input  logic [ WIDTH_W-1:0] dm_bfp_mantissa, // M, 8 to 16
 
     // COMPRESSED WORDS, BYTE 0 IN BITS 7:0
     output logic                  bfp_pk_valid,
@@ -38,27 +38,32 @@ module hfh_bfp_compress
   localparam int unsigned FILL_W = 8;
 
   typedef struct packed {
-    logic signed [SAMPLE_W-1:0] i;
-    logic signed [SAMPLE_W-1:0] q;
+    logic [SAMPLE_W-1:0] i;
+    logic [SAMPLE_W-1:0] q;
   } iq_t;
 
   function automatic logic [BITLEN_W-1:0] bit_length(input logic [SAMPLE_W-1:0] value);
     bit_length = '0;
-    for (int b = 0; b < SAMPLE_W; b++) begin
+    for (int unsigned b = 0; b < SAMPLE_W; b++) begin
       if (value[b]) bit_length = BITLEN_W'(b + 1);
     end
+  endfunction
+
+  function automatic logic [SAMPLE_W:0] shift_right(input logic [SAMPLE_W:0] value,
+                                                    input logic [EXP_W-1:0] exponent);
+    shift_right = (value >> exponent) | (value[SAMPLE_W] ? ~({(SAMPLE_W + 1) {1'b1}} >> exponent) : '0);
   endfunction
 
   function automatic logic [MANT_W-1:0] mantissa_mask(input logic [WIDTH_W-1:0] mantissa);
     mantissa_mask = ~({MANT_W{1'b1}} << mantissa);
   endfunction
 
-  function automatic logic signed [SAMPLE_W-1:0] sign_extend(input logic [SAMPLE_W-1:0] value,
-                                                            input logic [WIDTH_W-1:0] width);
+  function automatic logic [SAMPLE_W-1:0] sign_extend(input logic [SAMPLE_W-1:0] value,
+                                                      input logic [WIDTH_W-1:0] width);
     logic sign;
-    sign = value[width-1];
-    for (int b = 0; b < SAMPLE_W; b++) begin
-      sign_extend[b] = (b < int'(width)) ? value[b] : sign;
+    sign = value[width-1'b1];
+    for (int unsigned b = 0; b < SAMPLE_W; b++) begin
+      sign_extend[b] = (b < width) ? value[b] : sign;
     end
   endfunction
 
@@ -66,12 +71,11 @@ module hfh_bfp_compress
   // from the exponent at which it fits when truncated. Rounding can carry a positive value
   // whose top mantissa bits and round bit are all ones, which takes one more step. It can
   // also pull a negative value just past the range back in, which allows one step less.
-  function automatic logic [EXP_W-1:0] value_exponent(input logic [SAMPLE_W-1:0] magnitude,
-                                                      input logic negative,
-                                                      input logic [BITLEN_W-1:0] length,
-                                                      input logic [WIDTH_W-1:0] mantissa);
+  function automatic logic [EXP_W-1:0] value_exponent(
+      input logic [SAMPLE_W-1:0] magnitude, input logic negative, input logic [BITLEN_W-1:0] length,
+      input logic [WIDTH_W-1:0] mantissa);
     logic [BITLEN_W-1:0] floor_exp;
-    logic [  MANT_W:0]   window;
+    logic [    MANT_W:0] window;
     logic [SAMPLE_W-1:0] low_mask;
     logic [  MANT_W-1:0] ones;
     logic                carry;
@@ -87,74 +91,79 @@ module hfh_bfp_compress
   endfunction
 
   // INPUT STAGE
-  logic             in_valid;
-  iq_t              in_sample;
-  logic             in_last;
+  logic in_valid;
+  iq_t in_sample;
+  logic in_last;
   logic [WIDTH_W-1:0] in_mantissa;
-  logic             in_advance;
+  logic in_advance;
   logic [SAMPLE_W-1:0] in_i_magnitude;  // value, or its complement when negative
   logic [SAMPLE_W-1:0] in_q_magnitude;
 
   // LENGTH STAGE
-  logic                len_valid;
-  iq_t                 len_sample;
-  logic                len_last;
-  logic [ WIDTH_W-1:0] len_mantissa;
+  logic len_valid;
+  iq_t len_sample;
+  logic len_last;
+  logic [WIDTH_W-1:0] len_mantissa;
   logic [BITLEN_W-1:0] len_i_bits;
   logic [BITLEN_W-1:0] len_q_bits;
   logic [SAMPLE_W-1:0] len_i_magnitude;
   logic [SAMPLE_W-1:0] len_q_magnitude;
-  logic                len_advance;
+  logic len_advance;
 
   // BLOCK BANKS
-  iq_t                 bank_sample [2][BLOCK_SAMPLES];
-  logic [1:0]          bank_full;
-  logic [EXP_W-1:0]    bank_exp    [2];
-  logic [INDEX_W-1:0]  bank_count  [2];
-  logic [1:0]          bank_last;
-  logic [WIDTH_W-1:0]  bank_mantissa[2];
-  logic                fill_bank;
-  logic [INDEX_W-1:0]  fill_index;
-  logic [EXP_W-1:0]    fill_exp;
-  logic [EXP_W-1:0]    sample_exp;
-  logic                fill_done;
-  logic                drain_bank;
-  logic [INDEX_W-1:0]  drain_index;
-  logic                drain_done;
+  iq_t bank_sample[2][BLOCK_SAMPLES];
+  logic [1:0] bank_full;
+  logic [EXP_W-1:0] bank_exp[2];
+  logic [INDEX_W-1:0] bank_count[2];
+  logic [1:0] bank_last;
+  logic [WIDTH_W-1:0] bank_mantissa[2];
+  logic fill_bank;
+  logic [INDEX_W-1:0] fill_index;
+  logic [EXP_W-1:0] fill_exp;
+  logic [EXP_W-1:0] sample_exp;
+  logic fill_done;
+  logic drain_bank;
+  logic [INDEX_W-1:0] drain_index;
+  logic drain_done;
 
   // QUANTIZE STAGES
-  logic                round_valid;
-  logic [EXP_W-1:0]    round_exp;
-  logic [WIDTH_W-1:0]  round_mantissa;
-  logic                round_first;
-  logic                round_last;
-  logic                round_advance;
-  iq_t                 drain_sample;
+  logic round_valid;
+  logic [EXP_W-1:0] round_exp;
+  logic [WIDTH_W-1:0] round_mantissa;
+  logic round_first;
+  logic round_last;
+  logic round_advance;
+  iq_t drain_sample;
   logic [SAMPLE_W-1:0] round_i_bias;
   logic [SAMPLE_W-1:0] round_q_bias;
-  logic signed [SAMPLE_W:0] round_i_wide;
-  logic signed [SAMPLE_W:0] round_q_wide;
-  logic                piece_valid;
-  logic [PIECE_W-1:0]  piece_data;
-  logic [5:0]          piece_bits;
-  logic                piece_last;
-  logic                piece_take;
-  logic [PIECE_W-1:0]  chunk_next;
-  logic [CHUNK_W-1:0]  chunk_bits;
-  logic [MANT_W-1:0]   mant_i;
-  logic [MANT_W-1:0]   mant_q;
-  logic [MANT_W-1:0]   mant_mask;
+  logic [SAMPLE_W:0] round_i_wide;
+  logic [SAMPLE_W:0] round_q_wide;
+  // The bits above the mantissa are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SAMPLE_W:0] shifted_i;
+  logic [SAMPLE_W:0] shifted_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic piece_valid;
+  logic [PIECE_W-1:0] piece_data;
+  logic [5:0] piece_bits;
+  logic piece_last;
+  logic piece_take;
+  logic [PIECE_W-1:0] chunk_next;
+  logic [CHUNK_W-1:0] chunk_bits;
+  logic [MANT_W-1:0] mant_i;
+  logic [MANT_W-1:0] mant_q;
+  logic [MANT_W-1:0] mant_mask;
 
   // PACKER
-  logic [ACC_W-1:0]    acc;
-  logic [FILL_W-1:0]   fill;
-  logic                flushing;
-  logic                emit;
-  logic                emit_last;
-  logic [FILL_W-1:0]   fill_kept;
-  logic [FILL_W-1:0]   fill_added;
-  logic [FILL_W-1:0]   fill_next;
-  logic                active;
+  logic [ACC_W-1:0] acc;
+  logic [FILL_W-1:0] fill;
+  logic flushing;
+  logic emit;
+  logic emit_last;
+  logic [FILL_W-1:0] fill_kept;
+  logic [FILL_W-1:0] fill_added;
+  logic [FILL_W-1:0] fill_next;
+  logic active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
@@ -190,11 +199,11 @@ module hfh_bfp_compress
 
   always_ff @(posedge clk) begin
     if (in_advance && in_valid) begin
-      len_sample   <= in_sample;
-      len_last     <= in_last;
-      len_mantissa <= in_mantissa;
-      len_i_bits   <= bit_length(in_i_magnitude);
-      len_q_bits   <= bit_length(in_q_magnitude);
+      len_sample      <= in_sample;
+      len_last        <= in_last;
+      len_mantissa    <= in_mantissa;
+      len_i_bits      <= bit_length(in_i_magnitude);
+      len_q_bits      <= bit_length(in_q_magnitude);
       len_i_magnitude <= in_i_magnitude;
       len_q_magnitude <= in_q_magnitude;
     end
@@ -245,7 +254,7 @@ module hfh_bfp_compress
     if (!rst_n) begin
       bank_full <= '0;
     end else begin
-      for (int k = 0; k < 2; k++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
         if (fill_done && fill_bank == 1'(k)) bank_full[k] <= 1'b1;
         else if (drain_done && drain_bank == 1'(k)) bank_full[k] <= 1'b0;
       end
@@ -297,14 +306,15 @@ module hfh_bfp_compress
   // MANTISSA PIECES
   always_comb begin
     mant_mask = mantissa_mask(round_mantissa);
-    mant_i = MANT_W'(round_i_wide >>> round_exp) & mant_mask;
-    mant_q = MANT_W'(round_q_wide >>> round_exp) & mant_mask;
-    for (int b = 0; b < MANT_W; b++) begin
+    shifted_i = shift_right(round_i_wide, round_exp);
+    shifted_q = shift_right(round_q_wide, round_exp);
+    mant_i = MANT_W'(shifted_i) & mant_mask;
+    mant_q = MANT_W'(shifted_q) & mant_mask;
+    for (int unsigned b = 0; b < MANT_W; b++) begin
       chunk_bits[2*b]   = mant_i[b];
       chunk_bits[2*b+1] = mant_q[b];
     end
-    chunk_next = round_first ? {chunk_bits, {(8 - EXP_W) {1'b0}}, round_exp}
-                             : PIECE_W'(chunk_bits);
+    chunk_next = round_first ? {chunk_bits, {(8 - EXP_W) {1'b0}}, round_exp} : PIECE_W'(chunk_bits);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

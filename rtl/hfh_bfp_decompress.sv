@@ -14,13 +14,13 @@ module hfh_bfp_decompress
     input logic rst_n,
 
     // COMPRESSED WORDS, BYTE 0 IN BITS 7:0
-    input  logic                pl_bfp_valid,
-    output logic                bfp_pl_ready,
-    input  logic [  WORD_W-1:0] pl_bfp_data,
-    input  logic                pl_bfp_last,      // last word of the message
-    input  logic [ WIDTH_W-1:0] pl_bfp_width,     // w, 8 to 20
-    input  logic [ WIDTH_W-1:0] pl_bfp_mantissa,  // M, 8 to 16
-    input  logic [ COUNT_W-1:0] pl_bfp_samples,   // N times k, taken with the first word
+    input  logic               pl_bfp_valid,
+    output logic               bfp_pl_ready,
+    input  logic [ WORD_W-1:0] pl_bfp_data,
+    input  logic               pl_bfp_last,      // last word of the message
+    input  logic [WIDTH_W-1:0] pl_bfp_width,     // w, 8 to 20
+    input  logic [WIDTH_W-1:0] pl_bfp_mantissa,  // M, 8 to 16
+    input  logic [COUNT_W-1:0] pl_bfp_samples,   // N times k, taken with the first word
 
     // SAMPLES, SIGN-EXTENDED FROM WIDTH BITS
     output logic                bfp_pl_sample_valid,
@@ -35,29 +35,29 @@ module hfh_bfp_decompress
   localparam int unsigned FILL_W = 8;
   localparam int unsigned WIDE_W = MANT_W + (1 << EXP_W) - 1;
 
-  function automatic logic signed [WIDE_W-1:0] expand(input logic [MANT_W-1:0] mantissa,
-                                                      input logic [WIDTH_W-1:0] width,
-                                                      input logic [EXP_W-1:0] exponent);
-    logic sign;
-    logic signed [WIDE_W-1:0] value;
-    sign = mantissa[width-1];
-    for (int b = 0; b < WIDE_W; b++) begin
-      value[b] = (b < MANT_W && b < int'(width)) ? mantissa[b%MANT_W] : sign;
+  function automatic logic [WIDE_W-1:0] expand(input logic [MANT_W-1:0] mantissa,
+                                               input logic [WIDTH_W-1:0] width,
+                                               input logic [EXP_W-1:0] exponent);
+    logic              sign;
+    logic [WIDE_W-1:0] value;
+    sign = mantissa[4'(width-1'b1)];
+    for (int unsigned b = 0; b < WIDE_W; b++) begin
+      value[b] = (b < MANT_W && b < width) ? mantissa[b%MANT_W] : sign;
     end
-    expand = value <<< exponent;
+    expand = value << exponent;
   endfunction
 
   // Rounding can carry a value one step past the largest w-bit sample, so results
   // outside the sample range are clamped.
-  function automatic logic [SAMPLE_W-1:0] saturate(input logic signed [WIDE_W-1:0] value,
+  function automatic logic [SAMPLE_W-1:0] saturate(input logic [WIDE_W-1:0] value,
                                                    input logic [WIDTH_W-1:0] width);
-    logic signed [WIDE_W-1:0] high;
-    logic signed [WIDE_W-1:0] low;
-    high = (WIDE_W'(1) <<< (width - 1)) - 1'b1;
-    low  = ~high;
-    if (value > high) saturate = SAMPLE_W'(high);
-    else if (value < low) saturate = SAMPLE_W'(low);
-    else saturate = SAMPLE_W'(value);
+    logic [WIDE_W-1:0] upper;
+    logic [WIDE_W-1:0] limit;
+    upper = value >> (width - 1'b1);
+    limit = {WIDE_W{1'b1}} >> (width - 1'b1);
+    if (upper == '0 || upper == limit) saturate = SAMPLE_W'(value);
+    else if (value[WIDE_W-1]) saturate = SAMPLE_W'({WIDE_W{1'b1}} << (width - 1'b1));
+    else saturate = SAMPLE_W'(~({WIDE_W{1'b1}} << (width - 1'b1)));
   endfunction
 
   // UNPACKER STATE
@@ -89,14 +89,14 @@ module hfh_bfp_decompress
   logic               unpack_last;
   logic               unpack_advance;
 
-  logic                     wide_valid;
-  logic signed [WIDE_W-1:0] wide_i;
-  logic signed [WIDE_W-1:0] wide_q;
-  logic [WIDTH_W-1:0]       wide_width;
-  logic                     wide_last;
-  logic                     wide_advance;
-  logic [MANT_W-1:0]        mant_i;
-  logic [MANT_W-1:0]        mant_q;
+  logic               wide_valid;
+  logic [ WIDE_W-1:0] wide_i;
+  logic [ WIDE_W-1:0] wide_q;
+  logic [WIDTH_W-1:0] wide_width;
+  logic               wide_last;
+  logic               wide_advance;
+  logic [ MANT_W-1:0] mant_i;
+  logic [ MANT_W-1:0] mant_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
@@ -131,8 +131,7 @@ module hfh_bfp_decompress
         acc  <= '0;
         fill <= '0;
       end else begin
-        acc <= (consume ? acc >> need : acc)
-            | (take_word ? ACC_W'(pl_bfp_data) << fill_kept : '0);
+        acc  <= (consume ? acc >> need : acc) | (take_word ? ACC_W'(pl_bfp_data) << fill_kept : '0);
         fill <= fill_kept + (take_word ? FILL_W'(WORD_W) : '0);
       end
 
@@ -175,7 +174,7 @@ module hfh_bfp_decompress
   assign unpack_advance = !unpack_valid || wide_advance;
 
   always_comb begin
-    for (int b = 0; b < MANT_W; b++) begin
+    for (int unsigned b = 0; b < MANT_W; b++) begin
       mant_i[b] = unpack_chunk[2*b];
       mant_q[b] = unpack_chunk[2*b+1];
     end

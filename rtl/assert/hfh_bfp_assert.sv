@@ -21,7 +21,9 @@ module hfh_bfp_assert #(
   // HANDSHAKES
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_payload))
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_payload
+  ))
   else $error("output withdrawn or changed while ready was low");
 
   a_in_known :
@@ -50,18 +52,20 @@ endmodule
 bind hfh_bfp_compress hfh_bfp_assert #(
     .PAYLOAD_W(69)
 ) u_assert (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (dm_bfp_valid),
-    .in_ready   (bfp_dm_ready),
-    .out_valid  (bfp_pk_valid),
-    .out_ready  (pk_bfp_ready),
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(dm_bfp_valid),
+    .in_ready(bfp_dm_ready),
+    .out_valid(bfp_pk_valid),
+    .out_ready(pk_bfp_ready),
     .out_payload({bfp_pk_data, bfp_pk_bytes, bfp_pk_last}),
-    .fill       (fill),
-    .unit_ok    (!round_valid || ((((round_i_wide >>> round_exp) >>> (round_mantissa - 5'd1)) == 21'sd0
-                  || ((round_i_wide >>> round_exp) >>> (round_mantissa - 5'd1)) == -21'sd1)
-                  && (((round_q_wide >>> round_exp) >>> (round_mantissa - 5'd1)) == 21'sd0
-                  || ((round_q_wide >>> round_exp) >>> (round_mantissa - 5'd1)) == -21'sd1)))
+    .fill(fill),
+    .unit_ok(
+        !round_valid || (
+          ((shifted_i >> (round_mantissa - 1'b1)) == '0
+            || (shifted_i >> (round_mantissa - 1'b1)) == ({21{1'b1}} >> (round_mantissa - 1'b1)))
+          && ((shifted_q >> (round_mantissa - 1'b1)) == '0
+            || (shifted_q >> (round_mantissa - 1'b1)) == ({21{1'b1}} >> (round_mantissa - 1'b1)))))
 );
 
 // A message must end in the word that holds its last sample.

@@ -26,20 +26,20 @@ module tb;
   logic                bfp_pk_last;
 
   hfh_bfp_compress u_compress (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .dm_bfp_valid   (dm_bfp_valid),
-    .bfp_dm_ready   (bfp_dm_ready),
-    .dm_bfp_i       (dm_bfp_i),
-    .dm_bfp_q       (dm_bfp_q),
-    .dm_bfp_last    (dm_bfp_last),
-    .dm_bfp_width   (dm_bfp_width),
-    .dm_bfp_mantissa(dm_bfp_mantissa),
-    .bfp_pk_valid   (bfp_pk_valid),
-    .pk_bfp_ready   (pk_bfp_ready),
-    .bfp_pk_data    (bfp_pk_data),
-    .bfp_pk_bytes   (bfp_pk_bytes),
-    .bfp_pk_last    (bfp_pk_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dm_bfp_valid   (dm_bfp_valid),
+      .bfp_dm_ready   (bfp_dm_ready),
+      .dm_bfp_i       (dm_bfp_i),
+      .dm_bfp_q       (dm_bfp_q),
+      .dm_bfp_last    (dm_bfp_last),
+      .dm_bfp_width   (dm_bfp_width),
+      .dm_bfp_mantissa(dm_bfp_mantissa),
+      .bfp_pk_valid   (bfp_pk_valid),
+      .pk_bfp_ready   (pk_bfp_ready),
+      .bfp_pk_data    (bfp_pk_data),
+      .bfp_pk_bytes   (bfp_pk_bytes),
+      .bfp_pk_last    (bfp_pk_last)
   );
 
   // DECOMPRESSOR
@@ -57,24 +57,24 @@ module tb;
   logic                bfp_pl_sample_last;
 
   hfh_bfp_decompress u_decompress (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .pl_bfp_valid       (pl_bfp_valid),
-    .bfp_pl_ready       (bfp_pl_ready),
-    .pl_bfp_data        (pl_bfp_data),
-    .pl_bfp_last        (pl_bfp_last),
-    .pl_bfp_width       (pl_bfp_width),
-    .pl_bfp_mantissa    (pl_bfp_mantissa),
-    .pl_bfp_samples     (pl_bfp_samples),
-    .bfp_pl_sample_valid(bfp_pl_sample_valid),
-    .pl_bfp_sample_ready(pl_bfp_sample_ready),
-    .bfp_pl_i           (bfp_pl_i),
-    .bfp_pl_q           (bfp_pl_q),
-    .bfp_pl_sample_last (bfp_pl_sample_last)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pl_bfp_valid       (pl_bfp_valid),
+      .bfp_pl_ready       (bfp_pl_ready),
+      .pl_bfp_data        (pl_bfp_data),
+      .pl_bfp_last        (pl_bfp_last),
+      .pl_bfp_width       (pl_bfp_width),
+      .pl_bfp_mantissa    (pl_bfp_mantissa),
+      .pl_bfp_samples     (pl_bfp_samples),
+      .bfp_pl_sample_valid(bfp_pl_sample_valid),
+      .pl_bfp_sample_ready(pl_bfp_sample_ready),
+      .bfp_pl_i           (bfp_pl_i),
+      .bfp_pl_q           (bfp_pl_q),
+      .bfp_pl_sample_last (bfp_pl_sample_last)
   );
 
   // MESSAGES
-  typedef int          int_q_t[$];
+  typedef int int_q_t[$];
   typedef byte unsigned byte_q_t[$];
 
   typedef struct {
@@ -82,8 +82,8 @@ module tb;
     int_q_t  q;
     int      width;
     int      mantissa;
-    byte_q_t bytes;  // model compressed data
-    int_q_t  out_i;  // model round trip
+    byte_q_t bytes;     // model compressed data
+    int_q_t  out_i;     // model round trip
     int_q_t  out_q;
   } msg_t;
 
@@ -100,10 +100,10 @@ module tb;
   int unsigned word_valid_pct = 100;
   int unsigned sample_ready_pct = 100;
 
-  msg_t        comp_feed_q[$];
-  msg_t        comp_expect_q[$];
-  msg_t        decomp_feed_q[$];
-  msg_t        decomp_expect_q[$];
+  msg_t        comp_feed_q                                                  [ $];
+  msg_t        comp_expect_q                                                [ $];
+  msg_t        decomp_feed_q                                                [ $];
+  msg_t        decomp_expect_q                                              [ $];
   int_q_t      result_i;  // round trip in chain mode
   int_q_t      result_q;
   int unsigned comp_pos = 0;
@@ -112,7 +112,7 @@ module tb;
   byte_q_t     comp_seen;
   int unsigned comp_done = 0;
   int unsigned decomp_done = 0;
-  int unsigned blocks_seen[16];
+  int unsigned blocks_seen                                                  [16];
 
   // REFERENCE MODEL
   function automatic int round_shift(int value, int exponent);
@@ -178,14 +178,17 @@ module tb;
     int exponent = $urandom_range(1, 12);
     int base = (1 << (mantissa - 1 + exponent)) - (1 << (exponent - 1));
     int value;
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: value = (1 << (width - 1)) - 1;
       1: value = -(1 << (width - 1));
       2: value = 0;
       3: value = -1;
       4: value = base + $urandom_range(0, 2) - 1;
       5: value = -base + $urandom_range(0, 2) - 1;
-      6: value = -(1 << (mantissa - 1 + exponent)) - (1 << (exponent - 1)) + $urandom_range(0, 2) - 1;
+      6:
+      value = -(1 << (mantissa - 1 + exponent)) - (1 << (exponent - 1)) + $urandom_range(0, 2) - 1;
       default: value = ((1 << (mantissa - 1)) - 1) << (exponent - 1);
     endcase
     return clamp(value, width);
@@ -221,7 +224,9 @@ module tb;
   endfunction
 
   function automatic int random_count();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return BLOCK_SAMPLES * $urandom_range(1, 8);
       1: return $urandom_range(1, 11);
       default: return $urandom_range(1, 150);
@@ -246,8 +251,9 @@ module tb;
           comp_pos = 0;
         end
       end
-      if (comp_feed_q.size() != 0 && (dm_bfp_valid && !bfp_dm_ready
-          || $urandom_range(0, 99) < in_valid_pct)) begin
+      if (comp_feed_q.size() != 0 && (dm_bfp_valid && !bfp_dm_ready || $urandom_range(
+              0, 99
+          ) < in_valid_pct)) begin
         dm_bfp_valid    <= 1'b1;
         dm_bfp_i        <= drive_value(comp_feed_q[0].i[comp_pos], comp_feed_q[0].width);
         dm_bfp_q        <= drive_value(comp_feed_q[0].q[comp_pos], comp_feed_q[0].width);
@@ -289,8 +295,8 @@ module tb;
     end
     msg = comp_expect_q.pop_front();
     if (comp_seen != msg.bytes) begin
-      $display("compress: message %0d (w %0d, M %0d, %0d samples) differs", comp_done,
-               msg.width, msg.mantissa, msg.i.size());
+      $display("compress: message %0d (w %0d, M %0d, %0d samples) differs", comp_done, msg.width,
+               msg.mantissa, msg.i.size());
       for (int b = 0; b < msg.bytes.size() || b < comp_seen.size(); b++) begin
         if (b >= comp_seen.size() || b >= msg.bytes.size() || comp_seen[b] != msg.bytes[b]) begin
           $display("  byte %0d expected %02x seen %02x", b,
@@ -323,8 +329,9 @@ module tb;
           decomp_pos = 0;
         end
       end
-      if (decomp_feed_q.size() != 0 && (pl_bfp_valid && !bfp_pl_ready
-          || $urandom_range(0, 99) < word_valid_pct)) begin
+      if (decomp_feed_q.size() != 0 && (pl_bfp_valid && !bfp_pl_ready || $urandom_range(
+              0, 99
+          ) < word_valid_pct)) begin
         logic [WORD_W-1:0] word = {$urandom, $urandom};
         for (int b = 0; b < 8; b++) begin
           if (decomp_pos + b < decomp_feed_q[0].bytes.size())
@@ -364,14 +371,23 @@ module tb;
     end
     seen_i = int'(signed'(bfp_pl_i));
     seen_q = int'(signed'(bfp_pl_q));
-    last = sample_pos + 1 == decomp_expect_q[0].out_i.size();
+    last   = sample_pos + 1 == decomp_expect_q[0].out_i.size();
     if (seen_i != decomp_expect_q[0].out_i[sample_pos] || seen_q != decomp_expect_q[0].out_q[sample_pos]
         || bfp_pl_sample_last != last) begin
       if (errors < 10)
-        $display("decompress: message %0d sample %0d (w %0d, M %0d) expected %0d %0d%s seen %0d %0d%s",
-                 decomp_done, sample_pos, decomp_expect_q[0].width, decomp_expect_q[0].mantissa,
-                 decomp_expect_q[0].out_i[sample_pos], decomp_expect_q[0].out_q[sample_pos],
-                 last ? " last" : "", seen_i, seen_q, bfp_pl_sample_last ? " last" : "");
+        $display(
+            "decompress: message %0d sample %0d (w %0d, M %0d) expected %0d %0d%s seen %0d %0d%s",
+            decomp_done,
+            sample_pos,
+            decomp_expect_q[0].width,
+            decomp_expect_q[0].mantissa,
+            decomp_expect_q[0].out_i[sample_pos],
+            decomp_expect_q[0].out_q[sample_pos],
+            last ? " last" : "",
+            seen_i,
+            seen_q,
+            bfp_pl_sample_last ? " last" : ""
+        );
       errors++;
     end
     if (chain) begin
@@ -408,7 +424,7 @@ module tb;
     decomp_feed_q.delete();
     decomp_expect_q.delete();
     comp_seen.delete();
-    comp_pos = 0;
+    comp_pos   = 0;
     decomp_pos = 0;
     sample_pos = 0;
   endfunction
@@ -445,7 +461,11 @@ module tb;
     int    mantissa;
     int    count;
     int    total;
-    if (!$value$plusargs("SAMPLES=%s", samples_name) || !$value$plusargs("OUTPUT=%s", output_name)) begin
+    if (!$value$plusargs(
+            "SAMPLES=%s", samples_name
+        ) || !$value$plusargs(
+            "OUTPUT=%s", output_name
+        )) begin
       $display("evm: +SAMPLES and +OUTPUT are required");
       errors++;
       return;
@@ -493,7 +513,7 @@ module tb;
         wait_drained(50_000);
       end
       "sweep": begin
-        in_valid_pct = 80;
+        in_valid_pct   = 80;
         word_valid_pct = 80;
         for (int width = 8; width <= 20; width++) begin
           for (int mantissa = 8; mantissa <= 16; mantissa++) begin
@@ -529,7 +549,7 @@ module tb;
       end
       "reset": begin
         for (int round = 0; round < 6; round++) begin
-          in_valid_pct = $urandom_range(50, 100);
+          in_valid_pct  = $urandom_range(50, 100);
           out_ready_pct = $urandom_range(30, 100);
           for (int k = 0; k < 12; k++) begin
             add_message($urandom_range(8, 20), $urandom_range(8, 16), random_count(), 20);
