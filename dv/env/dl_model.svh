@@ -413,7 +413,7 @@ class dl_model;
       end
     end
     if (group.played == null) begin
-      play_error({where, ": samples match no accepted message"});
+      play_error({where, ": samples match no accepted message", describe_group(key, bf_index, bits)});
       return;
     end
     group.played.mask = dl_mask_t'(1) << DL_ACCEPTED;
@@ -429,6 +429,23 @@ class dl_model;
       message.mask[DL_ACCEPTED] = 1'b0;
       if (message.mask == 0) play_error({where, ": ", message.describe(), " has no outcome left"});
     end
+  endfunction
+
+  // Every message sent for the group, with the one whose samples played
+  function string describe_group(longint key, int bf_index, bit bits[]);
+    string text = "";
+    int flow = int'(key >> 48);
+    longint first_bf = key & 48'hffff_ffff_ffff;
+    foreach (messages[i]) begin
+      dl_message message = messages[i];
+      dl_frame frame;
+      if (message.flow != flow || message.abs_bf != first_bf) continue;
+      frame = frames_by_id(message.frame_id);
+      text = {text, $sformatf("; msg %0d %s frame %0d cycles %0d-%0d%s", message.id,
+                              dl_outcome_names(message.mask), frame.id, frame.first_cycle,
+                              frame.last_cycle, same_bits(message, bf_index, bits) ? " played" : "")};
+    end
+    return text;
   endfunction
 
   // STORED MESSAGES DROPPED

@@ -178,5 +178,6 @@ class dl_base_test extends hfh_base_test;
     dl.finish();
     if (check_capture) dl.check_capture("dl.pcap", "dl_model.jsonl");
     if (dl.model.messages.size() == 0) hfh_log::error("dl: no message was sent");
+    if (dl.checked_bfs() == 0) hfh_log::error("dl: no transmitted BF was checked");
   endtask
 endclass

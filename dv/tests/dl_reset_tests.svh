@@ -145,10 +145,13 @@ class dl_rst_n_test extends dl_reset_base_test;
   endtask
 endclass
 
-// Local time resynchronized and a port offset written under traffic
+// A port offset written, or local time resynchronized, under traffic
 class dl_renumber_test extends dl_reset_base_test;
-  function new(hfh_env env, string name);
+  bit resync;
+
+  function new(hfh_env env, string name, bit resync);
     super.new(env, name);
+    this.resync = resync;
   endfunction
 
   virtual task body();
@@ -158,28 +161,29 @@ class dl_renumber_test extends dl_reset_base_test;
     traffic.use_enabled_flows();
     standard_traffic(100);
     run_bfs(50);
-
-    // New offset on port 1, 37 BFs and 5 cycles later
     quiet_link();
-    at = env.cycle + 2;
-    dl.model.renumber(1, at);
-    env.cfg.port[1].tx_offset += TX_OFFSET_W'(37 * BF_CYCLES + 5);
-    dl.time_base.tx_offset[1] = longint'(env.cfg.port[1].tx_offset);
-    dl.model.ports[1].tx_offset = dl.time_base.tx_offset[1];
-    env.regs.write(HFH_TX_OFFSET(1), 32'(env.cfg.port[1].tx_offset));
-    dl.driver.hold = 1'b0;
-    standard_traffic(100);
-    run_bfs(60);
+    if (resync) begin
+      // Off-schedule pulse, every port jumps
+      env.timing.pulse_now(start_rfn + 12'd7);
+      env.wait_cycles(2);
+    end else begin
+      // Port 1 falls back 37 BFs and 5 cycles
+      at = env.cycle + 2;
+      dl.model.renumber(1, at);
+      env.cfg.port[1].tx_offset += TX_OFFSET_W'(37 * BF_CYCLES + 5);
+      dl.time_base.tx_offset[1] = longint'(env.cfg.port[1].tx_offset);
+      dl.model.ports[1].tx_offset = dl.time_base.tx_offset[1];
+      env.regs.write(HFH_TX_OFFSET(1), 32'(env.cfg.port[1].tx_offset));
+    end
 
-    // Off-schedule pulse: every port jumps
-    quiet_link();
-    env.timing.pulse_now(start_rfn + 12'd7);
-    env.wait_cycles(2);
+    // Frames wait until the stored messages have gone
+    run_bfs(4);
     dl.driver.hold = 1'b0;
     standard_traffic(100);
     bfs = 140;
     finish_traffic();
-    if (dl.timing.jumps != 1) dl.model.error($sformatf("%0d time jumps seen", dl.timing.jumps));
+    if (dl.timing.jumps != int'(resync))
+      dl.model.error($sformatf("%0d time jumps seen", dl.timing.jumps));
   endtask
 endclass
 

@@ -66,7 +66,8 @@ package dl_tests_pkg;
       "dl_buffer": begin buffer = new(env, name); return buffer; end
       "dl_dl_reset": begin dl_reset = new(env, name); return dl_reset; end
       "dl_rst_n": begin rst_n = new(env, name); return rst_n; end
-      "dl_renumber": begin renumber = new(env, name); return renumber; end
+      "dl_tx_offset": begin renumber = new(env, name, 1'b0); return renumber; end
+      "dl_resync": begin renumber = new(env, name, 1'b1); return renumber; end
       "dl_flow_reenable": begin flow_reenable = new(env, name); return flow_reenable; end
       default: return null;
     endcase
