@@ -8,7 +8,7 @@ TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test unit-test top-test elab formal model synth clean mutants coverage
+.PHONY: all lint test unit-test top-test elab formal model synth clean mutants coverage bfp-evm
 
 all: lint elab test
 
@@ -64,3 +64,6 @@ coverage:
 	  status=$$?; \
 	  python3 scripts/coverage.py $(UNIT_TESTS) $(TOP_TESTS) --build $(BUILD)/coverage || exit 1; \
 	  exit $$status
+
+bfp-evm:
+	python3 scripts/bfp_evm.py --build $(BUILD)/bfp-evm --jobs 2
