@@ -2,7 +2,9 @@
 module hfh_page_buffer
   import hfh_pkg::*;
 #(
-    parameter int unsigned DL_FIRST_PAGE = 135  // pages 0 to 134 hold the uplink rings
+    // Pages 0 to 135 hold the uplink rings. At 96 units with rings of 24 BFs
+    // they take 135 pages, or 136 once each port's ring is rounded up to a page.
+    parameter int unsigned DL_FIRST_PAGE = 136
 ) (
     input logic clk,
     input logic rst_n,

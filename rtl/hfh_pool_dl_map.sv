@@ -1,7 +1,7 @@
 // Downlink page map, free list and page allocation of the page buffer.
 module hfh_pool_dl_map #(
     parameter  int unsigned NUM_PAGES   = 1024,
-    parameter  int unsigned FIRST_PAGE  = 135,                    // pages below are uplink rings
+    parameter  int unsigned FIRST_PAGE  = 136,                    // pages below are uplink rings
     parameter  int unsigned MAP_ENTRIES = 2048,
     parameter  int unsigned NUM_LANES   = 2,
     localparam int unsigned PAGE_W      = $clog2(NUM_PAGES),

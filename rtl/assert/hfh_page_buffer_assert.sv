@@ -4,7 +4,7 @@
 module hfh_page_buffer_assert
   import hfh_pkg::*;
 #(
-    parameter int unsigned DL_FIRST_PAGE = 135
+    parameter int unsigned DL_FIRST_PAGE = 136
 ) (
     input logic                             clk,
     input logic                             rst_n,

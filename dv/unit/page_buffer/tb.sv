@@ -2,7 +2,7 @@
 module tb;
   import hfh_pkg::*;
 
-  localparam int unsigned UL_PAGES = 135;
+  localparam int unsigned UL_PAGES = 136;
   localparam int unsigned POOL_PAGES = NUM_PAGES - UL_PAGES;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
 
@@ -767,7 +767,7 @@ module tb;
       for (int lane = 0; lane < 2; lane++) begin
         for (int count = 0; count < 3; count++) begin
           dm_queue[lane].push_back('{page: PAGE_W'(8 + 2 * lane), row: '0});
-          ring_read(lane, 0, 1, 0);
+          ring_read(lane, 0, 0, 0);
         end
       end
       wait_idle();
