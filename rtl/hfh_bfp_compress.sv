@@ -332,12 +332,13 @@ module hfh_bfp_compress
 
   // WORD PACKER
   // Bits above fill stay zero, so the octet padding at the end of a message is only a
-  // rounding of fill. A new message waits until the previous one has left.
+  // rounding of fill. A new message starts in the cycle that the last word of the
+  // previous one leaves, so that it begins at byte 0 of a word.
   assign emit = (fill >= FILL_W'(WORD_W) || (flushing && fill != 0))
       && (!bfp_pk_valid || pk_bfp_ready);
   assign emit_last = flushing && fill <= FILL_W'(WORD_W);
   assign fill_kept = emit ? ((fill > FILL_W'(WORD_W)) ? fill - FILL_W'(WORD_W) : '0) : fill;
-  assign piece_take = piece_valid && !flushing && fill_kept <= FILL_W'(ACC_W - PIECE_W);
+  assign piece_take = piece_valid && (!flushing || (emit && emit_last)) && fill_kept <= FILL_W'(ACC_W - PIECE_W);
   assign fill_added = fill_kept + (piece_take ? FILL_W'(piece_bits) : '0);
   assign fill_next = (piece_take && piece_last) ? ((fill_added + 8'd7) & 8'hf8) : fill_added;
 

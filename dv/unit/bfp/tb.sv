@@ -114,6 +114,37 @@ module tb;
   int unsigned decomp_done = 0;
   int unsigned blocks_seen                                                  [16];
 
+  // RATE
+  longint      comp_in_first = -1;
+  longint      comp_in_last = 0;
+  longint      comp_in_count = 0;
+  longint      decomp_out_first = -1;
+  longint      decomp_out_last = 0;
+  longint      decomp_out_count = 0;
+
+  always @(posedge clk) begin
+    if (!in_reset && dm_bfp_valid && bfp_dm_ready) begin
+      if (comp_in_first < 0) comp_in_first = cycle;
+      comp_in_last = cycle;
+      comp_in_count++;
+    end
+    if (!in_reset && bfp_pl_sample_valid && pl_bfp_sample_ready) begin
+      if (decomp_out_first < 0) decomp_out_first = cycle;
+      decomp_out_last = cycle;
+      decomp_out_count++;
+    end
+  end
+
+  function automatic void check_rate(string name, longint count, longint first, longint last,
+                                     real floor);
+    real rate = real'(count) / real'(last - first + 1);
+    $display("%s: %0d samples in %0d cycles, %.3f per cycle", name, count, last - first + 1, rate);
+    if (rate < floor) begin
+      $display("%s: below %.2f samples per cycle", name, floor);
+      errors++;
+    end
+  endfunction
+
   // REFERENCE MODEL
   function automatic int round_shift(int value, int exponent);
     int magnitude;
@@ -251,7 +282,7 @@ module tb;
           comp_pos = 0;
         end
       end
-      if (comp_feed_q.size() != 0 && (dm_bfp_valid && !bfp_dm_ready || $urandom_range(
+      if (comp_feed_q.size() != 0 && ((dm_bfp_valid && !bfp_dm_ready) || $urandom_range(
               0, 99
           ) < in_valid_pct)) begin
         dm_bfp_valid    <= 1'b1;
@@ -329,10 +360,11 @@ module tb;
           decomp_pos = 0;
         end
       end
-      if (decomp_feed_q.size() != 0 && (pl_bfp_valid && !bfp_pl_ready || $urandom_range(
+      if (decomp_feed_q.size() != 0 && ((pl_bfp_valid && !bfp_pl_ready) || $urandom_range(
               0, 99
           ) < word_valid_pct)) begin
-        logic [WORD_W-1:0] word = {$urandom, $urandom};
+        logic [WORD_W-1:0] word;
+        word = {$urandom, $urandom};
         for (int b = 0; b < 8; b++) begin
           if (decomp_pos + b < decomp_feed_q[0].bytes.size())
             word[8*b+:8] = decomp_feed_q[0].bytes[decomp_pos+b];
@@ -561,6 +593,14 @@ module tb;
           add_message($urandom_range(8, 20), $urandom_range(8, 16), random_count(), 20);
         end
         wait_drained(50_000);
+      end
+      "rate": begin
+        for (int k = 0; k < 24; k++) begin
+          add_message(k % 2 == 0 ? 20 : 8, k % 2 == 0 ? 16 : 8, 600 + k, 0);
+        end
+        wait_drained(50_000);
+        check_rate("compress", comp_in_count, comp_in_first, comp_in_last, 0.98);
+        check_rate("decompress", decomp_out_count, decomp_out_first, decomp_out_last, 0.99);
       end
       "evm": begin
         chain = 1'b1;
