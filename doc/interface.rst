@@ -335,6 +335,11 @@ page buffer, starting at page ``UL_RING_BASE``. BFs lie back to back at 15m
 bytes each. R·m must be a multiple of 32 and R at least 20. The ring takes
 ceil(15·m·R/256) pages, and the rings of the enabled ports must not overlap.
 
+While ``tready`` is low, picked messages wait with their data already read:
+up to 16 messages in the demapper and up to 512 beats of finished frames in
+the packetizer. They are sent when ``tready`` returns, however late, and
+their ring slots are free for new BFs meanwhile.
+
 How messages are grouped into frames depends on timing. The uplink appends
 the next message to a frame when that message is known before the current
 message's header is sent, and the frame then stays within ``MAX_DATA_FIELD``

@@ -79,9 +79,17 @@ module hfh_tx_scheduler_assert
   else $error("uplink sequence number skipped or repeated");
 
   // SELECTION
+  // The tree works on the eligibility registered a cycle earlier, so a flow
+  // disabled in the cycle of its pick is picked and then dropped at stage 3.
+  logic [NUM_FLOWS-1:0] flow_eligible_q;
+
+  always_ff @(posedge clk) begin
+    flow_eligible_q <= flow_eligible;
+  end
+
   a_pick_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) select_valid |-> flow_eligible[select_flow])
-  else $error("scheduler picked a flow that is not due");
+  assert property (@(posedge clk) disable iff (!rst_n) select_valid |-> flow_eligible_q[select_flow])
+  else $error("scheduler picked a flow that was not due");
 
   a_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
