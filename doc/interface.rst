@@ -333,7 +333,9 @@ overwrite a protected ring slot is discarded as not good and counted
 Each port's IQ blocks are kept in a ring of R BFs (``UL_RING_BFS``) in the
 page buffer, starting at page ``UL_RING_BASE``. BFs lie back to back at 15m
 bytes each. R·m must be a multiple of 32 and R at least 20. The ring takes
-ceil(15·m·R/256) pages, and the rings of the enabled ports must not overlap.
+ceil(15·m·R/256) pages, and the rings of the enabled ports must not overlap
+and must lie in pages 0 to 135. Pages 136 to 1,023 (888 pages) form the
+downlink pool.
 
 While ``tready`` is low, picked messages wait with their data already read:
 up to 16 messages in the demapper and up to 512 beats of finished frames in
