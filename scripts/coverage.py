@@ -138,8 +138,9 @@ def main():
     for entry in ranges:
         if entry[4] == 0:
             errors.append(f"{EXCLUSIONS.name}:{entry[3]}: {entry[0]}:{entry[1]} matches no coverage point")
+    # Files of wiring alone carry no points, so only those with procedural code must appear
     for name in read_list(FILE_LIST):
-        if re.search(r"^\s*module\b", (ROOT / name).read_text(), re.M) and name not in lines:
+        if re.search(r"\balways(_ff|_comb|_latch)?\b", (ROOT / name).read_text()) and name not in lines:
             errors.append(f"no coverage data for {name}")
 
     # Per-file table and uncovered lines
