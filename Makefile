@@ -8,6 +8,10 @@ TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
 
 export TMPDIR := /tmp
 
+# slang waivers: hfh_pkg constants and helpers that only the testbenches use,
+# and width casts that are needed for some parameter values only
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-useless-cast
+
 .PHONY: all lint test unit-test top-test elab formal model synth clean mutants coverage bfp-evm
 
 all: lint elab test
@@ -18,8 +22,8 @@ lint:
 	  verilator --lint-only -Wall -Wpedantic --top-module hfh_top \
 	    $$(cat syn/params_$$build.txt) syn/lint_waivers.vlt -f rtl/hfh_$$build.f || exit 1; \
 	  echo "lint: slang $$build"; \
-	  slang --top hfh_top -Weverything $$(cat syn/params_$$build.txt | sed 's/-G/-G /') \
-	    -f rtl/hfh_$$build.f || exit 1; \
+	  slang --top hfh_top -Weverything -Werror $(SLANG_WAIVERS) \
+	    $$(cat syn/params_$$build.txt | sed 's/-G/-G /') -f rtl/hfh_$$build.f || exit 1; \
 	done
 
 elab:

@@ -160,6 +160,11 @@ module hfh_ram_1r1w #(
   end
 `else
   // BEHAVIORAL MODEL
+  // MACRO only steers the synthesis mapping
+  if (MACRO != 1'b0 && MACRO != 1'b1) begin : g_macro_flag
+    $error("MACRO is a flag");
+  end
+
   // A read and a write to one address in the same cycle return the old data.
   logic [WIDTH-1:0] mem[DEPTH];
 

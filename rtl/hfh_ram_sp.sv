@@ -203,6 +203,11 @@ module hfh_ram_sp #(
   end
 `else
   // BEHAVIORAL MODEL
+  // MACRO only steers the synthesis mapping
+  if (MACRO != 1'b0 && MACRO != 1'b1) begin : g_macro_flag
+    $error("MACRO is a flag");
+  end
+
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin

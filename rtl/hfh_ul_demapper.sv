@@ -13,10 +13,6 @@ module hfh_ul_demapper
     // CONFIGURATION
     input hfh_port_cfg_t    [NUM_PORTS-1:0]                              regs_port_cfg,
     input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                              regs_ul_flow_cfg,
-    // The scheduler drops messages of unmapped flows before they are picked.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic             [          1:0][NUM_FLOWS-1:0]               regs_ul_flow_mapped,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic             [          1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
     input hfh_table_sel_t   [NUM_PORTS-1:0]                              regs_ul_table_sel,
     input logic                                                          regs_ul_clear,

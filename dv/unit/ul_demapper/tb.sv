@@ -40,7 +40,6 @@ module tb;
     .rst_n               (rst_n),
     .regs_port_cfg       (regs_port_cfg),
     .regs_ul_flow_cfg    (regs_ul_flow_cfg),
-    .regs_ul_flow_mapped (regs_ul_flow_mapped),
     .regs_ul_flow_offset (regs_ul_flow_offset),
     .regs_ul_table_sel   (regs_ul_table_sel),
     .regs_ul_clear       (regs_ul_clear),
