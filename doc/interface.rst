@@ -312,13 +312,17 @@ Uplink operation
 
 An enabled flow on an enabled port yields one message for every aligned group
 of N BFs, starting with the first group whose first BF arrives after the flow
-is enabled. The message carries the group's containers, taken at the flow's
-offset in the table copy that applies at the group's radio frame. Sequence
-numbers start at 0 when the flow is enabled and after an uplink reset, and
-advance by one for every message sent, so they never skip.
+is enabled. A group whose first BF starts less than one BF before the enable
+takes effect may or may not be sent. The message carries the group's
+containers, taken at the flow's offset in the table copy that applies at the
+group's radio frame. Sequence numbers start at 0 when the flow is enabled and
+after an uplink reset, and advance by one for every message sent, so they
+never skip. The uplink reset keeps the counters.
 
-A message is due when its last BF has been received. Its deadline is the due
-time plus the flow's ``BUDGET`` in BFs. Due messages are sent in order of
+A message is due when its last BF has been received. Because the last row of
+a BF can wait for the next BF's bytes, a message can become due up to one BF
+after its last beat. Its deadline is the due time plus the flow's ``BUDGET``
+in BFs. Due messages are sent in order of
 deadline, ties going to the lower flow ID. A message sent after its deadline
 counts ``DEADLINE`` and is still sent.
 
@@ -333,7 +337,9 @@ overwrite a protected ring slot is discarded as not good and counted
 Each port's IQ blocks are kept in a ring of R BFs (``UL_RING_BFS``) in the
 page buffer, starting at page ``UL_RING_BASE``. BFs lie back to back at 15m
 bytes each. R·m must be a multiple of 32 and R at least 20. The ring takes
-ceil(15·m·R/256) pages, and the rings of the enabled ports must not overlap
+ceil(15·m·R/256) pages. R must also cover a message's N BFs plus the BFs
+that arrive while it is read and sent, which R ≥ 2N + 4 does at every option.
+The rings of the enabled ports must not overlap
 and must lie in pages 0 to 135. Pages 136 to 1,023 (888 pages) form the
 downlink pool.
 
@@ -358,7 +364,10 @@ tag does not match: with ``VLAN_ENABLE`` set a tag must be present, and with
 ``RX_VLAN_CHECK`` also set its VID must equal bits 11:0 of ``VLAN_TCI``.
 Without ``VLAN_ENABLE`` a tagged frame is filtered. A frame with ``tuser`` set
 on its last beat commits nothing and counts ``RX_BAD_FRAME``. A data field
-longer than ``MAX_DATA_FIELD`` counts ``RX_OVERSIZE`` and commits nothing.
+longer than ``MAX_DATA_FIELD`` counts ``RX_OVERSIZE`` and commits nothing. A
+frame shorter than its Ethernet header counts ``RX_RUNT``. A dropped frame
+counts one frame counter only, taken in the order runt, filtered, oversize,
+bad frame, and none of its messages is counted.
 
 The messages of a frame are checked in order. The first failing check below
 decides the outcome, the message is dropped, and the walk goes on with the
@@ -378,8 +387,8 @@ next message.
      - ``RX_REVISION``
    * - type not ``IQ_TYPE``, or flow not enabled
      - ``RX_UNKNOWN``
-   * - format byte, log2 N or payload size not those of the flow, X not a
-       multiple of N, or Z above 149
+   * - flow ID bits 7:6 not zero, format byte, log2 N or payload size not
+       those of the flow, X not a multiple of N, or Z above 149
      - ``FORMAT`` (per flow)
    * - sequence number outside the window
      - ``SEQUENCE`` (per flow)
@@ -406,8 +415,11 @@ d = q - A satisfies -W < d ≤ W, where W is the flow's ``SEQ_WINDOW``. W = 0
 turns the check off. A becomes q when a message with d > 0 (or the first one)
 is committed. Four consecutive messages of a flow, from good frames, that fail
 only the window restart it: the fourth is accepted and A becomes its number.
-The window state changes only at commit, so messages of a bad frame never
-move it.
+The run is counted in message order, earlier messages of the same frame
+included, a commit ends it, and a message that fails another check leaves it
+as it is. Every message of a frame is judged against the window state at the
+start of the frame. The state changes only at commit, so messages of a bad
+frame never move it.
 
 Ring and positions
 ~~~~~~~~~~~~~~~~~~
@@ -433,10 +445,13 @@ compare as signed BF distances modulo 256 radio frames.
   holding F plus RB, in absolute ring bytes. The window from P to the early
   limit is at least 150 BFs for every legal flow.
 - A message is a duplicate if its slot's valid bit is set, or if an earlier
-  message of the same frame has the same flow and slot.
+  message of the same frame with the same flow and slot passed every check
+  but the window.
 
-A message whose last byte is within one BF of the early limit measured from
-P-3 or from P may be accepted or counted early. Every other outcome is exact.
+A message whose last byte lies between the early limit measured from P-3
+and the one measured from P, widened by one BF on each side, may be accepted
+or counted early. When a page slot boundary falls between P-3 and P, that band
+is a whole page slot wide. Every other outcome is exact.
 
 Commit and playout
 ~~~~~~~~~~~~~~~~~~
@@ -454,6 +469,11 @@ always late.
 
 When the playout begins a message whose valid bit is clear, the flow's
 container plays zeros in all N BFs of the message and ``LOST`` counts once.
+In the cycle where a commit and the playout's check of the same slot meet, the
+check is served first, so it sees the bit clear and the commit is late.
+Messages discarded by a downlink reset or a flow disable count nothing, and a
+flow counts ``LOST`` only while it is enabled and the downlink is out of
+reset.
 Bits of the IQ block that no container of the port's table covers are zero.
 The table copy for a BF is the copy that applies at that BF's radio frame on
 the port.
