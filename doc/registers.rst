@@ -787,14 +787,16 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
      - ``PORTn_UL_OVERRUN``
      - received BFs discarded because their ring slot was protected
 
-Events reach the counters through a queue of 8 events per source, and the
-counter RAM takes one event per cycle from all sources together. A counter
-can therefore lag its event by a few cycles. A read includes every event
+Events reach the counters through a queue per source, 16 events deep for the
+packetizer and the playout and 8 deep for the other sources. Uplink and
+downlink counters sit in separate RAMs, and each RAM takes one event per cycle
+from the sources of its direction, serving the packetizer and the playout
+first. A counter can therefore lag its event by a few cycles. A read includes every event
 presented to the register block at least 100 cycles before the first cycle of
 its access phase and no event presented in that cycle or later.
 
-No event is lost while the sources together stay below one event per cycle
-on average. That holds with messages of 8 BFs on all 64 flows, but many flows
+No event is lost while the sources of each direction stay below one event
+per cycle on average. That holds with messages of 8 BFs on all 64 flows, but many flows
 with N = 1 in both directions can exceed it. An event that finds its queue
 full is dropped, and the checker reports it.
 

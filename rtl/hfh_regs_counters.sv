@@ -4,7 +4,8 @@ module hfh_regs_counters
 #(
   parameter int unsigned NUM_FLOW_EVT = 8,
   parameter int unsigned NUM_GLOBAL_EVT = 10,
-  parameter int unsigned FIFO_DEPTH = 8
+  parameter int unsigned FIFO_DEPTH = 8,
+  parameter int unsigned URGENT_DEPTH = 16
 ) (
   input  logic                                   clk,
   input  logic                                   rst_n,
@@ -28,11 +29,9 @@ module hfh_regs_counters
   output logic                                   dl_flow_error
 );
 
-  localparam int unsigned CNT_ENTRIES = NUM_FLOWS * NUM_FLOW_CNT;
-  localparam int unsigned CNT_ADDR_W = $clog2(CNT_ENTRIES);
   localparam int unsigned EVT_W = 4 + FLOW_W;
-  localparam int unsigned SOURCE_W = $clog2(NUM_FLOW_EVT);
   localparam int unsigned HITS_W = $clog2(NUM_GLOBAL_EVT + 1);
+  localparam int unsigned UL_IDS = 3;
 
   // ADDRESS DECODE
   logic                   flow_sel;
@@ -51,14 +50,21 @@ module hfh_regs_counters
   assign cnt_hit      = flow_sel || global_sel;
   assign cnt_slow     = flow_sel;
 
-  function automatic logic [CNT_ADDR_W-1:0] counter_addr(input logic [FLOW_W-1:0] flow,
-                                                         input logic [3:0] id);
-    counter_addr = (CNT_ADDR_W'(flow) << 3) + (CNT_ADDR_W'(flow) << 1) + CNT_ADDR_W'(id);
-  endfunction
+  // DIRECTION SPLIT
+  localparam logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100;  // packetizer, playout
+  localparam int unsigned DL_IDS = NUM_FLOW_CNT - UL_IDS;
+
+  logic ul_read;
+  logic dl_read;
+
+  assign ul_read      = bus_read && flow_sel && (read_id < 4'(UL_IDS));
+  assign dl_read      = bus_read && flow_sel && (read_id >= 4'(UL_IDS));
 
   // EVENT QUEUES
   logic [NUM_FLOW_EVT-1:0]            fifo_push;
   logic [NUM_FLOW_EVT-1:0]            fifo_pop;
+  logic [NUM_FLOW_EVT-1:0]            ul_pop;
+  logic [NUM_FLOW_EVT-1:0]            dl_pop;
   logic [NUM_FLOW_EVT-1:0]            fifo_empty;
   logic [NUM_FLOW_EVT-1:0]            fifo_full;
   logic [NUM_FLOW_EVT-1:0]            event_valid;
@@ -73,7 +79,7 @@ module hfh_regs_counters
 
     hfh_regs_event_fifo #(
       .WIDTH (EVT_W),
-      .DEPTH (FIFO_DEPTH)
+      .DEPTH (URGENT_SOURCES[source] ? URGENT_DEPTH : FIFO_DEPTH)
     ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -88,158 +94,68 @@ module hfh_regs_counters
     );
   end
 
-  // ROUND ROBIN PICK
-  logic [SOURCE_W-1:0] rr_ptr;
-  logic [SOURCE_W-1:0] grant;
-  logic                grant_valid;
-  logic                pick;
+  // Each queue head goes to the bank of its counter.
+  logic [NUM_FLOW_EVT-1:0] ul_request;
+  logic [NUM_FLOW_EVT-1:0] dl_request;
 
-  always_comb begin
-    grant       = '0;
-    grant_valid = 1'b0;
-    for (int unsigned step = 0; step < NUM_FLOW_EVT; step++) begin
-      if (!grant_valid && !fifo_empty[rr_ptr+SOURCE_W'(step)]) begin
-        grant       = rr_ptr + SOURCE_W'(step);
-        grant_valid = 1'b1;
-      end
-    end
+  for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_route
+    logic head_uplink;
+
+    assign head_uplink        = fifo_data[source][EVT_W-1-:4] < 4'(UL_IDS);
+    assign ul_request[source] = !fifo_empty[source] && head_uplink;
+    assign dl_request[source] = !fifo_empty[source] && !head_uplink;
   end
 
-  // APB reads take the pipeline slot, events wait in their queue for that cycle.
-  assign pick = grant_valid && !(bus_read && flow_sel) && !counter_clear;
+  assign fifo_pop = ul_pop | dl_pop;
 
-  always_comb begin
-    fifo_pop = '0;
-    fifo_pop[grant] = pick;
-  end
+  // COUNTER BANKS
+  logic                 ul_read_valid;
+  logic [COUNTER_W-1:0] ul_read_data;
+  logic                 dl_read_valid;
+  logic [COUNTER_W-1:0] dl_read_data;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_ptr <= '0;
-    end else if (pick) begin
-      rr_ptr <= grant + SOURCE_W'(1'b1);
-    end
-  end
-
-  // READ-MODIFY-WRITE PIPELINE
-  logic                  s0_valid;
-  logic                  s0_read;
-  logic [CNT_ADDR_W-1:0] s0_addr;
-  logic                  s1_valid;
-  logic                  s1_read;
-  logic                  s1_stale;
-  logic [CNT_ADDR_W-1:0] s1_addr;
-  logic                  s2_valid;
-  logic [CNT_ADDR_W-1:0] s2_addr;
-  logic [COUNTER_W-1:0]  s2_value;
-  logic                  s3_valid;
-  logic [CNT_ADDR_W-1:0] s3_addr;
-  logic [COUNTER_W-1:0]  s3_value;
-  logic [COUNTER_W-1:0]  ram_rd_data;
-  logic [COUNTER_W-1:0]  s1_base;
-  logic [CNT_ENTRIES-1:0] stale;  // counter reads as zero until its next write
-
-  logic [FLOW_W-1:0]     pick_flow;
-  logic [3:0]            pick_id;
-
-  assign {pick_id, pick_flow} = fifo_data[grant];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s0_valid <= 1'b0;
-      s0_read  <= 1'b0;
-      s0_addr  <= '0;
-    end else if (counter_clear) begin
-      s0_valid <= 1'b0;
-      s0_read  <= 1'b0;
-    end else if (bus_read && flow_sel) begin
-      s0_valid <= 1'b1;
-      s0_read  <= 1'b1;
-      s0_addr  <= counter_addr(read_flow, read_id);
-    end else begin
-      s0_valid <= pick;
-      s0_read  <= 1'b0;
-      if (pick) begin
-        s0_addr <= counter_addr(pick_flow, pick_id);
-      end
-    end
-  end
-
-  hfh_ram_1r1w #(
-    .WIDTH (COUNTER_W),
-    .DEPTH (CNT_ENTRIES)
-  ) u_ram (
-    .clk     (clk),
-    .rd_req  (s0_valid),
-    .rd_addr (s0_addr),
-    .rd_data (ram_rd_data),
-    .wr_req  (s2_valid),
-    .wr_addr (s2_addr),
-    .wr_data (s2_value)
+  hfh_regs_counter_bank #(
+    .NUM_SOURCES (NUM_FLOW_EVT),
+    .EVT_W       (EVT_W),
+    .URGENT      (URGENT_SOURCES),
+    .ID_FIRST    (int'(CNT_UL_SENT)),
+    .NUM_IDS     (UL_IDS)
+  ) u_ul_bank (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .counter_clear (counter_clear),
+    .read_request  (ul_read),
+    .read_flow     (read_flow),
+    .read_id       (read_id),
+    .read_valid    (ul_read_valid),
+    .read_data     (ul_read_data),
+    .fifo_request  (ul_request),
+    .fifo_data     (fifo_data),
+    .fifo_pop      (ul_pop)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_read  <= 1'b0;
-      s1_stale <= 1'b0;
-      s1_addr  <= '0;
-    end else begin
-      s1_valid <= s0_valid && !counter_clear;
-      s1_read  <= s0_read;
-      s1_stale <= stale[s0_addr];
-      s1_addr  <= s0_addr;
-    end
-  end
+  hfh_regs_counter_bank #(
+    .NUM_SOURCES (NUM_FLOW_EVT),
+    .EVT_W       (EVT_W),
+    .URGENT      (URGENT_SOURCES),
+    .ID_FIRST    (int'(CNT_DL_ACCEPTED)),
+    .NUM_IDS     (DL_IDS)
+  ) u_dl_bank (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .counter_clear (counter_clear),
+    .read_request  (dl_read),
+    .read_flow     (read_flow),
+    .read_id       (read_id),
+    .read_valid    (dl_read_valid),
+    .read_data     (dl_read_data),
+    .fifo_request  (dl_request),
+    .fifo_data     (fifo_data),
+    .fifo_pop      (dl_pop)
+  );
 
-  // The two writes still in flight are newer than the RAM read data.
-  always_comb begin
-    if (s2_valid && (s2_addr == s1_addr)) begin
-      s1_base = s2_value;
-    end else if (s3_valid && (s3_addr == s1_addr)) begin
-      s1_base = s3_value;
-    end else if (s1_stale) begin
-      s1_base = '0;
-    end else begin
-      s1_base = ram_rd_data;
-    end
-  end
-
-  assign cnt_read_valid = s1_valid && s1_read;
-  assign cnt_read_data  = s1_base;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_addr  <= '0;
-      s2_value <= '0;
-      s3_valid <= 1'b0;
-      s3_addr  <= '0;
-      s3_value <= '0;
-    end else begin
-      s2_valid <= s1_valid && !s1_read && !counter_clear;
-      s3_valid <= s2_valid && !counter_clear;
-      if (s1_valid && !s1_read) begin
-        s2_addr  <= s1_addr;
-        s2_value <= s1_base + COUNTER_W'(1'b1);
-      end
-      if (s2_valid) begin
-        s3_addr  <= s2_addr;
-        s3_value <= s2_value;
-      end
-    end
-  end
-
-  // CLEARED FLAGS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale <= '1;
-    end else if (counter_clear) begin
-      stale <= '1;
-    end else if (s2_valid) begin
-      stale[s2_addr] <= 1'b0;
-    end
-  end
+  assign cnt_read_valid = ul_read_valid || dl_read_valid;
+  assign cnt_read_data  = ul_read_valid ? ul_read_data : dl_read_data;
 
   // GLOBAL COUNTERS
   hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]                 global_stage;

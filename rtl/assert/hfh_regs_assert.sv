@@ -126,7 +126,7 @@ bind hfh_regs hfh_regs_assert #(
   .hfh_apb_pready    (hfh_apb_pready),
   .flow_evt          (flow_evt),
   .global_evt        (global_evt),
-  .event_valid         (u_counters.event_valid),
+  .event_valid       (u_counters.event_valid),
   .fifo_pop          (u_counters.fifo_pop),
   .fifo_full         (u_counters.fifo_full),
   .fifo_empty        (u_counters.fifo_empty),

@@ -1,6 +1,7 @@
 rtl/hfh_pkg.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_regs_event_fifo.sv
+rtl/hfh_regs_counter_bank.sv
 rtl/hfh_regs_counters.sv
 rtl/hfh_regs_table_check.sv
 rtl/hfh_regs_table.sv

@@ -1,0 +1,204 @@
+// Counter RAM of one direction with its event arbiter and read-modify-write pipeline.
+module hfh_regs_counter_bank
+  import hfh_pkg::*;
+#(
+    parameter int unsigned NUM_SOURCES = 8,
+    parameter int unsigned EVT_W = 4 + FLOW_W,
+    parameter logic [NUM_SOURCES-1:0] URGENT = '0,  // queues whose source cannot wait
+    parameter int unsigned ID_FIRST = 0,
+    parameter int unsigned NUM_IDS = NUM_FLOW_CNT,
+    localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic counter_clear,
+
+    // REGISTER READ
+    input  logic                 read_request,
+    input  logic [   FLOW_W-1:0] read_flow,
+    input  logic [          3:0] read_id,
+    output logic                 read_valid,
+    output logic [COUNTER_W-1:0] read_data,
+
+    // EVENT QUEUES
+    input  logic [NUM_SOURCES-1:0]            fifo_request,  // queue head counts in this bank
+    input  logic [NUM_SOURCES-1:0][EVT_W-1:0] fifo_data,
+    output logic [NUM_SOURCES-1:0]            fifo_pop
+);
+
+  localparam int unsigned ENTRIES = NUM_FLOWS * NUM_IDS;
+  localparam int unsigned ADDR_W = $clog2(ENTRIES);
+
+  function automatic logic [ADDR_W-1:0] entry_addr(input logic [FLOW_W-1:0] flow,
+                                                   input logic [3:0] id);
+    entry_addr = ADDR_W'(flow) * ADDR_W'(NUM_IDS) + ADDR_W'(id - 4'(ID_FIRST));
+  endfunction
+
+  // PRIORITY PICK
+  // Urgent queues are served ahead of every other queue, and a single round-robin
+  // pointer orders the queues within whichever class is served. The urgent sources
+  // (packetizer SENT, playout LOST) each raise at most one event per cycle and at
+  // most 64 events in any 87 cycles, one per message or one per flow and BF. An
+  // urgent queue loses a slot only to a flow counter read of this bank, and APB
+  // allows at most one such read in 5 cycles. In a window of W cycles the queue
+  // thus gains at most min(W, 64) events and drains at least W - ceil(W/5), so
+  // its backlog stays at or below 13 (W = 64). With the cycle the pushed entry
+  // needs to become visible it holds at most 14, which a queue of 16 absorbs.
+  logic [NUM_SOURCES-1:0] urgent_requests;
+  logic [NUM_SOURCES-1:0] class_requests;
+  logic [   SOURCE_W-1:0] rr_ptr;
+  logic [   SOURCE_W-1:0] grant;
+  logic                   grant_valid;
+  logic                   pick;
+
+  assign urgent_requests = fifo_request & URGENT;
+  assign class_requests  = (urgent_requests != '0) ? urgent_requests : fifo_request;
+
+  always_comb begin
+    grant       = '0;
+    grant_valid = 1'b0;
+    for (int unsigned step = 0; step < NUM_SOURCES; step++) begin
+      if (!grant_valid && class_requests[rr_ptr+SOURCE_W'(step)]) begin
+        grant       = rr_ptr + SOURCE_W'(step);
+        grant_valid = 1'b1;
+      end
+    end
+  end
+
+  // APB reads take the pipeline slot, events wait in their queue for that cycle.
+  assign pick = grant_valid && !read_request && !counter_clear;
+
+  always_comb begin
+    fifo_pop        = '0;
+    fifo_pop[grant] = pick;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_ptr <= '0;
+    end else if (pick) begin
+      rr_ptr <= grant + SOURCE_W'(1'b1);
+    end
+  end
+
+  // READ-MODIFY-WRITE PIPELINE
+  logic                 s0_valid;
+  logic                 s0_read;
+  logic [   ADDR_W-1:0] s0_addr;
+  logic                 s1_valid;
+  logic                 s1_read;
+  logic                 s1_stale;
+  logic [   ADDR_W-1:0] s1_addr;
+  logic                 s2_valid;
+  logic [   ADDR_W-1:0] s2_addr;
+  logic [COUNTER_W-1:0] s2_value;
+  logic                 s3_valid;
+  logic [   ADDR_W-1:0] s3_addr;
+  logic [COUNTER_W-1:0] s3_value;
+  logic [COUNTER_W-1:0] ram_rd_data;
+  logic [COUNTER_W-1:0] s1_base;
+  logic [  ENTRIES-1:0] stale;  // counter reads as zero until its next write
+
+  logic [   FLOW_W-1:0] pick_flow;
+  logic [          3:0] pick_id;
+
+  assign {pick_id, pick_flow} = fifo_data[grant];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
+      s0_read  <= 1'b0;
+      s0_addr  <= '0;
+    end else if (counter_clear) begin
+      s0_valid <= 1'b0;
+      s0_read  <= 1'b0;
+    end else if (read_request) begin
+      s0_valid <= 1'b1;
+      s0_read  <= 1'b1;
+      s0_addr  <= entry_addr(read_flow, read_id);
+    end else begin
+      s0_valid <= pick;
+      s0_read  <= 1'b0;
+      if (pick) begin
+        s0_addr <= entry_addr(pick_flow, pick_id);
+      end
+    end
+  end
+
+  hfh_ram_1r1w #(
+      .WIDTH(COUNTER_W),
+      .DEPTH(ENTRIES)
+  ) u_ram (
+      .clk    (clk),
+      .rd_req (s0_valid),
+      .rd_addr(s0_addr),
+      .rd_data(ram_rd_data),
+      .wr_req (s2_valid),
+      .wr_addr(s2_addr),
+      .wr_data(s2_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_read  <= 1'b0;
+      s1_stale <= 1'b0;
+      s1_addr  <= '0;
+    end else begin
+      s1_valid <= s0_valid && !counter_clear;
+      s1_read  <= s0_read;
+      s1_stale <= stale[s0_addr];
+      s1_addr  <= s0_addr;
+    end
+  end
+
+  // The two writes still in flight are newer than the RAM read data.
+  always_comb begin
+    if (s2_valid && (s2_addr == s1_addr)) begin
+      s1_base = s2_value;
+    end else if (s3_valid && (s3_addr == s1_addr)) begin
+      s1_base = s3_value;
+    end else if (s1_stale) begin
+      s1_base = '0;
+    end else begin
+      s1_base = ram_rd_data;
+    end
+  end
+
+  assign read_valid = s1_valid && s1_read;
+  assign read_data  = s1_base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_addr  <= '0;
+      s2_value <= '0;
+      s3_valid <= 1'b0;
+      s3_addr  <= '0;
+      s3_value <= '0;
+    end else begin
+      s2_valid <= s1_valid && !s1_read && !counter_clear;
+      s3_valid <= s2_valid && !counter_clear;
+      if (s1_valid && !s1_read) begin
+        s2_addr  <= s1_addr;
+        s2_value <= s1_base + COUNTER_W'(1'b1);
+      end
+      if (s2_valid) begin
+        s3_addr  <= s2_addr;
+        s3_value <= s2_value;
+      end
+    end
+  end
+
+  // CLEARED FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale <= '1;
+    end else if (counter_clear) begin
+      stale <= '1;
+    end else if (s2_valid) begin
+      stale[s2_addr] <= 1'b0;
+    end
+  end
+
+endmodule
