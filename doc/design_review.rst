@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design by readers who had only the requirements
+and the plan, and who worked concrete cases through it. A second set of cases
+came later from a reading of the plan. Every case that held is listed here
+with its fix and the test or run that covers it. Test names refer to
+``dv/top/ul/tests.txt``, ``dv/top/dl/tests.txt`` and the unit folders under
+``dv/unit``. The status of each test in the last run is in the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The release sweep frees a page that holds an accepted message of the
+       next lap (N=1 with 8 bytes per BF, or N=8 with M=192), and wrong
+       samples play uncounted.
+     - high
+     - A message is early if any byte lies at or beyond the start of the page
+       slot holding the swept position plus the ring size. Rings are 256 BFs
+       for every N and at least 4 bytes per BF, which leaves a window of at
+       least 150 BFs.
+     - ``dl_early_limit_n1``, ``dl_early_limit_n8``, ``make model``
+       (variant ``EARLY_FROM_PLAY``)
+   * - Lane state indexed by table entry is shared between two ports while
+       one has switched tables and the other has not.
+     - high
+     - The demapper keeps no per-flow state across messages. Playout state is
+       indexed by flow ID. A flow cannot change port while enabled.
+     - ``ul_table_switch``, playout ``table_switch``
+   * - Uplink pool exhaustion in the middle of a message shifts a flow's
+       message list for good and can send C=1 before a dropped message.
+     - high
+     - Uplink staging is a fixed ring per port with no allocation. A message
+       over bad or overwritten BFs is dropped before it is picked.
+     - ``ul_overrun``, ``ul_discontinuity``
+   * - A commit sets a valid bit after the playout has begun the BF, or while
+       the frame's last rows still wait in a bank queue.
+     - high
+     - The play position is the first BF not yet begun. The playout reads the
+       valid bit before any row. Commits wait for the frame's writes to
+       complete and recheck lateness atomically.
+     - ``dl_tlast_sweep``, page buffer unit tests
+   * - An uplink reset in mid-frame ends a frame without ``tlast``, or reads
+       pages the reset already returned.
+     - medium
+     - Intake and picks stop at once, the frame finishes to ``tlast``, then
+       the uplink clears. A downlink reset discards input to the next
+       ``tlast`` and the mappers keep sending BFs with zero IQ.
+     - ``ul_reset``, ``dl_dl_reset``
+   * - The pool overflows at the target load (about 1,068 pages against
+       1,024).
+     - high
+     - Only data is stored, downlink messages are packed byte to byte with
+       read-modify-write of shared rows, and uplink staging has no per-flow
+       partial pages. The worst phase needs 967 pages.
+     - ``dl_buffer`` (peak pages reported)
+   * - One frame-buffer port cannot serve four aligned option-9 links.
+     - high
+     - The uplink frame buffer is removed. The downlink frame buffer has two
+       banks and each mapper sends from its own prefetch.
+     - ``ul_aligned_opt9``, ``ul_aligned_opt10``, ``dl_option10``
+   * - A deadline tree with feedback gives 22 to 43 picks per BF where 64 are
+       needed.
+     - medium
+     - One pick per cycle through a pipelined tree, the picked flow masked
+       until its state advances.
+     - ``ul_pick_rate``, scheduler ``rate64``
+   * - Control-word traffic is missing from the Ethernet budget.
+     - medium
+     - Control-word flows are dropped and counted when the line or their
+       staging is full, never IQ.
+     - not covered: the control-word tunnel is not built yet
+   * - A 1,500-byte frame can hold 93 messages of 16 bytes, beyond the commit
+       list and one header per cycle.
+     - medium
+     - At most 64 messages per frame on transmit, the excess dropped and
+       counted on receive, and backpressure below 32-byte messages.
+     - ``dl_excess``, ``dl_small_messages``, ``ul_concat_messages``
+   * - A playout lead of two BFs with two BFs of frame buffer overwrites the
+       BF being sent.
+     - medium
+     - The frame buffer holds L + 1 BFs per port.
+     - playout unit tests, ``dl_many_flows``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The sweep frees a page while a lane still reads its last BF, or frees
+       a page under a next-lap message that passed the early check while a
+       bad frame's page was still mapped.
+     - high
+     - The release position trails the last completed read, the sweep frees
+       only behind it, and the early limit is measured from the swept
+       position.
+     - ``make model`` (variants ``EARLY_FROM_PLAY`` and
+       ``SWEEP_BEHIND_PLAY``), ``dl_early_limit_n1``, ``dl_early_limit_n8``
+   * - Disabling a downlink flow strands its pages and leaves its valid bits
+       set.
+     - high
+     - Disabling a flow frees its pages and clears its valid bits. Its format
+       registers stay locked until the flush is done.
+     - ``dl_flow_reenable``, page buffer and register unit tests
+   * - After a time resynchronization, stored messages play in the wrong BFs.
+     - high
+     - A jump in a port's numbering discards its flows' stored messages,
+       counts committed ones lost, and frees their pages.
+     - ``dl_tx_offset``, ``dl_resync``, timing unit tests
+   * - Uplink data is overwritten after its header, or after the previous
+       message's C bit, has been sent.
+     - high
+     - A message's BFs are checked at pick and protected until read. A framer
+       that reaches a protected slot discards the incoming BF and counts it.
+     - ``ul_overrun``, framer unit tests
+   * - A port without sync never reaches a radio frame boundary and blocks
+       every later uplink table switch.
+     - medium
+     - A disabled or out-of-sync port flips at once, also when it loses sync
+       while a switch is pending.
+     - register ``switch_ul``
+   * - The sequence window has no rule for recovery after a long gap or a
+       sender restart.
+     - medium
+     - Sequence state changes only at commit. Four consecutive messages from
+       good frames that fail only the window restart it.
+     - ``dl_seq_gap``, parser unit tests
