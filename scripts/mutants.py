@@ -18,7 +18,7 @@ COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "folder", "t
 SKIPPED = {"hfh_pkg.sv", "hfh_top.sv", "hfh_ram_sp.sv", "hfh_ram_1r1w.sv", "hfh_reset_sync.sv"}
 MAX_WAIVED = 2
 
-# One broad test per unit folder, replaced in a row by the test added to kill its survivor.
+# A drawn row starts on its unit's broad test and moves to the test that catches its fault.
 UNIT_TEST = {
     "cpri_rx_framer": "faults_9",
     "cpri_tx_mapper": "options:1",
@@ -257,8 +257,14 @@ def test_folder(folder, work):
         base = work if path.startswith("rtl/") else ROOT
         entries.append(prefix + str(base / path))
     (target / "tb.f").write_text("\n".join(entries) + "\n")
+
+    # Compile the model's C++ unoptimized, which builds about three times faster and
+    # leaves the simulation semantics unchanged.
+    extra = []
     if (source / "verilator.args").exists():
-        shutil.copy(source / "verilator.args", target / "verilator.args")
+        extra = run_tests.read_list(source / "verilator.args")
+    extra += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+    (target / "verilator.args").write_text("\n".join(extra) + "\n")
     return target
 
 
@@ -309,7 +315,9 @@ def run(opts):
             name, folder = futures[future]
             for test, (status, detail) in future.result().items():
                 results[(name, folder, test)] = status
-                print(f"{name}\t{folder}/{test}\t{status}\t{detail}", flush=True)
+                shown = {"survived": "passed", "killed": "failed"}.get(status, status)
+                shown = shown if name == "base" else status
+                print(f"{name}\t{folder}/{test}\t{shown}\t{detail}", flush=True)
 
     # Summary
     passed = failed = 0
