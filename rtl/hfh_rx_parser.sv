@@ -39,6 +39,7 @@ module hfh_rx_parser
     input  logic               pb_rp_commit_rsp_valid,
     input  hfh_commit_result_e pb_rp_commit_rsp_result,
 
+    input  logic            [1:0] regs_rp_evt_ready,
     output hfh_flow_evt_t   [1:0] rp_regs_flow_evt,
     output hfh_global_evt_t [1:0] rp_regs_global_evt
 );
@@ -198,6 +199,7 @@ module hfh_rx_parser
       .rp_pb_commit           (rp_pb_commit),
       .pb_rp_commit_rsp_valid (pb_rp_commit_rsp_valid),
       .pb_rp_commit_rsp_result(pb_rp_commit_rsp_result),
+      .regs_rp_evt_ready      (regs_rp_evt_ready),
       .rp_regs_flow_evt       (rp_regs_flow_evt),
       .rp_regs_global_evt     (rp_regs_global_evt)
   );

@@ -2,7 +2,9 @@
 module hfh_rx_parser_commit
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
-(
+#(
+    parameter int unsigned EVT_RESERVE = 5  // free entries an event queue has while ready
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             regs_dl_clear,
@@ -29,6 +31,7 @@ module hfh_rx_parser_commit
     input  logic               pb_rp_commit_rsp_valid,
     input  hfh_commit_result_e pb_rp_commit_rsp_result,
 
+    input  logic            [1:0] regs_rp_evt_ready,
     output hfh_flow_evt_t   [1:0] rp_regs_flow_evt,
     output hfh_global_evt_t [1:0] rp_regs_global_evt
 );
@@ -112,17 +115,39 @@ module hfh_rx_parser_commit
   assign frame_drop = |end_head.flags;
 
   // IN-FLIGHT COMMITS
-  logic [      FLOW_W-1:0] flight_flow    [FLIGHT_DEPTH];
-  logic [       SEQ_W-1:0] flight_seq     [FLIGHT_DEPTH];
+  logic [      FLOW_W-1:0] flight_flow                                      [FLIGHT_DEPTH];
+  logic [       SEQ_W-1:0] flight_seq                                       [FLIGHT_DEPTH];
   logic [FLIGHT_DEPTH-1:0] flight_restart;
   logic [FLIGHT_PTR_W-1:0] flight_wr;
   logic [FLIGHT_PTR_W-1:0] flight_rd;
   logic [  FLIGHT_PTR_W:0] flight_count;
   logic                    flight_space;
   logic                    rsp;
+  logic                    commit_held;  // commit offered and not yet taken
+  logic                    commit_allowed;
+  logic [  FLIGHT_PTR_W:0] events_open;
 
   assign flight_space = (flight_count < (FLIGHT_PTR_W + 1)'(FLIGHT_DEPTH));
   assign rsp = pb_rp_commit_rsp_valid && (flight_count != '0);
+
+  // EVENT QUEUE ROOM
+  // A commit is offered only while the queue of its result event has room for it
+  // and for every result still in flight, because a response cannot be held back.
+  // Once offered it stays valid, which is safe because no other commit is issued
+  // in the meantime.
+  assign events_open = flight_count + (FLIGHT_PTR_W + 1)'(rp_regs_flow_evt[1].valid);
+  assign commit_allowed = flight_space && (commit_held || (regs_rp_evt_ready[1] &&
+                          (events_open < (FLIGHT_PTR_W + 1)'(EVT_RESERVE))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_held <= 1'b0;
+    end else if (regs_dl_clear) begin
+      commit_held <= 1'b0;
+    end else begin
+      commit_held <= rp_pb_commit_valid && !pb_rp_commit_ready;
+    end
+  end
 
   // SEQUENCE WINDOW AT FRAME START
   // Every message of a frame is judged against the window as it was when the frame
@@ -191,10 +216,11 @@ module hfh_rx_parser_commit
     end
   end
 
-  assign p1_fire = p1_valid && (!p1_commit || (pb_rp_commit_ready && flight_space));
+  assign p1_fire = p1_valid && (!p1_flow_evt.valid || regs_rp_evt_ready[0]) &&
+                   (!p1_commit || (pb_rp_commit_ready && commit_allowed));
   assign read_req = (state == CM_LIST) && (read_index < frame_keep) && (!p1_valid || p1_fire);
 
-  assign rp_pb_commit_valid = p1_valid && p1_commit && flight_space;
+  assign rp_pb_commit_valid = p1_valid && p1_commit && commit_allowed;
   assign rp_pb_commit.flow = entry.flow;
   assign rp_pb_commit.port = entry.port;
   assign rp_pb_commit.slot = entry.slot;

@@ -407,6 +407,7 @@ module hfh_top
     .rp_pb_commit            (rp_pb_commit),
     .pb_rp_commit_rsp_valid  (pb_rp_commit_rsp_valid),
     .pb_rp_commit_rsp_result (pb_rp_commit_rsp_result),
+    .regs_rp_evt_ready       (regs_flow_evt_ready[5:4]),
     .rp_regs_flow_evt        (flow_evt[5:4]),
     .rp_regs_global_evt      (global_evt[7:6])
   );

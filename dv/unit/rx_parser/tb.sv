@@ -18,6 +18,7 @@ module tb;
   int wr_stall_pct = 0;  // page buffer backpressure
   int vq_stall_pct = 0;
   int commit_stall_pct = 0;
+  int evt_drain_pct = 100;  // counter queue pops per cycle
   int rsp_delay_max = 3;
   int page_limit = 1_000_000;
 
@@ -54,6 +55,7 @@ module tb;
   hfh_commit_result_e               commit_rsp_result = COMMIT_ACCEPTED;
   hfh_flow_evt_t [1:0]              flow_evt;
   hfh_global_evt_t [1:0]            global_evt;
+  logic [1:0]                       evt_ready;
 
   hfh_rx_parser u_dut (
     .clk                     (clk),
@@ -86,6 +88,7 @@ module tb;
     .rp_pb_commit            (commit),
     .pb_rp_commit_rsp_valid  (commit_rsp_valid),
     .pb_rp_commit_rsp_result (commit_rsp_result),
+    .regs_rp_evt_ready       (evt_ready),
     .rp_regs_flow_evt        (flow_evt),
     .rp_regs_global_evt      (global_evt)
   );

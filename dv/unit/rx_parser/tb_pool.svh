@@ -151,6 +151,34 @@ always @(posedge clk) begin
   commit_ready <= !chance(commit_stall_pct);
 end
 
+// COUNTER EVENT QUEUES
+// Same depth and room rule as the register block queues, drained at random.
+localparam int EVT_QUEUE_DEPTH = 8;
+localparam int EVT_QUEUE_RESERVE = 5;
+int evt_queue_count[2] = '{0, 0};
+
+always_comb begin
+  for (int i = 0; i < 2; i++) begin
+    evt_ready[i] = (evt_queue_count[i] <= EVT_QUEUE_DEPTH - EVT_QUEUE_RESERVE);
+  end
+end
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    evt_queue_count <= '{0, 0};
+  end else begin
+    for (int i = 0; i < 2; i++) begin
+      bit pop;
+      pop = (evt_queue_count[i] != 0) && chance(evt_drain_pct);
+      if (flow_evt[i].valid && !pop && (evt_queue_count[i] == EVT_QUEUE_DEPTH)) begin
+        fail($sformatf("flow event %0d raised into a full counter queue", i));
+      end
+      evt_queue_count[i] <= evt_queue_count[i] + int'(flow_evt[i].valid) - int'(pop)
+                            - int'(flow_evt[i].valid && !pop && (evt_queue_count[i] == EVT_QUEUE_DEPTH));
+    end
+  end
+end
+
 // EVENT MONITOR
 always @(posedge clk) begin
   if (rst_n) begin

@@ -393,6 +393,22 @@ task automatic test_stress();
   random_frames(3, '{FLOW_E}, 1);
 endtask
 
+// Slowly drained counter queues must throttle the parser without losing an event
+task automatic test_event_throttle();
+  gap_pct = 10;
+  commit_stall_pct = 20;
+  rsp_delay_max = 8;
+  evt_drain_pct = 15;
+  slot_used.delete();
+  repeat (6) begin
+    tb_frame fr = new();
+    repeat (40) fr.msgs.push_back(fresh(SMALL_FLOWS[$urandom_range(4)]));
+    send(fr);
+  end
+  evt_drain_pct = 40;
+  random_frames(20, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 10);
+endtask
+
 task automatic test_small();
   longint start;
   int beats = 0;
@@ -604,6 +620,7 @@ task automatic run_test(string name);
     "commit_result": test_commit_result();
     "stress": test_stress();
     "small": test_small();
+    "event_throttle": test_event_throttle();
     "rate": test_rate();
     "adjacent": test_adjacent();
     "compressed": test_compressed();
