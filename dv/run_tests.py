@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Compile and run Verilator testbenches, one build per test folder."""
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import subprocess
@@ -33,8 +34,6 @@ def build(folder, out, jobs):
     log = out / "build.log"
     with log.open("w") as handle:
         result = subprocess.run(args, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        sys.stdout.write(log.read_text()[-4000:])
     return result.returncode == 0
 
 
@@ -56,6 +55,40 @@ def run(folder, out, test, timeout):
     return ok, text
 
 
+def run_folder(name, opts, known):
+    """Build one test folder and run its tests; returns (lines, passed, failed, known)."""
+    lines = []
+    passed = failed = expected = 0
+    folder = (ROOT / name).resolve()
+    rel = folder.relative_to(ROOT)
+    out = (ROOT / opts.build / rel).resolve()
+    tests = read_list(folder / "tests.txt")
+    if opts.only:
+        tests = [t for t in tests if t.split(":")[0] == opts.only]
+    start = time.time()
+    if not build(folder, out, opts.folder_jobs):
+        lines.append((out / "build.log").read_text()[-4000:])
+        lines.append(f"FAIL {rel}: build")
+        return lines, 0, max(len(tests), 1), 0
+    lines.append(f"built {rel} in {time.time() - start:.0f} s")
+    for test in tests:
+        key = f"{rel}/{test}"
+        start = time.time()
+        ok, text = run(folder, out, test, opts.timeout)
+        took = time.time() - start
+        if ok:
+            passed += 1
+            lines.append(f"PASS {key} ({took:.0f} s)")
+        elif key in known:
+            expected += 1
+            lines.append(f"KNOWN-FAIL {key} ({took:.0f} s), listed in dv/known_failures.txt")
+        else:
+            failed += 1
+            lines.append(f"FAIL {key} ({took:.0f} s)")
+            lines.append("\n".join(text.splitlines()[-30:]))
+    return lines, passed, failed, expected
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folders", nargs="+")
@@ -65,35 +98,17 @@ def main():
     parser.add_argument("--only", default="")
     opts = parser.parse_args()
     known = set(read_list(KNOWN)) if KNOWN.exists() else set()
+    workers = max(1, min(len(opts.folders), opts.jobs // 2))
+    opts.folder_jobs = max(1, opts.jobs // workers)
     passed = failed = expected = 0
-    for name in opts.folders:
-        folder = (ROOT / name).resolve()
-        rel = folder.relative_to(ROOT)
-        out = (ROOT / opts.build / rel).resolve()
-        tests = read_list(folder / "tests.txt")
-        if opts.only:
-            tests = [t for t in tests if t.split(":")[0] == opts.only]
-        start = time.time()
-        if not build(folder, out, opts.jobs):
-            print(f"FAIL {rel}: build")
-            failed += max(len(tests), 1)
-            continue
-        print(f"built {rel} in {time.time() - start:.0f} s", flush=True)
-        for test in tests:
-            key = f"{rel}/{test}"
-            start = time.time()
-            ok, text = run(folder, out, test, opts.timeout)
-            took = time.time() - start
-            if ok:
-                passed += 1
-                print(f"PASS {key} ({took:.0f} s)", flush=True)
-            elif key in known:
-                expected += 1
-                print(f"KNOWN-FAIL {key} ({took:.0f} s), listed in dv/known_failures.txt", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL {key} ({took:.0f} s)", flush=True)
-                sys.stdout.write("\n".join(text.splitlines()[-30:]) + "\n")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = [pool.submit(run_folder, name, opts, known) for name in opts.folders]
+        for future in futures:
+            lines, folder_passed, folder_failed, folder_known = future.result()
+            print("\n".join(lines), flush=True)
+            passed += folder_passed
+            failed += folder_failed
+            expected += folder_known
     if expected:
         print(f"{expected} known failures, listed in dv/known_failures.txt")
     print(f"{passed} passed, {failed} failed")
