@@ -68,6 +68,7 @@ module hfh_page_buffer
     output logic                            pb_busy,
     output logic            [NUM_FLOWS-1:0] pb_regs_flow_busy,
     output logic            [     PAGE_W:0] pb_regs_free_pages,
+    input  logic                            regs_pb_evt_ready,
     output hfh_flow_evt_t                   pb_regs_flow_evt,
     output hfh_global_evt_t                 pb_regs_global_evt
 );
@@ -458,6 +459,7 @@ module hfh_page_buffer
       .clear_mask      (flush_clear_mask),
       .clear_rsp_valid (flush_rsp_valid),
       .clear_rsp_bits  (flush_rsp_bits),
+      .evt_ready       (regs_pb_evt_ready),
       .flow_evt        (pb_regs_flow_evt)
   );
 

@@ -25,6 +25,7 @@ module hfh_pool_flush
     input  logic              clear_rsp_valid,
     input  logic [      63:0] clear_rsp_bits,
 
+    input  logic          evt_ready,
     output hfh_flow_evt_t flow_evt
 );
 
@@ -195,7 +196,7 @@ module hfh_pool_flush
   always_ff @(posedge clk) begin
     if (clear_rsp_valid && (state == ST_WAIT)) begin
       lost_bits <= clear_rsp_bits;
-    end else if (state == ST_COUNT) begin
+    end else if ((state == ST_COUNT) && evt_ready) begin
       lost_bits <= lost_bits & (lost_bits - 1'b1);
     end
   end
@@ -208,9 +209,11 @@ module hfh_pool_flush
   assign clear_word  = word;
   assign clear_mask  = unplayed;
 
+  // Lost messages are counted only while the counter queue has room, so the
+  // flush waits rather than drop an event.
   always_comb begin
     flow_evt       = '0;
-    flow_evt.valid = (state == ST_COUNT) && (lost_bits != '0);
+    flow_evt.valid = (state == ST_COUNT) && (lost_bits != '0) && evt_ready;
     flow_evt.id    = CNT_DL_LOST;
     flow_evt.flow  = flow;
   end

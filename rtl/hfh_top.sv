@@ -371,6 +371,7 @@ module hfh_top
     .pb_busy                 (pb_busy),
     .pb_regs_flow_busy       (pb_regs_flow_busy),
     .pb_regs_free_pages      (pb_regs_free_pages),
+    .regs_pb_evt_ready       (regs_flow_evt_ready[3]),
     .pb_regs_flow_evt        (flow_evt[3]),
     .pb_regs_global_evt      (global_evt[5])
   );

@@ -61,6 +61,8 @@ module tb;
   logic                                           pb_busy;
   logic               [ NUM_FLOWS-1:0]            pb_regs_flow_busy;
   logic               [      PAGE_W:0]            pb_regs_free_pages;
+  logic                                           regs_pb_evt_ready = 1'b1;
+  int unsigned                                    evt_stall_pct = 0;  // counter queue without room
   hfh_flow_evt_t                                  pb_regs_flow_evt;
   hfh_global_evt_t                                pb_regs_global_evt;
 
@@ -113,6 +115,7 @@ module tb;
       .pb_busy                (pb_busy),
       .pb_regs_flow_busy      (pb_regs_flow_busy),
       .pb_regs_free_pages     (pb_regs_free_pages),
+      .regs_pb_evt_ready      (regs_pb_evt_ready),
       .pb_regs_flow_evt       (pb_regs_flow_evt),
       .pb_regs_global_evt     (pb_regs_global_evt)
   );
@@ -499,12 +502,16 @@ module tb;
         end
       end
 
+      if (pb_regs_flow_evt.valid && !regs_pb_evt_ready) begin
+        fail("flow event raised while its counter queue lacks room");
+      end
       if (pb_regs_flow_evt.valid) begin
         if (pb_regs_flow_evt.id != CNT_DL_LOST) begin
           fail($sformatf("unexpected flow event %s", pb_regs_flow_evt.id.name()));
         end
         lost_events[pb_regs_flow_evt.flow]++;
       end
+      regs_pb_evt_ready <= (evt_stall_pct == 0) || !chance(evt_stall_pct);
     end
   end
 
@@ -1311,6 +1318,10 @@ module tb;
       "sweep":            test_sweep();
       "flow_disable":     test_flow_disable();
       "renumber":         test_renumber();
+      "renumber_throttle": begin
+        evt_stall_pct = 70;
+        test_renumber();
+      end
       "dl_clear":         test_dl_clear();
       "reset_traffic":    test_reset_traffic();
       "read_after_write": test_read_after_write();
