@@ -47,6 +47,7 @@ def expected_files(folders, build):
 
 
 def parse(path, points, errors):
+    sources = set()
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if text.startswith("#") or not text.strip():
             continue
@@ -58,6 +59,13 @@ def parse(path, points, errors):
         key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""),
                fields.get("t", ""), fields.get("o", ""), fields.get("S", ""))
         points[key] += int(match.group(2))
+        sources.add(key[0])
+
+    # A source edited after its simulator was built no longer matches the line numbers
+    built = (path.parent / "obj" / "sim").stat().st_mtime
+    for name in sorted(sources):
+        if is_rtl(name) and (ROOT / name).stat().st_mtime > built:
+            errors.append(f"{path.parent.relative_to(ROOT)}: {name} changed after the build")
 
 
 # EXCLUSIONS
@@ -190,7 +198,7 @@ def main():
           f"{(build / 'coverage.txt').relative_to(ROOT)} and {annotated.relative_to(ROOT)}/")
     if below:
         print("files below {:.0f}%: {}".format(THRESHOLD, " ".join(n[4:] for n in below)))
-    for error in errors:
+    for error in dict.fromkeys(errors):
         print(f"ERROR {error}")
 
     failed = errors or line_total < THRESHOLD or arm_total < THRESHOLD
