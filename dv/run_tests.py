@@ -31,6 +31,7 @@ def build(folder, out, jobs):
     extra = folder / "verilator.args"
     if extra.exists():
         args += read_list(extra)
+    args += os.environ.get("HFH_VERILATOR_ARGS", "").split()
     log = out / "build.log"
     with log.open("w") as handle:
         result = subprocess.run(args, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -42,6 +43,8 @@ def run(folder, out, test, timeout):
     seed = seed or "1"
     cmd = [str(out / "obj" / "sim"), f"+TEST={name}", f"+SEED={seed}",
            f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if os.environ.get("HFH_COVERAGE_DAT"):
+        cmd.append(f"+verilator+coverage+file+coverage_{name}_{seed}.dat")
     log = out / f"{name}_{seed}.log"
     try:
         with log.open("w") as handle:
