@@ -3,7 +3,9 @@ module hfh_regs_assert
   import hfh_pkg::*;
 #(
   parameter int unsigned NUM_FLOW_EVT = 8,
-  parameter int unsigned NUM_GLOBAL_EVT = 10
+  parameter int unsigned NUM_GLOBAL_EVT = 10,
+  parameter logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100,  // packetizer, playout
+  parameter int unsigned URGENT_BACKLOG = 14
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -16,6 +18,14 @@ module hfh_regs_assert
   input logic            [NUM_FLOW_EVT-1:0]    fifo_pop,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_full,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_empty,
+  input logic            [NUM_FLOW_EVT-1:0]    fifo_push,
+  input logic                                  counter_clear,
+  input logic            [NUM_FLOW_EVT-1:0]    ul_request,
+  input logic            [NUM_FLOW_EVT-1:0]    dl_request,
+  input logic            [NUM_FLOW_EVT-1:0]    ul_pop,
+  input logic            [NUM_FLOW_EVT-1:0]    dl_pop,
+  input logic                                  ul_read,
+  input logic                                  dl_read,
   input logic                                  regs_ul_stop,
   input logic                                  regs_ul_clear,
   input hfh_table_sel_t  [NUM_PORTS-1:0]       regs_ul_table_sel,
@@ -63,6 +73,46 @@ module hfh_regs_assert
 
     a_fifo_pop_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_pop[source] |-> !fifo_empty[source]);
+  end
+
+  // URGENT QUEUES
+  // Each bank pops an urgent queue in every cycle that no flow counter read or
+  // clear takes its slot, and an urgent queue never holds more than the backlog
+  // that its source's rate and the APB read rate allow.
+  a_ul_urgent_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((ul_request & URGENT_SOURCES) != '0) && !ul_read && !counter_clear
+    |-> ((ul_pop & URGENT_SOURCES) != '0))
+  else $error("uplink bank skipped a waiting urgent queue");
+
+  a_dl_urgent_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((dl_request & URGENT_SOURCES) != '0) && !dl_read && !counter_clear
+    |-> ((dl_pop & URGENT_SOURCES) != '0))
+  else $error("downlink bank skipped a waiting urgent queue");
+
+  for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_urgent
+    if (URGENT_SOURCES[source]) begin : g_check
+      int unsigned backlog;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          backlog <= 0;
+        end else if (counter_clear) begin
+          backlog <= 0;
+        end else begin
+          backlog <= backlog + int'(fifo_push[source]) - int'(fifo_pop[source]);
+        end
+      end
+
+      a_urgent_backlog :
+      assert property (@(posedge clk) disable iff (!rst_n) backlog <= URGENT_BACKLOG)
+      else $error("urgent event queue %0d holds %0d events", source, backlog);
+
+      a_urgent_no_drop :
+      assert property (@(posedge clk) disable iff (!rst_n) event_valid[source] |-> fifo_push[source])
+      else $error("urgent event queue %0d dropped an event", source);
+    end
   end
 
   for (genvar source = 0; source < NUM_GLOBAL_EVT; source++) begin : g_global_source
@@ -130,6 +180,14 @@ bind hfh_regs hfh_regs_assert #(
   .fifo_pop          (u_counters.fifo_pop),
   .fifo_full         (u_counters.fifo_full),
   .fifo_empty        (u_counters.fifo_empty),
+  .fifo_push         (u_counters.fifo_push),
+  .counter_clear     (counter_clear),
+  .ul_request        (u_counters.ul_request),
+  .dl_request        (u_counters.dl_request),
+  .ul_pop            (u_counters.ul_pop),
+  .dl_pop            (u_counters.dl_pop),
+  .ul_read           (u_counters.ul_read),
+  .dl_read           (u_counters.dl_read),
   .regs_ul_stop      (regs_ul_stop),
   .regs_ul_clear     (regs_ul_clear),
   .regs_ul_table_sel (regs_ul_table_sel),

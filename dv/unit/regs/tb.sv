@@ -45,6 +45,7 @@ module tb;
   logic             [NUM_PORTS-1:0]             fr_in_sync = '0;
   hfh_port_time_t   [NUM_PORTS-1:0]             tx_time = '0;
   hfh_flow_evt_t    [NUM_FLOW_EVT-1:0]          flow_evt = '0;
+  logic             [NUM_FLOW_EVT-1:0]          flow_evt_ready;
   hfh_global_evt_t  [NUM_GLOBAL_EVT-1:0]        global_evt = '0;
 
   hfh_regs dut (
@@ -81,7 +82,7 @@ module tb;
     .fr_regs_in_sync     (fr_in_sync),
     .tim_tx_port_time    (tx_time),
     .flow_evt            (flow_evt),
-    .regs_flow_evt_ready (),
+    .regs_flow_evt_ready (flow_evt_ready),
     .global_evt          (global_evt)
   );
 
@@ -294,9 +295,45 @@ module tb;
   endfunction
 
   bit events_driven = 1'b0;
+  bit burst_mode = 1'b0;  // sources keep to their own rates and throttles
+
+  // Packetizer and playout send bursts of 64 events in every 87 cycles, the
+  // others raise events only while their queue has room.
+  function automatic hfh_flow_evt_t burst_event(input int source);
+    hfh_flow_evt_t event_out;
+    int unsigned   phase;
+    event_out      = '0;
+    event_out.flow = FLOW_W'($urandom_range(NUM_FLOWS - 1));
+    phase          = (cycle + ((source == 6) ? 40 : 0)) % 87;
+    case (source)
+      0: begin
+        event_out.valid = flow_evt_ready[0] && ($urandom_range(99) < 90);
+        event_out.id    = hfh_flow_cnt_e'($urandom_range(CNT_UL_DEADLINE, CNT_UL_DROPPED));
+      end
+      2: begin
+        event_out.valid = (phase < 64);
+        event_out.id    = CNT_UL_SENT;
+      end
+      3, 4, 5: begin
+        event_out.valid = flow_evt_ready[source] && ($urandom_range(99) < 90);
+        event_out.id    = hfh_flow_cnt_e'($urandom_range(CNT_DL_FORMAT, CNT_DL_ACCEPTED));
+      end
+      6: begin
+        event_out.valid = (phase < 64);
+        event_out.id    = CNT_DL_LOST;
+      end
+      default: ;
+    endcase
+    return event_out;
+  endfunction
 
   always @(negedge clk) begin
-    if (events_on) begin
+    if (events_on && burst_mode) begin
+      events_driven = 1'b1;
+      for (int source = 0; source < NUM_FLOW_EVT; source++) begin
+        flow_evt[source] = burst_event(source);
+      end
+    end else if (events_on) begin
       events_driven = 1'b1;
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
         flow_evt[source].valid = ($urandom_range(99) < event_percent);
@@ -1252,6 +1289,20 @@ module tb;
     check_all_counters();
   endtask
 
+  // Full-rate bursts with APB reads back to back, checked once traffic stops
+  task automatic test_counters_burst();
+    logic [31:0] data;
+    burst_mode = 1'b1;
+    events_on  = 1'b1;
+    for (int round = 0; round < 600; round++) begin
+      read_reg(flow_cnt_reg($urandom_range(NUM_FLOWS - 1), $urandom_range(NUM_FLOW_CNT - 1)), data);
+    end
+    events_on  = 1'b0;
+    burst_mode = 1'b0;
+    wait_cycles(400);
+    check_all_counters();
+  endtask
+
   task automatic test_counter_clear();
     // a clear in the middle of traffic, then a clear while the queues are full
     test_counters(1'b0, 1'b1);
@@ -1421,6 +1472,7 @@ module tb;
       "switch_dl":           test_switch_dl();
       "counters":            test_counters(1'b0, 1'b0);
       "counters_hot":        test_counters(1'b1, 1'b0);
+      "counters_burst":      test_counters_burst();
       "counter_clear":       test_counter_clear();
       "irq":                 test_irq();
       "datapath_resets":     test_datapath_resets();
