@@ -790,15 +790,17 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
 Events reach the counters through a queue per source, 16 events deep for the
 packetizer and the playout and 8 deep for the other sources. Uplink and
 downlink counters sit in separate RAMs, and each RAM takes one event per cycle
-from the sources of its direction, serving the packetizer and the playout
-first. A counter can therefore lag its event by a few cycles. A read includes every event
-presented to the register block at least 100 cycles before the first cycle of
-its access phase and no event presented in that cycle or later.
+for the counters of its direction, serving the packetizer and the playout
+first. A counter can therefore lag its event by a few cycles. A read includes
+every event presented to the register block at least 100 cycles before the
+first cycle of its access phase and no event presented in that cycle or later.
 
-No event is lost while the sources of each direction stay below one event
-per cycle on average. That holds with messages of 8 BFs on all 64 flows, but many flows
-with N = 1 in both directions can exceed it. An event that finds its queue
-full is dropped, and the checker reports it.
+No event is lost. The scheduler, the parser and the page buffer hold back
+their next event while their queue has fewer than 5 free entries, and the
+parser then slows the receive stream through ``hfh_mac_rx_tready``. The
+packetizer and the playout cannot wait, but each raises at most 64 events in
+any 87 cycles and is served ahead of the others, so its queue never fills. An
+event that still finds its queue full is dropped, and the checker reports it.
 
 Writing ``CTRL.CNT_CLEAR`` clears every counter in the cycle the write takes
 effect, so there is no clear in progress and a read that follows returns

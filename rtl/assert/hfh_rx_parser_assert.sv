@@ -21,6 +21,7 @@ module hfh_rx_parser_assert
     input logic                             pb_rp_commit_ready,
     input hfh_commit_t                      rp_pb_commit,
     input logic                             pb_rp_commit_rsp_valid,
+    input logic            [           1:0] regs_rp_evt_ready,
     input hfh_flow_evt_t   [           1:0] rp_regs_flow_evt,
     input hfh_global_evt_t [           1:0] rp_regs_global_evt
 );
@@ -113,6 +114,18 @@ module hfh_rx_parser_assert
                                             GCNT_RX_UNKNOWN, GCNT_RX_REVISION,
                                             GCNT_POOL_EXHAUSTED}));
   end
+
+  // COUNTER QUEUE ROOM
+  a_check_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_regs_flow_evt[0].valid |-> $past(regs_rp_evt_ready[0]))
+  else $error("message check event raised into a queue without room");
+
+  a_commit_offer_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_pb_commit_valid && !$past(rp_pb_commit_valid && !pb_rp_commit_ready)
+    |-> regs_rp_evt_ready[1])
+  else $error("commit offered while its result queue lacks room");
 
   // ACCESS RIGHT AFTER A DOWNLINK RESET
   c_tready_after_clear :
