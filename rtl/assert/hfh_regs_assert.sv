@@ -18,7 +18,10 @@ module hfh_regs_assert
   input logic            [NUM_FLOW_EVT-1:0]    fifo_pop,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_full,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_empty,
+  // Only the urgent queues have their pushes counted.
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic            [NUM_FLOW_EVT-1:0]    fifo_push,
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic                                  counter_clear,
   input logic            [NUM_FLOW_EVT-1:0]    ul_request,
   input logic            [NUM_FLOW_EVT-1:0]    dl_request,
