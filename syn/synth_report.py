@@ -3,7 +3,7 @@
 import re
 import sys
 
-MACRO = re.compile(r"^\s*(\d+)\s+(?:[\d.]+\s+)?(fake(?:ram7|regfile)_(\d+)x(\d+))\s*$")
+MACRO = re.compile(r"^\s*(\d+)\s+(?:[\d.Ee+-]+\s+)?(fake(?:ram7|regfile)_(\d+)x(\d+))\s*$")
 
 
 def main(path):
@@ -27,7 +27,10 @@ def main(path):
     if not macros:
         print(f"no SRAM macros found in {path}")
         return 1
+    cells = re.findall(r"^\s*(\d+)\s+[\d.Ee+-]+\s+cells\s*$", text, re.MULTILINE)
     print(f"cell area {float(area[-1]):.0f} um2 (SRAM macros included)")
+    if cells:
+        print(f"cells {cells[-1]}")
     for name, count in sorted(macros.items()):
         print(f"  {count} x {name}")
     print(f"SRAM bits {bits}")
