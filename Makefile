@@ -59,7 +59,7 @@ clean:
 	rm -rf $(BUILD)
 
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 2
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 coverage:
 	rm -rf $(BUILD)/coverage
