@@ -9,8 +9,10 @@ TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
 export TMPDIR := /tmp
 
 # slang waivers: hfh_pkg constants and helpers that only the testbenches use,
-# and width casts that are needed for some parameter values only
-SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-useless-cast
+# width casts that are needed for some parameter values only, and inputs that
+# only a bound checker reads (the page buffer's port configuration)
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-useless-cast \
+  -Wno-unused-port
 
 .PHONY: all lint test unit-test top-test elab formal model synth clean mutants coverage bfp-evm
 

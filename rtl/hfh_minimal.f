@@ -43,5 +43,5 @@ rtl/hfh_ul_demapper_appender.sv
 rtl/hfh_ul_demapper_lane.sv
 rtl/hfh_ul_packetizer.sv
 rtl/hfh_ul_packetizer_realign.sv
-rtl/hfh_top.sv
 rtl/hfh_regs_counter_bank.sv
+rtl/hfh_top.sv
