@@ -290,6 +290,17 @@ string, the first BF's container first. Bit i of the string is bit (i mod 8)
 of data byte i/8, and the last byte is padded with zeros. A message
 therefore has ceil(2wkN/8) data bytes.
 
+Compressed data (``HFH_COMPRESSION`` builds only) holds the message's Nk
+samples in blocks of 12, the last block possibly shorter. A block opens with
+one byte whose bits 3:0 are the shared exponent e, followed by the I and Q
+mantissas of M bits (8 to 16) of its samples, packed like uncompressed data and
+padded to a whole byte. e is the smallest value for which every I and Q value
+of the block, shifted right by e and rounded to nearest with ties away from
+zero, fits in M signed bits. A message therefore has floor(Nk/12)·(1 + 3M)
+data bytes, plus 1 + ceil(2rM/8) when r = Nk mod 12 is not zero. The
+decompressor returns mantissa·2^e clamped to w bits. This release does not
+contain a build with compression, so the format is given for reference.
+
 Ethernet frames
 ---------------
 
