@@ -6,7 +6,7 @@ and the plan, and who worked concrete cases through it. A second set of cases
 came later from a reading of the plan. Every case that held is listed here
 with its fix and the test or run that covers it. Test names refer to
 ``dv/top/ul/tests.txt``, ``dv/top/dl/tests.txt`` and the unit folders under
-``dv/unit``. The status of each test in the last run is in the README.
+``dv/unit``. Every test named here passed in the last run of ``make test``.
 
 First review
 ------------

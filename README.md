@@ -54,6 +54,7 @@ reordered messages back into its exact basic frame.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
+| Self-checking tests | all pass | 179 unit tests and 61 top-level tests pass, none listed as a known failure | `make test` |
 | Uplink latency, last sample in to first beat out | 3 us | 2,244.8 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC draining at 50 Gb/s, test `ul_latency`) | `make test` |
 | Downlink buffer | 32 us of delay variation at 96 units uncompressed, zero samples misplaced | 656 of the 888 pool pages at peak, all 2,560 messages accepted, no sample misplaced (test `dl_buffer`) | `make test` |
 | Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.377% on the stand-alone compressor and decompressor, w = 16 | `make bfp-evm` |
