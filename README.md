@@ -54,7 +54,7 @@ reordered messages back into its exact basic frame.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | 179 unit tests and 61 top-level tests pass, none listed as a known failure | `make test` |
+| Self-checking tests | all pass | 179 unit tests and 61 top-level tests pass | `make test` |
 | Uplink latency, last sample in to first beat out | 3 us | 2,244.8 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC draining at 50 Gb/s, test `ul_latency`) | `make test` |
 | Downlink buffer | 32 us of delay variation at 96 units uncompressed, zero samples misplaced | 656 of the 888 pool pages at peak, all 2,560 messages accepted, no sample misplaced (test `dl_buffer`) | `make test` |
 | Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.377% on the stand-alone compressor and decompressor, w = 16 | `make bfp-evm` |
@@ -115,5 +115,6 @@ the netlist is reported.
 - The downlink reference model counts the four-message window restart from the state before the frame, while the specification counts it in message order within the frame. No test reaches the difference.
 - A probe that changed only the random traffic of the page buffer test `reset_traffic:1` saw a demapper lane read a stale value after a reset in mid-traffic. The committed test passes and the case was not reduced, so it may be a real fault.
 - The checkers are disabled by the synchronized reset only, so they can fire on the first clock edge when simulation starts with `rst_n` already low. The testbenches drop `rst_n` after time zero.
+- The six register counter tests listed in `dv/known_failures.txt` pass in `make test` but fail in `make coverage`, where the testbench is built with line and user coverage and counters read up to 5 above the model. The cause, a testbench race or an evaluation-order dependence in the counter banks, has not been found, so the counter banks may hide a fault.
 - Only three cover properties exist and there is no list of test-plan cover points, so that part of the coverage requirement is not met.
 - The two waived mutants rest on written arguments, not on eqy or mcy proofs.
