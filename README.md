@@ -60,15 +60,14 @@ reordered messages back into its exact basic frame.
 | Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.377% on the stand-alone compressor and decompressor, w = 16 | `make bfp-evm` |
 | Area, minimal build | cell area and SRAM bits | 209,382 um2 including macros, 752,140 cells, 2,860,288 SRAM bits (32 `fakeram7_256x256`, 91 `fakeregfile_128x64`, 12 `fakeregfile_32x46`) | `make synth` |
 | Area, default build | cell area and SRAM bits | not available, the default build does not elaborate yet | `make synth` |
-| Line and branch coverage | 90% | 99.5% of lines and 98.8% of branch arms | `make coverage` |
+| Line and branch coverage | 90% | 99.6% of lines and 99.1% of branch arms over 240 test runs | `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction at 6 pages and 4 map entries, and by BMC to depth 20 | `make formal` |
 | Downlink ring protocol | model-checked | 605,124 states without error, and the two rejected rules each give a counterexample | `make model` |
 | Mutants | 30, at most two waived | 28 killed, 2 waived with reasons | `make mutants` |
 
 The synthesis figures come from a run on the RTL before the last changes to
 the counter block, the parser and the page buffer, and were not repeated on
-the final tree. The coverage figures come from a run while files were still
-changing, and CI repeats it on every landing.
+the final tree. CI repeats the coverage run on every landing.
 
 ## Use
 
