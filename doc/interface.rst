@@ -275,8 +275,8 @@ so a table switch always falls between messages.
    * - 9
      - X of the first BF
    * - 10
-     - format: bit 7 compressed, bits 4:0 sample width w (or mantissa width),
-       bits 6:5 zero
+     - format: bit 7 compressed, bits 4:0 the sample width w, or the
+       mantissa width M when compressed, bits 6:5 zero
    * - 11
      - log2 N in bits 2:0, bits 7:3 zero
    * - 12 on
@@ -291,15 +291,29 @@ of data byte i/8, and the last byte is padded with zeros. A message
 therefore has ceil(2wkN/8) data bytes.
 
 Compressed data (``HFH_COMPRESSION`` builds only) holds the message's Nk
-samples in blocks of 12, the last block possibly shorter. A block opens with
-one byte whose bits 3:0 are the shared exponent e, followed by the I and Q
-mantissas of M bits (8 to 16) of its samples, packed like uncompressed data and
-padded to a whole byte. e is the smallest value for which every I and Q value
-of the block, shifted right by e and rounded to nearest with ties away from
-zero, fits in M signed bits. A message therefore has floor(Nk/12)·(1 + 3M)
-data bytes, plus 1 + ceil(2rM/8) when r = Nk mod 12 is not zero. The
-decompressor returns mantissa·2^e clamped to w bits. This release does not
-contain a build with compression, so the format is given for reference.
+samples in time order in blocks of 12, the last block shorter when Nk is not
+a multiple of 12. A block opens with one byte whose bits 3:0 are the shared
+exponent e and whose bits 7:4 are zero (ignored on receive). The I and Q
+mantissas of M bits (8 to 16) of its samples follow, packed like uncompressed
+data (I0 Q0 I1 Q1 ..., LSB first) and padded with zeros to a whole byte. A
+message therefore has floor(Nk/12)·(1 + 3M) data bytes, plus 1 + ceil(2rM/8)
+when r = Nk mod 12 is not zero.
+
+The compressor takes the w-bit I and Q values v of a block and picks e as the
+smallest value from 0 for which every round(v / 2^e) fits in M signed bits,
+where round() rounds to nearest with ties away from zero. Each mantissa is
+round(v / 2^e). Such an e is always below 14, so no value saturates. The
+decompressor returns mantissa·2^e for each value, clamped to the w-bit signed
+range -2^(w-1) to 2^(w-1)-1 of the flow's CPRI container. With M ≥ w every
+exponent is 0 and the round trip is exact.
+
+A compressed flow has ``COMPRESSED`` set and its mantissa width in
+``MANTISSA``. Its CPRI container is still 2wk bits, so the container tables
+and the CPRI side do not change. On the Ethernet side only the data and the
+sizes differ: the payload size, the data field length, ``MAX_DATA_FIELD`` and
+the uplink concatenation limits all count the compressed bytes. A build
+without ``HFH_COMPRESSION`` refuses a flow register write that sets
+``COMPRESSED``.
 
 Ethernet frames
 ---------------
@@ -399,7 +413,8 @@ next message.
    * - type not ``IQ_TYPE``, or flow not enabled
      - ``RX_UNKNOWN``
    * - flow ID bits 7:6 not zero, format byte, log2 N or payload size not
-       those of the flow, X not a multiple of N, or Z above 149
+       those of the flow (8 plus the uncompressed or compressed data bytes
+       of its N, k and w or M), X not a multiple of N, or Z above 149
      - ``FORMAT`` (per flow)
    * - sequence number outside the window
      - ``SEQUENCE`` (per flow)
@@ -485,7 +500,9 @@ check is served first, so it sees the bit clear and the commit is late.
 Messages discarded by a downlink reset or a flow disable count nothing, and a
 flow counts ``LOST`` only while it is enabled and the downlink is out of
 reset.
-Bits of the IQ block that no container of the port's table covers are zero.
+A compressed flow's message is stored compressed and decompressed as it
+plays, so lost messages and zero fill give exact zero samples for compressed
+flows too. Bits of the IQ block that no container of the port's table covers are zero.
 The table copy for a BF is the copy that applies at that BF's radio frame on
 the port.
 

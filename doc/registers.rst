@@ -438,7 +438,8 @@ their layout.
      - 1
      - RW
      - 0
-     - block floating point, ``WIDTH`` is then the mantissa width
+     - block floating point with ``MANTISSA``-bit mantissas; refused in a
+       build without compression
    * -
      -
      - ``PORT``
@@ -467,6 +468,13 @@ their layout.
      - RW
      - 0
      - samples k per BF
+   * -
+     -
+     - ``MANTISSA``
+     - 29:25
+     - RW
+     - 0
+     - mantissa width M, 8 to 16, used when ``COMPRESSED`` is set
    * -
      -
      - ``FLOW_BUSY``
@@ -677,7 +685,9 @@ or when its value is out of range. The cases are:
      - the value is outside 46 to 9,000
    * - ``UL_FLOW``, ``DL_FLOW``
      - the flow is enabled and the write changes a field other than
-       ``ENABLE``, or (downlink) ``FLOW_BUSY`` is set
+       ``ENABLE``, or (downlink) ``FLOW_BUSY`` is set, or the write sets
+       ``COMPRESSED`` in a build without compression, or with ``MANTISSA``
+       outside 8 to 16
    * - ``UL_BUDGET``, ``DL_SLOT``, ``DL_MAP``, ``DL_SEQ``
      - the flow is enabled, or (downlink) ``FLOW_BUSY`` is set
    * - ``ENTRY``, ``RANGE``

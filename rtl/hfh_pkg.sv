@@ -176,10 +176,11 @@ package hfh_pkg;
   typedef struct packed {
     logic                   enable;
     logic [PORT_W-1:0]      port;
-    logic [WIDTH_W-1:0]     width;    // w, or mantissa width when compressed
+    logic [WIDTH_W-1:0]     width;    // sample width w on the CPRI side
     logic [SAMPLES_W-1:0]   samples;  // k
     logic [NLOG_W-1:0]      n_log2;
     logic                   compressed;
+    logic [WIDTH_W-1:0]     mantissa; // M, 8 to 16, used when compressed
     logic [BUDGET_W-1:0]    budget;   // deadline budget in BFs
   } hfh_ul_flow_cfg_t;
 
@@ -190,7 +191,8 @@ package hfh_pkg;
     logic [SAMPLES_W-1:0]   samples;
     logic [NLOG_W-1:0]      n_log2;
     logic                   compressed;
-    logic [MSG_BYTE_W-1:0]  slot_bytes;  // M
+    logic [WIDTH_W-1:0]     mantissa;    // used when compressed
+    logic [MSG_BYTE_W-1:0]  slot_bytes;  // ring bytes per message slot
     logic [MAP_W-1:0]       map_base;
     logic [MAP_W-1:0]       map_size;
     logic [SEQ_W-1:0]       seq_window;
@@ -236,7 +238,13 @@ package hfh_pkg;
     logic [RFN_LOW_W-1:0]  rfn;
     logic [Z_W-1:0]        z;
     logic [X_W-1:0]        x;
-    logic [MSG_BYTE_W-1:0] data_bytes;
+    logic [MSG_BYTE_W-1:0] data_bytes;  // on the wire, compressed size when compressed
+    // Flow format at pick, so later stages need not index the flow registers
+    logic                  compressed;
+    logic [WIDTH_W-1:0]    width;
+    logic [WIDTH_W-1:0]    mantissa;
+    logic [SAMPLES_W-1:0]  samples;
+    logic [NLOG_W-1:0]     n_log2;
   } hfh_ul_pick_t;
 
   // Message data stream, bytes 0 to nbytes-1 valid from bit 0
@@ -328,6 +336,28 @@ package hfh_pkg;
     logic [IQ_BIT_W-1:0] m;
     m = IQ_BIT_W'(option_mult(option));
     option_iq_bits = (m << 7) - (m << 3);
+  endfunction
+
+  // Data bytes of a compressed message of nk samples with mantissa width m:
+  // floor(nk/12) blocks of 1 + 3m bytes, and 1 + ceil(2rm/8) for r = nk mod 12.
+  // The quotient by 12 is a multiply by 5,462 / 2^16, exact for nk below 8,192.
+  localparam int unsigned BFP_BLOCK = 12;
+  localparam int unsigned MSG_SAMPLES_W = 13;  // N * k, up to 16 x 511
+
+  function automatic logic [MSG_BYTE_W-1:0] bfp_msg_bytes(input logic [MSG_SAMPLES_W-1:0] nk,
+                                                          input logic [WIDTH_W-1:0] mantissa);
+    logic [MSG_SAMPLES_W+12:0] product;
+    logic [MSG_SAMPLES_W-1:0]  blocks;
+    logic [3:0]                rest;
+    logic [MSG_BYTE_W-1:0]     block_bytes;
+    logic [MSG_BYTE_W-1:0]     rest_bits;
+    product     = (MSG_SAMPLES_W + 13)'(nk) * (MSG_SAMPLES_W + 13)'(5462);
+    blocks      = MSG_SAMPLES_W'(product >> 16);
+    rest        = 4'(nk - MSG_SAMPLES_W'(blocks * MSG_SAMPLES_W'(BFP_BLOCK)));
+    block_bytes = MSG_BYTE_W'(1) + MSG_BYTE_W'(3) * MSG_BYTE_W'(mantissa);
+    rest_bits   = MSG_BYTE_W'(2) * MSG_BYTE_W'(rest) * MSG_BYTE_W'(mantissa);
+    bfp_msg_bytes = MSG_BYTE_W'(blocks) * block_bytes
+                  + ((rest != 4'd0) ? MSG_BYTE_W'(1) + ((rest_bits + MSG_BYTE_W'(7)) >> 3) : '0);
   endfunction
 
   // 15 * m
