@@ -2,7 +2,7 @@
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
-BUILDS ?= minimal
+BUILDS ?= default minimal
 UNIT_TESTS := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
 TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
 
@@ -45,10 +45,16 @@ top-test:
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for build in $(BUILDS); do \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk HFH_BUILD=$$build \
-	    WORK_HOME=$(CURDIR)/$(BUILD)/synth/$$build NUM_CORES=$(JOBS) synth || exit 1; \
+	  flow="$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk HFH_BUILD=$$build \
+	    WORK_HOME=$(CURDIR)/$(BUILD)/synth/$$build NUM_CORES=$(JOBS)"; \
+	  $$flow synth || exit 1; \
+	  base=$(BUILD)/synth/$$build; \
+	  HFH_NETLIST=$$base/results/asap7/hfh_$$build/base/1_2_yosys.v HFH_SDC=syn/constraint.sdc \
+	    HFH_STA_REPORT=$$base/sta.txt \
+	    HFH_LIBS="$$($$flow -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	    sta -no_init -exit syn/sta.tcl > $$base/sta.log 2>&1 || { tail -20 $$base/sta.log; exit 1; }; \
 	  echo "synth: $$build"; \
-	  python3 syn/synth_report.py $(BUILD)/synth/$$build/reports/asap7/hfh_$$build/base/synth_stat.txt || exit 1; \
+	  python3 syn/synth_report.py $$base/reports/asap7/hfh_$$build/base/synth_stat.txt $$base/sta.txt || exit 1; \
 	done
 
 formal:
