@@ -294,17 +294,22 @@ Compressed data (``HFH_COMPRESSION`` builds only) holds the message's Nk
 samples in time order in blocks of 12, the last block shorter when Nk is not
 a multiple of 12. A block opens with one byte whose bits 3:0 are the shared
 exponent e and whose bits 7:4 are zero (ignored on receive). The I and Q
-mantissas of M bits (8 to 16) of its samples follow, packed like uncompressed
-data (I0 Q0 I1 Q1 ..., LSB first) and padded with zeros to a whole byte. A
-message therefore has floor(Nk/12)·(1 + 3M) data bytes, plus 1 + ceil(2rM/8)
+mantissas of M bits (8 to 16) of its samples follow as one bit string packed
+like a container: bit 2Ms+2j is bit j of the I mantissa of the block's sample
+s and bit 2Ms+2j+1 is bit j of its Q mantissa. Bit i of the string is bit
+(i mod 8) of the block's byte 1 + i/8, and the last byte is padded with zeros,
+which the receiver ignores. Blocks run over the message's samples in time
+order and can span BFs, and only the last block can be short. A message
+therefore has floor(Nk/12)·(1 + 3M) data bytes, plus 1 + ceil(2rM/8)
 when r = Nk mod 12 is not zero.
 
-The compressor takes the w-bit I and Q values v of a block and picks e as the
-smallest value from 0 for which every round(v / 2^e) fits in M signed bits,
+The compressor takes the w-bit I and Q values v of every sample of a block
+together and picks e as the smallest value from 0 for which every
+round(v / 2^e) fits in M signed bits,
 where round() rounds to nearest with ties away from zero. Each mantissa is
 round(v / 2^e). Such an e is always below 14, so no value saturates. The
-decompressor returns mantissa·2^e for each value, clamped to the w-bit signed
-range -2^(w-1) to 2^(w-1)-1 of the flow's CPRI container. With M ≥ w every
+decompressor accepts any exponent from 0 to 15 and returns mantissa·2^e for
+each value, clamped to the w-bit signed range -2^(w-1) to 2^(w-1)-1 of the flow's CPRI container. With M ≥ w every
 exponent is 0 and the round trip is exact.
 
 A compressed flow has ``COMPRESSED`` set and its mantissa width in

@@ -686,8 +686,9 @@ or when its value is out of range. The cases are:
    * - ``UL_FLOW``, ``DL_FLOW``
      - the flow is enabled and the write changes a field other than
        ``ENABLE``, or (downlink) ``FLOW_BUSY`` is set, or the write sets
-       ``COMPRESSED`` in a build without compression, or with ``MANTISSA``
-       outside 8 to 16
+       ``COMPRESSED`` in a build without compression, or sets ``COMPRESSED``
+       with ``MANTISSA`` outside 8 to 16 (``MANTISSA`` is not checked
+       while ``COMPRESSED`` is clear)
    * - ``UL_BUDGET``, ``DL_SLOT``, ``DL_MAP``, ``DL_SEQ``
      - the flow is enabled, or (downlink) ``FLOW_BUSY`` is set
    * - ``ENTRY``, ``RANGE``
