@@ -351,13 +351,13 @@ package hfh_pkg;
     logic [3:0]                rest;
     logic [MSG_BYTE_W-1:0]     block_bytes;
     logic [MSG_BYTE_W-1:0]     rest_bits;
-    product     = (MSG_SAMPLES_W + 13)'(nk) * (MSG_SAMPLES_W + 13)'(5462);
+    product     = (MSG_SAMPLES_W + 13)'(nk) * 26'd5462;
     blocks      = MSG_SAMPLES_W'(product >> 16);
-    rest        = 4'(nk - MSG_SAMPLES_W'(blocks * MSG_SAMPLES_W'(BFP_BLOCK)));
-    block_bytes = MSG_BYTE_W'(1) + MSG_BYTE_W'(3) * MSG_BYTE_W'(mantissa);
-    rest_bits   = MSG_BYTE_W'(2) * MSG_BYTE_W'(rest) * MSG_BYTE_W'(mantissa);
+    rest        = 4'(nk - MSG_SAMPLES_W'(blocks * 13'd12));
+    block_bytes = 14'd1 + 14'd3 * MSG_BYTE_W'(mantissa);
+    rest_bits   = 14'd2 * MSG_BYTE_W'(rest) * MSG_BYTE_W'(mantissa);
     bfp_msg_bytes = MSG_BYTE_W'(blocks) * block_bytes
-                  + ((rest != 4'd0) ? MSG_BYTE_W'(1) + ((rest_bits + MSG_BYTE_W'(7)) >> 3) : '0);
+                  + ((rest != 4'd0) ? 14'd1 + ((rest_bits + 14'd7) >> 3) : 14'd0);
   endfunction
 
   // 15 * m
