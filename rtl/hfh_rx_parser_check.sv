@@ -113,7 +113,7 @@ module hfh_rx_parser_check
   struct packed {
     logic                  compressed;
     logic [PORT_W-1:0]     port;
-    logic [WIDTH_W-1:0]    width;
+    logic [WIDTH_W-1:0]    mantissa;
     logic [NLOG_W-1:0]     n_log2;
     logic [MSG_BYTE_W-1:0] slot_bytes;
   } s2_cfg;
@@ -138,12 +138,14 @@ module hfh_rx_parser_check
   hfh_bf_pos_t swept1;
   logic [FLOW_W-1:0] flow1;
   logic [4:0] n1;
+  logic [WIDTH_W-1:0] format_width1;  // w, or M when compressed
 
   assign flow1 = s1.header.flow_byte[FLOW_W-1:0];
   assign cfg1 = regs_dl_flow_cfg[flow1];
   assign play1 = pl_rp_play_pos[cfg1.port];
   assign swept1 = pb_rp_swept_pos[cfg1.port];
   assign n1 = 5'd1 << cfg1.n_log2;
+  assign format_width1 = cfg1.compressed ? cfg1.mantissa : cfg1.width;
 
   // Samples over 12 by a reciprocal, exact below 8,192 samples
   logic [ SAMPLES_W+3:0] blocks2;
@@ -157,7 +159,7 @@ module hfh_rx_parser_check
   hfh_rp_desc_t s3;
   logic s3_compressed;
   logic [PORT_W-1:0] s3_port;
-  logic [WIDTH_W-1:0] s3_width;
+  logic [WIDTH_W-1:0] s3_mantissa;
   logic s3_revision_bad;
   logic s3_unknown;
   logic s3_field_bad;
@@ -317,14 +319,14 @@ module hfh_rx_parser_check
       s2_cfg <= '{
           compressed: cfg1.compressed,
           port: cfg1.port,
-          width: cfg1.width,
+          mantissa: cfg1.mantissa,
           n_log2: cfg1.n_log2,
           slot_bytes: cfg1.slot_bytes
       };
       s2_revision_bad <= (s1.header.revision != regs_eth_cfg.revision);
       s2_unknown <= (s1.header.msg_type != regs_eth_cfg.type_iq) || !cfg1.enable;
       s2_field_bad      <= (s1.header.flow_byte[7:FLOW_W] != '0)
-                           || (s1.header.format != {cfg1.compressed, 2'b00, cfg1.width})
+                           || (s1.header.format != {cfg1.compressed, 2'b00, format_width1})
                            || (s1.header.n_byte != {5'd0, cfg1.n_log2})
                            || ((s1.header.x & X_W'(n1 - 5'd1)) != '0)
                            || (s1.header.z > Z_W'(Z_MAX));
@@ -342,7 +344,7 @@ module hfh_rx_parser_check
       s3 <= s2;
       s3_compressed <= s2_cfg.compressed;
       s3_port <= s2_cfg.port;
-      s3_width <= s2_cfg.width;
+      s3_mantissa <= s2_cfg.mantissa;
       s3_revision_bad <= s2_revision_bad;
       s3_unknown <= s2_unknown;
       s3_field_bad <= s2_field_bad;
@@ -367,9 +369,9 @@ module hfh_rx_parser_check
       s4_field_bad <= s3_field_bad;
       s4_slot <= s3_slot;
       s4_plain_bytes <= s3_plain_bytes;
-      s4_packed_bytes     <= 20'(s3_blocks) * (20'(s3_width) * 20'd3 + 20'd1)
+      s4_packed_bytes     <= 20'(s3_blocks) * (20'(s3_mantissa) * 20'd3 + 20'd1)
                              + ((s3_block_rest != '0)
-                                ? 20'd1 + ((20'(s3_block_rest) * 20'(s3_width) + 20'd3) >> 2)
+                                ? 20'd1 + ((20'(s3_block_rest) * 20'(s3_mantissa) + 20'd3) >> 2)
                                 : 20'd0);
       s4_ring_byte <= s3_ring_byte;
       s4_ring_end         <= (RING_BYTE_W + 1)'(s3_ring_byte)

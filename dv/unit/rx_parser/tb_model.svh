@@ -70,15 +70,21 @@ endfunction
 function automatic int flow_data_bytes(int flow);
   int w = flow_cfg[flow].width;
   int k = flow_cfg[flow].samples;
+  int mantissa = flow_cfg[flow].mantissa;
   int n = flow_n(flow);
-  int samples;
-  int blocks;
-  int rest;
+  int bytes = 0;
   if (!flow_cfg[flow].compressed) return (2 * w * k * n + 7) / 8;
-  samples = k * n;
-  blocks = samples / 12;
-  rest = samples % 12;
-  return blocks * (1 + 3 * w) + ((rest != 0) ? 1 + (2 * rest * w + 7) / 8 : 0);
+  // One exponent byte per block of up to 12 samples, then its mantissas
+  for (int first = 0; first < k * n; first += 12) begin
+    int count = (k * n - first < 12) ? k * n - first : 12;
+    bytes += 1 + (2 * count * mantissa + 7) / 8;
+  end
+  return bytes;
+endfunction
+
+function automatic int flow_format(int flow);
+  if (flow_cfg[flow].compressed) return 'h80 | int'(flow_cfg[flow].mantissa);
+  return int'(flow_cfg[flow].width);
 endfunction
 
 function automatic int flow_ring_bytes(int flow);
@@ -171,7 +177,7 @@ endclass
 
 function automatic void fill_msg(tb_msg m);
   int f = m.flow;
-  if (m.format < 0) m.format = {flow_cfg[f].compressed, 2'b00, flow_cfg[f].width};
+  if (m.format < 0) m.format = flow_format(f);
   if (m.n_byte < 0) m.n_byte = flow_cfg[f].n_log2;
   if (m.data_len < 0) m.data_len = flow_data_bytes(f);
   if (m.flow_byte < 0) m.flow_byte = f;
@@ -350,7 +356,7 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
     if ((d[off] >> 4) != eth_cfg.revision) e.status = M_REVISION;
     else if ((d[off+1] != eth_cfg.type_iq) || !flow_cfg[flow].enable) e.status = M_UNKNOWN;
     else if ((d[off+4] >> 6) != 0
-             || d[off+10] != {flow_cfg[flow].compressed, 2'b00, flow_cfg[flow].width}
+             || d[off+10] != flow_format(flow)
              || d[off+11] != flow_cfg[flow].n_log2
              || payload != 8 + flow_data_bytes(flow)
              || (x % n) != 0 || z > 149) e.status = M_FORMAT;

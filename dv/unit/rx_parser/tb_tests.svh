@@ -7,7 +7,7 @@ localparam int FLOW_D = 63;  // port 3, w 8, k 1, N 1, M 4, 16-byte messages
 localparam int FLOW_E = 40;  // port 0, w 20, k 16, N 16, M 1280
 localparam int SMALL_FLOWS[5] = '{63, 50, 51, 52, 53};
 localparam int RATE_FLOWS[4] = '{30, 31, 32, 33};  // 32-byte messages
-localparam int PACKED_FLOWS[2] = '{44, 45};  // compressed
+localparam int PACKED_FLOWS[3] = '{44, 45, 46};  // compressed, M 8, 16 and 9
 localparam real LINE_BYTES_PER_CYCLE = 50.0e9 / 8.0 / 334.08e6;
 
 int next_seq[NUM_FLOWS];
@@ -32,9 +32,12 @@ function automatic void default_config();
   foreach (SMALL_FLOWS[i]) set_flow(SMALL_FLOWS[i], i % 4, 8, 1, 0, 4, 0);
   foreach (RATE_FLOWS[i]) set_flow(RATE_FLOWS[i], i, 10, 8, 0, 20, 0);
   set_flow(PACKED_FLOWS[0], 1, 9, 5, 1, 24, 0);
-  flow_cfg[PACKED_FLOWS[0]].compressed = 1'b1;
-  set_flow(PACKED_FLOWS[1], 2, 14, 13, 2, 192, 0);
-  flow_cfg[PACKED_FLOWS[1]].compressed = 1'b1;
+  set_flow(PACKED_FLOWS[1], 2, 14, 13, 2, 224, 0);
+  set_flow(PACKED_FLOWS[2], 3, 16, 3, 2, 28, 0);
+  foreach (PACKED_FLOWS[i]) flow_cfg[PACKED_FLOWS[i]].compressed = 1'b1;
+  flow_cfg[PACKED_FLOWS[0]].mantissa = WIDTH_W'(8);
+  flow_cfg[PACKED_FLOWS[1]].mantissa = WIDTH_W'(16);
+  flow_cfg[PACKED_FLOWS[2]].mantissa = WIDTH_W'(9);
   for (int p = 0; p < NUM_PORTS; p++) begin
     play_pos[p] = '{rfn: 8'd10, z: 8'd5, x: 8'd0};
     swept_pos[p] = '{rfn: 8'd10, z: 8'd4, x: 8'd254};
@@ -497,6 +500,76 @@ task automatic test_compressed();
   random_frames(6, '{PACKED_FLOWS[0], PACKED_FLOWS[1], FLOW_B}, 6);
 endtask
 
+// Format byte and payload size of compressed flows whose mantissa width differs
+// from the sample width, short and whole last blocks, and the data stored as sent
+task automatic test_compressed_format();
+  tb_msg m;
+  int sizes[3] = '{21, 213, 28};  // 10, 52 and 12 samples per message
+
+  foreach (PACKED_FLOWS[i]) begin
+    if (flow_data_bytes(PACKED_FLOWS[i]) != sizes[i]) begin
+      fail($sformatf("flow %0d: model gives %0d data bytes, expected %0d", PACKED_FLOWS[i],
+                     flow_data_bytes(PACKED_FLOWS[i]), sizes[i]));
+    end
+    one(fresh(PACKED_FLOWS[i]));
+  end
+
+  foreach (PACKED_FLOWS[i]) begin
+    int flow = PACKED_FLOWS[i];
+    int width = flow_cfg[flow].width;
+    int mantissa = flow_cfg[flow].mantissa;
+
+    // Sample width in place of M
+    m = fresh(flow);
+    m.format = 'h80 | width;
+    one(m);
+
+    // Compressed flag clear
+    m = fresh(flow);
+    m.format = mantissa;
+    one(m);
+
+    // Bits 6:5 set
+    m = fresh(flow);
+    m.format = 'he0 | mantissa;
+    one(m);
+
+    // Size of the flow as if M were w, and one byte over
+    m = fresh(flow);
+    flow_cfg[flow].mantissa = WIDTH_W'(width);
+    m.data_len = flow_data_bytes(flow);
+    flow_cfg[flow].mantissa = WIDTH_W'(mantissa);
+    one(m);
+    m = fresh(flow);
+    m.data_len = flow_data_bytes(flow) + 1;
+    one(m);
+
+    // Size of an uncompressed message
+    m = fresh(flow);
+    flow_cfg[flow].compressed = 1'b0;
+    m.data_len = flow_data_bytes(flow);
+    flow_cfg[flow].compressed = 1'b1;
+    one(m);
+  end
+
+  // Uncompressed flow with a compressed format byte
+  m = fresh(FLOW_B);
+  m.format = 'h80 | int'(flow_cfg[FLOW_B].width);
+  one(m);
+
+  // Chains that mix good and bad compressed messages
+  repeat (4) begin
+    tb_frame fr = new();
+    for (int i = 0; i < 6; i++) begin
+      m = fresh(PACKED_FLOWS[$urandom_range(2)]);
+      if ($urandom_range(3) == 0) m.format = int'(flow_cfg[m.flow].width) | 'h80;
+      fr.msgs.push_back(m);
+    end
+    send(fr);
+  end
+  random_frames(8, '{PACKED_FLOWS[0], PACKED_FLOWS[1], PACKED_FLOWS[2], FLOW_A}, 6);
+endtask
+
 // Two frames of 64 messages back to back after a pause, the second one's commits
 // wait for the first one's
 task automatic test_latency();
@@ -624,6 +697,7 @@ task automatic run_test(string name);
     "rate": test_rate();
     "adjacent": test_adjacent();
     "compressed": test_compressed();
+    "compressed_format": test_compressed_format();
     "latency": test_latency();
     "clear": test_clear();
     "reset": test_reset();
