@@ -304,7 +304,6 @@ module hfh_top
     .clk               (clk),
     .rst_n             (rst_n_sync),
     .regs_eth_cfg      (regs_eth_cfg),
-    .regs_ul_flow_cfg  (regs_ul_flow_cfg),
     .regs_ul_clear     (regs_ul_clear),
     .dm_pk_desc_valid  (dm_pk_desc_valid),
     .pk_dm_desc_ready  (pk_dm_desc_ready),

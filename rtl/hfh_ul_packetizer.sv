@@ -11,16 +11,15 @@ module hfh_ul_packetizer
     // CONFIGURATION
     // The downlink filter fields (local_mac, rx_vlan_check) are not used on transmit.
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_eth_cfg_t                     regs_eth_cfg,
+    input hfh_eth_cfg_t regs_eth_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] regs_ul_flow_cfg,
-    input logic                             regs_ul_clear,
+    input logic         regs_ul_clear,
 
     // DEMAPPER
     // One descriptor per message in pick order, then its data beats, last on the final one.
     input  logic          dm_pk_desc_valid,
     output logic          pk_dm_desc_ready,
-    // The ring position and BF count of a pick are not sent.
+    // The ring position, BF count, port and container size of a pick are not sent.
     /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_ul_pick_t  dm_pk_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -103,9 +102,9 @@ module hfh_ul_packetizer
     desc_in.x = dm_pk_desc.x;
     desc_in.data_bytes = dm_pk_desc.data_bytes;
     desc_in.format = {
-      regs_ul_flow_cfg[dm_pk_desc.flow].compressed, 2'b00, regs_ul_flow_cfg[dm_pk_desc.flow].width
+      dm_pk_desc.compressed, 2'b00, dm_pk_desc.compressed ? dm_pk_desc.mantissa : dm_pk_desc.width
     };
-    desc_in.n_log2 = regs_ul_flow_cfg[dm_pk_desc.flow].n_log2;
+    desc_in.n_log2 = dm_pk_desc.n_log2;
     desc_in.len = desc_len;
     desc_in.len_aligned = (desc_len + LEN_W'(2'd3)) & ~LEN_W'(2'd3);
   end

@@ -8,7 +8,7 @@ module tb;
 
   // DUT SIGNALS
   hfh_eth_cfg_t                     regs_eth_cfg;
-  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] regs_ul_flow_cfg;
+  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] flow_cfg;  // formats the descriptors carry
   logic                             regs_ul_clear;
   logic                             dm_pk_desc_valid;
   logic                             pk_dm_desc_ready;
@@ -28,7 +28,6 @@ module tb;
     .clk               (clk),
     .rst_n             (rst_n),
     .regs_eth_cfg      (regs_eth_cfg),
-    .regs_ul_flow_cfg  (regs_ul_flow_cfg),
     .regs_ul_clear     (regs_ul_clear),
     .dm_pk_desc_valid  (dm_pk_desc_valid),
     .pk_dm_desc_ready  (pk_dm_desc_ready),
@@ -102,7 +101,7 @@ module tb;
     msg.desc = '0;
     msg.desc.flow = FLOW_W'(flow);
     msg.desc.cw = 1'($urandom_range(9) == 0);
-    msg.desc.port = PORT_W'(regs_ul_flow_cfg[flow].port);
+    msg.desc.port = PORT_W'(flow_cfg[flow].port);
     msg.desc.ring_idx = UL_RING_W'($urandom);
     msg.desc.bf_count = UL_BFCNT_W'($urandom);
     msg.desc.seq = SEQ_W'(seq_next[flow]);
@@ -111,12 +110,41 @@ module tb;
     msg.desc.z = Z_W'($urandom_range(149));
     msg.desc.x = X_W'($urandom);
     msg.desc.data_bytes = MSG_BYTE_W'(data_bytes);
+    msg.desc.compressed = flow_cfg[flow].compressed;
+    msg.desc.width = flow_cfg[flow].width;
+    msg.desc.mantissa = flow_cfg[flow].mantissa;
+    msg.desc.samples = flow_cfg[flow].samples;
+    msg.desc.n_log2 = flow_cfg[flow].n_log2;
     for (int unsigned b = 0; b < data_bytes; b++) begin
       msg.data.push_back(8'($urandom));
     end
     msg.desc_cycle = -1;
     msg.first_cycle = -1;
     return msg;
+  endfunction
+
+  // Format byte and data bytes of a flow's message from the message layout
+  function automatic byte unsigned format_byte(input int unsigned flow);
+    if (flow_cfg[flow].compressed) begin
+      return 8'h80 | 8'(flow_cfg[flow].mantissa);
+    end
+    return 8'(flow_cfg[flow].width);
+  endfunction
+
+  function automatic int unsigned wire_bytes(input int unsigned flow);
+    int unsigned samples;
+    int unsigned bytes;
+    samples = flow_cfg[flow].samples << flow_cfg[flow].n_log2;
+    if (!flow_cfg[flow].compressed) begin
+      return (2 * flow_cfg[flow].width * samples + 7) / 8;
+    end
+    bytes = 0;
+    for (int unsigned first = 0; first < samples; first += 12) begin
+      int unsigned count;
+      count = (samples - first < 12) ? samples - first : 12;
+      bytes += 1 + (2 * count * flow_cfg[flow].mantissa + 7) / 8;
+    end
+    return bytes;
   endfunction
 
   task automatic queue_msgs(input int unsigned count, input int unsigned min_bytes,
@@ -338,9 +366,8 @@ module tb;
           || frame_bytes[pos+7] != want.desc.rfn
           || frame_bytes[pos+8] != want.desc.z
           || frame_bytes[pos+9] != want.desc.x
-          || frame_bytes[pos+10] != {regs_ul_flow_cfg[want.desc.flow].compressed, 2'b00,
-                                     regs_ul_flow_cfg[want.desc.flow].width}
-          || frame_bytes[pos+11] != {5'b00000, regs_ul_flow_cfg[want.desc.flow].n_log2}) begin
+          || frame_bytes[pos+10] != format_byte(want.desc.flow)
+          || frame_bytes[pos+11] != {5'b00000, flow_cfg[want.desc.flow].n_log2}) begin
         fail($sformatf("message header of flow %0d seq %0d", want.desc.flow, want.desc.seq));
       end
       pos += 12;
@@ -421,13 +448,14 @@ module tb;
     regs_eth_cfg.type_cw = 8'h81;
     regs_eth_cfg.max_data_field = FRAME_LEN_W'(1500);
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
-      regs_ul_flow_cfg[flow] = '0;
-      regs_ul_flow_cfg[flow].enable = 1'b1;
-      regs_ul_flow_cfg[flow].port = PORT_W'($urandom);
-      regs_ul_flow_cfg[flow].width = WIDTH_W'($urandom_range(20, 8));
-      regs_ul_flow_cfg[flow].samples = SAMPLES_W'($urandom_range(40, 1));
-      regs_ul_flow_cfg[flow].n_log2 = NLOG_W'($urandom_range(4));
-      regs_ul_flow_cfg[flow].compressed = 1'($urandom);
+      flow_cfg[flow] = '0;
+      flow_cfg[flow].enable = 1'b1;
+      flow_cfg[flow].port = PORT_W'($urandom);
+      flow_cfg[flow].width = WIDTH_W'($urandom_range(20, 8));
+      flow_cfg[flow].samples = SAMPLES_W'($urandom_range(40, 1));
+      flow_cfg[flow].n_log2 = NLOG_W'($urandom_range(4));
+      flow_cfg[flow].compressed = 1'($urandom);
+      flow_cfg[flow].mantissa = WIDTH_W'(8 + flow % 9);
     end
   endtask
 
@@ -603,6 +631,63 @@ module tb;
         desc_lead_max = 0;
         queue_msgs(64, 192, 192);
         wait_drained(20_000);
+      end
+      "compressed": begin
+        // Compressed and plain flows whose uncompressed messages would not chain in the
+        // maximum, while their compressed ones chain in pairs
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(250);
+        for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+          flow_cfg[flow].width = WIDTH_W'(16);
+          flow_cfg[flow].samples = SAMPLES_W'(12);
+          flow_cfg[flow].n_log2 = NLOG_W'(2);
+          flow_cfg[flow].compressed = 1'(flow % 4 != 0);
+          flow_cfg[flow].mantissa = WIDTH_W'(9);
+        end
+        // Odd sample counts leave a short last block
+        flow_cfg[1].samples = SAMPLES_W'(7);
+        flow_cfg[1].mantissa = WIDTH_W'(16);
+        flow_cfg[2].samples = SAMPLES_W'(1);
+        flow_cfg[2].n_log2 = NLOG_W'(0);
+        flow_cfg[2].mantissa = WIDTH_W'(8);
+        if (wire_bytes(3) != 112 || wire_bytes(4) != 192 || wire_bytes(1) != 115
+            || wire_bytes(2) != 3) begin
+          fail($sformatf("compressed sizes %0d %0d %0d %0d", wire_bytes(3), wire_bytes(4),
+                         wire_bytes(1), wire_bytes(2)));
+        end
+        desc_lead_max = 4;
+        data_valid_pct = 60;
+        tready_pct = 70;
+        for (int unsigned i = 0; i < 300; i++) begin
+          int unsigned flow;
+          flow = $urandom_range(NUM_FLOWS - 1);
+          feed_q.push_back(make_msg(flow, wire_bytes(flow)));
+        end
+        wait_drained(200_000);
+        if (chained_seen == 0) begin
+          fail("no chain of compressed messages");
+        end
+      end
+      "backlog": begin
+        // With tready low, whole frames of 45 beats wait up to the FIFO's 384 beats, and
+        // padded single-message frames up to 32 frames
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(1500);
+        tready_pct = 0;
+        queue_msgs(20, 1400, 1400);
+        repeat (3000) @(posedge clk);
+        if (sent_q.size() < 8) begin
+          fail($sformatf("%0d frames of 45 beats waiting, expected 8", sent_q.size()));
+        end
+        tready_pct = 100;
+        wait_drained(50_000);
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(MIN_DATA_FIELD);
+        tready_pct = 0;
+        queue_msgs(60, 30, 30);
+        repeat (3000) @(posedge clk);
+        if (sent_q.size() < 32) begin
+          fail($sformatf("%0d frames of 2 beats waiting, expected 32", sent_q.size()));
+        end
+        tready_pct = 100;
+        wait_drained(50_000);
       end
       "reset": begin
         data_valid_pct = 70;
