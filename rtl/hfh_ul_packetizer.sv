@@ -2,7 +2,8 @@
 module hfh_ul_packetizer
   import hfh_pkg::*;
 #(
-    parameter int unsigned FRAME_FIFO_DEPTH = 512,  // beats, holds the largest frame
+    parameter int unsigned FRAME_FIFO_DEPTH = 384,  // beats, holds the largest frame
+    parameter int unsigned FRAME_QUEUE_DEPTH = 32,  // whole frames waiting
     parameter int unsigned DESC_DEPTH = 4
 ) (
     input logic clk,
@@ -50,6 +51,9 @@ module hfh_ul_packetizer
   localparam int unsigned BEAT_CNT_W = 6;
   localparam int unsigned FIFO_PTR_W = unsigned'($clog2(FRAME_FIFO_DEPTH));
   localparam int unsigned FIFO_CNT_W = FIFO_PTR_W + 1;
+  localparam int unsigned QUEUE_PTR_W = unsigned'($clog2(FRAME_QUEUE_DEPTH));
+  localparam int unsigned QUEUE_CNT_W = QUEUE_PTR_W + 1;
+  localparam int unsigned HEAD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = 2;
 
@@ -72,6 +76,11 @@ module hfh_ul_packetizer
     logic [BEAT_CNT_W-1:0] nbytes;
     logic                  last;
   } frame_beat_t;
+
+  typedef struct packed {
+    logic [FIFO_PTR_W-1:0] last_beat;    // beats of the frame less one
+    logic [BEAT_CNT_W-1:0] last_nbytes;
+  } frame_info_t;
 
   logic clear;
 
@@ -413,24 +422,47 @@ module hfh_ul_packetizer
 
   // FRAME FIFO
   // A frame is released to the MAC only once it is whole, so tvalid never drops inside it.
-  logic        [FIFO_PTR_W-1:0] fifo_wr_ptr;
-  logic        [FIFO_PTR_W-1:0] fifo_rd_ptr;
-  logic        [FIFO_CNT_W-1:0] fifo_count;
-  logic        [FIFO_CNT_W-1:0] frame_beats;  // beats written of the frame being built
-  logic        [FIFO_CNT_W-1:0] ready_beats;  // beats of whole frames not yet read
-  logic                         fifo_write;
-  logic                         fifo_read;
-  frame_beat_t                  fifo_rd_data;
-  logic                         read_pending;
-  logic        [ OUT_CNT_W-1:0] out_count;
+  // The data RAM holds beat data only. The size of each whole frame's last beat goes
+  // to a frame queue, from which the read side rebuilds tlast and tkeep.
+  logic [FIFO_PTR_W-1:0] fifo_wr_ptr;
+  logic [FIFO_PTR_W-1:0] fifo_rd_ptr;
+  logic [FIFO_CNT_W-1:0] fifo_count;
+  logic [FIFO_CNT_W-1:0] frame_beats;  // beats written of the frame being built
+  logic fifo_write;
+  logic fifo_read;
+  logic [AXIS_W-1:0] fifo_rd_data;
+  logic read_pending;
+  logic [OUT_CNT_W-1:0] out_count;
 
-  assign beat_ready = fifo_count < FIFO_CNT_W'(FRAME_FIFO_DEPTH);
+  frame_info_t queue_wr_data;
+  frame_info_t queue_rd_data;
+  logic [QUEUE_PTR_W-1:0] queue_wr_ptr;
+  logic [QUEUE_PTR_W-1:0] queue_rd_ptr;
+  logic [QUEUE_CNT_W-1:0] queue_count;  // frames stored and not yet read to the end
+  logic [QUEUE_CNT_W-1:0] queue_unread;  // frames stored and not yet fetched
+  logic queue_push;
+  logic queue_fetch;
+  logic fetch_pending;
+  frame_info_t head_mem[HEAD_DEPTH];
+  logic head_wr_ptr;
+  logic head_rd_ptr;
+  logic [1:0] head_count;
+  frame_info_t head;
+  logic [FIFO_PTR_W-1:0] read_beat;  // beat of the head frame read next
+  logic read_last;
+  logic frame_read;
+  logic side_last;
+  logic [BEAT_CNT_W-1:0] side_nbytes;
+  frame_beat_t read_side;
+
+  assign beat_ready = (fifo_count < FIFO_CNT_W'(FRAME_FIFO_DEPTH))
+                      && (queue_count < QUEUE_CNT_W'(FRAME_QUEUE_DEPTH));
   assign fifo_write = beat_valid;
-  assign fifo_read = !clear && (ready_beats != '0)
+  assign fifo_read = !clear && (head_count != '0)
                      && ((out_count + OUT_CNT_W'(read_pending)) < OUT_CNT_W'(OUT_DEPTH));
 
   hfh_ram_1r1w #(
-      .WIDTH($bits(frame_beat_t)),
+      .WIDTH(AXIS_W),
       .DEPTH(FRAME_FIFO_DEPTH)
   ) u_frame_fifo (
       .clk    (clk),
@@ -439,7 +471,7 @@ module hfh_ul_packetizer
       .rd_data(fifo_rd_data),
       .wr_req (fifo_write),
       .wr_addr(fifo_wr_ptr),
-      .wr_data({beat_data, beat_nbytes, beat_last})
+      .wr_data(beat_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -448,29 +480,108 @@ module hfh_ul_packetizer
       fifo_rd_ptr  <= '0;
       fifo_count   <= '0;
       frame_beats  <= '0;
-      ready_beats  <= '0;
       read_pending <= 1'b0;
     end else if (clear) begin
       fifo_wr_ptr  <= '0;
       fifo_rd_ptr  <= '0;
       fifo_count   <= '0;
       frame_beats  <= '0;
-      ready_beats  <= '0;
       read_pending <= 1'b0;
     end else begin
       if (fifo_write) begin
-        fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
+        fifo_wr_ptr <= (fifo_wr_ptr == FIFO_PTR_W'(FRAME_FIFO_DEPTH - 1)) ? '0 : fifo_wr_ptr + 1'b1;
         frame_beats <= beat_last ? '0 : frame_beats + 1'b1;
       end
       if (fifo_read) begin
-        fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
+        fifo_rd_ptr <= (fifo_rd_ptr == FIFO_PTR_W'(FRAME_FIFO_DEPTH - 1)) ? '0 : fifo_rd_ptr + 1'b1;
       end
-      fifo_count <= fifo_count + FIFO_CNT_W'(fifo_write) - FIFO_CNT_W'(fifo_read);
-      ready_beats  <= ready_beats - FIFO_CNT_W'(fifo_read)
-                      + ((fifo_write && beat_last) ? frame_beats + 1'b1 : '0);
+      fifo_count   <= fifo_count + FIFO_CNT_W'(fifo_write) - FIFO_CNT_W'(fifo_read);
       read_pending <= fifo_read;
     end
   end
+
+  // FRAME QUEUE
+  // Whole frames wait in a small RAM. Two of them are fetched ahead into flops, so
+  // that the next frame can start in the cycle after tlast.
+  assign queue_push = fifo_write && beat_last;
+  assign queue_wr_data = '{last_beat: FIFO_PTR_W'(frame_beats), last_nbytes: beat_nbytes};
+  assign queue_fetch = !clear && (queue_unread != '0)
+                       && ((head_count + 2'(fetch_pending)) < (2'(HEAD_DEPTH) + 2'(frame_read)));
+  assign head = head_mem[head_rd_ptr];
+  assign read_last = (read_beat == head.last_beat);
+  assign frame_read = fifo_read && read_last;
+
+  hfh_ram_1r1w #(
+      .WIDTH($bits(frame_info_t)),
+      .DEPTH(FRAME_QUEUE_DEPTH),
+      .MACRO(1'b1)
+  ) u_frame_queue (
+      .clk    (clk),
+      .rd_req (queue_fetch),
+      .rd_addr(queue_rd_ptr),
+      .rd_data(queue_rd_data),
+      .wr_req (queue_push),
+      .wr_addr(queue_wr_ptr),
+      .wr_data(queue_wr_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_ptr  <= '0;
+      queue_rd_ptr  <= '0;
+      queue_count   <= '0;
+      queue_unread  <= '0;
+      fetch_pending <= 1'b0;
+      head_wr_ptr   <= 1'b0;
+      head_rd_ptr   <= 1'b0;
+      head_count    <= '0;
+      read_beat     <= '0;
+    end else if (clear) begin
+      queue_wr_ptr  <= '0;
+      queue_rd_ptr  <= '0;
+      queue_count   <= '0;
+      queue_unread  <= '0;
+      fetch_pending <= 1'b0;
+      head_wr_ptr   <= 1'b0;
+      head_rd_ptr   <= 1'b0;
+      head_count    <= '0;
+      read_beat     <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_wr_ptr <= queue_wr_ptr + 1'b1;
+      end
+      if (queue_fetch) begin
+        queue_rd_ptr <= queue_rd_ptr + 1'b1;
+      end
+      queue_count   <= queue_count + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(frame_read);
+      queue_unread  <= queue_unread + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(queue_fetch);
+      fetch_pending <= queue_fetch;
+
+      if (fetch_pending) begin
+        head_wr_ptr <= !head_wr_ptr;
+      end
+      if (frame_read) begin
+        head_rd_ptr <= !head_rd_ptr;
+      end
+      head_count <= head_count + 2'(fetch_pending) - 2'(frame_read);
+
+      if (fifo_read) begin
+        read_beat <= read_last ? '0 : read_beat + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_pending) begin
+      head_mem[head_wr_ptr] <= queue_rd_data;
+    end
+    if (fifo_read) begin
+      side_last   <= read_last;
+      side_nbytes <= read_last ? head.last_nbytes : BEAT_CNT_W'(AXIS_BYTES);
+    end
+  end
+
+  assign read_side = '{data: fifo_rd_data, nbytes: side_nbytes, last: side_last};
 
   // OUTPUT BUFFER
   frame_beat_t       out_mem    [OUT_DEPTH];
@@ -492,7 +603,7 @@ module hfh_ul_packetizer
 
   always_ff @(posedge clk) begin
     if (read_pending) begin
-      out_mem[out_wr_ptr] <= fifo_rd_data;
+      out_mem[out_wr_ptr] <= read_side;
     end
   end
 
@@ -519,6 +630,6 @@ module hfh_ul_packetizer
   // IDLE
   assign pk_regs_idle = (bld_state == BLD_IDLE) && (desc_count == '0) && !chunk_valid
                         && realign_empty && (fifo_count == '0) && !read_pending
-                        && (out_count == '0);
+                        && (out_count == '0) && (queue_count == '0);
 
 endmodule

@@ -2,9 +2,11 @@
 module hfh_ul_packetizer_assert
   import hfh_pkg::*;
 #(
-    parameter int unsigned FRAME_FIFO_DEPTH = 512,
+    parameter int unsigned FRAME_FIFO_DEPTH = 384,
+    parameter int unsigned FRAME_QUEUE_DEPTH = 32,
     parameter int unsigned DESC_DEPTH = 4,
     localparam int unsigned FIFO_CNT_W = $clog2(FRAME_FIFO_DEPTH) + 1,
+    localparam int unsigned QUEUE_CNT_W = $clog2(FRAME_QUEUE_DEPTH) + 1,
     localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1,
     localparam int unsigned LEN_W = MSG_BYTE_W + 1
 ) (
@@ -27,6 +29,7 @@ module hfh_ul_packetizer_assert
     input logic                   header_step,
     input logic [ FIFO_CNT_W-1:0] fifo_count,
     input logic [ FIFO_CNT_W-1:0] frame_beats,
+    input logic [QUEUE_CNT_W-1:0] queue_count,
     input logic [            6:0] frame_msgs,
     input logic [      LEN_W-1:0] frame_len,
     input logic [            1:0] bld_state,
@@ -87,6 +90,11 @@ module hfh_ul_packetizer_assert
     fifo_count <= FIFO_CNT_W'(FRAME_FIFO_DEPTH) && frame_beats < FIFO_CNT_W'(FRAME_FIFO_DEPTH))
   else $error("frame FIFO overflow or a frame larger than the FIFO");
 
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_count <= QUEUE_CNT_W'(FRAME_QUEUE_DEPTH))
+  else $error("frame queue overflow");
+
   a_msg_limit :
   assert property (@(posedge clk) disable iff (!rst_n) frame_msgs <= 7'(MAX_MSGS_PER_FRAME))
   else $error("more than 64 messages in a frame");
@@ -113,8 +121,9 @@ module hfh_ul_packetizer_assert
 endmodule
 
 bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
-    .FRAME_FIFO_DEPTH(FRAME_FIFO_DEPTH),
-    .DESC_DEPTH      (DESC_DEPTH)
+    .FRAME_FIFO_DEPTH (FRAME_FIFO_DEPTH),
+    .FRAME_QUEUE_DEPTH(FRAME_QUEUE_DEPTH),
+    .DESC_DEPTH       (DESC_DEPTH)
 ) u_assert (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -135,6 +144,7 @@ bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
     .header_step      (header_step),
     .fifo_count       (fifo_count),
     .frame_beats      (frame_beats),
+    .queue_count      (queue_count),
     .frame_msgs       (frame_msgs),
     .frame_len        (frame_len),
     .bld_state        (bld_state),
