@@ -130,10 +130,20 @@ module hfh_rx_parser_check
   logic signed [8:0] s2_swept_rfn_diff;
   logic signed [9:0] s2_swept_z_diff;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The page map and window fields of the flow are used elsewhere
-  hfh_dl_flow_cfg_t cfg1;
-  // verilator lint_on UNUSEDSIGNAL
+  // Flow fields of the checks, so that one read per message selects only these
+  typedef struct packed {
+    logic                  enable;
+    logic [PORT_W-1:0]     port;
+    logic [WIDTH_W-1:0]    width;
+    logic [SAMPLES_W-1:0]  samples;
+    logic [NLOG_W-1:0]     n_log2;
+    logic                  compressed;
+    logic [WIDTH_W-1:0]    mantissa;
+    logic [MSG_BYTE_W-1:0] slot_bytes;
+  } check_cfg_t;
+
+  check_cfg_t [NUM_FLOWS-1:0] check_cfg;
+  check_cfg_t cfg1;
   hfh_bf_pos_t play1;
   hfh_bf_pos_t swept1;
   logic [FLOW_W-1:0] flow1;
@@ -141,7 +151,22 @@ module hfh_rx_parser_check
   logic [WIDTH_W-1:0] format_width1;  // w, or M when compressed
 
   assign flow1 = s1.header.flow_byte[FLOW_W-1:0];
-  assign cfg1 = regs_dl_flow_cfg[flow1];
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+      check_cfg[f] = '{
+          enable: regs_dl_flow_cfg[f].enable,
+          port: regs_dl_flow_cfg[f].port,
+          width: regs_dl_flow_cfg[f].width,
+          samples: regs_dl_flow_cfg[f].samples,
+          n_log2: regs_dl_flow_cfg[f].n_log2,
+          compressed: regs_dl_flow_cfg[f].compressed,
+          mantissa: regs_dl_flow_cfg[f].mantissa,
+          slot_bytes: regs_dl_flow_cfg[f].slot_bytes
+      };
+    end
+  end
+
+  assign cfg1 = check_cfg[flow1];
   assign play1 = pl_rp_play_pos[cfg1.port];
   assign swept1 = pb_rp_swept_pos[cfg1.port];
   assign n1 = 5'd1 << cfg1.n_log2;

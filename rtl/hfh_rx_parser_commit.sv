@@ -72,6 +72,11 @@ module hfh_rx_parser_commit
   logic            [MSG_CNT_W-1:0] read_index;
   logic                            read_req;
   logic            [  ENTRY_W-1:0] read_data;
+  hfh_rp_entry_t                   list_entry;
+  logic                            fetch_valid;  // list entry read, not yet decided
+  logic            [MSG_IDX_W-1:0] fetch_index;
+  logic                            fetch_move;
+  logic                            start_read;
   hfh_rp_entry_t                   entry;
   logic                            p1_valid;
   logic            [MSG_IDX_W-1:0] p1_index;
@@ -82,7 +87,7 @@ module hfh_rx_parser_commit
   logic                            p1_run_write;
   hfh_flow_evt_t                   p1_flow_evt;
   hfh_global_evt_t                 p1_global_evt;
-  logic            [          1:0] run_count     [NUM_FLOWS];
+  logic            [          1:0] run_count                                        [NUM_FLOWS];
   logic                            frame_drop;
 
   hfh_ram_1r1w #(
@@ -111,7 +116,7 @@ module hfh_rx_parser_commit
   assign cm_wr_end_ready = (end_count != 2'd2);
   assign end_head = end_mem[end_rd];
   assign frame_start = (state == CM_IDLE) && (end_count != '0) && frame_written;
-  assign entry = read_data;
+  assign list_entry = read_data;
   assign frame_drop = |end_head.flags;
 
   // IN-FLIGHT COMMITS
@@ -152,9 +157,22 @@ module hfh_rx_parser_commit
   // SEQUENCE WINDOW AT FRAME START
   // Every message of a frame is judged against the window as it was when the frame
   // began to commit, and the run of window failures moves only on a window-only
-  // failure or a commit.
-  logic        [    SEQ_W-1:0] start_last    [NUM_FLOWS];
+  // failure or a commit. The first update of a flow in a frame keeps the old number
+  // in the flow's start field, so the number at frame start is the start field of a
+  // flow touched in this frame and the last number of any other.
+  typedef struct packed {
+    logic [SEQ_W-1:0] last;
+    logic [SEQ_W-1:0] start;
+  } seq_state_t;
+
   logic        [NUM_FLOWS-1:0] start_known;
+  logic        [NUM_FLOWS-1:0] touched;  // sequence number updated in this frame
+  logic        [   FLOW_W-1:0] decide_flow_next;
+  seq_state_t                  decide_read;
+  logic                        decide_hit;  // last cycle's update was to the flow read
+  seq_state_t                  decide_state;
+  seq_state_t                  seq_written;  // update of the cycle before
+  logic        [    SEQ_W-1:0] start_last;
   logic        [    SEQ_W-1:0] window;
   logic signed [    SEQ_W+1:0] window_ext;
   logic signed [    SEQ_W+1:0] seq_diff_ext;
@@ -163,9 +181,13 @@ module hfh_rx_parser_commit
   logic                        window_only;
   logic                        entry_no_page;
 
+  assign decide_flow_next = fetch_move ? list_entry.flow : entry.flow;
+  assign decide_state = decide_hit ? seq_written : decide_read;
+  assign start_last = touched[entry.flow] ? decide_state.start : decide_state.last;
+
   assign window = regs_dl_flow_cfg[entry.flow].seq_window;
   assign window_ext = signed'((SEQ_W + 2)'(window));
-  assign seq_diff = entry.seq - start_last[entry.flow];
+  assign seq_diff = entry.seq - start_last;
   assign seq_diff_ext = signed'((SEQ_W + 2)'(signed'(seq_diff)));
   assign window_fail  = start_known[entry.flow] && (window != '0)
                         && !((seq_diff_ext + window_ext > 0) && (seq_diff_ext <= window_ext));
@@ -218,7 +240,12 @@ module hfh_rx_parser_commit
 
   assign p1_fire = p1_valid && (!p1_flow_evt.valid || regs_rp_evt_ready[0]) &&
                    (!p1_commit || (pb_rp_commit_ready && commit_allowed));
-  assign read_req = (state == CM_LIST) && (read_index < frame_keep) && (!p1_valid || p1_fire);
+  assign fetch_move = fetch_valid && (!p1_valid || p1_fire);
+  // The first entry is read as the frame starts, so that the extra stage in front of
+  // the decision costs no cycle per frame.
+  assign start_read = frame_start && !frame_drop && (end_head.keep != '0);
+  assign read_req = start_read || ((state == CM_LIST) && (read_index < frame_keep)
+                                   && (!fetch_valid || fetch_move));
 
   assign rp_pb_commit_valid = p1_valid && p1_commit && commit_allowed;
   assign rp_pb_commit.flow = entry.flow;
@@ -255,6 +282,8 @@ module hfh_rx_parser_commit
       frame              <= 1'b0;
       frame_keep         <= '0;
       read_index         <= '0;
+      fetch_valid        <= 1'b0;
+      fetch_index        <= '0;
       p1_valid           <= 1'b0;
       p1_index           <= '0;
       cm_ck_frame_done   <= 1'b0;
@@ -265,6 +294,8 @@ module hfh_rx_parser_commit
       frame              <= 1'b0;
       frame_keep         <= '0;
       read_index         <= '0;
+      fetch_valid        <= 1'b0;
+      fetch_index        <= '0;
       p1_valid           <= 1'b0;
       p1_index           <= '0;
       cm_ck_frame_done   <= 1'b0;
@@ -278,6 +309,11 @@ module hfh_rx_parser_commit
       case (state)
         CM_IDLE: begin
           read_index <= '0;
+          if (start_read) begin
+            read_index  <= MSG_CNT_W'(1);
+            fetch_index <= '0;
+            fetch_valid <= 1'b1;
+          end
           if (frame_start) begin
             frame_keep            <= end_head.keep;
             rp_regs_global_evt[1] <= frame_evt;
@@ -287,9 +323,15 @@ module hfh_rx_parser_commit
         end
         CM_LIST: begin
           if (read_req) begin
-            read_index <= read_index + 1'b1;
-            p1_index   <= read_index[MSG_IDX_W-1:0];
-            p1_valid   <= 1'b1;
+            read_index  <= read_index + 1'b1;
+            fetch_index <= read_index[MSG_IDX_W-1:0];
+            fetch_valid <= 1'b1;
+          end else if (fetch_move) begin
+            fetch_valid <= 1'b0;
+          end
+          if (fetch_move) begin
+            p1_index <= fetch_index;
+            p1_valid <= 1'b1;
           end else if (p1_fire) begin
             p1_valid <= 1'b0;
           end
@@ -297,13 +339,14 @@ module hfh_rx_parser_commit
             rp_regs_flow_evt[0]   <= p1_flow_evt;
             rp_regs_global_evt[0] <= p1_global_evt;
           end
-          if (!read_req && (read_index == frame_keep) && (!p1_valid || p1_fire)) begin
+          if (!read_req && (read_index == frame_keep) && !fetch_valid && (!p1_valid || p1_fire)) begin
             state <= CM_DRAIN;
           end
         end
         CM_DRAIN: begin
           if ((flight_count == '0) && !rsp) begin
             state            <= CM_IDLE;
+            read_index       <= '0;
             frame            <= !frame;
             cm_ck_frame_done <= 1'b1;
           end
@@ -412,20 +455,91 @@ module hfh_rx_parser_commit
   end
 
   // SEQUENCE WINDOW STATE
-  logic [    SEQ_W-1:0] seq_last   [NUM_FLOWS];
-  logic [NUM_FLOWS-1:0] seq_known;
-  logic [   FLOW_W-1:0] rsp_flow;
-  logic [    SEQ_W-1:0] rsp_seq;
-  logic [    SEQ_W-1:0] rsp_diff;
-  logic                 rsp_update;
+  // Two copies of the per-flow numbers take the same writes. The decision stage reads
+  // one for the entry it holds or takes next, and the response path reads the other
+  // for the flow whose response can arrive next. Both are read every cycle, and the
+  // update of the cycle before is bypassed because a read of the written address in
+  // the same cycle is undefined in the macro.
+  logic       [NUM_FLOWS-1:0] seq_known;
+  logic       [   FLOW_W-1:0] rsp_flow;
+  logic       [   FLOW_W-1:0] rsp_flow_next;
+  logic       [    SEQ_W-1:0] rsp_seq;
+  logic       [    SEQ_W-1:0] rsp_diff;
+  logic                       rsp_update;
+  seq_state_t                 rsp_read;
+  logic                       rsp_hit;
+  seq_state_t                 rsp_state;
+  seq_state_t                 seq_update;
 
   assign rsp_flow = flight_flow[flight_rd];
+  assign rsp_flow_next = ((flight_count - (FLIGHT_PTR_W + 1)'(rsp)) == '0) ? entry.flow
+                         : flight_flow[flight_rd + FLIGHT_PTR_W'(rsp)];
   assign rsp_seq = flight_seq[flight_rd];
-  assign rsp_diff = rsp_seq - seq_last[rsp_flow];
+  assign rsp_state = rsp_hit ? seq_written : rsp_read;
+  assign rsp_diff = rsp_seq - rsp_state.last;
   assign rsp_update = rsp && (pb_rp_commit_rsp_result == COMMIT_ACCEPTED)
                       && (flight_restart[flight_rd] || !seq_known[rsp_flow]
                           || (!rsp_diff[SEQ_W-1] && (rsp_diff != '0)));
+  assign seq_update = '{
+          last: rsp_seq,
+          start: touched[rsp_flow] ? rsp_state.start : rsp_state.last
+      };
 
+  hfh_ram_1r1w #(
+      .WIDTH($bits(seq_state_t)),
+      .DEPTH(NUM_FLOWS),
+      .MACRO(1'b1)
+  ) u_seq_decide (
+      .clk    (clk),
+      .rd_req (1'b1),
+      .rd_addr(decide_flow_next),
+      .rd_data(decide_read),
+      .wr_req (rsp_update),
+      .wr_addr(rsp_flow),
+      .wr_data(seq_update)
+  );
+
+  hfh_ram_1r1w #(
+      .WIDTH($bits(seq_state_t)),
+      .DEPTH(NUM_FLOWS),
+      .MACRO(1'b1)
+  ) u_seq_response (
+      .clk    (clk),
+      .rd_req (1'b1),
+      .rd_addr(rsp_flow_next),
+      .rd_data(rsp_read),
+      .wr_req (rsp_update),
+      .wr_addr(rsp_flow),
+      .wr_data(seq_update)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_hit <= 1'b0;
+      rsp_hit    <= 1'b0;
+      touched    <= '0;
+    end else begin
+      decide_hit <= rsp_update && (rsp_flow == decide_flow_next);
+      rsp_hit    <= rsp_update && (rsp_flow == rsp_flow_next);
+      if (regs_dl_clear || frame_start) begin
+        touched <= '0;
+      end else if (rsp_update) begin
+        touched[rsp_flow] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_update) begin
+      seq_written <= seq_update;
+    end
+    if (fetch_move) begin
+      entry <= list_entry;
+    end
+  end
+
+  // Flags and window failure runs stay in flops, as they are cleared for every
+  // disabled flow at once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_known   <= '0;
@@ -451,15 +565,6 @@ module hfh_rx_parser_commit
           end
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_update) begin
-      seq_last[rsp_flow] <= rsp_seq;
-    end
-    if (frame_start) begin
-      start_last <= seq_last;
     end
   end
 
