@@ -441,7 +441,10 @@ module hfh_ul_packetizer
   logic [QUEUE_CNT_W-1:0] queue_count;  // frames stored and not yet read to the end
   logic [QUEUE_CNT_W-1:0] queue_unread;  // frames stored and not yet fetched
   logic queue_push;
+  logic queue_direct;
+  logic queue_store;
   logic queue_fetch;
+  logic head_fill;
   logic fetch_pending;
   frame_info_t head_mem[HEAD_DEPTH];
   logic head_wr_ptr;
@@ -501,9 +504,14 @@ module hfh_ul_packetizer
   end
 
   // FRAME QUEUE
-  // Whole frames wait in a small RAM. Two of them are fetched ahead into flops, so
-  // that the next frame can start in the cycle after tlast.
+  // Whole frames wait in a small RAM, and the next two are held in flops, so that
+  // the next frame can start in the cycle after tlast. A frame goes straight to the
+  // flops when none waits in the RAM, to avoid two cycles of RAM latency.
   assign queue_push = fifo_write && beat_last;
+  assign queue_direct = queue_push && (queue_unread == '0) && !fetch_pending
+                        && ((head_count < 2'(HEAD_DEPTH)) || frame_read);
+  assign queue_store = queue_push && !queue_direct;
+  assign head_fill = fetch_pending || queue_direct;
   assign queue_wr_data = '{last_beat: FIFO_PTR_W'(frame_beats), last_nbytes: beat_nbytes};
   assign queue_fetch = !clear && (queue_unread != '0)
                        && ((head_count + 2'(fetch_pending)) < (2'(HEAD_DEPTH) + 2'(frame_read)));
@@ -520,7 +528,7 @@ module hfh_ul_packetizer
       .rd_req (queue_fetch),
       .rd_addr(queue_rd_ptr),
       .rd_data(queue_rd_data),
-      .wr_req (queue_push),
+      .wr_req (queue_store),
       .wr_addr(queue_wr_ptr),
       .wr_data(queue_wr_data)
   );
@@ -547,23 +555,23 @@ module hfh_ul_packetizer
       head_count    <= '0;
       read_beat     <= '0;
     end else begin
-      if (queue_push) begin
+      if (queue_store) begin
         queue_wr_ptr <= queue_wr_ptr + 1'b1;
       end
       if (queue_fetch) begin
         queue_rd_ptr <= queue_rd_ptr + 1'b1;
       end
       queue_count   <= queue_count + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(frame_read);
-      queue_unread  <= queue_unread + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(queue_fetch);
+      queue_unread  <= queue_unread + QUEUE_CNT_W'(queue_store) - QUEUE_CNT_W'(queue_fetch);
       fetch_pending <= queue_fetch;
 
-      if (fetch_pending) begin
+      if (head_fill) begin
         head_wr_ptr <= !head_wr_ptr;
       end
       if (frame_read) begin
         head_rd_ptr <= !head_rd_ptr;
       end
-      head_count <= head_count + 2'(fetch_pending) - 2'(frame_read);
+      head_count <= head_count + 2'(head_fill) - 2'(frame_read);
 
       if (fifo_read) begin
         read_beat <= read_last ? '0 : read_beat + 1'b1;
@@ -572,8 +580,8 @@ module hfh_ul_packetizer
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_pending) begin
-      head_mem[head_wr_ptr] <= queue_rd_data;
+    if (head_fill) begin
+      head_mem[head_wr_ptr] <= fetch_pending ? queue_rd_data : queue_wr_data;
     end
     if (fifo_read) begin
       side_last   <= read_last;

@@ -668,8 +668,8 @@ module tb;
         end
       end
       "backlog": begin
-        // With tready low, whole frames of 45 beats wait up to the FIFO's 384 beats, and
-        // padded single-message frames up to 32 frames
+        // With tready low, whole frames of 45 beats wait up to the FIFO's 384 beats,
+        // padded single-message frames up to 32 frames, and the largest frame whole
         regs_eth_cfg.max_data_field = FRAME_LEN_W'(1500);
         tready_pct = 0;
         queue_msgs(20, 1400, 1400);
@@ -685,6 +685,18 @@ module tb;
         repeat (3000) @(posedge clk);
         if (sent_q.size() < 32) begin
           fail($sformatf("%0d frames of 2 beats waiting, expected 32", sent_q.size()));
+        end
+        tready_pct = 100;
+        wait_drained(50_000);
+
+        // The largest frame, a full data field behind a VLAN tag, is 282 beats
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        regs_eth_cfg.vlan_enable = 1'b1;
+        tready_pct = 0;
+        queue_msgs(3, 8988, 8988);
+        repeat (3000) @(posedge clk);
+        if (sent_q.size() < 1) begin
+          fail("no frame of 282 beats waiting");
         end
         tready_pct = 100;
         wait_drained(50_000);
