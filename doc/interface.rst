@@ -335,7 +335,8 @@ message to a multiple of 4 bytes from the start of the data field. No payload
 size counts these bytes. The last message has C=0, and anything after it is
 padding. A data field shorter than 46 bytes is padded with zeros to 46. The
 data field never exceeds ``MAX_DATA_FIELD`` (default 1,500, legal 46 to 9,000),
-and a frame holds at most 64 messages.
+and a frame holds at most 64 messages. Every flow's message, its 12 header
+bytes and its data, must fit in ``MAX_DATA_FIELD``.
 
 Uplink operation
 ----------------
@@ -374,9 +375,9 @@ and must lie in pages 0 to 135. Pages 136 to 1,023 (888 pages) form the
 downlink pool.
 
 While ``tready`` is low, picked messages wait with their data already read:
-up to 16 messages in the demapper and up to 512 beats of finished frames in
-the packetizer. They are sent when ``tready`` returns, however late, and
-their ring slots are free for new BFs meanwhile.
+up to 16 messages in the demapper and, in the packetizer, finished frames of
+up to 384 beats in all and at most 32 frames. They are sent when ``tready``
+returns, however late, and their ring slots are free for new BFs meanwhile.
 
 How messages are grouped into frames depends on timing. The uplink appends
 the next message to a frame when that message is known before the current
