@@ -351,14 +351,17 @@ module tb;
     end
   end
 
+  // The model is written with blocking assignments only. Mixing them with nonblocking
+  // clears of the same array let a Verilator build with coverage drop the increments.
   always @(posedge clk) begin
+    flow_history[cycle % HISTORY] = flow_model;
     if (!rst_n) begin
-      flow_model   <= '{default: 0};
-      global_model <= '{default: 0};
+      flow_model   = '{default: 0};
+      global_model = '{default: 0};
     end else if (int'(cycle) == clear_cycle) begin
-      flow_model   <= '{default: 0};
-      global_model <= '{default: 0};
-      last_clear   <= int'(cycle);
+      flow_model   = '{default: 0};
+      global_model = '{default: 0};
+      last_clear   = int'(cycle);
     end else begin
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
         if (flow_evt[source].valid) begin
@@ -380,7 +383,6 @@ module tb;
         if (global_evt[source].valid) global_seen_model[global_evt[source].id] = 1'b1;
       end
     end
-    flow_history[cycle % HISTORY] = flow_model;
   end
 
   // Reads a flow counter and checks it against the model at the access cycle.
