@@ -146,6 +146,20 @@ Global registers
      - 0
      - ``UL_RESET`` is set and the uplink frame in progress has ended, so
        uplink state is held clear
+   * -
+     -
+     - ``PORT_RULE``
+     - 5:4
+     - RO
+     - 0
+     - result of the last ``PORT_CTRL`` write, see `Locks`_
+   * -
+     -
+     - ``PORT``
+     - 9:8
+     - RO
+     - 0
+     - port of that write
    * - 0x000C
      - ``FREE_PAGES``
      - ``COUNT``
@@ -377,7 +391,8 @@ Port p uses addresses 0x0200 + 0x10·p to 0x020C + 0x10·p.
      - 9:0
      - RW
      - 0
-     - first page of the uplink ring
+     - first page of the uplink ring, which must end below page 136 (see
+       `Locks`_)
    * -
      -
      - ``UL_RING_BFS``
@@ -676,7 +691,8 @@ or when its value is out of range. The cases are:
      - Refused when
    * - ``PORT_CTRL``
      - the port is enabled and the write changes ``OPTION``, or ``OPTION``
-       is above 11
+       is above 11, or the write sets ``ENABLE`` and the port's uplink ring
+       or the total of the enabled ports breaks a port rule (see below)
    * - ``UL_RING``
      - the port is enabled
    * - ``TX_OFFSET``
@@ -686,8 +702,8 @@ or when its value is out of range. The cases are:
    * - ``UL_FLOW``, ``DL_FLOW``
      - the flow is enabled and the write changes a field other than
        ``ENABLE``, or (downlink) ``FLOW_BUSY`` is set, or the write sets
-       ``COMPRESSED`` in a build without compression, or with ``MANTISSA``
-       outside 8 to 16
+       ``COMPRESSED`` in a build without compression, or sets ``COMPRESSED``
+       with ``MANTISSA`` outside 8 to 16
    * - ``UL_BUDGET``, ``DL_SLOT``, ``DL_MAP``, ``DL_SEQ``
      - the flow is enabled, or (downlink) ``FLOW_BUSY`` is set
    * - ``ENTRY``, ``RANGE``
@@ -695,6 +711,48 @@ or when its value is out of range. The cases are:
    * - ``CTRL``
      - the write sets ``UL_SWITCH`` while ``UL_BUSY`` or any
        ``UL_PORT_PENDING`` bit is set, or the same for the downlink
+
+A write with ``COMPRESSED`` clear stores any ``MANTISSA`` value, which the
+datapath then ignores.
+
+Two port rules protect the page buffer and the line budget. With m the
+multiplier of the option that the write sets, R the port's ``UL_RING_BFS``
+and B its ``UL_RING_BASE``, a ``PORT_CTRL`` write that sets ``ENABLE`` is
+refused when:
+
+- the ring ends in the downlink pool, that is B + ceil(15·m·R / 256) is
+  above 136,
+- the multipliers of the enabled ports, this one included, add up to more
+  than 96 units.
+
+Every ``PORT_CTRL`` write, accepted or not, loads ``STATUS.PORT_RULE`` and
+``STATUS.PORT``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PORT_RULE``
+     - Meaning
+   * - 0
+     - the write was accepted
+   * - 1
+     - refused for ``OPTION``
+   * - 2
+     - refused because the ring reaches the downlink pool
+   * - 3
+     - refused because the enabled ports would exceed 96 units
+
+The rules are checked only when a port is enabled. ``OPTION`` and
+``UL_RING`` are locked while the port is enabled and a disable that keeps
+``OPTION`` is never refused, so every enabled port obeys both rules at all
+times. Software may
+write a disabled port's option and ring in either order, and may pass
+through settings that break a rule on the way. Any legal set of ports is
+reached by disabling the ports that change, writing them, and enabling them
+one at a time, because no partial set carries more units than the final
+one. Note that the rings of the enabled ports must also not overlap and R
+must be at least 20 with R·m a multiple of 32. The hardware does not check
+these.
 
 A table copy is locked when it is the direction's ``UL_COPY`` (or
 ``DL_COPY``). Both copies of a direction are locked while its ``BUSY`` bit or

@@ -3,7 +3,8 @@ module hfh_regs
   import hfh_pkg::*;
 #(
   parameter int unsigned NUM_FLOW_EVT = 8,
-  parameter int unsigned NUM_GLOBAL_EVT = 10
+  parameter int unsigned NUM_GLOBAL_EVT = 10,
+  parameter bit          COMPRESSION = 1'b0  // flows may set COMPRESSED
 ) (
   input  logic                                               clk,
   input  logic                                               rst_n,
@@ -102,6 +103,8 @@ module hfh_regs
   logic                  cfg_hit;
   logic                  cfg_error;
   logic [APB_DATA_W-1:0] cfg_rdata;
+  logic [1:0]            port_rule;
+  logic [PORT_W-1:0]     port_rule_index;
   logic                  ul_table_hit;
   logic                  ul_table_error;
   logic [APB_DATA_W-1:0] ul_table_rdata;
@@ -180,7 +183,9 @@ module hfh_regs
   assign regs_dl_clear = dl_reset_q;
 
   // CONFIGURATION
-  hfh_regs_config u_config (
+  hfh_regs_config #(
+    .COMPRESSION (COMPRESSION)
+  ) u_config (
     .clk               (clk),
     .rst_n             (rst_n),
     .bus_write         (bus_write),
@@ -189,6 +194,8 @@ module hfh_regs
     .cfg_hit           (cfg_hit),
     .cfg_error         (cfg_error),
     .cfg_rdata         (cfg_rdata),
+    .port_rule         (port_rule),
+    .port_rule_index   (port_rule_index),
     .pb_regs_flow_busy (pb_regs_flow_busy),
     .regs_eth_cfg      (regs_eth_cfg),
     .regs_port_cfg     (regs_port_cfg),
@@ -536,6 +543,8 @@ module hfh_regs
       REG_STATUS: begin
         global_rdata[0] = pb_regs_busy;
         global_rdata[1] = regs_ul_clear;
+        global_rdata[5:4] = port_rule;
+        global_rdata[8+:PORT_W] = port_rule_index;
       end
       REG_FREE_PAGES:   global_rdata[PAGE_W:0] = pb_regs_free_pages;
       REG_ERR_STATUS:   global_rdata[NUM_ERR-1:0] = err_status_q;

@@ -1,7 +1,9 @@
 // Ethernet, port and flow configuration registers with their write locks.
 module hfh_regs_config
   import hfh_pkg::*;
-(
+#(
+  parameter bit COMPRESSION = 1'b0
+) (
   input  logic                                  clk,
   input  logic                                  rst_n,
 
@@ -12,6 +14,8 @@ module hfh_regs_config
   output logic                                  cfg_hit,
   output logic                                  cfg_error,
   output logic [APB_DATA_W-1:0]                 cfg_rdata,
+  output logic [1:0]                            port_rule,   // last PORT_CTRL write
+  output logic [PORT_W-1:0]                     port_rule_index,
 
   // CONFIGURATION
   input  logic [NUM_FLOWS-1:0]                  pb_regs_flow_busy,
@@ -44,6 +48,10 @@ module hfh_regs_config
   localparam logic [1:0] FLOW_SEQ = 2'd3;
 
   localparam logic [OPTION_W-1:0] OPTION_MAX = 4'd11;
+  localparam int unsigned DL_FIRST_PAGE = 136;  // uplink rings lie below
+  localparam int unsigned MAX_UNITS = 96;
+  localparam logic [WIDTH_W-1:0] MANTISSA_MIN = 5'd8;
+  localparam logic [WIDTH_W-1:0] MANTISSA_MAX = 5'd16;
   localparam int unsigned MAX_DATA_FIELD_LIMIT = 9000;
 
   // Flow format fields shared by both directions
@@ -54,6 +62,7 @@ module hfh_regs_config
     logic [WIDTH_W-1:0]   width;
     logic [NLOG_W-1:0]    n_log2;
     logic [SAMPLES_W-1:0] samples;
+    logic [WIDTH_W-1:0]   mantissa;
   } flow_format_t;
 
   // Reserved bits of the register are dropped here.
@@ -65,6 +74,7 @@ module hfh_regs_config
     format_unpack.width      = data[8:4];
     format_unpack.n_log2     = data[11:9];
     format_unpack.samples    = data[24:16];
+    format_unpack.mantissa   = data[29:25];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -76,6 +86,7 @@ module hfh_regs_config
     format_pack[8:4]   = format.width;
     format_pack[11:9]  = format.n_log2;
     format_pack[24:16] = format.samples;
+    format_pack[29:25] = format.mantissa;
   endfunction
 
   // ADDRESS DECODE
@@ -123,12 +134,14 @@ module hfh_regs_config
     ul_cur_format.width      = ul_cur.width;
     ul_cur_format.n_log2     = ul_cur.n_log2;
     ul_cur_format.samples    = ul_cur.samples;
+    ul_cur_format.mantissa   = ul_cur.mantissa;
     dl_cur_format.enable     = dl_cur.enable;
     dl_cur_format.compressed = dl_cur.compressed;
     dl_cur_format.port       = dl_cur.port;
     dl_cur_format.width      = dl_cur.width;
     dl_cur_format.n_log2     = dl_cur.n_log2;
     dl_cur_format.samples    = dl_cur.samples;
+    dl_cur_format.mantissa   = dl_cur.mantissa;
   end
 
   // WRITE CHECKS
@@ -144,12 +157,19 @@ module hfh_regs_config
   function automatic logic format_differs(input flow_format_t a, input flow_format_t b);
     format_differs = (a.compressed != b.compressed) || (a.port != b.port)
                   || (a.width != b.width) || (a.n_log2 != b.n_log2)
-                  || (a.samples != b.samples);
+                  || (a.samples != b.samples) || (a.mantissa != b.mantissa);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ul_format_changed = format_differs(new_format, ul_cur_format);
   assign dl_format_changed = format_differs(new_format, dl_cur_format);
+
+  // Compression is refused in a build without it, and M only matters when it is set.
+  logic format_illegal;
+
+  assign format_illegal = new_format.compressed
+                       && (!COMPRESSION || (new_format.mantissa < MANTISSA_MIN)
+                           || (new_format.mantissa > MANTISSA_MAX));
 
   always_comb begin
     eth_error = 1'b0;
@@ -159,13 +179,76 @@ module hfh_regs_config
     end
   end
 
+  // PORT ENABLE RULES
+  localparam logic [1:0] PORT_RULE_NONE = 2'd0;
+  localparam logic [1:0] PORT_RULE_OPTION = 2'd1;
+  localparam logic [1:0] PORT_RULE_RING = 2'd2;
+  localparam logic [1:0] PORT_RULE_UNITS = 2'd3;
+  localparam int unsigned RING_BYTES_W = IQ_BYTE_W + UL_RING_W;
+  localparam int unsigned UNITS_W = MULT_W + PORT_W;
+
+  logic                      new_enable;
+  logic [OPTION_W-1:0]       new_option;
+  logic                      option_bad;
+  logic [RING_BYTES_W-1:0]   ring_bytes;
+  logic [RING_BYTES_W:0]     ring_room;  // bytes below the pool from the ring base
+  logic                      ring_bad;
+  logic [UNITS_W-1:0]        other_units;
+  logic [UNITS_W-1:0]        total_units;
+  logic                      units_bad;
+  logic [1:0]                ctrl_rule;
+
+  assign new_enable = bus_wdata[0];
+  assign new_option = bus_wdata[7:4];
+  assign option_bad = (new_option > OPTION_MAX)
+                   || (port_cur.enable && (new_option != port_cur.option));
+
+  // The ring takes ceil(15mR / 256) pages, so it fits when 15mR <= 256 x (pages left).
+  assign ring_bytes = RING_BYTES_W'(option_iq_bytes(new_option))
+                    * RING_BYTES_W'(port_cur.ul_ring_bfs);
+  assign ring_room  = (port_cur.ul_ring_base > PAGE_W'(DL_FIRST_PAGE)) ? '0
+                    : (RING_BYTES_W + 1)'(PAGE_W'(DL_FIRST_PAGE) - port_cur.ul_ring_base) << 8;
+  assign ring_bad   = (port_cur.ul_ring_base > PAGE_W'(DL_FIRST_PAGE))
+                   || ({1'b0, ring_bytes} > ring_room);
+
+  always_comb begin
+    other_units = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (regs_port_cfg[port].enable && (port_index != PORT_W'(port))) begin
+        other_units = other_units + UNITS_W'(option_mult(regs_port_cfg[port].option));
+      end
+    end
+  end
+
+  assign total_units = other_units + UNITS_W'(option_mult(new_option));
+  assign units_bad   = total_units > UNITS_W'(MAX_UNITS);
+
+  always_comb begin
+    if (option_bad) begin
+      ctrl_rule = PORT_RULE_OPTION;
+    end else if (new_enable && ring_bad) begin
+      ctrl_rule = PORT_RULE_RING;
+    end else if (new_enable && units_bad) begin
+      ctrl_rule = PORT_RULE_UNITS;
+    end else begin
+      ctrl_rule = PORT_RULE_NONE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_rule       <= PORT_RULE_NONE;
+      port_rule_index <= '0;
+    end else if (bus_write && port_sel && (port_reg == PORT_CTRL)) begin
+      port_rule       <= ctrl_rule;
+      port_rule_index <= port_index;
+    end
+  end
+
   always_comb begin
     port_error = 1'b0;
     case (port_reg)
-      PORT_CTRL: begin
-        port_error = (bus_wdata[7:4] > OPTION_MAX)
-                  || (port_cur.enable && (bus_wdata[7:4] != port_cur.option));
-      end
+      PORT_CTRL:      port_error = (ctrl_rule != PORT_RULE_NONE);
       PORT_UL_RING:   port_error = port_cur.enable;
       PORT_TX_OFFSET: port_error = (bus_wdata[TX_OFFSET_W-1:0] >= TX_OFFSET_W'(RF_CYCLES));
       default:        port_error = 1'b0;
@@ -174,8 +257,8 @@ module hfh_regs_config
 
   always_comb begin
     if (flow_reg == FLOW_FORMAT) begin
-      ul_flow_error = ul_cur.enable && ul_format_changed;
-      dl_flow_error = dl_cur_busy || (dl_cur.enable && dl_format_changed);
+      ul_flow_error = format_illegal || (ul_cur.enable && ul_format_changed);
+      dl_flow_error = format_illegal || dl_cur_busy || (dl_cur.enable && dl_format_changed);
     end else begin
       ul_flow_error = ul_cur.enable;
       dl_flow_error = dl_cur_busy || dl_cur.enable;
@@ -273,6 +356,7 @@ module hfh_regs_config
           regs_ul_flow_cfg[f].width      <= new_format.width;
           regs_ul_flow_cfg[f].n_log2     <= new_format.n_log2;
           regs_ul_flow_cfg[f].samples    <= new_format.samples;
+          regs_ul_flow_cfg[f].mantissa   <= new_format.mantissa;
         end else begin
           regs_ul_flow_cfg[f].budget <= bus_wdata[BUDGET_W-1:0];
         end
@@ -291,6 +375,7 @@ module hfh_regs_config
             regs_dl_flow_cfg[f].width      <= new_format.width;
             regs_dl_flow_cfg[f].n_log2     <= new_format.n_log2;
             regs_dl_flow_cfg[f].samples    <= new_format.samples;
+            regs_dl_flow_cfg[f].mantissa   <= new_format.mantissa;
           end
           FLOW_BUDGET_SLOT: regs_dl_flow_cfg[f].slot_bytes <= bus_wdata[MSG_BYTE_W-1:0];
           FLOW_MAP: begin

@@ -169,7 +169,9 @@ module hfh_top
   logic             [PAGE_W:0]                   pb_regs_free_pages;
 
   // REGISTERS
-  hfh_regs u_regs (
+  hfh_regs #(
+    .COMPRESSION (HFH_COMPRESSION)
+  ) u_regs (
     .clk                 (clk),
     .rst_n               (rst_n_sync),
     .apb_hfh_psel        (apb_hfh_psel),

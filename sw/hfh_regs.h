@@ -28,6 +28,16 @@
 #define HFH_STATUS_POOL_BUSY_MASK       0x00000001u
 #define HFH_STATUS_UL_CLEARED_SHIFT     1u
 #define HFH_STATUS_UL_CLEARED_MASK      0x00000002u
+#define HFH_STATUS_PORT_RULE_SHIFT      4u
+#define HFH_STATUS_PORT_RULE_MASK       0x00000030u
+#define HFH_STATUS_PORT_SHIFT           8u
+#define HFH_STATUS_PORT_MASK            0x00000300u
+
+/* PORT_CTRL write results in STATUS.PORT_RULE */
+#define HFH_PORT_RULE_NONE              0u
+#define HFH_PORT_RULE_OPTION            1u
+#define HFH_PORT_RULE_RING              2u
+#define HFH_PORT_RULE_UNITS             3u
 
 #define HFH_FREE_PAGES                  0x000Cu
 #define HFH_FREE_PAGES_COUNT_SHIFT      0u
@@ -160,6 +170,8 @@
 #define HFH_UL_RING_BASE_MASK           0x000003FFu
 #define HFH_UL_RING_BFS_SHIFT           16u
 #define HFH_UL_RING_BFS_MASK            0x003F0000u
+#define HFH_UL_RING_PAGE_LIMIT          136u
+#define HFH_MAX_UNITS                   96u
 #define HFH_TX_OFFSET_VALUE_SHIFT       0u
 #define HFH_TX_OFFSET_VALUE_MASK        0x003FFFFFu
 #define HFH_TX_OFFSET_MAX               3340799u
@@ -193,6 +205,10 @@
 #define HFH_FLOW_N_LOG2_MASK            0x00000E00u
 #define HFH_FLOW_SAMPLES_SHIFT          16u
 #define HFH_FLOW_SAMPLES_MASK           0x01FF0000u
+#define HFH_FLOW_MANTISSA_SHIFT         25u
+#define HFH_FLOW_MANTISSA_MASK          0x3E000000u
+#define HFH_FLOW_MANTISSA_MIN           8u
+#define HFH_FLOW_MANTISSA_MAX           16u
 #define HFH_FLOW_BUSY_SHIFT             31u
 #define HFH_FLOW_BUSY_MASK              0x80000000u
 

@@ -22,6 +22,7 @@ module tb;
   logic [APB_DATA_W-1:0]                        prdata;
   logic                                         pready;
   logic                                         pslverr;
+  bit                                           to_minimal = 1'b0;  // APB goes to dut_minimal
   logic                                         irq;
   hfh_eth_cfg_t                                 eth_cfg;
   hfh_port_cfg_t    [NUM_PORTS-1:0]             port_cfg;
@@ -48,17 +49,30 @@ module tb;
   logic             [NUM_FLOW_EVT-1:0]          flow_evt_ready;
   hfh_global_evt_t  [NUM_GLOBAL_EVT-1:0]        global_evt = '0;
 
-  hfh_regs dut (
+  logic [APB_DATA_W-1:0]                        full_prdata;
+  logic                                         full_pready;
+  logic                                         full_pslverr;
+  logic [APB_DATA_W-1:0]                        minimal_prdata;
+  logic                                         minimal_pready;
+  logic                                         minimal_pslverr;
+
+  assign prdata  = to_minimal ? minimal_prdata : full_prdata;
+  assign pready  = to_minimal ? minimal_pready : full_pready;
+  assign pslverr = to_minimal ? minimal_pslverr : full_pslverr;
+
+  hfh_regs #(
+    .COMPRESSION (1'b1)
+  ) dut (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .apb_hfh_psel        (psel),
+    .apb_hfh_psel        (psel && !to_minimal),
     .apb_hfh_penable     (penable),
     .apb_hfh_pwrite      (pwrite),
     .apb_hfh_paddr       (paddr),
     .apb_hfh_pwdata      (pwdata),
-    .hfh_apb_prdata      (prdata),
-    .hfh_apb_pready      (pready),
-    .hfh_apb_pslverr     (pslverr),
+    .hfh_apb_prdata      (full_prdata),
+    .hfh_apb_pready      (full_pready),
+    .hfh_apb_pslverr     (full_pslverr),
     .hfh_irq             (irq),
     .regs_eth_cfg        (eth_cfg),
     .regs_port_cfg       (port_cfg),
@@ -85,6 +99,49 @@ module tb;
     .regs_flow_evt_ready (flow_evt_ready),
     .global_evt          (global_evt)
   );
+
+  // A build without compression, reached through to_minimal
+  /* verilator lint_off PINCONNECTEMPTY */
+  hfh_regs #(
+    .COMPRESSION (1'b0)
+  ) dut_minimal (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .apb_hfh_psel        (psel && to_minimal),
+    .apb_hfh_penable     (penable),
+    .apb_hfh_pwrite      (pwrite),
+    .apb_hfh_paddr       (paddr),
+    .apb_hfh_pwdata      (pwdata),
+    .hfh_apb_prdata      (minimal_prdata),
+    .hfh_apb_pready      (minimal_pready),
+    .hfh_apb_pslverr     (minimal_pslverr),
+    .hfh_irq             (),
+    .regs_eth_cfg        (),
+    .regs_port_cfg       (),
+    .regs_ul_flow_cfg    (),
+    .regs_dl_flow_cfg    (),
+    .regs_ul_flow_mapped (),
+    .regs_ul_flow_offset (),
+    .regs_ul_table_sel   (),
+    .regs_dl_table       (),
+    .regs_dl_range       (),
+    .regs_dl_table_sel   (),
+    .regs_ul_stop        (),
+    .regs_ul_clear       (),
+    .regs_dl_clear       (),
+    .pk_regs_idle        (1'b0),
+    .pb_regs_busy        (1'b0),
+    .pb_regs_flow_busy   ('0),
+    .pb_regs_free_pages  (pb_free_pages),
+    .fr_regs_rf_start    ('0),
+    .fr_regs_rfn         ('0),
+    .fr_regs_in_sync     ('0),
+    .tim_tx_port_time    ('0),
+    .flow_evt            ('0),
+    .regs_flow_evt_ready (),
+    .global_evt          ('0)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // TEST STATE
   string       test_name;
@@ -462,7 +519,13 @@ module tb;
 
   function automatic logic [31:0] flow_format_mask();
     return h("HFH_FLOW_COMPRESSED_MASK") | h("HFH_FLOW_PORT_MASK") | h("HFH_FLOW_WIDTH_MASK")
-         | h("HFH_FLOW_N_LOG2_MASK") | h("HFH_FLOW_SAMPLES_MASK");
+         | h("HFH_FLOW_N_LOG2_MASK") | h("HFH_FLOW_SAMPLES_MASK") | h("HFH_FLOW_MANTISSA_MASK");
+  endfunction
+
+  // Every format bit but ENABLE set, with a legal mantissa width
+  function automatic logic [31:0] flow_format_pattern(input int unsigned mantissa);
+    return ~h("HFH_FLOW_ENABLE_MASK") & ~h("HFH_FLOW_MANTISSA_MASK")
+         | place(mantissa, "HFH_FLOW_MANTISSA");
   endfunction
 
   function automatic void build_specs();
@@ -511,11 +574,15 @@ module tb;
     end
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
       add_spec($sformatf("UL_FLOW[%0d]", flow), flow_reg(0, flow, "HFH_FLOW_FORMAT_OFFSET"), 0,
-               ACC_RW, flow_format_mask(), ~h("HFH_FLOW_ENABLE_MASK"));
+               ACC_RW, flow_format_mask(), flow_format_pattern(h("HFH_FLOW_MANTISSA_MAX")));
+      add_spec($sformatf("UL_FLOW[%0d] M", flow), flow_reg(0, flow, "HFH_FLOW_FORMAT_OFFSET"), 0,
+               ACC_RW, flow_format_mask(), flow_format_pattern(15));
       add_spec($sformatf("UL_BUDGET[%0d]", flow), flow_reg(0, flow, "HFH_UL_BUDGET_OFFSET"), 0,
                ACC_RW, h("HFH_UL_BUDGET_VALUE_MASK"));
       add_spec($sformatf("DL_FLOW[%0d]", flow), flow_reg(1, flow, "HFH_FLOW_FORMAT_OFFSET"), 0,
-               ACC_RW, flow_format_mask(), ~h("HFH_FLOW_ENABLE_MASK"));
+               ACC_RW, flow_format_mask(), flow_format_pattern(h("HFH_FLOW_MANTISSA_MAX")));
+      add_spec($sformatf("DL_FLOW[%0d] M", flow), flow_reg(1, flow, "HFH_FLOW_FORMAT_OFFSET"), 0,
+               ACC_RW, flow_format_mask(), flow_format_pattern(15));
       add_spec($sformatf("DL_SLOT[%0d]", flow), flow_reg(1, flow, "HFH_DL_SLOT_OFFSET"), 0,
                ACC_RW, h("HFH_DL_SLOT_BYTES_MASK"));
       add_spec($sformatf("DL_MAP[%0d]", flow), flow_reg(1, flow, "HFH_DL_MAP_OFFSET"), 0,
@@ -678,6 +745,207 @@ module tb;
     write_reg(range_reg(1, 0, 3), 1, 1'b1);
     write_reg(entry_reg(0, 1, 3), 1);
     write_reg(range_reg(1, 1, 3), 1);
+  endtask
+
+  // COMPRESSION FIELDS
+  task automatic test_compression();
+    for (int downlink = 0; downlink < 2; downlink++) begin
+      logic [15:0] format;
+      logic [31:0] base;
+      logic [31:0] value;
+      int unsigned mantissa;
+      format = flow_reg(downlink, 12, "HFH_FLOW_FORMAT_OFFSET");
+      base = place(1, "HFH_FLOW_PORT") | place(16, "HFH_FLOW_WIDTH") | place(2, "HFH_FLOW_SAMPLES")
+           | place(1, "HFH_FLOW_N_LOG2");
+
+      // M from 0 to 31 with COMPRESSED set, 8 to 16 accepted
+      for (mantissa = 0; mantissa < 32; mantissa++) begin
+        value = base | place(1, "HFH_FLOW_COMPRESSED") | place(mantissa, "HFH_FLOW_MANTISSA");
+        write_reg(format, value, !(mantissa inside {[h("HFH_FLOW_MANTISSA_MIN"):
+                                                     h("HFH_FLOW_MANTISSA_MAX")]}));
+      end
+      check_reg("last legal mantissa kept", format, base | place(1, "HFH_FLOW_COMPRESSED")
+                                                    | place(16, "HFH_FLOW_MANTISSA"));
+      write_reg(format, base | 1 | place(1, "HFH_FLOW_COMPRESSED") | place(9, "HFH_FLOW_MANTISSA"));
+      if (downlink) begin
+        expect_eq("DL compressed out", dl_flow_cfg[12].compressed, 1);
+        expect_eq("DL mantissa out", dl_flow_cfg[12].mantissa, 9);
+      end else begin
+        expect_eq("UL compressed out", ul_flow_cfg[12].compressed, 1);
+        expect_eq("UL mantissa out", ul_flow_cfg[12].mantissa, 9);
+      end
+
+      // M is part of the format, so it is locked while the flow is enabled
+      write_reg(format, base | 1 | place(1, "HFH_FLOW_COMPRESSED") | place(10, "HFH_FLOW_MANTISSA"),
+                1'b1);
+      write_reg(format, base | place(1, "HFH_FLOW_COMPRESSED") | place(9, "HFH_FLOW_MANTISSA"));
+
+      // without COMPRESSED any M is stored
+      write_reg(format, base | place(3, "HFH_FLOW_MANTISSA"));
+      check_reg("mantissa of an uncompressed flow", format, base | place(3, "HFH_FLOW_MANTISSA"));
+      write_reg(format, 0);
+
+      // the build without compression refuses COMPRESSED at every M
+      to_minimal = 1'b1;
+      write_reg(format, base | place(1, "HFH_FLOW_COMPRESSED") | place(12, "HFH_FLOW_MANTISSA"),
+                1'b1);
+      write_reg(format, base | 1 | place(1, "HFH_FLOW_COMPRESSED")
+                        | place(16, "HFH_FLOW_MANTISSA"), 1'b1);
+      check_reg("minimal build format after refusal", format, 0);
+      write_reg(format, base | place(12, "HFH_FLOW_MANTISSA"));
+      check_reg("minimal build uncompressed format", format, base | place(12, "HFH_FLOW_MANTISSA"));
+      write_reg(format, 0);
+      to_minimal = 1'b0;
+    end
+  endtask
+
+  // PORT ENABLE RULES
+  typedef struct {
+    bit          enable;
+    int unsigned option;
+    int unsigned ring_base;
+    int unsigned ring_bfs;
+  } port_t;
+
+  port_t ports [NUM_PORTS];
+
+  function automatic int unsigned port_units(input int unsigned option);
+    int unsigned table_m [12] = '{0, 1, 2, 4, 5, 8, 10, 16, 20, 24, 48, 16};
+    return option < 12 ? table_m[option] : 0;
+  endfunction
+
+  // Expected STATUS.PORT_RULE of a PORT_CTRL write, written from the register map.
+  function automatic int unsigned port_ctrl_expect(input int port, input bit enable,
+                                                   input int unsigned option);
+    int unsigned pages;
+    int unsigned units;
+    if (option > h("HFH_PORT_CTRL_OPTION_MAX")
+        || (ports[port].enable && option != ports[port].option)) begin
+      return h("HFH_PORT_RULE_OPTION");
+    end
+    if (!enable) return h("HFH_PORT_RULE_NONE");
+    pages = (15 * port_units(option) * ports[port].ring_bfs + 255) / 256;
+    if (ports[port].ring_base + pages > h("HFH_UL_RING_PAGE_LIMIT")) return h("HFH_PORT_RULE_RING");
+    units = port_units(option);
+    for (int other = 0; other < NUM_PORTS; other++) begin
+      if (other != port && ports[other].enable) units += port_units(ports[other].option);
+    end
+    if (units > h("HFH_MAX_UNITS")) return h("HFH_PORT_RULE_UNITS");
+    return h("HFH_PORT_RULE_NONE");
+  endfunction
+
+  task automatic port_ctrl(input int port, input bit enable, input int unsigned option);
+    int unsigned rule;
+    logic [31:0] status;
+    rule = port_ctrl_expect(port, enable, option);
+    write_reg(port_reg(port, "HFH_PORT_CTRL_OFFSET"),
+              place(option, "HFH_PORT_CTRL_OPTION") | place(enable, "HFH_PORT_CTRL_ENABLE"),
+              rule != h("HFH_PORT_RULE_NONE"));
+    read_reg(16'(h("HFH_STATUS")), status);
+    expect_eq($sformatf("port %0d enable %0d option %0d rule", port, enable, option),
+              field(status, "HFH_STATUS_PORT_RULE"), rule);
+    expect_eq("rule port", field(status, "HFH_STATUS_PORT"), port);
+    if (rule == h("HFH_PORT_RULE_NONE")) begin
+      ports[port].enable = enable;
+      ports[port].option = option;
+    end
+  endtask
+
+  task automatic port_ring(input int port, input int unsigned base, input int unsigned bfs);
+    write_reg(port_reg(port, "HFH_UL_RING_OFFSET"),
+              place(base, "HFH_UL_RING_BASE") | place(bfs, "HFH_UL_RING_BFS"), ports[port].enable);
+    if (!ports[port].enable) begin
+      ports[port].ring_base = base;
+      ports[port].ring_bfs = bfs;
+    end
+  endtask
+
+  // The enabled ports seen by the datapath must always obey both rules.
+  task automatic check_port_outputs();
+    int unsigned units = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int unsigned pages;
+      expect_eq($sformatf("port %0d enable out", port), port_cfg[port].enable, ports[port].enable);
+      expect_eq($sformatf("port %0d option out", port), port_cfg[port].option, ports[port].option);
+      if (!port_cfg[port].enable) continue;
+      units += port_units(port_cfg[port].option);
+      pages = (15 * port_units(port_cfg[port].option) * port_cfg[port].ul_ring_bfs + 255) / 256;
+      if (port_cfg[port].ul_ring_base + pages > 136) begin
+        fail($sformatf("port %0d enabled with its ring reaching page %0d", port,
+                       port_cfg[port].ul_ring_base + pages - 1));
+      end
+    end
+    if (units > 96) fail($sformatf("enabled ports carry %0d units", units));
+  endtask
+
+  task automatic test_port_rules();
+    foreach (ports[port]) ports[port] = '{enable: 1'b0, option: 0, ring_base: 0, ring_bfs: 0};
+
+    // ring limits: exact fit, one page over, a partial last page
+    port_ring(0, 91, 32);
+    port_ctrl(0, 1'b1, 9);  // 45 pages from 91
+    port_ctrl(0, 1'b0, 9);
+    port_ring(0, 92, 32);
+    port_ctrl(0, 1'b1, 9);
+    port_ring(0, 134, 32);
+    port_ctrl(0, 1'b1, 1);  // 480 bytes, 2 pages from 134
+    port_ctrl(0, 1'b0, 1);
+    port_ring(0, 135, 32);
+    port_ctrl(0, 1'b1, 1);
+    port_ring(0, 137, 0);
+    port_ctrl(0, 1'b1, 1);
+    port_ring(0, 136, 0);
+    port_ctrl(0, 1'b1, 1);
+    port_ctrl(0, 1'b0, 1);
+
+    // a ring written for a smaller option is checked with the option that enables it
+    port_ring(1, 100, 24);
+    port_ctrl(1, 1'b0, 10);
+    port_ctrl(1, 1'b1, 10);
+    port_ring(1, 68, 24);
+    port_ctrl(1, 1'b1, 10);
+    port_ring(1, 0, 20);
+    check_port_outputs();
+
+    // units over the enabled ports
+    port_ring(0, 0, 20);
+    port_ctrl(0, 1'b1, 10);
+    port_ring(2, 120, 32);
+    port_ctrl(2, 1'b1, 1);
+    port_ctrl(1, 1'b0, 10);
+    port_ctrl(2, 1'b1, 1);
+    port_ctrl(1, 1'b1, 10);
+    port_ctrl(0, 1'b1, 10);
+    port_ctrl(3, 1'b0, 10);
+    port_ctrl(2, 1'b0, 1);
+    port_ctrl(1, 1'b1, 10);
+    port_ctrl(3, 1'b1, 10);
+    check_port_outputs();
+
+    // option refusals report their own rule
+    port_ctrl(0, 1'b1, 9);
+    port_ctrl(3, 1'b0, 12);
+    port_ctrl(2, 1'b0, 2);
+    check_port_outputs();
+  endtask
+
+  // Random port writes in any order, the datapath never sees an illegal set.
+  task automatic test_port_random();
+    int unsigned option_choices [12] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11};
+    foreach (ports[port]) ports[port] = '{enable: 1'b0, option: 0, ring_base: 0, ring_bfs: 0};
+    for (int step = 0; step < 400; step++) begin
+      int port = $urandom_range(NUM_PORTS - 1);
+      if ($urandom_range(2) == 0) begin
+        port_ring(port, ($urandom_range(3) == 0) ? $urandom_range(1023) : $urandom_range(140),
+                  $urandom_range(63));
+      end else begin
+        int unsigned option;
+        option = ($urandom_range(4) == 0) ? ports[port].option
+               : ($urandom_range(19) == 0) ? $urandom_range(15) : option_choices[$urandom_range(11)];
+        port_ctrl(port, $urandom_range(99) < 70, option);
+      end
+      check_port_outputs();
+    end
   endtask
 
   // TABLE MODEL
@@ -1468,6 +1736,9 @@ module tb;
       "access_types":        test_access_types();
       "unmapped":            test_unmapped();
       "locks":               test_locks();
+      "compression":         test_compression();
+      "port_rules":          test_port_rules();
+      "port_random":         test_port_random();
       "table_rules":         test_table_rules();
       "table_random":        test_table_random();
       "switch_ul":           test_switch_ul();
