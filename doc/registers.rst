@@ -856,19 +856,32 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
      - received BFs discarded because their ring slot was protected
 
 Events reach the counters through a queue per source, 16 events deep for the
-packetizer and the playout and 8 deep for the other sources. Uplink and
-downlink counters sit in separate RAMs, and each RAM takes one event per cycle
-for the counters of its direction, serving the packetizer and the playout
-first. A counter can therefore lag its event by a few cycles. A read includes
-every event presented to the register block at least 100 cycles before the
-first cycle of its access phase and no event presented in that cycle or later.
+packetizer and the playout and 8 deep for the other sources. The counters sit
+in four RAMs: ``SENT``, ``DROPPED`` with ``DEADLINE``, ``ACCEPTED`` to
+``FORMAT``, and ``LOST``. Each RAM takes one event per cycle and gives up that
+cycle to a read of one of its counters. The ``SENT`` and ``LOST`` RAMs serve
+the packetizer and the playout ahead of any other queue. A counter can
+therefore lag its event. A read includes every event
+presented to the register block at least 100 cycles before the first cycle of
+its access phase and no event presented in that cycle or later.
 
-No event is lost. The scheduler, the parser and the page buffer hold back
-their next event while their queue has fewer than 5 free entries, and the
-parser then slows the receive stream through ``hfh_mac_rx_tready``. The
-packetizer and the playout cannot wait, but each raises at most 64 events in
-any 87 cycles and is served ahead of the others, so its queue never fills. An
-event that still finds its queue full is dropped, and the checker reports it.
+No event is lost. The scheduler and the parser hold back their next event
+while their queue has fewer than 5 free entries, and the parser then slows
+the receive stream through ``hfh_mac_rx_tready``. The page buffer holds back
+while its queue holds any event. The packetizer and the playout cannot wait,
+but each raises at most 64 events in any 87 cycles and is served first, so
+its queue never fills. An event that still finds its queue full is dropped,
+and the checker reports it.
+
+The bound holds at the worst load, with every source at its own limit and
+back-to-back counter reads:
+
+- The other two RAMs serve only the scheduler and the two parser queues,
+  which hold at most 16 events between them. These drain within 21 cycles
+  even when every fifth cycle goes to a read.
+- In the ``SENT`` and ``LOST`` RAMs, urgent events and reads can take every
+  cycle for at most 81 cycles in a row (64 events and 17 reads). The page
+  buffer's single queued event is counted at the end of such a run.
 
 Writing ``CTRL.CNT_CLEAR`` clears every counter in the cycle the write takes
 effect, so there is no clear in progress and a read that follows returns

@@ -36,14 +36,13 @@ module hfh_regs_counter_bank
 
   // PRIORITY PICK
   // Urgent queues are served ahead of every other queue, and a single round-robin
-  // pointer orders the queues within whichever class is served. The urgent sources
-  // (packetizer SENT, playout LOST) each raise at most one event per cycle and at
-  // most 64 events in any 87 cycles, one per message or one per flow and BF. An
-  // urgent queue loses a slot only to a flow counter read of this bank, and APB
-  // allows at most one such read in 5 cycles. In a window of W cycles the queue
-  // thus gains at most min(W, 64) events and drains at least W - ceil(W/5), so
-  // its backlog stays at or below 13 (W = 64). With the cycle the pushed entry
-  // needs to become visible it holds at most 14, which a queue of 16 absorbs.
+  // pointer orders the queues within whichever class is served. An urgent source
+  // (packetizer SENT, playout LOST) raises at most one event per cycle and at most
+  // 64 in any 87 cycles, and APB allows at most one flow counter read in 5 cycles.
+  // A run of cycles taken by urgent events and reads therefore ends within 81
+  // cycles (64 + ceil(81/5) = 81), which bounds both the urgent backlog (13, or 14
+  // with the cycle a pushed entry needs to become visible) and the wait of a
+  // single event of a lower class.
   logic [NUM_SOURCES-1:0] urgent_requests;
   logic [NUM_SOURCES-1:0] class_requests;
   logic [   SOURCE_W-1:0] rr_ptr;
@@ -127,7 +126,8 @@ module hfh_regs_counter_bank
 
   hfh_ram_1r1w #(
       .WIDTH(COUNTER_W),
-      .DEPTH(ENTRIES)
+      .DEPTH(ENTRIES),
+      .MACRO(1'b1)
   ) u_ram (
       .clk    (clk),
       .rd_req (s0_valid),

@@ -31,7 +31,6 @@ module hfh_regs_counters
 
   localparam int unsigned EVT_W = 4 + FLOW_W;
   localparam int unsigned HITS_W = $clog2(NUM_GLOBAL_EVT + 1);
-  localparam int unsigned UL_IDS = 3;
 
   // ADDRESS DECODE
   logic                   flow_sel;
@@ -50,27 +49,45 @@ module hfh_regs_counters
   assign cnt_hit      = flow_sel || global_sel;
   assign cnt_slow     = flow_sel;
 
-  // DIRECTION SPLIT
-  localparam logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100;  // packetizer, playout
-  localparam int unsigned DL_IDS = NUM_FLOW_CNT - UL_IDS;
+  // COUNTER RAMS
+  // The counters that the packetizer and the playout raise sit in RAMs of their
+  // own, so a throttled source never waits behind their bursts. Only the page
+  // buffer shares the LOST RAM with the playout, and it keeps one event queued.
+  localparam int unsigned NUM_RAMS = 4;
+  localparam int unsigned RAM_SEL_W = 2;
+  localparam logic [RAM_SEL_W-1:0] RAM_SENT = 2'd0;
+  localparam logic [RAM_SEL_W-1:0] RAM_UL_ERROR = 2'd1;
+  localparam logic [RAM_SEL_W-1:0] RAM_DL = 2'd2;
+  localparam logic [RAM_SEL_W-1:0] RAM_LOST = 2'd3;
+  localparam int unsigned RAM_FIRST[NUM_RAMS] = '{
+      int'(CNT_UL_SENT), int'(CNT_UL_DROPPED), int'(CNT_DL_ACCEPTED), int'(CNT_DL_LOST)};
+  localparam int unsigned RAM_IDS[NUM_RAMS] = '{1, 2, 6, 1};
 
-  logic ul_read;
-  logic dl_read;
-
-  assign ul_read      = bus_read && flow_sel && (read_id < 4'(UL_IDS));
-  assign dl_read      = bus_read && flow_sel && (read_id >= 4'(UL_IDS));
+  function automatic logic [RAM_SEL_W-1:0] counter_ram(input hfh_flow_cnt_e id);
+    case (id)
+      CNT_UL_SENT:                     counter_ram = RAM_SENT;
+      CNT_UL_DROPPED, CNT_UL_DEADLINE: counter_ram = RAM_UL_ERROR;
+      CNT_DL_LOST:                     counter_ram = RAM_LOST;
+      CNT_DL_ACCEPTED, CNT_DL_LATE, CNT_DL_EARLY, CNT_DL_DUPLICATE, CNT_DL_SEQUENCE,
+      CNT_DL_FORMAT:                   counter_ram = RAM_DL;
+      default:                         counter_ram = RAM_DL;
+    endcase
+  endfunction
 
   // EVENT QUEUES
+  localparam logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100;  // packetizer, playout
+  localparam logic [NUM_FLOW_EVT-1:0] SINGLE_SOURCES = 8'b0000_1000;  // page buffer
+
   logic [NUM_FLOW_EVT-1:0]            fifo_push;
   logic [NUM_FLOW_EVT-1:0]            fifo_pop;
-  logic [NUM_FLOW_EVT-1:0]            ul_pop;
-  logic [NUM_FLOW_EVT-1:0]            dl_pop;
   logic [NUM_FLOW_EVT-1:0]            fifo_empty;
   logic [NUM_FLOW_EVT-1:0]            fifo_full;
   logic [NUM_FLOW_EVT-1:0]            event_valid;
   logic [NUM_FLOW_EVT-1:0][EVT_W-1:0] fifo_data;
 
   for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_fifo
+    localparam int unsigned DEPTH = URGENT_SOURCES[source] ? URGENT_DEPTH : FIFO_DEPTH;
+
     assign event_valid[source] = flow_evt[source].valid && !counter_clear
                               && (flow_evt[source].id <= CNT_DL_LOST);
 
@@ -78,8 +95,9 @@ module hfh_regs_counters
     assign fifo_push[source] = event_valid[source] && (!fifo_full[source] || fifo_pop[source]);
 
     hfh_regs_event_fifo #(
-      .WIDTH (EVT_W),
-      .DEPTH (URGENT_SOURCES[source] ? URGENT_DEPTH : FIFO_DEPTH)
+      .WIDTH   (EVT_W),
+      .DEPTH   (DEPTH),
+      .RESERVE (SINGLE_SOURCES[source] ? DEPTH : 5)
     ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -94,68 +112,55 @@ module hfh_regs_counters
     );
   end
 
-  // Each queue head goes to the bank of its counter.
-  logic [NUM_FLOW_EVT-1:0] ul_request;
-  logic [NUM_FLOW_EVT-1:0] dl_request;
+  // RAM PIPELINES
+  logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_request;
+  logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_pop;
+  logic [NUM_RAMS-1:0]                   ram_read;
+  logic [NUM_RAMS-1:0]                   ram_read_valid;
+  logic [NUM_RAMS-1:0][COUNTER_W-1:0]    ram_read_data;
 
-  for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_route
-    logic head_uplink;
+  for (genvar ram = 0; ram < NUM_RAMS; ram++) begin : g_ram
+    for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_route
+      assign ram_request[ram][source] = !fifo_empty[source]
+                                       && (counter_ram(hfh_flow_cnt_e'(fifo_data[source][EVT_W-1-:4]))
+                                           == RAM_SEL_W'(unsigned'(ram)));
+    end
 
-    assign head_uplink        = fifo_data[source][EVT_W-1-:4] < 4'(UL_IDS);
-    assign ul_request[source] = !fifo_empty[source] && head_uplink;
-    assign dl_request[source] = !fifo_empty[source] && !head_uplink;
+    assign ram_read[ram] = bus_read && flow_sel && (counter_ram(hfh_flow_cnt_e'(read_id)) == RAM_SEL_W'(unsigned'(ram)));
+
+    hfh_regs_counter_bank #(
+      .NUM_SOURCES (NUM_FLOW_EVT),
+      .EVT_W       (EVT_W),
+      .URGENT      (URGENT_SOURCES),
+      .ID_FIRST    (RAM_FIRST[ram]),
+      .NUM_IDS     (RAM_IDS[ram])
+    ) u_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .counter_clear (counter_clear),
+      .read_request  (ram_read[ram]),
+      .read_flow     (read_flow),
+      .read_id       (read_id),
+      .read_valid    (ram_read_valid[ram]),
+      .read_data     (ram_read_data[ram]),
+      .fifo_request  (ram_request[ram]),
+      .fifo_data     (fifo_data),
+      .fifo_pop      (ram_pop[ram])
+    );
   end
 
-  assign fifo_pop = ul_pop | dl_pop;
+  always_comb begin
+    fifo_pop      = '0;
+    cnt_read_data = '0;
+    for (int unsigned ram = 0; ram < NUM_RAMS; ram++) begin
+      fifo_pop = fifo_pop | ram_pop[ram];
+      if (ram_read_valid[ram]) begin
+        cnt_read_data = cnt_read_data | ram_read_data[ram];
+      end
+    end
+  end
 
-  // COUNTER BANKS
-  logic                 ul_read_valid;
-  logic [COUNTER_W-1:0] ul_read_data;
-  logic                 dl_read_valid;
-  logic [COUNTER_W-1:0] dl_read_data;
-
-  hfh_regs_counter_bank #(
-    .NUM_SOURCES (NUM_FLOW_EVT),
-    .EVT_W       (EVT_W),
-    .URGENT      (URGENT_SOURCES),
-    .ID_FIRST    (int'(CNT_UL_SENT)),
-    .NUM_IDS     (UL_IDS)
-  ) u_ul_bank (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .counter_clear (counter_clear),
-    .read_request  (ul_read),
-    .read_flow     (read_flow),
-    .read_id       (read_id),
-    .read_valid    (ul_read_valid),
-    .read_data     (ul_read_data),
-    .fifo_request  (ul_request),
-    .fifo_data     (fifo_data),
-    .fifo_pop      (ul_pop)
-  );
-
-  hfh_regs_counter_bank #(
-    .NUM_SOURCES (NUM_FLOW_EVT),
-    .EVT_W       (EVT_W),
-    .URGENT      (URGENT_SOURCES),
-    .ID_FIRST    (int'(CNT_DL_ACCEPTED)),
-    .NUM_IDS     (DL_IDS)
-  ) u_dl_bank (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .counter_clear (counter_clear),
-    .read_request  (dl_read),
-    .read_flow     (read_flow),
-    .read_id       (read_id),
-    .read_valid    (dl_read_valid),
-    .read_data     (dl_read_data),
-    .fifo_request  (dl_request),
-    .fifo_data     (fifo_data),
-    .fifo_pop      (dl_pop)
-  );
-
-  assign cnt_read_valid = ul_read_valid || dl_read_valid;
-  assign cnt_read_data  = ul_read_valid ? ul_read_data : dl_read_data;
+  assign cnt_read_valid = |ram_read_valid;
 
   // GLOBAL COUNTERS
   hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]                 global_stage;

@@ -5,7 +5,8 @@ module hfh_regs_assert
   parameter int unsigned NUM_FLOW_EVT = 8,
   parameter int unsigned NUM_GLOBAL_EVT = 10,
   parameter logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100,  // packetizer, playout
-  parameter int unsigned URGENT_BACKLOG = 14
+  parameter int unsigned URGENT_BACKLOG = 14,
+  parameter int unsigned NUM_RAMS = 4
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -23,12 +24,10 @@ module hfh_regs_assert
   input logic            [NUM_FLOW_EVT-1:0]    fifo_push,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                                  counter_clear,
-  input logic            [NUM_FLOW_EVT-1:0]    ul_request,
-  input logic            [NUM_FLOW_EVT-1:0]    dl_request,
-  input logic            [NUM_FLOW_EVT-1:0]    ul_pop,
-  input logic            [NUM_FLOW_EVT-1:0]    dl_pop,
-  input logic                                  ul_read,
-  input logic                                  dl_read,
+  input logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_request,
+  input logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_pop,
+  input logic [NUM_RAMS-1:0]                   ram_read,
+  input hfh_port_cfg_t   [NUM_PORTS-1:0]       regs_port_cfg,
   input logic                                  regs_ul_stop,
   input logic                                  regs_ul_clear,
   input hfh_table_sel_t  [NUM_PORTS-1:0]       regs_ul_table_sel,
@@ -79,20 +78,20 @@ module hfh_regs_assert
   end
 
   // URGENT QUEUES
-  // Each bank pops an urgent queue in every cycle that no flow counter read or
+  // Each RAM pops an urgent queue in every cycle that no flow counter read or
   // clear takes its slot, and an urgent queue never holds more than the backlog
   // that its source's rate and the APB read rate allow.
-  a_ul_urgent_served :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((ul_request & URGENT_SOURCES) != '0) && !ul_read && !counter_clear
-    |-> ((ul_pop & URGENT_SOURCES) != '0))
-  else $error("uplink bank skipped a waiting urgent queue");
+  for (genvar ram = 0; ram < NUM_RAMS; ram++) begin : g_ram
+    a_urgent_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((ram_request[ram] & URGENT_SOURCES) != '0) && !ram_read[ram] && !counter_clear
+      |-> ((ram_pop[ram] & URGENT_SOURCES) != '0))
+    else $error("counter RAM %0d skipped a waiting urgent queue", ram);
 
-  a_dl_urgent_served :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((dl_request & URGENT_SOURCES) != '0) && !dl_read && !counter_clear
-    |-> ((dl_pop & URGENT_SOURCES) != '0))
-  else $error("downlink bank skipped a waiting urgent queue");
+    a_one_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_pop[ram]))
+    else $error("counter RAM %0d popped two queues", ram);
+  end
 
   for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_urgent
     if (URGENT_SOURCES[source]) begin : g_check
@@ -123,6 +122,35 @@ module hfh_regs_assert
     assert property (@(posedge clk) disable iff (!rst_n)
       global_evt[source].valid |-> global_evt[source].id <= GCNT_PORT3_UL_OVERRUN)
     else $error("global event source %0d sent an unknown counter", source);
+  end
+
+  // ENABLED PORTS
+  // Rings below the downlink pool and at most 96 units, as the PORT_CTRL checks allow
+  int unsigned enabled_units;
+
+  always_comb begin
+    enabled_units = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (regs_port_cfg[port].enable) begin
+        enabled_units += int'(option_mult(regs_port_cfg[port].option));
+      end
+    end
+  end
+
+  a_units :
+  assert property (@(posedge clk) disable iff (!rst_n) enabled_units <= 96)
+  else $error("enabled ports carry %0d units", enabled_units);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ring
+    int unsigned ring_pages;
+
+    assign ring_pages = (15 * int'(option_mult(regs_port_cfg[port].option))
+                         * int'(regs_port_cfg[port].ul_ring_bfs) + PAGE_BYTES - 1) / PAGE_BYTES;
+
+    a_ring_below_pool :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_port_cfg[port].enable |-> int'(regs_port_cfg[port].ul_ring_base) + ring_pages <= 136)
+    else $error("port %0d enabled with a ring that reaches the downlink pool", port);
   end
 
   // DATAPATH RESETS
@@ -185,12 +213,10 @@ bind hfh_regs hfh_regs_assert #(
   .fifo_empty        (u_counters.fifo_empty),
   .fifo_push         (u_counters.fifo_push),
   .counter_clear     (counter_clear),
-  .ul_request        (u_counters.ul_request),
-  .dl_request        (u_counters.dl_request),
-  .ul_pop            (u_counters.ul_pop),
-  .dl_pop            (u_counters.dl_pop),
-  .ul_read           (u_counters.ul_read),
-  .dl_read           (u_counters.dl_read),
+  .ram_request      (u_counters.ram_request),
+  .ram_pop          (u_counters.ram_pop),
+  .ram_read         (u_counters.ram_read),
+  .regs_port_cfg     (regs_port_cfg),
   .regs_ul_stop      (regs_ul_stop),
   .regs_ul_clear     (regs_ul_clear),
   .regs_ul_table_sel (regs_ul_table_sel),

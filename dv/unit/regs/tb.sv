@@ -384,8 +384,58 @@ module tb;
     return event_out;
   endfunction
 
+  // Worst load of the sources in hfh_top: scheduler and parser raise an event in
+  // every cycle their queue allows, seeing the ready flag four cycles late as a
+  // registered source would, the page buffer raises a LOST event whenever its
+  // ready flag is high, and packetizer and playout send 64 events in every 87
+  // cycles.
+  localparam int unsigned READY_DELAY = 4;
+
+  bit worst_mode = 1'b0;
+  logic [READY_DELAY-1:0][NUM_FLOW_EVT-1:0] ready_history = '0;
+
+  function automatic hfh_flow_evt_t worst_event(input int source);
+    hfh_flow_evt_t event_out;
+    int unsigned   phase;
+    bit            late_ready;
+    event_out      = '0;
+    event_out.flow = FLOW_W'($urandom_range(NUM_FLOWS - 1));
+    phase          = (cycle + ((source == 6) ? 23 : 0)) % 87;
+    late_ready     = ready_history[READY_DELAY-1][source];
+    case (source)
+      0: begin
+        event_out.valid = late_ready;
+        event_out.id    = hfh_flow_cnt_e'($urandom_range(CNT_UL_DEADLINE, CNT_UL_DROPPED));
+      end
+      2: begin
+        event_out.valid = (phase < 64);
+        event_out.id    = CNT_UL_SENT;
+      end
+      3: begin
+        event_out.valid = flow_evt_ready[3];
+        event_out.id    = CNT_DL_LOST;
+      end
+      4, 5: begin
+        event_out.valid = late_ready;
+        event_out.id    = hfh_flow_cnt_e'($urandom_range(CNT_DL_FORMAT, CNT_DL_ACCEPTED));
+      end
+      6: begin
+        event_out.valid = (phase < 64);
+        event_out.id    = CNT_DL_LOST;
+      end
+      default: ;
+    endcase
+    return event_out;
+  endfunction
+
   always @(negedge clk) begin
-    if (events_on && burst_mode) begin
+    ready_history = {ready_history[READY_DELAY-2:0], flow_evt_ready};
+    if (events_on && worst_mode) begin
+      events_driven = 1'b1;
+      for (int source = 0; source < NUM_FLOW_EVT; source++) begin
+        flow_evt[source] = worst_event(source);
+      end
+    end else if (events_on && burst_mode) begin
       events_driven = 1'b1;
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
         flow_evt[source] = burst_event(source);
@@ -442,6 +492,8 @@ module tb;
     end
   end
 
+  int unsigned max_lag = 0;  // cycles by which a read trailed its events
+
   // Reads a flow counter and checks it against the model at the access cycle.
   task automatic check_flow_counter_live(input int flow, input int id);
     logic [31:0] data;
@@ -457,6 +509,12 @@ module tb;
     if (error || data > upper || data < lower) begin
       fail($sformatf("flow %0d counter %0d read %0d, expected %0d to %0d (error %0d)", flow, id,
                      data, lower, upper, error));
+    end
+
+    // Age of the oldest event that the read missed
+    for (int age = 0; age < HISTORY - 1 && int'(access) - age > last_clear; age++) begin
+      if (flow_history[(access - age) % HISTORY][cnt_index(flow, id)] <= data) break;
+      if (age + 1 > max_lag) max_lag = age + 1;
     end
   endtask
 
@@ -1573,6 +1631,24 @@ module tb;
     check_all_counters();
   endtask
 
+  // Every source at its worst rate with back-to-back flow counter reads, each
+  // read checked against the 100-cycle bound. Reads aim at the LOST counters,
+  // where the playout and the page buffer meet, then at every counter.
+  task automatic test_counters_worst();
+    worst_mode = 1'b1;
+    events_on  = 1'b1;
+    for (int round = 0; round < 1500; round++) begin
+      int id;
+      id = (round < 750) ? int'(CNT_DL_LOST) : $urandom_range(NUM_FLOW_CNT - 1);
+      check_flow_counter_live($urandom_range(NUM_FLOWS - 1), id);
+    end
+    $display("largest counter lag %0d cycles, bound %0d", max_lag, READ_LAG);
+    events_on  = 1'b0;
+    worst_mode = 1'b0;
+    wait_cycles(400);
+    check_all_counters();
+  endtask
+
   task automatic test_counter_clear();
     // a clear in the middle of traffic, then a clear while the queues are full
     test_counters(1'b0, 1'b1);
@@ -1746,6 +1822,7 @@ module tb;
       "counters":            test_counters(1'b0, 1'b0);
       "counters_hot":        test_counters(1'b1, 1'b0);
       "counters_burst":      test_counters_burst();
+      "counters_worst":      test_counters_worst();
       "counter_clear":       test_counter_clear();
       "irq":                 test_irq();
       "datapath_resets":     test_datapath_resets();
