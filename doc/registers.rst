@@ -7,9 +7,12 @@ Access and errors
 ~~~~~~~~~~~~~~~~~
 
 Every transfer takes at least one wait state. ``hfh_apb_pready`` rises in the
-second cycle of the access phase, or in the fourth for a per-flow counter,
-because those counters sit in a RAM. A write takes effect at the
-end of the first cycle of its access phase. While ``rst_n`` is low
+second cycle of the access phase. Reads of a table ``ENTRY`` and of a
+per-flow counter come from RAMs, so ``hfh_apb_pready`` rises in the third
+cycle for an ``ENTRY`` and in the fourth for a counter. An ``ENTRY`` read
+whose first access cycle meets a read of the same direction's table check
+takes one cycle more. A write takes effect at the end of the first cycle of
+its access phase. While ``rst_n`` is low
 ``hfh_apb_pready`` is low.
 
 ``hfh_apb_pslverr`` is set with ``hfh_apb_pready`` when a transfer is refused.

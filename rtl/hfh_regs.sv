@@ -82,12 +82,12 @@ module hfh_regs
   logic                  pready_q;
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
-  logic                  counter_wait_q;  // flow counter read in the pipeline
+  logic                  slow_wait_q;  // flow counter or table entry read in a RAM
   logic                  access;
   logic                  bus_write;
   logic                  bus_read;
 
-  assign access    = apb_hfh_psel && apb_hfh_penable && !pready_q && !counter_wait_q;
+  assign access    = apb_hfh_psel && apb_hfh_penable && !pready_q && !slow_wait_q;
   assign bus_write = access && apb_hfh_pwrite;
   assign bus_read  = access && !apb_hfh_pwrite;
 
@@ -108,9 +108,15 @@ module hfh_regs
   logic                  ul_table_hit;
   logic                  ul_table_error;
   logic [APB_DATA_W-1:0] ul_table_rdata;
+  logic                  ul_entry_slow;
+  logic                  ul_entry_valid;
+  logic [APB_DATA_W-1:0] ul_entry_rdata;
   logic                  dl_table_hit;
   logic                  dl_table_error;
   logic [APB_DATA_W-1:0] dl_table_rdata;
+  logic                  dl_entry_slow;
+  logic                  dl_entry_valid;
+  logic [APB_DATA_W-1:0] dl_entry_rdata;
   logic                  cnt_hit;
   logic                  cnt_slow;
   logic [APB_DATA_W-1:0] cnt_rdata;
@@ -267,6 +273,11 @@ module hfh_regs
     end
   end
 
+  // Checked entry index per direction, the uplink keeps its offsets by flow instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][TABLE_IDX_W-1:0] resolve_index;  // uplink, downlink
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // UPLINK TABLE
   logic                                           ul_copy;
   logic                                           ul_busy;
@@ -276,8 +287,6 @@ module hfh_regs
   logic [TABLE_IDX_W-1:0]                         ul_index;
   logic                                           ul_refused_event;
   logic                                           ul_switched_event;
-  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]      ul_table_flow;
-  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0]    ul_table_offset;
   logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]     ul_range_first;
   logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]     ul_range_count;
   logic [1:0][NUM_PORTS-1:0]                      ul_range_flexible;
@@ -288,16 +297,19 @@ module hfh_regs
   logic                                           ul_resolve_begin;
 
   hfh_regs_table #(
-    .BASE        (16'h4000),
-    .KEY_BY_FLOW (1'b1)
+    .BASE (16'h4000)
   ) u_ul_table (
     .clk               (clk),
     .rst_n             (rst_n),
     .bus_write         (bus_write),
+    .bus_read          (bus_read),
     .bus_addr          (apb_hfh_paddr),
     .bus_wdata         (apb_hfh_pwdata),
     .table_hit         (ul_table_hit),
     .table_error       (ul_table_error),
+    .entry_slow        (ul_entry_slow),
+    .entry_read_valid  (ul_entry_valid),
+    .entry_read_data   (ul_entry_rdata),
     .switch_request    (ul_switch_request),
     .switch_blocked    (ul_switch_blocked),
     .flow_enable       (ul_flow_enable),
@@ -318,14 +330,13 @@ module hfh_regs
     .status_index      (ul_index),
     .refused_event     (ul_refused_event),
     .switched_event    (ul_switched_event),
-    .table_flow        (ul_table_flow),
-    .table_offset      (ul_table_offset),
     .range_first       (ul_range_first),
     .range_count       (ul_range_count),
     .range_flexible    (ul_range_flexible),
     .resolve_valid     (ul_resolve_valid),
     .resolve_copy      (ul_resolve_copy),
-    .resolve_key       (ul_resolve_flow),
+    .resolve_index     (resolve_index[0]),
+    .resolve_flow      (ul_resolve_flow),
     .resolve_offset    (ul_resolve_offset),
     .resolve_begin     (ul_resolve_begin)
   );
@@ -361,28 +372,29 @@ module hfh_regs
   logic [TABLE_IDX_W-1:0]                         dl_index;
   logic                                           dl_refused_event;
   logic                                           dl_switched_event;
-  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]      dl_table_flow;
-  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0]    dl_table_offset;
   logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]     dl_range_first;
   logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]     dl_range_count;
   logic [1:0][NUM_PORTS-1:0]                      dl_range_flexible;
   logic                                           dl_resolve_valid;
   logic                                           dl_resolve_copy;
-  logic [TABLE_IDX_W-1:0]                         dl_resolve_index;
+  logic [FLOW_W-1:0]                              dl_resolve_flow;
   logic [IQ_BIT_W-1:0]                            dl_resolve_offset;
   logic                                           dl_resolve_begin;
 
   hfh_regs_table #(
-    .BASE        (16'h4800),
-    .KEY_BY_FLOW (1'b0)
+    .BASE (16'h4800)
   ) u_dl_table (
     .clk               (clk),
     .rst_n             (rst_n),
     .bus_write         (bus_write),
+    .bus_read          (bus_read),
     .bus_addr          (apb_hfh_paddr),
     .bus_wdata         (apb_hfh_pwdata),
     .table_hit         (dl_table_hit),
     .table_error       (dl_table_error),
+    .entry_slow        (dl_entry_slow),
+    .entry_read_valid  (dl_entry_valid),
+    .entry_read_data   (dl_entry_rdata),
     .switch_request    (dl_switch_request),
     .switch_blocked    (dl_switch_blocked),
     .flow_enable       (dl_flow_enable),
@@ -403,36 +415,31 @@ module hfh_regs
     .status_index      (dl_index),
     .refused_event     (dl_refused_event),
     .switched_event    (dl_switched_event),
-    .table_flow        (dl_table_flow),
-    .table_offset      (dl_table_offset),
     .range_first       (dl_range_first),
     .range_count       (dl_range_count),
     .range_flexible    (dl_range_flexible),
     .resolve_valid     (dl_resolve_valid),
     .resolve_copy      (dl_resolve_copy),
-    .resolve_key       (dl_resolve_index),
+    .resolve_index     (resolve_index[1]),
+    .resolve_flow      (dl_resolve_flow),
     .resolve_offset    (dl_resolve_offset),
     .resolve_begin     (dl_resolve_begin)
   );
 
-  // Entries with resolved offsets for the playout, zero outside the port ranges
-  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0] dl_offset_q;
-
+  // Checked entries for the playout, zero outside the port ranges
   for (genvar copy = 0; copy < 2; copy++) begin : g_dl_copy
     for (genvar index = 0; index < TABLE_ENTRIES; index++) begin : g_dl_entry
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          dl_offset_q[copy][index] <= '0;
+          regs_dl_table[copy][index] <= '0;
         end else if (dl_resolve_begin && (dl_resolve_copy == 1'(unsigned'(copy)))) begin
-          dl_offset_q[copy][index] <= '0;
+          regs_dl_table[copy][index] <= '0;
         end else if (dl_resolve_valid && (dl_resolve_copy == 1'(unsigned'(copy)))
-                     && (dl_resolve_index == TABLE_IDX_W'(unsigned'(index)))) begin
-          dl_offset_q[copy][index] <= dl_resolve_offset;
+                     && (resolve_index[1] == TABLE_IDX_W'(unsigned'(index)))) begin
+          regs_dl_table[copy][index].flow   <= dl_resolve_flow;
+          regs_dl_table[copy][index].offset <= dl_resolve_offset;
         end
       end
-
-      assign regs_dl_table[copy][index].flow   = dl_table_flow[copy][index];
-      assign regs_dl_table[copy][index].offset = dl_offset_q[copy][index];
     end
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dl_range
@@ -442,40 +449,30 @@ module hfh_regs
   end
 
   // TABLE READ DATA
-  function automatic logic [APB_DATA_W-1:0] table_read(
-      input logic copy, input logic range, input logic [TABLE_IDX_W-1:0] index,
-      input logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0] flows,
-      input logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0] offsets,
+  // Ranges read at once, entries come from the table RAMs.
+  function automatic logic [APB_DATA_W-1:0] range_read(
+      input logic copy, input logic [PORT_W-1:0] port,
       input logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0] firsts,
       input logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0] counts,
       input logic [1:0][NUM_PORTS-1:0] flexible);
-    logic [PORT_W-1:0] port;
-    port       = index[PORT_W-1:0];
-    table_read = '0;
-    if (!range) begin
-      table_read[FLOW_W-1:0]   = flows[copy][index];
-      table_read[16+:IQ_BIT_W] = offsets[copy][index];
-    end else begin
-      table_read[TABLE_IDX_W-1:0] = firsts[copy][port];
-      table_read[8+:TABLE_CNT_W]  = counts[copy][port];
-      table_read[16]              = flexible[copy][port];
-    end
+    range_read                    = '0;
+    range_read[TABLE_IDX_W-1:0]   = firsts[copy][port];
+    range_read[8+:TABLE_CNT_W]    = counts[copy][port];
+    range_read[16]                = flexible[copy][port];
   endfunction
 
-  logic                   table_copy;
-  logic                   table_range;
-  logic [TABLE_IDX_W-1:0] table_index;
+  logic              table_copy;
+  logic [PORT_W-1:0] table_port;
 
-  assign table_copy  = apb_hfh_paddr[10];
-  assign table_range = apb_hfh_paddr[8];
-  assign table_index = apb_hfh_paddr[7:2];
+  assign table_copy = apb_hfh_paddr[10];
+  assign table_port = apb_hfh_paddr[3:2];
 
-  assign ul_table_rdata = ul_table_hit ? table_read(table_copy, table_range, table_index,
-                                                    ul_table_flow, ul_table_offset, ul_range_first,
-                                                    ul_range_count, ul_range_flexible) : '0;
-  assign dl_table_rdata = dl_table_hit ? table_read(table_copy, table_range, table_index,
-                                                    dl_table_flow, dl_table_offset, dl_range_first,
-                                                    dl_range_count, dl_range_flexible) : '0;
+  assign ul_table_rdata = (ul_table_hit && !ul_entry_slow)
+                        ? range_read(table_copy, table_port, ul_range_first, ul_range_count,
+                                     ul_range_flexible) : '0;
+  assign dl_table_rdata = (dl_table_hit && !dl_entry_slow)
+                        ? range_read(table_copy, table_port, dl_range_first, dl_range_count,
+                                     dl_range_flexible) : '0;
 
   // COUNTERS
   logic [NUM_GLOBAL_CNT-1:0] global_seen;
@@ -583,23 +580,33 @@ module hfh_regs
   assign read_data = (global_sel ? global_rdata : '0) | cfg_rdata | ul_table_rdata
                    | dl_table_rdata | cnt_rdata;
 
+  logic                  slow_read;
+  logic                  slow_valid;
+  logic [APB_DATA_W-1:0] slow_data;
+
+  assign slow_read  = cnt_slow || ul_entry_slow || dl_entry_slow;
+  assign slow_valid = cnt_read_valid || ul_entry_valid || dl_entry_valid;
+  assign slow_data  = (cnt_read_valid ? cnt_read_data : '0)
+                    | (ul_entry_valid ? ul_entry_rdata : '0)
+                    | (dl_entry_valid ? dl_entry_rdata : '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready_q       <= 1'b0;
-      pslverr_q      <= 1'b0;
-      prdata_q       <= '0;
-      counter_wait_q <= 1'b0;
+      pready_q    <= 1'b0;
+      pslverr_q   <= 1'b0;
+      prdata_q    <= '0;
+      slow_wait_q <= 1'b0;
     end else begin
       pready_q <= 1'b0;
-      if (counter_wait_q) begin
-        if (cnt_read_valid) begin
-          counter_wait_q <= 1'b0;
-          pready_q       <= 1'b1;
-          pslverr_q      <= 1'b0;
-          prdata_q       <= cnt_read_data;
+      if (slow_wait_q) begin
+        if (slow_valid) begin
+          slow_wait_q <= 1'b0;
+          pready_q    <= 1'b1;
+          pslverr_q   <= 1'b0;
+          prdata_q    <= slow_data;
         end
-      end else if (bus_read && cnt_slow) begin
-        counter_wait_q <= 1'b1;
+      end else if (bus_read && slow_read) begin
+        slow_wait_q <= 1'b1;
       end else if (access) begin
         pready_q  <= 1'b1;
         pslverr_q <= !hit || (apb_hfh_pwrite && write_error);

@@ -2,20 +2,23 @@
 module hfh_regs_table
   import hfh_pkg::*;
 #(
-  parameter logic [APB_ADDR_W-1:0] BASE        = 16'h4000,
-  parameter bit                    KEY_BY_FLOW = 1'b1  // resolved entries keyed by flow, else by index
+  parameter logic [APB_ADDR_W-1:0] BASE = 16'h4000
 ) (
   input  logic                                          clk,
   input  logic                                          rst_n,
 
   // REGISTER BUS
   input  logic                                          bus_write,
+  input  logic                                          bus_read,
   input  logic [APB_ADDR_W-1:0]                         bus_addr,
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic [APB_DATA_W-1:0]                         bus_wdata,  // reserved bits ignored
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                                          table_hit,
   output logic                                          table_error,
+  output logic                                          entry_slow,  // entry reads wait for the RAM
+  output logic                                          entry_read_valid,
+  output logic [APB_DATA_W-1:0]                         entry_read_data,
 
   // SWITCH REQUEST
   input  logic                                          switch_request,
@@ -46,14 +49,13 @@ module hfh_regs_table
   output logic                                          switched_event,
 
   // TABLE CONTENTS
-  output logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]     table_flow,
-  output logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0]   table_offset,
   output logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]    range_first,
   output logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]    range_count,
   output logic [1:0][NUM_PORTS-1:0]                     range_flexible,
   output logic                                          resolve_valid,
   output logic                                          resolve_copy,
-  output logic [FLOW_W-1:0]                             resolve_key,
+  output logic [TABLE_IDX_W-1:0]                        resolve_index,
+  output logic [FLOW_W-1:0]                             resolve_flow,
   output logic [IQ_BIT_W-1:0]                           resolve_offset,
   output logic                                          resolve_begin
 );
@@ -82,23 +84,6 @@ module hfh_regs_table
   assign write_ok = bus_write && table_hit && !copy_locked[copy_sel];
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
-    for (genvar index = 0; index < TABLE_ENTRIES; index++) begin : g_entry
-      logic entry_write;
-
-      assign entry_write = write_ok && entry_sel && (copy_sel == 1'(unsigned'(copy)))
-                        && (entry_index == TABLE_IDX_W'(unsigned'(index)));
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          table_flow[copy][index]   <= '0;
-          table_offset[copy][index] <= '0;
-        end else if (entry_write) begin
-          table_flow[copy][index]   <= bus_wdata[FLOW_W-1:0];
-          table_offset[copy][index] <= bus_wdata[16+:IQ_BIT_W];
-        end
-      end
-    end
-
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_range
       logic range_write;
 
@@ -119,19 +104,114 @@ module hfh_regs_table
     end
   end
 
+  // ENTRY RAM
+  // Entries of both copies sit in one RAM, read by the check and by APB. The
+  // check reads at most every fourth cycle and goes first, and an APB read it
+  // meets takes the next cycle. Entries that were never written read as zero
+  // through a written flag per entry, so the RAM needs no initialization.
+  localparam int unsigned ENTRY_W = FLOW_W + IQ_BIT_W;
+  localparam int unsigned ENTRY_ADDR_W = 1 + TABLE_IDX_W;
+  localparam int unsigned NUM_SLOTS = 2 * TABLE_ENTRIES;
+
+  typedef struct packed {
+    logic [IQ_BIT_W-1:0] offset;
+    logic [FLOW_W-1:0]   flow;
+  } entry_t;
+
+  logic                    check_read;
+  logic [ENTRY_ADDR_W-1:0] check_read_addr;
+  logic                    bus_entry_read;
+  logic                    bus_issue;
+  logic [ENTRY_ADDR_W-1:0] bus_read_addr;
+  logic                    bus_waiting_q;  // APB read held for one cycle by a check read
+  logic [ENTRY_ADDR_W-1:0] bus_waiting_addr_q;
+  logic                    bus_data_q;     // RAM data answers an APB read
+  logic                    ram_rd_req;
+  logic [ENTRY_ADDR_W-1:0] ram_rd_addr;
+  entry_t                  ram_rd_data;
+  logic                    ram_wr_req;
+  logic [ENTRY_ADDR_W-1:0] ram_wr_addr;
+  entry_t                  ram_wr_data;
+  logic [NUM_SLOTS-1:0]    written_q;
+  logic                    read_written_q;
+  entry_t                  entry_data;
+
+  assign bus_entry_read = bus_read && entry_sel;
+  assign bus_issue      = (bus_entry_read || bus_waiting_q) && !check_read;
+  assign bus_read_addr  = bus_waiting_q ? bus_waiting_addr_q : {copy_sel, entry_index};
+  assign ram_rd_req     = check_read || bus_issue;
+  assign ram_rd_addr    = check_read ? check_read_addr : bus_read_addr;
+
+  assign ram_wr_req         = write_ok && entry_sel;
+  assign ram_wr_addr        = {copy_sel, entry_index};
+  assign ram_wr_data.flow   = bus_wdata[FLOW_W-1:0];
+  assign ram_wr_data.offset = bus_wdata[16+:IQ_BIT_W];
+
+  hfh_ram_1r1w #(
+    .WIDTH (ENTRY_W),
+    .DEPTH (NUM_SLOTS),
+    .MACRO (1'b1)
+  ) u_entries (
+    .clk     (clk),
+    .rd_req  (ram_rd_req),
+    .rd_addr (ram_rd_addr),
+    .rd_data (ram_rd_data),
+    .wr_req  (ram_wr_req),
+    .wr_addr (ram_wr_addr),
+    .wr_data (ram_wr_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_waiting_q      <= 1'b0;
+      bus_waiting_addr_q <= '0;
+      bus_data_q         <= 1'b0;
+      read_written_q     <= 1'b0;
+    end else begin
+      bus_data_q <= bus_issue;
+      if (bus_entry_read && check_read) begin
+        bus_waiting_q      <= 1'b1;
+        bus_waiting_addr_q <= bus_read_addr;
+      end else if (bus_issue) begin
+        bus_waiting_q <= 1'b0;
+      end
+      if (ram_rd_req) begin
+        read_written_q <= written_q[ram_rd_addr];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (ram_wr_req) begin
+      written_q[ram_wr_addr] <= 1'b1;
+    end
+  end
+
+  assign entry_data       = read_written_q ? ram_rd_data : '0;
+  assign entry_slow       = entry_sel;
+  assign entry_read_valid = bus_data_q;
+
+  always_comb begin
+    entry_read_data                = '0;
+    entry_read_data[FLOW_W-1:0]    = entry_data.flow;
+    entry_read_data[16+:IQ_BIT_W]  = entry_data.offset;
+  end
+
   // CHECK
-  logic                   check_done;
-  logic                   check_pass;
-  logic [TABLE_IDX_W-1:0] resolve_index;
-  logic [FLOW_W-1:0]      resolve_flow;
+  logic check_done;
+  logic check_pass;
 
   hfh_regs_table_check u_check (
     .clk            (clk),
     .rst_n          (rst_n),
     .check_start    (switch_request),
     .check_copy     (!status_copy),
-    .table_flow     (table_flow),
-    .table_offset   (table_offset),
+    .entry_read     (check_read),
+    .entry_addr     (check_read_addr),
+    .entry_flow     (entry_data.flow),
+    .entry_offset   (entry_data.offset),
     .range_first    (range_first),
     .range_count    (range_count),
     .range_flexible (range_flexible),
@@ -151,7 +231,6 @@ module hfh_regs_table
     .resolve_offset (resolve_offset)
   );
 
-  assign resolve_key   = KEY_BY_FLOW ? resolve_flow : resolve_index;
   assign resolve_copy  = !status_copy;
   assign resolve_begin = switch_request;
 

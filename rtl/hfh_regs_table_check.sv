@@ -10,8 +10,10 @@ module hfh_regs_table_check
   input  logic                                             check_copy,
 
   // TABLE COPIES AND FORMATS
-  input  logic [1:0][TABLE_ENTRIES-1:0][FLOW_W-1:0]        table_flow,
-  input  logic [1:0][TABLE_ENTRIES-1:0][IQ_BIT_W-1:0]      table_offset,
+  output logic                                             entry_read,
+  output logic [TABLE_IDX_W:0]                             entry_addr,    // copy and index
+  input  logic [FLOW_W-1:0]                                entry_flow,    // cycle after the read
+  input  logic [IQ_BIT_W-1:0]                              entry_offset,
   input  logic [1:0][NUM_PORTS-1:0][TABLE_IDX_W-1:0]       range_first,
   input  logic [1:0][NUM_PORTS-1:0][TABLE_CNT_W-1:0]       range_count,
   input  logic [1:0][NUM_PORTS-1:0]                        range_flexible,
@@ -144,10 +146,14 @@ module hfh_regs_table_check
   logic [FLOW_W-1:0] lookup_flow;
   logic              lookup_ok;
 
-  assign lookup_flow = entry_flow_q;
+  assign lookup_flow = entry_flow;
   assign lookup_ok = flow_enable[lookup_flow] && (flow_port[lookup_flow] == port_q)
                   && (flow_width[lookup_flow] >= WIDTH_MIN) && (flow_width[lookup_flow] <= WIDTH_MAX)
                   && (flow_n_log2[lookup_flow] <= NLOG_MAX) && (flow_samples[lookup_flow] != '0);
+
+  // ENTRY READ
+  assign entry_read = (state == CHECK_ENTRY);
+  assign entry_addr = {copy_q, cursor_q};
 
   // SEQUENCER
   logic last_entry;
@@ -231,17 +237,15 @@ module hfh_regs_table_check
           end
         end
 
-        CHECK_ENTRY: begin
-          entry_flow_q   <= table_flow[copy_q][cursor_q];
-          entry_offset_q <= table_offset[copy_q][cursor_q];
-          state          <= CHECK_FLOW;
-        end
+        CHECK_ENTRY: state <= CHECK_FLOW;
 
         CHECK_FLOW: begin
-          flow_ok_q <= lookup_ok;
-          width_q   <= flow_width[lookup_flow];
-          samples_q <= flow_samples[lookup_flow];
-          state     <= CHECK_SIZE;
+          entry_flow_q   <= entry_flow;
+          entry_offset_q <= entry_offset;
+          flow_ok_q      <= lookup_ok;
+          width_q        <= flow_width[lookup_flow];
+          samples_q      <= flow_samples[lookup_flow];
+          state          <= CHECK_SIZE;
         end
 
         CHECK_SIZE: begin

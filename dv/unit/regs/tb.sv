@@ -716,6 +716,10 @@ module tb;
     expect_eq("access cycles of a flow counter", response_waits, 4);
     read_reg(global_cnt_reg(7), data);
     expect_eq("access cycles of a global counter", response_waits, 2);
+    read_reg(entry_reg(1'b0, 1, 9), data);
+    expect_eq("access cycles of a table entry", response_waits, 3);
+    read_reg(range_reg(1'b1, 0, 2), data);
+    expect_eq("access cycles of a table range", response_waits, 2);
 
     // WO bits read as zero
     write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
@@ -1319,6 +1323,7 @@ module tb;
   task automatic test_table_full();
     logic [31:0] status;
     int unsigned start;
+    int unsigned long_reads;
     flow_t       f;
     write_options('{0, 0, 10, 0});
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
@@ -1331,10 +1336,24 @@ module tb;
     write_table(1'b0, 1 - copy_in_use[0]);
     write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_SWITCH_MASK"));
     start = last_access;
-    do read_reg(16'(h("HFH_TABLE_STATUS")), status);
-    while (field(status, "HFH_TABLE_STATUS_UL_BUSY") != 0 && cycle < start + 1000);
+
+    // Entry reads of the copy under check meet the check's own reads, wait one
+    // cycle at most and must not slow the check.
+    long_reads = 0;
+    do begin
+      logic [31:0] data;
+      int unsigned i;
+      i = $urandom_range(TABLE_ENTRIES - 1);
+      read_reg(entry_reg(1'b0, 1 - copy_in_use[0], i), data);
+      expect_eq($sformatf("entry %0d read during the check", i), data,
+                place(table_entries[i].flow, "HFH_ENTRY_FLOW"));
+      if (response_waits == 4) long_reads++;
+      else expect_eq("access cycles of an entry during the check", response_waits, 3);
+      read_reg(16'(h("HFH_TABLE_STATUS")), status);
+    end while (field(status, "HFH_TABLE_STATUS_UL_BUSY") != 0 && cycle < start + 1000);
     if (last_access - start > 270) fail($sformatf("full table check took %0d cycles",
                                                   last_access - start));
+    if (long_reads == 0) fail("no entry read met a read of the check");
     expect_eq("full table accepted", field(status, "HFH_TABLE_STATUS_UL_REFUSED"), 0);
     copy_in_use[0] = 1 - copy_in_use[0];
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
