@@ -117,6 +117,44 @@ module hfh_regs_assert
     end
   end
 
+  // COUNT WITHIN THE READ BOUND
+  // An event pushed in cycle E must leave its queue by E + 99, so that a read
+  // with its first access cycle at E + 100 or later sees it. The push cycles of
+  // queued events are kept in a model queue per source.
+  localparam int unsigned POP_LIMIT = 99;
+
+  int unsigned checker_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checker_cycle <= 0;
+    end else begin
+      checker_cycle <= checker_cycle + 1;
+    end
+  end
+
+  for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_age
+    int unsigned pushed [$];
+    int unsigned oldest;
+
+    assign oldest = (pushed.size() == 0) ? checker_cycle : pushed[0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pushed.delete();
+      end else if (counter_clear) begin
+        pushed.delete();
+      end else begin
+        if (fifo_pop[source] && (pushed.size() != 0)) void'(pushed.pop_front());
+        if (fifo_push[source]) pushed.push_back(checker_cycle);
+      end
+    end
+
+    a_event_age :
+    assert property (@(posedge clk) disable iff (!rst_n) checker_cycle - oldest <= POP_LIMIT)
+    else $error("flow event queue %0d holds an event from cycle %0d", source, oldest);
+  end
+
   for (genvar source = 0; source < NUM_GLOBAL_EVT; source++) begin : g_global_source
     a_global_id :
     assert property (@(posedge clk) disable iff (!rst_n)
