@@ -8,12 +8,12 @@ Access and errors
 
 Every transfer takes at least one wait state. ``hfh_apb_pready`` rises in the
 second cycle of the access phase. Reads of a table ``ENTRY`` and of a
-per-flow counter come from RAMs, so ``hfh_apb_pready`` rises in the third
-cycle for an ``ENTRY`` and in the fourth for a counter. An ``ENTRY`` read
-whose first access cycle meets a read of the same direction's table check
-takes one cycle more. A write takes effect at the end of the first cycle of
-its access phase. While ``rst_n`` is low
-``hfh_apb_pready`` is low.
+counter come from RAMs, so ``hfh_apb_pready`` rises in the third cycle for an
+``ENTRY`` or a global counter and in the fourth for a per-flow counter. An
+``ENTRY`` read whose first access cycle meets a read of the same direction's
+table check takes one cycle more. A write takes effect at the end of the
+first cycle of its access phase. While ``rst_n`` is low ``hfh_apb_pready``
+is low.
 
 ``hfh_apb_pslverr`` is set with ``hfh_apb_pready`` when a transfer is refused.
 A refused write changes nothing, including the other fields of the same
@@ -875,6 +875,11 @@ while its queue holds any event. The packetizer and the playout cannot wait,
 but each raises at most 64 events in any 87 cycles and is served first, so
 its queue never fills. An event that still finds its queue full is dropped,
 and the checker reports it.
+
+The global counters sit in a fifth RAM. Each event adds to a pending count
+of its counter, and a sweep adds one pending count to the RAM in every cycle
+that no global counter read takes, so every counter is brought up to date
+within 32 cycles.
 
 The bound holds at the worst load, with every source at its own limit and
 back-to-back counter reads:

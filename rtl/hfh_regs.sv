@@ -118,8 +118,6 @@ module hfh_regs
   logic                  dl_entry_valid;
   logic [APB_DATA_W-1:0] dl_entry_rdata;
   logic                  cnt_hit;
-  logic                  cnt_slow;
-  logic [APB_DATA_W-1:0] cnt_rdata;
   logic                  cnt_read_valid;
   logic [COUNTER_W-1:0]  cnt_read_data;
   logic                  ul_switch_blocked;
@@ -488,8 +486,6 @@ module hfh_regs
     .bus_read       (bus_read),
     .bus_addr       (apb_hfh_paddr),
     .cnt_hit        (cnt_hit),
-    .cnt_slow       (cnt_slow),
-    .cnt_rdata      (cnt_rdata),
     .cnt_read_valid (cnt_read_valid),
     .cnt_read_data  (cnt_read_data),
     .counter_clear  (counter_clear),
@@ -578,13 +574,13 @@ module hfh_regs
   logic [APB_DATA_W-1:0] read_data;
 
   assign read_data = (global_sel ? global_rdata : '0) | cfg_rdata | ul_table_rdata
-                   | dl_table_rdata | cnt_rdata;
+                   | dl_table_rdata;
 
   logic                  slow_read;
   logic                  slow_valid;
   logic [APB_DATA_W-1:0] slow_data;
 
-  assign slow_read  = cnt_slow || ul_entry_slow || dl_entry_slow;
+  assign slow_read  = cnt_hit || ul_entry_slow || dl_entry_slow;
   assign slow_valid = cnt_read_valid || ul_entry_valid || dl_entry_valid;
   assign slow_data  = (cnt_read_valid ? cnt_read_data : '0)
                     | (ul_entry_valid ? ul_entry_rdata : '0)

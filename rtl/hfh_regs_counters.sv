@@ -13,9 +13,7 @@ module hfh_regs_counters
   // REGISTER BUS
   input  logic                                   bus_read,
   input  logic [APB_ADDR_W-1:0]                  bus_addr,
-  output logic                                   cnt_hit,
-  output logic                                   cnt_slow,
-  output logic [APB_DATA_W-1:0]                  cnt_rdata,
+  output logic                                   cnt_hit,  // every counter read waits for a RAM
   output logic                                   cnt_read_valid,
   output logic [COUNTER_W-1:0]                   cnt_read_data,
   input  logic                                   counter_clear,
@@ -47,7 +45,6 @@ module hfh_regs_counters
   assign global_sel   = (bus_addr[15:7] == 9'h120) && (bus_addr[1:0] == 2'b00)
                      && (global_index < 5'(NUM_GLOBAL_CNT));
   assign cnt_hit      = flow_sel || global_sel;
-  assign cnt_slow     = flow_sel;
 
   // COUNTER RAMS
   // The counters that the packetizer and the playout raise sit in RAMs of their
@@ -149,9 +146,12 @@ module hfh_regs_counters
     );
   end
 
+  logic                 global_read_valid;
+  logic [COUNTER_W-1:0] global_read_data;
+
   always_comb begin
     fifo_pop      = '0;
-    cnt_read_data = '0;
+    cnt_read_data = global_read_valid ? global_read_data : '0;
     for (int unsigned ram = 0; ram < NUM_RAMS; ram++) begin
       fifo_pop = fifo_pop | ram_pop[ram];
       if (ram_read_valid[ram]) begin
@@ -160,11 +160,24 @@ module hfh_regs_counters
     end
   end
 
-  assign cnt_read_valid = |ram_read_valid;
+  assign cnt_read_valid = (|ram_read_valid) || global_read_valid;
 
   // GLOBAL COUNTERS
-  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]                 global_stage;
-  logic            [NUM_GLOBAL_CNT-1:0][COUNTER_W-1:0]  global_count;
+  // Events add to a small pending count per counter, and a sweep folds one
+  // pending count into the counter RAM in every cycle that no global counter
+  // read takes, so one 32-bit adder serves all counters. APB reads come at most
+  // one in 4 cycles, so every counter is folded within 32 cycles and its
+  // pending count stays below 10 x 32 = 320.
+  localparam int unsigned GLOBAL_ADDR_W = $clog2(NUM_GLOBAL_CNT);
+  localparam int unsigned PENDING_W = 9;
+  localparam logic [GLOBAL_ADDR_W-1:0] SWEEP_LAST = GLOBAL_ADDR_W'(NUM_GLOBAL_CNT - 1);
+
+  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]                global_stage;
+  logic            [NUM_GLOBAL_CNT-1:0][PENDING_W-1:0] pending_q;
+  logic            [NUM_GLOBAL_CNT-1:0]                global_stale_q;  // reads as zero
+  logic            [GLOBAL_ADDR_W-1:0]                 sweep_q;
+  logic                                                global_read;
+  logic                                                fold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,8 +189,20 @@ module hfh_regs_counters
     end
   end
 
+  assign global_read = bus_read && global_sel;
+  assign fold        = !global_read && !counter_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+    end else if (fold) begin
+      sweep_q <= (sweep_q == SWEEP_LAST) ? '0 : sweep_q + GLOBAL_ADDR_W'(1'b1);
+    end
+  end
+
   for (genvar counter = 0; counter < NUM_GLOBAL_CNT; counter++) begin : g_global
     logic [HITS_W-1:0] hits;
+    logic              folded;
 
     always_comb begin
       hits = '0;
@@ -188,18 +213,118 @@ module hfh_regs_counters
       end
     end
 
+    assign folded = fold && (sweep_q == GLOBAL_ADDR_W'(unsigned'(counter)));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        global_count[counter] <= '0;
+        pending_q[counter] <= '0;
       end else if (counter_clear) begin
-        global_count[counter] <= '0;
+        pending_q[counter] <= '0;
+      end else if (folded) begin
+        pending_q[counter] <= PENDING_W'(hits);
       end else if (hits != '0) begin
-        global_count[counter] <= global_count[counter] + COUNTER_W'(hits);
+        pending_q[counter] <= pending_q[counter] + PENDING_W'(hits);
       end
     end
   end
 
-  assign cnt_rdata = global_sel ? global_count[global_index] : '0;
+  // FOLD AND READ PIPELINE
+  logic                     g1_valid;
+  logic                     g1_read;
+  logic                     g1_stale;
+  logic [GLOBAL_ADDR_W-1:0] g1_addr;
+  logic [PENDING_W-1:0]     g1_pending;
+  logic                     g2_valid;
+  logic [GLOBAL_ADDR_W-1:0] g2_addr;
+  logic [COUNTER_W-1:0]     g2_value;
+  logic                     g3_valid;
+  logic [GLOBAL_ADDR_W-1:0] g3_addr;
+  logic [COUNTER_W-1:0]     g3_value;
+  logic [GLOBAL_ADDR_W-1:0] g0_addr;
+  logic [COUNTER_W-1:0]     global_rd_data;
+  logic [COUNTER_W-1:0]     g1_base;
+
+  assign g0_addr = global_read ? global_index[GLOBAL_ADDR_W-1:0] : sweep_q;
+
+  hfh_ram_1r1w #(
+    .WIDTH (COUNTER_W),
+    .DEPTH (NUM_GLOBAL_CNT),
+    .MACRO (1'b1)
+  ) u_global_ram (
+    .clk     (clk),
+    .rd_req  (global_read || fold),
+    .rd_addr (g0_addr),
+    .rd_data (global_rd_data),
+    .wr_req  (g2_valid),
+    .wr_addr (g2_addr),
+    .wr_data (g2_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid   <= 1'b0;
+      g1_read    <= 1'b0;
+      g1_stale   <= 1'b0;
+      g1_addr    <= '0;
+      g1_pending <= '0;
+    end else begin
+      g1_valid <= global_read || fold;
+      g1_read  <= global_read;
+      g1_stale <= global_stale_q[g0_addr];
+      g1_addr  <= g0_addr;
+      if (fold) begin
+        g1_pending <= pending_q[sweep_q];
+      end
+    end
+  end
+
+  // The two writes still in flight are newer than the RAM read data.
+  always_comb begin
+    if (g2_valid && (g2_addr == g1_addr)) begin
+      g1_base = g2_value;
+    end else if (g3_valid && (g3_addr == g1_addr)) begin
+      g1_base = g3_value;
+    end else if (g1_stale) begin
+      g1_base = '0;
+    end else begin
+      g1_base = global_rd_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g2_valid <= 1'b0;
+      g2_addr  <= '0;
+      g2_value <= '0;
+      g3_valid <= 1'b0;
+      g3_addr  <= '0;
+      g3_value <= '0;
+    end else begin
+      g2_valid <= g1_valid && !g1_read && !counter_clear;
+      g3_valid <= g2_valid && !counter_clear;
+      if (g1_valid && !g1_read) begin
+        g2_addr  <= g1_addr;
+        g2_value <= g1_base + COUNTER_W'(g1_pending);
+      end
+      if (g2_valid) begin
+        g3_addr  <= g2_addr;
+        g3_value <= g2_value;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_stale_q <= '1;
+    end else if (counter_clear) begin
+      global_stale_q <= '1;
+    end else if (g2_valid) begin
+      global_stale_q[g2_addr] <= 1'b0;
+    end
+  end
+
+  assign global_read_valid = g1_valid && g1_read;
+  assign global_read_data  = g1_base;
 
   // ERROR EVENTS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,7 +6,8 @@ module hfh_regs_assert
   parameter int unsigned NUM_GLOBAL_EVT = 10,
   parameter logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100,  // packetizer, playout
   parameter int unsigned URGENT_BACKLOG = 14,
-  parameter int unsigned NUM_RAMS = 4
+  parameter int unsigned NUM_RAMS = 4,
+  parameter int unsigned PENDING_W = 9
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -24,6 +25,7 @@ module hfh_regs_assert
   input logic            [NUM_FLOW_EVT-1:0]    fifo_push,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                                  counter_clear,
+  input logic [NUM_GLOBAL_CNT-1:0][PENDING_W-1:0] pending_q,
   input logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_request,
   input logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_pop,
   input logic [NUM_RAMS-1:0]                   ram_read,
@@ -155,6 +157,14 @@ module hfh_regs_assert
     else $error("flow event queue %0d holds an event from cycle %0d", source, oldest);
   end
 
+  // GLOBAL PENDING COUNTS
+  for (genvar counter = 0; counter < NUM_GLOBAL_CNT; counter++) begin : g_pending
+    a_pending_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(pending_q[counter]) <= (1 << PENDING_W) - 1 - NUM_GLOBAL_EVT)
+    else $error("global counter %0d has %0d pending events", counter, pending_q[counter]);
+  end
+
   for (genvar source = 0; source < NUM_GLOBAL_EVT; source++) begin : g_global_source
     a_global_id :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -251,6 +261,7 @@ bind hfh_regs hfh_regs_assert #(
   .fifo_empty        (u_counters.fifo_empty),
   .fifo_push         (u_counters.fifo_push),
   .counter_clear     (counter_clear),
+  .pending_q         (u_counters.pending_q),
   .ram_request      (u_counters.ram_request),
   .ram_pop          (u_counters.ram_pop),
   .ram_read         (u_counters.ram_read),

@@ -342,6 +342,7 @@ module tb;
   int unsigned flow_model [CNT_ENTRIES];
   int unsigned global_model [NUM_GLOBAL_CNT];
   int unsigned flow_history [HISTORY][CNT_ENTRIES];
+  int unsigned global_history [HISTORY][NUM_GLOBAL_CNT];
   int          last_clear = -1000;
   bit          ul_flow_seen;
   bit          dl_flow_seen;
@@ -435,6 +436,12 @@ module tb;
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
         flow_evt[source] = worst_event(source);
       end
+      // every global source in every cycle, mostly on one counter
+      for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
+        global_evt[source].valid = 1'b1;
+        global_evt[source].id    = hfh_global_cnt_e'(($urandom_range(3) == 0)
+                                                     ? $urandom_range(NUM_GLOBAL_CNT - 1) : 0);
+      end
     end else if (events_on && burst_mode) begin
       events_driven = 1'b1;
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
@@ -462,6 +469,7 @@ module tb;
   // clears of the same array let a Verilator build with coverage drop the increments.
   always @(posedge clk) begin
     flow_history[cycle % HISTORY] = flow_model;
+    global_history[cycle % HISTORY] = global_model;
     if (!rst_n) begin
       flow_model   = '{default: 0};
       global_model = '{default: 0};
@@ -515,6 +523,24 @@ module tb;
     for (int age = 0; age < HISTORY - 1 && int'(access) - age > last_clear; age++) begin
       if (flow_history[(access - age) % HISTORY][cnt_index(flow, id)] <= data) break;
       if (age + 1 > max_lag) max_lag = age + 1;
+    end
+  endtask
+
+  // Reads a global counter and checks it against the model at the access cycle.
+  task automatic check_global_counter_live(input int id);
+    logic [31:0] data;
+    bit          error;
+    int unsigned access;
+    int unsigned upper;
+    int unsigned lower;
+    apb(1'b0, global_cnt_reg(id), '0, data, error);
+    access = last_access;
+    upper = global_history[access % HISTORY][id];
+    lower = (int'(access) - int'(READ_LAG) <= last_clear) ? 0
+          : global_history[(access - READ_LAG) % HISTORY][id];
+    if (error || data > upper || data < lower) begin
+      fail($sformatf("global counter %0d read %0d, expected %0d to %0d (error %0d)", id, data,
+                     lower, upper, error));
     end
   endtask
 
@@ -715,7 +741,7 @@ module tb;
     read_reg(flow_cnt_reg(7, 3), data);
     expect_eq("access cycles of a flow counter", response_waits, 4);
     read_reg(global_cnt_reg(7), data);
-    expect_eq("access cycles of a global counter", response_waits, 2);
+    expect_eq("access cycles of a global counter", response_waits, 3);
     read_reg(entry_reg(1'b0, 1, 9), data);
     expect_eq("access cycles of a table entry", response_waits, 3);
     read_reg(range_reg(1'b1, 0, 2), data);
@@ -1624,8 +1650,7 @@ module tb;
       if (with_clear && $urandom_range(99) == 0) begin
         write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
       end else if ($urandom_range(3) == 0) begin
-        logic [31:0] data;
-        read_reg(global_cnt_reg($urandom_range(NUM_GLOBAL_CNT - 1)), data);
+        check_global_counter_live(hot ? $urandom_range(1) : $urandom_range(NUM_GLOBAL_CNT - 1));
       end else begin
         check_flow_counter_live(hot ? $urandom_range(1) : $urandom_range(NUM_FLOWS - 1),
                                 hot ? $urandom_range(1) : $urandom_range(NUM_FLOW_CNT - 1));
@@ -1662,6 +1687,9 @@ module tb;
       check_flow_counter_live($urandom_range(NUM_FLOWS - 1), id);
     end
     $display("largest counter lag %0d cycles, bound %0d", max_lag, READ_LAG);
+    for (int round = 0; round < 500; round++) begin
+      check_global_counter_live(($urandom_range(1) == 0) ? 0 : $urandom_range(NUM_GLOBAL_CNT - 1));
+    end
     events_on  = 1'b0;
     worst_mode = 1'b0;
     wait_cycles(400);
