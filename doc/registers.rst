@@ -858,15 +858,19 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
      - ``PORTn_UL_OVERRUN``
      - received BFs discarded because their ring slot was protected
 
-Events reach the counters through a queue per source, 16 events deep for the
-packetizer and the playout and 8 deep for the other sources. The counters sit
-in four RAMs: ``SENT``, ``DROPPED`` with ``DEADLINE``, ``ACCEPTED`` to
-``FORMAT``, and ``LOST``. Each RAM takes one event per cycle and gives up that
-cycle to a read of one of its counters. The ``SENT`` and ``LOST`` RAMs serve
-the packetizer and the playout ahead of any other queue. A counter can
-therefore lag its event. A read includes every event
-presented to the register block at least 100 cycles before the first cycle of
-its access phase and no event presented in that cycle or later.
+Events reach the per-flow counters through a queue per source, 16 events
+deep for the packetizer and the playout and 8 deep for the other sources.
+The per-flow counters sit in four RAMs: ``SENT``, ``DROPPED`` with
+``DEADLINE``, ``ACCEPTED`` to ``FORMAT``, and ``LOST``. Each RAM takes one
+event per cycle and gives up that cycle to a read of one of its counters.
+The ``SENT`` and ``LOST`` RAMs serve the packetizer and the playout ahead of
+any other queue. The global counters sit in a fifth RAM. Each global event
+adds to a pending count of its counter, and a sweep adds one pending count to
+the RAM in every cycle that no global counter read takes.
+
+A counter can therefore lag its event. A read includes every event presented
+to the register block at least 100 cycles before the first cycle of its
+access phase and no event presented in that cycle or later.
 
 No event is lost. The scheduler and the parser hold back their next event
 while their queue has fewer than 5 free entries, and the parser then slows
@@ -876,20 +880,17 @@ but each raises at most 64 events in any 87 cycles and is served first, so
 its queue never fills. An event that still finds its queue full is dropped,
 and the checker reports it.
 
-The global counters sit in a fifth RAM. Each event adds to a pending count
-of its counter, and a sweep adds one pending count to the RAM in every cycle
-that no global counter read takes, so every counter is brought up to date
-within 32 cycles.
-
 The bound holds at the worst load, with every source at its own limit and
 back-to-back counter reads:
 
-- The other two RAMs serve only the scheduler and the two parser queues,
-  which hold at most 16 events between them. These drain within 21 cycles
-  even when every fifth cycle goes to a read.
+- The ``DROPPED`` and ``ACCEPTED`` RAMs serve only the scheduler and the two
+  parser queues, which hold at most 16 events between them. These drain
+  within 21 cycles even when every fifth cycle goes to a read.
 - In the ``SENT`` and ``LOST`` RAMs, urgent events and reads can take every
   cycle for at most 81 cycles in a row (64 events and 17 reads). The page
   buffer's single queued event is counted at the end of such a run.
+- Global counter reads take at most one cycle in four, so the sweep reaches
+  every global counter within 32 cycles.
 
 Writing ``CTRL.CNT_CLEAR`` clears every counter in the cycle the write takes
 effect, so there is no clear in progress and a read that follows returns
@@ -898,8 +899,8 @@ cycle of the clearing write or earlier is discarded, even if it was still
 queued. An event presented in any later cycle is counted. After reset every
 counter reads zero in the same way.
 
-We keep a per-counter cleared flag next to the counter RAM instead of walking
-the RAM, so events never wait for a clear and the RAM needs no
+We keep a cleared flag per counter next to the counter RAMs instead of
+walking them, so events never wait for a clear and the RAMs need no
 initialization after reset.
 
 Error status
