@@ -7,10 +7,13 @@ Access and errors
 ~~~~~~~~~~~~~~~~~
 
 Every transfer takes at least one wait state. ``hfh_apb_pready`` rises in the
-second cycle of the access phase, or in the fourth for a per-flow counter,
-because those counters sit in a RAM. A write takes effect at the
-end of the first cycle of its access phase. While ``rst_n`` is low
-``hfh_apb_pready`` is low.
+second cycle of the access phase. Reads of a table ``ENTRY`` and of a
+counter come from RAMs, so ``hfh_apb_pready`` rises in the third cycle for an
+``ENTRY`` or a global counter and in the fourth for a per-flow counter. An
+``ENTRY`` read whose first access cycle meets a read of the same direction's
+table check takes one cycle more. A write takes effect at the end of the
+first cycle of its access phase. While ``rst_n`` is low ``hfh_apb_pready``
+is low.
 
 ``hfh_apb_pslverr`` is set with ``hfh_apb_pready`` when a transfer is refused.
 A refused write changes nothing, including the other fields of the same
@@ -146,6 +149,20 @@ Global registers
      - 0
      - ``UL_RESET`` is set and the uplink frame in progress has ended, so
        uplink state is held clear
+   * -
+     -
+     - ``PORT_RULE``
+     - 5:4
+     - RO
+     - 0
+     - result of the last ``PORT_CTRL`` write, see `Locks`_
+   * -
+     -
+     - ``PORT``
+     - 9:8
+     - RO
+     - 0
+     - port of that write
    * - 0x000C
      - ``FREE_PAGES``
      - ``COUNT``
@@ -377,7 +394,8 @@ Port p uses addresses 0x0200 + 0x10·p to 0x020C + 0x10·p.
      - 9:0
      - RW
      - 0
-     - first page of the uplink ring
+     - first page of the uplink ring, which must end below page 136 (see
+       `Locks`_)
    * -
      -
      - ``UL_RING_BFS``
@@ -676,7 +694,8 @@ or when its value is out of range. The cases are:
      - Refused when
    * - ``PORT_CTRL``
      - the port is enabled and the write changes ``OPTION``, or ``OPTION``
-       is above 11
+       is above 11, or the write sets ``ENABLE`` and the port's uplink ring
+       or the total of the enabled ports breaks a port rule (see below)
    * - ``UL_RING``
      - the port is enabled
    * - ``TX_OFFSET``
@@ -687,8 +706,7 @@ or when its value is out of range. The cases are:
      - the flow is enabled and the write changes a field other than
        ``ENABLE``, or (downlink) ``FLOW_BUSY`` is set, or the write sets
        ``COMPRESSED`` in a build without compression, or sets ``COMPRESSED``
-       with ``MANTISSA`` outside 8 to 16 (``MANTISSA`` is not checked
-       while ``COMPRESSED`` is clear)
+       with ``MANTISSA`` outside 8 to 16
    * - ``UL_BUDGET``, ``DL_SLOT``, ``DL_MAP``, ``DL_SEQ``
      - the flow is enabled, or (downlink) ``FLOW_BUSY`` is set
    * - ``ENTRY``, ``RANGE``
@@ -696,6 +714,48 @@ or when its value is out of range. The cases are:
    * - ``CTRL``
      - the write sets ``UL_SWITCH`` while ``UL_BUSY`` or any
        ``UL_PORT_PENDING`` bit is set, or the same for the downlink
+
+A write with ``COMPRESSED`` clear stores any ``MANTISSA`` value, which the
+datapath then ignores.
+
+Two port rules protect the page buffer and the line budget. With m the
+multiplier of the option that the write sets, R the port's ``UL_RING_BFS``
+and B its ``UL_RING_BASE``, a ``PORT_CTRL`` write that sets ``ENABLE`` is
+refused when:
+
+- the ring ends in the downlink pool, that is B + ceil(15·m·R / 256) is
+  above 136,
+- the multipliers of the enabled ports, this one included, add up to more
+  than 96 units.
+
+Every ``PORT_CTRL`` write, accepted or not, loads ``STATUS.PORT_RULE`` and
+``STATUS.PORT``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PORT_RULE``
+     - Meaning
+   * - 0
+     - the write was accepted
+   * - 1
+     - refused for ``OPTION``
+   * - 2
+     - refused because the ring reaches the downlink pool
+   * - 3
+     - refused because the enabled ports would exceed 96 units
+
+The rules are checked only when a port is enabled. ``OPTION`` and
+``UL_RING`` are locked while the port is enabled and a disable that keeps
+``OPTION`` is never refused, so every enabled port obeys both rules at all
+times. Software may
+write a disabled port's option and ring in either order, and may pass
+through settings that break a rule on the way. Any legal set of ports is
+reached by disabling the ports that change, writing them, and enabling them
+one at a time, because no partial set carries more units than the final
+one. Note that the rings of the enabled ports must also not overlap and R
+must be at least 20 with R·m a multiple of 32. The hardware does not check
+these.
 
 A table copy is locked when it is the direction's ``UL_COPY`` (or
 ``DL_COPY``). Both copies of a direction are locked while its ``BUSY`` bit or
@@ -798,20 +858,39 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
      - ``PORTn_UL_OVERRUN``
      - received BFs discarded because their ring slot was protected
 
-Events reach the counters through a queue per source, 16 events deep for the
-packetizer and the playout and 8 deep for the other sources. Uplink and
-downlink counters sit in separate RAMs, and each RAM takes one event per cycle
-for the counters of its direction, serving the packetizer and the playout
-first. A counter can therefore lag its event by a few cycles. A read includes
-every event presented to the register block at least 100 cycles before the
-first cycle of its access phase and no event presented in that cycle or later.
+Events reach the per-flow counters through a queue per source, 16 events
+deep for the packetizer and the playout and 8 deep for the other sources.
+The per-flow counters sit in four RAMs: ``SENT``, ``DROPPED`` with
+``DEADLINE``, ``ACCEPTED`` to ``FORMAT``, and ``LOST``. Each RAM takes one
+event per cycle and gives up that cycle to a read of one of its counters.
+The ``SENT`` and ``LOST`` RAMs serve the packetizer and the playout ahead of
+any other queue. The global counters sit in a fifth RAM. Each global event
+adds to a pending count of its counter, and a sweep adds one pending count to
+the RAM in every cycle that no global counter read takes.
 
-No event is lost. The scheduler, the parser and the page buffer hold back
-their next event while their queue has fewer than 5 free entries, and the
-parser then slows the receive stream through ``hfh_mac_rx_tready``. The
-packetizer and the playout cannot wait, but each raises at most 64 events in
-any 87 cycles and is served ahead of the others, so its queue never fills. An
-event that still finds its queue full is dropped, and the checker reports it.
+A counter can therefore lag its event. A read includes every event presented
+to the register block at least 100 cycles before the first cycle of its
+access phase and no event presented in that cycle or later.
+
+No event is lost. The scheduler and the parser hold back their next event
+while their queue has fewer than 5 free entries, and the parser then slows
+the receive stream through ``hfh_mac_rx_tready``. The page buffer holds back
+while its queue holds any event. The packetizer and the playout cannot wait,
+but each raises at most 64 events in any 87 cycles and is served first, so
+its queue never fills. An event that still finds its queue full is dropped,
+and the checker reports it.
+
+The bound holds at the worst load, with every source at its own limit and
+back-to-back counter reads:
+
+- The ``DROPPED`` and ``ACCEPTED`` RAMs serve only the scheduler and the two
+  parser queues, which hold at most 16 events between them. These drain
+  within 21 cycles even when every fifth cycle goes to a read.
+- In the ``SENT`` and ``LOST`` RAMs, urgent events and reads can take every
+  cycle for at most 81 cycles in a row (64 events and 17 reads). The page
+  buffer's single queued event is counted at the end of such a run.
+- Global counter reads take at most one cycle in four, so the sweep reaches
+  every global counter within 32 cycles.
 
 Writing ``CTRL.CNT_CLEAR`` clears every counter in the cycle the write takes
 effect, so there is no clear in progress and a read that follows returns
@@ -820,8 +899,8 @@ cycle of the clearing write or earlier is discarded, even if it was still
 queued. An event presented in any later cycle is counted. After reset every
 counter reads zero in the same way.
 
-We keep a per-counter cleared flag next to the counter RAM instead of walking
-the RAM, so events never wait for a clear and the RAM needs no
+We keep a cleared flag per counter next to the counter RAMs instead of
+walking them, so events never wait for a clear and the RAMs need no
 initialization after reset.
 
 Error status

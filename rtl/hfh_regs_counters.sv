@@ -13,9 +13,7 @@ module hfh_regs_counters
   // REGISTER BUS
   input  logic                                   bus_read,
   input  logic [APB_ADDR_W-1:0]                  bus_addr,
-  output logic                                   cnt_hit,
-  output logic                                   cnt_slow,
-  output logic [APB_DATA_W-1:0]                  cnt_rdata,
+  output logic                                   cnt_hit,  // every counter read waits for a RAM
   output logic                                   cnt_read_valid,
   output logic [COUNTER_W-1:0]                   cnt_read_data,
   input  logic                                   counter_clear,
@@ -31,7 +29,6 @@ module hfh_regs_counters
 
   localparam int unsigned EVT_W = 4 + FLOW_W;
   localparam int unsigned HITS_W = $clog2(NUM_GLOBAL_EVT + 1);
-  localparam int unsigned UL_IDS = 3;
 
   // ADDRESS DECODE
   logic                   flow_sel;
@@ -48,29 +45,46 @@ module hfh_regs_counters
   assign global_sel   = (bus_addr[15:7] == 9'h120) && (bus_addr[1:0] == 2'b00)
                      && (global_index < 5'(NUM_GLOBAL_CNT));
   assign cnt_hit      = flow_sel || global_sel;
-  assign cnt_slow     = flow_sel;
 
-  // DIRECTION SPLIT
-  localparam logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100;  // packetizer, playout
-  localparam int unsigned DL_IDS = NUM_FLOW_CNT - UL_IDS;
+  // COUNTER RAMS
+  // The counters that the packetizer and the playout raise sit in RAMs of their
+  // own, so a throttled source never waits behind their bursts. Only the page
+  // buffer shares the LOST RAM with the playout, and it keeps one event queued.
+  localparam int unsigned NUM_RAMS = 4;
+  localparam int unsigned RAM_SEL_W = 2;
+  localparam logic [RAM_SEL_W-1:0] RAM_SENT = 2'd0;
+  localparam logic [RAM_SEL_W-1:0] RAM_UL_ERROR = 2'd1;
+  localparam logic [RAM_SEL_W-1:0] RAM_DL = 2'd2;
+  localparam logic [RAM_SEL_W-1:0] RAM_LOST = 2'd3;
+  localparam int unsigned RAM_FIRST[NUM_RAMS] = '{
+      int'(CNT_UL_SENT), int'(CNT_UL_DROPPED), int'(CNT_DL_ACCEPTED), int'(CNT_DL_LOST)};
+  localparam int unsigned RAM_IDS[NUM_RAMS] = '{1, 2, 6, 1};
 
-  logic ul_read;
-  logic dl_read;
-
-  assign ul_read      = bus_read && flow_sel && (read_id < 4'(UL_IDS));
-  assign dl_read      = bus_read && flow_sel && (read_id >= 4'(UL_IDS));
+  function automatic logic [RAM_SEL_W-1:0] counter_ram(input hfh_flow_cnt_e id);
+    case (id)
+      CNT_UL_SENT:                     counter_ram = RAM_SENT;
+      CNT_UL_DROPPED, CNT_UL_DEADLINE: counter_ram = RAM_UL_ERROR;
+      CNT_DL_LOST:                     counter_ram = RAM_LOST;
+      CNT_DL_ACCEPTED, CNT_DL_LATE, CNT_DL_EARLY, CNT_DL_DUPLICATE, CNT_DL_SEQUENCE,
+      CNT_DL_FORMAT:                   counter_ram = RAM_DL;
+      default:                         counter_ram = RAM_DL;
+    endcase
+  endfunction
 
   // EVENT QUEUES
+  localparam logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100;  // packetizer, playout
+  localparam logic [NUM_FLOW_EVT-1:0] SINGLE_SOURCES = 8'b0000_1000;  // page buffer
+
   logic [NUM_FLOW_EVT-1:0]            fifo_push;
   logic [NUM_FLOW_EVT-1:0]            fifo_pop;
-  logic [NUM_FLOW_EVT-1:0]            ul_pop;
-  logic [NUM_FLOW_EVT-1:0]            dl_pop;
   logic [NUM_FLOW_EVT-1:0]            fifo_empty;
   logic [NUM_FLOW_EVT-1:0]            fifo_full;
   logic [NUM_FLOW_EVT-1:0]            event_valid;
   logic [NUM_FLOW_EVT-1:0][EVT_W-1:0] fifo_data;
 
   for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_fifo
+    localparam int unsigned DEPTH = URGENT_SOURCES[source] ? URGENT_DEPTH : FIFO_DEPTH;
+
     assign event_valid[source] = flow_evt[source].valid && !counter_clear
                               && (flow_evt[source].id <= CNT_DL_LOST);
 
@@ -78,8 +92,9 @@ module hfh_regs_counters
     assign fifo_push[source] = event_valid[source] && (!fifo_full[source] || fifo_pop[source]);
 
     hfh_regs_event_fifo #(
-      .WIDTH (EVT_W),
-      .DEPTH (URGENT_SOURCES[source] ? URGENT_DEPTH : FIFO_DEPTH)
+      .WIDTH   (EVT_W),
+      .DEPTH   (DEPTH),
+      .RESERVE (SINGLE_SOURCES[source] ? DEPTH : 5)
     ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -94,72 +109,75 @@ module hfh_regs_counters
     );
   end
 
-  // Each queue head goes to the bank of its counter.
-  logic [NUM_FLOW_EVT-1:0] ul_request;
-  logic [NUM_FLOW_EVT-1:0] dl_request;
+  // RAM PIPELINES
+  logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_request;
+  logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_pop;
+  logic [NUM_RAMS-1:0]                   ram_read;
+  logic [NUM_RAMS-1:0]                   ram_read_valid;
+  logic [NUM_RAMS-1:0][COUNTER_W-1:0]    ram_read_data;
 
-  for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_route
-    logic head_uplink;
+  for (genvar ram = 0; ram < NUM_RAMS; ram++) begin : g_ram
+    for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_route
+      assign ram_request[ram][source] = !fifo_empty[source]
+                                       && (counter_ram(hfh_flow_cnt_e'(fifo_data[source][EVT_W-1-:4]))
+                                           == RAM_SEL_W'(unsigned'(ram)));
+    end
 
-    assign head_uplink        = fifo_data[source][EVT_W-1-:4] < 4'(UL_IDS);
-    assign ul_request[source] = !fifo_empty[source] && head_uplink;
-    assign dl_request[source] = !fifo_empty[source] && !head_uplink;
+    assign ram_read[ram] = bus_read && flow_sel && (counter_ram(hfh_flow_cnt_e'(read_id)) == RAM_SEL_W'(unsigned'(ram)));
+
+    hfh_regs_counter_bank #(
+      .NUM_SOURCES (NUM_FLOW_EVT),
+      .EVT_W       (EVT_W),
+      .URGENT      (URGENT_SOURCES),
+      .ID_FIRST    (RAM_FIRST[ram]),
+      .NUM_IDS     (RAM_IDS[ram])
+    ) u_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .counter_clear (counter_clear),
+      .read_request  (ram_read[ram]),
+      .read_flow     (read_flow),
+      .read_id       (read_id),
+      .read_valid    (ram_read_valid[ram]),
+      .read_data     (ram_read_data[ram]),
+      .fifo_request  (ram_request[ram]),
+      .fifo_data     (fifo_data),
+      .fifo_pop      (ram_pop[ram])
+    );
   end
 
-  assign fifo_pop = ul_pop | dl_pop;
+  logic                 global_read_valid;
+  logic [COUNTER_W-1:0] global_read_data;
 
-  // COUNTER BANKS
-  logic                 ul_read_valid;
-  logic [COUNTER_W-1:0] ul_read_data;
-  logic                 dl_read_valid;
-  logic [COUNTER_W-1:0] dl_read_data;
+  always_comb begin
+    fifo_pop      = '0;
+    cnt_read_data = global_read_valid ? global_read_data : '0;
+    for (int unsigned ram = 0; ram < NUM_RAMS; ram++) begin
+      fifo_pop = fifo_pop | ram_pop[ram];
+      if (ram_read_valid[ram]) begin
+        cnt_read_data = cnt_read_data | ram_read_data[ram];
+      end
+    end
+  end
 
-  hfh_regs_counter_bank #(
-    .NUM_SOURCES (NUM_FLOW_EVT),
-    .EVT_W       (EVT_W),
-    .URGENT      (URGENT_SOURCES),
-    .ID_FIRST    (int'(CNT_UL_SENT)),
-    .NUM_IDS     (UL_IDS)
-  ) u_ul_bank (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .counter_clear (counter_clear),
-    .read_request  (ul_read),
-    .read_flow     (read_flow),
-    .read_id       (read_id),
-    .read_valid    (ul_read_valid),
-    .read_data     (ul_read_data),
-    .fifo_request  (ul_request),
-    .fifo_data     (fifo_data),
-    .fifo_pop      (ul_pop)
-  );
-
-  hfh_regs_counter_bank #(
-    .NUM_SOURCES (NUM_FLOW_EVT),
-    .EVT_W       (EVT_W),
-    .URGENT      (URGENT_SOURCES),
-    .ID_FIRST    (int'(CNT_DL_ACCEPTED)),
-    .NUM_IDS     (DL_IDS)
-  ) u_dl_bank (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .counter_clear (counter_clear),
-    .read_request  (dl_read),
-    .read_flow     (read_flow),
-    .read_id       (read_id),
-    .read_valid    (dl_read_valid),
-    .read_data     (dl_read_data),
-    .fifo_request  (dl_request),
-    .fifo_data     (fifo_data),
-    .fifo_pop      (dl_pop)
-  );
-
-  assign cnt_read_valid = ul_read_valid || dl_read_valid;
-  assign cnt_read_data  = ul_read_valid ? ul_read_data : dl_read_data;
+  assign cnt_read_valid = (|ram_read_valid) || global_read_valid;
 
   // GLOBAL COUNTERS
-  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]                 global_stage;
-  logic            [NUM_GLOBAL_CNT-1:0][COUNTER_W-1:0]  global_count;
+  // Events add to a small pending count per counter, and a sweep folds one
+  // pending count into the counter RAM in every cycle that no global counter
+  // read takes, so one 32-bit adder serves all counters. APB reads come at most
+  // one in 4 cycles, so every counter is folded within 32 cycles and its
+  // pending count stays below 10 x 32 = 320.
+  localparam int unsigned GLOBAL_ADDR_W = $clog2(NUM_GLOBAL_CNT);
+  localparam int unsigned PENDING_W = 9;
+  localparam logic [GLOBAL_ADDR_W-1:0] SWEEP_LAST = GLOBAL_ADDR_W'(NUM_GLOBAL_CNT - 1);
+
+  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]                global_stage;
+  logic            [NUM_GLOBAL_CNT-1:0][PENDING_W-1:0] pending_q;
+  logic            [NUM_GLOBAL_CNT-1:0]                global_stale_q;  // reads as zero
+  logic            [GLOBAL_ADDR_W-1:0]                 sweep_q;
+  logic                                                global_read;
+  logic                                                fold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,8 +189,20 @@ module hfh_regs_counters
     end
   end
 
+  assign global_read = bus_read && global_sel;
+  assign fold        = !global_read && !counter_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+    end else if (fold) begin
+      sweep_q <= (sweep_q == SWEEP_LAST) ? '0 : sweep_q + GLOBAL_ADDR_W'(1'b1);
+    end
+  end
+
   for (genvar counter = 0; counter < NUM_GLOBAL_CNT; counter++) begin : g_global
     logic [HITS_W-1:0] hits;
+    logic              folded;
 
     always_comb begin
       hits = '0;
@@ -183,18 +213,118 @@ module hfh_regs_counters
       end
     end
 
+    assign folded = fold && (sweep_q == GLOBAL_ADDR_W'(unsigned'(counter)));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        global_count[counter] <= '0;
+        pending_q[counter] <= '0;
       end else if (counter_clear) begin
-        global_count[counter] <= '0;
+        pending_q[counter] <= '0;
+      end else if (folded) begin
+        pending_q[counter] <= PENDING_W'(hits);
       end else if (hits != '0) begin
-        global_count[counter] <= global_count[counter] + COUNTER_W'(hits);
+        pending_q[counter] <= pending_q[counter] + PENDING_W'(hits);
       end
     end
   end
 
-  assign cnt_rdata = global_sel ? global_count[global_index] : '0;
+  // FOLD AND READ PIPELINE
+  logic                     g1_valid;
+  logic                     g1_read;
+  logic                     g1_stale;
+  logic [GLOBAL_ADDR_W-1:0] g1_addr;
+  logic [PENDING_W-1:0]     g1_pending;
+  logic                     g2_valid;
+  logic [GLOBAL_ADDR_W-1:0] g2_addr;
+  logic [COUNTER_W-1:0]     g2_value;
+  logic                     g3_valid;
+  logic [GLOBAL_ADDR_W-1:0] g3_addr;
+  logic [COUNTER_W-1:0]     g3_value;
+  logic [GLOBAL_ADDR_W-1:0] g0_addr;
+  logic [COUNTER_W-1:0]     global_rd_data;
+  logic [COUNTER_W-1:0]     g1_base;
+
+  assign g0_addr = global_read ? global_index[GLOBAL_ADDR_W-1:0] : sweep_q;
+
+  hfh_ram_1r1w #(
+    .WIDTH (COUNTER_W),
+    .DEPTH (NUM_GLOBAL_CNT),
+    .MACRO (1'b1)
+  ) u_global_ram (
+    .clk     (clk),
+    .rd_req  (global_read || fold),
+    .rd_addr (g0_addr),
+    .rd_data (global_rd_data),
+    .wr_req  (g2_valid),
+    .wr_addr (g2_addr),
+    .wr_data (g2_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid   <= 1'b0;
+      g1_read    <= 1'b0;
+      g1_stale   <= 1'b0;
+      g1_addr    <= '0;
+      g1_pending <= '0;
+    end else begin
+      g1_valid <= global_read || fold;
+      g1_read  <= global_read;
+      g1_stale <= global_stale_q[g0_addr];
+      g1_addr  <= g0_addr;
+      if (fold) begin
+        g1_pending <= pending_q[sweep_q];
+      end
+    end
+  end
+
+  // The two writes still in flight are newer than the RAM read data.
+  always_comb begin
+    if (g2_valid && (g2_addr == g1_addr)) begin
+      g1_base = g2_value;
+    end else if (g3_valid && (g3_addr == g1_addr)) begin
+      g1_base = g3_value;
+    end else if (g1_stale) begin
+      g1_base = '0;
+    end else begin
+      g1_base = global_rd_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g2_valid <= 1'b0;
+      g2_addr  <= '0;
+      g2_value <= '0;
+      g3_valid <= 1'b0;
+      g3_addr  <= '0;
+      g3_value <= '0;
+    end else begin
+      g2_valid <= g1_valid && !g1_read && !counter_clear;
+      g3_valid <= g2_valid && !counter_clear;
+      if (g1_valid && !g1_read) begin
+        g2_addr  <= g1_addr;
+        g2_value <= g1_base + COUNTER_W'(g1_pending);
+      end
+      if (g2_valid) begin
+        g3_addr  <= g2_addr;
+        g3_value <= g2_value;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_stale_q <= '1;
+    end else if (counter_clear) begin
+      global_stale_q <= '1;
+    end else if (g2_valid) begin
+      global_stale_q[g2_addr] <= 1'b0;
+    end
+  end
+
+  assign global_read_valid = g1_valid && g1_read;
+  assign global_read_data  = g1_base;
 
   // ERROR EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
