@@ -277,7 +277,6 @@ module hfh_top
     .clk                 (clk),
     .rst_n               (rst_n_sync),
     .regs_port_cfg       (regs_port_cfg),
-    .regs_ul_flow_cfg    (regs_ul_flow_cfg),
     .regs_ul_flow_offset (regs_ul_flow_offset),
     .regs_ul_table_sel   (regs_ul_table_sel),
     .regs_ul_clear       (regs_ul_clear),

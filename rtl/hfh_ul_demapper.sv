@@ -12,7 +12,6 @@ module hfh_ul_demapper
 
     // CONFIGURATION
     input hfh_port_cfg_t    [NUM_PORTS-1:0]                              regs_port_cfg,
-    input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                              regs_ul_flow_cfg,
     input logic             [          1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
     input hfh_table_sel_t   [NUM_PORTS-1:0]                              regs_ul_table_sel,
     input logic                                                          regs_ul_clear,
@@ -231,9 +230,9 @@ module hfh_ul_demapper
   always_ff @(posedge clk) begin
     if (setup_issue) begin
       setup1_entry     <= setup_ptr[ENTRY_W-1:0];
-      setup1_width     <= regs_ul_flow_cfg[setup_flow].width;
-      setup1_samples   <= regs_ul_flow_cfg[setup_flow].samples;
-      setup1_n_log2    <= regs_ul_flow_cfg[setup_flow].n_log2;
+      setup1_width     <= entry_pick[setup_ptr[ENTRY_W-1:0]].width;
+      setup1_samples   <= entry_pick[setup_ptr[ENTRY_W-1:0]].samples;
+      setup1_n_log2    <= entry_pick[setup_ptr[ENTRY_W-1:0]].n_log2;
       setup1_iq_bytes  <= option_iq_bytes(regs_port_cfg[setup_port].option);
       setup1_ring_page <= regs_port_cfg[setup_port].ul_ring_base;
       setup1_ring_bfs  <= regs_port_cfg[setup_port].ul_ring_bfs;

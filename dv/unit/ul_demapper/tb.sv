@@ -39,7 +39,6 @@ module tb;
     .clk                 (clk),
     .rst_n               (rst_n),
     .regs_port_cfg       (regs_port_cfg),
-    .regs_ul_flow_cfg    (regs_ul_flow_cfg),
     .regs_ul_flow_offset (regs_ul_flow_offset),
     .regs_ul_table_sel   (regs_ul_table_sel),
     .regs_ul_clear       (regs_ul_clear),
@@ -273,6 +272,9 @@ module tb;
     pick.z = Z_W'($urandom_range(149));
     pick.x = X_W'($urandom_range(255 / nbf) * nbf);
     pick.data_bytes = MSG_BYTE_W'((cont_bits(flow) * nbf + 7) / 8);
+    pick.width = regs_ul_flow_cfg[flow].width;
+    pick.samples = regs_ul_flow_cfg[flow].samples;
+    pick.n_log2 = regs_ul_flow_cfg[flow].n_log2;
     return pick;
   endfunction
 
