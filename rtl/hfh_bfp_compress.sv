@@ -1,372 +1,470 @@
-// Block-floating-point compressor, one IQ sample per cycle in, 64-bit words out.
+// Block-floating-point compressor on the uplink message stream.
 module hfh_bfp_compress
   import hfh_pkg::*;
 #(
-    localparam int unsigned SAMPLE_W = 20,
-    localparam int unsigned MANT_W = 16,
-    localparam int unsigned EXP_W = 4,
-    localparam int unsigned BLOCK_SAMPLES = 12,
-    localparam int unsigned INDEX_W = 4,
-    localparam int unsigned WORD_W = 64,
-    localparam int unsigned WORD_BYTES = 8,
-    localparam int unsigned WORD_CNT_W = 4
+    parameter int unsigned FORMAT_DEPTH = 4  // messages between descriptor and last block
 ) (
     input logic clk,
     input logic rst_n,
+    input logic regs_ul_clear,
 
-    // SAMPLES, LOW WIDTH BITS OF I AND Q
-    input  logic                dm_bfp_valid,
-    output logic                bfp_dm_ready,
-    input  logic [SAMPLE_W-1:0] dm_bfp_i,
-    input  logic [SAMPLE_W-1:0] dm_bfp_q,
-    input  logic                dm_bfp_last,     // last sample of the message
-    input  logic [ WIDTH_W-1:0] dm_bfp_width,    // w, 8 to 20
-    input  logic [ WIDTH_W-1:0] dm_bfp_mantissa, // M, 8 to 16
+    // DEMAPPER
+    input  logic          dm_cp_desc_valid,
+    output logic          cp_dm_desc_ready,
+    input  hfh_ul_pick_t  dm_cp_desc,
+    input  logic          dm_cp_data_valid,
+    output logic          cp_dm_data_ready,
+    input  hfh_msg_beat_t dm_cp_data,
 
-    // COMPRESSED WORDS, BYTE 0 IN BITS 7:0
-    output logic                  bfp_pk_valid,
-    input  logic                  pk_bfp_ready,
-    output logic [    WORD_W-1:0] bfp_pk_data,
-    output logic [WORD_CNT_W-1:0] bfp_pk_bytes,  // 8 except on the last word
-    output logic                  bfp_pk_last
+    // PACKETIZER
+    output logic          cp_pk_desc_valid,
+    input  logic          pk_cp_desc_ready,
+    output hfh_ul_pick_t  cp_pk_desc,
+    output logic          cp_pk_data_valid,
+    input  logic          pk_cp_data_ready,
+    output hfh_msg_beat_t cp_pk_data
 );
 
-  localparam int unsigned BITLEN_W = 5;
-  localparam int unsigned CHUNK_W = 2 * MANT_W;
-  localparam int unsigned PIECE_W = 8 + CHUNK_W;
-  localparam int unsigned ACC_W = 128;
-  localparam int unsigned FILL_W = 8;
+  localparam int unsigned FMT_PTR_W = unsigned'($clog2(FORMAT_DEPTH)) + 1;
+  localparam int unsigned FMT_IDX_W = FMT_PTR_W - 1;
+  localparam int unsigned COUNT_W = 4;  // samples in a block, 1 to 12
+  localparam int unsigned BLOCK_LEN_W = 9;  // bits of one input block, up to 480
+  localparam int unsigned SPAN_W = 10;  // bits taken from the input buffer in one cycle
+  localparam int unsigned BUF_W = 3 * ROW_W;
+  localparam int unsigned BUF_FILL_W = 10;
+  localparam int unsigned BUF_ROOM = BUF_W - ROW_W;
+  localparam int unsigned WIDE_SAMPLE_W = 20;
+  localparam int unsigned WIDE_MANT_W = 16;
+  localparam int unsigned DUAL_W = 10;  // widest w and M of the second lane
+  localparam int unsigned WIDE_BLOCK_W = 2 * BFP_BLOCK * WIDE_SAMPLE_W;
+  localparam int unsigned DUAL_BLOCK_W = 2 * BFP_BLOCK * DUAL_W;
+  localparam int unsigned WIDE_PACKED_W = 8 + 2 * BFP_BLOCK * WIDE_MANT_W;
+  localparam int unsigned DUAL_PACKED_W = 8 + 2 * BFP_BLOCK * DUAL_W;
+  localparam int unsigned APPEND_W = 2 * DUAL_PACKED_W;
+  localparam int unsigned APPEND_BYTE_W = 7;
+  localparam int unsigned PACK_LEN_W = 9;
+  localparam int unsigned ACC_SLOTS = 4;
+  localparam int unsigned ACC_W = ACC_SLOTS * ROW_W;
+  localparam int unsigned ACC_BYTE_W = 8;  // fill in bytes, up to 128
+  localparam int unsigned ACC_OPEN = ACC_SLOTS * ROW_BYTES - APPEND_W / 8;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned NBYTES_W = 6;
 
   typedef struct packed {
-    logic [SAMPLE_W-1:0] i;
-    logic [SAMPLE_W-1:0] q;
-  } iq_t;
+    logic                     compressed;
+    logic [WIDTH_W-1:0]       width;
+    logic [WIDTH_W-1:0]       mantissa;
+    logic [MSG_SAMPLES_W-1:0] samples;      // N * k
+    logic [BLOCK_LEN_W-1:0]   full_bits;    // 24w
+    logic [BLOCK_LEN_W-1:0]   final_bits;   // last block and the padding of the last byte
+    logic [COUNT_W-1:0]       final_count;
+    logic                     dual;         // two blocks per cycle
+  } format_t;
 
-  function automatic logic [BITLEN_W-1:0] bit_length(input logic [SAMPLE_W-1:0] value);
-    bit_length = '0;
-    for (int unsigned b = 0; b < SAMPLE_W; b++) begin
-      if (value[b]) bit_length = BITLEN_W'(b + 1);
+  typedef struct packed {
+    logic [WIDTH_W-1:0]     width;
+    logic [WIDTH_W-1:0]     mantissa;
+    logic [BLOCK_LEN_W-1:0] full_bits;
+    logic [BLOCK_LEN_W-1:0] final_bits;
+    logic [COUNT_W-1:0]     final_count;
+    logic                   dual;
+  } block_format_t;
+
+  // N * k modulo 12, from its remainders modulo 4 and modulo 3. Base-4 digits sum to the same
+  // remainder modulo 3, so the sum is folded until it is below 5.
+  function automatic logic [COUNT_W-1:0] block_rest(input logic [SAMPLES_W-1:0] samples,
+                                                    input logic [NLOG_W-1:0] n_log2);
+    logic [MSG_SAMPLES_W:0] count;
+    logic [            4:0] digit_sum;
+    logic [            2:0] fold;
+    logic [            2:0] folded;
+    logic [            1:0] rest3;
+    logic [            1:0] rest4;
+    count = (MSG_SAMPLES_W + 1)'(samples) << n_log2;
+    digit_sum = '0;
+    for (int unsigned digit = 0; digit < (MSG_SAMPLES_W + 1) / 2; digit++) begin
+      digit_sum = digit_sum + 5'(count[2*digit+:2]);
+    end
+    fold = 3'(digit_sum[1:0]) + 3'(digit_sum[3:2]) + 3'(digit_sum[4]);
+    folded = 3'(fold[1:0]) + 3'(fold[2]);
+    rest3 = (folded == 3'd3) ? 2'd0 : ((folded == 3'd4) ? 2'd1 : folded[1:0]);
+    rest4 = count[1:0];
+    block_rest = '0;
+    for (int unsigned rest = 0; rest < BFP_BLOCK; rest++) begin
+      if (rest3 == 2'(rest % 3) && rest4 == 2'(rest % 4)) block_rest = COUNT_W'(rest);
     end
   endfunction
 
-  function automatic logic [SAMPLE_W:0] shift_right(input logic [SAMPLE_W:0] value,
-                                                    input logic [EXP_W-1:0] exponent);
-    shift_right = (value >> exponent) | (value[SAMPLE_W] ? ~({(SAMPLE_W + 1) {1'b1}} >> exponent) : '0);
-  endfunction
+  logic clear;
+  logic active;  // low until the first clock after reset
 
-  function automatic logic [MANT_W-1:0] mantissa_mask(input logic [WIDTH_W-1:0] mantissa);
-    mantissa_mask = ~({MANT_W{1'b1}} << mantissa);
-  endfunction
-
-  function automatic logic [SAMPLE_W-1:0] sign_extend(input logic [SAMPLE_W-1:0] value,
-                                                      input logic [WIDTH_W-1:0] width);
-    logic sign;
-    sign = value[width-1'b1];
-    for (int unsigned b = 0; b < SAMPLE_W; b++) begin
-      sign_extend[b] = (b < width) ? value[b] : sign;
-    end
-  endfunction
-
-  // Smallest exponent at which the value rounds into a mantissa of the given width, found
-  // from the exponent at which it fits when truncated. Rounding can carry a positive value
-  // whose top mantissa bits and round bit are all ones, which takes one more step. It can
-  // also pull a negative value just past the range back in, which allows one step less.
-  function automatic logic [EXP_W-1:0] value_exponent(
-      input logic [SAMPLE_W-1:0] magnitude, input logic negative, input logic [BITLEN_W-1:0] length,
-      input logic [WIDTH_W-1:0] mantissa);
-    logic [BITLEN_W-1:0] floor_exp;
-    logic [    MANT_W:0] window;
-    logic [SAMPLE_W-1:0] low_mask;
-    logic [  MANT_W-1:0] ones;
-    logic                carry;
-    logic                shrink;
-    floor_exp = (length > BITLEN_W'(mantissa - 1)) ? length - BITLEN_W'(mantissa - 1) : '0;
-    window = (MANT_W + 1)'({magnitude, 1'b0} >> (floor_exp - 1));
-    low_mask = ~({SAMPLE_W{1'b1}} << (floor_exp - 2));
-    ones = mantissa_mask(mantissa);
-    carry = !negative && floor_exp != 0 && (&(window[MANT_W:1] | ~ones));
-    shrink = negative && floor_exp >= 3 && (window[MANT_W-1:0] & ones) == 0
-        && (~magnitude & low_mask) != 0;
-    value_exponent = EXP_W'(floor_exp + BITLEN_W'(carry) - BITLEN_W'(shrink));
-  endfunction
-
-  // INPUT STAGE
-  logic in_valid;
-  iq_t in_sample;
-  logic in_last;
-  logic [WIDTH_W-1:0] in_mantissa;
-  logic in_advance;
-  logic [SAMPLE_W-1:0] in_i_magnitude;  // value, or its complement when negative
-  logic [SAMPLE_W-1:0] in_q_magnitude;
-
-  // LENGTH STAGE
-  logic len_valid;
-  iq_t len_sample;
-  logic len_last;
-  logic [WIDTH_W-1:0] len_mantissa;
-  logic [BITLEN_W-1:0] len_i_bits;
-  logic [BITLEN_W-1:0] len_q_bits;
-  logic [SAMPLE_W-1:0] len_i_magnitude;
-  logic [SAMPLE_W-1:0] len_q_magnitude;
-  logic len_advance;
-
-  // BLOCK BANKS
-  iq_t bank_sample[2][BLOCK_SAMPLES];
-  logic [1:0] bank_full;
-  logic [EXP_W-1:0] bank_exp[2];
-  logic [INDEX_W-1:0] bank_count[2];
-  logic [1:0] bank_last;
-  logic [WIDTH_W-1:0] bank_mantissa[2];
-  logic fill_bank;
-  logic [INDEX_W-1:0] fill_index;
-  logic [EXP_W-1:0] fill_exp;
-  logic [EXP_W-1:0] sample_exp;
-  logic fill_done;
-  logic drain_bank;
-  logic [INDEX_W-1:0] drain_index;
-  logic drain_done;
-
-  // QUANTIZE STAGES
-  logic round_valid;
-  logic [EXP_W-1:0] round_exp;
-  logic [WIDTH_W-1:0] round_mantissa;
-  logic round_first;
-  logic round_last;
-  logic round_advance;
-  iq_t drain_sample;
-  logic [SAMPLE_W-1:0] round_i_bias;
-  logic [SAMPLE_W-1:0] round_q_bias;
-  logic [SAMPLE_W:0] round_i_wide;
-  logic [SAMPLE_W:0] round_q_wide;
-  // The bits above the mantissa are read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SAMPLE_W:0] shifted_i;
-  logic [SAMPLE_W:0] shifted_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic piece_valid;
-  logic [PIECE_W-1:0] piece_data;
-  logic [5:0] piece_bits;
-  logic piece_last;
-  logic piece_take;
-  logic [PIECE_W-1:0] chunk_next;
-  logic [CHUNK_W-1:0] chunk_bits;
-  logic [MANT_W-1:0] mant_i;
-  logic [MANT_W-1:0] mant_q;
-  logic [MANT_W-1:0] mant_mask;
-
-  // PACKER
-  logic [ACC_W-1:0] acc;
-  logic [FILL_W-1:0] fill;
-  logic flushing;
-  logic emit;
-  logic emit_last;
-  logic [FILL_W-1:0] fill_kept;
-  logic [FILL_W-1:0] fill_added;
-  logic [FILL_W-1:0] fill_next;
-  logic active;
+  assign clear = regs_ul_clear || !active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
     else active <= 1'b1;
   end
 
-  // INPUT REGISTER
-  assign bfp_dm_ready = active && (!in_valid || in_advance);
+  // DESCRIPTORS
+  format_t                 fmt_mem                                        [FORMAT_DEPTH];
+  format_t                 fmt_in;
+  logic    [FMT_PTR_W-1:0] fmt_wr_ptr;
+  logic    [FMT_PTR_W-1:0] fmt_app_ptr;  // message of the next input beat
+  logic    [FMT_PTR_W-1:0] fmt_ext_ptr;  // message of the next block
+  logic    [FMT_PTR_W-1:0] fmt_count;
+  logic                    desc_take;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) in_valid <= 1'b0;
-    else if (bfp_dm_ready) in_valid <= dm_bfp_valid;
-  end
+  assign fmt_count = fmt_wr_ptr - fmt_ext_ptr;
+  assign cp_dm_desc_ready = !clear && (!cp_pk_desc_valid || pk_cp_desc_ready)
+                            && (fmt_count < FMT_PTR_W'(FORMAT_DEPTH));
+  assign desc_take = dm_cp_desc_valid && cp_dm_desc_ready;
 
-  always_ff @(posedge clk) begin
-    if (bfp_dm_ready && dm_bfp_valid) begin
-      in_sample.i <= sign_extend(dm_bfp_i, dm_bfp_width);
-      in_sample.q <= sign_extend(dm_bfp_q, dm_bfp_width);
-      in_last     <= dm_bfp_last;
-      in_mantissa <= dm_bfp_mantissa;
-    end
-  end
-
-  // SIGNIFICANT BITS
-  assign in_advance = !len_valid || len_advance;
-  assign in_i_magnitude = in_sample.i ^ {SAMPLE_W{in_sample.i[SAMPLE_W-1]}};
-  assign in_q_magnitude = in_sample.q ^ {SAMPLE_W{in_sample.q[SAMPLE_W-1]}};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) len_valid <= 1'b0;
-    else if (in_advance) len_valid <= in_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_advance && in_valid) begin
-      len_sample      <= in_sample;
-      len_last        <= in_last;
-      len_mantissa    <= in_mantissa;
-      len_i_bits      <= bit_length(in_i_magnitude);
-      len_q_bits      <= bit_length(in_q_magnitude);
-      len_i_magnitude <= in_i_magnitude;
-      len_q_magnitude <= in_q_magnitude;
-    end
-  end
-
-  // BLOCK EXPONENT SEARCH
   always_comb begin
-    logic [EXP_W-1:0] exp_i;
-    logic [EXP_W-1:0] exp_q;
-    exp_i = value_exponent(len_i_magnitude, len_sample.i[SAMPLE_W-1], len_i_bits, len_mantissa);
-    exp_q = value_exponent(len_q_magnitude, len_sample.q[SAMPLE_W-1], len_q_bits, len_mantissa);
-    sample_exp = (exp_i > exp_q) ? exp_i : exp_q;
-    if (fill_index != 0 && fill_exp > sample_exp) sample_exp = fill_exp;
+    logic [COUNT_W-1:0] rest;
+    logic [        1:0] odd_pairs;  // 2w * N * k modulo 8, in bit pairs
+    rest = block_rest(dm_cp_desc.samples, dm_cp_desc.n_log2);
+    odd_pairs = 2'(dm_cp_desc.width[1:0] * (dm_cp_desc.samples[1:0] << dm_cp_desc.n_log2));
+    fmt_in.compressed = dm_cp_desc.compressed && !dm_cp_desc.cw;
+    fmt_in.width = dm_cp_desc.width;
+    fmt_in.mantissa = dm_cp_desc.mantissa;
+    fmt_in.samples = MSG_SAMPLES_W'(dm_cp_desc.samples) << dm_cp_desc.n_log2;
+    fmt_in.full_bits = BLOCK_LEN_W'(BFP_BLOCK * 2) * BLOCK_LEN_W'(dm_cp_desc.width);
+    fmt_in.final_count = (rest == '0) ? COUNT_W'(BFP_BLOCK) : rest;
+    fmt_in.final_bits = BLOCK_LEN_W'(fmt_in.final_count) * BLOCK_LEN_W'({dm_cp_desc.width, 1'b0})
+                        + BLOCK_LEN_W'({2'(-odd_pairs), 1'b0});
+    fmt_in.dual = (dm_cp_desc.width <= WIDTH_W'(DUAL_W)) && (dm_cp_desc.mantissa <= WIDTH_W'(DUAL_W));
   end
 
-  assign len_advance = !bank_full[fill_bank];
-  assign fill_done = len_valid && len_advance
-      && (len_last || fill_index == INDEX_W'(BLOCK_SAMPLES - 1));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cp_pk_desc_valid <= 1'b0;
+    else if (clear) cp_pk_desc_valid <= 1'b0;
+    else if (desc_take) cp_pk_desc_valid <= 1'b1;
+    else if (pk_cp_desc_ready) cp_pk_desc_valid <= 1'b0;
+  end
 
   always_ff @(posedge clk) begin
-    if (len_valid && len_advance) bank_sample[fill_bank][fill_index] <= len_sample;
-    if (fill_done) begin
-      bank_exp[fill_bank]      <= sample_exp;
-      bank_count[fill_bank]    <= fill_index + 1'b1;
-      bank_last[fill_bank]     <= len_last;
-      bank_mantissa[fill_bank] <= len_mantissa;
+    if (desc_take) begin
+      cp_pk_desc <= dm_cp_desc;
+      fmt_mem[fmt_wr_ptr[FMT_IDX_W-1:0]] <= fmt_in;
     end
   end
+
+  // INPUT BEATS
+  // Beats of compressed messages join the bit buffer. A beat of an uncompressed message goes
+  // straight to the accumulator once every older block has left the lanes.
+  logic                  app_compressed;
+  logic                  app_known;
+  logic                  comp_take;
+  logic                  bypass_take;
+  logic                  bypass_open;
+  logic                  lanes_busy;
+  logic                  advance;
+  logic [     ROW_W-1:0] beat_bits;
+  logic [BUF_FILL_W-1:0] beat_len;
+  logic [     BUF_W-1:0] buf_bits;
+  logic [BUF_FILL_W-1:0] buf_fill;
+  logic [    SPAN_W-1:0] consume;
+  logic [BUF_FILL_W-1:0] buf_kept;
+  logic                  buf_open;
+
+  assign app_compressed = fmt_mem[fmt_app_ptr[FMT_IDX_W-1:0]].compressed;
+  assign app_known = fmt_app_ptr != fmt_wr_ptr;
+  assign buf_kept = buf_fill - BUF_FILL_W'(consume);
+  assign buf_open = buf_kept <= BUF_FILL_W'(BUF_ROOM);
+  assign bypass_open = advance && !lanes_busy && (fmt_ext_ptr == fmt_app_ptr);
+  assign cp_dm_data_ready = !clear && app_known && (app_compressed ? buf_open : bypass_open);
+  assign comp_take = dm_cp_data_valid && cp_dm_data_ready && app_compressed;
+  assign bypass_take = dm_cp_data_valid && cp_dm_data_ready && !app_compressed;
+
+  always_comb begin
+    for (int unsigned position = 0; position < ROW_BYTES; position++) begin
+      beat_bits[8*position+:8] = (NBYTES_W'(position) < dm_cp_data.nbytes)
+                                 ? dm_cp_data.data[8*position+:8] : 8'h00;
+    end
+  end
+
+  assign beat_len = dm_cp_data.last ? BUF_FILL_W'({dm_cp_data.nbytes, 3'b000}) : BUF_FILL_W'(ROW_W);
+
+  // Bits above the fill are kept at zero, so a beat is merged with an OR.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_bits <= '0;
+      buf_fill <= '0;
+    end else if (clear) begin
+      buf_bits <= '0;
+      buf_fill <= '0;
+    end else begin
+      buf_bits <= (buf_bits >> consume) | (comp_take ? BUF_W'(beat_bits) << buf_kept : '0);
+      buf_fill <= buf_kept + (comp_take ? beat_len : '0);
+    end
+  end
+
+  // BLOCK EXTRACTION
+  logic                              ext_loaded;
+  logic          [MSG_SAMPLES_W-1:0] ext_left;  // samples of the message not yet taken
+  block_format_t                     ext_fmt;
+  logic          [       SPAN_W-1:0] ext_pair_final;  // a full block and the final one
+  logic                              ext_final0;
+  logic                              ext_final1;
+  logic          [       SPAN_W-1:0] need_one;
+  logic          [       SPAN_W-1:0] need_two;
+  logic                              take_one;
+  logic                              take_two;
+  logic                              ext_finish;
+  logic          [    FMT_PTR_W-1:0] load_ptr;
+  format_t                           load_fmt;
+  logic                              load;
+  logic          [ DUAL_BLOCK_W-1:0] second_bits;
+
+  assign ext_final0 = ext_left <= MSG_SAMPLES_W'(BFP_BLOCK);
+  assign ext_final1 = ext_left <= MSG_SAMPLES_W'(2 * BFP_BLOCK);
+  assign need_one = ext_final0 ? SPAN_W'(ext_fmt.final_bits) : SPAN_W'(ext_fmt.full_bits);
+  assign need_two = ext_final1 ? ext_pair_final : SPAN_W'({ext_fmt.full_bits, 1'b0});
+  assign take_one = ext_loaded && advance && (buf_fill >= need_one);
+  assign take_two = take_one && ext_fmt.dual && !ext_final0 && (buf_fill >= need_two);
+  assign ext_finish = take_two ? ext_final1 : (take_one && ext_final0);
+  assign consume = take_two ? need_two : (take_one ? need_one : '0);
+
+  // The next message is loaded in the cycle the current one finishes, to avoid a bubble.
+  assign load_ptr = ext_finish ? fmt_ext_ptr + 1'b1 : fmt_ext_ptr;
+  assign load_fmt = fmt_mem[load_ptr[FMT_IDX_W-1:0]];
+  assign load = (!ext_loaded || ext_finish) && (load_ptr != fmt_wr_ptr) && load_fmt.compressed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_bank  <= 1'b0;
-      fill_index <= '0;
-      fill_exp   <= '0;
-    end else if (len_valid && len_advance) begin
-      fill_exp <= sample_exp;
-      if (fill_done) begin
-        fill_bank  <= !fill_bank;
-        fill_index <= '0;
+      ext_loaded  <= 1'b0;
+      ext_left    <= '0;
+      fmt_wr_ptr  <= '0;
+      fmt_app_ptr <= '0;
+      fmt_ext_ptr <= '0;
+    end else if (clear) begin
+      ext_loaded  <= 1'b0;
+      ext_left    <= '0;
+      fmt_wr_ptr  <= '0;
+      fmt_app_ptr <= '0;
+      fmt_ext_ptr <= '0;
+    end else begin
+      if (desc_take) fmt_wr_ptr <= fmt_wr_ptr + 1'b1;
+      if ((comp_take || bypass_take) && dm_cp_data.last) fmt_app_ptr <= fmt_app_ptr + 1'b1;
+      if (ext_finish || (bypass_take && dm_cp_data.last)) fmt_ext_ptr <= fmt_ext_ptr + 1'b1;
+      if (load) begin
+        ext_loaded <= 1'b1;
+        ext_left   <= load_fmt.samples;
+      end else if (ext_finish) begin
+        ext_loaded <= 1'b0;
+      end else if (take_two) begin
+        ext_left <= ext_left - MSG_SAMPLES_W'(2 * BFP_BLOCK);
+      end else if (take_one) begin
+        ext_left <= ext_left - MSG_SAMPLES_W'(BFP_BLOCK);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      ext_fmt.width       <= load_fmt.width;
+      ext_fmt.mantissa    <= load_fmt.mantissa;
+      ext_fmt.full_bits   <= load_fmt.full_bits;
+      ext_fmt.final_bits  <= load_fmt.final_bits;
+      ext_fmt.final_count <= load_fmt.final_count;
+      ext_fmt.dual        <= load_fmt.dual;
+      ext_pair_final      <= SPAN_W'(load_fmt.full_bits) + SPAN_W'(load_fmt.final_bits);
+    end
+  end
+
+  // The second block starts right after a full first one, at 24w for w of 8 to 10.
+  always_comb begin
+    second_bits = buf_bits[2*BFP_BLOCK*DUAL_W+:DUAL_BLOCK_W];
+    for (int unsigned width = 8; width < DUAL_W; width++) begin
+      if (ext_fmt.width == WIDTH_W'(width)) second_bits = buf_bits[2*BFP_BLOCK*width+:DUAL_BLOCK_W];
+    end
+  end
+
+  // LANES
+  logic                     lane0_valid;
+  logic [WIDE_PACKED_W-1:0] lane0_bits;
+  logic [   PACK_LEN_W-1:0] lane0_len;
+  logic                     lane0_end;
+  logic                     lane0_busy;
+  logic                     lane1_valid;
+  logic [DUAL_PACKED_W-1:0] lane1_bits;
+  logic [   PACK_LEN_W-1:0] lane1_len;
+  logic                     lane1_end;
+  logic                     lane1_busy;
+
+  hfh_bfp_compress_lane #(
+      .SAMPLE_W(WIDE_SAMPLE_W),
+      .MANT_W  (WIDE_MANT_W),
+      .TAG_W   (1)
+  ) u_lane0 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .advance          (advance),
+      .ext_lane_valid   (take_one),
+      .ext_lane_bits    (buf_bits[WIDE_BLOCK_W-1:0]),
+      .ext_lane_width   (ext_fmt.width),
+      .ext_lane_mantissa(ext_fmt.mantissa),
+      .ext_lane_count   (ext_final0 ? ext_fmt.final_count : COUNT_W'(BFP_BLOCK)),
+      .ext_lane_tag     (ext_final0),
+      .lane_acc_valid   (lane0_valid),
+      .lane_acc_bits    (lane0_bits),
+      .lane_acc_len     (lane0_len),
+      .lane_acc_tag     (lane0_end),
+      .lane_busy        (lane0_busy)
+  );
+
+  hfh_bfp_compress_lane #(
+      .SAMPLE_W(DUAL_W),
+      .MANT_W  (DUAL_W),
+      .TAG_W   (1)
+  ) u_lane1 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .advance          (advance),
+      .ext_lane_valid   (take_two),
+      .ext_lane_bits    (second_bits),
+      .ext_lane_width   (ext_fmt.width),
+      .ext_lane_mantissa(ext_fmt.mantissa),
+      .ext_lane_count   (ext_final1 ? ext_fmt.final_count : COUNT_W'(BFP_BLOCK)),
+      .ext_lane_tag     (ext_final1),
+      .lane_acc_valid   (lane1_valid),
+      .lane_acc_bits    (lane1_bits),
+      .lane_acc_len     (lane1_len),
+      .lane_acc_tag     (lane1_end),
+      .lane_busy        (lane1_busy)
+  );
+
+  assign lanes_busy = lane0_busy || lane1_busy;
+
+  // APPEND
+  // Two blocks come only for M of 8 to 10, and the first is then full, 8 + 24M bits.
+  logic                     app_valid;
+  logic [     APPEND_W-1:0] app_bits;
+  logic [APPEND_BYTE_W-1:0] app_bytes;
+  logic                     app_end;
+  logic [     APPEND_W-1:0] pair_bits;
+
+  always_comb begin
+    pair_bits = APPEND_W'(lane0_bits);
+    for (int unsigned mantissa = 8; mantissa <= DUAL_W; mantissa++) begin
+      if (lane0_len == PACK_LEN_W'(8 + 2 * BFP_BLOCK * mantissa)) begin
+        pair_bits = pair_bits | (APPEND_W'(lane1_bits) << (8 + 2 * BFP_BLOCK * mantissa));
+      end
+    end
+  end
+
+  always_comb begin
+    app_valid = 1'b0;
+    app_bits  = '0;
+    app_bytes = '0;
+    app_end   = 1'b0;
+    if (bypass_take) begin
+      app_valid = 1'b1;
+      app_bits  = APPEND_W'(beat_bits);
+      app_bytes = dm_cp_data.last ? APPEND_BYTE_W'(dm_cp_data.nbytes) : APPEND_BYTE_W'(ROW_BYTES);
+      app_end   = dm_cp_data.last;
+    end else if (advance && lane0_valid) begin
+      app_valid = 1'b1;
+      app_bits = lane1_valid ? pair_bits : APPEND_W'(lane0_bits);
+      app_bytes = APPEND_BYTE_W'(lane0_len >> 3) + (lane1_valid ? APPEND_BYTE_W'(lane1_len >> 3) : '0);
+      app_end = lane1_valid ? lane1_end : lane0_end;
+    end
+  end
+
+  // ACCUMULATOR
+  // A message ends on a slot boundary, so the next one starts in byte 0 of a beat. Each slot
+  // carries the byte count of a final beat that lies in it.
+  logic [     ACC_W-1:0]               acc_bits;
+  logic [ACC_BYTE_W-1:0]               acc_fill;
+  logic [ ACC_SLOTS-1:0]               slot_last;
+  logic [ ACC_SLOTS-1:0][NBYTES_W-1:0] slot_nbytes;
+  logic                                emit;
+  logic [ACC_BYTE_W-1:0]               acc_base;
+  logic [ACC_BYTE_W-1:0]               acc_end;
+  logic [ACC_BYTE_W-1:0]               end_byte;
+
+  logic [           1:0]               out_count;
+
+  assign emit = !clear && (acc_fill >= ACC_BYTE_W'(ROW_BYTES)) && (out_count < 2'(OUT_DEPTH));
+  assign acc_base = acc_fill - (emit ? ACC_BYTE_W'(ROW_BYTES) : '0);
+  assign advance = acc_base <= ACC_BYTE_W'(ACC_OPEN);
+  assign acc_end = acc_base + ACC_BYTE_W'(app_bytes);
+  assign end_byte = acc_end - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_bits    <= '0;
+      acc_fill    <= '0;
+      slot_last   <= '0;
+      slot_nbytes <= '0;
+    end else if (clear) begin
+      acc_bits    <= '0;
+      acc_fill    <= '0;
+      slot_last   <= '0;
+      slot_nbytes <= '0;
+    end else begin
+      acc_bits <= (emit ? acc_bits >> ROW_W : acc_bits)
+                  | (app_valid ? ACC_W'(app_bits) << {acc_base, 3'b000} : '0);
+      if (!app_valid) begin
+        acc_fill <= acc_base;
+      end else if (app_end) begin
+        acc_fill <= (acc_end + ACC_BYTE_W'(ROW_BYTES - 1)) & ~ACC_BYTE_W'(ROW_BYTES - 1);
       end else begin
-        fill_index <= fill_index + 1'b1;
+        acc_fill <= acc_end;
+      end
+      for (int unsigned slot = 0; slot < ACC_SLOTS; slot++) begin
+        logic                shifted_last;
+        logic [NBYTES_W-1:0] shifted_nbytes;
+        shifted_last   = (emit && slot + 1 < ACC_SLOTS) ? slot_last[(slot+1)%ACC_SLOTS] : 1'b0;
+        shifted_nbytes = (emit && slot + 1 < ACC_SLOTS) ? slot_nbytes[(slot+1)%ACC_SLOTS] : '0;
+        if (!emit) begin
+          shifted_last   = slot_last[slot];
+          shifted_nbytes = slot_nbytes[slot];
+        end
+        if (app_valid && app_end && (end_byte[ACC_BYTE_W-1:5] == 3'(slot))) begin
+          shifted_last   = 1'b1;
+          shifted_nbytes = NBYTES_W'(end_byte[4:0]) + 1'b1;
+        end
+        slot_last[slot]   <= shifted_last;
+        slot_nbytes[slot] <= shifted_nbytes;
       end
     end
   end
 
-  // BANK OWNERSHIP
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_full <= '0;
-    end else begin
-      for (int unsigned k = 0; k < 2; k++) begin
-        if (fill_done && fill_bank == 1'(k)) bank_full[k] <= 1'b1;
-        else if (drain_done && drain_bank == 1'(k)) bank_full[k] <= 1'b0;
-      end
-    end
-  end
+  // OUTPUT FIFO
+  // Two entries keep the output ready out of the lane and buffer enables.
+  hfh_msg_beat_t out_mem    [OUT_DEPTH];
+  logic          out_wr_ptr;
+  logic          out_rd_ptr;
+  logic          out_pop;
 
-  // ROUNDING ADD
-  // Negative values take one less than the half step, so ties round away from zero.
-  assign round_advance = !piece_valid || piece_take;
-  assign drain_done = bank_full[drain_bank] && round_advance
-      && (drain_index + 1'b1 == bank_count[drain_bank]);
-  assign drain_sample = bank_sample[drain_bank][drain_index];
-
-  always_comb begin
-    logic [SAMPLE_W-1:0] half;
-    half = (bank_exp[drain_bank] == 0) ? '0 : SAMPLE_W'(1) << (bank_exp[drain_bank] - 1);
-    round_i_bias = (half == 0) ? '0 : half - SAMPLE_W'(drain_sample.i[SAMPLE_W-1]);
-    round_q_bias = (half == 0) ? '0 : half - SAMPLE_W'(drain_sample.q[SAMPLE_W-1]);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_bank  <= 1'b0;
-      drain_index <= '0;
-      round_valid <= 1'b0;
-    end else if (round_advance) begin
-      round_valid <= bank_full[drain_bank];
-      if (drain_done) begin
-        drain_bank  <= !drain_bank;
-        drain_index <= '0;
-      end else if (bank_full[drain_bank]) begin
-        drain_index <= drain_index + 1'b1;
-      end
-    end
-  end
-
-  // The biased sum can carry one bit past the sample range, so it is kept one bit wider.
-  always_ff @(posedge clk) begin
-    if (round_advance && bank_full[drain_bank]) begin
-      round_i_wide   <= {drain_sample.i[SAMPLE_W-1], drain_sample.i} + {1'b0, round_i_bias};
-      round_q_wide   <= {drain_sample.q[SAMPLE_W-1], drain_sample.q} + {1'b0, round_q_bias};
-      round_exp      <= bank_exp[drain_bank];
-      round_mantissa <= bank_mantissa[drain_bank];
-      round_first    <= drain_index == 0;
-      round_last     <= bank_last[drain_bank] && drain_done;
-    end
-  end
-
-  // MANTISSA PIECES
-  always_comb begin
-    mant_mask = mantissa_mask(round_mantissa);
-    shifted_i = shift_right(round_i_wide, round_exp);
-    shifted_q = shift_right(round_q_wide, round_exp);
-    mant_i = MANT_W'(shifted_i) & mant_mask;
-    mant_q = MANT_W'(shifted_q) & mant_mask;
-    for (int unsigned b = 0; b < MANT_W; b++) begin
-      chunk_bits[2*b]   = mant_i[b];
-      chunk_bits[2*b+1] = mant_q[b];
-    end
-    chunk_next = round_first ? {chunk_bits, {(8 - EXP_W) {1'b0}}, round_exp} : PIECE_W'(chunk_bits);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) piece_valid <= 1'b0;
-    else if (round_advance) piece_valid <= round_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (round_advance && round_valid) begin
-      piece_data <= chunk_next;
-      piece_bits <= 6'(2 * round_mantissa) + (round_first ? 6'd8 : 6'd0);
-      piece_last <= round_last;
-    end
-  end
-
-  // WORD PACKER
-  // Bits above fill stay zero, so the octet padding at the end of a message is only a
-  // rounding of fill. A new message starts in the cycle that the last word of the
-  // previous one leaves, so that it begins at byte 0 of a word.
-  assign emit = (fill >= FILL_W'(WORD_W) || (flushing && fill != 0))
-      && (!bfp_pk_valid || pk_bfp_ready);
-  assign emit_last = flushing && fill <= FILL_W'(WORD_W);
-  assign fill_kept = emit ? ((fill > FILL_W'(WORD_W)) ? fill - FILL_W'(WORD_W) : '0) : fill;
-  assign piece_take = piece_valid && (!flushing || (emit && emit_last)) && fill_kept <= FILL_W'(ACC_W - PIECE_W);
-  assign fill_added = fill_kept + (piece_take ? FILL_W'(piece_bits) : '0);
-  assign fill_next = (piece_take && piece_last) ? ((fill_added + 8'd7) & 8'hf8) : fill_added;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc      <= '0;
-      fill     <= '0;
-      flushing <= 1'b0;
-    end else begin
-      acc  <= (emit ? acc >> WORD_W : acc) | (piece_take ? ACC_W'(piece_data) << fill_kept : '0);
-      fill <= fill_next;
-      if (piece_take && piece_last) flushing <= 1'b1;
-      else if (emit && emit_last) flushing <= 1'b0;
-    end
-  end
-
-  // OUTPUT WORD
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bfp_pk_valid <= 1'b0;
-    else if (emit) bfp_pk_valid <= 1'b1;
-    else if (pk_bfp_ready) bfp_pk_valid <= 1'b0;
-  end
+  assign cp_pk_data_valid = out_count != '0;
+  assign cp_pk_data = out_mem[out_rd_ptr];
+  assign out_pop = cp_pk_data_valid && pk_cp_data_ready;
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      bfp_pk_data  <= acc[WORD_W-1:0];
-      bfp_pk_last  <= emit_last;
-      bfp_pk_bytes <= emit_last ? WORD_CNT_W'(fill >> 3) : WORD_CNT_W'(WORD_BYTES);
+      out_mem[out_wr_ptr].data   <= acc_bits[ROW_W-1:0];
+      out_mem[out_wr_ptr].nbytes <= slot_last[0] ? slot_nbytes[0] : NBYTES_W'(ROW_BYTES);
+      out_mem[out_wr_ptr].last   <= slot_last[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr_ptr <= 1'b0;
+      out_rd_ptr <= 1'b0;
+      out_count  <= '0;
+    end else if (clear) begin
+      out_wr_ptr <= 1'b0;
+      out_rd_ptr <= 1'b0;
+      out_count  <= '0;
+    end else begin
+      if (emit) out_wr_ptr <= !out_wr_ptr;
+      if (out_pop) out_rd_ptr <= !out_rd_ptr;
+      out_count <= out_count + 2'(emit) - 2'(out_pop);
     end
   end
 

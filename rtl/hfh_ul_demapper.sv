@@ -11,10 +11,10 @@ module hfh_ul_demapper
     input logic rst_n,
 
     // CONFIGURATION
-    input hfh_port_cfg_t    [NUM_PORTS-1:0]                              regs_port_cfg,
-    input logic             [          1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
-    input hfh_table_sel_t   [NUM_PORTS-1:0]                              regs_ul_table_sel,
-    input logic                                                          regs_ul_clear,
+    input hfh_port_cfg_t  [NUM_PORTS-1:0]                              regs_port_cfg,
+    input logic           [          1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
+    input hfh_table_sel_t [NUM_PORTS-1:0]                              regs_ul_table_sel,
+    input logic                                                        regs_ul_clear,
 
     // PICKS
     input  logic         sch_dm_pick_valid,

@@ -1,446 +1,426 @@
 module tb;
   import hfh_pkg::*;
 
-  localparam int unsigned SAMPLE_W = 20;
-  localparam int unsigned WORD_W = 64;
-  localparam int unsigned COUNT_W = SAMPLES_W + NLOG_W + 1;
-  localparam int unsigned BLOCK_SAMPLES = 12;
-
   logic clk = 1'b0;
   logic rst_n = 1'b1;
 
   always #1 clk = !clk;
 
-  // COMPRESSOR
-  logic                dm_bfp_valid;
-  logic                bfp_dm_ready;
-  logic [SAMPLE_W-1:0] dm_bfp_i;
-  logic [SAMPLE_W-1:0] dm_bfp_q;
-  logic                dm_bfp_last;
-  logic [ WIDTH_W-1:0] dm_bfp_width;
-  logic [ WIDTH_W-1:0] dm_bfp_mantissa;
-  logic                bfp_pk_valid;
-  logic                pk_bfp_ready;
-  logic [  WORD_W-1:0] bfp_pk_data;
-  logic [         3:0] bfp_pk_bytes;
-  logic                bfp_pk_last;
+  // DUT SIGNALS
+  logic          regs_ul_clear;
+  logic          dm_cp_desc_valid;
+  logic          cp_dm_desc_ready;
+  hfh_ul_pick_t  dm_cp_desc;
+  logic          dm_cp_data_valid;
+  logic          cp_dm_data_ready;
+  hfh_msg_beat_t dm_cp_data;
+  logic          cp_pk_desc_valid;
+  logic          pk_cp_desc_ready;
+  hfh_ul_pick_t  cp_pk_desc;
+  logic          cp_pk_data_valid;
+  logic          pk_cp_data_ready;
+  hfh_msg_beat_t cp_pk_data;
 
-  hfh_bfp_compress u_compress (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dm_bfp_valid   (dm_bfp_valid),
-      .bfp_dm_ready   (bfp_dm_ready),
-      .dm_bfp_i       (dm_bfp_i),
-      .dm_bfp_q       (dm_bfp_q),
-      .dm_bfp_last    (dm_bfp_last),
-      .dm_bfp_width   (dm_bfp_width),
-      .dm_bfp_mantissa(dm_bfp_mantissa),
-      .bfp_pk_valid   (bfp_pk_valid),
-      .pk_bfp_ready   (pk_bfp_ready),
-      .bfp_pk_data    (bfp_pk_data),
-      .bfp_pk_bytes   (bfp_pk_bytes),
-      .bfp_pk_last    (bfp_pk_last)
-  );
-
-  // DECOMPRESSOR
-  logic                pl_bfp_valid;
-  logic                bfp_pl_ready;
-  logic [  WORD_W-1:0] pl_bfp_data;
-  logic                pl_bfp_last;
-  logic [ WIDTH_W-1:0] pl_bfp_width;
-  logic [ WIDTH_W-1:0] pl_bfp_mantissa;
-  logic [ COUNT_W-1:0] pl_bfp_samples;
-  logic                bfp_pl_sample_valid;
-  logic                pl_bfp_sample_ready;
-  logic [SAMPLE_W-1:0] bfp_pl_i;
-  logic [SAMPLE_W-1:0] bfp_pl_q;
-  logic                bfp_pl_sample_last;
-
-  hfh_bfp_decompress u_decompress (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .pl_bfp_valid       (pl_bfp_valid),
-      .bfp_pl_ready       (bfp_pl_ready),
-      .pl_bfp_data        (pl_bfp_data),
-      .pl_bfp_last        (pl_bfp_last),
-      .pl_bfp_width       (pl_bfp_width),
-      .pl_bfp_mantissa    (pl_bfp_mantissa),
-      .pl_bfp_samples     (pl_bfp_samples),
-      .bfp_pl_sample_valid(bfp_pl_sample_valid),
-      .pl_bfp_sample_ready(pl_bfp_sample_ready),
-      .bfp_pl_i           (bfp_pl_i),
-      .bfp_pl_q           (bfp_pl_q),
-      .bfp_pl_sample_last (bfp_pl_sample_last)
+  hfh_bfp_compress u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_ul_clear   (regs_ul_clear),
+      .dm_cp_desc_valid(dm_cp_desc_valid),
+      .cp_dm_desc_ready(cp_dm_desc_ready),
+      .dm_cp_desc      (dm_cp_desc),
+      .dm_cp_data_valid(dm_cp_data_valid),
+      .cp_dm_data_ready(cp_dm_data_ready),
+      .dm_cp_data      (dm_cp_data),
+      .cp_pk_desc_valid(cp_pk_desc_valid),
+      .pk_cp_desc_ready(pk_cp_desc_ready),
+      .cp_pk_desc      (cp_pk_desc),
+      .cp_pk_data_valid(cp_pk_data_valid),
+      .pk_cp_data_ready(pk_cp_data_ready),
+      .cp_pk_data      (cp_pk_data)
   );
 
   // MESSAGES
-  typedef int int_q_t[$];
   typedef byte unsigned byte_q_t[$];
+  typedef int int_q_t[$];
 
   typedef struct {
-    int_q_t  i;
-    int_q_t  q;
-    int      width;
-    int      mantissa;
-    byte_q_t bytes;     // model compressed data
-    int_q_t  out_i;     // model round trip
-    int_q_t  out_q;
+    hfh_ul_pick_t desc;
+    byte_q_t      in_bytes;
+    byte_q_t      out_bytes;  // model output
   } msg_t;
 
   string       test_name;
   int unsigned seed;
   int unsigned errors = 0;
   longint      cycle = 0;
-  longint      watchdog_limit = 200_000;
-  bit          in_reset = 1'b1;
-  bit          chain = 1'b0;  // decompressor fed from the compressor output
+  bit          in_reset = 1'b0;
+  int unsigned desc_valid_pct = 100;
+  int unsigned data_valid_pct = 100;
+  int unsigned desc_ready_pct = 100;
+  int unsigned data_ready_pct = 100;
+  int unsigned edge_pct = 0;  // share of extreme sample values
 
-  int unsigned in_valid_pct = 100;
-  int unsigned out_ready_pct = 100;
-  int unsigned word_valid_pct = 100;
-  int unsigned sample_ready_pct = 100;
-
-  msg_t        comp_feed_q                                                  [ $];
-  msg_t        comp_expect_q                                                [ $];
-  msg_t        decomp_feed_q                                                [ $];
-  msg_t        decomp_expect_q                                              [ $];
-  int_q_t      result_i;  // round trip in chain mode
-  int_q_t      result_q;
-  int unsigned comp_pos = 0;
-  int unsigned decomp_pos = 0;
-  int unsigned sample_pos = 0;
-  byte_q_t     comp_seen;
-  int unsigned comp_done = 0;
-  int unsigned decomp_done = 0;
-  int unsigned blocks_seen                                                  [16];
+  msg_t        desc_feed_q                                     [$];
+  msg_t        data_feed_q                                     [$];
+  msg_t        desc_expect_q                                   [$];
+  msg_t        data_expect_q                                   [$];
+  int unsigned data_pos = 0;
+  byte_q_t     seen;
+  int unsigned msgs_done = 0;
+  int unsigned seq = 0;
 
   // RATE
-  longint      comp_in_first = -1;
-  longint      comp_in_last = 0;
-  longint      comp_in_count = 0;
-  longint      decomp_out_first = -1;
-  longint      decomp_out_last = 0;
-  longint      decomp_out_count = 0;
+  longint      in_first = -1;
+  longint      in_last = 0;
+  longint      in_beats = 0;
+  longint      out_beats = 0;
 
-  always @(posedge clk) begin
-    if (!in_reset && dm_bfp_valid && bfp_dm_ready) begin
-      if (comp_in_first < 0) comp_in_first = cycle;
-      comp_in_last = cycle;
-      comp_in_count++;
-    end
-    if (!in_reset && bfp_pl_sample_valid && pl_bfp_sample_ready) begin
-      if (decomp_out_first < 0) decomp_out_first = cycle;
-      decomp_out_last = cycle;
-      decomp_out_count++;
-    end
-  end
-
-  function automatic void check_rate(string name, longint count, longint first, longint last,
-                                     real floor);
-    real rate = real'(count) / real'(last - first + 1);
-    $display("%s: %0d samples in %0d cycles, %.3f per cycle", name, count, last - first + 1, rate);
-    if (rate < floor) begin
-      $display("%s: below %.2f samples per cycle", name, floor);
-      errors++;
-    end
-  endfunction
+  always @(posedge clk) cycle++;
 
   // REFERENCE MODEL
-  function automatic int round_shift(int value, int exponent);
-    int magnitude;
+  // Round to nearest with ties away from zero, of value / 2^exponent.
+  function automatic longint round_shift(longint value, int exponent);
+    longint magnitude;
+    longint rounded;
     if (exponent == 0) return value;
     magnitude = (value < 0) ? -value : value;
-    magnitude = (magnitude + (1 << (exponent - 1))) >> exponent;
-    return (value < 0) ? -magnitude : magnitude;
+    rounded   = (magnitude + (longint'(1) << (exponent - 1))) >>> exponent;
+    return (value < 0) ? -rounded : rounded;
   endfunction
 
-  function automatic int clamp(int value, int bits);
-    int high = (1 << (bits - 1)) - 1;
-    int low = -(1 << (bits - 1));
-    return (value > high) ? high : (value < low) ? low : value;
+  function automatic bit fits(longint value, int bits);
+    return value >= -(longint'(1) << (bits - 1)) && value < (longint'(1) << (bits - 1));
   endfunction
 
-  function automatic void model(ref msg_t msg);
-    int count = msg.i.size();
-    msg.bytes.delete();
-    msg.out_i.delete();
-    msg.out_q.delete();
-    for (int first = 0; first < count; first += BLOCK_SAMPLES) begin
-      int last = (first + BLOCK_SAMPLES < count) ? first + BLOCK_SAMPLES : count;
-      int exponent;
-      bit bits[$];
-      bits.delete();
-      exponent = 15;
+  // Bits LSB first into bytes, the last byte padded with zeros.
+  function automatic void put_bits(ref byte_q_t bytes, ref int unsigned bit_pos,
+                                   input longint value, input int bits);
+    for (int b = 0; b < bits; b++) begin
+      if (bit_pos % 8 == 0) bytes.push_back(8'h00);
+      bytes[bit_pos/8] |= 8'(((value >> b) & 1) << (bit_pos % 8));
+      bit_pos++;
+    end
+  endfunction
+
+  // I and Q bits alternate from bit 0 up.
+  function automatic void put_sample(ref byte_q_t bytes, ref int unsigned bit_pos, input longint i,
+                                     input longint q, input int bits);
+    for (int b = 0; b < bits; b++) begin
+      put_bits(bytes, bit_pos, (i >> b) & 1, 1);
+      put_bits(bytes, bit_pos, (q >> b) & 1, 1);
+    end
+  endfunction
+
+  function automatic byte_q_t model_compress(int_q_t i, int_q_t q, int mantissa);
+    byte_q_t out;
+    for (int first = 0; first < i.size(); first += 12) begin
+      int          count;
+      int          exponent;
+      byte_q_t     block;
+      int unsigned bit_pos;
+      count = (i.size() - first < 12) ? i.size() - first : 12;
+      exponent = 0;
       for (int e = 0; e < 16; e++) begin
-        bit fits;
-        fits = 1'b1;
-        for (int s = first; s < last; s++) begin
-          if (clamp(round_shift(msg.i[s], e), msg.mantissa) != round_shift(msg.i[s], e)) fits = 0;
-          if (clamp(round_shift(msg.q[s], e), msg.mantissa) != round_shift(msg.q[s], e)) fits = 0;
+        bit ok;
+        ok = 1'b1;
+        for (int s = first; s < first + count; s++) begin
+          ok &= fits(round_shift(i[s], e), mantissa) && fits(round_shift(q[s], e), mantissa);
         end
-        if (fits) begin
+        if (ok) begin
           exponent = e;
           break;
         end
       end
-      blocks_seen[exponent]++;
-      for (int b = 0; b < 8; b++) bits.push_back(b < 4 ? exponent[b] : 1'b0);
-      for (int s = first; s < last; s++) begin
-        int mant_i = clamp(round_shift(msg.i[s], exponent), msg.mantissa);
-        int mant_q = clamp(round_shift(msg.q[s], exponent), msg.mantissa);
-        for (int b = 0; b < msg.mantissa; b++) begin
-          bits.push_back(mant_i[b]);
-          bits.push_back(mant_q[b]);
-        end
-        msg.out_i.push_back(clamp(mant_i * (1 << exponent), msg.width));
-        msg.out_q.push_back(clamp(mant_q * (1 << exponent), msg.width));
+      bit_pos = 0;
+      put_bits(block, bit_pos, exponent, 8);
+      for (int s = first; s < first + count; s++) begin
+        put_sample(block, bit_pos, round_shift(i[s], exponent), round_shift(q[s], exponent),
+                   mantissa);
       end
-      while (bits.size() % 8 != 0) bits.push_back(1'b0);
-      for (int k = 0; k < bits.size(); k += 8) begin
-        byte unsigned octet = 0;
-        for (int b = 0; b < 8; b++) octet[b] = bits[k+b];
-        msg.bytes.push_back(octet);
-      end
+      out = {out, block};
     end
+    return out;
+  endfunction
+
+  // Data bytes of a message as the message format gives them.
+  function automatic int spec_bytes(bit compressed, int width, int mantissa, int samples);
+    int rest;
+    if (!compressed) return (2 * width * samples + 7) / 8;
+    rest = samples % 12;
+    return (samples / 12) * (1 + 3 * mantissa) + ((rest != 0) ? 1 + (2 * rest * mantissa + 7) / 8 : 0);
   endfunction
 
   // STIMULUS
   function automatic int edge_value(int width, int mantissa);
-    int exponent = $urandom_range(1, 12);
-    int base = (1 << (mantissa - 1 + exponent)) - (1 << (exponent - 1));
-    int value;
+    int top;
+    top = 1 << (width - 1);
     case ($urandom_range(
-        0, 7
+        7
     ))
-      0: value = (1 << (width - 1)) - 1;
-      1: value = -(1 << (width - 1));
-      2: value = 0;
-      3: value = -1;
-      4: value = base + $urandom_range(0, 2) - 1;
-      5: value = -base + $urandom_range(0, 2) - 1;
-      6:
-      value = -(1 << (mantissa - 1 + exponent)) - (1 << (exponent - 1)) + $urandom_range(0, 2) - 1;
-      default: value = ((1 << (mantissa - 1)) - 1) << (exponent - 1);
+      0: return -top;
+      1: return top - 1;
+      2: return -top + 1;
+      3: return 0;
+      4: return -1;
+      // Just below a rounding carry into the next exponent
+      5: return (1 << (width - 1)) - (1 << ((width > mantissa) ? width - mantissa - 1 : 0));
+      6: return -(1 << $urandom_range(width - 2)) - $urandom_range(1);
+      default: return (1 << ($urandom_range(width - 2))) - $urandom_range(1);
     endcase
-    return clamp(value, width);
   endfunction
 
-  function automatic int random_value(int bits, int width);
-    int value = int'($urandom_range(0, (1 << bits) - 1)) - (1 << (bits - 1));
-    return clamp(value, width);
+  function automatic int random_value(int width, int mantissa);
+    int top;
+    top = 1 << (width - 1);
+    if ($urandom_range(99) < edge_pct) return edge_value(width, mantissa);
+    // Small blocks as well as full scale, so that every exponent is reached
+    if ($urandom_range(3) == 0) return $signed($urandom_range(2 * top - 1)) - top;
+    return ($signed($urandom_range(2 * top - 1)) - top) >>> $urandom_range(width - 1);
   endfunction
 
-  function automatic void add_message(int width, int mantissa, int count, int edge_pct);
-    msg_t msg;
-    msg.width = width;
-    msg.mantissa = mantissa;
-    for (int s = 0; s < count; s++) begin
-      int bits;
-      if ($urandom_range(0, 99) < edge_pct) begin
-        msg.i.push_back(edge_value(width, mantissa));
-        msg.q.push_back(edge_value(width, mantissa));
-      end else begin
-        bits = $urandom_range(1, width);
-        msg.i.push_back(random_value(bits, width));
-        msg.q.push_back(random_value($urandom_range(1, bits), width));
+  function automatic void add_message(bit compressed, int width, int mantissa, int samples_k,
+                                      int n_log2);
+    int_q_t i;
+    int_q_t q;
+    int     total;
+    int     block_value;
+    int     block_mode;
+    total = samples_k << n_log2;
+    for (int s = 0; s < total; s++) begin
+      // Some blocks hold one extreme value and zeros only, so that it alone sets the exponent
+      if (s % 12 == 0) begin
+        block_value = random_value(width, mantissa);
+        block_mode  = (edge_pct != 0) ? $urandom_range(2) : 0;
       end
+      case (block_mode)
+        1: begin
+          i.push_back(block_value);
+          q.push_back(random_value(width, mantissa));
+        end
+        2: begin
+          i.push_back(($urandom_range(1) == 0) ? block_value : 0);
+          q.push_back(($urandom_range(1) == 0) ? block_value : 0);
+        end
+        default: begin
+          i.push_back(random_value(width, mantissa));
+          q.push_back(random_value(width, mantissa));
+        end
+      endcase
     end
-    model(msg);
-    comp_feed_q.push_back(msg);
-    comp_expect_q.push_back(msg);
-    if (!chain) begin
-      decomp_feed_q.push_back(msg);
-      decomp_expect_q.push_back(msg);
+    add_samples(compressed, width, mantissa, samples_k, n_log2, i, q);
+  endfunction
+
+  function automatic void add_samples(bit compressed, int width, int mantissa, int samples_k,
+                                      int n_log2, int_q_t i, int_q_t q);
+    msg_t        msg;
+    int          total;
+    int unsigned bit_pos;
+    total   = samples_k << n_log2;
+    bit_pos = 0;
+    for (int s = 0; s < total; s++) put_sample(msg.in_bytes, bit_pos, i[s], q[s], width);
+    msg.out_bytes = compressed ? model_compress(i, q, mantissa) : msg.in_bytes;
+    msg.desc = '0;
+    msg.desc.flow = FLOW_W'($urandom_range(63));
+    msg.desc.seq = SEQ_W'(seq++);
+    msg.desc.rfn = RFN_LOW_W'($urandom);
+    msg.desc.z = Z_W'($urandom_range(149));
+    msg.desc.x = X_W'($urandom);
+    msg.desc.data_bytes = MSG_BYTE_W'(spec_bytes(compressed, width, mantissa, total));
+    msg.desc.compressed = compressed;
+    msg.desc.width = WIDTH_W'(width);
+    msg.desc.mantissa = WIDTH_W'(mantissa);
+    msg.desc.samples = SAMPLES_W'(samples_k);
+    msg.desc.n_log2 = NLOG_W'(n_log2);
+    if (msg.out_bytes.size() != int'(msg.desc.data_bytes)) begin
+      $display("model: %0d bytes, the message format gives %0d", msg.out_bytes.size(),
+               msg.desc.data_bytes);
+      errors++;
     end
+    desc_feed_q.push_back(msg);
+    data_feed_q.push_back(msg);
+    desc_expect_q.push_back(msg);
+    data_expect_q.push_back(msg);
   endfunction
 
-  function automatic int random_count();
-    case ($urandom_range(
-        0, 3
-    ))
-      0: return BLOCK_SAMPLES * $urandom_range(1, 8);
-      1: return $urandom_range(1, 11);
-      default: return $urandom_range(1, 150);
-    endcase
+  function automatic void add_random(int compressed_pct, int max_k);
+    int width;
+    int mantissa;
+    width = $urandom_range(8, 20);
+    mantissa = $urandom_range(8, 16);
+    add_message($urandom_range(99) < compressed_pct, width, mantissa, $urandom_range(1, max_k),
+                $urandom_range(4));
   endfunction
 
-  // COMPRESSOR DRIVER
-  function automatic logic [SAMPLE_W-1:0] drive_value(int value, int width);
-    logic [SAMPLE_W-1:0] noise = SAMPLE_W'($urandom);
-    logic [SAMPLE_W-1:0] mask = ~({SAMPLE_W{1'b1}} << width);
-    return (noise & ~mask) | (SAMPLE_W'(value) & mask);
-  endfunction
-
-  always @(posedge clk) begin
-    if (in_reset) begin
-      dm_bfp_valid <= 1'b0;
-    end else begin
-      if (dm_bfp_valid && bfp_dm_ready) begin
-        comp_pos++;
-        if (comp_pos == comp_feed_q[0].i.size()) begin
-          void'(comp_feed_q.pop_front());
-          comp_pos = 0;
+  // One value alone in a block. Values where rounding to nearest needs one exponent step less
+  // than truncation (-513 at M = 8), where it carries into the next step (2^(w-1) - 2^(w-M-1)),
+  // the extremes of the w-bit range and ties.
+  function automatic void add_directed();
+    int values[$];
+    int_q_t i;
+    int_q_t q;
+    for (int width = 8; width <= 20; width++) begin
+      for (int mantissa = 8; mantissa <= 16; mantissa++) begin
+        values = {-(1 << (width - 1)), (1 << (width - 1)) - 1, -1, 1, 0};
+        for (int r = mantissa; r <= width - 2; r++) begin
+          values.push_back(-(1 << r) - 1);
+          values.push_back(-(1 << r) - (1 << (r - mantissa)));
+          values.push_back((1 << (r + 1)) - (1 << (r - mantissa + 1)));
+          values.push_back((1 << (r + 1)) - (1 << (r - mantissa + 1)) - 1);
+          values.push_back((1 << r) + (1 << (r - mantissa)));
+        end
+        i.delete();
+        q.delete();
+        foreach (values[v]) begin
+          for (int s = 0; s < 12; s++) begin
+            i.push_back((s == 3) ? values[v] : 0);
+            q.push_back((s == 7) ? -values[v] - ((v % 2 == 0) ? 1 : 0) : 0);
+          end
+          if (i.size() >= 240 || v == values.size() - 1) begin
+            add_samples(1'b1, width, mantissa, i.size(), 0, i, q);
+            i.delete();
+            q.delete();
+          end
         end
       end
-      if (comp_feed_q.size() != 0 && ((dm_bfp_valid && !bfp_dm_ready) || $urandom_range(
-              0, 99
-          ) < in_valid_pct)) begin
-        dm_bfp_valid    <= 1'b1;
-        dm_bfp_i        <= drive_value(comp_feed_q[0].i[comp_pos], comp_feed_q[0].width);
-        dm_bfp_q        <= drive_value(comp_feed_q[0].q[comp_pos], comp_feed_q[0].width);
-        dm_bfp_last     <= comp_pos + 1 == comp_feed_q[0].i.size();
-        dm_bfp_width    <= WIDTH_W'(comp_feed_q[0].width);
-        dm_bfp_mantissa <= WIDTH_W'(comp_feed_q[0].mantissa);
+    end
+  endfunction
+
+  // DESCRIPTOR DRIVER
+  always @(posedge clk) begin
+    if (in_reset) begin
+      dm_cp_desc_valid <= 1'b0;
+    end else begin
+      if (dm_cp_desc_valid && cp_dm_desc_ready) void'(desc_feed_q.pop_front());
+      if (desc_feed_q.size() != 0 && ((dm_cp_desc_valid && !cp_dm_desc_ready) || $urandom_range(
+              99
+          ) < desc_valid_pct)) begin
+        dm_cp_desc_valid <= 1'b1;
+        dm_cp_desc       <= desc_feed_q[0].desc;
       end else begin
-        dm_bfp_valid <= 1'b0;
-        dm_bfp_i     <= 'x;
-        dm_bfp_q     <= 'x;
+        dm_cp_desc_valid <= 1'b0;
+        dm_cp_desc       <= 'x;
       end
     end
   end
 
-  // COMPRESSOR MONITOR
+  // DATA DRIVER
   always @(posedge clk) begin
     if (in_reset) begin
-      pk_bfp_ready <= 1'b0;
+      dm_cp_data_valid <= 1'b0;
     end else begin
-      if (bfp_pk_valid && pk_bfp_ready) begin
-        if (!bfp_pk_last && bfp_pk_bytes != 4'd8) begin
-          $display("compress: word of %0d bytes before the last", bfp_pk_bytes);
+      if (dm_cp_data_valid && cp_dm_data_ready) begin
+        if (in_first < 0) in_first = cycle;
+        in_last = cycle;
+        in_beats++;
+        data_pos += ROW_BYTES;
+        if (data_pos >= data_feed_q[0].in_bytes.size()) begin
+          void'(data_feed_q.pop_front());
+          data_pos = 0;
+        end
+      end
+      if (data_feed_q.size() != 0 && ((dm_cp_data_valid && !cp_dm_data_ready) || $urandom_range(
+              99
+          ) < data_valid_pct)) begin
+        hfh_msg_beat_t beat;
+        int            left;
+        left = data_feed_q[0].in_bytes.size() - data_pos;
+        beat.data = '0;
+        beat.nbytes = (left > ROW_BYTES) ? 6'd32 : 6'(left);
+        beat.last = left <= ROW_BYTES;
+        for (int b = 0; b < int'(beat.nbytes); b++) begin
+          beat.data[8*b+:8] = data_feed_q[0].in_bytes[data_pos+b];
+        end
+        // Bytes past nbytes carry noise, which the compressor must ignore
+        for (int b = int'(beat.nbytes); b < ROW_BYTES; b++)
+        beat.data[8*b+:8] = 8'(data_pos + 7 * b + 1);
+        dm_cp_data_valid <= 1'b1;
+        dm_cp_data       <= beat;
+      end else begin
+        dm_cp_data_valid <= 1'b0;
+        dm_cp_data       <= 'x;
+      end
+    end
+  end
+
+  // MONITORS
+  always @(posedge clk) begin
+    if (in_reset) begin
+      pk_cp_desc_ready <= 1'b0;
+      pk_cp_data_ready <= 1'b0;
+    end else begin
+      if (cp_pk_desc_valid && pk_cp_desc_ready) check_desc();
+      if (cp_pk_data_valid && pk_cp_data_ready) begin
+        out_beats++;
+        if (!cp_pk_data.last && cp_pk_data.nbytes != 6'd32) begin
+          $display("data: beat of %0d bytes before the last", cp_pk_data.nbytes);
           errors++;
         end
-        for (int b = 0; b < int'(bfp_pk_bytes); b++) comp_seen.push_back(bfp_pk_data[8*b+:8]);
-        if (bfp_pk_last) check_compressed();
+        for (int b = 0; b < int'(cp_pk_data.nbytes); b++) seen.push_back(cp_pk_data.data[8*b+:8]);
+        if (cp_pk_data.last) check_data();
       end
-      pk_bfp_ready <= $urandom_range(0, 99) < out_ready_pct;
+      pk_cp_desc_ready <= $urandom_range(99) < desc_ready_pct;
+      pk_cp_data_ready <= $urandom_range(99) < data_ready_pct;
     end
   end
 
-  function automatic void check_compressed();
+  function automatic void check_desc();
+    if (desc_expect_q.size() == 0) begin
+      $display("desc: unexpected descriptor, seq %0d", cp_pk_desc.seq);
+      errors++;
+      return;
+    end
+    if (cp_pk_desc != desc_expect_q[0].desc) begin
+      $display("desc: seq %0d out, seq %0d expected, or a field changed", cp_pk_desc.seq,
+               desc_expect_q[0].desc.seq);
+      errors++;
+    end
+    void'(desc_expect_q.pop_front());
+  endfunction
+
+  function automatic void check_data();
     msg_t msg;
-    if (comp_expect_q.size() == 0) begin
-      $display("compress: unexpected message of %0d bytes", comp_seen.size());
+    if (data_expect_q.size() == 0) begin
+      $display("data: unexpected message of %0d bytes", seen.size());
       errors++;
-      comp_seen.delete();
+      seen.delete();
       return;
     end
-    msg = comp_expect_q.pop_front();
-    if (comp_seen != msg.bytes) begin
-      $display("compress: message %0d (w %0d, M %0d, %0d samples) differs", comp_done, msg.width,
-               msg.mantissa, msg.i.size());
-      for (int b = 0; b < msg.bytes.size() || b < comp_seen.size(); b++) begin
-        if (b >= comp_seen.size() || b >= msg.bytes.size() || comp_seen[b] != msg.bytes[b]) begin
-          $display("  byte %0d expected %02x seen %02x", b,
-                   b < msg.bytes.size() ? msg.bytes[b] : 8'hxx,
-                   b < comp_seen.size() ? comp_seen[b] : 8'hxx);
-          break;
+    msg = data_expect_q.pop_front();
+    if (seen != msg.out_bytes) begin
+      int shown;
+      shown = 0;
+      $display(
+          "data: message seq %0d (compressed %0b, w %0d, M %0d, k %0d, N %0d) differs, %0d bytes out, %0d expected",
+          msg.desc.seq, msg.desc.compressed, msg.desc.width, msg.desc.mantissa, msg.desc.samples,
+          1 << msg.desc.n_log2, seen.size(), msg.out_bytes.size());
+      for (int b = 0; b < seen.size() && b < msg.out_bytes.size() && shown < 4; b++) begin
+        if (seen[b] != msg.out_bytes[b]) begin
+          $display("  byte %0d: %02x, expected %02x", b, seen[b], msg.out_bytes[b]);
+          shown++;
         end
       end
       errors++;
     end
-    if (chain) begin
-      msg.bytes = comp_seen;
-      decomp_feed_q.push_back(msg);
-      decomp_expect_q.push_back(msg);
-    end
-    comp_seen.delete();
-    comp_done++;
+    seen.delete();
+    msgs_done++;
   endfunction
 
-  // DECOMPRESSOR DRIVER
-  // Bytes past the end of a message are filled with noise, which must be ignored.
-  always @(posedge clk) begin
-    if (in_reset) begin
-      pl_bfp_valid <= 1'b0;
-    end else begin
-      if (pl_bfp_valid && bfp_pl_ready) begin
-        decomp_pos += 8;
-        if (decomp_pos >= decomp_feed_q[0].bytes.size()) begin
-          void'(decomp_feed_q.pop_front());
-          decomp_pos = 0;
-        end
-      end
-      if (decomp_feed_q.size() != 0 && ((pl_bfp_valid && !bfp_pl_ready) || $urandom_range(
-              0, 99
-          ) < word_valid_pct)) begin
-        logic [WORD_W-1:0] word;
-        word = {$urandom, $urandom};
-        for (int b = 0; b < 8; b++) begin
-          if (decomp_pos + b < decomp_feed_q[0].bytes.size())
-            word[8*b+:8] = decomp_feed_q[0].bytes[decomp_pos+b];
-        end
-        pl_bfp_valid    <= 1'b1;
-        pl_bfp_data     <= word;
-        pl_bfp_last     <= decomp_pos + 8 >= decomp_feed_q[0].bytes.size();
-        pl_bfp_width    <= WIDTH_W'(decomp_feed_q[0].width);
-        pl_bfp_mantissa <= WIDTH_W'(decomp_feed_q[0].mantissa);
-        pl_bfp_samples  <= COUNT_W'(decomp_feed_q[0].i.size());
-      end else begin
-        pl_bfp_valid <= 1'b0;
-        pl_bfp_data  <= 'x;
-      end
-    end
-  end
+  // CONTROL
+  task automatic drop_traffic();
+    desc_feed_q.delete();
+    data_feed_q.delete();
+    desc_expect_q.delete();
+    data_expect_q.delete();
+    seen.delete();
+    data_pos = 0;
+  endtask
 
-  // DECOMPRESSOR MONITOR
-  always @(posedge clk) begin
-    if (in_reset) begin
-      pl_bfp_sample_ready <= 1'b0;
-    end else begin
-      if (bfp_pl_sample_valid && pl_bfp_sample_ready) check_sample();
-      pl_bfp_sample_ready <= $urandom_range(0, 99) < sample_ready_pct;
-    end
-  end
-
-  function automatic void check_sample();
-    int seen_i;
-    int seen_q;
-    bit last;
-    if (decomp_expect_q.size() == 0) begin
-      $display("decompress: unexpected sample");
-      errors++;
-      return;
-    end
-    seen_i = int'(signed'(bfp_pl_i));
-    seen_q = int'(signed'(bfp_pl_q));
-    last   = sample_pos + 1 == decomp_expect_q[0].out_i.size();
-    if (seen_i != decomp_expect_q[0].out_i[sample_pos] || seen_q != decomp_expect_q[0].out_q[sample_pos]
-        || bfp_pl_sample_last != last) begin
-      if (errors < 10)
-        $display(
-            "decompress: message %0d sample %0d (w %0d, M %0d) expected %0d %0d%s seen %0d %0d%s",
-            decomp_done,
-            sample_pos,
-            decomp_expect_q[0].width,
-            decomp_expect_q[0].mantissa,
-            decomp_expect_q[0].out_i[sample_pos],
-            decomp_expect_q[0].out_q[sample_pos],
-            last ? " last" : "",
-            seen_i,
-            seen_q,
-            bfp_pl_sample_last ? " last" : ""
-        );
-      errors++;
-    end
-    if (chain) begin
-      result_i.push_back(seen_i);
-      result_q.push_back(seen_q);
-    end
-    sample_pos++;
-    if (last) begin
-      void'(decomp_expect_q.pop_front());
-      sample_pos = 0;
-      decomp_done++;
-    end
-  endfunction
-
-  // RESET
   task automatic reset_dut(int cycles);
     in_reset = 1'b1;
     rst_n <= 1'b0;
     repeat (cycles) begin
       @(posedge clk);
-      if (bfp_dm_ready || bfp_pl_ready || bfp_pk_valid || bfp_pl_sample_valid) begin
+      if (cp_dm_desc_ready || cp_dm_data_ready || cp_pk_desc_valid || cp_pk_data_valid) begin
         $display("reset: a port is active while rst_n is low");
         errors++;
       end
@@ -450,175 +430,164 @@ module tb;
     in_reset = 1'b0;
   endtask
 
-  function automatic void drop_traffic();
-    comp_feed_q.delete();
-    comp_expect_q.delete();
-    decomp_feed_q.delete();
-    decomp_expect_q.delete();
-    comp_seen.delete();
-    comp_pos   = 0;
-    decomp_pos = 0;
-    sample_pos = 0;
-  endfunction
-
-  task automatic wait_drained(longint limit);
-    longint start = cycle;
-    while (comp_expect_q.size() != 0 || decomp_expect_q.size() != 0) begin
+  // A clear drops every message in flight, as the demapper and packetizer do at the same time.
+  task automatic clear_dut(int cycles);
+    in_reset = 1'b1;
+    regs_ul_clear <= 1'b1;
+    repeat (cycles) begin
       @(posedge clk);
-      if (cycle - start > limit) begin
-        $display("drain: %0d compressed and %0d decompressed messages outstanding",
-                 comp_expect_q.size(), decomp_expect_q.size());
+      if (cp_dm_desc_ready || cp_dm_data_ready) begin
+        $display("clear: an input is ready during the clear");
         errors++;
-        break;
       end
     end
-    repeat (20) @(posedge clk);
+    drop_traffic();
+    regs_ul_clear <= 1'b0;
+    @(posedge clk);
+    in_reset = 1'b0;
   endtask
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) begin
-      $display("watchdog: no finish after %0d cycles", cycle);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
-
-  // EVM RUN
-  task automatic run_file();
-    string samples_name;
-    string output_name;
-    int    handle;
-    int    width;
-    int    mantissa;
-    int    count;
-    int    total;
-    if (!$value$plusargs(
-            "SAMPLES=%s", samples_name
-        ) || !$value$plusargs(
-            "OUTPUT=%s", output_name
-        )) begin
-      $display("evm: +SAMPLES and +OUTPUT are required");
-      errors++;
-      return;
-    end
-    handle = $fopen(samples_name, "r");
-    if (handle == 0 || $fscanf(handle, "%d %d %d %d", width, mantissa, count, total) != 4) begin
-      $display("evm: cannot read %s", samples_name);
-      errors++;
-      return;
-    end
-    for (int first = 0; first < total; first += count) begin
-      msg_t msg;
-      msg.width = width;
-      msg.mantissa = mantissa;
-      for (int s = 0; s < count; s++) begin
-        int value_i;
-        int value_q;
-        void'($fscanf(handle, "%d %d", value_i, value_q));
-        msg.i.push_back(value_i);
-        msg.q.push_back(value_q);
+  task automatic wait_drained(longint limit);
+    longint start;
+    start = cycle;
+    while (desc_expect_q.size() != 0 || data_expect_q.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        $display("drain: %0d descriptors and %0d messages outstanding", desc_expect_q.size(),
+                 data_expect_q.size());
+        errors++;
+        return;
       end
-      model(msg);
-      comp_feed_q.push_back(msg);
-      comp_expect_q.push_back(msg);
     end
-    $fclose(handle);
-    watchdog_limit = 20 * longint'(total) + 10_000;
-    wait_drained(20 * longint'(total));
-    handle = $fopen(output_name, "w");
-    foreach (result_i[k]) $fwrite(handle, "%0d %0d\n", result_i[k], result_q[k]);
-    $fclose(handle);
-    $display("evm: %0d samples through the compressor and decompressor", result_i.size());
+  endtask
+
+  task automatic run_mid_message_break(bit use_reset, int count);
+    for (int round = 0; round < count; round++) begin
+      for (int m = 0; m < 6; m++) add_random(70, 40);
+      repeat ($urandom_range(5, 120)) @(posedge clk);
+      if (use_reset) reset_dut($urandom_range(1, 4));
+      else clear_dut($urandom_range(1, 4));
+      // Traffic straight after the break, from the first cycle
+      for (int m = 0; m < 4; m++) add_random(70, 40);
+      wait_drained(50_000);
+    end
+  endtask
+
+  // Throughput with the sources always valid and the sink always ready. The input may only
+  // wait where the output beats outnumber the input beats.
+  task automatic run_rate(int width, int mantissa);
+    longint cycles;
+    longint bound;
+    longint in_expected;
+    longint out_expected;
+    in_expected  = 0;
+    out_expected = 0;
+    for (int m = 0; m < 24; m++) begin
+      add_message(1'b1, width, mantissa, 60, 4);
+      in_expected += (desc_feed_q[m].in_bytes.size() + ROW_BYTES - 1) / ROW_BYTES;
+      out_expected += (desc_feed_q[m].out_bytes.size() + ROW_BYTES - 1) / ROW_BYTES;
+    end
+    in_first  = -1;
+    in_beats  = 0;
+    out_beats = 0;
+    wait_drained(100_000);
+    cycles = in_last - in_first + 1;
+    bound  = ((in_expected > out_expected) ? in_expected : out_expected) + 8;
+    $display("rate: w %0d, M %0d: %0d input beats in %0d cycles (%.3f per cycle), %0d output beats",
+             width, mantissa, in_beats, cycles, real'(in_beats) / real'(cycles), out_beats);
+    $display("METRIC bfp_rate_w%0d_m%0d=%.4f", width, mantissa, real'(in_beats) / real'(cycles));
+    if (cycles > bound) begin
+      $display("rate: %0d cycles, at most %0d allowed", cycles, bound);
+      errors++;
+    end
   endtask
 
   initial begin
+    rst_n = 1'b0;
+    in_reset = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    foreach (blocks_seen[e]) blocks_seen[e] = 0;
-    reset_dut(5);
+    regs_ul_clear = 1'b0;
+    dm_cp_desc_valid = 1'b0;
+    dm_cp_data_valid = 1'b0;
+    pk_cp_desc_ready = 1'b0;
+    pk_cp_data_ready = 1'b0;
+    #3;
+    reset_dut(3);
 
     case (test_name)
       "basic": begin
-        for (int k = 0; k < 40; k++) add_message(16, 9, random_count(), 0);
-        wait_drained(50_000);
+        add_message(1'b1, 16, 9, 12, 0);
+        add_message(1'b1, 16, 9, 13, 0);
+        add_message(1'b1, 8, 8, 7, 1);
+        add_message(1'b0, 12, 8, 5, 2);
+        add_message(1'b1, 20, 16, 1, 0);
+        for (int m = 0; m < 40; m++) add_random(80, 64);
+        wait_drained(100_000);
       end
+      // Every w with every M, k from 1 to 30 so that short last blocks of every length occur
       "sweep": begin
-        in_valid_pct   = 80;
-        word_valid_pct = 80;
         for (int width = 8; width <= 20; width++) begin
           for (int mantissa = 8; mantissa <= 16; mantissa++) begin
-            add_message(width, mantissa, random_count(), 20);
+            add_message(1'b1, width, mantissa, $urandom_range(1, 30), $urandom_range(4));
           end
+          wait_drained(100_000);
         end
-        wait_drained(150_000);
       end
       "edges": begin
-        for (int k = 0; k < 150; k++) begin
-          add_message($urandom_range(8, 20), $urandom_range(8, 16), random_count(), 90);
+        add_directed();
+        edge_pct = 60;
+        for (int width = 8; width <= 20; width++) begin
+          for (int mantissa = 8; mantissa <= 16; mantissa++) begin
+            add_message(1'b1, width, mantissa, $urandom_range(1, 24), $urandom_range(2));
+          end
         end
-        wait_drained(150_000);
+        wait_drained(200_000);
       end
       "backpressure": begin
-        in_valid_pct = 60;
-        out_ready_pct = 40;
-        word_valid_pct = 50;
-        sample_ready_pct = 35;
-        for (int k = 0; k < 80; k++) begin
-          add_message($urandom_range(8, 20), $urandom_range(8, 16), random_count(), 30);
-        end
-        wait_drained(150_000);
+        desc_valid_pct = 40;
+        data_valid_pct = 60;
+        desc_ready_pct = 30;
+        data_ready_pct = 45;
+        for (int m = 0; m < 120; m++) add_random(70, 48);
+        wait_drained(400_000);
       end
-      "chain": begin
-        chain = 1'b1;
-        out_ready_pct = 70;
-        sample_ready_pct = 70;
-        for (int k = 0; k < 60; k++) begin
-          add_message($urandom_range(8, 20), $urandom_range(8, 16), random_count(), 30);
-        end
-        wait_drained(150_000);
+      "mixed": begin
+        data_ready_pct = 80;
+        for (int m = 0; m < 150; m++) add_random(50, 24);
+        wait_drained(400_000);
       end
       "reset": begin
-        for (int round = 0; round < 6; round++) begin
-          in_valid_pct  = $urandom_range(50, 100);
-          out_ready_pct = $urandom_range(30, 100);
-          for (int k = 0; k < 12; k++) begin
-            add_message($urandom_range(8, 20), $urandom_range(8, 16), random_count(), 20);
-          end
-          repeat ($urandom_range(20, 400)) @(posedge clk);
-          reset_dut($urandom_range(1, 4));
-        end
-        for (int k = 0; k < 20; k++) begin
-          add_message($urandom_range(8, 20), $urandom_range(8, 16), random_count(), 20);
-        end
-        wait_drained(50_000);
+        data_valid_pct = 80;
+        data_ready_pct = 70;
+        run_mid_message_break(1'b1, 12);
       end
-      "rate": begin
-        for (int k = 0; k < 24; k++) begin
-          add_message(k % 2 == 0 ? 20 : 8, k % 2 == 0 ? 16 : 8, 600 + k, 0);
-        end
-        wait_drained(50_000);
-        check_rate("compress", comp_in_count, comp_in_first, comp_in_last, 0.98);
-        check_rate("decompress", decomp_out_count, decomp_out_first, decomp_out_last, 0.99);
+      "clear": begin
+        data_valid_pct = 80;
+        data_ready_pct = 70;
+        run_mid_message_break(1'b0, 12);
       end
-      "evm": begin
-        chain = 1'b1;
-        run_file();
-      end
+      "rate_w8m8":   run_rate(8, 8);
+      "rate_w9m8":   run_rate(9, 8);
+      "rate_w20m16": run_rate(20, 16);
       default: begin
         $display("unknown test %s", test_name);
         errors++;
       end
     endcase
 
-    if (test_name != "evm") begin
-      $write("block exponents:");
-      foreach (blocks_seen[e]) $write(" %0d", blocks_seen[e]);
-      $write("\n");
-    end
+    $display("%0d messages checked", msgs_done);
+    if (msgs_done == 0) errors++;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #4_000_000;
+    $display("watchdog: simulation time limit");
+    $display("TEST FAILED");
     $finish;
   end
 

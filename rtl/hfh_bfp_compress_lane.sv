@@ -1,0 +1,225 @@
+// Block-floating-point compressor lane, one block of up to 12 samples per cycle.
+module hfh_bfp_compress_lane
+  import hfh_pkg::*;
+#(
+    parameter  int unsigned SAMPLE_W   = 20,                          // widest w taken
+    parameter  int unsigned MANT_W     = 16,                          // widest M taken
+    parameter  int unsigned TAG_W      = 1,
+    localparam int unsigned BLOCK_W    = 2 * BFP_BLOCK * SAMPLE_W,
+    localparam int unsigned PACKED_W   = 8 + 2 * BFP_BLOCK * MANT_W,
+    localparam int unsigned COUNT_W    = 4,
+    localparam int unsigned PACK_LEN_W = 9
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic advance, // whole lane moves together
+
+    // BLOCK IN, SAMPLE S AT BIT 2WS
+    input logic               ext_lane_valid,
+    input logic [BLOCK_W-1:0] ext_lane_bits,
+    input logic [WIDTH_W-1:0] ext_lane_width,
+    input logic [WIDTH_W-1:0] ext_lane_mantissa,
+    input logic [COUNT_W-1:0] ext_lane_count,
+    input logic [  TAG_W-1:0] ext_lane_tag,
+
+    // PACKED BLOCK OUT, EXPONENT BYTE FIRST
+    output logic                  lane_acc_valid,
+    output logic [  PACKED_W-1:0] lane_acc_bits,
+    output logic [PACK_LEN_W-1:0] lane_acc_len,    // bits, a whole number of bytes
+    output logic [     TAG_W-1:0] lane_acc_tag,
+    output logic                  lane_busy
+);
+
+  localparam int unsigned MIN_W = 8;
+  localparam int unsigned EXP_W = 4;
+  localparam int unsigned VALUES = 2 * BFP_BLOCK;  // I and Q of every sample
+  localparam int unsigned BITLEN_W = 5;
+  localparam int unsigned WIDE_W = SAMPLE_W + 1;
+
+  typedef logic [SAMPLE_W-1:0] value_t;
+
+  function automatic logic [BITLEN_W-1:0] bit_length(input value_t value);
+    bit_length = '0;
+    for (int unsigned b = 0; b < SAMPLE_W; b++) begin
+      if (value[b]) bit_length = BITLEN_W'(b + 1);
+    end
+  endfunction
+
+  // Smallest exponent for one value, from the exponent at which its truncation fits. Rounding
+  // carries a positive value whose top M bits are all ones into one more step, and pulls a
+  // negative value just past the range back by one step. magnitude is the value, or its one's
+  // complement when negative.
+  function automatic logic [EXP_W-1:0] value_exponent(input value_t magnitude, input logic negative,
+                                                      input logic [WIDTH_W-1:0] mantissa);
+    logic [BITLEN_W-1:0] length;
+    logic [BITLEN_W-1:0] floor_exp;
+    logic [    MANT_W:0] window;
+    logic [SAMPLE_W-1:0] low_mask;
+    logic [  MANT_W-1:0] ones;
+    logic                carry;
+    logic                shrink;
+    length = bit_length(magnitude);
+    floor_exp = (length > BITLEN_W'(mantissa - 1'b1)) ? length - BITLEN_W'(mantissa - 1'b1) : '0;
+    window = (MANT_W + 1)'({magnitude, 1'b0} >> (floor_exp - 1'b1));
+    low_mask = ~({SAMPLE_W{1'b1}} << (floor_exp - BITLEN_W'(2'd2)));
+    ones = ~({MANT_W{1'b1}} << mantissa);
+    carry = !negative && (floor_exp != '0) && (&(window[MANT_W:1] | ~ones));
+    shrink = negative && (floor_exp >= BITLEN_W'(2'd3)) && ((window[MANT_W-1:0] & ones) == '0)
+        && ((~magnitude & low_mask) != '0);
+    value_exponent = EXP_W'(floor_exp + BITLEN_W'(carry) - BITLEN_W'(shrink));
+  endfunction
+
+  // UNPACK
+  logic                    a_valid;
+  value_t [    VALUES-1:0] a_value;
+  logic   [   WIDTH_W-1:0] a_mantissa;
+  logic   [PACK_LEN_W-1:0] a_len;
+  logic   [     TAG_W-1:0] a_tag;
+  value_t [    VALUES-1:0] unpacked;
+  logic   [PACK_LEN_W-1:0] mantissa_bits;
+
+  // Bits of sample s are picked for every legal w, then sign extended to SAMPLE_W. Samples
+  // past the count are zero, so they neither raise the exponent nor show in the output.
+  always_comb begin
+    unpacked = '0;
+    for (int unsigned width = MIN_W; width <= SAMPLE_W; width++) begin
+      if (ext_lane_width == WIDTH_W'(width)) begin
+        for (int unsigned value = 0; value < VALUES; value++) begin
+          for (int unsigned b = 0; b < SAMPLE_W; b++) begin
+            unpacked[value][b] =
+                ext_lane_bits[2*width*(value/2)+2*((b < width) ? b : width-1)+(value%2)];
+          end
+        end
+      end
+    end
+    for (int unsigned value = 0; value < VALUES; value++) begin
+      if (COUNT_W'(value / 2) >= ext_lane_count) unpacked[value] = '0;
+    end
+  end
+
+  assign mantissa_bits = PACK_LEN_W'(ext_lane_count) * PACK_LEN_W'({ext_lane_mantissa, 1'b0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) a_valid <= 1'b0;
+    else if (clear) a_valid <= 1'b0;
+    else if (advance) a_valid <= ext_lane_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && ext_lane_valid) begin
+      a_value    <= unpacked;
+      a_mantissa <= ext_lane_mantissa;
+      a_len      <= PACK_LEN_W'(4'd8) + ((mantissa_bits + PACK_LEN_W'(3'd7)) & ~PACK_LEN_W'(3'd7));
+      a_tag      <= ext_lane_tag;
+    end
+  end
+
+  // VALUE EXPONENTS
+  logic                    b_valid;
+  value_t [    VALUES-1:0] b_value;
+  logic   [     EXP_W-1:0] b_exp      [VALUES];
+  logic   [   WIDTH_W-1:0] b_mantissa;
+  logic   [PACK_LEN_W-1:0] b_len;
+  logic   [     TAG_W-1:0] b_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_valid <= 1'b0;
+    else if (clear) b_valid <= 1'b0;
+    else if (advance) b_valid <= a_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && a_valid) begin
+      for (int unsigned value = 0; value < VALUES; value++) begin
+        b_exp[value] <= value_exponent(
+            a_value[value] ^ {SAMPLE_W{a_value[value][SAMPLE_W-1]}},
+            a_value[value][SAMPLE_W-1],
+            a_mantissa
+        );
+      end
+      b_value    <= a_value;
+      b_mantissa <= a_mantissa;
+      b_len      <= a_len;
+      b_tag      <= a_tag;
+    end
+  end
+
+  // BLOCK EXPONENT AND ROUNDING ADD
+  logic                  c_valid;
+  logic [    WIDE_W-1:0] c_wide     [VALUES];
+  logic [     EXP_W-1:0] c_exp;
+  logic [   WIDTH_W-1:0] c_mantissa;
+  logic [PACK_LEN_W-1:0] c_len;
+  logic [     TAG_W-1:0] c_tag;
+  logic [     EXP_W-1:0] block_exp;
+  logic [    WIDE_W-1:0] half;
+
+  always_comb begin
+    block_exp = '0;
+    for (int unsigned value = 0; value < VALUES; value++) begin
+      if (b_exp[value] > block_exp) block_exp = b_exp[value];
+    end
+    half = (block_exp == '0) ? '0 : WIDE_W'(1) << (block_exp - 1'b1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) c_valid <= 1'b0;
+    else if (clear) c_valid <= 1'b0;
+    else if (advance) c_valid <= b_valid;
+  end
+
+  // Negative values take one less than the half step, so ties round away from zero.
+  always_ff @(posedge clk) begin
+    if (advance && b_valid) begin
+      for (int unsigned value = 0; value < VALUES; value++) begin
+        logic negative;
+        negative = b_value[value][SAMPLE_W-1];
+        c_wide[value] <= {negative, b_value[value]} + half
+                         - ((block_exp != '0) ? WIDE_W'(negative) : '0);
+      end
+      c_exp      <= block_exp;
+      c_mantissa <= b_mantissa;
+      c_len      <= b_len;
+      c_tag      <= b_tag;
+    end
+  end
+
+  // SHIFT AND PACK
+  logic [PACKED_W-1:0] packed_bits;
+  logic [  MANT_W-1:0] mant        [VALUES];
+
+  always_comb begin
+    for (int unsigned value = 0; value < VALUES; value++) begin
+      mant[value] = MANT_W'(unsigned'($signed(c_wide[value]) >>> c_exp));
+    end
+    packed_bits = '0;
+    packed_bits[EXP_W-1:0] = c_exp;
+    for (int unsigned mantissa = MIN_W; mantissa <= MANT_W; mantissa++) begin
+      if (c_mantissa == WIDTH_W'(mantissa)) begin
+        for (int unsigned value = 0; value < VALUES; value++) begin
+          for (int unsigned b = 0; b < mantissa; b++) begin
+            packed_bits[8+2*mantissa*(value/2)+2*b+(value%2)] = mant[value][b];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_acc_valid <= 1'b0;
+    else if (clear) lane_acc_valid <= 1'b0;
+    else if (advance) lane_acc_valid <= c_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && c_valid) begin
+      lane_acc_bits <= packed_bits;
+      lane_acc_len  <= c_len;
+      lane_acc_tag  <= c_tag;
+    end
+  end
+
+  assign lane_busy = a_valid || b_valid || c_valid || lane_acc_valid;
+
+endmodule
