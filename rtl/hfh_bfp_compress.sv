@@ -380,11 +380,12 @@ module hfh_bfp_compress
   logic [ACC_BYTE_W-1:0]               acc_fill;
   logic [ ACC_SLOTS-1:0]               slot_last;
   logic [ ACC_SLOTS-1:0][NBYTES_W-1:0] slot_nbytes;
+  logic [ ACC_SLOTS-1:0]               slot_last_next;
+  logic [ ACC_SLOTS-1:0][NBYTES_W-1:0] slot_nbytes_next;
   logic                                emit;
   logic [ACC_BYTE_W-1:0]               acc_base;
   logic [ACC_BYTE_W-1:0]               acc_end;
   logic [ACC_BYTE_W-1:0]               end_byte;
-
   logic [           1:0]               out_count;
 
   assign emit = !clear && (acc_fill >= ACC_BYTE_W'(ROW_BYTES)) && (out_count < 2'(OUT_DEPTH));
@@ -392,6 +393,25 @@ module hfh_bfp_compress
   assign advance = acc_base <= ACC_BYTE_W'(ACC_OPEN);
   assign acc_end = acc_base + ACC_BYTE_W'(app_bytes);
   assign end_byte = acc_end - 1'b1;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ACC_SLOTS; slot++) begin
+      if (!emit) begin
+        slot_last_next[slot]   = slot_last[slot];
+        slot_nbytes_next[slot] = slot_nbytes[slot];
+      end else if (slot + 1 < ACC_SLOTS) begin
+        slot_last_next[slot]   = slot_last[(slot+1)%ACC_SLOTS];
+        slot_nbytes_next[slot] = slot_nbytes[(slot+1)%ACC_SLOTS];
+      end else begin
+        slot_last_next[slot]   = 1'b0;
+        slot_nbytes_next[slot] = '0;
+      end
+      if (app_valid && app_end && (end_byte[ACC_BYTE_W-1:5] == 3'(slot))) begin
+        slot_last_next[slot]   = 1'b1;
+        slot_nbytes_next[slot] = NBYTES_W'(end_byte[4:0]) + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,22 +434,8 @@ module hfh_bfp_compress
       end else begin
         acc_fill <= acc_end;
       end
-      for (int unsigned slot = 0; slot < ACC_SLOTS; slot++) begin
-        logic                shifted_last;
-        logic [NBYTES_W-1:0] shifted_nbytes;
-        shifted_last   = (emit && slot + 1 < ACC_SLOTS) ? slot_last[(slot+1)%ACC_SLOTS] : 1'b0;
-        shifted_nbytes = (emit && slot + 1 < ACC_SLOTS) ? slot_nbytes[(slot+1)%ACC_SLOTS] : '0;
-        if (!emit) begin
-          shifted_last   = slot_last[slot];
-          shifted_nbytes = slot_nbytes[slot];
-        end
-        if (app_valid && app_end && (end_byte[ACC_BYTE_W-1:5] == 3'(slot))) begin
-          shifted_last   = 1'b1;
-          shifted_nbytes = NBYTES_W'(end_byte[4:0]) + 1'b1;
-        end
-        slot_last[slot]   <= shifted_last;
-        slot_nbytes[slot] <= shifted_nbytes;
-      end
+      slot_last   <= slot_last_next;
+      slot_nbytes <= slot_nbytes_next;
     end
   end
 

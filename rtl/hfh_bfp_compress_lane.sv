@@ -81,17 +81,21 @@ module hfh_bfp_compress_lane
 
   // Bits of sample s are picked for every legal w, then sign extended to SAMPLE_W. Samples
   // past the count are zero, so they neither raise the exponent nor show in the output.
+  value_t [    VALUES-1:0] width_unpacked[MIN_W:SAMPLE_W];
+
+  for (genvar width = MIN_W; width <= SAMPLE_W; width++) begin : g_unpack
+    for (genvar value = 0; value < VALUES; value++) begin : g_value
+      for (genvar b = 0; b < SAMPLE_W; b++) begin : g_bit
+        assign width_unpacked[width][value][b] =
+            ext_lane_bits[2*width*(value/2)+2*((b < width) ? b : width-1)+(value%2)];
+      end
+    end
+  end
+
   always_comb begin
     unpacked = '0;
     for (int unsigned width = MIN_W; width <= SAMPLE_W; width++) begin
-      if (ext_lane_width == WIDTH_W'(width)) begin
-        for (int unsigned value = 0; value < VALUES; value++) begin
-          for (int unsigned b = 0; b < SAMPLE_W; b++) begin
-            unpacked[value][b] =
-                ext_lane_bits[2*width*(value/2)+2*((b < width) ? b : width-1)+(value%2)];
-          end
-        end
-      end
+      if (ext_lane_width == WIDTH_W'(width)) unpacked = width_unpacked[width];
     end
     for (int unsigned value = 0; value < VALUES; value++) begin
       if (COUNT_W'(value / 2) >= ext_lane_count) unpacked[value] = '0;
@@ -187,23 +191,34 @@ module hfh_bfp_compress_lane
 
   // SHIFT AND PACK
   logic [PACKED_W-1:0] packed_bits;
-  logic [  MANT_W-1:0] mant        [VALUES];
+  logic [  MANT_W-1:0] mant           [      VALUES];
+  logic [PACKED_W-1:0] mantissa_packed[MIN_W:MANT_W];
 
   always_comb begin
     for (int unsigned value = 0; value < VALUES; value++) begin
       mant[value] = MANT_W'(unsigned'($signed(c_wide[value]) >>> c_exp));
     end
-    packed_bits = '0;
-    packed_bits[EXP_W-1:0] = c_exp;
-    for (int unsigned mantissa = MIN_W; mantissa <= MANT_W; mantissa++) begin
-      if (c_mantissa == WIDTH_W'(mantissa)) begin
-        for (int unsigned value = 0; value < VALUES; value++) begin
-          for (int unsigned b = 0; b < mantissa; b++) begin
-            packed_bits[8+2*mantissa*(value/2)+2*b+(value%2)] = mant[value][b];
-          end
-        end
+  end
+
+  for (genvar mantissa = MIN_W; mantissa <= MANT_W; mantissa++) begin : g_pack
+    for (genvar position = 0; position < PACKED_W; position++) begin : g_bit
+      if (position >= 8 && position < 8 + 2 * BFP_BLOCK * mantissa) begin : g_mantissa
+        localparam int Offset = position - 8;
+        localparam int Value = 2 * (Offset / (2 * mantissa)) + Offset % 2;
+        localparam int Bit = (Offset % (2 * mantissa)) / 2;
+        assign mantissa_packed[mantissa][position] = mant[Value][Bit];
+      end else begin : g_zero
+        assign mantissa_packed[mantissa][position] = 1'b0;
       end
     end
+  end
+
+  always_comb begin
+    packed_bits = '0;
+    for (int unsigned mantissa = MIN_W; mantissa <= MANT_W; mantissa++) begin
+      if (c_mantissa == WIDTH_W'(mantissa)) packed_bits = mantissa_packed[mantissa];
+    end
+    packed_bits[EXP_W-1:0] = c_exp;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
