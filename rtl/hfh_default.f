@@ -44,6 +44,7 @@ rtl/hfh_ul_demapper_lane.sv
 rtl/hfh_ul_packetizer.sv
 rtl/hfh_ul_packetizer_realign.sv
 rtl/hfh_regs_counter_bank.sv
+rtl/hfh_bfp_compress_lane.sv
 rtl/hfh_bfp_compress.sv
 rtl/hfh_bfp_decompress.sv
 rtl/hfh_top.sv

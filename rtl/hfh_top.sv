@@ -55,10 +55,10 @@ module hfh_top
 );
 
   // OPTIONS
-  // The compressor pair and the control-word tunnel are not built yet, so a
-  // build that asks for them stops at elaboration.
-  if (HFH_COMPRESSION || HFH_CW_TUNNEL) begin : g_options_missing
-    $error("HFH_COMPRESSION and HFH_CW_TUNNEL are not available in this release");
+  // The control-word tunnel is not built yet, so a build that asks for it
+  // stops at elaboration.
+  if (HFH_CW_TUNNEL) begin : g_options_missing
+    $error("HFH_CW_TUNNEL is not available in this release");
   end
 
   localparam int unsigned NUM_UL_LANES = 2;
@@ -124,6 +124,12 @@ module hfh_top
   logic             [NUM_UL_LANES-1:0]           pb_dm_rd_rsp_valid;
   logic             [NUM_UL_LANES-1:0][ROW_W-1:0] pb_dm_rd_rsp_data;
 
+  logic                                          dm_cp_desc_valid;
+  logic                                          cp_dm_desc_ready;
+  hfh_ul_pick_t                                  dm_cp_desc;
+  logic                                          dm_cp_data_valid;
+  logic                                          cp_dm_data_ready;
+  hfh_msg_beat_t                                 dm_cp_data;
   logic                                          dm_pk_desc_valid;
   logic                                          pk_dm_desc_ready;
   hfh_ul_pick_t                                  dm_pk_desc;
@@ -290,14 +296,42 @@ module hfh_top
     .pb_dm_rd_rsp_data   (pb_dm_rd_rsp_data),
     .dm_fr_protect_valid (dm_fr_protect_valid),
     .dm_fr_protect_count (dm_fr_protect_count),
-    .dm_pk_desc_valid    (dm_pk_desc_valid),
-    .pk_dm_desc_ready    (pk_dm_desc_ready),
-    .dm_pk_desc          (dm_pk_desc),
-    .dm_pk_data_valid    (dm_pk_data_valid),
-    .pk_dm_data_ready    (pk_dm_data_ready),
-    .dm_pk_data          (dm_pk_data),
+    .dm_pk_desc_valid    (dm_cp_desc_valid),
+    .pk_dm_desc_ready    (cp_dm_desc_ready),
+    .dm_pk_desc          (dm_cp_desc),
+    .dm_pk_data_valid    (dm_cp_data_valid),
+    .pk_dm_data_ready    (cp_dm_data_ready),
+    .dm_pk_data          (dm_cp_data),
     .dm_regs_evt         (flow_evt[1])
   );
+
+  // The packetizer's dm_pk_* inputs come from the compressor when it is built.
+  if (HFH_COMPRESSION) begin : g_compress
+    hfh_bfp_compress u_bfp_compress (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .regs_ul_clear    (regs_ul_clear),
+      .dm_cp_desc_valid (dm_cp_desc_valid),
+      .cp_dm_desc_ready (cp_dm_desc_ready),
+      .dm_cp_desc       (dm_cp_desc),
+      .dm_cp_data_valid (dm_cp_data_valid),
+      .cp_dm_data_ready (cp_dm_data_ready),
+      .dm_cp_data       (dm_cp_data),
+      .cp_pk_desc_valid (dm_pk_desc_valid),
+      .pk_cp_desc_ready (pk_dm_desc_ready),
+      .cp_pk_desc       (dm_pk_desc),
+      .cp_pk_data_valid (dm_pk_data_valid),
+      .pk_cp_data_ready (pk_dm_data_ready),
+      .cp_pk_data       (dm_pk_data)
+    );
+  end else begin : g_no_compress
+    assign dm_pk_desc_valid = dm_cp_desc_valid;
+    assign cp_dm_desc_ready = pk_dm_desc_ready;
+    assign dm_pk_desc       = dm_cp_desc;
+    assign dm_pk_data_valid = dm_cp_data_valid;
+    assign cp_dm_data_ready = pk_dm_data_ready;
+    assign dm_pk_data       = dm_cp_data;
+  end
 
   hfh_ul_packetizer u_ul_packetizer (
     .clk               (clk),
