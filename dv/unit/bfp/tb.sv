@@ -568,6 +568,18 @@ module tb;
         data_ready_pct = 70;
         run_mid_message_break(1'b0, 12);
       end
+      // Every w and M with M < w, where the output is narrower than the input
+      "rate_sweep": begin
+        for (int width = 9; width <= 20; width++) begin
+          for (int mantissa = 8; mantissa < width && mantissa <= 16; mantissa++) begin
+            run_rate(width, mantissa);
+          end
+        end
+      end
+      // M = w, where the exponent byte makes the output the limit
+      "rate_equal": begin
+        for (int width = 8; width <= 16; width++) run_rate(width, width);
+      end
       "rate_w8m8":   run_rate(8, 8);
       "rate_w9m8":   run_rate(9, 8);
       "rate_w20m16": run_rate(20, 16);
