@@ -193,7 +193,7 @@ module hfh_bfp_compress
     end else if (clear) begin
       buf_bits <= '0;
       buf_fill <= '0;
-    end else begin
+    end else if (take_one || comp_take) begin
       buf_bits <= (buf_bits >> consume) | (comp_take ? BUF_W'(beat_bits) << buf_kept : '0);
       buf_fill <= buf_kept + (comp_take ? beat_len : '0);
     end
@@ -424,7 +424,7 @@ module hfh_bfp_compress
       acc_fill    <= '0;
       slot_last   <= '0;
       slot_nbytes <= '0;
-    end else begin
+    end else if (emit || app_valid) begin
       acc_bits <= (emit ? acc_bits >> ROW_W : acc_bits)
                   | (app_valid ? ACC_W'(app_bits) << {acc_base, 3'b000} : '0);
       if (!app_valid) begin
