@@ -28,9 +28,11 @@ module hfh_bfp_assert
 );
 
   // RESET AND CLEAR
+  // Checked from the second edge of a reset, because a reset that is low from time zero reaches
+  // the flops in simulation only at the first edge.
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cp_dm_desc_ready && !cp_dm_data_ready
-                                             && !cp_pk_desc_valid && !cp_pk_data_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !cp_dm_desc_ready && !cp_dm_data_ready
+                                                        && !cp_pk_desc_valid && !cp_pk_data_valid)
   else $error("compressor stream active while rst_n is low");
 
   a_idle_in_clear :
