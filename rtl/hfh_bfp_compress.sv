@@ -155,6 +155,7 @@ module hfh_bfp_compress
   logic                  app_compressed;
   logic                  app_known;
   logic                  comp_take;
+  logic                  take_one;
   logic                  bypass_take;
   logic                  bypass_open;
   logic                  lanes_busy;
@@ -208,7 +209,6 @@ module hfh_bfp_compress
   logic                              ext_final1;
   logic          [       SPAN_W-1:0] need_one;
   logic          [       SPAN_W-1:0] need_two;
-  logic                              take_one;
   logic                              take_two;
   logic                              ext_finish;
   logic          [    FMT_PTR_W-1:0] load_ptr;

@@ -36,6 +36,7 @@ module hfh_bfp_compress_lane
   localparam int unsigned VALUES = 2 * BFP_BLOCK;  // I and Q of every sample
   localparam int unsigned BITLEN_W = 5;
   localparam int unsigned WIDE_W = SAMPLE_W + 1;
+  localparam int unsigned THERM_W = 15;  // exponents 0 to 15
 
   typedef logic [SAMPLE_W-1:0] value_t;
 
@@ -150,21 +151,37 @@ module hfh_bfp_compress_lane
   end
 
   // BLOCK EXPONENT AND ROUNDING ADD
+  // The maximum is taken as an OR of thermometer codes (bit k set for an exponent above k), which
+  // is a few gate levels deep where a chain of 24 compares would not meet the clock. The half
+  // step is the top bit of the code and the bias of a negative value the bits below it.
   logic                  c_valid;
-  logic [    WIDE_W-1:0] c_wide     [VALUES];
+  logic [    WIDE_W-1:0] c_wide      [VALUES];
   logic [     EXP_W-1:0] c_exp;
   logic [   WIDTH_W-1:0] c_mantissa;
   logic [PACK_LEN_W-1:0] c_len;
   logic [     TAG_W-1:0] c_tag;
   logic [     EXP_W-1:0] block_exp;
+  logic [   THERM_W-1:0] block_therm;
+  logic [   THERM_W-1:0] half_onehot;
   logic [    WIDE_W-1:0] half;
+  logic [    WIDE_W-1:0] half_less;
 
   always_comb begin
-    block_exp = '0;
+    block_therm = '0;
     for (int unsigned value = 0; value < VALUES; value++) begin
-      if (b_exp[value] > block_exp) block_exp = b_exp[value];
+      for (int unsigned k = 0; k < THERM_W; k++) begin
+        block_therm[k] = block_therm[k] | (b_exp[value] > EXP_W'(k));
+      end
     end
-    half = (block_exp == '0) ? '0 : WIDE_W'(1) << (block_exp - 1'b1);
+    half_onehot = block_therm & ~(block_therm >> 1);
+    block_exp   = '0;
+    for (int unsigned k = 0; k < THERM_W; k++) begin
+      for (int unsigned b = 0; b < EXP_W; b++) begin
+        if (((k + 1) >> b) % 2 == 1) block_exp[b] = block_exp[b] | half_onehot[k];
+      end
+    end
+    half = WIDE_W'(half_onehot);
+    half_less = WIDE_W'(block_therm >> 1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,10 +194,8 @@ module hfh_bfp_compress_lane
   always_ff @(posedge clk) begin
     if (advance && b_valid) begin
       for (int unsigned value = 0; value < VALUES; value++) begin
-        logic negative;
-        negative = b_value[value][SAMPLE_W-1];
-        c_wide[value] <= {negative, b_value[value]} + half
-                         - ((block_exp != '0) ? WIDE_W'(negative) : '0);
+        c_wide[value] <= {b_value[value][SAMPLE_W-1], b_value[value]}
+                         + (b_value[value][SAMPLE_W-1] ? half_less : half);
       end
       c_exp      <= block_exp;
       c_mantissa <= b_mantissa;
