@@ -96,7 +96,10 @@ module hfh_bfp_compress_lane
   always_comb begin
     unpacked = '0;
     for (int unsigned width = MIN_W; width <= SAMPLE_W; width++) begin
-      if (ext_lane_width == WIDTH_W'(width)) unpacked = width_unpacked[width];
+      for (int unsigned value = 0; value < VALUES; value++) begin
+        unpacked[value] = unpacked[value]
+            | (width_unpacked[width][value] & {SAMPLE_W{ext_lane_width == WIDTH_W'(width)}});
+      end
     end
     for (int unsigned value = 0; value < VALUES; value++) begin
       if (COUNT_W'(value / 2) >= ext_lane_count) unpacked[value] = '0;
@@ -231,7 +234,7 @@ module hfh_bfp_compress_lane
   always_comb begin
     packed_bits = '0;
     for (int unsigned mantissa = MIN_W; mantissa <= MANT_W; mantissa++) begin
-      if (c_mantissa == WIDTH_W'(mantissa)) packed_bits = mantissa_packed[mantissa];
+      packed_bits = packed_bits | (mantissa_packed[mantissa] & {PACKED_W{c_mantissa == WIDTH_W'(mantissa)}});
     end
     packed_bits[EXP_W-1:0] = c_exp;
   end
