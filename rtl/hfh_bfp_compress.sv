@@ -46,7 +46,7 @@ module hfh_bfp_compress
   localparam int unsigned ACC_SLOTS = 4;
   localparam int unsigned ACC_W = ACC_SLOTS * ROW_W;
   localparam int unsigned ACC_BYTE_W = 8;  // fill in bytes, up to 128
-  localparam int unsigned ACC_OPEN = ACC_SLOTS * ROW_BYTES - APPEND_W / 8;
+  localparam int unsigned ACC_BYTES = ACC_SLOTS * ROW_BYTES;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned NBYTES_W = 6;
 
@@ -376,21 +376,27 @@ module hfh_bfp_compress
   // ACCUMULATOR
   // A message ends on a slot boundary, so the next one starts in byte 0 of a beat. Each slot
   // carries the byte count of a final beat that lies in it.
-  logic [     ACC_W-1:0]               acc_bits;
-  logic [ACC_BYTE_W-1:0]               acc_fill;
-  logic [ ACC_SLOTS-1:0]               slot_last;
-  logic [ ACC_SLOTS-1:0][NBYTES_W-1:0] slot_nbytes;
-  logic [ ACC_SLOTS-1:0]               slot_last_next;
-  logic [ ACC_SLOTS-1:0][NBYTES_W-1:0] slot_nbytes_next;
-  logic                                emit;
-  logic [ACC_BYTE_W-1:0]               acc_base;
-  logic [ACC_BYTE_W-1:0]               acc_end;
-  logic [ACC_BYTE_W-1:0]               end_byte;
-  logic [           1:0]               out_count;
+  logic [        ACC_W-1:0]               acc_bits;
+  logic [   ACC_BYTE_W-1:0]               acc_fill;
+  logic [    ACC_SLOTS-1:0]               slot_last;
+  logic [    ACC_SLOTS-1:0][NBYTES_W-1:0] slot_nbytes;
+  logic [    ACC_SLOTS-1:0]               slot_last_next;
+  logic [    ACC_SLOTS-1:0][NBYTES_W-1:0] slot_nbytes_next;
+  logic                                   emit;
+  logic [   ACC_BYTE_W-1:0]               acc_base;
+  logic [   ACC_BYTE_W-1:0]               acc_end;
+  logic [   ACC_BYTE_W-1:0]               end_byte;
+  logic [APPEND_BYTE_W-1:0]               stage_bytes;
+  logic [              1:0]               out_count;
 
   assign emit = !clear && (acc_fill >= ACC_BYTE_W'(ROW_BYTES)) && (out_count < 2'(OUT_DEPTH));
   assign acc_base = acc_fill - (emit ? ACC_BYTE_W'(ROW_BYTES) : '0);
-  assign advance = acc_base <= ACC_BYTE_W'(ACC_OPEN);
+  // The lanes move when the blocks leaving them fit. An uncompressed beat is taken as a whole
+  // beat here, so that the input port does not reach the lane enables.
+  assign stage_bytes = lane0_valid ? APPEND_BYTE_W'(lane0_len >> 3)
+                                     + (lane1_valid ? APPEND_BYTE_W'(lane1_len >> 3) : '0)
+                                   : APPEND_BYTE_W'(ROW_BYTES);
+  assign advance = acc_base + ACC_BYTE_W'(stage_bytes) <= ACC_BYTE_W'(ACC_BYTES);
   assign acc_end = acc_base + ACC_BYTE_W'(app_bytes);
   assign end_byte = acc_end - 1'b1;
 
