@@ -43,9 +43,9 @@ module hfh_bfp_compress
   localparam int unsigned APPEND_W = 2 * DUAL_PACKED_W;
   localparam int unsigned APPEND_BYTE_W = 7;
   localparam int unsigned PACK_LEN_W = 9;
-  localparam int unsigned ACC_SLOTS = 4;
+  localparam int unsigned ACC_SLOTS = 3;
   localparam int unsigned ACC_W = ACC_SLOTS * ROW_W;
-  localparam int unsigned ACC_BYTE_W = 8;  // fill in bytes, up to 128
+  localparam int unsigned ACC_BYTE_W = 8;  // fill in bytes, up to 96, with room for the sum
   localparam int unsigned ACC_BYTES = ACC_SLOTS * ROW_BYTES;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned NBYTES_W = 6;

@@ -2,9 +2,9 @@
 module hfh_bfp_assert
   import hfh_pkg::*;
 #(
-    parameter int unsigned BUF_W = 768,
-    parameter int unsigned ACC_W = 1024,
-    parameter int unsigned PENDING = 32  // descriptors out whose data has not left
+    parameter int unsigned BUF_W   = 768,
+    parameter int unsigned ACC_W   = 768,
+    parameter int unsigned PENDING = 32    // descriptors out whose data has not left
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -105,20 +105,22 @@ module hfh_bfp_assert
       seen_bytes    <= 0;
     end else begin
       int unsigned count;
+      int unsigned beat_bytes;
       count = pending_count;
+      beat_bytes = 32'(cp_pk_data.nbytes);
       if (cp_pk_data_valid && pk_cp_data_ready) begin
         if (count == 0) begin
           $error("output beat without a descriptor ahead of it");
         end else if (cp_pk_data.last) begin
-          if (seen_bytes + cp_pk_data.nbytes != int'(pending_bytes[pending_head])) begin
-            $error("message of %0d bytes, descriptor gives %0d", seen_bytes + cp_pk_data.nbytes,
+          if (seen_bytes + beat_bytes != 32'(pending_bytes[pending_head])) begin
+            $error("message of %0d bytes, descriptor gives %0d", seen_bytes + beat_bytes,
                    pending_bytes[pending_head]);
           end
           pending_head <= (pending_head + 1) % PENDING;
           count = count - 1;
           seen_bytes <= 0;
         end else begin
-          seen_bytes <= seen_bytes + cp_pk_data.nbytes;
+          seen_bytes <= seen_bytes + beat_bytes;
         end
       end
       if (dm_cp_desc_valid && cp_dm_desc_ready) begin
@@ -139,7 +141,10 @@ module hfh_bfp_assert
 
 endmodule
 
-bind hfh_bfp_compress hfh_bfp_assert u_assert (
+bind hfh_bfp_compress hfh_bfp_assert #(
+    .BUF_W(768),
+    .ACC_W(768)
+) u_assert (
     .clk             (clk),
     .rst_n           (rst_n),
     .clear           (regs_ul_clear),
