@@ -558,6 +558,16 @@ module tb;
         for (int m = 0; m < 150; m++) add_random(50, 24);
         wait_drained(400_000);
       end
+      // Messages of one to six samples, so that many are in flight at once
+      "tiny": begin
+        data_ready_pct = 60;
+        desc_ready_pct = 50;
+        for (int m = 0; m < 300; m++) begin
+          add_message($urandom_range(1), $urandom_range(8, 20), $urandom_range(8, 16),
+                      $urandom_range(1, 3), $urandom_range(1));
+        end
+        wait_drained(400_000);
+      end
       "reset": begin
         data_valid_pct = 80;
         data_ready_pct = 70;
