@@ -39,6 +39,8 @@ module hfh_tx_scheduler
   localparam int unsigned OVERWRITE_MARGIN = 4;
   localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
   localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1;
+  localparam int unsigned BFP_BLOCKS_W = 10;  // up to 681 blocks of 12 samples
+  localparam int unsigned BFP_RECIPROCAL = 5462;  // 2^16 / 12, as in bfp_msg_bytes
 
   typedef struct packed {
     logic                  have;      // first BF of the next message known
@@ -125,60 +127,68 @@ module hfh_tx_scheduler
   end
 
   // PICK PIPELINE REGISTERS
-  flow_state_t  [ NUM_FLOWS-1:0]                flow_q;
-  logic         [ NUM_FLOWS-1:0]                flow_eligible;
-  logic         [ NUM_FLOWS-1:0][    KEY_W-1:0] flow_key;
-  logic                                         select_valid;
-  logic         [    FLOW_W-1:0]                select_flow;
-  logic                                         pick_enable;
+  flow_state_t  [   NUM_FLOWS-1:0]                flow_q;
+  logic         [   NUM_FLOWS-1:0]                flow_eligible;
+  logic         [   NUM_FLOWS-1:0][    KEY_W-1:0] flow_key;
+  logic                                           select_valid;
+  logic         [      FLOW_W-1:0]                select_flow;
+  logic                                           pick_enable;
 
   // Stage 1, flow state read
-  logic                                         s1_valid_q;
-  logic         [    FLOW_W-1:0]                s1_flow_q;
+  logic                                           s1_valid_q;
+  logic         [      FLOW_W-1:0]                s1_flow_q;
 
   // Stage 2, checks prepared
-  logic                                         s2_valid_q;
-  logic         [    FLOW_W-1:0]                s2_flow_q;
-  flow_state_t                                  s2_state_q;
-  logic         [    PORT_W-1:0]                s2_port_q;
-  logic         [    NLOG_W-1:0]                s2_nlog_q;
-  logic         [   WIDTH_W-1:0]                s2_width_q;
-  logic         [ SAMPLES_W-1:0]                s2_samples_q;
-  logic                                         s2_mapped_q;
+  logic                                           s2_valid_q;
+  logic         [      FLOW_W-1:0]                s2_flow_q;
+  flow_state_t                                    s2_state_q;
+  logic         [      PORT_W-1:0]                s2_port_q;
+  logic         [      NLOG_W-1:0]                s2_nlog_q;
+  logic         [     WIDTH_W-1:0]                s2_width_q;
+  logic         [   SAMPLES_W-1:0]                s2_samples_q;
+  logic                                           s2_compressed_q;
+  logic         [     WIDTH_W-1:0]                s2_mantissa_q;
+  logic                                           s2_mapped_q;
 
   // Stage 3, decision
-  logic                                         s3_valid_q;
-  logic         [    FLOW_W-1:0]                s3_flow_q;
+  logic                                           s3_valid_q;
+  logic         [      FLOW_W-1:0]                s3_flow_q;
   /* verilator lint_off UNUSEDSIGNAL */  // flags and deadline were used in stage 2
-  flow_state_t                                  s3_state_q;
+  flow_state_t                                    s3_state_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    PORT_W-1:0]                s3_port_q;
-  logic         [    NLOG_W-1:0]                s3_nlog_q;
-  logic                                         s3_mapped_q;
-  logic                                         s3_late_q;
-  logic         [     MAX_N-1:0][UL_RING_W-1:0] s3_slot_idx_q;
-  logic         [UL_BFCNT_W-1:0]                s3_overwrite_limit_q;
-  logic         [          17:0]                s3_bits_q;  // w*k*N / 2
-  logic         [UL_BFCNT_W-1:0]                s3_next_first_q;
-  logic         [ UL_RING_W-1:0]                s3_next_slot_q;
-  logic         [ RFN_LOW_W-1:0]                s3_next_rfn_q;
-  logic         [       Z_W-1:0]                s3_next_z_q;
-  logic         [       X_W-1:0]                s3_next_x_q;
-  logic         [    TICK_W-1:0]                s3_next_deadline_q;
-  logic         [     SEQ_W-1:0]                s3_next_seq_q;
+  logic         [      PORT_W-1:0]                s3_port_q;
+  logic         [      NLOG_W-1:0]                s3_nlog_q;
+  logic                                           s3_mapped_q;
+  logic                                           s3_late_q;
+  logic         [       MAX_N-1:0][UL_RING_W-1:0] s3_slot_idx_q;
+  logic         [  UL_BFCNT_W-1:0]                s3_overwrite_limit_q;
+  logic         [            17:0]                s3_bits_q;  // w*k*N, half the container bits
+  logic                                           s3_compressed_q;
+  logic         [     WIDTH_W-1:0]                s3_width_q;
+  logic         [     WIDTH_W-1:0]                s3_mantissa_q;
+  logic         [   SAMPLES_W-1:0]                s3_samples_q;
+  logic         [BFP_BLOCKS_W-1:0]                s3_blocks_q;
+  logic         [             3:0]                s3_rest_q;
+  logic         [  UL_BFCNT_W-1:0]                s3_next_first_q;
+  logic         [   UL_RING_W-1:0]                s3_next_slot_q;
+  logic         [   RFN_LOW_W-1:0]                s3_next_rfn_q;
+  logic         [         Z_W-1:0]                s3_next_z_q;
+  logic         [         X_W-1:0]                s3_next_x_q;
+  logic         [      TICK_W-1:0]                s3_next_deadline_q;
+  logic         [       SEQ_W-1:0]                s3_next_seq_q;
 
   // Decision outputs
-  logic                                         resolve_valid;
-  logic                                         resolve_sent;
-  logic                                         resolve_next_due;
-  logic                                         s3_all_good;
-  logic                                         s3_overwritten;
-  logic                                         s3_pass;
-  logic         [UL_BFCNT_W-1:0]                s3_age;
-  logic         [UL_BFCNT_W-1:0]                s3_next_span;
-  logic         [UL_BFCNT_W-1:0]                s3_due_gap;
-  logic                                         s3_enabled;
-  hfh_ul_pick_t                                 s3_pick;
+  logic                                           resolve_valid;
+  logic                                           resolve_sent;
+  logic                                           resolve_next_due;
+  logic                                           s3_all_good;
+  logic                                           s3_overwritten;
+  logic                                           s3_pass;
+  logic         [  UL_BFCNT_W-1:0]                s3_age;
+  logic         [  UL_BFCNT_W-1:0]                s3_next_span;
+  logic         [  UL_BFCNT_W-1:0]                s3_due_gap;
+  logic                                           s3_enabled;
+  hfh_ul_pick_t                                   s3_pick;
 
   // FLOW STATE
   for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow
@@ -340,18 +350,24 @@ module hfh_tx_scheduler
       s2_nlog_q    <= s1_cfg.n_log2;
       s2_width_q   <= s1_cfg.width;
       s2_samples_q <= s1_cfg.samples;
+      s2_compressed_q <= s1_cfg.compressed;
+      s2_mantissa_q <= s1_cfg.mantissa;
       s2_mapped_q  <= regs_ul_flow_mapped[s1_copy][s1_flow_q];
     end
   end
 
   // STAGE 3
-  logic [ UL_RING_W-1:0] s2_ring_bfs;
-  logic                  s2_mult_one;
-  logic [UL_BFCNT_W-1:0] s2_n;
-  logic [    TICK_W-1:0] s2_late_by;
-  logic [         X_W:0] s2_x_sum;
-  logic                  s2_hf_wrap;
-  logic [   UL_RING_W:0] s2_slot_sum;
+  logic [     UL_RING_W-1:0] s2_ring_bfs;
+  logic                      s2_mult_one;
+  logic [    UL_BFCNT_W-1:0] s2_n;
+  logic [        TICK_W-1:0] s2_late_by;
+  logic [             X_W:0] s2_x_sum;
+  logic                      s2_hf_wrap;
+  logic [       UL_RING_W:0] s2_slot_sum;
+  logic [ MSG_SAMPLES_W-1:0] s2_nk;
+  logic [MSG_SAMPLES_W+12:0] s2_nk_scaled;
+  logic [  BFP_BLOCKS_W-1:0] s2_blocks;
+  logic [ MSG_SAMPLES_W-1:0] s2_block_samples;
 
   assign s2_ring_bfs = regs_port_cfg[s2_port_q].ul_ring_bfs;
 
@@ -363,6 +379,12 @@ module hfh_tx_scheduler
   assign s2_x_sum = {1'b0, s2_state_q.x} + (X_W + 1)'(s2_n);
   assign s2_hf_wrap = s2_x_sum[X_W];
   assign s2_slot_sum = {1'b0, s2_state_q.slot} + (UL_RING_W + 1)'(s2_n);
+
+  // Compressed size, split over two stages
+  assign s2_nk = MSG_SAMPLES_W'(s2_samples_q) << s2_nlog_q;
+  assign s2_nk_scaled = (MSG_SAMPLES_W + 13)'(s2_nk) * (MSG_SAMPLES_W + 13)'(BFP_RECIPROCAL);
+  assign s2_blocks = BFP_BLOCKS_W'(s2_nk_scaled >> 16);
+  assign s2_block_samples = (MSG_SAMPLES_W'(s2_blocks) << 3) + (MSG_SAMPLES_W'(s2_blocks) << 2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,6 +406,12 @@ module hfh_tx_scheduler
                               - (s2_mult_one ? UL_BFCNT_W'(OVERWRITE_MARGIN_M1)
                                              : UL_BFCNT_W'(OVERWRITE_MARGIN));
       s3_bits_q <= (18'(s2_width_q) * 18'(s2_samples_q)) << s2_nlog_q;
+      s3_compressed_q <= s2_compressed_q;
+      s3_width_q <= s2_width_q;
+      s3_mantissa_q <= s2_mantissa_q;
+      s3_samples_q <= s2_samples_q;
+      s3_blocks_q <= s2_blocks;
+      s3_rest_q <= 4'(s2_nk - s2_block_samples);
       s3_next_first_q <= s2_state_q.first + s2_n;
       s3_next_slot_q       <= (s2_slot_sum >= (UL_RING_W + 1)'(s2_ring_bfs))
                               ? UL_RING_W'(s2_slot_sum - (UL_RING_W + 1)'(s2_ring_bfs))
@@ -433,6 +461,20 @@ module hfh_tx_scheduler
   assign resolve_sent = s3_pass;
   assign resolve_next_due = !s3_due_gap[UL_BFCNT_W-1];
 
+  logic [MSG_BYTE_W-1:0] s3_block_bytes;
+  logic [MSG_BYTE_W-1:0] s3_rest_bits;
+  logic [MSG_BYTE_W-1:0] s3_rest_bytes;
+  logic [MSG_BYTE_W-1:0] s3_wire_bytes;
+
+  // Data bytes on the wire
+  assign s3_block_bytes = MSG_BYTE_W'(1) + MSG_BYTE_W'(3) * MSG_BYTE_W'(s3_mantissa_q);
+  assign s3_rest_bits = MSG_BYTE_W'(2) * MSG_BYTE_W'(s3_rest_q) * MSG_BYTE_W'(s3_mantissa_q);
+  assign s3_rest_bytes = (s3_rest_q != '0) ? MSG_BYTE_W'(1) + ((s3_rest_bits + MSG_BYTE_W'(7)) >> 3)
+                                           : '0;
+  assign s3_wire_bytes = s3_compressed_q
+                         ? MSG_BYTE_W'(s3_blocks_q) * s3_block_bytes + s3_rest_bytes
+                         : MSG_BYTE_W'((s3_bits_q + 18'd3) >> 2);
+
   always_comb begin
     s3_pick            = '0;
     s3_pick.flow       = s3_flow_q;
@@ -444,7 +486,12 @@ module hfh_tx_scheduler
     s3_pick.rfn        = s3_state_q.rfn;
     s3_pick.z          = s3_state_q.z;
     s3_pick.x          = s3_state_q.x;
-    s3_pick.data_bytes = MSG_BYTE_W'((s3_bits_q + 18'd3) >> 2);
+    s3_pick.data_bytes = s3_wire_bytes;
+    s3_pick.compressed = s3_compressed_q;
+    s3_pick.width      = s3_width_q;
+    s3_pick.mantissa   = s3_mantissa_q;
+    s3_pick.samples    = s3_samples_q;
+    s3_pick.n_log2     = s3_nlog_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

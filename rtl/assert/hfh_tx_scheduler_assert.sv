@@ -117,6 +117,14 @@ module hfh_tx_scheduler_assert
   ))
   else $error("pick withdrawn or changed before it was accepted");
 
+  // A compressed pick carries the compressed size
+  a_compressed_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_dm_pick_valid && sch_dm_pick.compressed |-> sch_dm_pick.data_bytes == bfp_msg_bytes(
+      MSG_SAMPLES_W'(sch_dm_pick.samples) << sch_dm_pick.n_log2, sch_dm_pick.mantissa
+  ))
+  else $error("compressed pick with a wrong data size");
+
   a_iq_only :
   assert property (@(posedge clk) disable iff (!rst_n) sch_dm_pick_valid |-> !sch_dm_pick.cw);
 

@@ -220,6 +220,18 @@ module tb;
     end
   endtask
 
+  // Message data bytes as the specification counts them
+  function automatic int unsigned wire_bytes(input int unsigned f);
+    int unsigned samples;
+    int unsigned mantissa;
+    int unsigned rest;
+    samples = flow_cfg[f].samples * n_of(f);
+    if (!flow_cfg[f].compressed) return (2 * flow_cfg[f].width * samples + 7) / 8;
+    mantissa = flow_cfg[f].mantissa;
+    rest = samples % 12;
+    return (samples / 12) * (1 + 3 * mantissa) + ((rest != 0) ? 1 + (2 * rest * mantissa + 7) / 8 : 0);
+  endfunction
+
   // Decision check at the DUT's resolution point
   function automatic bit mapped_for(input int unsigned f, input int unsigned rfn);
     hfh_table_sel_t sel;
@@ -319,7 +331,12 @@ module tb;
             e.rfn = RFN_LOW_W'(m.rfn);
             e.z = Z_W'(m.z);
             e.x = X_W'(m.x);
-            e.data_bytes = MSG_BYTE_W'((2 * flow_cfg[f].width * flow_cfg[f].samples * n + 7) / 8);
+            e.data_bytes = MSG_BYTE_W'(wire_bytes(f));
+            e.compressed = flow_cfg[f].compressed;
+            e.width = flow_cfg[f].width;
+            e.mantissa = flow_cfg[f].mantissa;
+            e.samples = flow_cfg[f].samples;
+            e.n_log2 = flow_cfg[f].n_log2;
             expect_out.push_back(e);
             flow_seq[f]++;
             flow_sent[f]++;
@@ -350,7 +367,7 @@ module tb;
           e = expect_out.pop_front();
           if (pick !== e) begin
             fail($sformatf(
-                 "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d",
+                 "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h",
                  pick.flow,
                  pick.seq,
                  pick.bf_count,
@@ -359,6 +376,7 @@ module tb;
                  pick.x,
                  pick.rfn,
                  pick.data_bytes,
+                 {pick.compressed, pick.width, pick.mantissa, pick.samples, pick.n_log2},
                  e.flow,
                  e.seq,
                  e.bf_count,
@@ -366,7 +384,8 @@ module tb;
                  e.z,
                  e.x,
                  e.rfn,
-                 e.data_bytes
+                 e.data_bytes,
+                 {e.compressed, e.width, e.mantissa, e.samples, e.n_log2}
                  ));
           end
         end
@@ -598,8 +617,10 @@ module tb;
     ready_percent = 80;
     start_ports();
     for (int i = 0; i < 60; i++) begin
+      int unsigned f;
       repeat (20 + $urandom % 150) @(posedge clk);
-      flow_cfg[$urandom%NUM_FLOWS].enable ^= 1'b1;
+      f = $urandom % NUM_FLOWS;
+      flow_cfg[f].enable = !flow_cfg[f].enable;
     end
     drain();
     final_checks(1);
@@ -652,6 +673,28 @@ module tb;
     final_checks(1);
   endtask
 
+  // Compressed and uncompressed flows of every N, sizes from the compressed layout
+  task automatic test_compressed();
+    setup_ports(4, 0);
+    for (int f = 0; f < 40; f++) begin
+      setup_flow(f, f % 4, f % 5, 4 + $urandom % 8);
+      flow_cfg[f].compressed = (f % 3) != 0;
+      if (flow_cfg[f].compressed) begin
+        flow_cfg[f].samples = SAMPLES_W'(1 + ($urandom % (2880 / flow_cfg[f].width)));
+      end
+      flow_cfg[f].mantissa = WIDTH_W'(8 + ($urandom % 9));
+    end
+    flow_cfg[1].samples = SAMPLES_W'(12);
+    flow_cfg[2].width = WIDTH_W'(8);
+    flow_cfg[2].samples = SAMPLES_W'(360);
+    flow_cfg[2].mantissa = WIDTH_W'(16);
+    start_ports();
+    run_bfs(80);
+    drain();
+    final_checks(1);
+    if (total_sent < 500) fail("too few messages sent");
+  endtask
+
   task automatic test_backpressure();
     setup_ports(4, 0);
     for (int f = 0; f < 48; f++) setup_flow(f, f % 4, $urandom % 5, 10 + $urandom % 20);
@@ -698,6 +741,7 @@ module tb;
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
+      "compressed": test_compressed();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
