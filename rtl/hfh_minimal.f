@@ -38,6 +38,7 @@ rtl/hfh_rx_parser_writer.sv
 rtl/hfh_timing.sv
 rtl/hfh_tx_scheduler.sv
 rtl/hfh_tx_scheduler_select.sv
+rtl/hfh_tx_scheduler_walker.sv
 rtl/hfh_ul_demapper.sv
 rtl/hfh_ul_demapper_appender.sv
 rtl/hfh_ul_demapper_lane.sv

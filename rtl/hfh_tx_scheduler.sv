@@ -33,38 +33,76 @@ module hfh_tx_scheduler
     input  logic          regs_sch_evt_ready
 );
 
-  localparam int unsigned KEY_W = 9;
-  localparam int unsigned TICK_W = 16;
+  localparam int unsigned KEY_W = 9;  // deadlines and BF ticks
   localparam int unsigned MAX_N = 16;
+  localparam int unsigned MAX_NLOG = 4;
+  localparam int unsigned RUN_W = 5;  // in-order BFs since a jump, held at MAX_N
+  localparam int unsigned GEN_W = 2;  // jumps per port, modulo 4
+  localparam int unsigned EVENT_DEPTH = 2;
   localparam int unsigned OVERWRITE_MARGIN = 4;
   localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
   localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1;
   localparam int unsigned BFP_BLOCKS_W = 10;  // up to 681 blocks of 12 samples
   localparam int unsigned BFP_RECIPROCAL = 5462;  // 2^16 / 12, as in bfp_msg_bytes
 
+  // Position of a BF in the port's count, ring and numbering
   typedef struct packed {
-    logic                  have;      // first BF of the next message known
-    logic                  due;
-    logic                  busy;      // picked and not yet advanced
-    logic                  rebase;    // port numbering jumped behind a waiting message
-    logic [UL_BFCNT_W-1:0] first;
+    logic [UL_BFCNT_W-1:0] count;
     logic [UL_RING_W-1:0]  slot;
     logic [RFN_LOW_W-1:0]  rfn;
     logic [Z_W-1:0]        z;
     logic [X_W-1:0]        x;
-    logic [TICK_W-1:0]     deadline;
-    logic [SEQ_W-1:0]      seq;
-  } flow_state_t;
+  } bf_pos_t;
 
   typedef struct packed {
-    logic            valid;
-    logic            jump;   // Z, X or count does not follow the previous BF
-    hfh_ul_bf_done_t done;
-  } port_event_t;
+    bf_pos_t          pos;
+    logic             jump;  // Z, X or count does not follow the previous BF
+    logic [RUN_W-1:0] run;
+    logic [GEN_W-1:0] gen;   // jumps up to and including this BF
+    logic [KEY_W-1:0] tick;
+  } bf_event_t;
+
+  // Flow head, the first BF of the next message to decide
+  typedef struct packed {
+    bf_pos_t          pos;
+    logic [GEN_W-1:0] gen;  // port jumps already taken into account
+  } head_t;
+
+  typedef struct packed {
+    head_t            head;
+    logic [SEQ_W-1:0] seq;
+  } head_entry_t;
+
+  localparam int unsigned EVENT_W = $bits(bf_event_t);
+  localparam int unsigned HEAD_W = $bits(head_t);
+  localparam int unsigned ENTRY_W = $bits(head_entry_t);
+
+  // Position after a BF and a number of following BFs in the same numbering
+  function automatic bf_pos_t pos_advance(input bf_pos_t pos, input logic [X_W-1:0] offset,
+                                          input logic [UL_RING_W-1:0] ring_bfs);
+    bf_pos_t               next;
+    logic    [UL_RING_W:0] slot_sum;
+    logic    [      X_W:0] x_sum;
+    slot_sum = {1'b0, pos.slot} + (UL_RING_W + 1)'(offset);
+    x_sum = {1'b0, pos.x} + (X_W + 1)'(offset);
+    next.count = pos.count + UL_BFCNT_W'(offset);
+    next.slot = (slot_sum >= (UL_RING_W + 1)'(ring_bfs)) ? UL_RING_W'(slot_sum - (UL_RING_W + 1)'(ring_bfs))
+                                                         : UL_RING_W'(slot_sum);
+    next.x = x_sum[X_W-1:0];
+    next.z = pos.z;
+    next.rfn = pos.rfn;
+    if (x_sum[X_W]) begin
+      next.z = (pos.z == Z_W'(Z_COUNT - 1)) ? '0 : pos.z + Z_W'('d1);
+      if (pos.z == Z_W'(Z_COUNT - 1)) begin
+        next.rfn = pos.rfn + RFN_LOW_W'('d1);
+      end
+    end
+    return next;
+  endfunction
 
   // BF TICKS
   // The tick counts local BF starts, so no deadline passes while local time is unlocked.
-  logic [ TICK_W-1:0] tick_q;
+  logic [  KEY_W-1:0] tick_q;
   logic [CYCLE_W-1:0] cycle_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,18 +112,27 @@ module hfh_tx_scheduler
     end else begin
       cycle_prev_q <= tim_local_time.cycle;
       if ((tim_local_time.cycle == '0) && (cycle_prev_q != '0)) begin
-        tick_q <= tick_q + TICK_W'('d1);
+        tick_q <= tick_q + KEY_W'('d1);
       end
     end
   end
 
   // PORT TRACKING
-  port_event_t [NUM_PORTS-1:0]                 port_event;
-  logic        [NUM_PORTS-1:0]                 port_have_q;
-  logic        [NUM_PORTS-1:0][UL_BFCNT_W-1:0] port_newest_q;
-  logic        [NUM_PORTS-1:0][UL_BFCNT_W-1:0] port_newest;
-  logic        [NUM_PORTS-1:0][       Z_W-1:0] port_z_q;
-  logic        [NUM_PORTS-1:0][       X_W-1:0] port_x_q;
+  logic      [NUM_PORTS-1:0]                 port_valid;
+  logic      [NUM_PORTS-1:0]                 port_jump;
+  logic      [NUM_PORTS-1:0][     RUN_W-1:0] port_run;
+  logic      [NUM_PORTS-1:0][     GEN_W-1:0] port_gen;
+  bf_pos_t   [NUM_PORTS-1:0]                 port_pos;
+  bf_event_t [NUM_PORTS-1:0]                 port_event;
+  logic      [NUM_PORTS-1:0][   EVENT_W-1:0] port_event_bits;
+  logic      [NUM_PORTS-1:0]                 port_have_q;
+  logic      [NUM_PORTS-1:0][UL_BFCNT_W-1:0] port_newest_q;
+  logic      [NUM_PORTS-1:0][UL_BFCNT_W-1:0] port_newest;
+  logic      [NUM_PORTS-1:0][       Z_W-1:0] port_z_q;
+  logic      [NUM_PORTS-1:0][       X_W-1:0] port_x_q;
+  logic      [NUM_PORTS-1:0][     RUN_W-1:0] port_run_q;
+  logic      [NUM_PORTS-1:0][     GEN_W-1:0] port_gen_q;
+  bf_pos_t   [NUM_PORTS-1:0]                 port_break_q;  // last BF after a jump
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -96,13 +143,26 @@ module hfh_tx_scheduler
       if (port_x_q[p] == X_W'(RING_BFS - 1)) begin
         succ_z = (port_z_q[p] == Z_W'(Z_COUNT - 1)) ? '0 : port_z_q[p] + Z_W'('d1);
       end
-      port_event[p].valid = fr_sch_bf_done_valid[p] && regs_port_cfg[p].enable;
-      port_event[p].done = fr_sch_bf_done[p];
-      port_event[p].jump  = port_have_q[p]
-                            && ((fr_sch_bf_done[p].bf_count != port_newest_q[p] + UL_BFCNT_W'('d1))
-                                || (fr_sch_bf_done[p].z != succ_z)
-                                || (fr_sch_bf_done[p].x != succ_x));
-      port_newest[p] = port_event[p].valid ? fr_sch_bf_done[p].bf_count : port_newest_q[p];
+      port_valid[p] = fr_sch_bf_done_valid[p] && regs_port_cfg[p].enable;
+      port_jump[p]  = port_have_q[p]
+                      && ((fr_sch_bf_done[p].bf_count != port_newest_q[p] + UL_BFCNT_W'('d1))
+                          || (fr_sch_bf_done[p].z != succ_z)
+                          || (fr_sch_bf_done[p].x != succ_x));
+      port_run[p] = (!port_have_q[p] || port_jump[p]) ? RUN_W'('d1)
+                  : ((port_run_q[p] == RUN_W'(MAX_N)) ? port_run_q[p] : port_run_q[p] + RUN_W'('d1));
+      port_gen[p] = port_gen_q[p] + GEN_W'(port_jump[p]);
+      port_pos[p].count = fr_sch_bf_done[p].bf_count;
+      port_pos[p].slot = fr_sch_bf_done[p].ring_idx;
+      port_pos[p].rfn = fr_sch_bf_done[p].rfn;
+      port_pos[p].z = fr_sch_bf_done[p].z;
+      port_pos[p].x = fr_sch_bf_done[p].x;
+      port_event[p].pos = port_pos[p];
+      port_event[p].jump = port_jump[p];
+      port_event[p].run = port_run[p];
+      port_event[p].gen = port_gen[p];
+      port_event[p].tick = tick_q;
+      port_event_bits[p] = port_event[p];
+      port_newest[p] = port_valid[p] ? fr_sch_bf_done[p].bf_count : port_newest_q[p];
     end
   end
 
@@ -112,171 +172,256 @@ module hfh_tx_scheduler
       port_newest_q <= '0;
       port_z_q      <= '0;
       port_x_q      <= '0;
+      port_run_q    <= '0;
+      port_gen_q    <= '0;
+      port_break_q  <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (regs_ul_clear || !regs_port_cfg[p].enable) begin
           port_have_q[p] <= 1'b0;
-        end else if (port_event[p].valid) begin
+        end else if (port_valid[p]) begin
           port_have_q[p]   <= 1'b1;
           port_newest_q[p] <= fr_sch_bf_done[p].bf_count;
           port_z_q[p]      <= fr_sch_bf_done[p].z;
           port_x_q[p]      <= fr_sch_bf_done[p].x;
+          port_run_q[p]    <= port_run[p];
+          port_gen_q[p]    <= port_gen[p];
+          if (port_jump[p]) begin
+            port_break_q[p] <= port_pos[p];
+          end
         end
       end
     end
   end
 
+  // Group starts are marked as the BFs arrive, so a flow enabled while an older event
+  // waits for the walker does not take that event's group.
+  logic [NUM_PORTS-1:0][MAX_NLOG:0] port_group_start;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned n = 0; n <= MAX_NLOG; n++) begin
+        port_group_start[p][n] = port_valid[p] && ((port_pos[p].x & ~(X_W'('1) << n)) == '0);
+      end
+    end
+  end
+
+  // FLOW ACTIVITY
+  logic [NUM_FLOWS-1:0]                flow_active;
+  logic [NUM_PORTS-1:0][NUM_FLOWS-1:0] port_flows;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+      flow_active[f] = regs_ul_flow_cfg[f].enable && regs_port_cfg[regs_ul_flow_cfg[f].port].enable
+                       && !regs_ul_clear;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        port_flows[p][f] = flow_active[f] && (regs_ul_flow_cfg[f].port == PORT_W'(p));
+      end
+    end
+  end
+
+  // EVENT WALK
+  logic                    walk_valid;
+  logic      [ FLOW_W-1:0] walk_flow;
+  logic      [ PORT_W-1:0] walk_port;
+  logic      [EVENT_W-1:0] walk_event_bits;
+  bf_event_t               walk_event;
+
+  hfh_tx_scheduler_walker #(
+      .EVENT_W    (EVENT_W),
+      .EVENT_DEPTH(EVENT_DEPTH)
+  ) u_walker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (regs_ul_clear),
+      .port_flows(port_flows),
+      .event_push(port_valid & ~{NUM_PORTS{regs_ul_clear}}),
+      .event_data(port_event_bits),
+      .walk_valid(walk_valid),
+      .walk_flow (walk_flow),
+      .walk_port (walk_port),
+      .walk_event(walk_event_bits)
+  );
+
+  assign walk_event = bf_event_t'(walk_event_bits);
+
+  // FLOW FLAGS
+  logic             [NUM_FLOWS-1:0]            flow_due_q;  // head complete and not yet picked
+  logic             [NUM_FLOWS-1:0]            flow_busy_q;  // picked and not yet advanced
+  logic             [NUM_FLOWS-1:0]            flow_have_q;  // head position known
+  logic             [NUM_FLOWS-1:0]            flow_armed_q;  // a group start arrived while active
+  logic             [NUM_FLOWS-1:0]            flow_mailbox_q;  // head position in the mailbox
+  logic             [NUM_FLOWS-1:0]            flow_started_q;  // sequence number in the head RAM
+  logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_deadline_q;
+  logic             [NUM_FLOWS-1:0]            flow_eligible;
+  logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_key;
+
+  // WALK STEP
+  /* verilator lint_off UNUSEDSIGNAL */  // format fields are read at pick time
+  hfh_ul_flow_cfg_t                            walk_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [      X_W-1:0]            walk_n_mask;
+  logic             [    RUN_W-1:0]            walk_n;
+  logic                                        walk_end;
+  logic                                        walk_complete;
+  logic                                        walk_idle;
+  logic                                        walk_update;
+  logic                                        walk_set_due;
+  logic                                        walk_install;
+  logic                                        walk_lose_head;
+  logic             [    KEY_W-1:0]            walk_deadline;
+  logic             [UL_RING_W-1:0]            walk_ring_bfs;
+  logic             [  UL_RING_W:0]            walk_slot_diff;
+  head_t                                       walk_head;
+
+  assign walk_cfg = regs_ul_flow_cfg[walk_flow];
+  assign walk_n_mask = ~(X_W'('1) << walk_cfg.n_log2);
+  assign walk_n = RUN_W'('d1) << walk_cfg.n_log2;
+  assign walk_end = (walk_event.pos.x & walk_n_mask) == walk_n_mask;
+  assign walk_complete = walk_end && flow_armed_q[walk_flow] && (walk_event.run >= walk_n);
+  assign walk_idle = !flow_due_q[walk_flow] && !flow_busy_q[walk_flow];
+  assign walk_update = walk_valid && flow_active[walk_flow];
+
+  // A jump makes the computed head of an idle flow stale, so the group is taken from the event.
+  assign walk_set_due = walk_update && walk_idle && walk_complete;
+  assign walk_install = walk_set_due && !(flow_have_q[walk_flow] && !walk_event.jump);
+  assign walk_lose_head = walk_update && walk_idle && !walk_complete && walk_event.jump;
+  assign walk_deadline = walk_event.tick + KEY_W'(walk_cfg.budget);
+
+  // Group start from its last BF, which shares the hyperframe
+  assign walk_ring_bfs = regs_port_cfg[walk_port].ul_ring_bfs;
+  assign walk_slot_diff = {1'b0, walk_event.pos.slot} - (UL_RING_W + 1)'(walk_n - RUN_W'('d1));
+
+  always_comb begin
+    walk_head.pos.count = walk_event.pos.count - UL_BFCNT_W'(walk_n - RUN_W'('d1));
+    walk_head.pos.slot  = walk_slot_diff[UL_RING_W] ? UL_RING_W'(walk_slot_diff + (UL_RING_W + 1)'(walk_ring_bfs))
+                                                   : UL_RING_W'(walk_slot_diff);
+    walk_head.pos.rfn = walk_event.pos.rfn;
+    walk_head.pos.z = walk_event.pos.z;
+    walk_head.pos.x = walk_event.pos.x & ~walk_n_mask;
+    walk_head.gen = walk_event.gen;
+  end
+
   // PICK PIPELINE REGISTERS
-  flow_state_t  [   NUM_FLOWS-1:0]                flow_q;
-  logic         [   NUM_FLOWS-1:0]                flow_eligible;
-  logic         [   NUM_FLOWS-1:0][    KEY_W-1:0] flow_key;
-  logic                                           select_valid;
-  logic         [      FLOW_W-1:0]                select_flow;
-  logic                                           pick_enable;
+  logic select_valid;
+  logic [FLOW_W-1:0] select_flow;
+  logic pick_enable;
 
-  // Stage 1, flow state read
-  logic                                           s1_valid_q;
-  logic         [      FLOW_W-1:0]                s1_flow_q;
+  // Stage 1, head read
+  logic s1_valid_q;
+  logic [FLOW_W-1:0] s1_flow_q;
 
-  // Stage 2, checks prepared
-  logic                                           s2_valid_q;
-  logic         [      FLOW_W-1:0]                s2_flow_q;
-  flow_state_t                                    s2_state_q;
-  logic         [      PORT_W-1:0]                s2_port_q;
-  logic         [      NLOG_W-1:0]                s2_nlog_q;
-  logic         [     WIDTH_W-1:0]                s2_width_q;
-  logic         [   SAMPLES_W-1:0]                s2_samples_q;
-  logic                                           s2_compressed_q;
-  logic         [     WIDTH_W-1:0]                s2_mantissa_q;
-  logic                                           s2_mapped_q;
+  // Stage 2, next head prepared
+  logic s2_valid_q;
+  logic [FLOW_W-1:0] s2_flow_q;
+  logic [PORT_W-1:0] s2_port_q;
+  logic [NLOG_W-1:0] s2_nlog_q;
+  logic [WIDTH_W-1:0] s2_width_q;
+  logic [SAMPLES_W-1:0] s2_samples_q;
+  logic s2_compressed_q;
+  logic [WIDTH_W-1:0] s2_mantissa_q;
+  logic s2_mailbox_q;
+  logic s2_started_q;
+  logic [KEY_W-1:0] s2_deadline_q;
+  logic [ENTRY_W-1:0] head_rd_data;
+  logic [HEAD_W-1:0] mailbox_rd_data;
 
   // Stage 3, decision
-  logic                                           s3_valid_q;
-  logic         [      FLOW_W-1:0]                s3_flow_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // flags and deadline were used in stage 2
-  flow_state_t                                    s3_state_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [      PORT_W-1:0]                s3_port_q;
-  logic         [      NLOG_W-1:0]                s3_nlog_q;
-  logic                                           s3_mapped_q;
-  logic                                           s3_late_q;
-  logic         [       MAX_N-1:0][UL_RING_W-1:0] s3_slot_idx_q;
-  logic         [  UL_BFCNT_W-1:0]                s3_overwrite_limit_q;
-  logic         [            17:0]                s3_bits_q;  // w*k*N, half the container bits
-  logic                                           s3_compressed_q;
-  logic         [     WIDTH_W-1:0]                s3_width_q;
-  logic         [     WIDTH_W-1:0]                s3_mantissa_q;
-  logic         [   SAMPLES_W-1:0]                s3_samples_q;
-  logic         [BFP_BLOCKS_W-1:0]                s3_blocks_q;
-  logic         [             3:0]                s3_rest_q;
-  logic         [  UL_BFCNT_W-1:0]                s3_next_first_q;
-  logic         [   UL_RING_W-1:0]                s3_next_slot_q;
-  logic         [   RFN_LOW_W-1:0]                s3_next_rfn_q;
-  logic         [         Z_W-1:0]                s3_next_z_q;
-  logic         [         X_W-1:0]                s3_next_x_q;
-  logic         [      TICK_W-1:0]                s3_next_deadline_q;
-  logic         [       SEQ_W-1:0]                s3_next_seq_q;
+  logic s3_valid_q;
+  logic [FLOW_W-1:0] s3_flow_q;
+  bf_pos_t s3_head_q;
+  logic [SEQ_W-1:0] s3_seq_q;
+  logic s3_skip_q;  // head cut by a jump, nothing to decide
+  logic [PORT_W-1:0] s3_port_q;
+  logic [NLOG_W-1:0] s3_nlog_q;
+  logic s3_mapped_q;
+  logic s3_late_q;
+  logic [MAX_N-1:0][UL_RING_W-1:0] s3_slot_idx_q;
+  logic [UL_BFCNT_W-1:0] s3_overwrite_limit_q;
+  logic [17:0] s3_bits_q;  // w*k*N, half the container bits
+  logic s3_compressed_q;
+  logic [WIDTH_W-1:0] s3_width_q;
+  logic [WIDTH_W-1:0] s3_mantissa_q;
+  logic [SAMPLES_W-1:0] s3_samples_q;
+  logic [BFP_BLOCKS_W-1:0] s3_blocks_q;
+  logic [3:0] s3_rest_q;
+  head_t s3_next_q;
+  logic [KEY_W-1:0] s3_next_deadline_q;
 
   // Decision outputs
-  logic                                           resolve_valid;
-  logic                                           resolve_sent;
-  logic                                           resolve_next_due;
-  logic                                           s3_all_good;
-  logic                                           s3_overwritten;
-  logic                                           s3_pass;
-  logic         [  UL_BFCNT_W-1:0]                s3_age;
-  logic         [  UL_BFCNT_W-1:0]                s3_next_span;
-  logic         [  UL_BFCNT_W-1:0]                s3_due_gap;
-  logic                                           s3_enabled;
-  hfh_ul_pick_t                                   s3_pick;
+  logic resolve_valid;
+  logic resolve_decided;
+  logic resolve_sent;
+  logic resolve_next_due;
+  logic s3_all_good;
+  logic s3_overwritten;
+  logic s3_pass;
+  logic [UL_BFCNT_W-1:0] s3_age;
+  logic [UL_BFCNT_W-1:0] s3_next_age;
+  logic s3_enabled;
+  hfh_ul_pick_t s3_pick;
+  head_entry_t s3_entry;
 
-  // FLOW STATE
-  for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow
-    localparam logic [FLOW_W-1:0] FLOW_ID = FLOW_W'(f);
-
-    /* verilator lint_off UNUSEDSIGNAL */  // format fields are read at pick time
-    hfh_ul_flow_cfg_t                  cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    port_event_t                       event_in;
-    flow_state_t                       state_mid;
-    flow_state_t                       state_next;
-    logic             [       X_W-1:0] n_mask;
-    logic                              group_start;
-    logic                              group_end;
-    logic                              resolve_here;
-    logic                              active;
-    logic             [UL_BFCNT_W-1:0] span;
-
-    assign cfg = regs_ul_flow_cfg[f];
-    assign event_in = port_event[cfg.port];
-    assign n_mask = ~(X_W'('1) << cfg.n_log2);
-    assign group_start = (event_in.done.x & n_mask) == '0;
-    assign group_end = (event_in.done.x & n_mask) == n_mask;
-    assign resolve_here = resolve_valid && (s3_flow_q == FLOW_ID);
-    assign active = cfg.enable && regs_port_cfg[cfg.port].enable && !regs_ul_clear;
-
-    always_comb begin
-      state_mid = flow_q[f];
-
-      // Picked message leaves, the next one follows N BFs later
-      if (resolve_here) begin
-        state_mid.busy     = 1'b0;
-        state_mid.seq      = resolve_sent ? s3_next_seq_q : flow_q[f].seq;
-        state_mid.first    = s3_next_first_q;
-        state_mid.slot     = s3_next_slot_q;
-        state_mid.rfn      = s3_next_rfn_q;
-        state_mid.z        = s3_next_z_q;
-        state_mid.x        = s3_next_x_q;
-        state_mid.deadline = s3_next_deadline_q;
-        state_mid.have     = !flow_q[f].rebase && !(event_in.valid && event_in.jump);
-        state_mid.due      = state_mid.have && resolve_next_due;
-        state_mid.rebase   = 1'b0;
-      end
-
-      // BF done on the flow's port
-      state_next = state_mid;
-      span = (UL_BFCNT_W'('d1) << cfg.n_log2) - UL_BFCNT_W'('d1);
-      if (event_in.valid && !state_mid.due && !state_mid.busy) begin
-        if (group_start) begin
-          state_next.have  = 1'b1;
-          state_next.first = event_in.done.bf_count;
-          state_next.slot  = event_in.done.ring_idx;
-          state_next.rfn   = event_in.done.rfn;
-          state_next.z     = event_in.done.z;
-          state_next.x     = event_in.done.x;
-        end else if (event_in.jump) begin
-          state_next.have = 1'b0;
+  // FLAG UPDATES
+  // The walker only changes flows that are neither due nor picked, and a resolve only
+  // changes a picked flow, so the two never meet on one flow.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_due_q      <= '0;
+      flow_busy_q     <= '0;
+      flow_have_q     <= '0;
+      flow_armed_q    <= '0;
+      flow_mailbox_q  <= '0;
+      flow_started_q  <= '0;
+      flow_deadline_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+        if (!flow_active[f]) begin
+          flow_due_q[f]      <= 1'b0;
+          flow_busy_q[f]     <= 1'b0;
+          flow_have_q[f]     <= 1'b0;
+          flow_armed_q[f]    <= 1'b0;
+          flow_mailbox_q[f]  <= 1'b0;
+          flow_started_q[f]  <= 1'b0;
+          flow_deadline_q[f] <= '0;
+        end else begin
+          if (port_group_start[regs_ul_flow_cfg[f].port][regs_ul_flow_cfg[f].n_log2]) begin
+            flow_armed_q[f] <= 1'b1;
+          end
+          if (walk_update && (walk_flow == FLOW_W'(f))) begin
+            if (walk_set_due) begin
+              flow_due_q[f]      <= 1'b1;
+              flow_deadline_q[f] <= walk_deadline;
+            end
+            if (walk_install) begin
+              flow_have_q[f]    <= 1'b1;
+              flow_mailbox_q[f] <= 1'b1;
+            end
+            if (walk_lose_head) begin
+              flow_have_q[f] <= 1'b0;
+            end
+          end
+          if (select_valid && (select_flow == FLOW_W'(f))) begin
+            flow_busy_q[f] <= 1'b1;
+          end
+          if (resolve_valid && (s3_flow_q == FLOW_W'(f))) begin
+            flow_busy_q[f]     <= 1'b0;
+            flow_due_q[f]      <= resolve_next_due;
+            flow_have_q[f]     <= 1'b1;
+            flow_mailbox_q[f]  <= 1'b0;
+            flow_started_q[f]  <= 1'b1;
+            flow_deadline_q[f] <= s3_next_deadline_q;
+          end
         end
-        if (group_end && state_next.have
-            && (event_in.done.bf_count - state_next.first == span)) begin
-          state_next.due      = 1'b1;
-          state_next.deadline = tick_q + TICK_W'(cfg.budget);
-        end
-      end else if (event_in.valid && event_in.jump) begin
-        state_next.rebase = 1'b1;
-      end
-
-      if (select_valid && (select_flow == FLOW_ID)) begin
-        state_next.busy = 1'b1;
       end
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        flow_q[f] <= '0;
-      end else if (!active) begin
-        flow_q[f] <= '0;
-      end else begin
-        flow_q[f] <= state_next;
-      end
-    end
-
-    assign flow_eligible[f] = active && flow_q[f].due && !flow_q[f].busy;
-
-    // Nine bits order the deadlines that lie within 256 BFs of now. A message overdue by more
-    // sorts late, but by then its BFs have been overwritten and it will be dropped anyway.
-    assign flow_key[f] = (flow_q[f].deadline[KEY_W-1:0] - tick_q[KEY_W-1:0])
-                         ^ {1'b1, {(KEY_W - 1) {1'b0}}};
+  // Nine bits order the deadlines that lie within 256 BFs of now. A message overdue by more
+  // sorts late, but by then its BFs have been overwritten and it will be dropped anyway.
+  for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_key
+    assign flow_eligible[f] = flow_active[f] && flow_due_q[f] && !flow_busy_q[f];
+    assign flow_key[f] = (flow_deadline_q[f] - tick_q) ^ {1'b1, {(KEY_W - 1) {1'b0}}};
   end
 
   // SELECTION
@@ -307,6 +452,12 @@ module hfh_tx_scheduler
   );
 
   // STAGE 1
+  /* verilator lint_off UNUSEDSIGNAL */  // enable and budget are used elsewhere
+  hfh_ul_flow_cfg_t s1_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s1_cfg = regs_ul_flow_cfg[s1_flow_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
@@ -319,21 +470,37 @@ module hfh_tx_scheduler
     end
   end
 
+  // HEAD STORAGE
+  // The resolve writes the head RAM and the walker the mailbox, each RAM with one writer.
+  hfh_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(NUM_FLOWS),
+      .MACRO(1'b1)
+  ) u_head_ram (
+      .clk    (clk),
+      .rd_req (s1_valid_q),
+      .rd_addr(s1_flow_q),
+      .rd_data(head_rd_data),
+      .wr_req (resolve_valid),
+      .wr_addr(s3_flow_q),
+      .wr_data(s3_entry)
+  );
+
+  hfh_ram_1r1w #(
+      .WIDTH(HEAD_W),
+      .DEPTH(NUM_FLOWS),
+      .MACRO(1'b1)
+  ) u_mailbox_ram (
+      .clk    (clk),
+      .rd_req (s1_valid_q),
+      .rd_addr(s1_flow_q),
+      .rd_data(mailbox_rd_data),
+      .wr_req (walk_install),
+      .wr_addr(walk_flow),
+      .wr_data(walk_head)
+  );
+
   // STAGE 2
-  /* verilator lint_off UNUSEDSIGNAL */  // enable and budget are used elsewhere
-  hfh_ul_flow_cfg_t                 s1_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  hfh_table_sel_t                   s1_sel;
-  logic             [RFN_LOW_W-1:0] s1_rfn_diff;
-  logic                             s1_copy;
-
-  assign s1_cfg = regs_ul_flow_cfg[s1_flow_q];
-  assign s1_sel = regs_ul_table_sel[s1_cfg.port];
-  assign s1_rfn_diff = flow_q[s1_flow_q].rfn - s1_sel.flip_rfn;
-
-  // The previous copy still applies to a message that starts before the flip frame
-  assign s1_copy = (s1_sel.pending && s1_rfn_diff[RFN_LOW_W-1]) ? !s1_sel.active : s1_sel.active;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
@@ -344,30 +511,47 @@ module hfh_tx_scheduler
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_flow_q    <= s1_flow_q;
-      s2_state_q   <= flow_q[s1_flow_q];
-      s2_port_q    <= s1_cfg.port;
-      s2_nlog_q    <= s1_cfg.n_log2;
-      s2_width_q   <= s1_cfg.width;
-      s2_samples_q <= s1_cfg.samples;
+      s2_flow_q       <= s1_flow_q;
+      s2_port_q       <= s1_cfg.port;
+      s2_nlog_q       <= s1_cfg.n_log2;
+      s2_width_q      <= s1_cfg.width;
+      s2_samples_q    <= s1_cfg.samples;
       s2_compressed_q <= s1_cfg.compressed;
-      s2_mantissa_q <= s1_cfg.mantissa;
-      s2_mapped_q  <= regs_ul_flow_mapped[s1_copy][s1_flow_q];
+      s2_mantissa_q   <= s1_cfg.mantissa;
+      s2_mailbox_q    <= flow_mailbox_q[s1_flow_q];
+      s2_started_q    <= flow_started_q[s1_flow_q];
+      s2_deadline_q   <= flow_deadline_q[s1_flow_q];
     end
   end
 
   // STAGE 3
-  logic [     UL_RING_W-1:0] s2_ring_bfs;
-  logic                      s2_mult_one;
-  logic [    UL_BFCNT_W-1:0] s2_n;
-  logic [        TICK_W-1:0] s2_late_by;
-  logic [             X_W:0] s2_x_sum;
-  logic                      s2_hf_wrap;
-  logic [       UL_RING_W:0] s2_slot_sum;
-  logic [ MSG_SAMPLES_W-1:0] s2_nk;
-  logic [MSG_SAMPLES_W+12:0] s2_nk_scaled;
-  logic [  BFP_BLOCKS_W-1:0] s2_blocks;
-  logic [ MSG_SAMPLES_W-1:0] s2_block_samples;
+  head_entry_t                         s2_entry;
+  head_t                               s2_head;
+  logic           [         SEQ_W-1:0] s2_seq;
+  logic           [     UL_RING_W-1:0] s2_ring_bfs;
+  logic                                s2_mult_one;
+  logic           [    UL_BFCNT_W-1:0] s2_n;
+  logic           [         KEY_W-1:0] s2_late_by;
+  hfh_table_sel_t                      s2_sel;
+  logic           [     RFN_LOW_W-1:0] s2_rfn_diff;
+  logic                                s2_copy;
+  logic           [         GEN_W-1:0] s2_gen_diff;
+  bf_pos_t                             s2_break;
+  logic           [    UL_BFCNT_W-1:0] s2_break_dist;
+  logic                                s2_cut_head;
+  logic                                s2_resume;
+  logic           [           X_W-1:0] s2_resume_offset;
+  head_t                               s2_next;
+  logic           [         KEY_W-1:0] s2_next_delta;
+  logic           [ MSG_SAMPLES_W-1:0] s2_nk;
+  logic           [MSG_SAMPLES_W+12:0] s2_nk_scaled;
+  logic           [  BFP_BLOCKS_W-1:0] s2_blocks;
+  logic           [ MSG_SAMPLES_W-1:0] s2_block_samples;
+
+  // Head from the mailbox when the walker placed it, sequence number from the head RAM
+  assign s2_entry = head_entry_t'(head_rd_data);
+  assign s2_head = s2_mailbox_q ? head_t'(mailbox_rd_data) : s2_entry.head;
+  assign s2_seq = s2_started_q ? s2_entry.seq : '0;
 
   assign s2_ring_bfs = regs_port_cfg[s2_port_q].ul_ring_bfs;
 
@@ -375,10 +559,37 @@ module hfh_tx_scheduler
   // more BF of margin keeps a BF written before the demapper protects this message off its slot.
   assign s2_mult_one = (option_mult(regs_port_cfg[s2_port_q].option) == MULT_W'('d1));
   assign s2_n = UL_BFCNT_W'('d1) << s2_nlog_q;
-  assign s2_late_by = tick_q - s2_state_q.deadline;
-  assign s2_x_sum = {1'b0, s2_state_q.x} + (X_W + 1)'(s2_n);
-  assign s2_hf_wrap = s2_x_sum[X_W];
-  assign s2_slot_sum = {1'b0, s2_state_q.slot} + (UL_RING_W + 1)'(s2_n);
+  assign s2_late_by = tick_q - s2_deadline_q;
+
+  // The previous copy still applies to a message that starts before the flip frame
+  assign s2_sel = regs_ul_table_sel[s2_port_q];
+  assign s2_rfn_diff = s2_head.pos.rfn - s2_sel.flip_rfn;
+  assign s2_copy = (s2_sel.pending && s2_rfn_diff[RFN_LOW_W-1]) ? !s2_sel.active : s2_sel.active;
+
+  // Jumps since the head was placed. After one jump, the groups before it are decided in
+  // order and the flow goes on at the first aligned group after it. A head that the jump
+  // cuts or renumbers is no group and is passed over without a decision. After more than
+  // one jump only the last is known, so the flow goes on after that one.
+  assign s2_gen_diff = port_gen_q[s2_port_q] - s2_head.gen;
+  assign s2_break = port_break_q[s2_port_q];
+  assign s2_break_dist = s2_break.count - s2_head.pos.count;
+  assign s2_cut_head = (s2_gen_diff == GEN_W'('d1)) && (s2_break_dist < s2_n);
+  assign s2_resume = (s2_gen_diff > GEN_W'('d1))
+                     || ((s2_gen_diff == GEN_W'('d1)) && (s2_break_dist < (s2_n << 1)));
+  assign s2_resume_offset = (X_W'('0) - s2_break.x) & ~(X_W'('1) << s2_nlog_q);
+
+  // The next head's deadline follows this one's by the BFs between them
+  assign s2_next_delta = s2_resume ? KEY_W'(s2_break_dist) + KEY_W'(s2_resume_offset) : KEY_W'(s2_n);
+
+  always_comb begin
+    if (s2_resume) begin
+      s2_next.pos = pos_advance(s2_break, s2_resume_offset, s2_ring_bfs);
+      s2_next.gen = port_gen_q[s2_port_q];
+    end else begin
+      s2_next.pos = pos_advance(s2_head.pos, X_W'(s2_n), s2_ring_bfs);
+      s2_next.gen = s2_head.gen;
+    end
+  end
 
   // Compressed size, split over two stages
   assign s2_nk = MSG_SAMPLES_W'(s2_samples_q) << s2_nlog_q;
@@ -397,11 +608,13 @@ module hfh_tx_scheduler
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
       s3_flow_q <= s2_flow_q;
-      s3_state_q <= s2_state_q;
+      s3_head_q <= s2_head.pos;
+      s3_seq_q <= s2_seq;
+      s3_skip_q <= s2_cut_head;
       s3_port_q <= s2_port_q;
       s3_nlog_q <= s2_nlog_q;
-      s3_mapped_q <= s2_mapped_q;
-      s3_late_q <= (s2_late_by != '0) && !s2_late_by[TICK_W-1];
+      s3_mapped_q <= regs_ul_flow_mapped[s2_copy][s2_flow_q];
+      s3_late_q <= (s2_late_by != '0) && !s2_late_by[KEY_W-1];
       s3_overwrite_limit_q <= UL_BFCNT_W'(s2_ring_bfs)
                               - (s2_mult_one ? UL_BFCNT_W'(OVERWRITE_MARGIN_M1)
                                              : UL_BFCNT_W'(OVERWRITE_MARGIN));
@@ -412,21 +625,11 @@ module hfh_tx_scheduler
       s3_samples_q <= s2_samples_q;
       s3_blocks_q <= s2_blocks;
       s3_rest_q <= 4'(s2_nk - s2_block_samples);
-      s3_next_first_q <= s2_state_q.first + s2_n;
-      s3_next_slot_q       <= (s2_slot_sum >= (UL_RING_W + 1)'(s2_ring_bfs))
-                              ? UL_RING_W'(s2_slot_sum - (UL_RING_W + 1)'(s2_ring_bfs))
-                              : UL_RING_W'(s2_slot_sum);
-      s3_next_x_q <= s2_x_sum[X_W-1:0];
-      s3_next_z_q          <= !s2_hf_wrap ? s2_state_q.z
-                              : ((s2_state_q.z == Z_W'(Z_COUNT - 1)) ? '0
-                                                                      : s2_state_q.z + Z_W'('d1));
-      s3_next_rfn_q        <= (s2_hf_wrap && (s2_state_q.z == Z_W'(Z_COUNT - 1)))
-                              ? s2_state_q.rfn + RFN_LOW_W'('d1) : s2_state_q.rfn;
-      s3_next_deadline_q <= s2_state_q.deadline + s2_n;
-      s3_next_seq_q <= s2_state_q.seq + SEQ_W'('d1);
+      s3_next_q <= s2_next;
+      s3_next_deadline_q <= s2_deadline_q + s2_next_delta;
       for (int unsigned i = 0; i < MAX_N; i++) begin
         logic [UL_RING_W:0] sum;
-        sum = {1'b0, s2_state_q.slot} + (UL_RING_W + 1)'(i);
+        sum = {1'b0, s2_head.pos.slot} + (UL_RING_W + 1)'(i);
         s3_slot_idx_q[i] <= (sum >= (UL_RING_W + 1)'(s2_ring_bfs))
                             ? UL_RING_W'(sum - (UL_RING_W + 1)'(s2_ring_bfs)) : UL_RING_W'(sum);
       end
@@ -435,11 +638,13 @@ module hfh_tx_scheduler
 
   // DECISION
   logic [UL_RING_MAX-1:0] s3_ring_good;
+  logic [ UL_BFCNT_W-1:0] s3_n;
 
   assign s3_ring_good = fr_sch_ring_good[s3_port_q];
+  assign s3_n = UL_BFCNT_W'('d1) << s3_nlog_q;
 
   // A flow disabled while its pick is in flight loses the pick
-  assign s3_enabled   = regs_ul_flow_cfg[s3_flow_q].enable && regs_port_cfg[s3_port_q].enable;
+  assign s3_enabled = regs_ul_flow_cfg[s3_flow_q].enable && regs_port_cfg[s3_port_q].enable;
 
   always_comb begin
     s3_all_good = 1'b1;
@@ -450,16 +655,21 @@ module hfh_tx_scheduler
     end
   end
 
-  assign s3_age = port_newest[s3_port_q] - s3_state_q.first;
+  assign s3_age = port_newest[s3_port_q] - s3_head_q.count;
   assign s3_overwritten = (s3_age > s3_overwrite_limit_q);
   assign s3_pass = s3_all_good && !s3_overwritten && s3_mapped_q;
 
-  // The next message is complete once the port has reached its last BF, 2N-1 past this one
-  assign s3_next_span = (UL_BFCNT_W'('d2) << s3_nlog_q) - UL_BFCNT_W'('d1);
-  assign s3_due_gap = s3_age - s3_next_span;
+  // The next message is complete once the port has reached its last BF
+  assign s3_next_age = port_newest[s3_port_q] - s3_next_q.pos.count;
   assign resolve_valid = s3_valid_q && !regs_ul_clear && s3_enabled;
-  assign resolve_sent = s3_pass;
-  assign resolve_next_due = !s3_due_gap[UL_BFCNT_W-1];
+  assign resolve_decided = resolve_valid && !s3_skip_q;
+  assign resolve_sent = resolve_decided && s3_pass;
+  assign resolve_next_due = !s3_next_age[UL_BFCNT_W-1] && (s3_next_age >= s3_n - UL_BFCNT_W'('d1));
+
+  always_comb begin
+    s3_entry.head = s3_next_q;
+    s3_entry.seq  = resolve_sent ? s3_seq_q + SEQ_W'('d1) : s3_seq_q;
+  end
 
   logic [MSG_BYTE_W-1:0] s3_block_bytes;
   logic [MSG_BYTE_W-1:0] s3_rest_bits;
@@ -467,9 +677,9 @@ module hfh_tx_scheduler
   logic [MSG_BYTE_W-1:0] s3_wire_bytes;
 
   // Data bytes on the wire
-  assign s3_block_bytes = MSG_BYTE_W'(1) + MSG_BYTE_W'(3) * MSG_BYTE_W'(s3_mantissa_q);
-  assign s3_rest_bits = MSG_BYTE_W'(2) * MSG_BYTE_W'(s3_rest_q) * MSG_BYTE_W'(s3_mantissa_q);
-  assign s3_rest_bytes = (s3_rest_q != '0) ? MSG_BYTE_W'(1) + ((s3_rest_bits + MSG_BYTE_W'(7)) >> 3)
+  assign s3_block_bytes = MSG_BYTE_W'('d1) + MSG_BYTE_W'('d3) * MSG_BYTE_W'(s3_mantissa_q);
+  assign s3_rest_bits = MSG_BYTE_W'('d2) * MSG_BYTE_W'(s3_rest_q) * MSG_BYTE_W'(s3_mantissa_q);
+  assign s3_rest_bytes = (s3_rest_q != '0) ? MSG_BYTE_W'('d1) + ((s3_rest_bits + MSG_BYTE_W'('d7)) >> 3)
                                            : '0;
   assign s3_wire_bytes = s3_compressed_q
                          ? MSG_BYTE_W'(s3_blocks_q) * s3_block_bytes + s3_rest_bytes
@@ -480,12 +690,12 @@ module hfh_tx_scheduler
     s3_pick.flow       = s3_flow_q;
     s3_pick.cw         = 1'b0;
     s3_pick.port       = s3_port_q;
-    s3_pick.ring_idx   = s3_state_q.slot;
-    s3_pick.bf_count   = s3_state_q.first;
-    s3_pick.seq        = s3_state_q.seq;
-    s3_pick.rfn        = s3_state_q.rfn;
-    s3_pick.z          = s3_state_q.z;
-    s3_pick.x          = s3_state_q.x;
+    s3_pick.ring_idx   = s3_head_q.slot;
+    s3_pick.bf_count   = s3_head_q.count;
+    s3_pick.seq        = s3_seq_q;
+    s3_pick.rfn        = s3_head_q.rfn;
+    s3_pick.z          = s3_head_q.z;
+    s3_pick.x          = s3_head_q.x;
     s3_pick.data_bytes = s3_wire_bytes;
     s3_pick.compressed = s3_compressed_q;
     s3_pick.width      = s3_width_q;
@@ -498,7 +708,7 @@ module hfh_tx_scheduler
     if (!rst_n) begin
       sch_regs_evt <= '0;
     end else begin
-      sch_regs_evt.valid <= resolve_valid && (!s3_pass || s3_late_q);
+      sch_regs_evt.valid <= resolve_decided && (!s3_pass || s3_late_q);
       sch_regs_evt.id    <= s3_pass ? CNT_UL_DEADLINE : CNT_UL_DROPPED;
       sch_regs_evt.flow  <= s3_flow_q;
     end
@@ -512,7 +722,7 @@ module hfh_tx_scheduler
   logic         [PICK_PTR_W-1:0] pick_rd_ptr_q;
   logic                          pick_push;
 
-  assign pick_push = resolve_valid && s3_pass;
+  assign pick_push = resolve_sent;
   assign pick_pop  = sch_dm_pick_valid && dm_sch_pick_ready;
 
   always_ff @(posedge clk) begin

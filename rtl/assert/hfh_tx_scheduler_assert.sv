@@ -3,29 +3,40 @@ module hfh_tx_scheduler_assert
   import hfh_pkg::*;
 #(
     parameter int unsigned PICK_FIFO_DEPTH = 4,
-    localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1
+    parameter int unsigned EVENT_DEPTH = 2,
+    localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1,
+    localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1)
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input hfh_port_cfg_t    [ NUM_PORTS-1:0] regs_port_cfg,
-    input hfh_ul_flow_cfg_t [ NUM_FLOWS-1:0] regs_ul_flow_cfg,
-    input logic                              regs_ul_clear,
-    input logic                              regs_ul_stop,
-    input logic                              sch_dm_pick_valid,
-    input logic                              dm_sch_pick_ready,
-    input hfh_ul_pick_t                      sch_dm_pick,
-    input logic             [ NUM_FLOWS-1:0] flow_eligible,
-    input logic                              select_valid,
-    input logic             [    FLOW_W-1:0] select_flow,
-    input logic                              resolve_valid,
-    input logic             [    FLOW_W-1:0] s3_flow_q,
-    input logic                              pick_push,
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input hfh_port_cfg_t    [ NUM_PORTS-1:0]                    regs_port_cfg,
+    input hfh_ul_flow_cfg_t [ NUM_FLOWS-1:0]                    regs_ul_flow_cfg,
+    input logic                                                 regs_ul_clear,
+    input logic                                                 regs_ul_stop,
+    input logic                                                 sch_dm_pick_valid,
+    input logic                                                 dm_sch_pick_ready,
+    input hfh_ul_pick_t                                         sch_dm_pick,
+    input logic             [ NUM_FLOWS-1:0]                    flow_eligible,
+    input logic                                                 select_valid,
+    input logic             [    FLOW_W-1:0]                    select_flow,
+    input logic                                                 resolve_valid,
+    input logic             [    FLOW_W-1:0]                    s3_flow_q,
+    input logic                                                 pick_push,
     /* verilator lint_off UNUSEDSIGNAL */  // flow and sequence number only
-    input hfh_ul_pick_t                      s3_pick,
+    input hfh_ul_pick_t                                         s3_pick,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                              pick_pop,
-    input logic             [PICK_CNT_W-1:0] pick_fifo_count,
-    input logic             [PICK_CNT_W-1:0] pick_inflight
+    input logic                                                 pick_pop,
+    input logic             [PICK_CNT_W-1:0]                    pick_fifo_count,
+    input logic             [PICK_CNT_W-1:0]                    pick_inflight,
+    input logic             [ NUM_FLOWS-1:0]                    flow_due_q,
+    input logic             [ NUM_FLOWS-1:0]                    flow_busy_q,
+    input logic             [ NUM_FLOWS-1:0]                    flow_have_q,
+    input logic                                                 walk_valid,
+    input logic             [    FLOW_W-1:0]                    walk_flow,
+    input logic                                                 walk_set_due,
+    input logic                                                 walk_lose_head,
+    input logic             [ NUM_PORTS-1:0]                    event_push,
+    input logic             [ NUM_PORTS-1:0][EVENT_COUNT_W-1:0] event_count
 );
 
   // Flows with a pick between selection and resolution
@@ -125,13 +136,39 @@ module hfh_tx_scheduler_assert
   ))
   else $error("compressed pick with a wrong data size");
 
+  // FLOW FLAGS
+  a_resolve_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    resolve_valid |-> flow_busy_q[s3_flow_q])
+  else $error("resolve of a flow that was not picked");
+
+  a_due_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_due_q == (flow_due_q & flow_have_q))
+  else $error("flow due without a head position");
+
+  a_walk_idle_only :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    (walk_set_due || walk_lose_head) |-> walk_valid && !flow_busy_q[walk_flow]
+        && !flow_due_q[walk_flow])
+  else $error("walker changed a flow that is due or picked");
+
+  // EVENT QUEUES
+  // The walker covers every flow once per BF, so a port never has more events waiting.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_event
+    a_event_room :
+    assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+      event_push[p] |-> event_count[p] < EVENT_COUNT_W'(EVENT_DEPTH))
+    else $error("BF-done event queue of port %0d overflows", p);
+  end
+
   a_iq_only :
   assert property (@(posedge clk) disable iff (!rst_n) sch_dm_pick_valid |-> !sch_dm_pick.cw);
 
 endmodule
 
 bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
-    .PICK_FIFO_DEPTH(PICK_FIFO_DEPTH)
+    .PICK_FIFO_DEPTH(PICK_FIFO_DEPTH),
+    .EVENT_DEPTH    (EVENT_DEPTH)
 ) u_assert (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -151,5 +188,14 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .s3_pick          (s3_pick),
     .pick_pop         (pick_pop),
     .pick_fifo_count  (pick_fifo_count),
-    .pick_inflight    (pick_inflight)
+    .pick_inflight    (pick_inflight),
+    .flow_due_q       (flow_due_q),
+    .flow_busy_q      (flow_busy_q),
+    .flow_have_q      (flow_have_q),
+    .walk_valid       (walk_valid),
+    .walk_flow        (walk_flow),
+    .walk_set_due     (walk_set_due),
+    .walk_lose_head   (walk_lose_head),
+    .event_push       (port_valid),
+    .event_count      (u_walker.queue_count_q)
 );

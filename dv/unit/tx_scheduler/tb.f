@@ -1,5 +1,7 @@
 rtl/hfh_pkg.sv
+rtl/hfh_ram_1r1w.sv
 rtl/hfh_tx_scheduler_select.sv
+rtl/hfh_tx_scheduler_walker.sv
 rtl/hfh_tx_scheduler.sv
 rtl/assert/hfh_tx_scheduler_assert.sv
 dv/unit/tx_scheduler/tb.sv

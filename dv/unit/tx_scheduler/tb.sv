@@ -101,6 +101,7 @@ module tb;
   int unsigned port_rfn        [NUM_PORTS];
   int unsigned bad_percent = 0;
   int          port_jump_at    [NUM_PORTS];
+  int          port_jump_x     [NUM_PORTS];
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
   int unsigned bf_tick = 0;
@@ -118,7 +119,10 @@ module tb;
         int unsigned slot;
         slot   = port_count[p] % ring_of(p);
         r.jump = (port_jump_at[p] == int'(port_count[p]));
-        if (r.jump) port_x[p] = (port_x[p] + 5 + ($urandom % 50)) % 256;
+        if (r.jump) begin
+          if (port_jump_x[p] >= 0) port_x[p] = port_jump_x[p];
+          else port_x[p] = (port_x[p] + 5 + ($urandom % 50)) % 256;
+        end
         r.good = (($urandom % 100) >= bad_percent) && !r.jump;
         r.z = port_z[p];
         r.x = port_x[p];
@@ -156,9 +160,9 @@ module tb;
 
   msg_t          flow_msgs            [NUM_FLOWS] [$];
   int            flow_start           [NUM_FLOWS];
-  bit            flow_rebase          [NUM_FLOWS];
   int unsigned   flow_seq             [NUM_FLOWS];
   int unsigned   flow_sent            [NUM_FLOWS];
+  int unsigned   flow_sent_after_jump [NUM_FLOWS];
   int unsigned   flow_dropped         [NUM_FLOWS];
   int unsigned   flow_late            [NUM_FLOWS];
   hfh_ul_pick_t  expect_out           [        $];
@@ -190,15 +194,13 @@ module tb;
       bit jump;
       p = flow_cfg[f].port;
       if (!flow_active(f)) begin
-        flow_start[f]  = -1;
-        flow_rebase[f] = 0;
+        flow_start[f] = -1;
         flow_msgs[f].delete();
         due_cycle[f].delete();
         flow_seq[f] = 0;
       end else if (done_valid[p]) begin
         n = n_of(f);
         jump = port_bfs[p][done[p].bf_count].jump;
-        if (jump && (flow_msgs[f].size() != 0)) flow_rebase[f] = 1;
         if ((done[p].x % n) == 0) flow_start[f] = done[p].bf_count;
         else if (jump) flow_start[f] = -1;
         if (((done[p].x % n) == n - 1) && (flow_start[f] >= 0)
@@ -266,7 +268,7 @@ module tb;
       end
       expect_evt_valid = 0;
 
-      if (dut.resolve_valid) begin
+      if (dut.resolve_decided) begin
         int unsigned f;
         int unsigned p;
         int unsigned n;
@@ -290,16 +292,9 @@ module tb;
           if (cycle - due_cycle[f][0] > max_wait) max_wait = cycle - due_cycle[f][0];
           void'(due_cycle[f].pop_front());
 
-          // After a jump on the port the flow starts over at the next aligned group
-          if (flow_rebase[f] || (done_valid[p] && port_bfs[p][done[p].bf_count].jump)) begin
-            flow_msgs[f].delete();
-            due_cycle[f].delete();
-            flow_start[f] = -1;
-          end
-          flow_rebase[f] = 0;
-          if (dut.s3_state_q.first != UL_BFCNT_W'(m.first)) begin
+          if (dut.s3_head_q.count != UL_BFCNT_W'(m.first)) begin
             fail($sformatf(
-                 "flow %0d resolved first BF %0d, expected %0d", f, dut.s3_state_q.first, m.first));
+                 "flow %0d resolved first BF %0d, expected %0d", f, dut.s3_head_q.count, m.first));
           end
           all_good = 1;
           for (int i = 0; i < n; i++) all_good &= ring_good[p][(m.slot+i)%r];
@@ -340,6 +335,7 @@ module tb;
             expect_out.push_back(e);
             flow_seq[f]++;
             flow_sent[f]++;
+            if ((port_jump_at[p] >= 0) && (m.first >= port_jump_at[p])) flow_sent_after_jump[f]++;
             total_sent++;
             if (late) begin
               expect_evt_valid = 1;
@@ -401,11 +397,11 @@ module tb;
   logic                 picked_prev = 1'b0;
   logic [   FLOW_W-1:0] picked_flow_prev = '0;
 
-  function automatic bit earlier(input logic [15:0] deadline_a, input int unsigned a,
-                                 input logic [15:0] deadline_b, input int unsigned b);
-    logic [15:0] diff;
+  function automatic bit earlier(input logic [8:0] deadline_a, input int unsigned a,
+                                 input logic [8:0] deadline_b, input int unsigned b);
+    logic [8:0] diff;
     diff = deadline_a - deadline_b;
-    return diff[15] || ((diff == 0) && (a < b));
+    return diff[8] || ((diff == 0) && (a < b));
   endfunction
 
   always @(posedge clk) begin
@@ -417,7 +413,7 @@ module tb;
         if ((f != w) && eligible_prev[f] && dut.flow_eligible[f]
             && !(picked_prev && (picked_flow_prev == FLOW_W'(f)))
             && earlier(
-                dut.flow_q[f].deadline, f, dut.flow_q[w].deadline, w
+                dut.flow_deadline_q[f], f, dut.flow_deadline_q[w], w
             )) begin
           fail($sformatf("flow %0d picked ahead of flow %0d", w, f));
         end
@@ -442,6 +438,7 @@ module tb;
       port_rfn[p] = 4000 + p;
       port_newest[p] = -1;
       port_jump_at[p] = -1;
+      port_jump_x[p] = -1;
     end
   endtask
 
@@ -607,6 +604,34 @@ module tb;
     final_checks(1);
   endtask
 
+  // Messages wait under a stop while their port jumps, once onto an aligned X and once
+  // into the middle of every group. Every group completed before or after the jump
+  // must still be decided, and the short groups after it must be sent.
+  task automatic test_jump_wait();
+    setup_ports(2, 0);
+    for (int f = 0; f < 20; f++) setup_flow(f, f % 2, (f / 2) % 5, 2 + $urandom % 6);
+    port_x[0] = 100;
+    port_x[1] = 33;
+    port_jump_at[0] = 21;
+    port_jump_at[1] = 19;
+    port_jump_x[0] = 192;
+    port_jump_x[1] = 71;
+    start_ports();
+    run_bfs(14);
+    ul_stop <= 1'b1;
+    run_bfs(12);
+    ul_stop <= 1'b0;
+    run_bfs(30);
+    drain();
+    final_checks(1);
+    for (int f = 0; f < 20; f++) begin
+      if ((flow_cfg[f].n_log2 <= 2) && (flow_sent_after_jump[f] == 0)) begin
+        fail($sformatf("flow %0d sent nothing after the jump", f));
+      end
+    end
+    if (total_dropped == 0) fail("the group on the jump was not dropped");
+  endtask
+
   // Flows switched on and off under traffic
   task automatic test_enable();
     setup_ports(4, 0);
@@ -738,6 +763,7 @@ module tb;
       "overwrite": test_overwrite();
       "stop_clear": test_stop_clear();
       "jump": test_jump();
+      "jump_wait": test_jump_wait();
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
