@@ -36,8 +36,9 @@ module hfh_tx_scheduler
   localparam int unsigned KEY_W = 9;  // deadlines and BF ticks
   localparam int unsigned MAX_N = 16;
   localparam int unsigned MAX_NLOG = 4;
+  localparam int unsigned END_W = 5;  // low bits of a head's last BF, beyond MAX_N plus the event lag
   localparam int unsigned RUN_W = 5;  // in-order BFs since a jump, held at MAX_N
-  localparam int unsigned GEN_W = 2;  // jumps per port, modulo 4
+  localparam int unsigned GEN_W = 3;  // jumps per port, modulo 8
   localparam int unsigned EVENT_DEPTH = 2;
   localparam int unsigned OVERWRITE_MARGIN = 4;
   localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
@@ -56,7 +57,6 @@ module hfh_tx_scheduler
 
   typedef struct packed {
     bf_pos_t          pos;
-    logic             jump;  // Z, X or count does not follow the previous BF
     logic [RUN_W-1:0] run;
     logic [GEN_W-1:0] gen;   // jumps up to and including this BF
     logic [KEY_W-1:0] tick;
@@ -64,17 +64,12 @@ module hfh_tx_scheduler
 
   // Flow head, the first BF of the next message to decide
   typedef struct packed {
-    bf_pos_t          pos;
-    logic [GEN_W-1:0] gen;  // port jumps already taken into account
-  } head_t;
-
-  typedef struct packed {
-    head_t            head;
+    bf_pos_t          head;
     logic [SEQ_W-1:0] seq;
   } head_entry_t;
 
   localparam int unsigned EVENT_W = $bits(bf_event_t);
-  localparam int unsigned HEAD_W = $bits(head_t);
+  localparam int unsigned HEAD_W = $bits(bf_pos_t);
   localparam int unsigned ENTRY_W = $bits(head_entry_t);
 
   // Position after a BF and a number of following BFs in the same numbering
@@ -132,7 +127,8 @@ module hfh_tx_scheduler
   logic      [NUM_PORTS-1:0][       X_W-1:0] port_x_q;
   logic      [NUM_PORTS-1:0][     RUN_W-1:0] port_run_q;
   logic      [NUM_PORTS-1:0][     GEN_W-1:0] port_gen_q;
-  bf_pos_t   [NUM_PORTS-1:0]                 port_break_q;  // last BF after a jump
+  bf_pos_t   [NUM_PORTS-1:0]                 port_break_q;  // BF after the last jump
+  bf_pos_t   [NUM_PORTS-1:0]                 port_break_prev_q;  // BF after the jump before
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -157,7 +153,6 @@ module hfh_tx_scheduler
       port_pos[p].z = fr_sch_bf_done[p].z;
       port_pos[p].x = fr_sch_bf_done[p].x;
       port_event[p].pos = port_pos[p];
-      port_event[p].jump = port_jump[p];
       port_event[p].run = port_run[p];
       port_event[p].gen = port_gen[p];
       port_event[p].tick = tick_q;
@@ -168,13 +163,14 @@ module hfh_tx_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_have_q   <= '0;
-      port_newest_q <= '0;
-      port_z_q      <= '0;
-      port_x_q      <= '0;
-      port_run_q    <= '0;
-      port_gen_q    <= '0;
-      port_break_q  <= '0;
+      port_have_q       <= '0;
+      port_newest_q     <= '0;
+      port_z_q          <= '0;
+      port_x_q          <= '0;
+      port_run_q        <= '0;
+      port_gen_q        <= '0;
+      port_break_q      <= '0;
+      port_break_prev_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (regs_ul_clear || !regs_port_cfg[p].enable) begin
@@ -187,7 +183,8 @@ module hfh_tx_scheduler
           port_run_q[p]    <= port_run[p];
           port_gen_q[p]    <= port_gen[p];
           if (port_jump[p]) begin
-            port_break_q[p] <= port_pos[p];
+            port_break_q[p]      <= port_pos[p];
+            port_break_prev_q[p] <= port_break_q[p];
           end
         end
       end
@@ -253,6 +250,8 @@ module hfh_tx_scheduler
   logic             [NUM_FLOWS-1:0]            flow_mailbox_q;  // head position in the mailbox
   logic             [NUM_FLOWS-1:0]            flow_started_q;  // sequence number in the head RAM
   logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_deadline_q;
+  logic             [NUM_FLOWS-1:0][GEN_W-1:0] flow_gen_q;  // port jumps the head accounts for
+  logic             [NUM_FLOWS-1:0][END_W-1:0] flow_end_q;  // low bits of the head's last BF
   logic             [NUM_FLOWS-1:0]            flow_eligible;
   logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_key;
 
@@ -269,10 +268,14 @@ module hfh_tx_scheduler
   logic                                        walk_set_due;
   logic                                        walk_install;
   logic                                        walk_lose_head;
+  logic             [    GEN_W-1:0]            walk_gen_diff;
+  logic                                        walk_newer;
+  logic                                        walk_current;
+  logic                                        walk_head_end;
   logic             [    KEY_W-1:0]            walk_deadline;
   logic             [UL_RING_W-1:0]            walk_ring_bfs;
   logic             [  UL_RING_W:0]            walk_slot_diff;
-  head_t                                       walk_head;
+  bf_pos_t                                     walk_head;
 
   assign walk_cfg = regs_ul_flow_cfg[walk_flow];
   assign walk_n_mask = ~(X_W'('1) << walk_cfg.n_log2);
@@ -282,10 +285,19 @@ module hfh_tx_scheduler
   assign walk_idle = !flow_due_q[walk_flow] && !flow_busy_q[walk_flow];
   assign walk_update = walk_valid && flow_active[walk_flow];
 
-  // A jump makes the computed head of an idle flow stale, so the group is taken from the event.
-  assign walk_set_due = walk_update && walk_idle && walk_complete;
-  assign walk_install = walk_set_due && !(flow_have_q[walk_flow] && !walk_event.jump);
-  assign walk_lose_head = walk_update && walk_idle && !walk_complete && walk_event.jump;
+  // A head is stale when a jump came after it was placed, and an event is stale when the
+  // resolve stage has already taken it into account. The event queues hold fewer than four
+  // jumps, so the sign of the jump count difference tells the two apart. Only the last BF
+  // of a head that is still valid completes it.
+  assign walk_gen_diff = walk_event.gen - flow_gen_q[walk_flow];
+  assign walk_newer = flow_have_q[walk_flow] && (walk_gen_diff != '0) && !walk_gen_diff[GEN_W-1];
+  assign walk_current = flow_have_q[walk_flow] && (walk_gen_diff == '0);
+  assign walk_head_end = walk_event.pos.count[END_W-1:0] == flow_end_q[walk_flow];
+  assign walk_install = walk_update && walk_idle && walk_complete
+                        && (!flow_have_q[walk_flow] || walk_newer);
+  assign walk_set_due = walk_install
+                        || (walk_update && walk_idle && walk_complete && walk_current && walk_head_end);
+  assign walk_lose_head = walk_update && walk_idle && !walk_complete && walk_newer;
   assign walk_deadline = walk_event.tick + KEY_W'(walk_cfg.budget);
 
   // Group start from its last BF, which shares the hyperframe
@@ -293,13 +305,12 @@ module hfh_tx_scheduler
   assign walk_slot_diff = {1'b0, walk_event.pos.slot} - (UL_RING_W + 1)'(walk_n - RUN_W'('d1));
 
   always_comb begin
-    walk_head.pos.count = walk_event.pos.count - UL_BFCNT_W'(walk_n - RUN_W'('d1));
-    walk_head.pos.slot  = walk_slot_diff[UL_RING_W] ? UL_RING_W'(walk_slot_diff + (UL_RING_W + 1)'(walk_ring_bfs))
+    walk_head.count = walk_event.pos.count - UL_BFCNT_W'(walk_n - RUN_W'('d1));
+    walk_head.slot  = walk_slot_diff[UL_RING_W] ? UL_RING_W'(walk_slot_diff + (UL_RING_W + 1)'(walk_ring_bfs))
                                                    : UL_RING_W'(walk_slot_diff);
-    walk_head.pos.rfn = walk_event.pos.rfn;
-    walk_head.pos.z = walk_event.pos.z;
-    walk_head.pos.x = walk_event.pos.x & ~walk_n_mask;
-    walk_head.gen = walk_event.gen;
+    walk_head.rfn = walk_event.pos.rfn;
+    walk_head.z = walk_event.pos.z;
+    walk_head.x = walk_event.pos.x & ~walk_n_mask;
   end
 
   // PICK PIPELINE REGISTERS
@@ -323,6 +334,7 @@ module hfh_tx_scheduler
   logic s2_mailbox_q;
   logic s2_started_q;
   logic [KEY_W-1:0] s2_deadline_q;
+  logic [GEN_W-1:0] s2_gen_q;
   logic [ENTRY_W-1:0] head_rd_data;
   logic [HEAD_W-1:0] mailbox_rd_data;
 
@@ -345,7 +357,9 @@ module hfh_tx_scheduler
   logic [SAMPLES_W-1:0] s3_samples_q;
   logic [BFP_BLOCKS_W-1:0] s3_blocks_q;
   logic [3:0] s3_rest_q;
-  head_t s3_next_q;
+  bf_pos_t s3_next_q;
+  logic [GEN_W-1:0] s3_next_gen_q;
+  logic [END_W-1:0] s3_next_end_q;
   logic [KEY_W-1:0] s3_next_deadline_q;
 
   // Decision outputs
@@ -374,6 +388,8 @@ module hfh_tx_scheduler
       flow_mailbox_q  <= '0;
       flow_started_q  <= '0;
       flow_deadline_q <= '0;
+      flow_gen_q      <= '0;
+      flow_end_q      <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
         if (!flow_active[f]) begin
@@ -384,6 +400,8 @@ module hfh_tx_scheduler
           flow_mailbox_q[f]  <= 1'b0;
           flow_started_q[f]  <= 1'b0;
           flow_deadline_q[f] <= '0;
+          flow_gen_q[f]      <= '0;
+          flow_end_q[f]      <= '0;
         end else begin
           if (port_group_start[regs_ul_flow_cfg[f].port][regs_ul_flow_cfg[f].n_log2]) begin
             flow_armed_q[f] <= 1'b1;
@@ -396,6 +414,8 @@ module hfh_tx_scheduler
             if (walk_install) begin
               flow_have_q[f]    <= 1'b1;
               flow_mailbox_q[f] <= 1'b1;
+              flow_gen_q[f]     <= walk_event.gen;
+              flow_end_q[f]     <= walk_event.pos.count[END_W-1:0];
             end
             if (walk_lose_head) begin
               flow_have_q[f] <= 1'b0;
@@ -411,6 +431,8 @@ module hfh_tx_scheduler
             flow_mailbox_q[f]  <= 1'b0;
             flow_started_q[f]  <= 1'b1;
             flow_deadline_q[f] <= s3_next_deadline_q;
+            flow_gen_q[f]      <= s3_next_gen_q;
+            flow_end_q[f]      <= s3_next_end_q;
           end
         end
       end
@@ -521,12 +543,13 @@ module hfh_tx_scheduler
       s2_mailbox_q    <= flow_mailbox_q[s1_flow_q];
       s2_started_q    <= flow_started_q[s1_flow_q];
       s2_deadline_q   <= flow_deadline_q[s1_flow_q];
+      s2_gen_q        <= flow_gen_q[s1_flow_q];
     end
   end
 
   // STAGE 3
   head_entry_t                         s2_entry;
-  head_t                               s2_head;
+  bf_pos_t                             s2_head;
   logic           [         SEQ_W-1:0] s2_seq;
   logic           [     UL_RING_W-1:0] s2_ring_bfs;
   logic                                s2_mult_one;
@@ -535,13 +558,17 @@ module hfh_tx_scheduler
   hfh_table_sel_t                      s2_sel;
   logic           [     RFN_LOW_W-1:0] s2_rfn_diff;
   logic                                s2_copy;
+  logic           [         GEN_W-1:0] s2_port_gen;
   logic           [         GEN_W-1:0] s2_gen_diff;
+  logic                                s2_known;
+  logic                                s2_behind;
   bf_pos_t                             s2_break;
   logic           [    UL_BFCNT_W-1:0] s2_break_dist;
   logic                                s2_cut_head;
   logic                                s2_resume;
   logic           [           X_W-1:0] s2_resume_offset;
-  head_t                               s2_next;
+  bf_pos_t                             s2_next;
+  logic           [         GEN_W-1:0] s2_next_gen;
   logic           [         KEY_W-1:0] s2_next_delta;
   logic           [ MSG_SAMPLES_W-1:0] s2_nk;
   logic           [MSG_SAMPLES_W+12:0] s2_nk_scaled;
@@ -550,7 +577,7 @@ module hfh_tx_scheduler
 
   // Head from the mailbox when the walker placed it, sequence number from the head RAM
   assign s2_entry = head_entry_t'(head_rd_data);
-  assign s2_head = s2_mailbox_q ? head_t'(mailbox_rd_data) : s2_entry.head;
+  assign s2_head = s2_mailbox_q ? bf_pos_t'(mailbox_rd_data) : s2_entry.head;
   assign s2_seq = s2_started_q ? s2_entry.seq : '0;
 
   assign s2_ring_bfs = regs_port_cfg[s2_port_q].ul_ring_bfs;
@@ -563,19 +590,24 @@ module hfh_tx_scheduler
 
   // The previous copy still applies to a message that starts before the flip frame
   assign s2_sel = regs_ul_table_sel[s2_port_q];
-  assign s2_rfn_diff = s2_head.pos.rfn - s2_sel.flip_rfn;
+  assign s2_rfn_diff = s2_head.rfn - s2_sel.flip_rfn;
   assign s2_copy = (s2_sel.pending && s2_rfn_diff[RFN_LOW_W-1]) ? !s2_sel.active : s2_sel.active;
 
-  // Jumps since the head was placed. After one jump, the groups before it are decided in
-  // order and the flow goes on at the first aligned group after it. A head that the jump
-  // cuts or renumbers is no group and is passed over without a decision. After more than
-  // one jump only the last is known, so the flow goes on after that one.
-  assign s2_gen_diff = port_gen_q[s2_port_q] - s2_head.gen;
-  assign s2_break = port_break_q[s2_port_q];
-  assign s2_break_dist = s2_break.count - s2_head.pos.count;
-  assign s2_cut_head = (s2_gen_diff == GEN_W'('d1)) && (s2_break_dist < s2_n);
-  assign s2_resume = (s2_gen_diff > GEN_W'('d1))
-                     || ((s2_gen_diff == GEN_W'('d1)) && (s2_break_dist < (s2_n << 1)));
+  // Jumps since the head was placed. The groups before the first of them are decided in
+  // order, then the flow goes on at the first aligned group after it. A head that the jump
+  // cuts or renumbers is no group and is passed over without a decision. The ports keep
+  // their last two jumps, so after three or more only the last one can be followed. A head
+  // placed after the first jump can lie behind the second, when no group fitted between.
+  assign s2_port_gen = port_gen_q[s2_port_q];
+  assign s2_gen_diff = s2_port_gen - s2_gen_q;
+  assign s2_known = (s2_gen_diff == GEN_W'('d1)) || (s2_gen_diff == GEN_W'('d2));
+  assign s2_break = (s2_gen_diff == GEN_W'('d2)) ? port_break_prev_q[s2_port_q]
+                                                 : port_break_q[s2_port_q];
+  assign s2_break_dist = s2_break.count - s2_head.count;
+  assign s2_behind = s2_break_dist[UL_BFCNT_W-1];
+  assign s2_cut_head = s2_known && (s2_behind || (s2_break_dist < s2_n));
+  assign s2_resume = (s2_gen_diff > GEN_W'('d2))
+                     || (s2_known && (s2_behind || (s2_break_dist < (s2_n << 1))));
   assign s2_resume_offset = (X_W'('0) - s2_break.x) & ~(X_W'('1) << s2_nlog_q);
 
   // The next head's deadline follows this one's by the BFs between them
@@ -583,11 +615,11 @@ module hfh_tx_scheduler
 
   always_comb begin
     if (s2_resume) begin
-      s2_next.pos = pos_advance(s2_break, s2_resume_offset, s2_ring_bfs);
-      s2_next.gen = port_gen_q[s2_port_q];
+      s2_next     = pos_advance(s2_break, s2_resume_offset, s2_ring_bfs);
+      s2_next_gen = s2_known ? s2_gen_q + GEN_W'('d1) : s2_port_gen;
     end else begin
-      s2_next.pos = pos_advance(s2_head.pos, X_W'(s2_n), s2_ring_bfs);
-      s2_next.gen = s2_head.gen;
+      s2_next     = pos_advance(s2_head, X_W'(s2_n), s2_ring_bfs);
+      s2_next_gen = s2_gen_q;
     end
   end
 
@@ -608,7 +640,7 @@ module hfh_tx_scheduler
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
       s3_flow_q <= s2_flow_q;
-      s3_head_q <= s2_head.pos;
+      s3_head_q <= s2_head;
       s3_seq_q <= s2_seq;
       s3_skip_q <= s2_cut_head;
       s3_port_q <= s2_port_q;
@@ -626,10 +658,12 @@ module hfh_tx_scheduler
       s3_blocks_q <= s2_blocks;
       s3_rest_q <= 4'(s2_nk - s2_block_samples);
       s3_next_q <= s2_next;
+      s3_next_gen_q <= s2_next_gen;
+      s3_next_end_q <= END_W'(s2_next.count + s2_n - UL_BFCNT_W'('d1));
       s3_next_deadline_q <= s2_deadline_q + s2_next_delta;
       for (int unsigned i = 0; i < MAX_N; i++) begin
         logic [UL_RING_W:0] sum;
-        sum = {1'b0, s2_head.pos.slot} + (UL_RING_W + 1)'(i);
+        sum = {1'b0, s2_head.slot} + (UL_RING_W + 1)'(i);
         s3_slot_idx_q[i] <= (sum >= (UL_RING_W + 1)'(s2_ring_bfs))
                             ? UL_RING_W'(sum - (UL_RING_W + 1)'(s2_ring_bfs)) : UL_RING_W'(sum);
       end
@@ -660,7 +694,7 @@ module hfh_tx_scheduler
   assign s3_pass = s3_all_good && !s3_overwritten && s3_mapped_q;
 
   // The next message is complete once the port has reached its last BF
-  assign s3_next_age = port_newest[s3_port_q] - s3_next_q.pos.count;
+  assign s3_next_age = port_newest[s3_port_q] - s3_next_q.count;
   assign resolve_valid = s3_valid_q && !regs_ul_clear && s3_enabled;
   assign resolve_decided = resolve_valid && !s3_skip_q;
   assign resolve_sent = resolve_decided && s3_pass;

@@ -102,6 +102,8 @@ module tb;
   int unsigned bad_percent = 0;
   int          port_jump_at    [NUM_PORTS];
   int          port_jump_x     [NUM_PORTS];
+  int          port_jump2_at   [NUM_PORTS];
+  int          port_jump2_x    [NUM_PORTS];
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
   int unsigned bf_tick = 0;
@@ -118,9 +120,10 @@ module tb;
         bf_rec_t r;
         int unsigned slot;
         slot   = port_count[p] % ring_of(p);
-        r.jump = (port_jump_at[p] == int'(port_count[p]));
+        r.jump = (port_jump_at[p] == int'(port_count[p])) || (port_jump2_at[p] == int'(port_count[p]));
         if (r.jump) begin
-          if (port_jump_x[p] >= 0) port_x[p] = port_jump_x[p];
+          if (port_jump2_at[p] == int'(port_count[p])) port_x[p] = port_jump2_x[p];
+          else if (port_jump_x[p] >= 0) port_x[p] = port_jump_x[p];
           else port_x[p] = (port_x[p] + 5 + ($urandom % 50)) % 256;
         end
         r.good = (($urandom % 100) >= bad_percent) && !r.jump;
@@ -163,6 +166,7 @@ module tb;
   int unsigned   flow_seq             [NUM_FLOWS];
   int unsigned   flow_sent            [NUM_FLOWS];
   int unsigned   flow_sent_after_jump [NUM_FLOWS];
+  int unsigned   flow_sent_after_jump2[NUM_FLOWS];
   int unsigned   flow_dropped         [NUM_FLOWS];
   int unsigned   flow_late            [NUM_FLOWS];
   hfh_ul_pick_t  expect_out           [        $];
@@ -336,6 +340,7 @@ module tb;
             flow_seq[f]++;
             flow_sent[f]++;
             if ((port_jump_at[p] >= 0) && (m.first >= port_jump_at[p])) flow_sent_after_jump[f]++;
+            if ((port_jump2_at[p] >= 0) && (m.first >= port_jump2_at[p])) flow_sent_after_jump2[f]++;
             total_sent++;
             if (late) begin
               expect_evt_valid = 1;
@@ -408,7 +413,9 @@ module tb;
     if (rst_n && !ul_clear && dut.select_valid) begin
       int unsigned w;
       w = dut.select_flow;
-      if (!dut.flow_eligible[w]) fail($sformatf("picked flow %0d is not eligible", w));
+      // The tree works on the eligibility of the cycle before, so a flow disabled in the
+      // cycle of its pick is still picked and then loses the pick at resolution.
+      if (!eligible_prev[w]) fail($sformatf("picked flow %0d was not eligible", w));
       for (int f = 0; f < NUM_FLOWS; f++) begin
         if ((f != w) && eligible_prev[f] && dut.flow_eligible[f]
             && !(picked_prev && (picked_flow_prev == FLOW_W'(f)))
@@ -439,6 +446,8 @@ module tb;
       port_newest[p] = -1;
       port_jump_at[p] = -1;
       port_jump_x[p] = -1;
+      port_jump2_at[p] = -1;
+      port_jump2_x[p] = 0;
     end
   endtask
 
@@ -632,6 +641,33 @@ module tb;
     if (total_dropped == 0) fail("the group on the jump was not dropped");
   endtask
 
+  // Two jumps on each port while the messages wait, the second into a Z wrap on one port
+  task automatic test_jump_twice();
+    setup_ports(2, 0);
+    for (int f = 0; f < 20; f++) setup_flow(f, f % 2, (f / 2) % 5, 2 + $urandom % 6);
+    port_jump_at[0] = 17;
+    port_jump_at[1] = 16;
+    port_jump_x[0] = 130;
+    port_jump_x[1] = 9;
+    port_jump2_at[0] = 24;
+    port_jump2_at[1] = 22;
+    port_jump2_x[0] = 254;
+    port_jump2_x[1] = 64;
+    start_ports();
+    run_bfs(14);
+    ul_stop <= 1'b1;
+    run_bfs(13);
+    ul_stop <= 1'b0;
+    run_bfs(30);
+    drain();
+    final_checks(1);
+    for (int f = 0; f < 20; f++) begin
+      if ((flow_cfg[f].n_log2 <= 1) && (flow_sent_after_jump2[f] == 0)) begin
+        fail($sformatf("flow %0d sent nothing after the second jump", f));
+      end
+    end
+  endtask
+
   // Flows switched on and off under traffic
   task automatic test_enable();
     setup_ports(4, 0);
@@ -764,6 +800,7 @@ module tb;
       "stop_clear": test_stop_clear();
       "jump": test_jump();
       "jump_wait": test_jump_wait();
+      "jump_twice": test_jump_twice();
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
