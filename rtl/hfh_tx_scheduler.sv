@@ -38,7 +38,7 @@ module hfh_tx_scheduler
   localparam int unsigned MAX_NLOG = 4;
   localparam int unsigned END_W = 5;  // low bits of a head's last BF, beyond MAX_N plus the event lag
   localparam int unsigned RUN_W = 5;  // in-order BFs since a jump, held at MAX_N
-  localparam int unsigned GEN_W = 3;  // jumps per port, modulo 8
+  localparam int unsigned GEN_W = 3;  // numbering breaks per port, modulo 8
   localparam int unsigned EVENT_DEPTH = 2;
   localparam int unsigned OVERWRITE_MARGIN = 4;
   localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
@@ -58,7 +58,7 @@ module hfh_tx_scheduler
   typedef struct packed {
     bf_pos_t          pos;
     logic [RUN_W-1:0] run;
-    logic [GEN_W-1:0] gen;   // jumps up to and including this BF
+    logic [GEN_W-1:0] gen;   // breaks up to and including this BF
     logic [KEY_W-1:0] tick;
   } bf_event_t;
 
@@ -115,6 +115,7 @@ module hfh_tx_scheduler
   // PORT TRACKING
   logic      [NUM_PORTS-1:0]                 port_valid;
   logic      [NUM_PORTS-1:0]                 port_jump;
+  logic      [NUM_PORTS-1:0]                 port_break;
   logic      [NUM_PORTS-1:0][     RUN_W-1:0] port_run;
   logic      [NUM_PORTS-1:0][     GEN_W-1:0] port_gen;
   bf_pos_t   [NUM_PORTS-1:0]                 port_pos;
@@ -125,19 +126,25 @@ module hfh_tx_scheduler
   logic      [NUM_PORTS-1:0][UL_BFCNT_W-1:0] port_newest;
   logic      [NUM_PORTS-1:0][       Z_W-1:0] port_z_q;
   logic      [NUM_PORTS-1:0][       X_W-1:0] port_x_q;
+  logic      [NUM_PORTS-1:0][ RFN_LOW_W-1:0] port_rfn_q;
   logic      [NUM_PORTS-1:0][     RUN_W-1:0] port_run_q;
   logic      [NUM_PORTS-1:0][     GEN_W-1:0] port_gen_q;
-  bf_pos_t   [NUM_PORTS-1:0]                 port_break_q;  // BF after the last jump
-  bf_pos_t   [NUM_PORTS-1:0]                 port_break_prev_q;  // BF after the jump before
+  bf_pos_t   [NUM_PORTS-1:0]                 port_break_q;  // BF after the last break
+  bf_pos_t   [NUM_PORTS-1:0]                 port_break_prev_q;  // BF after the break before
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       logic [X_W-1:0] succ_x;
       logic [Z_W-1:0] succ_z;
-      succ_x = port_x_q[p] + X_W'('d1);
-      succ_z = port_z_q[p];
+      logic [RFN_LOW_W-1:0] succ_rfn;
+      succ_x   = port_x_q[p] + X_W'('d1);
+      succ_z   = port_z_q[p];
+      succ_rfn = port_rfn_q[p];
       if (port_x_q[p] == X_W'(RING_BFS - 1)) begin
         succ_z = (port_z_q[p] == Z_W'(Z_COUNT - 1)) ? '0 : port_z_q[p] + Z_W'('d1);
+        if (port_z_q[p] == Z_W'(Z_COUNT - 1)) begin
+          succ_rfn = port_rfn_q[p] + RFN_LOW_W'('d1);
+        end
       end
       port_valid[p] = fr_sch_bf_done_valid[p] && regs_port_cfg[p].enable;
       port_jump[p]  = port_have_q[p]
@@ -146,7 +153,11 @@ module hfh_tx_scheduler
                           || (fr_sch_bf_done[p].x != succ_x));
       port_run[p] = (!port_have_q[p] || port_jump[p]) ? RUN_W'('d1)
                   : ((port_run_q[p] == RUN_W'(MAX_N)) ? port_run_q[p] : port_run_q[p] + RUN_W'('d1));
-      port_gen[p] = port_gen_q[p] + GEN_W'(port_jump[p]);
+
+      // A new radio frame number from the BFN control words breaks the numbering of the
+      // heads already placed, like a jump, but leaves the BFs in order.
+      port_break[p] = port_jump[p] || (port_have_q[p] && (fr_sch_bf_done[p].rfn != succ_rfn));
+      port_gen[p] = port_gen_q[p] + GEN_W'(port_break[p]);
       port_pos[p].count = fr_sch_bf_done[p].bf_count;
       port_pos[p].slot = fr_sch_bf_done[p].ring_idx;
       port_pos[p].rfn = fr_sch_bf_done[p].rfn;
@@ -167,6 +178,7 @@ module hfh_tx_scheduler
       port_newest_q     <= '0;
       port_z_q          <= '0;
       port_x_q          <= '0;
+      port_rfn_q        <= '0;
       port_run_q        <= '0;
       port_gen_q        <= '0;
       port_break_q      <= '0;
@@ -180,9 +192,10 @@ module hfh_tx_scheduler
           port_newest_q[p] <= fr_sch_bf_done[p].bf_count;
           port_z_q[p]      <= fr_sch_bf_done[p].z;
           port_x_q[p]      <= fr_sch_bf_done[p].x;
+          port_rfn_q[p]    <= fr_sch_bf_done[p].rfn;
           port_run_q[p]    <= port_run[p];
           port_gen_q[p]    <= port_gen[p];
-          if (port_jump[p]) begin
+          if (port_break[p]) begin
             port_break_q[p]      <= port_pos[p];
             port_break_prev_q[p] <= port_break_q[p];
           end
@@ -218,11 +231,14 @@ module hfh_tx_scheduler
   end
 
   // EVENT WALK
-  logic                    walk_valid;
-  logic      [ FLOW_W-1:0] walk_flow;
-  logic      [ PORT_W-1:0] walk_port;
-  logic      [EVENT_W-1:0] walk_event_bits;
-  bf_event_t               walk_event;
+  logic      [NUM_PORTS-1:0] event_push;
+  logic                      walk_valid;
+  logic      [   FLOW_W-1:0] walk_flow;
+  logic      [   PORT_W-1:0] walk_port;
+  logic      [  EVENT_W-1:0] walk_event_bits;
+  bf_event_t                 walk_event;
+
+  assign event_push = regs_ul_clear ? '0 : port_valid;
 
   hfh_tx_scheduler_walker #(
       .EVENT_W    (EVENT_W),
@@ -232,7 +248,7 @@ module hfh_tx_scheduler
       .rst_n     (rst_n),
       .flush     (regs_ul_clear),
       .port_flows(port_flows),
-      .event_push(port_valid & ~{NUM_PORTS{regs_ul_clear}}),
+      .event_push(event_push),
       .event_data(port_event_bits),
       .walk_valid(walk_valid),
       .walk_flow (walk_flow),
@@ -250,7 +266,7 @@ module hfh_tx_scheduler
   logic             [NUM_FLOWS-1:0]            flow_mailbox_q;  // head position in the mailbox
   logic             [NUM_FLOWS-1:0]            flow_started_q;  // sequence number in the head RAM
   logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_deadline_q;
-  logic             [NUM_FLOWS-1:0][GEN_W-1:0] flow_gen_q;  // port jumps the head accounts for
+  logic             [NUM_FLOWS-1:0][GEN_W-1:0] flow_gen_q;  // port breaks the head accounts for
   logic             [NUM_FLOWS-1:0][END_W-1:0] flow_end_q;  // low bits of the head's last BF
   logic             [NUM_FLOWS-1:0]            flow_eligible;
   logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_key;
@@ -285,9 +301,9 @@ module hfh_tx_scheduler
   assign walk_idle = !flow_due_q[walk_flow] && !flow_busy_q[walk_flow];
   assign walk_update = walk_valid && flow_active[walk_flow];
 
-  // A head is stale when a jump came after it was placed, and an event is stale when the
+  // A head is stale when a break came after it was placed, and an event is stale when the
   // resolve stage has already taken it into account. The event queues hold fewer than four
-  // jumps, so the sign of the jump count difference tells the two apart. Only the last BF
+  // breaks, so the sign of the break count difference tells the two apart. Only the last BF
   // of a head that is still valid completes it.
   assign walk_gen_diff = walk_event.gen - flow_gen_q[walk_flow];
   assign walk_newer = flow_have_q[walk_flow] && (walk_gen_diff != '0) && !walk_gen_diff[GEN_W-1];
@@ -343,7 +359,7 @@ module hfh_tx_scheduler
   logic [FLOW_W-1:0] s3_flow_q;
   bf_pos_t s3_head_q;
   logic [SEQ_W-1:0] s3_seq_q;
-  logic s3_skip_q;  // head cut by a jump, nothing to decide
+  logic s3_skip_q;  // head cut by a break, nothing to decide
   logic [PORT_W-1:0] s3_port_q;
   logic [NLOG_W-1:0] s3_nlog_q;
   logic s3_mapped_q;
@@ -593,11 +609,12 @@ module hfh_tx_scheduler
   assign s2_rfn_diff = s2_head.rfn - s2_sel.flip_rfn;
   assign s2_copy = (s2_sel.pending && s2_rfn_diff[RFN_LOW_W-1]) ? !s2_sel.active : s2_sel.active;
 
-  // Jumps since the head was placed. The groups before the first of them are decided in
-  // order, then the flow goes on at the first aligned group after it. A head that the jump
-  // cuts or renumbers is no group and is passed over without a decision. The ports keep
-  // their last two jumps, so after three or more only the last one can be followed. A head
-  // placed after the first jump can lie behind the second, when no group fitted between.
+  // Breaks since the head was placed. The groups before the first of them are decided in
+  // order, then the flow goes on at the first aligned group after it. A head that the break
+  // cuts or renumbers is passed over without a decision, and the group after a renumbering
+  // is taken again with its new number. The ports keep their last two breaks, so after three
+  // or more only the last one can be followed. A head placed after the first break can lie
+  // behind the second, when no group fitted between.
   assign s2_port_gen = port_gen_q[s2_port_q];
   assign s2_gen_diff = s2_port_gen - s2_gen_q;
   assign s2_known = (s2_gen_diff == GEN_W'('d1)) || (s2_gen_diff == GEN_W'('d2));
