@@ -104,6 +104,8 @@ module tb;
   int          port_jump_x     [NUM_PORTS];
   int          port_jump2_at   [NUM_PORTS];
   int          port_jump2_x    [NUM_PORTS];
+  int          port_rfn_load_at[NUM_PORTS];
+  int unsigned port_rfn_load   [NUM_PORTS];
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
   int unsigned bf_tick = 0;
@@ -126,6 +128,7 @@ module tb;
           else if (port_jump_x[p] >= 0) port_x[p] = port_jump_x[p];
           else port_x[p] = (port_x[p] + 5 + ($urandom % 50)) % 256;
         end
+        if (port_rfn_load_at[p] == int'(port_count[p])) port_rfn[p] = port_rfn_load[p];
         r.good = (($urandom % 100) >= bad_percent) && !r.jump;
         r.z = port_z[p];
         r.x = port_x[p];
@@ -448,6 +451,8 @@ module tb;
       port_jump_x[p] = -1;
       port_jump2_at[p] = -1;
       port_jump2_x[p] = 0;
+      port_rfn_load_at[p] = -1;
+      port_rfn_load[p] = 0;
     end
   endtask
 
@@ -668,6 +673,29 @@ module tb;
     end
   endtask
 
+  // The radio frame number changes at X=192 without a jump, as when the framer loads a
+  // decoded BFN, once while messages wait and once while they flow
+  task automatic test_rfn_load();
+    setup_ports(2, 0);
+    for (int f = 0; f < 20; f++) setup_flow(f, f % 2, (f / 2) % 5, 2 + $urandom % 6);
+    port_x[0] = 180;
+    port_x[1] = 150;
+    port_rfn[0] = 0;
+    port_rfn[1] = 0;
+    port_rfn_load_at[0] = 12;
+    port_rfn_load_at[1] = 42;
+    port_rfn_load[0] = 100;
+    port_rfn_load[1] = 37;
+    start_ports();
+    run_bfs(8);
+    ul_stop <= 1'b1;
+    run_bfs(10);
+    ul_stop <= 1'b0;
+    run_bfs(50);
+    drain();
+    final_checks(1);
+  endtask
+
   // Flows switched on and off under traffic
   task automatic test_enable();
     setup_ports(4, 0);
@@ -801,6 +829,7 @@ module tb;
       "jump": test_jump();
       "jump_wait": test_jump_wait();
       "jump_twice": test_jump_twice();
+      "rfn_load": test_rfn_load();
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
