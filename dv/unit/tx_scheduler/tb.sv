@@ -105,6 +105,7 @@ module tb;
   int          port_jump2_at   [NUM_PORTS];
   int          port_jump2_x    [NUM_PORTS];
   int          port_rfn_load_at[NUM_PORTS];
+  int unsigned jump_gap = 0;  // random jumps at least this many BFs apart when set
   int unsigned port_rfn_load   [NUM_PORTS];
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
@@ -123,6 +124,9 @@ module tb;
         int unsigned slot;
         slot   = port_count[p] % ring_of(p);
         r.jump = (port_jump_at[p] == int'(port_count[p])) || (port_jump2_at[p] == int'(port_count[p]));
+        if (r.jump && (jump_gap != 0)) begin
+          port_jump_at[p] = port_count[p] + jump_gap + ($urandom % jump_gap);
+        end
         if (r.jump) begin
           if (port_jump2_at[p] == int'(port_count[p])) port_x[p] = port_jump2_x[p];
           else if (port_jump_x[p] >= 0) port_x[p] = port_jump_x[p];
@@ -696,6 +700,47 @@ module tb;
     final_checks(1);
   endtask
 
+  // Three or more jumps on one port while messages wait. The scheduler follows two jumps
+  // exactly, but after three it goes on after the last one, so the groups between the
+  // waiting message and that jump are neither sent nor counted and this test fails.
+  task automatic test_jump_many();
+    setup_ports(1, 0);
+    for (int f = 0; f < 10; f++) setup_flow(f, 0, f % 3, 4 + $urandom % 6);
+    jump_gap = 4;
+    port_jump_at[0] = 16;
+    start_ports();
+    run_bfs(12);
+    ul_stop <= 1'b1;
+    run_bfs(16);
+    ul_stop <= 1'b0;
+    jump_gap = 0;
+    port_jump_at[0] = -1;
+    run_bfs(20);
+    drain();
+    final_checks(1);
+  endtask
+
+  // Random jumps under traffic with bad BFs, short stops and backpressure
+  task automatic test_jump_traffic();
+    setup_ports(4, 0);
+    for (int f = 0; f < 48; f++) setup_flow(f, f % 4, $urandom % 5, 2 + $urandom % 10);
+    bad_percent = 3;
+    ready_percent = 60;
+    jump_gap = 12;
+    void'($value$plusargs("JUMP_GAP=%d", jump_gap));
+    for (int p = 0; p < NUM_PORTS; p++) port_jump_at[p] = 10 + $urandom % 20;
+    start_ports();
+    for (int i = 0; i < 8; i++) begin
+      run_bfs(20 + $urandom % 20);
+      ul_stop <= 1'b1;
+      run_bfs(1 + $urandom % 3);
+      ul_stop <= 1'b0;
+    end
+    drain();
+    repeat (1000) @(posedge clk);
+    final_checks(1);
+  endtask
+
   // Flows switched on and off under traffic
   task automatic test_enable();
     setup_ports(4, 0);
@@ -830,6 +875,8 @@ module tb;
       "jump_wait": test_jump_wait();
       "jump_twice": test_jump_twice();
       "rfn_load": test_rfn_load();
+      "jump_traffic": test_jump_traffic();
+      "jump_many": test_jump_many();
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
