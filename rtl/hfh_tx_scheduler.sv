@@ -36,7 +36,7 @@ module hfh_tx_scheduler
   localparam int unsigned KEY_W = 9;  // deadlines and BF ticks
   localparam int unsigned MAX_N = 16;
   localparam int unsigned MAX_NLOG = 4;
-  localparam int unsigned END_W = 5;  // low bits of a head's last BF, beyond MAX_N plus the event lag
+  localparam int unsigned END_W = 5;  // head end bits, more than MAX_N plus the event lag
   localparam int unsigned RUN_W = 5;  // in-order BFs since a jump, held at MAX_N
   localparam int unsigned GEN_W = 3;  // numbering breaks per port, modulo 8
   localparam int unsigned EVENT_DEPTH = 2;
@@ -75,14 +75,17 @@ module hfh_tx_scheduler
   // Position after a BF and a number of following BFs in the same numbering
   function automatic bf_pos_t pos_advance(input bf_pos_t pos, input logic [X_W-1:0] offset,
                                           input logic [UL_RING_W-1:0] ring_bfs);
-    bf_pos_t               next;
-    logic    [UL_RING_W:0] slot_sum;
-    logic    [      X_W:0] x_sum;
+    bf_pos_t                 next;
+    logic    [  UL_RING_W:0] slot_sum;
+    logic    [UL_RING_W-1:0] slot_wrap;
+    logic                    wrap;
+    logic    [        X_W:0] x_sum;
     slot_sum = {1'b0, pos.slot} + (UL_RING_W + 1)'(offset);
     x_sum = {1'b0, pos.x} + (X_W + 1)'(offset);
     next.count = pos.count + UL_BFCNT_W'(offset);
-    next.slot = (slot_sum >= (UL_RING_W + 1)'(ring_bfs)) ? UL_RING_W'(slot_sum - (UL_RING_W + 1)'(ring_bfs))
-                                                         : UL_RING_W'(slot_sum);
+    slot_wrap = UL_RING_W'(slot_sum - (UL_RING_W + 1)'(ring_bfs));
+    wrap = slot_sum >= (UL_RING_W + 1)'(ring_bfs);
+    next.slot = wrap ? slot_wrap : UL_RING_W'(slot_sum);
     next.x = x_sum[X_W-1:0];
     next.z = pos.z;
     next.rfn = pos.rfn;
@@ -137,6 +140,7 @@ module hfh_tx_scheduler
       logic [X_W-1:0] succ_x;
       logic [Z_W-1:0] succ_z;
       logic [RFN_LOW_W-1:0] succ_rfn;
+      logic [RUN_W-1:0] run_step;
       succ_x   = port_x_q[p] + X_W'('d1);
       succ_z   = port_z_q[p];
       succ_rfn = port_rfn_q[p];
@@ -151,8 +155,8 @@ module hfh_tx_scheduler
                       && ((fr_sch_bf_done[p].bf_count != port_newest_q[p] + UL_BFCNT_W'('d1))
                           || (fr_sch_bf_done[p].z != succ_z)
                           || (fr_sch_bf_done[p].x != succ_x));
-      port_run[p] = (!port_have_q[p] || port_jump[p]) ? RUN_W'('d1)
-                  : ((port_run_q[p] == RUN_W'(MAX_N)) ? port_run_q[p] : port_run_q[p] + RUN_W'('d1));
+      run_step = (port_run_q[p] == RUN_W'(MAX_N)) ? port_run_q[p] : port_run_q[p] + RUN_W'('d1);
+      port_run[p] = (!port_have_q[p] || port_jump[p]) ? RUN_W'('d1) : run_step;
 
       // A new radio frame number from the BFN control words breaks the numbering of the
       // heads already placed, like a jump, but leaves the BFs in order.
@@ -288,9 +292,11 @@ module hfh_tx_scheduler
   logic                                        walk_newer;
   logic                                        walk_current;
   logic                                        walk_head_end;
+  logic                                        walk_head_due;
   logic             [    KEY_W-1:0]            walk_deadline;
   logic             [UL_RING_W-1:0]            walk_ring_bfs;
   logic             [  UL_RING_W:0]            walk_slot_diff;
+  logic             [UL_RING_W-1:0]            walk_slot_wrap;
   bf_pos_t                                     walk_head;
 
   assign walk_cfg = regs_ul_flow_cfg[walk_flow];
@@ -311,19 +317,19 @@ module hfh_tx_scheduler
   assign walk_head_end = walk_event.pos.count[END_W-1:0] == flow_end_q[walk_flow];
   assign walk_install = walk_update && walk_idle && walk_complete
                         && (!flow_have_q[walk_flow] || walk_newer);
-  assign walk_set_due = walk_install
-                        || (walk_update && walk_idle && walk_complete && walk_current && walk_head_end);
+  assign walk_head_due = walk_update && walk_idle && walk_complete && walk_current && walk_head_end;
+  assign walk_set_due = walk_install || walk_head_due;
   assign walk_lose_head = walk_update && walk_idle && !walk_complete && walk_newer;
   assign walk_deadline = walk_event.tick + KEY_W'(walk_cfg.budget);
 
   // Group start from its last BF, which shares the hyperframe
   assign walk_ring_bfs = regs_port_cfg[walk_port].ul_ring_bfs;
   assign walk_slot_diff = {1'b0, walk_event.pos.slot} - (UL_RING_W + 1)'(walk_n - RUN_W'('d1));
+  assign walk_slot_wrap = UL_RING_W'(walk_slot_diff + (UL_RING_W + 1)'(walk_ring_bfs));
 
   always_comb begin
     walk_head.count = walk_event.pos.count - UL_BFCNT_W'(walk_n - RUN_W'('d1));
-    walk_head.slot  = walk_slot_diff[UL_RING_W] ? UL_RING_W'(walk_slot_diff + (UL_RING_W + 1)'(walk_ring_bfs))
-                                                   : UL_RING_W'(walk_slot_diff);
+    walk_head.slot = walk_slot_diff[UL_RING_W] ? walk_slot_wrap : UL_RING_W'(walk_slot_diff);
     walk_head.rfn = walk_event.pos.rfn;
     walk_head.z = walk_event.pos.z;
     walk_head.x = walk_event.pos.x & ~walk_n_mask;
@@ -586,6 +592,7 @@ module hfh_tx_scheduler
   bf_pos_t                             s2_next;
   logic           [         GEN_W-1:0] s2_next_gen;
   logic           [         KEY_W-1:0] s2_next_delta;
+  logic           [         KEY_W-1:0] s2_resume_delta;
   logic           [ MSG_SAMPLES_W-1:0] s2_nk;
   logic           [MSG_SAMPLES_W+12:0] s2_nk_scaled;
   logic           [  BFP_BLOCKS_W-1:0] s2_blocks;
@@ -628,7 +635,8 @@ module hfh_tx_scheduler
   assign s2_resume_offset = (X_W'('0) - s2_break.x) & ~(X_W'('1) << s2_nlog_q);
 
   // The next head's deadline follows this one's by the BFs between them
-  assign s2_next_delta = s2_resume ? KEY_W'(s2_break_dist) + KEY_W'(s2_resume_offset) : KEY_W'(s2_n);
+  assign s2_resume_delta = KEY_W'(s2_break_dist) + KEY_W'(s2_resume_offset);
+  assign s2_next_delta = s2_resume ? s2_resume_delta : KEY_W'(s2_n);
 
   always_comb begin
     if (s2_resume) begin
@@ -724,14 +732,15 @@ module hfh_tx_scheduler
 
   logic [MSG_BYTE_W-1:0] s3_block_bytes;
   logic [MSG_BYTE_W-1:0] s3_rest_bits;
+  logic [MSG_BYTE_W-1:0] s3_rest_round;
   logic [MSG_BYTE_W-1:0] s3_rest_bytes;
   logic [MSG_BYTE_W-1:0] s3_wire_bytes;
 
   // Data bytes on the wire
   assign s3_block_bytes = MSG_BYTE_W'('d1) + MSG_BYTE_W'('d3) * MSG_BYTE_W'(s3_mantissa_q);
   assign s3_rest_bits = MSG_BYTE_W'('d2) * MSG_BYTE_W'(s3_rest_q) * MSG_BYTE_W'(s3_mantissa_q);
-  assign s3_rest_bytes = (s3_rest_q != '0) ? MSG_BYTE_W'('d1) + ((s3_rest_bits + MSG_BYTE_W'('d7)) >> 3)
-                                           : '0;
+  assign s3_rest_round = (s3_rest_bits + MSG_BYTE_W'('d7)) >> 3;
+  assign s3_rest_bytes = (s3_rest_q != '0) ? MSG_BYTE_W'('d1) + s3_rest_round : '0;
   assign s3_wire_bytes = s3_compressed_q
                          ? MSG_BYTE_W'(s3_blocks_q) * s3_block_bytes + s3_rest_bytes
                          : MSG_BYTE_W'((s3_bits_q + 18'd3) >> 2);
