@@ -72,7 +72,7 @@ module hfh_tx_scheduler
   localparam int unsigned HEAD_W = $bits(bf_pos_t);
   localparam int unsigned ENTRY_W = $bits(head_entry_t);
 
-  // Position after a BF and a number of following BFs in the same numbering
+  // Position a given number of BFs later in the same numbering
   function automatic bf_pos_t pos_advance(input bf_pos_t pos, input logic [X_W-1:0] offset,
                                           input logic [UL_RING_W-1:0] ring_bfs);
     bf_pos_t                 next;
