@@ -101,6 +101,12 @@ module tb;
   int unsigned port_rfn        [NUM_PORTS];
   int unsigned bad_percent = 0;
   int          port_jump_at    [NUM_PORTS];
+  int          port_jump_x     [NUM_PORTS];
+  int          port_jump2_at   [NUM_PORTS];
+  int          port_jump2_x    [NUM_PORTS];
+  int          port_rfn_load_at[NUM_PORTS];
+  int unsigned jump_gap = 0;  // random jumps at least this many BFs apart when set
+  int unsigned port_rfn_load   [NUM_PORTS];
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
   int unsigned bf_tick = 0;
@@ -117,8 +123,16 @@ module tb;
         bf_rec_t r;
         int unsigned slot;
         slot   = port_count[p] % ring_of(p);
-        r.jump = (port_jump_at[p] == int'(port_count[p]));
-        if (r.jump) port_x[p] = (port_x[p] + 5 + ($urandom % 50)) % 256;
+        r.jump = (port_jump_at[p] == int'(port_count[p])) || (port_jump2_at[p] == int'(port_count[p]));
+        if (r.jump && (jump_gap != 0)) begin
+          port_jump_at[p] = port_count[p] + jump_gap + ($urandom % jump_gap);
+        end
+        if (r.jump) begin
+          if (port_jump2_at[p] == int'(port_count[p])) port_x[p] = port_jump2_x[p];
+          else if (port_jump_x[p] >= 0) port_x[p] = port_jump_x[p];
+          else port_x[p] = (port_x[p] + 5 + ($urandom % 50)) % 256;
+        end
+        if (port_rfn_load_at[p] == int'(port_count[p])) port_rfn[p] = port_rfn_load[p];
         r.good = (($urandom % 100) >= bad_percent) && !r.jump;
         r.z = port_z[p];
         r.x = port_x[p];
@@ -156,9 +170,10 @@ module tb;
 
   msg_t          flow_msgs            [NUM_FLOWS] [$];
   int            flow_start           [NUM_FLOWS];
-  bit            flow_rebase          [NUM_FLOWS];
   int unsigned   flow_seq             [NUM_FLOWS];
   int unsigned   flow_sent            [NUM_FLOWS];
+  int unsigned   flow_sent_after_jump [NUM_FLOWS];
+  int unsigned   flow_sent_after_jump2[NUM_FLOWS];
   int unsigned   flow_dropped         [NUM_FLOWS];
   int unsigned   flow_late            [NUM_FLOWS];
   hfh_ul_pick_t  expect_out           [        $];
@@ -190,15 +205,13 @@ module tb;
       bit jump;
       p = flow_cfg[f].port;
       if (!flow_active(f)) begin
-        flow_start[f]  = -1;
-        flow_rebase[f] = 0;
+        flow_start[f] = -1;
         flow_msgs[f].delete();
         due_cycle[f].delete();
         flow_seq[f] = 0;
       end else if (done_valid[p]) begin
         n = n_of(f);
         jump = port_bfs[p][done[p].bf_count].jump;
-        if (jump && (flow_msgs[f].size() != 0)) flow_rebase[f] = 1;
         if ((done[p].x % n) == 0) flow_start[f] = done[p].bf_count;
         else if (jump) flow_start[f] = -1;
         if (((done[p].x % n) == n - 1) && (flow_start[f] >= 0)
@@ -219,6 +232,18 @@ module tb;
       end
     end
   endtask
+
+  // Message data bytes as the specification counts them
+  function automatic int unsigned wire_bytes(input int unsigned f);
+    int unsigned samples;
+    int unsigned mantissa;
+    int unsigned rest;
+    samples = flow_cfg[f].samples * n_of(f);
+    if (!flow_cfg[f].compressed) return (2 * flow_cfg[f].width * samples + 7) / 8;
+    mantissa = flow_cfg[f].mantissa;
+    rest = samples % 12;
+    return (samples / 12) * (1 + 3 * mantissa) + ((rest != 0) ? 1 + (2 * rest * mantissa + 7) / 8 : 0);
+  endfunction
 
   // Decision check at the DUT's resolution point
   function automatic bit mapped_for(input int unsigned f, input int unsigned rfn);
@@ -254,7 +279,7 @@ module tb;
       end
       expect_evt_valid = 0;
 
-      if (dut.resolve_valid) begin
+      if (dut.resolve_decided) begin
         int unsigned f;
         int unsigned p;
         int unsigned n;
@@ -278,16 +303,9 @@ module tb;
           if (cycle - due_cycle[f][0] > max_wait) max_wait = cycle - due_cycle[f][0];
           void'(due_cycle[f].pop_front());
 
-          // After a jump on the port the flow starts over at the next aligned group
-          if (flow_rebase[f] || (done_valid[p] && port_bfs[p][done[p].bf_count].jump)) begin
-            flow_msgs[f].delete();
-            due_cycle[f].delete();
-            flow_start[f] = -1;
-          end
-          flow_rebase[f] = 0;
-          if (dut.s3_state_q.first != UL_BFCNT_W'(m.first)) begin
+          if (dut.s3_head_q.count != UL_BFCNT_W'(m.first)) begin
             fail($sformatf(
-                 "flow %0d resolved first BF %0d, expected %0d", f, dut.s3_state_q.first, m.first));
+                 "flow %0d resolved first BF %0d, expected %0d", f, dut.s3_head_q.count, m.first));
           end
           all_good = 1;
           for (int i = 0; i < n; i++) all_good &= ring_good[p][(m.slot+i)%r];
@@ -319,10 +337,17 @@ module tb;
             e.rfn = RFN_LOW_W'(m.rfn);
             e.z = Z_W'(m.z);
             e.x = X_W'(m.x);
-            e.data_bytes = MSG_BYTE_W'((2 * flow_cfg[f].width * flow_cfg[f].samples * n + 7) / 8);
+            e.data_bytes = MSG_BYTE_W'(wire_bytes(f));
+            e.compressed = flow_cfg[f].compressed;
+            e.width = flow_cfg[f].width;
+            e.mantissa = flow_cfg[f].mantissa;
+            e.samples = flow_cfg[f].samples;
+            e.n_log2 = flow_cfg[f].n_log2;
             expect_out.push_back(e);
             flow_seq[f]++;
             flow_sent[f]++;
+            if ((port_jump_at[p] >= 0) && (m.first >= port_jump_at[p])) flow_sent_after_jump[f]++;
+            if ((port_jump2_at[p] >= 0) && (m.first >= port_jump2_at[p])) flow_sent_after_jump2[f]++;
             total_sent++;
             if (late) begin
               expect_evt_valid = 1;
@@ -350,7 +375,7 @@ module tb;
           e = expect_out.pop_front();
           if (pick !== e) begin
             fail($sformatf(
-                 "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d",
+                 "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h",
                  pick.flow,
                  pick.seq,
                  pick.bf_count,
@@ -359,6 +384,7 @@ module tb;
                  pick.x,
                  pick.rfn,
                  pick.data_bytes,
+                 {pick.compressed, pick.width, pick.mantissa, pick.samples, pick.n_log2},
                  e.flow,
                  e.seq,
                  e.bf_count,
@@ -366,7 +392,8 @@ module tb;
                  e.z,
                  e.x,
                  e.rfn,
-                 e.data_bytes
+                 e.data_bytes,
+                 {e.compressed, e.width, e.mantissa, e.samples, e.n_log2}
                  ));
           end
         end
@@ -382,23 +409,25 @@ module tb;
   logic                 picked_prev = 1'b0;
   logic [   FLOW_W-1:0] picked_flow_prev = '0;
 
-  function automatic bit earlier(input logic [15:0] deadline_a, input int unsigned a,
-                                 input logic [15:0] deadline_b, input int unsigned b);
-    logic [15:0] diff;
+  function automatic bit earlier(input logic [8:0] deadline_a, input int unsigned a,
+                                 input logic [8:0] deadline_b, input int unsigned b);
+    logic [8:0] diff;
     diff = deadline_a - deadline_b;
-    return diff[15] || ((diff == 0) && (a < b));
+    return diff[8] || ((diff == 0) && (a < b));
   endfunction
 
   always @(posedge clk) begin
     if (rst_n && !ul_clear && dut.select_valid) begin
       int unsigned w;
       w = dut.select_flow;
-      if (!dut.flow_eligible[w]) fail($sformatf("picked flow %0d is not eligible", w));
+      // The tree works on the eligibility of the cycle before, so a flow disabled in the
+      // cycle of its pick is still picked and then loses the pick at resolution.
+      if (!eligible_prev[w]) fail($sformatf("picked flow %0d was not eligible", w));
       for (int f = 0; f < NUM_FLOWS; f++) begin
         if ((f != w) && eligible_prev[f] && dut.flow_eligible[f]
             && !(picked_prev && (picked_flow_prev == FLOW_W'(f)))
             && earlier(
-                dut.flow_q[f].deadline, f, dut.flow_q[w].deadline, w
+                dut.flow_deadline_q[f], f, dut.flow_deadline_q[w], w
             )) begin
           fail($sformatf("flow %0d picked ahead of flow %0d", w, f));
         end
@@ -423,6 +452,11 @@ module tb;
       port_rfn[p] = 4000 + p;
       port_newest[p] = -1;
       port_jump_at[p] = -1;
+      port_jump_x[p] = -1;
+      port_jump2_at[p] = -1;
+      port_jump2_x[p] = 0;
+      port_rfn_load_at[p] = -1;
+      port_rfn_load[p] = 0;
     end
   endtask
 
@@ -588,6 +622,125 @@ module tb;
     final_checks(1);
   endtask
 
+  // Messages wait under a stop while their port jumps, once onto an aligned X and once
+  // into the middle of every group. Every group completed before or after the jump
+  // must still be decided, and the short groups after it must be sent.
+  task automatic test_jump_wait();
+    setup_ports(2, 0);
+    for (int f = 0; f < 20; f++) setup_flow(f, f % 2, (f / 2) % 5, 2 + $urandom % 6);
+    port_x[0] = 100;
+    port_x[1] = 33;
+    port_jump_at[0] = 21;
+    port_jump_at[1] = 19;
+    port_jump_x[0] = 192;
+    port_jump_x[1] = 71;
+    start_ports();
+    run_bfs(14);
+    ul_stop <= 1'b1;
+    run_bfs(12);
+    ul_stop <= 1'b0;
+    run_bfs(30);
+    drain();
+    final_checks(1);
+    for (int f = 0; f < 20; f++) begin
+      if ((flow_cfg[f].n_log2 <= 2) && (flow_sent_after_jump[f] == 0)) begin
+        fail($sformatf("flow %0d sent nothing after the jump", f));
+      end
+    end
+    if (total_dropped == 0) fail("the group on the jump was not dropped");
+  endtask
+
+  // Two jumps on each port while the messages wait, the second into a Z wrap on one port
+  task automatic test_jump_twice();
+    setup_ports(2, 0);
+    for (int f = 0; f < 20; f++) setup_flow(f, f % 2, (f / 2) % 5, 2 + $urandom % 6);
+    port_jump_at[0] = 17;
+    port_jump_at[1] = 16;
+    port_jump_x[0] = 130;
+    port_jump_x[1] = 9;
+    port_jump2_at[0] = 24;
+    port_jump2_at[1] = 22;
+    port_jump2_x[0] = 254;
+    port_jump2_x[1] = 64;
+    start_ports();
+    run_bfs(14);
+    ul_stop <= 1'b1;
+    run_bfs(13);
+    ul_stop <= 1'b0;
+    run_bfs(30);
+    drain();
+    final_checks(1);
+    for (int f = 0; f < 20; f++) begin
+      if ((flow_cfg[f].n_log2 <= 1) && (flow_sent_after_jump2[f] == 0)) begin
+        fail($sformatf("flow %0d sent nothing after the second jump", f));
+      end
+    end
+  endtask
+
+  // The radio frame number changes at X=192 without a jump, as when the framer loads a
+  // decoded BFN, once while messages wait and once while they flow
+  task automatic test_rfn_load();
+    setup_ports(2, 0);
+    for (int f = 0; f < 20; f++) setup_flow(f, f % 2, (f / 2) % 5, 2 + $urandom % 6);
+    port_x[0] = 180;
+    port_x[1] = 150;
+    port_rfn[0] = 0;
+    port_rfn[1] = 0;
+    port_rfn_load_at[0] = 12;
+    port_rfn_load_at[1] = 42;
+    port_rfn_load[0] = 100;
+    port_rfn_load[1] = 37;
+    start_ports();
+    run_bfs(8);
+    ul_stop <= 1'b1;
+    run_bfs(10);
+    ul_stop <= 1'b0;
+    run_bfs(50);
+    drain();
+    final_checks(1);
+  endtask
+
+  // Three or more jumps on one port while messages wait. The scheduler follows two jumps
+  // exactly, but after three it goes on after the last one, so the groups between the
+  // waiting message and that jump are neither sent nor counted and this test fails.
+  task automatic test_jump_many();
+    setup_ports(1, 0);
+    for (int f = 0; f < 10; f++) setup_flow(f, 0, f % 3, 4 + $urandom % 6);
+    jump_gap = 4;
+    port_jump_at[0] = 16;
+    start_ports();
+    run_bfs(12);
+    ul_stop <= 1'b1;
+    run_bfs(16);
+    ul_stop <= 1'b0;
+    jump_gap = 0;
+    port_jump_at[0] = -1;
+    run_bfs(20);
+    drain();
+    final_checks(1);
+  endtask
+
+  // Random jumps under traffic with bad BFs, short stops and backpressure
+  task automatic test_jump_traffic();
+    setup_ports(4, 0);
+    for (int f = 0; f < 48; f++) setup_flow(f, f % 4, $urandom % 5, 2 + $urandom % 10);
+    bad_percent = 3;
+    ready_percent = 60;
+    jump_gap = 12;
+    void'($value$plusargs("JUMP_GAP=%d", jump_gap));
+    for (int p = 0; p < NUM_PORTS; p++) port_jump_at[p] = 10 + $urandom % 20;
+    start_ports();
+    for (int i = 0; i < 8; i++) begin
+      run_bfs(20 + $urandom % 20);
+      ul_stop <= 1'b1;
+      run_bfs(1 + $urandom % 3);
+      ul_stop <= 1'b0;
+    end
+    drain();
+    repeat (1000) @(posedge clk);
+    final_checks(1);
+  endtask
+
   // Flows switched on and off under traffic
   task automatic test_enable();
     setup_ports(4, 0);
@@ -598,8 +751,10 @@ module tb;
     ready_percent = 80;
     start_ports();
     for (int i = 0; i < 60; i++) begin
+      int unsigned f;
       repeat (20 + $urandom % 150) @(posedge clk);
-      flow_cfg[$urandom%NUM_FLOWS].enable ^= 1'b1;
+      f = $urandom % NUM_FLOWS;
+      flow_cfg[f].enable = !flow_cfg[f].enable;
     end
     drain();
     final_checks(1);
@@ -652,6 +807,28 @@ module tb;
     final_checks(1);
   endtask
 
+  // Compressed and uncompressed flows of every N, sizes from the compressed layout
+  task automatic test_compressed();
+    setup_ports(4, 0);
+    for (int f = 0; f < 40; f++) begin
+      setup_flow(f, f % 4, f % 5, 4 + $urandom % 8);
+      flow_cfg[f].compressed = (f % 3) != 0;
+      if (flow_cfg[f].compressed) begin
+        flow_cfg[f].samples = SAMPLES_W'(1 + ($urandom % (2880 / flow_cfg[f].width)));
+      end
+      flow_cfg[f].mantissa = WIDTH_W'(8 + ($urandom % 9));
+    end
+    flow_cfg[1].samples = SAMPLES_W'(12);
+    flow_cfg[2].width = WIDTH_W'(8);
+    flow_cfg[2].samples = SAMPLES_W'(360);
+    flow_cfg[2].mantissa = WIDTH_W'(16);
+    start_ports();
+    run_bfs(80);
+    drain();
+    final_checks(1);
+    if (total_sent < 500) fail("too few messages sent");
+  endtask
+
   task automatic test_backpressure();
     setup_ports(4, 0);
     for (int f = 0; f < 48; f++) setup_flow(f, f % 4, $urandom % 5, 10 + $urandom % 20);
@@ -695,9 +872,15 @@ module tb;
       "overwrite": test_overwrite();
       "stop_clear": test_stop_clear();
       "jump": test_jump();
+      "jump_wait": test_jump_wait();
+      "jump_twice": test_jump_twice();
+      "rfn_load": test_rfn_load();
+      "jump_traffic": test_jump_traffic();
+      "jump_many": test_jump_many();
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
+      "compressed": test_compressed();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
