@@ -350,6 +350,15 @@ group's radio frame. Sequence numbers start at 0 when the flow is enabled and
 after an uplink reset, and advance by one for every message sent, so they
 never skip. The uplink reset keeps the counters.
 
+A group is N BFs from an X that is a multiple of N, each received directly
+after the one before. A discontinuity ends the group it falls in, which
+yields no message and counts nothing. Every complete group is sent or counted
+``DROPPED``, in BF order, also when messages of the flow were waiting when
+the discontinuity came. The BF after a discontinuity is not good, so a group
+that begins on it counts ``DROPPED``. The radio frame number that the
+receiver loads from the BFN words at X=192 applies to the groups that begin
+there.
+
 A message is due when its last BF has been received. Because the last row of
 a BF can wait for the next BF's bytes, a message can become due up to one BF
 after its last beat. Its deadline is the due time plus the flow's ``BUDGET``
