@@ -46,13 +46,19 @@ Units
        ring, a good bit per ring BF, overrun protection
    * - Transmit scheduler
      - ``hfh_tx_scheduler``
-     - per-flow next message and deadline, earliest deadline first at one
-       pick per cycle through a pipelined tree, drop of messages over bad or
-       overwritten BFs, sequence numbers
+     - per-flow heads in a 64 x 64 head RAM and a 64 x 46 mailbox, BF-done
+       events queued per port and walked over the port's flows one per
+       cycle, earliest deadline first at one pick per cycle through a
+       pipelined tree, drops of messages over bad or overwritten BFs,
+       sequence numbers, groups after a discontinuity
    * - Container demapper
      - ``hfh_ul_demapper``
      - pieces of at most 256 bits cut from each BF's container, two lanes
        reading pool rows, an in-order appender, ring protection until read
+   * - Compressor (``HFH_COMPRESSION``)
+     - ``hfh_bfp_compress``
+     - 12-sample blocks on the demapper's message stream, one or two blocks
+       per cycle
    * - Uplink packetizer
      - ``hfh_ul_packetizer``
      - Ethernet, eCPRI and message headers, C-bit concatenation,
@@ -93,6 +99,26 @@ per-flow page maps and per-port rings over per-flow linked lists because a
 linked list cannot place an early or reordered message without walking it,
 and per-flow uplink lists would leave partly filled pages that the budget
 below cannot afford.
+
+Compressor
+----------
+
+The compressor sits on the demapper's message stream. Descriptors pass
+through one register unchanged, and a four-entry queue keeps each message's
+format for the data path. Beats of compressed messages join a 768-bit buffer.
+From it one block of 24w bits goes to a lane per cycle, or two when w and M
+are both at most 10, because only then can a beat carry more than one block.
+A lane unpacks the block, finds each value's exponent, takes the maximum and
+adds the rounding bias, then shifts and packs the mantissas, one stage each.
+
+Packed blocks join a three-beat accumulator. Every message ends on a beat
+boundary there, and each 256-bit slot keeps the byte count of a final beat. A
+two-entry output FIFO keeps the packetizer's ready away from the lane enables.
+Uncompressed beats enter the accumulator once the lanes are empty. The
+compressor takes one input beat per cycle whenever M < w. With M ≥ w the
+compressed stream is longer than its input, so the one output beat per cycle
+is the limit (0.955 input beats per cycle at w = M = 8, unit test
+``rate_equal``).
 
 Downlink ring protocol
 ----------------------
@@ -138,6 +164,9 @@ uniform 180-bit containers.
    * - Item
      - Worst case
      - Capacity
+   * - Scheduler event walk per BF
+     - 64 flow steps and one start cycle per port event, 68 cycles
+     - 87 cycles
    * - Demapper pieces per 8 BFs
      - at most 872, two per cycle, 436 cycles
      - 696 cycles
