@@ -15,6 +15,16 @@ export SYNTH_HDL_FRONTEND = slang
 # this design without finishing
 export SYNTH_ARGS = -noabc -noshare
 export SYNTH_HIERARCHICAL = 0
+# Unit boundaries are kept so that the report gives area per unit
+HFH_UNITS = hfh_regs$$hfh_top.u_regs hfh_timing$$hfh_top.u_timing \
+  hfh_tx_scheduler$$hfh_top.u_tx_scheduler hfh_ul_demapper$$hfh_top.u_ul_demapper \
+  hfh_ul_packetizer$$hfh_top.u_ul_packetizer hfh_page_buffer$$hfh_top.u_page_buffer \
+  hfh_rx_parser$$hfh_top.u_rx_parser hfh_dl_transmit$$hfh_top.u_dl_transmit \
+  $(foreach port,0 1 2 3,hfh_cpri_rx_framer$$hfh_top.g_rx_framer[$(port)].u_rx_framer)
+ifeq ($(HFH_BUILD),default)
+HFH_UNITS += hfh_bfp_compress$$hfh_top.g_compress.u_bfp_compress
+endif
+export SYNTH_KEEP_MODULES = $(HFH_UNITS)
 
 # SRAM macros behind the RAM wrappers
 HFH_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \

@@ -20,15 +20,15 @@ def module_blocks(text):
     blocks = {}
     name = None
     for line in text.splitlines():
-        header = re.match(r"^=== (\S+) ===", line)
+        header = re.match(r"^=== (.+) ===", line)
         if header:
             name = header.group(1).lstrip("\\")
             blocks[name] = []
             continue
-        if name is None or name == "design":
+        if name is None or name == "design hierarchy":
             continue
         match = CELL.match(line)
-        if match and match.group(3) not in ("cells", "wires", "ports"):
+        if match and re.fullmatch(r"[\d.]+(?:[Ee][+-]?\d+)?", match.group(2)):
             blocks[name].append((int(match.group(1)), float(match.group(2)), match.group(3)))
     return blocks
 
