@@ -68,7 +68,13 @@ def main():
         errors.append(f"{len(decoded)} frames decoded, {len(expected)} in the model dump")
     for frame, (seen, wanted) in enumerate(zip(decoded, expected)):
         messages = wanted["messages"]
-        if len(seen) != len(messages):
+        # A chain cut on purpose is compared up to the message that cuts it
+        if wanted.get("broken"):
+            if len(seen) < len(messages):
+                errors.append(f"frame {frame}: {len(seen)} messages decoded before the cut, "
+                              f"{len(messages)} expected")
+            seen = seen[:len(messages)]
+        elif len(seen) != len(messages):
             errors.append(f"frame {frame}: chain of {len(seen)} messages decoded, "
                           f"{len(messages)} expected")
         for index, (got, model) in enumerate(zip(seen, messages)):

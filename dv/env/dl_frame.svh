@@ -13,6 +13,7 @@ class dl_frame;
   bit filtered;  // set by the test when a header field does not match
   int overrun_index = -1;  // this message's payload size runs past the end
   int overrun_bytes = 1;  // by so many bytes
+  int overrun_size;  // payload size field written into that message
   int extra_pad;  // zero bytes after the last message beyond the minimum
 
   // Timing
@@ -62,9 +63,9 @@ class dl_frame;
     // Payload size past the frame end
     if (overrun_index >= 0) begin
       int offset = messages[overrun_index].offset;
-      int size = data_field - offset - 4 + overrun_bytes;
-      field[offset+2] = byte'(size >> 8);
-      field[offset+3] = byte'(size);
+      overrun_size = data_field - offset - 4 + overrun_bytes;
+      field[offset+2] = byte'(overrun_size >> 8);
+      field[offset+3] = byte'(overrun_size);
     end
     foreach (field[i]) bytes.push_back(field[i]);
   endfunction
