@@ -10,7 +10,7 @@ class dl_flow_state;
   bit has_last;
   int last_seq;
   bit fuzzy;  // the last accepted number depends on an unresolved outcome
-  int window_fails;
+  int window_fails;  // run of messages that failed only the window
 endclass
 
 class dl_model;
@@ -218,7 +218,8 @@ class dl_model;
     end
     foreach (pending[i]) begin
       if (pending[i].flow == message.flow && pending[i].abs_bf == message.abs_bf) begin
-        if (pending[i].mask == (dl_mask_t'(1) << DL_ACCEPTED)) return DL_CHECK_YES;
+        if (pending[i].mask == (dl_mask_t'(1) << DL_ACCEPTED) || pending[i].window_only)
+          return DL_CHECK_YES;
         result = DL_CHECK_MAYBE;
       end
     end
@@ -242,7 +243,7 @@ class dl_model;
   // FRAME JUDGEMENT
   function void frame_done(dl_frame frame);
     dl_message pending[$];
-    dl_check_e window_only[$];
+    int run[int];  // window failure run per flow, in message order
     frames.push_back(frame);
     foreach (frame.messages[i]) messages.push_back(frame.messages[i]);
 
@@ -276,16 +277,22 @@ class dl_model;
       end else if (!format_ok(message)) begin
         message.mask = dl_mask_t'(1) << DL_FORMAT;
       end else begin
-        judge(message, frame, pending);
-        if (message.mask[DL_ACCEPTED]) pending.push_back(message);
+        int flow_run = run.exists(message.flow) ? run[message.flow] :
+            state[message.flow].window_fails;
+        judge(message, frame, pending, flow_run);
+        run[message.flow] = flow_run;
+        if (message.mask[DL_ACCEPTED] || message.mask[DL_SEQUENCE]) pending.push_back(message);
       end
     end
+    foreach (run[f]) state[f].window_fails = run[f];
 
     // Commit in order
     foreach (frame.messages[i]) commit(frame.messages[i]);
   endfunction
 
-  function void judge(dl_message message, dl_frame frame, dl_message pending[$]);
+  // The window is judged against the state at the start of the frame, while
+  // the run of window failures counts the frame's earlier messages too.
+  function void judge(dl_message message, dl_frame frame, dl_message pending[$], inout int run);
     dl_flow_setup flow = flows[message.flow];
     dl_flow_state flow_state = state[message.flow];
     dl_check_e checks[4];
@@ -302,7 +309,7 @@ class dl_model;
       shortint distance = shortint'(message.seq - flow_state.last_seq);
       bit in_window = (distance > -flow.seq_window) && (distance <= flow.seq_window);
       if (!in_window) begin
-        if (flow_state.window_fails >= 3 && checks[1] == DL_CHECK_NO &&
+        if (run >= 3 && checks[1] == DL_CHECK_NO &&
             checks[2] == DL_CHECK_NO && checks[3] == DL_CHECK_NO) begin
           message.restart = 1'b1;
         end else begin
@@ -323,16 +330,16 @@ class dl_model;
     message.mask = mask;
     message.window_only = (mask == (dl_mask_t'(1) << DL_SEQUENCE)) && checks[1] == DL_CHECK_NO &&
         checks[2] == DL_CHECK_NO && checks[3] == DL_CHECK_NO;
+
+    // Run of window failures
+    if (message.window_only) run++;
+    else if (mask[DL_SEQUENCE]) flow_state.fuzzy = 1'b1;
+    else if (mask[DL_ACCEPTED]) run = 0;
   endfunction
 
   function void commit(dl_message message);
     dl_flow_state flow_state = state[message.flow];
     longint key;
-    if (message.mask[DL_SEQUENCE] || message.mask[DL_ACCEPTED]) begin
-      if (message.window_only) flow_state.window_fails++;
-      else if (!message.mask[DL_SEQUENCE]) flow_state.window_fails = 0;
-      else flow_state.fuzzy = 1'b1;
-    end
     if (!message.mask[DL_ACCEPTED]) return;
 
     if (message.mask == (dl_mask_t'(1) << DL_ACCEPTED)) begin
@@ -341,7 +348,6 @@ class dl_model;
         flow_state.last_seq = message.seq & 'hffff;
         flow_state.has_last = 1'b1;
       end
-      flow_state.window_fails = 0;
     end else if (flows[message.flow].seq_window != 0) begin
       flow_state.fuzzy = 1'b1;
     end

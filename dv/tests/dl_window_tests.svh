@@ -195,3 +195,66 @@ class dl_seq_gap_test extends dl_base_test;
     if (lo != 6) dl.model.error($sformatf("model expects %0d window failures, not 6", lo));
   endtask
 endclass
+
+// Window failures counted in message order across and within frames, with a
+// failure that is also an in-frame duplicate leaving the run as it is
+class dl_seq_run_test extends dl_base_test;
+  longint next_bf;
+  dl_message sent[$];
+  dl_outcome_e wanted[$];
+
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // One frame with a message per sequence number, each in the next slot
+  // unless it repeats the previous message's slot
+  task automatic send(int seqs[$], dl_outcome_e outcomes[$], int repeat_index = -1);
+    dl_message messages[$];
+    foreach (seqs[i]) begin
+      longint a = next_bf;
+      if (i == repeat_index) a -= dl.model.flows[0].n();
+      else next_bf += dl.model.flows[0].n();
+      messages.push_back(dl.model.new_message(0, a, seqs[i]));
+      sent.push_back(messages[i]);
+      wanted.push_back(outcomes[i]);
+    end
+    dl.driver.push(frame_of(messages, env.cycle));
+    run_bfs(2);
+  endtask
+
+  virtual task body();
+    set_eth();
+    set_port(0, 2);
+    set_flow(0, 0, 10, 3, 1, 0, 8);
+    add_entry(0, 0);
+    start();
+    next_bf = port_bf(0) + 20;
+    next_bf -= next_bf % dl.model.flows[0].n();
+
+    // In order
+    for (int seq = 0; seq < 6; seq++) send('{seq}, '{DL_ACCEPTED});
+
+    // Two failures, then the fourth of the run in the middle of a frame
+    send('{100, 101}, '{DL_SEQUENCE, DL_SEQUENCE});
+    send('{102, 103, 104}, '{DL_SEQUENCE, DL_ACCEPTED, DL_SEQUENCE});
+    send('{105}, '{DL_ACCEPTED});
+
+    // The second message repeats the first one's slot, so it fails the
+    // window and the duplicate check and leaves the run at one
+    send('{300, 300, 301, 302}, '{DL_SEQUENCE, DL_SEQUENCE, DL_SEQUENCE, DL_SEQUENCE}, 1);
+    send('{303}, '{DL_ACCEPTED});
+    send('{304, 305}, '{DL_ACCEPTED, DL_ACCEPTED});
+    bfs = 80;
+    finish_traffic();
+  endtask
+
+  virtual task final_checks();
+    super.final_checks();
+    foreach (sent[i]) begin
+      if (sent[i].mask != (dl_mask_t'(1) << wanted[i]))
+        dl.model.error($sformatf("%s judged %s, expected %s", sent[i].describe(),
+                                 dl_outcome_names(sent[i].mask), wanted[i].name()));
+    end
+  endtask
+endclass

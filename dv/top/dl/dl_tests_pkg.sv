@@ -45,6 +45,7 @@ package dl_tests_pkg;
     dl_rst_n_test rst_n;
     dl_renumber_test renumber;
     dl_flow_reenable_test flow_reenable;
+    dl_seq_run_test seq_run;
     case (name)
       "dl_one_flow": begin one_flow = new(env, name); return one_flow; end
       "dl_many_flows": begin many_flows = new(env, name); return many_flows; end
@@ -69,6 +70,7 @@ package dl_tests_pkg;
       "dl_tx_offset": begin renumber = new(env, name, 1'b0); return renumber; end
       "dl_resync": begin renumber = new(env, name, 1'b1); return renumber; end
       "dl_flow_reenable": begin flow_reenable = new(env, name); return flow_reenable; end
+      "dl_seq_run": begin seq_run = new(env, name); return seq_run; end
       default: return null;
     endcase
   endfunction
