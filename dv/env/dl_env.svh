@@ -161,12 +161,19 @@ class dl_env;
   task automatic clear_counters();
     longint at = now();
     regs.clear_counters();
+    counters_cleared(at);
+  endtask
+
+  function void counters_cleared(longint at);
     foreach (model.flows[f]) begin
+      model.lost_base_lo[f] = 0;
+      model.lost_base_hi[f] = 0;
       if (model.flows[f].enable) model.start_lost(f, at - model.begin_cycles - 8, at + 8);
     end
     foreach (model.global_count[n]) model.global_count[n] = 0;
     time_base.resyncs = 0;
-  endtask
+    model.counted_from = at;
+  endfunction
 
   task automatic sample_pages();
     bit [31:0] value;

@@ -27,8 +27,11 @@ class dl_message;
   dl_check_e discard = DL_CHECK_NO;
   dl_check_e discard_lost = DL_CHECK_NO;  // the discard itself counts LOST
   bit pool_maybe;  // may find the pool empty
+  bit pool_empty;  // must find the pool empty
   bit restart;  // accepted as the fourth window failure
   bit window_only;  // failed the sequence window and nothing else
+  longint event_from;  // span of cycles in which its counter events are raised
+  longint event_to;
 
   function new(int id);
     this.id = id;

@@ -35,6 +35,7 @@ class dl_model;
   int begin_cycles = 16;  // playout begin after the BF start
   int counter_cycles = 100;  // event to counter readable
   bit pool_may_exhaust;
+  longint counted_from = -1;  // first access cycle of the last counter clear
 
   dl_message messages[$];
   dl_frame frames[$];
@@ -95,22 +96,74 @@ class dl_model;
       flows[f].seq_window = int'(source.seq_window);
     end
     foreach (ports[p]) begin
-      int position = 0;
       ports[p].enable = cfg.port[p].enable;
       ports[p].option = int'(cfg.port[p].option);
       ports[p].tx_offset = longint'(cfg.port[p].tx_offset);
       ports[p].subchannel2 = cfg.port[p].subchannel2;
       ports[p].flexible = !cfg.dl_table[copy].packed_port[p];
-      ports[p].entries.delete();
-      foreach (cfg.dl_table[copy].entries[p][i]) begin
-        dl_table_entry entry = new();
-        entry.flow = int'(cfg.dl_table[copy].entries[p][i].flow);
-        entry.offset = ports[p].flexible ? int'(cfg.dl_table[copy].entries[p][i].offset) : position;
-        position += flows[entry.flow].container_bits();
-        ports[p].entries.push_back(entry);
-      end
+      table_entries(cfg, copy, p, ports[p].entries);
+      ports[p].next_from = -1;
       time_base.tx_offset[p] = ports[p].tx_offset;
     end
+  endfunction
+
+  // A port's entries of a table copy, packed offsets resolved
+  function void table_entries(hfh_cfg cfg, int copy, int port, ref dl_table_entry entries[$]);
+    int position = 0;
+    bit flexible = !cfg.dl_table[copy].packed_port[port];
+    entries.delete();
+    foreach (cfg.dl_table[copy].entries[port][i]) begin
+      dl_table_entry entry = new();
+      entry.flow = int'(cfg.dl_table[copy].entries[port][i].flow);
+      entry.offset = flexible ? int'(cfg.dl_table[copy].entries[port][i].offset) : position;
+      position += flows[entry.flow].container_bits();
+      entries.push_back(entry);
+    end
+  endfunction
+
+  // TABLE SWITCH
+  // A switch accepted in cycle flips each locked port at the start of its next
+  // BF Z=0, X=0, and the copy plays from the radio frame after that one. The
+  // test keeps the acceptance away from the boundaries.
+  function void switch_table(hfh_cfg cfg, int copy, longint accepted);
+    foreach (ports[p]) begin
+      longint flip_bf;
+      if (!ports[p].enable) continue;
+      settle_switch(p);
+      table_entries(cfg, copy, p, ports[p].next_entries);
+      flip_bf = time_base.port_bf_at(p, accepted) + 1;
+      while (dl_abs_z(flip_bf) != 0 || dl_abs_x(flip_bf) != 0) flip_bf++;
+      ports[p].next_from = flip_bf + DL_BF_PER_RF;
+      hfh_log::info($sformatf("dl: port %0d flips at BF %0d/%0d/%0d (cycle %0d), new copy from rfn %0d",
+                              p, dl_abs_rfn(flip_bf), dl_abs_z(flip_bf), dl_abs_x(flip_bf),
+                              time_base.port_start(p, flip_bf), dl_abs_rfn(ports[p].next_from)));
+    end
+  endfunction
+
+  // Cycle at which a port's new copy starts to play
+  function longint switch_cycle(int port);
+    if (ports[port].next_from < 0) return -1;
+    return time_base.port_start(port, ports[port].next_from);
+  endfunction
+
+  function void settle_switch(int port);
+    if (ports[port].next_from < 0) return;
+    ports[port].entries = ports[port].next_entries;
+    ports[port].next_entries = {};
+    ports[port].next_from = -1;
+  endfunction
+
+  function void entries_at(int port, longint abs_bf, ref dl_table_entry entries[$]);
+    if (ports[port].next_from >= 0 && abs_bf >= ports[port].next_from)
+      entries = ports[port].next_entries;
+    else entries = ports[port].entries;
+  endfunction
+
+  function bit in_table_at(int flow, longint abs_bf);
+    dl_table_entry entries[$];
+    entries_at(flows[flow].port, abs_bf, entries);
+    foreach (entries[i]) if (entries[i].flow == flow) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void error(string text);
@@ -245,7 +298,11 @@ class dl_model;
     dl_message pending[$];
     int run[int];  // window failure run per flow, in message order
     frames.push_back(frame);
-    foreach (frame.messages[i]) messages.push_back(frame.messages[i]);
+    foreach (frame.messages[i]) begin
+      frame.messages[i].event_from = frame.first_cycle;
+      frame.messages[i].event_to = frame.last_cycle + slack_of(frame);
+      messages.push_back(frame.messages[i]);
+    end
 
     if (frame.cut) begin
       foreach (frame.messages[i]) frame.messages[i].mask = dl_mask_t'(1) << DL_FRAME;
@@ -323,7 +380,9 @@ class dl_model;
       if (checks[i] != DL_CHECK_NO) mask[outcomes[i]] = 1'b1;
       if (checks[i] == DL_CHECK_YES) stopped = 1'b1;
     end
-    if (!stopped) begin
+    if (!stopped && message.pool_empty) begin
+      mask[DL_POOL] = 1'b1;
+    end else if (!stopped) begin
       mask[DL_ACCEPTED] = 1'b1;
       if (pool_may_exhaust || message.pool_maybe) mask[DL_POOL] = 1'b1;
     end
@@ -510,6 +569,11 @@ class dl_model;
   // Downlink reset set in set_cycle. IQ is zero from a few BFs on until the
   // release.
   function void downlink_reset_set(longint set_cycle);
+    // A frame whose commit may come after the reset is discarded uncounted
+    foreach (messages[i]) begin
+      if (messages[i].mask[DL_ACCEPTED] && messages[i].event_to >= set_cycle - 2)
+        messages[i].mask[DL_DISCARDED] = 1'b1;
+    end
     foreach (ports[p]) begin
       if (!ports[p].enable) continue;
       discard(p, -1, set_cycle, 4 * DL_BF_CYCLES, DL_CHECK_MAYBE);
@@ -618,6 +682,7 @@ class dl_model;
   function bit in_table(int flow);
     dl_port_setup port = ports[flows[flow].port];
     foreach (port.entries[i]) if (port.entries[i].flow == flow) return 1'b1;
+    foreach (port.next_entries[i]) if (port.next_entries[i].flow == flow) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -655,6 +720,7 @@ class dl_model;
       bit time_sure, lost_sure, lost_possible;
       if (at > read_cycle) break;
       if (at + begin_cycles < lost_from_maybe[flow]) continue;
+      if (!in_table_at(flow, a)) continue;
       time_sure = at >= lost_from_definite[flow] && at + begin_cycles + counter_cycles < read_cycle;
       lost_sure = 1'b1;
       lost_possible = 1'b1;
@@ -686,15 +752,27 @@ class dl_model;
     end
   endfunction
 
-  // Per-flow counter range from the outcomes
+  // Per-flow counter range from the outcomes. After a counter clear, events
+  // of a message count when raised after the clear, and a read includes those
+  // raised 100 cycles before it and none raised from its access on.
   function void expected_flow(int flow, dl_outcome_e outcome, output longint lo,
-                              output longint hi);
+                              output longint hi, input longint read_cycle = -1);
     lo = 0;
     hi = 0;
     foreach (messages[i]) begin
-      if (messages[i].flow != flow) continue;
-      if (messages[i].mask == (dl_mask_t'(1) << outcome)) lo++;
-      if (messages[i].mask[outcome]) hi++;
+      dl_message message = messages[i];
+      bit sure = 1'b1;
+      if (message.flow != flow || !message.mask[outcome]) continue;
+      if (counted_from >= 0) begin
+        if (message.event_to <= counted_from) continue;
+        if (message.event_from <= counted_from + 2) sure = 1'b0;
+      end
+      if (read_cycle >= 0) begin
+        if (message.event_from >= read_cycle) continue;
+        if (message.event_to + counter_cycles + 2 > read_cycle) sure = 1'b0;
+      end
+      if (sure && message.mask == (dl_mask_t'(1) << outcome)) lo++;
+      hi++;
     end
   endfunction
 

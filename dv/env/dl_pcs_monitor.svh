@@ -105,6 +105,7 @@ class dl_pcs_monitor extends hfh_component;
     int rfn;
     bit covered[];
     int m = setup.mult();
+    dl_table_entry entries[$];
     bf_seen++;
     if (!checking(start_cycle)) return;
     if (model.in_blackout(port, start_cycle)) begin
@@ -135,9 +136,10 @@ class dl_pcs_monitor extends hfh_component;
 
     // Containers of the port's table
     covered = new[setup.iq_bits()];
-    foreach (setup.entries[i]) begin
-      int flow = setup.entries[i].flow;
-      int offset = setup.entries[i].offset;
+    model.entries_at(port, abs_bf, entries);
+    foreach (entries[i]) begin
+      int flow = entries[i].flow;
+      int offset = entries[i].offset;
       bit bits[];
       bits = new[model.flows[flow].container_bits()];
       foreach (bits[j]) begin

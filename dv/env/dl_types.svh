@@ -122,6 +122,10 @@ class dl_port_setup;
   bit [31:0] subchannel2;
   dl_table_entry entries[$];
 
+  // Copy of a switch in progress, playing from BF next_from on
+  dl_table_entry next_entries[$];
+  longint next_from = -1;
+
   function int mult();
     return int'(hfh_pkg::option_mult(4'(option)));
   endfunction

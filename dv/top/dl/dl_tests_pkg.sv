@@ -22,6 +22,7 @@ package dl_tests_pkg;
   `include "dl_error_tests.svh"
   `include "dl_port_tests.svh"
   `include "dl_reset_tests.svh"
+  `include "dl_switch_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -46,6 +47,7 @@ package dl_tests_pkg;
     dl_renumber_test renumber;
     dl_flow_reenable_test flow_reenable;
     dl_seq_run_test seq_run;
+    dl_switch_test switch_test;
     case (name)
       "dl_one_flow": begin one_flow = new(env, name); return one_flow; end
       "dl_many_flows": begin many_flows = new(env, name); return many_flows; end
@@ -71,6 +73,8 @@ package dl_tests_pkg;
       "dl_resync": begin renumber = new(env, name, 1'b1); return renumber; end
       "dl_flow_reenable": begin flow_reenable = new(env, name); return flow_reenable; end
       "dl_seq_run": begin seq_run = new(env, name); return seq_run; end
+      "dl_switch_one": begin switch_test = new(env, name, 1'b0); return switch_test; end
+      "dl_switch_all": begin switch_test = new(env, name, 1'b1); return switch_test; end
       default: return null;
     endcase
   endfunction
