@@ -13,6 +13,26 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   int unsigned     dropped_max[NUM_FLOWS];
   int unsigned     total_sent[NUM_FLOWS];  // not cleared by an uplink reset
   int unsigned     late_possible[NUM_FLOWS];  // sent messages that may count DEADLINE
+  int unsigned     late_sure[NUM_FLOWS];  // and those that must
+
+  // A message may be judged late when it is picked. Picks go in deadline
+  // order and leave in pick order, and the staging holds at most 16 messages
+  // and 512 beats. So when the messages with earlier deadlines that are still
+  // unsent a BF after a message's deadline exceed the staging, that message
+  // was picked after its deadline and must count.
+  longint unsigned staging_bytes = 512 * AXIS_BYTES + 16 * 1512 + 1536;
+  hfh_ul_message   sent_log[$];
+  longint unsigned sent_header[$];
+
+  // COUNTER CLEAR
+  // SENT is raised between the pick and the end of the frame: a pick precedes
+  // the header by at most sent_before cycles, the event follows it by at most
+  // sent_after.
+  bit              cleared;
+  longint unsigned clear_cycle;  // first access cycle of the clearing write
+  longint unsigned sent_before = 1500;
+  longint unsigned sent_after = 100;
+  longint unsigned header_cycles[NUM_FLOWS][$];  // header of every message sent
 
   // EARLIEST DEADLINE FIRST
   // Due times here are the last beat at the PCS pins. The framer may write the
@@ -58,7 +78,11 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       dropped_max[f] = 0;
       total_sent[f] = 0;
       late_possible[f] = 0;
+      late_sure[f] = 0;
+      header_cycles[f].delete();
       flow_epoch[f] = model.epoch;
+      sent_log.delete();
+      sent_header.delete();
     end
   endfunction
 
@@ -238,6 +262,9 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       latency_count++;
     end
     if (frame.byte_cycle(at) + order_tolerance >= message.deadline_cycle) late_possible[flow]++;
+    sent_log.push_back(message);
+    sent_header.push_back(frame.byte_cycle(at));
+    header_cycles[flow].push_back(frame.byte_cycle(at));
     if (frame.byte_cycle(at) - message.first_cycle >
         longint'(cfg.port[message.port].ul_ring_bfs + 2) * BF_CYCLES) begin
       held_past_ring++;
@@ -247,6 +274,26 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     sent[flow]++;
     total_sent[flow]++;
     return common_header(cfg.eth.revision, c_bit, cfg.eth.type_iq, model_size);
+  endfunction
+
+  // Messages sure to have been picked after their deadline, per flow, from the
+  // messages sent since the last reset or clear
+  function void count_late_sure();
+    foreach (late_sure[f]) late_sure[f] = 0;
+    foreach (sent_log[i]) begin
+      hfh_ul_message message = sent_log[i];
+      longint unsigned after = message.deadline_cycle + BF_CYCLES;
+      longint unsigned waiting = 0;
+      if (cleared && sent_header[i] <= clear_cycle + sent_before) continue;
+      foreach (sent_log[j]) begin
+        hfh_ul_message other = sent_log[j];
+        if (sent_header[j] <= after) continue;
+        if (other.deadline_cycle < message.deadline_cycle ||
+            (other.deadline_cycle == message.deadline_cycle && other.flow < message.flow))
+          waiting += ECPRI_HDR_BYTES + MSG_HDR_BYTES + other.data.size();
+      end
+      if (waiting > staging_bytes) late_sure[message.flow]++;
+    end
   endfunction
 
   // A message sent after another must not have been due earlier with an earlier
@@ -314,6 +361,29 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   function void close();
     if (dump != 0) $fclose(dump);
     dump = 0;
+  endfunction
+
+  // Counters cleared in cycle, events before it are gone
+  function void counters_cleared(longint unsigned cycle);
+    cleared = 1'b1;
+    clear_cycle = cycle;
+    foreach (late_possible[f]) begin
+      late_possible[f] = 0;
+      late_sure[f] = 0;
+    end
+  endfunction
+
+  // Range of SENT since the clear for a read whose access starts in cycle
+  function void sent_range(int unsigned flow, longint unsigned read_cycle, output int unsigned lo,
+                           output int unsigned hi);
+    lo = 0;
+    hi = 0;
+    foreach (header_cycles[flow][i]) begin
+      longint unsigned header = header_cycles[flow][i];
+      if (header + sent_after <= clear_cycle || header >= read_cycle + sent_before) continue;
+      if (header > clear_cycle + sent_before && header + sent_after + 100 < read_cycle) lo++;
+      hi++;
+    end
   endfunction
 
   function real latency_ns();

@@ -178,16 +178,29 @@ class ul_base_test extends hfh_base_test;
     // Per-flow counters
     total = 0;
     env.ul_scoreboard.drain();
+    env.ul_scoreboard.count_late_sure();
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       int unsigned sent;
       sent = env.ul_scoreboard.total_sent[flow];
       total += sent;
       env.regs.read_flow_counter(flow, HFH_CNT_UL_SENT, value);
-      if (value != sent)
+      if (env.ul_scoreboard.cleared) begin
+        int unsigned lo;
+        int unsigned hi;
+        env.ul_scoreboard.sent_range(flow, env.cycle, lo, hi);
+        if (value < lo || value > hi)
+          hfh_log::error($sformatf("flow %0d SENT counter %0d, %0d to %0d sent since the clear",
+                                   flow, value, lo, hi));
+      end else if (value != sent) begin
         hfh_log::error($sformatf("flow %0d SENT counter %0d, %0d messages seen", flow, value,
                                  sent));
+      end
       env.regs.read_flow_counter(flow, HFH_CNT_UL_DROPPED, value);
-      if (value < env.ul_scoreboard.dropped_min[flow] ||
+      if (env.ul_scoreboard.cleared) begin
+        if (value > env.ul_scoreboard.dropped_max[flow])
+          hfh_log::error($sformatf("flow %0d DROPPED counter %0d, model allows up to %0d", flow,
+                                   value, env.ul_scoreboard.dropped_max[flow]));
+      end else if (value < env.ul_scoreboard.dropped_min[flow] ||
           value > env.ul_scoreboard.dropped_max[flow])
         hfh_log::error($sformatf("flow %0d DROPPED counter %0d, model allows %0d to %0d", flow,
                                  value, env.ul_scoreboard.dropped_min[flow],
@@ -199,6 +212,9 @@ class ul_base_test extends hfh_base_test;
       else if (value > env.ul_scoreboard.late_possible[flow])
         hfh_log::error($sformatf("flow %0d DEADLINE counter %0d, only %0d left near or past their deadline",
                                  flow, value, env.ul_scoreboard.late_possible[flow]));
+      else if (value < env.ul_scoreboard.late_sure[flow])
+        hfh_log::error($sformatf("flow %0d DEADLINE counter %0d, %0d left long after their deadline",
+                                 flow, value, env.ul_scoreboard.late_sure[flow]));
     end
 
     // Port counters

@@ -251,3 +251,142 @@ class ul_flow_toggle_test extends ul_base_test;
     stop_and_drain();
   endtask
 endclass
+
+// Uplink resets at random points of random traffic, some inside a frame, each
+// followed by traffic again. The scoreboard checks every message bit for bit.
+class ul_reset_random_test extends ul_mixed_ports_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int unsigned options[NUM_PORTS];
+    int unsigned next_flow;
+    bit [NUM_PORTS-1:0] flexible;
+
+    pick_options(options);
+    ports_used = env.rng.range(2, NUM_PORTS);
+    max_n_log2 = env.rng.range(1, 4);
+    setup_eth(env.rng.chance(50));
+    for (int unsigned port = 0; port < ports_used; port++)
+      setup_port(port, options[port], ring_least);
+    next_flow = env.rng.range(0, 3);
+    for (int unsigned port = 0; port < ports_used; port++)
+      setup_random_flows(port, next_flow, env.rng.range(2, 8), max_n_log2, next_flow);
+    flexible = NUM_PORTS'(env.rng.next());
+    setup_table(flexible);
+    env.mac_tx.mode = env.rng.chance(50) ? READY_RANDOM : READY_ALWAYS;
+    env.mac_tx.stall_percent = env.rng.range(5, 30);
+    hfh_log::info($sformatf("options %p on %0d ports, %0d flows, flexible ports %b", options,
+                            ports_used, next_flow, flexible));
+
+    start_timing();
+    for (int unsigned port = 0; port < ports_used; port++)
+      start_port(port, Z_W'(env.rng.range(0, Z_COUNT - 1)), X_W'(env.rng.range(0, 255)), -1,
+                 env.rng.chance(50) ? BEATS_RANDOM : BEATS_BACK_TO_BACK);
+    run_bfs(env.rng.range(30, 50));
+
+    // A release inside a BF cuts that BF, and the specification leaves open
+    // whether the framer counts the break, so each port may count one per reset
+    foreach (expected_sequence[p]) expected_sequence[p] = -1;
+    for (int round = 0; round < 3; round++) begin
+      if (env.rng.chance(60)) while (!env.mac_tx.in_frame()) env.wait_cycles(1);
+      else env.wait_cycles(env.rng.range(0, BF_CYCLES));
+      env.regs.ul_reset_set();
+      env.regs.ul_reset_wait_cleared();
+      env.wait_cycles(env.rng.range(0, 3 * BF_CYCLES));
+      env.regs.ul_reset_release();
+      run_bfs(env.rng.range(25, 45));
+    end
+    stop_and_drain();
+    for (int unsigned port = 0; port < ports_used; port++) begin
+      bit [31:0] value;
+      env.regs.read_global_counter(HFH_GCNT_PORT0_SEQUENCE + port, value);
+      if (value > 3) hfh_log::error($sformatf("port %0d SEQUENCE counter %0d after 3 resets", port, value));
+    end
+  endtask
+endclass
+
+// DEADLINE from both sides on two option-9 ports, 16 flows each at N = 4.
+// Flows 14, 15, 30 and 31 have a budget of 255 BFs and never come near it.
+// The others have 6 BFs, which ordinary traffic meets, until a MAC stall of
+// 45 BFs fills the staging and leaves their later messages unpicked past
+// their deadline.
+class ul_deadline_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+    expect_no_deadline = 1'b0;
+    expect_overrun = 1'b1;
+  endfunction
+
+  virtual task body();
+    longint unsigned stall_start;
+    int unsigned sure;
+    setup_eth();
+    for (int unsigned port = 0; port < 2; port++) begin
+      setup_port(port, 9, 40);
+      setup_flows(port, 16 * port, 14, 15, 6, 2, 6);
+      setup_flows(port, 16 * port + 14, 2, 15, 6, 2, 255);
+    end
+    setup_table('0);
+    env.ul_scoreboard.staging_bytes = 512 * AXIS_BYTES + 16 * 120 + 1536;
+    start_timing();
+    start_port(0, 8'd50, 8'd16);
+    start_port(1, 8'd50, 8'd16);
+    run_bfs(30);
+
+    // Messages around the stall may lose their ring slots
+    stall_start = env.cycle;
+    env.ul_model.relax(stall_start - 40 * BF_CYCLES, stall_start + 90 * BF_CYCLES);
+    env.mac_tx.hold = 1'b1;
+    run_bfs(45);
+    env.mac_tx.hold = 1'b0;
+    run_bfs(60);
+    stop_and_drain();
+
+    env.ul_scoreboard.count_late_sure();
+    sure = 0;
+    for (int unsigned flow = 0; flow < 32; flow++) begin
+      if (flow % 16 < 14) sure += env.ul_scoreboard.late_sure[flow];
+      else if (env.ul_scoreboard.late_possible[flow] != 0)
+        hfh_log::error($sformatf("flow %0d came near its 255-BF deadline", flow));
+    end
+    hfh_log::info($sformatf("%0d messages sure to miss their deadline", sure));
+    if (sure < 10)
+      hfh_log::error($sformatf("only %0d messages sure to miss their deadline", sure));
+  endtask
+endclass
+
+// Radio frame pulses off schedule while the uplink runs, one moving local time
+// forward and one back. Deadlines follow the BFs received, so flows with a
+// budget of 6 BFs still meet every deadline.
+class ul_resync_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bit [31:0] value;
+    setup_eth();
+    setup_port(0, 5, 24);
+    setup_port(1, 2, 24);
+    setup_flows(0, 0, 4, 14, 3, 1, 6);
+    setup_flows(1, 4, 3, 10, 2, 2, 6);
+    setup_table('0);
+    start_timing();
+    start_port(0, 8'd3, 8'd100);
+    start_port(1, 8'd90, 8'd7);
+    run_bfs(40);
+    env.wait_cycles(env.rng.range(0, BF_CYCLES - 1));
+    env.timing.pulse_now(start_rfn + 12'd9);
+    run_bfs(40);
+    env.wait_cycles(env.rng.range(0, BF_CYCLES - 1));
+    env.timing.pulse_now(start_rfn - 12'd3);
+    run_bfs(40);
+    stop_and_drain();
+    env.regs.read_global_counter(HFH_GCNT_TIMING_RESYNC, value);
+    if (value != env.timing.resyncs || env.timing.resyncs != 2)
+      hfh_log::error($sformatf("TIMING_RESYNC counter %0d, %0d resynchronizations sent", value,
+                               env.timing.resyncs));
+  endtask
+endclass

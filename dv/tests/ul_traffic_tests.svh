@@ -287,3 +287,67 @@ class ul_random_test extends ul_mixed_ports_test;
     join
   endtask
 endclass
+
+// Flows and table written after local time has locked, four option-9 ports
+class ul_late_config_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    setup_eth();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) setup_port(port, 9);
+    start_timing();
+    while (!env.timing.locked) env.wait_cycles(1);
+    env.wait_cycles(4 * BF_CYCLES);
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      setup_flows(port, 16 * port, 4, 15, 6, 3);
+    setup_table('0);
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd20, 8'd0, 3, BEATS_BACK_TO_BACK);
+    run_bfs(100);
+    stop_and_drain();
+  endtask
+endclass
+
+// A downlink table switch before the uplink one, four option-9 ports. Only
+// the uplink is checked.
+class ul_after_dl_switch_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bit [31:0] status;
+    setup_eth();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) setup_port(port, 9);
+
+    // One downlink flow per port, 64 bytes per slot, packed
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      env.regs.write(HFH_DL_SLOT(port), 32'd64);
+      env.regs.write(HFH_DL_MAP(port), (32'(64 * port) << HFH_DL_MAP_BASE_SHIFT) |
+                                       (32'd64 << HFH_DL_MAP_SIZE_SHIFT));
+      env.regs.write(HFH_DL_FLOW(port), (32'd1 << HFH_FLOW_ENABLE_SHIFT) |
+                                        (32'(port) << HFH_FLOW_PORT_SHIFT) |
+                                        (32'd16 << HFH_FLOW_WIDTH_SHIFT) |
+                                        (32'd2 << HFH_FLOW_SAMPLES_SHIFT));
+      env.regs.write(HFH_DL_TABLE_ENTRY(1, port), 32'(port) << HFH_ENTRY_FLOW_SHIFT);
+      env.regs.write(HFH_DL_TABLE_RANGE(1, port), (32'(port) << HFH_RANGE_FIRST_SHIFT) |
+                                                   (32'd1 << HFH_RANGE_COUNT_SHIFT));
+    end
+    env.regs.write(HFH_CTRL, HFH_CTRL_DL_SWITCH_MASK);
+    env.regs.poll(HFH_TABLE_STATUS, HFH_TABLE_STATUS_DL_BUSY_MASK, 0, "downlink table check");
+    env.regs.read(HFH_TABLE_STATUS, status);
+    if ((status & HFH_TABLE_STATUS_DL_DONE_MASK) == 0)
+      hfh_log::error($sformatf("downlink table switch not done, TABLE_STATUS 0x%08x", status));
+
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      setup_flows(port, 16 * port, 4, 15, 6, 3);
+    setup_table('0);
+    start_timing();
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd20, 8'd0, 3, BEATS_BACK_TO_BACK);
+    run_bfs(100);
+    stop_and_drain();
+  endtask
+endclass

@@ -88,6 +88,26 @@ package ul_tests_pkg;
         ul_reset_test test = new(env, name);
         return test;
       end
+      "ul_reset_random": begin
+        ul_reset_random_test test = new(env, name);
+        return test;
+      end
+      "ul_late_config": begin
+        ul_late_config_test test = new(env, name);
+        return test;
+      end
+      "ul_deadline": begin
+        ul_deadline_test test = new(env, name);
+        return test;
+      end
+      "ul_resync": begin
+        ul_resync_test test = new(env, name);
+        return test;
+      end
+      "ul_after_dl_switch": begin
+        ul_after_dl_switch_test test = new(env, name);
+        return test;
+      end
       "ul_rst_n": begin
         ul_rst_n_test test = new(env, name);
         return test;
