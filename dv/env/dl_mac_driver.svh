@@ -11,6 +11,12 @@ class dl_mac_driver extends hfh_component;
   int beat_index;
   int gap_percent;  // chance of an idle cycle before a beat
   bit hold;  // no new frame starts
+
+  // 50 Gb/s pacing, in thousandths of a byte per cycle, with 24 bytes of
+  // preamble, FCS and gap per frame. Off, beats go back to back.
+  bit line_rate;
+  int credit_per_cycle = 18_708;
+  int credit;
   int frames_sent;
   longint beats_sent;
   longint stall_cycles;  // tvalid high, tready low
@@ -50,12 +56,14 @@ class dl_mac_driver extends hfh_component;
   endfunction
 
   virtual function void drive(longint unsigned cycle);
+    if (credit < int'(AXIS_BYTES) * 1000) credit += credit_per_cycle;
     if (!tvalid && current == null && !hold && pending.size() > 0 &&
         pending[0].due_cycle <= longint'(cycle)) begin
       current = pending.pop_front();
       beat_index = 0;
     end
-    if (!tvalid && current != null && !(gap_percent > 0 && rng.chance(gap_percent))) begin
+    if (!tvalid && current != null && !(gap_percent > 0 && rng.chance(gap_percent)) &&
+        (!line_rate || credit >= 0)) begin
       current.beat(beat_index, tdata, tkeep, tlast);
       tuser = tlast && current.bad;
       tvalid = 1'b1;
@@ -85,6 +93,7 @@ class dl_mac_driver extends hfh_component;
     end
     beats_sent++;
     tvalid = 1'b0;
+    if (line_rate) credit -= 1000 * $countones(tkeep) + (tlast ? 24_000 : 0);
     if (!tlast) begin
       beat_index++;
       return;

@@ -16,6 +16,7 @@ class hfh_env;
   hfh_ul_model       ul_model;
   hfh_ul_scoreboard  ul_scoreboard;
   hfh_pcap_writer    ul_pcap;
+  bit                reset_at_zero;  // rst_n low from time 0
 
   function new(virtual hfh_top_if vif, int unsigned seed);
     this.vif = vif;
@@ -49,7 +50,7 @@ class hfh_env;
 
   // Inputs at time 0, before the first clock edge
   function void idle_inputs();
-    vif.rst_n = 1'b1;
+    vif.rst_n = !reset_at_zero;
     vif.pcs_hfh_rx_valid = '0;
     vif.pcs_hfh_rx_data = '0;
     vif.pcs_hfh_rx_bf_start = '0;

@@ -7,6 +7,7 @@ class dl_base_test extends hfh_base_test;
   longint lock_cycle;
   bit check_capture = 1'b1;
   int bfs = 200;  // traffic span of the standard run
+  int ring_least = 24;  // uplink ring BFs at least
 
   function new(hfh_env env, string name);
     super.new(env, name);
@@ -34,7 +35,7 @@ class dl_base_test extends hfh_base_test;
   endfunction
 
   function void set_port(int port, int option, longint tx_offset = 0, bit packed_port = 1'b1);
-    int unsigned ring = hfh_reg_helper::ring_bfs(option, 24);
+    int unsigned ring = hfh_reg_helper::ring_bfs(option, ring_least);
     env.regs.set_port(port, option, next_ring_page, ring);
     next_ring_page += hfh_reg_helper::ring_pages(option, ring);
     env.cfg.port[port].tx_offset = TX_OFFSET_W'(tx_offset);
@@ -91,14 +92,24 @@ class dl_base_test extends hfh_base_test;
     end
   endfunction
 
+  // The counter clear at the start, for other directions' checks
+  virtual function void counters_cleared(longint cycle);
+  endfunction
+
+  // Every register before local time locks
+  virtual task configure();
+    dl.configure();
+  endtask
+
   // START
   // Configure, lock local time, clear the counters and start checking
   task automatic start();
-    dl.configure();
+    configure();
     env.timing.start(env.cycle + 4, start_rfn);
     while (!dl.time_base.locked) env.wait_cycles(1);
     lock_cycle = dl.time_base.lock_cycle;
     env.wait_cycles(4 * BF_CYCLES);
+    counters_cleared(longint'(env.cycle));
     dl.clear_counters();
     dl.start_checks(env.cycle);
     if (check_capture && dl.capture == null) dl.open_capture("dl.pcap", "dl_model.jsonl");

@@ -1,0 +1,271 @@
+// Both directions at once on four option-9 ports, 96 units. The downlink
+// environment leads, and the uplink checks come from an uplink test object on
+// the same environment.
+class duplex_base_test extends dl_base_test;
+  ul_base_test ul;
+
+  function new(hfh_env env, string name);
+    super.new(env, name);
+    ul = new(env, name);
+    ul.latency_limit_ns = 3000.0;
+  endfunction
+
+  function void setup_ports();
+    set_eth();
+    for (int p = 0; p < NUM_PORTS; p++) set_port(p, 9, 0);
+  endfunction
+
+  // 64 uplink flows of 180-bit containers at N = 8, packed, 16 per port
+  virtual task setup_uplink();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) ul.setup_flows(p, 16 * p, 16, 15, 6, 3);
+    ul.setup_table('0);
+  endtask
+
+  // Uplink flows and table go in while the ports are still disabled, so the
+  // uplink ports flip at once even when their PCS links are in sync
+  virtual task configure();
+    bit enable[NUM_PORTS];
+    foreach (enable[p]) begin
+      enable[p] = env.cfg.port[p].enable;
+      env.cfg.port[p].enable = 1'b0;
+      if (enable[p]) env.regs.write_port(p);
+    end
+    dl.configure();
+    setup_uplink();
+    foreach (enable[p]) begin
+      env.cfg.port[p].enable = enable[p];
+      if (enable[p]) env.regs.write_port(p);
+    end
+    dl.model.load(env.cfg, dl.table_copy);
+  endtask
+
+  // Aligned BF starts, the worst case for the uplink latency
+  task automatic start_uplink();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) ul.start_port(p, 8'd20, 8'd0, 3, BEATS_BACK_TO_BACK);
+  endtask
+
+  task automatic sample_pages_while(ref bit sampling);
+    while (sampling) begin
+      dl.sample_pages();
+      env.wait_cycles(BF_CYCLES / 2);
+    end
+  endtask
+
+  // Uplink messages can leave before the clear once the PCS links run
+  virtual function void counters_cleared(longint cycle);
+    env.ul_scoreboard.counters_cleared(longint'(cycle));
+  endfunction
+
+  virtual task final_checks();
+    super.final_checks();
+    ul.final_checks();
+  endtask
+endclass
+
+// Full load both ways: 64 flows each way at N = 8, 32 us of downlink delay
+// variation, the MAC draining the uplink at 50 Gb/s
+class duplex_full_load_test extends duplex_base_test;
+  bit sampling;
+
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    setup_ports();
+    for (int f = 0; f < NUM_FLOWS; f++) set_flow(f, f / 16, 15, 6, 3);
+    for (int f = 0; f < NUM_FLOWS; f++) add_entry(f / 16, f);
+    // The receive stream runs at 50 Gb/s here, and the frames of all 64 flows
+    // due together take up to about 700 cycles to pass, which the shortest
+    // lead of 12 BFs covers. The 32 us of variation come on top.
+    traffic.lead_min = 12 * BF_CYCLES;
+    traffic.lead_max = traffic.lead_min + 10_692;
+    traffic.pack_window = 16;
+    dl.driver.line_rate = 1'b1;
+    start();
+    start_uplink();
+    traffic.use_enabled_flows();
+    bfs = 320;
+    standard_traffic(bfs);
+    sampling = 1'b1;
+    fork
+      sample_pages_while(sampling);
+    join_none
+    finish_traffic();
+    sampling = 1'b0;
+    ul.stop_and_drain();
+    hfh_log::metric("duplex_peak_pages", $sformatf("%0d", dl.peak_pages));
+    hfh_log::info($sformatf("peak %0d of %0d pool pages with the uplink at full load",
+                            dl.peak_pages, dl.pool_pages));
+  endtask
+
+  virtual task final_checks();
+    super.final_checks();
+    foreach (dl.model.messages[i]) begin
+      if (dl.model.messages[i].mask != (dl_mask_t'(1) << DL_ACCEPTED)) begin
+        dl.model.error($sformatf("%s not accepted: %s", dl.model.messages[i].describe(),
+                                 dl_outcome_names(dl.model.messages[i].mask)));
+        break;
+      end
+    end
+  endtask
+endclass
+
+// A downlink burst that needs more pages than the pool holds while the uplink
+// runs at full load. Every message takes one page of its own and nothing is
+// freed during the burst, so exactly the messages after the first FREE_PAGES
+// ones find the pool empty.
+class duplex_pool_burst_test extends duplex_base_test;
+  int exhausted;
+
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bit [31:0] free;
+    bit [31:0] status;
+    dl_message burst[$];
+    dl_frame frame;
+    longint first_bf;
+    setup_ports();
+    for (int f = 0; f < 8; f++) set_flow(f, 0, 8, 1, 0, 256);
+    for (int f = 0; f < 8; f++) add_entry(0, f);
+    dl.driver.line_rate = 1'b1;
+    start();
+    start_uplink();
+    run_bfs(30);
+
+    // 8 flows x 140 BFs from 30 BFs ahead, 64 messages a frame, all due now
+    dl.read(HFH_FREE_PAGES, free);
+    free &= HFH_FREE_PAGES_COUNT_MASK;
+    if (int'(free) != dl.pool_pages)
+      dl.model.error($sformatf("%0d pages free before the burst, pool is %0d", free,
+                               dl.pool_pages));
+    first_bf = port_bf(0) + 30;
+    for (longint a = first_bf; a < first_bf + 140; a++)
+      for (int f = 0; f < 8; f++) begin
+        burst.push_back(dl.model.new_message(f, a, traffic.next_seq[f]));
+        traffic.next_seq[f]++;
+      end
+    exhausted = burst.size() - int'(free);
+    foreach (burst[i]) burst[i].pool_empty = i >= int'(free);
+    foreach (burst[i]) begin
+      if (frame == null) frame = dl.model.new_frame();
+      frame.add(burst[i]);
+      if (frame.messages.size() == MAX_MSGS_PER_FRAME || i == burst.size() - 1) begin
+        frame.due_cycle = env.cycle;
+        dl.driver.push(frame);
+        frame = null;
+      end
+    end
+    hfh_log::info($sformatf("burst of %0d messages, %0d pages free, %0d must find none",
+                            burst.size(), free, exhausted));
+    dl.wait_idle(40 * BF_CYCLES);
+    dl.read(HFH_FREE_PAGES, free);
+    if ((free & HFH_FREE_PAGES_COUNT_MASK) != 0)
+      dl.model.error($sformatf("%0d pages free after the burst", free & HFH_FREE_PAGES_COUNT_MASK));
+    dl.read(HFH_ERR_STATUS, status);
+    if ((status & (1 << GCNT_POOL_EXHAUSTED)) == 0)
+      dl.model.error("ERR_STATUS.POOL_EXHAUSTED not set");
+
+    // Normal traffic once the burst has played
+    run_bfs(150);
+    traffic.use_enabled_flows();
+    standard_traffic(60);
+    bfs = 120;
+    finish_traffic();
+    ul.stop_and_drain();
+  endtask
+
+  virtual task final_checks();
+    longint lo;
+    longint hi;
+    super.final_checks();
+    dl.model.expected_pool(lo, hi);
+    if (lo != exhausted || hi != exhausted)
+      dl.model.error($sformatf("model expects %0d to %0d pool failures, the test %0d", lo, hi,
+                               exhausted));
+  endtask
+endclass
+
+// CTRL.CNT_CLEAR while counter events flow both ways. Reads right after the
+// clear return only events raised since, and the final counts cover exactly
+// the events after the clear.
+class duplex_counter_clear_test extends duplex_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // 4 uplink flows per port
+  virtual task setup_uplink();
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      for (int unsigned i = 0; i < 4; i++) ul.setup_flow(32 + 4 * p + i, p, 12 + i, 3, i);
+    ul.setup_table('0);
+  endtask
+
+  longint at;
+  longint read_at[$];
+  bit [31:0] ul_value[$];
+  bit [31:0] dl_value[$];
+
+  virtual task body();
+    bit [31:0] value;
+    set_eth();
+    for (int p = 0; p < NUM_PORTS; p++) set_port(p, 5, 50 * p);
+    for (int f = 0; f < 8; f++) set_flow(f, f / 2, 9 + f, 2, f % 3);
+    for (int f = 0; f < 8; f++) add_entry(f / 2, f);
+    dl.driver.line_rate = 1'b1;
+    start();
+    start_uplink();
+    traffic.use_enabled_flows();
+    standard_traffic(200);
+    run_bfs(80);
+
+    // Clear, the access cycle taken from the bus
+    fork
+      env.regs.write(HFH_CTRL, env.regs.ctrl | HFH_CTRL_CNT_CLEAR_MASK);
+    join_none
+    @(env.apb.access_phase);
+    at = longint'(env.cycle);
+    env.apb.bus.get(1);
+    env.apb.bus.put(1);
+    env.ul_scoreboard.counters_cleared(longint'(at));
+    dl.counters_cleared(at);
+
+    // Reads that follow at once, and 20 BFs later, judged once every message
+    // has been sent
+    for (int i = 0; i < 8; i++) begin
+      if (i == 4) run_bfs(20);
+      read_at.push_back(longint'(env.cycle) + 2);
+      env.regs.read_flow_counter(32 + 5 * (i % 4), HFH_CNT_UL_SENT, value);
+      ul_value.push_back(value);
+      read_at.push_back(longint'(env.cycle) + 2);
+      dl.read(HFH_FLOW_CNT(2 * (i % 4) + i / 4, int'(CNT_DL_ACCEPTED)), value);
+      dl_value.push_back(value);
+    end
+    bfs = 200;
+    finish_traffic();
+    ul.stop_and_drain();
+  endtask
+
+  virtual task final_checks();
+    super.final_checks();
+    foreach (ul_value[i]) begin
+      int unsigned ul_flow = 32 + 5 * (i % 4);
+      int dl_flow = 2 * (i % 4) + i / 4;
+      int unsigned lo;
+      int unsigned hi;
+      longint dl_lo;
+      longint dl_hi;
+      env.ul_scoreboard.sent_range(ul_flow, read_at[2*i], lo, hi);
+      if (ul_value[i] < lo || ul_value[i] > hi)
+        hfh_log::error($sformatf("flow %0d SENT read %0d %0d cycles after the clear, %0d to %0d expected",
+                                 ul_flow, ul_value[i], read_at[2*i] - at, lo, hi));
+      dl.model.expected_flow(dl_flow, DL_ACCEPTED, dl_lo, dl_hi, read_at[2*i+1]);
+      if (dl_value[i] < dl_lo || dl_value[i] > dl_hi || (i >= 4 && dl_lo == 0))
+        hfh_log::error($sformatf("flow %0d ACCEPTED read %0d %0d cycles after the clear, %0d to %0d expected",
+                                 dl_flow, dl_value[i], read_at[2*i+1] - at, dl_lo, dl_hi));
+    end
+  endtask
+endclass

@@ -1,0 +1,41 @@
+package duplex_tests_pkg;
+  import hfh_pkg::*;
+  import hfh_regs_pkg::*;
+  import hfh_env_pkg::*;
+
+  // DOWNLINK ENVIRONMENT
+  `include "dl_types.svh"
+  `include "dl_message.svh"
+  `include "dl_frame.svh"
+  `include "dl_time.svh"
+  `include "dl_capture.svh"
+  `include "dl_mac_driver.svh"
+  `include "dl_model.svh"
+  `include "dl_pcs_monitor.svh"
+  `include "dl_traffic.svh"
+  `include "dl_env.svh"
+
+  // TESTS
+  `include "ul_base_test.svh"
+  `include "dl_base_test.svh"
+  `include "duplex_tests.svh"
+  `include "duplex_reset_tests.svh"
+
+  function automatic hfh_base_test duplex_create_test(string name, hfh_env env);
+    duplex_full_load_test full_load;
+    duplex_pool_burst_test pool_burst;
+    duplex_reset_test reset_test;
+    duplex_counter_clear_test counter_clear;
+    duplex_reset_at_zero_test reset_at_zero;
+    case (name)
+      "duplex_full_load": begin full_load = new(env, name); return full_load; end
+      "duplex_pool_burst": begin pool_burst = new(env, name); return pool_burst; end
+      "duplex_counter_clear": begin counter_clear = new(env, name); return counter_clear; end
+      "duplex_rst_n": begin reset_test = new(env, name, DUPLEX_RST_N); return reset_test; end
+      "duplex_ul_reset": begin reset_test = new(env, name, DUPLEX_UL_RESET); return reset_test; end
+      "duplex_dl_reset": begin reset_test = new(env, name, DUPLEX_DL_RESET); return reset_test; end
+      "duplex_reset_at_zero": begin reset_at_zero = new(env, name); return reset_at_zero; end
+      default: return null;
+    endcase
+  endfunction
+endpackage
