@@ -102,7 +102,7 @@ class dl_model;
       ports[p].subchannel2 = cfg.port[p].subchannel2;
       ports[p].flexible = !cfg.dl_table[copy].packed_port[p];
       table_entries(cfg, copy, p, ports[p].entries);
-      ports[p].next_from = -1;
+      ports[p].epochs.delete();
       time_base.tx_offset[p] = ports[p].tx_offset;
     end
   endfunction
@@ -128,35 +128,34 @@ class dl_model;
   function void switch_table(hfh_cfg cfg, int copy, longint accepted);
     foreach (ports[p]) begin
       longint flip_bf;
+      dl_table_epoch epoch;
       if (!ports[p].enable) continue;
-      settle_switch(p);
-      table_entries(cfg, copy, p, ports[p].next_entries);
+      epoch = new();
+      table_entries(cfg, copy, p, epoch.entries);
       flip_bf = time_base.port_bf_at(p, accepted) + 1;
       while (dl_abs_z(flip_bf) != 0 || dl_abs_x(flip_bf) != 0) flip_bf++;
-      ports[p].next_from = flip_bf + DL_BF_PER_RF;
+      epoch.from_bf = flip_bf + DL_BF_PER_RF;
+      ports[p].epochs.push_back(epoch);
       hfh_log::info($sformatf("dl: port %0d flips at BF %0d/%0d/%0d (cycle %0d), new copy from rfn %0d",
                               p, dl_abs_rfn(flip_bf), dl_abs_z(flip_bf), dl_abs_x(flip_bf),
-                              time_base.port_start(p, flip_bf), dl_abs_rfn(ports[p].next_from)));
+                              time_base.port_start(p, flip_bf), dl_abs_rfn(epoch.from_bf)));
     end
   endfunction
 
-  // Cycle at which a port's new copy starts to play
+  // Cycle at which a port's latest copy starts to play
   function longint switch_cycle(int port);
-    if (ports[port].next_from < 0) return -1;
-    return time_base.port_start(port, ports[port].next_from);
-  endfunction
-
-  function void settle_switch(int port);
-    if (ports[port].next_from < 0) return;
-    ports[port].entries = ports[port].next_entries;
-    ports[port].next_entries = {};
-    ports[port].next_from = -1;
+    if (ports[port].epochs.size() == 0) return -1;
+    return time_base.port_start(port, ports[port].epochs[$].from_bf);
   endfunction
 
   function void entries_at(int port, longint abs_bf, ref dl_table_entry entries[$]);
-    if (ports[port].next_from >= 0 && abs_bf >= ports[port].next_from)
-      entries = ports[port].next_entries;
-    else entries = ports[port].entries;
+    for (int i = ports[port].epochs.size() - 1; i >= 0; i--) begin
+      if (abs_bf >= ports[port].epochs[i].from_bf) begin
+        entries = ports[port].epochs[i].entries;
+        return;
+      end
+    end
+    entries = ports[port].entries;
   endfunction
 
   function bit in_table_at(int flow, longint abs_bf);
@@ -682,7 +681,8 @@ class dl_model;
   function bit in_table(int flow);
     dl_port_setup port = ports[flows[flow].port];
     foreach (port.entries[i]) if (port.entries[i].flow == flow) return 1'b1;
-    foreach (port.next_entries[i]) if (port.next_entries[i].flow == flow) return 1'b1;
+    foreach (port.epochs[e])
+      foreach (port.epochs[e].entries[i]) if (port.epochs[e].entries[i].flow == flow) return 1'b1;
     return 1'b0;
   endfunction
 

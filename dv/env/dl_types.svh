@@ -114,6 +114,12 @@ class dl_table_entry;
   int offset;  // absolute IQ bit offset, also filled for packed ports
 endclass
 
+// Entries a port plays from BF from_bf on
+class dl_table_epoch;
+  longint from_bf;
+  dl_table_entry entries[$];
+endclass
+
 class dl_port_setup;
   bit enable;
   int option;
@@ -122,9 +128,8 @@ class dl_port_setup;
   bit [31:0] subchannel2;
   dl_table_entry entries[$];
 
-  // Copy of a switch in progress, playing from BF next_from on
-  dl_table_entry next_entries[$];
-  longint next_from = -1;
+  // Copies of later switches, oldest first
+  dl_table_epoch epochs[$];
 
   function int mult();
     return int'(hfh_pkg::option_mult(4'(option)));

@@ -2,19 +2,24 @@
 // and moved to other offsets, on one port with the entry indices of the next
 // port shifted, or on every port with the placement mode changed on two.
 // Each port's radio frame boundary falls 60 + 25p BFs after local time locks.
+// With move set, flow 1, which the first switch takes off port 0, is then
+// disabled, given port 1 and enabled again, and a second switch adds it to
+// port 1, since a flow changes port only while it is disabled.
 class dl_switch_test extends dl_base_test;
   bit all_ports;
+  bit move;
   int new_copy;
   longint accepted;
   bit [NUM_PORTS-1:0] locked_ports;  // ports that flip with a pending copy
   int chunk_bfs = 400;
 
-  function new(hfh_env env, string name, bit all_ports);
+  function new(hfh_env env, string name, bit all_ports, bit move = 1'b0);
     super.new(env, name);
     this.all_ports = all_ports;
+    this.move = move;
 
     // A switch takes up to two radio frames to play
-    env.cycle_limit = 3 * RF_CYCLES;
+    env.cycle_limit = (move ? 4 : 3) * RF_CYCLES;
   endfunction
 
   function longint boundary_offset(int port);
@@ -102,11 +107,18 @@ class dl_switch_test extends dl_base_test;
     copy.add(3, 11);
   endfunction
 
+  // Flow 1 joins port 1 at the end
+  function void moved_one_port(hfh_table copy);
+    next_one_port(copy);
+    copy.add(1, 1);
+  endfunction
+
   // SWITCH
-  task automatic request_switch();
+  task automatic request_switch(bit second = 1'b0);
     bit [31:0] status;
     new_copy = dl.table_copy ^ 1;
-    if (all_ports) next_all_ports(env.cfg.dl_table[new_copy]);
+    if (second) moved_one_port(env.cfg.dl_table[new_copy]);
+    else if (all_ports) next_all_ports(env.cfg.dl_table[new_copy]);
     else next_one_port(env.cfg.dl_table[new_copy]);
     env.regs.write_table(1'b1, new_copy);
     dl.write(HFH_CTRL, env.regs.ctrl | HFH_CTRL_DL_SWITCH_MASK);
@@ -124,6 +136,7 @@ class dl_switch_test extends dl_base_test;
       return;
     end
     dl.model.switch_table(env.cfg, new_copy, accepted);
+    dl.table_copy = new_copy;
     foreach (env.cfg.port[p]) locked_ports[p] = env.cfg.port[p].enable;
 
     // Disabled ports flip at once, the others wait for their boundary
@@ -147,25 +160,23 @@ class dl_switch_test extends dl_base_test;
                                status, when, wanted));
   endfunction
 
-  // Traffic in chunks up to the cycle given
+  // Traffic in chunks up to the cycle given. The middle of a long wait stays
+  // quiet and plays zeros, which keeps the run short.
   task automatic traffic_until(longint end_cycle);
+    longint began = env.cycle;
     while (env.cycle < end_cycle) begin
-      standard_traffic(chunk_bfs);
+      if (env.cycle < began + 600 * BF_CYCLES || end_cycle - env.cycle < 800 * BF_CYCLES)
+        standard_traffic(chunk_bfs);
       run_bfs(chunk_bfs);
     end
   endtask
 
-  virtual task body();
+  // One switch from its request to the port's next radio frame
+  task automatic switch_under_traffic(bit second);
     bit [31:0] status;
     longint last_flip = 0;
     longint last_apply = 0;
-    if (all_ports) setup_all_ports();
-    else setup_one_port();
-    start();
-    foreach (dl.model.flows[f]) if (dl.model.flows[f].enable) traffic.flows.push_back(f);
-    standard_traffic(40);
-    run_bfs(20);
-    request_switch();
+    request_switch(second);
     foreach (locked_ports[p]) begin
       longint apply_at = dl.model.switch_cycle(p);
       if (!locked_ports[p]) continue;
@@ -178,15 +189,59 @@ class dl_switch_test extends dl_base_test;
     dl.read(HFH_TABLE_STATUS, status);
     expect_status(status, 1'b0, 1'b1, '1, locked_ports, "after every port flipped");
     dl.write(HFH_CTRL, env.regs.ctrl | HFH_CTRL_DL_SWITCH_MASK, 1'b1);
-    dl.write(HFH_DL_TABLE_ENTRY(dl.table_copy, 63), 32'h0, 1'b1);
+    dl.write(HFH_DL_TABLE_ENTRY(new_copy ^ 1, 63), 32'h0, 1'b1);
     dl.read(HFH_ERR_STATUS, status);
     if ((status & HFH_ERR_DL_SWITCHED_MASK) == 0)
       dl.model.error("ERR_STATUS.DL_SWITCHED not set after every port flipped");
+    dl.write(HFH_ERR_STATUS, HFH_ERR_DL_SWITCHED_MASK);
+
+    // Flow 1 gets no more traffic on port 0 before it moves
+    if (move && !second) begin
+      foreach (traffic.flows[i]) if (traffic.flows[i] == 1) traffic.flows.delete(i);
+    end
 
     // The new copy plays on every port
     traffic_until(last_apply + 4 * BF_CYCLES);
     dl.read(HFH_TABLE_STATUS, status);
     expect_status(status, 1'b0, 1'b1, '1, '0, "after every port's next radio frame");
+  endtask
+
+  // Flow 1 to port 1, with the link quiet while its frames drain
+  task automatic move_flow();
+    longint at;
+    dl.driver.hold = 1'b1;
+    while (dl.driver.current != null) env.wait_cycles(1);
+    foreach (dl.driver.pending[i])
+      foreach (dl.driver.pending[i].messages[j])
+        if (dl.driver.pending[i].messages[j].flow == 1)
+          dl.model.error("flow 1 still has frames waiting when it moves");
+    at = env.cycle + 2;
+    dl.model.flow_disabled(1, at);
+    dl.disable_flow(1);
+    env.cfg.dl_flow[1].port = PORT_W'(1);
+    env.cfg.dl_flow[1].enable = 1'b1;
+    dl.model.flows[1].port = 1;
+    at = env.cycle;
+    dl.write_flow(1);
+    dl.model.flow_enabled(1, at);
+    dl.driver.hold = 1'b0;
+    traffic.flows.push_back(1);
+    traffic.next_seq[1] = 0;
+  endtask
+
+  virtual task body();
+    if (all_ports) setup_all_ports();
+    else setup_one_port();
+    start();
+    foreach (dl.model.flows[f]) if (dl.model.flows[f].enable) traffic.flows.push_back(f);
+    standard_traffic(40);
+    run_bfs(20);
+    switch_under_traffic(1'b0);
+    if (move) begin
+      move_flow();
+      run_bfs(10);
+      switch_under_traffic(1'b1);
+    end
     standard_traffic(150);
     bfs = 150;
     finish_traffic();

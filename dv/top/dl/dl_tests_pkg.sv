@@ -75,6 +75,7 @@ package dl_tests_pkg;
       "dl_seq_run": begin seq_run = new(env, name); return seq_run; end
       "dl_switch_one": begin switch_test = new(env, name, 1'b0); return switch_test; end
       "dl_switch_all": begin switch_test = new(env, name, 1'b1); return switch_test; end
+      "dl_switch_move": begin switch_test = new(env, name, 1'b0, 1'b1); return switch_test; end
       default: return null;
     endcase
   endfunction
