@@ -310,8 +310,8 @@ class ul_late_config_test extends ul_base_test;
   endtask
 endclass
 
-// A downlink table switch before the uplink one, four option-9 ports. Only
-// the uplink is checked.
+// A downlink table switch before the uplink one, four option-9 ports with 16
+// flows each way, numbered alike. Only the uplink is checked.
 class ul_after_dl_switch_test extends ul_base_test;
   function new(hfh_env env, string name);
     super.new(env, name);
@@ -320,20 +320,26 @@ class ul_after_dl_switch_test extends ul_base_test;
   virtual task body();
     bit [31:0] status;
     setup_eth();
-    for (int unsigned port = 0; port < NUM_PORTS; port++) setup_port(port, 9);
-
-    // One downlink flow per port, 64 bytes per slot, packed
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      env.regs.write(HFH_DL_SLOT(port), 32'd64);
-      env.regs.write(HFH_DL_MAP(port), (32'(64 * port) << HFH_DL_MAP_BASE_SHIFT) |
-                                       (32'd64 << HFH_DL_MAP_SIZE_SHIFT));
-      env.regs.write(HFH_DL_FLOW(port), (32'd1 << HFH_FLOW_ENABLE_SHIFT) |
-                                        (32'(port) << HFH_FLOW_PORT_SHIFT) |
-                                        (32'd16 << HFH_FLOW_WIDTH_SHIFT) |
-                                        (32'd2 << HFH_FLOW_SAMPLES_SHIFT));
-      env.regs.write(HFH_DL_TABLE_ENTRY(1, port), 32'(port) << HFH_ENTRY_FLOW_SHIFT);
-      env.regs.write(HFH_DL_TABLE_RANGE(1, port), (32'(port) << HFH_RANGE_FIRST_SHIFT) |
-                                                   (32'd1 << HFH_RANGE_COUNT_SHIFT));
+      env.cfg.port[port].subchannel2 = env.rng.next();
+      setup_port(port, 9);
+    end
+
+    // 16 downlink flows per port, 32 bytes per slot, packed
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned i = 0; i < 16; i++) begin
+        int unsigned flow = 16 * port + i;
+        env.regs.write(HFH_DL_SLOT(flow), 32'd32);
+        env.regs.write(HFH_DL_MAP(flow), (32'(32 * flow) << HFH_DL_MAP_BASE_SHIFT) |
+                                         (32'd32 << HFH_DL_MAP_SIZE_SHIFT));
+        env.regs.write(HFH_DL_FLOW(flow), (32'd1 << HFH_FLOW_ENABLE_SHIFT) |
+                                          (32'(port) << HFH_FLOW_PORT_SHIFT) |
+                                          (32'd16 << HFH_FLOW_WIDTH_SHIFT) |
+                                          (32'd2 << HFH_FLOW_SAMPLES_SHIFT));
+        env.regs.write(HFH_DL_TABLE_ENTRY(1, flow), 32'(flow) << HFH_ENTRY_FLOW_SHIFT);
+      end
+      env.regs.write(HFH_DL_TABLE_RANGE(1, port), (32'(16 * port) << HFH_RANGE_FIRST_SHIFT) |
+                                                   (32'd16 << HFH_RANGE_COUNT_SHIFT));
     end
     env.regs.write(HFH_CTRL, HFH_CTRL_DL_SWITCH_MASK);
     env.regs.poll(HFH_TABLE_STATUS, HFH_TABLE_STATUS_DL_BUSY_MASK, 0, "downlink table check");
@@ -342,7 +348,7 @@ class ul_after_dl_switch_test extends ul_base_test;
       hfh_log::error($sformatf("downlink table switch not done, TABLE_STATUS 0x%08x", status));
 
     for (int unsigned port = 0; port < NUM_PORTS; port++)
-      setup_flows(port, 16 * port, 4, 15, 6, 3);
+      setup_flows(port, 16 * port, 16, 15, 6, 3);
     setup_table('0);
     start_timing();
     for (int unsigned port = 0; port < NUM_PORTS; port++)
