@@ -43,13 +43,14 @@ class duplex_edge_probe extends hfh_component;
     if (bf_start[cycle] != '1)
       hfh_log::error($sformatf("%s: BF starts %b in cycle %0d, the first after the reset", what,
                                bf_start[cycle], cycle));
-    if (!rx_tvalid[cycle])
+    else if (!rx_tvalid[cycle])
       hfh_log::error($sformatf("%s: no receive beat in cycle %0d, the first after the reset",
                                what, cycle));
-    if (!setup[setup_cycle])
+    else if (!setup[setup_cycle])
       hfh_log::error($sformatf("%s: no APB setup phase in cycle %0d", what, setup_cycle));
-    hfh_log::info($sformatf("%s ends before cycle %0d: BF starts, receive beat and APB setup in place",
-                            what, cycle));
+    else
+      hfh_log::info($sformatf("%s ends before cycle %0d, with BF starts, a receive beat and APB",
+                              what, cycle));
   endfunction
 endclass
 
