@@ -357,3 +357,35 @@ class ul_after_dl_switch_test extends ul_base_test;
     stop_and_drain();
   endtask
 endclass
+
+// Radio frame number decoded on every port. The links start at X = start_x
+// of Z = 20 and run past X = 192 of Z = 21, so every message header after
+// the first BFN words is checked against the frame number sent. Flows carry
+// 180-bit containers at N = 8.
+class ul_bfn_test extends ul_base_test;
+  int unsigned options[NUM_PORTS];
+  int unsigned start_x;
+  int unsigned flows_per_port;
+
+  function new(hfh_env env, string name, int unsigned options[NUM_PORTS], int unsigned start_x,
+               int unsigned flows_per_port);
+    super.new(env, name);
+    this.options = options;
+    this.start_x = start_x;
+    this.flows_per_port = flows_per_port;
+  endfunction
+
+  virtual task body();
+    setup_eth();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      setup_port(port, options[port]);
+      setup_flows(port, 16 * port, flows_per_port, 15, 6, 3);
+    end
+    setup_table('0);
+    start_timing();
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd20, X_W'(start_x), 3, BEATS_BACK_TO_BACK);
+    run_bfs(460 - start_x);
+    stop_and_drain();
+  endtask
+endclass

@@ -108,6 +108,14 @@ package ul_tests_pkg;
         ul_after_dl_switch_test test = new(env, name);
         return test;
       end
+      "ul_bfn_opt9": begin
+        ul_bfn_test test = new(env, name, '{9, 9, 9, 9}, 0, 16);
+        return test;
+      end
+      "ul_bfn_mixed": begin
+        ul_bfn_test test = new(env, name, '{3, 5, 7, 8}, 100, 2);
+        return test;
+      end
       "ul_rst_n": begin
         ul_rst_n_test test = new(env, name);
         return test;
