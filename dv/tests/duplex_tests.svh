@@ -42,6 +42,8 @@ class duplex_base_test extends dl_base_test;
   // Aligned BF starts, the worst case for the uplink latency
   task automatic start_uplink();
     for (int unsigned p = 0; p < NUM_PORTS; p++) ul.start_port(p, 8'd20, 8'd0, 3, BEATS_BACK_TO_BACK);
+    hfh_log::info($sformatf("uplink BF Z = 20, X = 0 starts in cycle %0d on every port",
+                            env.pcs_rx[0].window_start));
   endtask
 
   task automatic sample_pages_while(ref bit sampling);
