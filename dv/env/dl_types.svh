@@ -114,6 +114,12 @@ class dl_table_entry;
   int offset;  // absolute IQ bit offset, also filled for packed ports
 endclass
 
+// Entries a port plays from BF from_bf on
+class dl_table_epoch;
+  longint from_bf;
+  dl_table_entry entries[$];
+endclass
+
 class dl_port_setup;
   bit enable;
   int option;
@@ -121,6 +127,9 @@ class dl_port_setup;
   longint tx_offset;
   bit [31:0] subchannel2;
   dl_table_entry entries[$];
+
+  // Copies of later switches, oldest first
+  dl_table_epoch epochs[$];
 
   function int mult();
     return int'(hfh_pkg::option_mult(4'(option)));

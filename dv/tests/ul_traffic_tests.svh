@@ -287,3 +287,105 @@ class ul_random_test extends ul_mixed_ports_test;
     join
   endtask
 endclass
+
+// Flows and table written after local time has locked, four option-9 ports
+class ul_late_config_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    setup_eth();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) setup_port(port, 9);
+    start_timing();
+    while (!env.timing.locked) env.wait_cycles(1);
+    env.wait_cycles(4 * BF_CYCLES);
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      setup_flows(port, 16 * port, 4, 15, 6, 3);
+    setup_table('0);
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd20, 8'd0, 3, BEATS_BACK_TO_BACK);
+    run_bfs(100);
+    stop_and_drain();
+  endtask
+endclass
+
+// A downlink table switch before the uplink one, four option-9 ports with 16
+// flows each way, numbered alike. Only the uplink is checked.
+class ul_after_dl_switch_test extends ul_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bit [31:0] status;
+    setup_eth();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      env.cfg.port[port].subchannel2 = env.rng.next();
+      setup_port(port, 9);
+    end
+
+    // 16 downlink flows per port, 32 bytes per slot, packed
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned i = 0; i < 16; i++) begin
+        int unsigned flow = 16 * port + i;
+        env.regs.write(HFH_DL_SLOT(flow), 32'd32);
+        env.regs.write(HFH_DL_MAP(flow), (32'(32 * flow) << HFH_DL_MAP_BASE_SHIFT) |
+                                         (32'd32 << HFH_DL_MAP_SIZE_SHIFT));
+        env.regs.write(HFH_DL_FLOW(flow), (32'd1 << HFH_FLOW_ENABLE_SHIFT) |
+                                          (32'(port) << HFH_FLOW_PORT_SHIFT) |
+                                          (32'd16 << HFH_FLOW_WIDTH_SHIFT) |
+                                          (32'd2 << HFH_FLOW_SAMPLES_SHIFT));
+        env.regs.write(HFH_DL_TABLE_ENTRY(1, flow), 32'(flow) << HFH_ENTRY_FLOW_SHIFT);
+      end
+      env.regs.write(HFH_DL_TABLE_RANGE(1, port), (32'(16 * port) << HFH_RANGE_FIRST_SHIFT) |
+                                                   (32'd16 << HFH_RANGE_COUNT_SHIFT));
+    end
+    env.regs.write(HFH_CTRL, HFH_CTRL_DL_SWITCH_MASK);
+    env.regs.poll(HFH_TABLE_STATUS, HFH_TABLE_STATUS_DL_BUSY_MASK, 0, "downlink table check");
+    env.regs.read(HFH_TABLE_STATUS, status);
+    if ((status & HFH_TABLE_STATUS_DL_DONE_MASK) == 0)
+      hfh_log::error($sformatf("downlink table switch not done, TABLE_STATUS 0x%08x", status));
+
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      setup_flows(port, 16 * port, 16, 15, 6, 3);
+    setup_table('0);
+    start_timing();
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd20, 8'd0, 3, BEATS_BACK_TO_BACK);
+    run_bfs(100);
+    stop_and_drain();
+  endtask
+endclass
+
+// Radio frame number decoded on every port. The links start at X = start_x
+// of Z = 20 and run past X = 192 of Z = 21, so every message header after
+// the first BFN words is checked against the frame number sent. Flows carry
+// 180-bit containers at N = 8.
+class ul_bfn_test extends ul_base_test;
+  int unsigned options[NUM_PORTS];
+  int unsigned start_x;
+  int unsigned flows_per_port;
+
+  function new(hfh_env env, string name, int unsigned options[NUM_PORTS], int unsigned start_x,
+               int unsigned flows_per_port);
+    super.new(env, name);
+    this.options = options;
+    this.start_x = start_x;
+    this.flows_per_port = flows_per_port;
+  endfunction
+
+  virtual task body();
+    setup_eth();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      setup_port(port, options[port]);
+      setup_flows(port, 16 * port, flows_per_port, 15, 6, 3);
+    end
+    setup_table('0);
+    start_timing();
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      start_port(port, 8'd20, X_W'(start_x), 3, BEATS_BACK_TO_BACK);
+    run_bfs(460 - start_x);
+    stop_and_drain();
+  endtask
+endclass
