@@ -14,6 +14,9 @@ package hfh_env_pkg;
   `include "hfh_mac_tx_model.svh"
   `include "hfh_pcap_writer.svh"
 
+  // COMPRESSION
+  `include "hfh_bfp_model.svh"
+
   // UPLINK
   `include "hfh_ul_model.svh"
   `include "hfh_ul_scoreboard.svh"
