@@ -93,6 +93,8 @@ class dl_model;
       flows[f].map_base = int'(source.map_base);
       flows[f].map_size = int'(source.map_size);
       flows[f].seq_window = int'(source.seq_window);
+      flows[f].compressed = source.compressed;
+      flows[f].mantissa = int'(source.mantissa);
     end
     foreach (ports[p]) begin
       int position = 0;
@@ -138,7 +140,37 @@ class dl_model;
     message.revision = revision;
     message.msg_type = type_iq;
     message.fill_random(flows[flow], rng);
+    if (flows[flow].compressed) compressed_data(message);
+    message_mantissa[message.id] = flows[flow].compressed ? flows[flow].mantissa : 0;
     return message;
+  endfunction
+
+  // Compressed flows: random blocks, and what the playout makes of them
+  bit compressed_dirty;  // random bits 7:4 in exponent bytes
+  int message_mantissa[int];  // by message ID, 0 when sent uncompressed
+
+  function void compressed_data(dl_message message);
+    dl_flow_setup flow = flows[message.flow];
+    byte unsigned data[$];
+    hfh_bfp_model::random_message(rng, flow.n() * flow.samples, flow.samples, flow.width,
+                                  flow.mantissa, compressed_dirty, data);
+    message.data = new[data.size()];
+    foreach (data[i]) message.data[i] = data[i];
+  endfunction
+
+  function int mantissa_of(dl_message message);
+    if (message_mantissa.exists(message.id)) return message_mantissa[message.id];
+    return flows[message.flow].compressed ? flows[message.flow].mantissa : 0;
+  endfunction
+
+  function bit same_played_bits(dl_message message, int base, bit bits[]);
+    byte unsigned data[$];
+    byte unsigned container[$];
+    foreach (message.data[i]) data.push_back(message.data[i]);
+    hfh_bfp_model::decompress(data, message.n() * message.samples, message.width,
+                              mantissa_of(message), container);
+    foreach (bits[i]) if (bits[i] != hfh_get_bit(container, base + i)) return 1'b0;
+    return 1'b1;
   endfunction
 
   function dl_frame new_frame();
@@ -358,6 +390,7 @@ class dl_model;
   // PLAYOUT OBSERVATION
   function bit same_bits(dl_message message, int bf_index, bit bits[]);
     int base = bf_index * message.container_bits();
+    if (mantissa_of(message) != 0) return same_played_bits(message, base, bits);
     foreach (bits[i]) if (bits[i] != message.get_bit(base + i)) return 1'b0;
     return 1'b1;
   endfunction

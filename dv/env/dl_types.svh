@@ -87,6 +87,8 @@ class dl_flow_setup;
   int map_base;
   int map_size;
   int seq_window;
+  bit compressed;
+  int mantissa;
 
   function int n();
     return 1 << n_log2;
@@ -97,6 +99,7 @@ class dl_flow_setup;
   endfunction
 
   function int data_bytes();
+    if (compressed) return int'(hfh_bfp_model::message_bytes(n() * samples, mantissa));
     return (container_bits() * n() + 7) / 8;
   endfunction
 
@@ -105,6 +108,7 @@ class dl_flow_setup;
   endfunction
 
   function byte unsigned format_byte();
+    if (compressed) return byte'(8'h80 | mantissa);
     return byte'(width);
   endfunction
 endclass

@@ -17,6 +17,8 @@ class hfh_ul_message;
   int unsigned     n_log2;
   int unsigned     width;
   int unsigned     samples;
+  bit              compressed;
+  int unsigned     mantissa;
   byte unsigned    data[$];
   hfh_ul_fate_e    fate;
   bit              drop_counted;  // a drop of this message must be counted
@@ -357,6 +359,16 @@ class hfh_ul_model extends hfh_bf_listener;
         end
       end
       message.last_sample_cycle = records[n-1].bf.iq_bit_cycle(offset + bits - 1);
+    end
+
+    // Compressed flows
+    message.compressed = cfg.ul_flow[flow].compressed;
+    message.mantissa = cfg.ul_flow[flow].mantissa;
+    if (message.compressed && message.data.size() != 0) begin
+      byte unsigned container[$];
+      container = message.data;
+      hfh_bfp_model::compress(container, n * message.samples, message.width, message.mantissa,
+                              message.data);
     end
     message.due_cycle = records[records.size()-1].bf.beat_cycle[$];
     message.deadline_cycle = message.due_cycle + longint'(cfg.ul_flow[flow].budget) * BF_CYCLES;

@@ -210,7 +210,8 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     if (message.rfn_known && frame.data[at+7] != message.rfn[7:0])
       hfh_log::error($sformatf("%s: rfn %0d, expected %0d (%s)", where, frame.data[at+7],
                                message.rfn[7:0], message.describe()));
-    if (frame.data[at+10] != {3'b000, 5'(message.width)})
+    if (frame.data[at+10] != (message.compressed ? {3'b100, 5'(message.mantissa)} :
+                                                   {3'b000, 5'(message.width)}))
       hfh_log::error($sformatf("%s: format byte %02x (%s)", where, frame.data[at+10],
                                message.describe()));
     if (frame.data[at+11] != 8'(message.n_log2))
