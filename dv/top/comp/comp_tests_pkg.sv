@@ -1,0 +1,49 @@
+package comp_tests_pkg;
+  import hfh_pkg::*;
+  import hfh_regs_pkg::*;
+  import hfh_env_pkg::*;
+
+  // DOWNLINK ENVIRONMENT
+  `include "dl_types.svh"
+  `include "dl_message.svh"
+  `include "dl_frame.svh"
+  `include "dl_time.svh"
+  `include "dl_capture.svh"
+  `include "dl_mac_driver.svh"
+  `include "dl_model.svh"
+  `include "dl_pcs_monitor.svh"
+  `include "dl_traffic.svh"
+  `include "dl_env.svh"
+
+  // UNCOMPRESSED TESTS ON THE DEFAULT BUILD
+  `include "ul_base_test.svh"
+  `include "ul_option_test.svh"
+  `include "ul_traffic_tests.svh"
+  `include "dl_base_test.svh"
+  `include "dl_traffic_tests.svh"
+
+  // COMPRESSION TESTS
+  `include "comp_env.svh"
+  `include "comp_base_test.svh"
+  `include "comp_tests.svh"
+  `include "comp_evm_test.svh"
+
+  function automatic hfh_base_test comp_create_test(string name, hfh_env env);
+    case (name)
+      "comp_model": begin comp_model_test test = new(env, name); return test; end
+      "comp_ul_flows": begin comp_ul_flows_test test = new(env, name); return test; end
+      "comp_dl_flows": begin comp_dl_flows_test test = new(env, name); return test; end
+      "comp_mixed": begin comp_mixed_test test = new(env, name); return test; end
+      "comp_format_switch": begin comp_format_switch_test test = new(env, name); return test; end
+      "comp_ul_reset": begin comp_ul_reset_test test = new(env, name); return test; end
+      "comp_dl_reset": begin comp_dl_reset_test test = new(env, name); return test; end
+      "comp_rst_n": begin comp_rst_n_test test = new(env, name); return test; end
+      "comp_evm": begin comp_evm_test test = new(env, name); return test; end
+      "ul_option3": begin ul_option_test test = new(env, name, 3); return test; end
+      "ul_random": begin ul_random_test test = new(env, name); return test; end
+      "dl_one_flow": begin dl_one_flow_test test = new(env, name); return test; end
+      "dl_reorder": begin dl_reorder_test test = new(env, name); return test; end
+      default: return null;
+    endcase
+  endfunction
+endpackage
