@@ -177,10 +177,6 @@ class comp_iq_source extends hfh_component;
     vif.pcs_hfh_rx_x[port] = x;
     vif.pcs_hfh_rx_sync[port] = 1'b1;
   endfunction
-
-  virtual function void reset();
-    current = null;
-  endfunction
 endclass
 
 // Samples of one container as they leave a CPRI transmit port, one line per

@@ -416,3 +416,105 @@ class comp_rst_n_test extends comp_base_test;
     ul.stop_and_drain();
   endtask
 endclass
+
+// Downlink table switch that moves flows while one changes format and a new
+// compressed flow joins. The port's radio frame boundary comes 150 BFs after
+// the lock, and the new copy plays from the radio frame after it.
+class comp_dl_switch_test extends comp_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+    check_ul = 1'b0;
+    env.cycle_limit = 5_000_000;
+  endfunction
+
+  // Model flow format as written
+  function void model_flow(int flow);
+    hfh_dl_flow_cfg_t value = env.cfg.dl_flow[flow];
+    dl.model.flows[flow].port = int'(value.port);
+    dl.model.flows[flow].width = int'(value.width);
+    dl.model.flows[flow].samples = int'(value.samples);
+    dl.model.flows[flow].n_log2 = int'(value.n_log2);
+    dl.model.flows[flow].compressed = value.compressed;
+    dl.model.flows[flow].mantissa = int'(value.mantissa);
+    dl.model.flows[flow].slot_bytes = int'(value.slot_bytes);
+    dl.model.flows[flow].map_base = int'(value.map_base);
+    dl.model.flows[flow].map_size = int'(value.map_size);
+    dl.model.flows[flow].seq_window = int'(value.seq_window);
+  endfunction
+
+  virtual task comp_body();
+    int copy;
+    int next_copy;
+    longint at;
+    longint flip;
+    longint boundary;
+    bit [31:0] status;
+
+    ul.setup_eth();
+    setup_port(0, 4, 150 * BF_CYCLES);
+    set_dl_flow(0, 0, 16, 2, 1, 9);
+    set_dl_flow(1, 0, 12, 4, 0, 0);
+    down.add_entry(0, 0);
+    down.add_entry(0, 1);
+    start();
+    flip = dl.time_base.port_start(0, dl_abs_bf(start_rfn, 0, 0));
+    boundary = dl.time_base.port_start(0, dl_abs_bf(start_rfn + 1, 0, 0));
+    down.traffic.use_enabled_flows();
+    dl_traffic_ahead(40);
+    down.run_bfs(20);
+
+    // Flow 0 goes uncompressed and flow 2 joins, compressed, before the flip
+    quiet_link();
+    dl.driver.flush();
+    at = env.cycle + 2;
+    dl.model.flow_disabled(0, at);
+    disable_dl_flow(0);
+    set_dl_flow(0, 0, 16, 2, 1, 0);
+    at = env.cycle;
+    write_dl_flow(0);
+    model_flow(0);
+    dl.model.flow_enabled(0, at);
+    set_dl_flow(2, 0, 10, 3, 2, 11);
+    write_dl_flow(2);
+    model_flow(2);
+    dl.model.flows[2].enable = 1'b1;
+    dl.driver.hold = 1'b0;
+    next_copy = 1 - dl.table_copy;
+    env.cfg.dl_table[next_copy].clear();
+    env.cfg.dl_table[next_copy].packed_port[0] = 1'b1;
+    env.cfg.dl_table[next_copy].add(0, 2);
+    env.cfg.dl_table[next_copy].add(0, 1);
+    env.cfg.dl_table[next_copy].add(0, 0);
+    if (env.cycle + 400 > flip) hfh_log::error("test too slow, the switch misses the first flip");
+    dl.switch_table(copy);
+    if (copy != next_copy) hfh_log::error($sformatf("switch wrote copy %0d", copy));
+    env.regs.read(HFH_TABLE_STATUS, status);
+    if ((status & HFH_TABLE_STATUS_DL_PORT_PENDING_MASK) == 0)
+      hfh_log::error($sformatf("no downlink copy pending after the flip, TABLE_STATUS 0x%08x",
+                               status));
+
+    // Traffic up to the flip on the old placement, then across the radio
+    // frame boundary where the new placement starts
+    dl_traffic_ahead(60);
+    down.traffic.flows = '{0, 1};
+    dl_traffic(boundary - 120 * BF_CYCLES, boundary + 100 * BF_CYCLES);
+    down.traffic.flows = '{2};
+    dl_traffic(boundary - 2 * BF_CYCLES, boundary + 100 * BF_CYCLES);
+
+    // Copy B plays from the first BF of the next radio frame, which the
+    // playout begins two BFs ahead
+    env.wait_until(longint'(boundary) + 1);
+    dl.model.load(env.cfg, next_copy);
+    dl.model.start_lost(2, boundary - 2 * BF_CYCLES - dl.model.begin_cycles - 8,
+                        boundary - 2 * BF_CYCLES + 8);
+    down.run_bfs(4);
+    env.regs.read(HFH_TABLE_STATUS, status);
+    if ((status & HFH_TABLE_STATUS_DL_PORT_PENDING_MASK) != 0 ||
+        (status & HFH_TABLE_STATUS_DL_DONE_MASK) == 0)
+      hfh_log::error($sformatf("downlink copy pending after the next boundary, TABLE_STATUS 0x%08x",
+                               status));
+    down.traffic.flows = '{0, 1, 2};
+    down.bfs = 200;
+    down.finish_traffic();
+  endtask
+endclass

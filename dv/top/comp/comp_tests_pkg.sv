@@ -38,6 +38,7 @@ package comp_tests_pkg;
       "comp_ul_reset": begin comp_ul_reset_test test = new(env, name); return test; end
       "comp_dl_reset": begin comp_dl_reset_test test = new(env, name); return test; end
       "comp_rst_n": begin comp_rst_n_test test = new(env, name); return test; end
+      "comp_dl_switch": begin comp_dl_switch_test test = new(env, name); return test; end
       "comp_evm": begin comp_evm_test test = new(env, name); return test; end
       "ul_option3": begin ul_option_test test = new(env, name, 3); return test; end
       "ul_random": begin ul_random_test test = new(env, name); return test; end
