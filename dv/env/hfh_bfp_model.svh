@@ -2,6 +2,7 @@
 // Q integers in time order, and byte strings use the bit order of message data.
 class hfh_bfp_model;
   static int unsigned block_samples = 12;
+  static int unsigned exponent_blocks[32];  // compressed blocks per exponent
 
   // round(value / 2^exponent), ties away from zero
   static function longint round_shift(longint value, int unsigned exponent);
@@ -89,6 +90,7 @@ class hfh_bfp_model;
       count = i_values.size() - first;
       if (count > block_samples) count = block_samples;
       exponent = block_exponent(i_values, q_values, first, count, mantissa);
+      exponent_blocks[exponent]++;
       repeat ((2 * mantissa * count + 7) / 8) block.push_back(8'h00);
       for (int unsigned s = 0; s < count; s++) begin
         put_field(block, 2 * mantissa * s, round_shift(i_values[first+s], exponent), mantissa, 2);
@@ -198,6 +200,14 @@ class hfh_bfp_model;
     return value;
   endfunction
 
+  static function string exponent_summary();
+    string text;
+    text = "";
+    foreach (exponent_blocks[e])
+      if (exponent_blocks[e] != 0) text = {text, $sformatf(" e%0d:%0d", e, exponent_blocks[e])};
+    return text;
+  endfunction
+
   // SELF-CHECK
   // Blocks worked out by hand from the compressed data rules of the interface
   // specification. Returns the number of mismatches.
@@ -283,6 +293,7 @@ class hfh_bfp_model;
       errors += check_value("bytes of w 12 M 12, 15 samples", data.size(), 47);
     end
     if (errors == 0) hfh_log::info("bfp self-check: hand-computed blocks match");
+    foreach (exponent_blocks[e]) exponent_blocks[e] = 0;
     return errors;
   endfunction
 

@@ -36,6 +36,8 @@ class comp_base_test extends hfh_base_test;
   endtask
 
   virtual task final_checks();
+    if (hfh_bfp_model::exponent_summary() != "")
+      hfh_log::info({"bfp: uplink model blocks per exponent", hfh_bfp_model::exponent_summary()});
     if (check_ul) ul.final_checks();
     if (check_dl) down.final_checks();
   endtask
