@@ -158,21 +158,58 @@ module tb;
   end
 
   // UPLINK MODEL
-  // Every value written to a row is kept, so a read may return any value from
-  // the last write done at its acceptance to the last write accepted before it
-  // was answered.
-  row_t           ul_history    [int]      [$];
-  int             ul_done       [int];
-  hfh_pool_wr_t   fr_queue      [NUM_PORTS][$];
-  int             fr_pending    [NUM_PORTS][$];
-  hfh_pool_addr_t dm_queue      [        2][$];
-  int             dm_pending_key[        2][$];
-  int             dm_pending_min[        2][$];
-  int unsigned    fr_done_cycle [NUM_PORTS][$];
-  int unsigned    dm_rsp_cycle  [        2][$];
+  // Every write to a row is kept with the cycles it was taken and done. Writes
+  // of one framer land in order, but the bank order of two framers' writes to
+  // one row is free while both are outstanding. A read may therefore return
+  // any write except one that a later write overtook for certain, which is a
+  // write taken after the first was done and itself done by the time the read
+  // was taken.
+  typedef struct {
+    row_t data;
+    int   taken;
+    int   done;   // -1 while outstanding
+  } ul_write_t;
+
+  ul_write_t      ul_history      [int]      [$];
+  int             fr_pending_key  [NUM_PORTS][$];
+  int             fr_pending_index[NUM_PORTS][$];
+  hfh_pool_wr_t   fr_queue        [NUM_PORTS][$];
+  hfh_pool_addr_t dm_queue        [        2][$];
+  int             dm_pending_key  [        2][$];
+  int             dm_pending_taken[        2][$];
+  int unsigned    fr_done_cycle   [NUM_PORTS][$];
+  int unsigned    dm_rsp_cycle    [        2][$];
 
   function automatic int ul_key(hfh_pool_addr_t addr);
     return int'(addr.page) * ROWS_PER_PAGE + int'(addr.row);
+  endfunction
+
+  function automatic bit ul_overtaken(int key, int index, int read_taken);
+    ul_write_t write;
+    write = ul_history[key][index];
+    if (write.done < 0) begin
+      return 1'b0;
+    end
+    for (int later = 0; later < ul_history[key].size(); later++) begin
+      if ((ul_history[key][later].taken >= write.done) && (ul_history[key][later].done >= 0) &&
+          (ul_history[key][later].done <= read_taken)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A row read before any write was done since reset may return anything.
+  function automatic bit ul_checked(int key, int read_taken);
+    if (!ul_history.exists(key)) begin
+      return 1'b0;
+    end
+    foreach (ul_history[key][index]) begin
+      if ((ul_history[key][index].done >= 0) && (ul_history[key][index].done <= read_taken)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
@@ -181,8 +218,11 @@ module tb;
         fr_pb_wr_valid[port] <= 1'b0;
       end else begin
         if (fr_pb_wr_valid[port] && pb_fr_wr_ready[port]) begin
-          ul_history[ul_key(fr_pb_wr[port].addr)].push_back(fr_pb_wr[port].data);
-          fr_pending[port].push_back(ul_key(fr_pb_wr[port].addr));
+          int key;
+          key = ul_key(fr_pb_wr[port].addr);
+          ul_history[key].push_back('{data: fr_pb_wr[port].data, taken: int'(cycle), done: -1});
+          fr_pending_key[port].push_back(key);
+          fr_pending_index[port].push_back(ul_history[key].size() - 1);
         end
         if (!fr_pb_wr_valid[port] || pb_fr_wr_ready[port]) begin
           if ((fr_queue[port].size() != 0) && chance(rate_fr)) begin
@@ -193,12 +233,14 @@ module tb;
           end
         end
         if (pb_fr_wr_done[port]) begin
-          if (fr_pending[port].size() == 0) begin
+          if (fr_pending_key[port].size() == 0) begin
             fail($sformatf("framer %0d done without a write", port));
           end else begin
             int key;
-            key = fr_pending[port].pop_front();
-            ul_done[key] = ul_done.exists(key) ? ul_done[key] + 1 : 1;
+            int index;
+            key = fr_pending_key[port].pop_front();
+            index = fr_pending_index[port].pop_front();
+            ul_history[key][index].done = int'(cycle);
             fr_done_cycle[port].push_back(cycle);
           end
         end
@@ -212,10 +254,8 @@ module tb;
         dm_pb_rd_valid[lane] <= 1'b0;
       end else begin
         if (dm_pb_rd_valid[lane] && pb_dm_rd_ready[lane]) begin
-          int key;
-          key = ul_key(dm_pb_rd_addr[lane]);
-          dm_pending_key[lane].push_back(key);
-          dm_pending_min[lane].push_back(ul_done.exists(key) ? ul_done[key] - 1 : -1);
+          dm_pending_key[lane].push_back(ul_key(dm_pb_rd_addr[lane]));
+          dm_pending_taken[lane].push_back(int'(cycle));
         end
         if (!dm_pb_rd_valid[lane] || pb_dm_rd_ready[lane]) begin
           if ((dm_queue[lane].size() != 0) && chance(rate_dm)) begin
@@ -230,26 +270,28 @@ module tb;
             fail($sformatf("demapper lane %0d response without a read", lane));
           end else begin
             int key;
-            int first;
+            int taken;
             bit found;
             key   = dm_pending_key[lane].pop_front();
-            first = dm_pending_min[lane].pop_front();
+            taken = dm_pending_taken[lane].pop_front();
             found = 1'b0;
-            if (ul_history.exists(key)) begin
-              for (
-                  int index = (first < 0) ? 0 : first; index < ul_history[key].size(); index++
-              ) begin
-                found |= (ul_history[key][index] == pb_dm_rd_rsp_data[lane]);
+            if (ul_checked(key, taken)) begin
+              foreach (ul_history[key][index]) begin
+                if ((ul_history[key][index].data == pb_dm_rd_rsp_data[lane]) && !ul_overtaken(
+                        key, index, taken
+                    )) begin
+                  found = 1'b1;
+                end
               end
-            end
-            checks += int'(first >= 0);
-            if (!found && (first >= 0)) begin
-              fail($sformatf(
-                   "demapper lane %0d page %0d row %0d read a stale or unknown value",
-                   lane,
-                   key / ROWS_PER_PAGE,
-                   key % ROWS_PER_PAGE
-                   ));
+              checks++;
+              if (!found) begin
+                fail($sformatf(
+                     "demapper lane %0d page %0d row %0d read a stale or unknown value",
+                     lane,
+                     key / ROWS_PER_PAGE,
+                     key % ROWS_PER_PAGE
+                     ));
+              end
             end
             dm_rsp_cycle[lane].push_back(cycle);
           end
@@ -543,8 +585,8 @@ module tb;
           (vchk_expect.size() == 0) && !rp_pb_vq_valid && !rp_pb_commit_valid &&
           !pl_pb_vchk_valid && (fr_queue[0].size() == 0) && (fr_queue[1].size() == 0) &&
           (fr_queue[2].size() == 0) && (fr_queue[3].size() == 0) &&
-          (fr_pending[0].size() == 0) && (fr_pending[1].size() == 0) &&
-          (fr_pending[2].size() == 0) && (fr_pending[3].size() == 0) &&
+          (fr_pending_key[0].size() == 0) && (fr_pending_key[1].size() == 0) &&
+          (fr_pending_key[2].size() == 0) && (fr_pending_key[3].size() == 0) &&
           (fr_pb_wr_valid == '0) && (dm_pb_rd_valid == '0) && (dm_queue[0].size() == 0) &&
           (dm_queue[1].size() == 0) && (dm_pending_key[0].size() == 0) &&
           (dm_pending_key[1].size() == 0)) begin
@@ -562,19 +604,19 @@ module tb;
 
   task automatic reset_models();
     ul_history.delete();
-    ul_done.delete();
     dl_data.delete();
     dl_known.delete();
     dl_mapped.delete();
     for (int port = 0; port < NUM_PORTS; port++) begin
       fr_queue[port].delete();
-      fr_pending[port].delete();
+      fr_pending_key[port].delete();
+      fr_pending_index[port].delete();
       fr_done_cycle[port].delete();
     end
     for (int lane = 0; lane < 2; lane++) begin
       dm_queue[lane].delete();
       dm_pending_key[lane].delete();
-      dm_pending_min[lane].delete();
+      dm_pending_taken[lane].delete();
       dm_rsp_cycle[lane].delete();
       pl_queue[lane].delete();
       pl_expect_check[lane].delete();
@@ -1118,6 +1160,71 @@ module tb;
     test_smoke();
   endtask
 
+  // Two framers write one row while a third write holds its bank, so the later
+  // write lands first. Either value may then be read, but a write taken after
+  // the other was done must win. Then the same rows meet a reset with writes
+  // and reads in flight, and each port writes and reads them again from the
+  // first cycle after it.
+  task automatic test_row_order();
+    hfh_pool_wr_t write;
+    for (int round = 0; round < 16; round++) begin
+      int page;
+      int row;
+      page            = 2 * $urandom_range(1, 8);
+      row             = $urandom_range(0, 7);
+      write.addr.page = PAGE_W'(page - 2);
+      write.addr.row  = ROW_IN_PAGE_W'(row);
+      write.data      = random_row();
+      fr_queue[0].push_back(write);
+      write.addr.page = PAGE_W'(page);
+      write.data      = random_row();
+      fr_queue[0].push_back(write);
+      write.data = random_row();
+      fr_queue[3].push_back(write);
+      wait_idle();
+      dm_queue[round%2].push_back('{page: PAGE_W'(page), row: ROW_IN_PAGE_W'(row)});
+      wait_idle();
+      write.data = random_row();
+      fr_queue[1].push_back(write);
+      wait_idle();
+      dm_queue[round%2].push_back('{page: PAGE_W'(page), row: ROW_IN_PAGE_W'(row)});
+      wait_idle();
+    end
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int row = 0; row < 8; row++) begin
+        write.addr.page = PAGE_W'(port + 4);
+        write.addr.row  = ROW_IN_PAGE_W'(row);
+        write.data      = random_row();
+        fr_queue[port].push_back(write);
+        dm_queue[row%2].push_back('{page: PAGE_W'(port + 4), row: ROW_IN_PAGE_W'(row)});
+      end
+    end
+    wait_cycles(6);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_models();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int row = 0; row < 8; row++) begin
+        write.addr.page = PAGE_W'(port + 4);
+        write.addr.row  = ROW_IN_PAGE_W'(row);
+        write.data      = random_row();
+        fr_queue[port].push_back(write);
+        dm_queue[row%2].push_back('{page: PAGE_W'(port + 4), row: ROW_IN_PAGE_W'(row)});
+      end
+    end
+    wait_idle();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int row = 0; row < 8; row++) begin
+        dm_queue[row%2].push_back('{page: PAGE_W'(port + 4), row: ROW_IN_PAGE_W'(row)});
+      end
+    end
+    wait_idle();
+    wait_ready();
+  endtask
+
   // A read taken in the cycle after a write's done pulse returns the new data.
   task automatic test_read_after_write();
     configure_flow(10, 0, 0, 64, 700, 64);
@@ -1325,6 +1432,7 @@ module tb;
       "dl_clear":         test_dl_clear();
       "reset_traffic":    test_reset_traffic();
       "read_after_write": test_read_after_write();
+      "row_order":        test_row_order();
       "random_pool":      test_random_pool();
       "valid_throughput": test_valid_throughput();
       "sweep_lag":        test_sweep_lag();
