@@ -17,6 +17,7 @@ rtl/hfh_pool_bank.sv
 rtl/hfh_pool_dl_map.sv
 rtl/hfh_pool_flush.sv
 rtl/hfh_pool_queue.sv
+rtl/hfh_pool_rmw.sv
 rtl/hfh_pool_sweep.sv
 rtl/hfh_pool_valid.sv
 rtl/hfh_ram_1r1w.sv

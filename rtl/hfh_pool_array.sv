@@ -45,14 +45,24 @@ module hfh_pool_array
   } tag_t;
 
   request_t [NUM_CLIENTS-1:0]                  head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  request_t [NUM_CLIENTS-1:0]                  popped;  // only the data is used
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [NUM_CLIENTS-1:0]                  head_valid;
   logic     [NUM_CLIENTS-1:0]                  pop;
   logic     [  NUM_BANKS-1:0][NUM_CLIENTS-1:0] bank_request;
   logic     [  NUM_BANKS-1:0][NUM_CLIENTS-1:0] bank_grant;
   logic     [NUM_CLIENTS-1:0][ BANK_ROW_W-1:0] head_bank_row;
-  logic     [NUM_CLIENTS-1:0][  ROW_BYTES-1:0] head_byte_enable;
-  logic     [NUM_CLIENTS-1:0][      ROW_W-1:0] head_data;
+  logic     [NUM_CLIENTS-1:0]                  head_write;
+  logic     [NUM_CLIENTS-1:0][      ROW_W-1:0] popped_data;
   logic     [  NUM_BANKS-1:0][      ROW_W-1:0] bank_rdata;
+  logic                                        rmw_granted;
+  logic                                        rmw_combine;
+  logic                                        rmw_partial;
+  logic                                        rmw_writeback;
+  logic     [     BANK_W-1:0]                  rmw_writeback_bank;
+  logic     [ BANK_ROW_W-1:0]                  rmw_writeback_bank_row;
+  logic     [      ROW_W-1:0]                  rmw_writeback_data;
   tag_t     [NUM_CLIENTS-1:0]                  tag_grant;
   tag_t     [NUM_CLIENTS-1:0]                  tag_read;
   logic     [NUM_CLIENTS-1:0]                  tag_grant_valid;
@@ -61,7 +71,7 @@ module hfh_pool_array
   // CLIENT QUEUES
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_queue
     localparam int unsigned DEPTH = DEEP_CLIENTS[client] ? 4 : 2;
-    request_t                         pushed;
+    request_t pushed;
 
     always_comb begin
       pushed.skip        = push_skip[client];
@@ -78,19 +88,20 @@ module hfh_pool_array
         .DEPTH  (DEPTH),
         .COUNT_W(COUNT_W)
     ) u_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push      (push_valid[client]),
-        .push_data (pushed),
-        .pop       (pop[client]),
-        .head_valid(head_valid[client]),
-        .head_data (head[client]),
-        .count     (queue_count[client])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .push       (push_valid[client]),
+        .push_data  (pushed),
+        .pop        (pop[client]),
+        .head_valid (head_valid[client]),
+        .head_data  (head[client]),
+        .popped_data(popped[client]),
+        .count      (queue_count[client])
     );
 
-    assign head_bank_row[client]    = head[client].bank_row;
-    assign head_byte_enable[client] = head[client].byte_enable;
-    assign head_data[client]        = head[client].data;
+    assign head_bank_row[client] = head[client].bank_row;
+    assign head_write[client]    = head[client].write;
+    assign popped_data[client]   = popped[client].data;
   end
 
   // BANK REQUESTS
@@ -113,29 +124,56 @@ module hfh_pool_array
     end
   end
 
+  // SHARED READ-MODIFY-WRITE
+  always_comb begin
+    rmw_granted = 1'b0;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      rmw_granted = rmw_granted || bank_grant[bank][RMW_CLIENT];
+    end
+  end
+
+  hfh_pool_rmw u_rmw (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .head_write        (head[RMW_CLIENT].write),
+      .head_bank         (head[RMW_CLIENT].bank),
+      .head_bank_row     (head[RMW_CLIENT].bank_row),
+      .head_byte_enable  (head[RMW_CLIENT].byte_enable),
+      .head_data         (head[RMW_CLIENT].data),
+      .head_granted      (rmw_granted),
+      .combine           (rmw_combine),
+      .partial           (rmw_partial),
+      .writeback         (rmw_writeback),
+      .writeback_bank    (rmw_writeback_bank),
+      .writeback_bank_row(rmw_writeback_bank_row),
+      .writeback_data    (rmw_writeback_data),
+      .bank_rdata        (bank_rdata)
+  );
+
   // BANKS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic [NUM_CLIENTS-1:0] client_write;
+    localparam logic [BANK_W-1:0] BANK_INDEX = BANK_W'(bank);
+    logic writeback_here;
 
-    always_comb begin
-      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
-        client_write[client] = head[client].write;
-      end
-    end
+    assign writeback_here = rmw_writeback && (rmw_writeback_bank == BANK_INDEX);
 
     hfh_pool_bank #(
         .NUM_CLIENTS(NUM_CLIENTS),
         .RMW_CLIENT (RMW_CLIENT)
     ) u_bank (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .client_request    (bank_request[bank]),
-        .client_write      (client_write),
-        .client_bank_row   (head_bank_row),
-        .client_byte_enable(head_byte_enable),
-        .client_data       (head_data),
-        .client_grant      (bank_grant[bank]),
-        .bank_rdata        (bank_rdata[bank])
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .client_request        (bank_request[bank]),
+        .client_write          (head_write),
+        .client_bank_row       (head_bank_row),
+        .client_popped_data    (popped_data),
+        .client_grant          (bank_grant[bank]),
+        .rmw_combine           (rmw_combine),
+        .rmw_partial           (rmw_partial),
+        .rmw_writeback         (writeback_here),
+        .rmw_writeback_bank_row(rmw_writeback_bank_row),
+        .rmw_writeback_data    (rmw_writeback_data),
+        .bank_rdata            (bank_rdata[bank])
     );
   end
 

@@ -2,6 +2,7 @@ rtl/hfh_pkg.sv
 rtl/hfh_ram_sp.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_pool_queue.sv
+rtl/hfh_pool_rmw.sv
 rtl/hfh_pool_bank.sv
 rtl/hfh_pool_array.sv
 rtl/hfh_pool_dl_map.sv

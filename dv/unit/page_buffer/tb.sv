@@ -895,6 +895,47 @@ module tb;
     read_back_ring(1, 0, 3);
   endtask
 
+  // Partial rows while the framers write and every read client reads, so that
+  // write-backs meet other clients' grants on the same banks. The playout reads
+  // page slots that are not written meanwhile.
+  task automatic test_rmw_mixed();
+    configure_flow(1, 0, 0, 20, 64, 32);
+    for (int page_slot = 0; page_slot < 5; page_slot++) begin
+      for (int row = 0; row < ROWS_PER_PAGE; row++) begin
+        ring_write(1, page_slot, row, '1, random_row());
+      end
+    end
+    wait_idle();
+    for (int round = 0; round < 30; round++) begin
+      rate_fr = $urandom_range(50, 100);
+      rate_dm = $urandom_range(50, 100);
+      rate_rp = $urandom_range(50, 100);
+      rate_pl = $urandom_range(50, 100);
+      for (int index = 0; index < 40; index++) begin
+        hfh_pool_wr_t          write;
+        hfh_pool_addr_t        read;
+        logic           [31:0] byte_enable;
+        int                    port;
+        port            = $urandom_range(0, 3);
+        write.addr.page = PAGE_W'(port + 4 * $urandom_range(0, 1));
+        write.addr.row  = ROW_IN_PAGE_W'($urandom_range(0, 7));
+        write.data      = random_row();
+        fr_queue[port].push_back(write);
+        read.page = PAGE_W'($urandom_range(0, 7));
+        read.row  = ROW_IN_PAGE_W'($urandom_range(0, 7));
+        dm_queue[$urandom_range(0, 1)].push_back(read);
+        byte_enable = 32'($urandom());
+        if (chance(20)) begin
+          byte_enable = '1;
+        end
+        ring_write(1, $urandom_range(0, 2), $urandom_range(0, 7), byte_enable, random_row());
+        ring_read($urandom_range(0, 1), 1, $urandom_range(3, 4), $urandom_range(0, 7));
+      end
+      wait_idle();
+      read_back_ring(1, 0, 5);
+    end
+  endtask
+
   // Pages come from the free list on first write until the pool is empty.
   task automatic test_exhaustion();
     int flows;
@@ -1420,6 +1461,7 @@ module tb;
       "bank_priority":    test_bank_priority();
       "rmw":              test_rmw();
       "rmw_pair":         test_rmw_pair();
+      "rmw_mixed":        test_rmw_mixed();
       "exhaustion":       test_exhaustion();
       "commit":           test_commit();
       "sweep":            test_sweep();
