@@ -12,6 +12,8 @@ module hfh_pool_formal (
   localparam int unsigned NUM_PAGES = 8;
   localparam int unsigned FIRST_PAGE = 2;
   localparam int unsigned MAP_ENTRIES = 4;
+  localparam int unsigned MAP_PACK = 2;
+  localparam int unsigned FREE_PACK = 2;
   localparam int unsigned POOL_PAGES = NUM_PAGES - FIRST_PAGE;
 
   logic       busy;
@@ -37,7 +39,9 @@ module hfh_pool_formal (
       .NUM_PAGES  (NUM_PAGES),
       .FIRST_PAGE (FIRST_PAGE),
       .MAP_ENTRIES(MAP_ENTRIES),
-      .NUM_LANES  (1)
+      .NUM_LANES  (1),
+      .MAP_PACK   (MAP_PACK),
+      .FREE_PACK  (FREE_PACK)
   ) u_dl_map (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -65,10 +69,10 @@ module hfh_pool_formal (
   assign alloc_page       = u_dl_map.free_head;
   assign release_valid    = u_dl_map.free_push;
   assign release_page     = u_dl_map.free_push_page;
-  assign map_write_valid  = u_dl_map.map_wr_req && !u_dl_map.init_active;
-  assign map_write_entry  = u_dl_map.map_wr_addr;
-  assign map_write_mapped = u_dl_map.map_wr_data.mapped;
-  assign map_write_page   = u_dl_map.map_wr_data.page;
+  assign map_write_valid  = u_dl_map.entry_write;
+  assign map_write_entry  = u_dl_map.op_decide.entry;
+  assign map_write_mapped = u_dl_map.entry_next.mapped;
+  assign map_write_page   = u_dl_map.entry_next.page;
 
   // RESET AT THE START
   logic started = 1'b0;
@@ -168,22 +172,28 @@ module hfh_pool_formal (
   // INDUCTIVE STRENGTHENING
   // These tie the RAM contents and the pipeline registers to the shadow, so
   // that the properties above can be proved by induction.
-  localparam int unsigned INIT_CYCLES = (MAP_ENTRIES > POOL_PAGES) ? MAP_ENTRIES : POOL_PAGES;
+  localparam int unsigned MAP_WORDS = MAP_ENTRIES / MAP_PACK;
+  localparam int unsigned FREE_INIT_WORDS = (POOL_PAGES + FREE_PACK - 1) / FREE_PACK;
+  localparam int unsigned INIT_CYCLES = (MAP_WORDS > FREE_INIT_WORDS) ? MAP_WORDS : FREE_INIT_WORDS;
 
-  logic [3:0] map_word   [MAP_ENTRIES];
-  logic [2:0] free_word  [NUM_PAGES];
-  logic [2:0] free_slot  [NUM_PAGES];
+  logic [3:0] map_word    [MAP_ENTRIES];
+  logic [2:0] free_word   [  NUM_PAGES];
+  logic [2:0] free_slot   [  NUM_PAGES];
   logic [3:0] decide_word;
+  logic [1:0] fill_word;
+  logic       fill_slot;
 
   always_comb begin
     for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
-      map_word[entry] = u_dl_map.u_map.g_flops.mem[entry];
+      map_word[entry] = u_dl_map.u_map.g_flops.mem[entry/MAP_PACK][4*(entry%MAP_PACK)+:4];
     end
     for (int unsigned slot = 0; slot < NUM_PAGES; slot++) begin
-      free_word[slot] = u_dl_map.u_free_list.g_flops.mem[slot];
+      free_word[slot] = u_dl_map.u_free_list.g_flops.mem[slot/FREE_PACK][3*(slot%FREE_PACK)+:3];
       free_slot[slot] = 3'(u_dl_map.free_read_ptr + 3'(slot));
     end
     decide_word = u_dl_map.map_current;
+    fill_word   = u_dl_map.free_write_ptr[2:1];
+    fill_slot   = u_dl_map.free_write_ptr[0];
   end
 
   always_comb begin
@@ -195,15 +205,17 @@ module hfh_pool_formal (
         assert (u_dl_map.free_read_ptr == '0);
         assert (u_dl_map.free_write_ptr == 3'(POOL_PAGES));
         assert (free_count == 4'(POOL_PAGES));
+      end
+      if (u_dl_map.init_count > 1) begin
         assert (!u_dl_map.free_bypass);
       end
       for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
-        if (entry < u_dl_map.init_count) begin
+        if (entry / MAP_PACK < u_dl_map.init_count) begin
           assert (!map_word[entry][3]);
         end
       end
       for (int unsigned slot = 0; slot < POOL_PAGES; slot++) begin
-        if (slot < u_dl_map.init_count) begin
+        if (slot / FREE_PACK < u_dl_map.init_count) begin
           assert (free_word[slot] == 3'(FIRST_PAGE + slot));
         end
       end
@@ -211,6 +223,9 @@ module hfh_pool_formal (
     if (started && rst_n && !busy) begin
       assert (u_dl_map.free_write_ptr == 3'(u_dl_map.free_read_ptr + 3'(free_count)));
       assert (u_dl_map.free_head == free_word[u_dl_map.free_read_ptr]);
+      if (fill_slot) begin
+        assert (u_dl_map.free_fill.page[0] == free_word[{fill_word, 1'b0}]);
+      end
       for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
         assert (map_word[entry][3] == entry_mapped[entry]);
         if (entry_mapped[entry]) begin
@@ -218,7 +233,7 @@ module hfh_pool_formal (
         end
       end
       if (u_dl_map.last_write_valid) begin
-        assert (map_word[u_dl_map.last_write_entry] == u_dl_map.last_write_word);
+        assert (u_dl_map.u_map.g_flops.mem[u_dl_map.last_write_addr] == u_dl_map.last_write_data);
       end
       if (u_dl_map.op_decide_valid) begin
         assert (decide_word == map_word[u_dl_map.op_decide.entry]);

@@ -4,6 +4,8 @@ module hfh_pool_dl_map #(
     parameter  int unsigned FIRST_PAGE  = 136,                    // pages below are uplink rings
     parameter  int unsigned MAP_ENTRIES = 2048,
     parameter  int unsigned NUM_LANES   = 2,
+    parameter  int unsigned MAP_PACK    = 16,                     // map entries per RAM word
+    parameter  int unsigned FREE_PACK   = 4,                      // free list pages per RAM word
     localparam int unsigned PAGE_W      = $clog2(NUM_PAGES),
     localparam int unsigned ENTRY_W     = $clog2(MAP_ENTRIES),
     localparam int unsigned COUNT_W     = $clog2(NUM_PAGES + 1),
@@ -34,7 +36,14 @@ module hfh_pool_dl_map #(
     output logic [COUNT_W-1:0] free_count
 );
 
-  localparam int unsigned INIT_CYCLES = (MAP_ENTRIES > POOL_PAGES) ? MAP_ENTRIES : POOL_PAGES;
+  localparam int unsigned MAP_WORDS = MAP_ENTRIES / MAP_PACK;
+  localparam int unsigned SLOT_W = $clog2(MAP_PACK);
+  localparam int unsigned WORD_W = ENTRY_W - SLOT_W;
+  localparam int unsigned FREE_SLOT_W = $clog2(FREE_PACK);
+  localparam int unsigned FREE_WORD_W = PAGE_W - FREE_SLOT_W;
+  localparam int unsigned FREE_WORDS = NUM_PAGES / FREE_PACK;
+  localparam int unsigned FREE_INIT_WORDS = (POOL_PAGES + FREE_PACK - 1) / FREE_PACK;
+  localparam int unsigned INIT_CYCLES = (MAP_WORDS > FREE_INIT_WORDS) ? MAP_WORDS : FREE_INIT_WORDS;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
 
   typedef struct packed {
@@ -42,48 +51,58 @@ module hfh_pool_dl_map #(
     logic [PAGE_W-1:0] page;
   } entry_t;
 
+  typedef struct packed {entry_t [MAP_PACK-1:0] entry;} map_word_t;
+
+  typedef struct packed {logic [FREE_PACK-1:0][PAGE_W-1:0] page;} free_word_t;
+
   typedef struct packed {
     logic               alloc;
     logic               drop;
     logic [ENTRY_W-1:0] entry;
   } op_t;
 
-  logic                 init_active;
-  logic   [ INIT_W-1:0] init_count;
-  op_t                  op_read;  // map read issued
-  op_t                  op_decide;  // map data back
-  logic                 op_read_valid;
-  logic                 op_decide_valid;
-  entry_t               map_rdata;
-  entry_t               map_current;
-  logic                 last_write_valid;
-  logic   [ENTRY_W-1:0] last_write_entry;
-  entry_t               last_write_word;
+  logic                         init_active;
+  logic       [     INIT_W-1:0] init_count;
+  op_t                          op_read;  // map read issued
+  op_t                          op_decide;  // map data back
+  logic                         op_read_valid;
+  logic                         op_decide_valid;
+  map_word_t                    map_rdata;
+  map_word_t                    map_word_current;
+  entry_t                       map_current;
+  logic                         last_write_valid;
+  logic       [     WORD_W-1:0] last_write_addr;
+  map_word_t                    last_write_data;
+  logic       [     WORD_W-1:0] decide_word;
+  logic                         entry_write;  // the decision changes its entry
+  entry_t                       entry_next;
 
-  logic                 map_wr_req;
-  logic   [ENTRY_W-1:0] map_wr_addr;
-  entry_t               map_wr_data;
+  logic                         map_wr_req;
+  logic       [     WORD_W-1:0] map_wr_addr;
+  map_word_t                    map_wr_data;
 
-  logic   [ PAGE_W-1:0] free_read_ptr;
-  logic   [ PAGE_W-1:0] free_read_ptr_next;
-  logic   [ PAGE_W-1:0] free_write_ptr;
-  logic   [ PAGE_W-1:0] free_rdata;
-  logic   [ PAGE_W-1:0] free_head;
-  logic                 free_bypass;
-  logic   [ PAGE_W-1:0] free_bypass_page;
-  logic                 free_push;
-  logic   [ PAGE_W-1:0] free_push_page;
-  logic                 free_pop;
-  logic                 free_wr_req;
-  logic   [ PAGE_W-1:0] free_wr_addr;
-  logic   [ PAGE_W-1:0] free_wr_data;
+  logic       [     PAGE_W-1:0] free_read_ptr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [     PAGE_W-1:0] free_read_ptr_next;  // only the word is read
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [     PAGE_W-1:0] free_write_ptr;
+  free_word_t                   free_rdata;
+  free_word_t                   free_fill;  // word holding the tail, as last written
+  free_word_t                   free_fill_next;
+  logic       [     PAGE_W-1:0] free_head;
+  logic                         free_bypass;
+  logic                         free_push;
+  logic       [     PAGE_W-1:0] free_push_page;
+  logic                         free_pop;
+  logic                         free_wr_req;
+  logic       [FREE_WORD_W-1:0] free_wr_addr;
 
   function automatic logic [PAGE_W-1:0] next_page_ptr(input logic [PAGE_W-1:0] ptr);
     return (ptr == PAGE_W'(NUM_PAGES - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   // INITIALIZATION
-  // Every map entry is cleared and the free list is rebuilt from scratch, so a
+  // Every map word is cleared and the free list is rebuilt from scratch, so a
   // downlink reset frees every downlink page whatever state it finds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +117,7 @@ module hfh_pool_dl_map #(
     end
   end
 
-  assign busy     = init_active || clear;
+  assign busy = init_active || clear;
   assign op_ready = !busy;
 
   // MAP PIPELINE
@@ -125,8 +144,8 @@ module hfh_pool_dl_map #(
     end
   end
 
-  // The read issued alongside the previous write returns old data, so the
-  // previous write is forwarded.
+  // A read issued alongside a write to its word returns old or undefined data,
+  // so the last written word is forwarded to the decision and to the lanes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_write_valid <= 1'b0;
@@ -137,63 +156,74 @@ module hfh_pool_dl_map #(
 
   always_ff @(posedge clk) begin
     if (map_wr_req) begin
-      last_write_entry <= map_wr_addr;
-      last_write_word  <= map_wr_data;
+      last_write_addr <= map_wr_addr;
+      last_write_data <= map_wr_data;
     end
   end
 
-  assign map_current = (last_write_valid && (last_write_entry == op_decide.entry)) ?
-      last_write_word : map_rdata;
+  assign decide_word = op_decide.entry[ENTRY_W-1:SLOT_W];
+  assign map_word_current = (last_write_valid && (last_write_addr == decide_word)) ?
+      last_write_data : map_rdata;
+  assign map_current = map_word_current.entry[op_decide.entry[SLOT_W-1:0]];
 
   // DECISION
   always_comb begin
     free_pop       = 1'b0;
     free_push      = 1'b0;
     free_push_page = map_current.page;
-    map_wr_req     = 1'b0;
-    map_wr_addr    = op_decide.entry;
-    map_wr_data    = map_current;
+    entry_write    = 1'b0;
+    entry_next     = map_current;
     result_mapped  = 1'b0;
     result_nopage  = 1'b0;
     result_page    = map_current.page;
-    if (init_active) begin
-      map_wr_req  = (init_count < INIT_W'(MAP_ENTRIES));
-      map_wr_addr = ENTRY_W'(init_count);
-      map_wr_data = '0;
-    end else if (op_decide_valid) begin
+    if (!init_active && op_decide_valid) begin
       if (op_decide.alloc) begin
         if (map_current.mapped) begin
           result_mapped = 1'b1;
         end else if (!op_decide.drop) begin
           if (free_count != '0) begin
-            free_pop           = 1'b1;
-            result_mapped      = 1'b1;
-            result_page        = free_head;
-            map_wr_req         = 1'b1;
-            map_wr_data.mapped = 1'b1;
-            map_wr_data.page   = free_head;
+            free_pop          = 1'b1;
+            result_mapped     = 1'b1;
+            result_page       = free_head;
+            entry_write       = 1'b1;
+            entry_next.mapped = 1'b1;
+            entry_next.page   = free_head;
           end else begin
             result_nopage = 1'b1;
           end
         end
       end else if (map_current.mapped) begin
-        free_push          = 1'b1;
-        map_wr_req         = 1'b1;
-        map_wr_data.mapped = 1'b0;
+        free_push         = 1'b1;
+        entry_write       = 1'b1;
+        entry_next.mapped = 1'b0;
       end
     end
   end
 
+  always_comb begin
+    map_wr_req = entry_write;
+    map_wr_addr = decide_word;
+    map_wr_data = map_word_current;
+    map_wr_data.entry[op_decide.entry[SLOT_W-1:0]] = entry_next;
+    if (init_active) begin
+      map_wr_req  = (init_count < INIT_W'(MAP_WORDS));
+      map_wr_addr = WORD_W'(init_count);
+      map_wr_data = '0;
+    end
+  end
+
   // PAGE MAP COPIES
-  // The master copy serves the operation pipeline, and each read lane has its own
-  // copy so that every lane can translate one row per cycle.
+  // A word holds MAP_PACK entries, and every write is a whole word from the
+  // decision. The master copy serves the operation pipeline. Each read lane
+  // translates one row per cycle and has its own copy, because the two lanes
+  // and the operations together need up to three lookups in a cycle.
   hfh_ram_1r1w #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(MAP_ENTRIES)
+      .WIDTH($bits(map_word_t)),
+      .DEPTH(MAP_WORDS)
   ) u_map (
       .clk    (clk),
       .rd_req (op_read_valid),
-      .rd_addr(op_read.entry),
+      .rd_addr(op_read.entry[ENTRY_W-1:SLOT_W]),
       .rd_data(map_rdata),
       .wr_req (map_wr_req),
       .wr_addr(map_wr_addr),
@@ -201,26 +231,50 @@ module hfh_pool_dl_map #(
   );
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_map
-    entry_t lane_rdata;
+    map_word_t              lane_rdata;
+    map_word_t              lane_word;
+    entry_t                 lane_entry;
+    logic                   lane_forward;
+    logic      [SLOT_W-1:0] lane_slot;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_forward <= 1'b0;
+      end else begin
+        lane_forward <= lookup_valid[lane] && map_wr_req &&
+            (lookup_entry[lane][ENTRY_W-1:SLOT_W] == map_wr_addr);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lookup_valid[lane]) begin
+        lane_slot <= lookup_entry[lane][SLOT_W-1:0];
+      end
+    end
 
     hfh_ram_1r1w #(
-        .WIDTH($bits(entry_t)),
-        .DEPTH(MAP_ENTRIES)
+        .WIDTH($bits(map_word_t)),
+        .DEPTH(MAP_WORDS)
     ) u_lane_map (
         .clk    (clk),
         .rd_req (lookup_valid[lane]),
-        .rd_addr(lookup_entry[lane]),
+        .rd_addr(lookup_entry[lane][ENTRY_W-1:SLOT_W]),
         .rd_data(lane_rdata),
         .wr_req (map_wr_req),
         .wr_addr(map_wr_addr),
         .wr_data(map_wr_data)
     );
 
-    assign lookup_mapped[lane] = lane_rdata.mapped;
-    assign lookup_page[lane]   = lane_rdata.page;
+    assign lane_word           = lane_forward ? last_write_data : lane_rdata;
+    assign lane_entry          = lane_word.entry[lane_slot];
+    assign lookup_mapped[lane] = lane_entry.mapped;
+    assign lookup_page[lane]   = lane_entry.page;
   end
 
   // FREE LIST
+  // A ring of pages packed FREE_PACK to a word. Every push writes the whole
+  // tail word, so no write mask is needed and the RAM always holds every page
+  // pushed so far.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_read_ptr  <= '0;
@@ -245,44 +299,49 @@ module hfh_pool_dl_map #(
   assign free_read_ptr_next = free_pop ? next_page_ptr(free_read_ptr) : free_read_ptr;
 
   always_comb begin
-    free_wr_req  = free_push;
-    free_wr_addr = free_write_ptr;
-    free_wr_data = free_push_page;
+    free_wr_req    = free_push;
+    free_wr_addr   = free_write_ptr[PAGE_W-1:FREE_SLOT_W];
+    free_fill_next = free_fill;
+    free_fill_next.page[free_write_ptr[FREE_SLOT_W-1:0]] = free_push_page;
     if (init_active) begin
-      free_wr_req  = (init_count < INIT_W'(POOL_PAGES));
-      free_wr_addr = PAGE_W'(init_count);
-      free_wr_data = PAGE_W'(FIRST_PAGE + init_count);
-    end
-  end
-
-  // The head is read every cycle. A push into the slot being read is forwarded.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_bypass <= 1'b0;
-    end else begin
-      free_bypass <= free_push && (free_write_ptr == free_read_ptr_next);
+      free_wr_req  = (init_count < INIT_W'(FREE_INIT_WORDS));
+      free_wr_addr = FREE_WORD_W'(init_count);
+      for (int unsigned slot = 0; slot < FREE_PACK; slot++) begin
+        free_fill_next.page[slot] = PAGE_W'(FIRST_PAGE + FREE_PACK * 32'(init_count) + slot);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (free_push) begin
-      free_bypass_page <= free_push_page;
+    if (free_wr_req) begin
+      free_fill <= free_fill_next;
     end
   end
 
-  assign free_head = free_bypass ? free_bypass_page : free_rdata;
+  // The head word is read every cycle. A word written in the same cycle is
+  // taken from the fill register instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_bypass <= 1'b0;
+    end else begin
+      free_bypass <= free_wr_req && (free_wr_addr == free_read_ptr_next[PAGE_W-1:FREE_SLOT_W]);
+    end
+  end
+
+  assign free_head = free_bypass ? free_fill.page[free_read_ptr[FREE_SLOT_W-1:0]] :
+      free_rdata.page[free_read_ptr[FREE_SLOT_W-1:0]];
 
   hfh_ram_1r1w #(
-      .WIDTH(PAGE_W),
-      .DEPTH(NUM_PAGES)
+      .WIDTH($bits(free_word_t)),
+      .DEPTH(FREE_WORDS)
   ) u_free_list (
       .clk    (clk),
       .rd_req (1'b1),
-      .rd_addr(free_read_ptr_next),
+      .rd_addr(free_read_ptr_next[PAGE_W-1:FREE_SLOT_W]),
       .rd_data(free_rdata),
       .wr_req (free_wr_req),
       .wr_addr(free_wr_addr),
-      .wr_data(free_wr_data)
+      .wr_data(free_fill_next)
   );
 
 endmodule
