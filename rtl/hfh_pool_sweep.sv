@@ -52,9 +52,17 @@ module hfh_pool_sweep
   logic take;
   logic done;
 
+  typedef struct packed {
+    logic [PAGE_SLOT_W-1:0] page;
+    logic [MSG_SLOT_W-1:0]  slot;
+  } cursor_t;
+
   logic [NUM_FLOWS-1:0] started;
-  logic [NUM_FLOWS-1:0][PAGE_SLOT_W-1:0] cursor_page;
-  logic [NUM_FLOWS-1:0][MSG_SLOT_W-1:0] cursor_slot;
+  cursor_t cursor_rdata;
+  cursor_t cursor_held;  // cursor of the flow being swept after its first cycle
+  cursor_t cursor_next;
+  logic cursor_fresh;  // first cycle of a flow, cursor straight from the RAM
+  logic cursor_write;
 
   logic active;
   logic [PAGE_SLOT_W-1:0] page;
@@ -137,8 +145,8 @@ module hfh_pool_sweep
   // SWEEP OF ONE FLOW
   assign active = sweeping_valid && !busy && regs_dl_flow_cfg[sweeping.flow].enable &&
       !flow_busy[sweeping.flow];
-  assign page = cursor_page[sweeping.flow];
-  assign slot = cursor_slot[sweeping.flow];
+  assign page = cursor_fresh ? cursor_rdata.page : cursor_held.page;
+  assign slot = cursor_fresh ? cursor_rdata.slot : cursor_held.slot;
 
   assign page_next = ((PAGE_SLOT_W + 1)'(page) + 1'b1 == sweeping.ring_pages) ? '0 : page + 1'b1;
 
@@ -186,18 +194,55 @@ module hfh_pool_sweep
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The cursors live in a RAM indexed by flow. A flow's cursor is read as the
+  // flow is taken into the sweep, held while it is swept and written through
+  // on every step.
+  always_comb begin
+    cursor_next.page = page;
+    cursor_next.slot = slot;
+    cursor_write     = 1'b0;
     if (active && !started[sweeping.flow]) begin
-      cursor_page[sweeping.flow] <= sweeping.page;
-      cursor_slot[sweeping.flow] <= sweeping.slot;
+      cursor_next.page = sweeping.page;
+      cursor_next.slot = sweeping.slot;
+      cursor_write     = 1'b1;
     end else begin
       if (map_valid && map_ready) begin
-        cursor_page[sweeping.flow] <= page_next;
+        cursor_next.page = page_next;
+        cursor_write     = 1'b1;
       end
       if (clear_valid && clear_ready) begin
-        cursor_slot[sweeping.flow] <= slot_next;
+        cursor_next.slot = slot_next;
+        cursor_write     = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cursor_fresh <= 1'b0;
+    end else begin
+      cursor_fresh <= take && computed_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweeping_valid) begin
+      cursor_held <= cursor_next;
+    end
+  end
+
+  hfh_ram_1r1w #(
+      .WIDTH($bits(cursor_t)),
+      .DEPTH(NUM_FLOWS),
+      .MACRO(1'b1)
+  ) u_cursors (
+      .clk    (clk),
+      .rd_req (take && computed_valid),
+      .rd_addr(computed.flow),
+      .rd_data(cursor_rdata),
+      .wr_req (cursor_write),
+      .wr_addr(sweeping.flow),
+      .wr_data(cursor_next)
+  );
 
 endmodule
