@@ -67,38 +67,47 @@ module hfh_pool_valid
     op_e                     kind;
     logic [BANK_WORD_W-1:0]  word;
     logic [5:0]              bit_index;
-    logic [63:0]             mask;
     logic [FLOW_W-1:0] flow;
-    logic [POS_W-1:0]        position;
-    logic [POS_W-1:0]        play;       // play position when the commit was taken
   } op_t;
 
   typedef struct packed {
     logic               set;
     hfh_commit_result_e result;
-    logic [63:0]        bits;
   } response_t;
 
-  logic                        init_active;
-  logic      [  BANK_WORD_W:0] init_count;
-  logic      [            1:0] flush_bank;
-  logic      [            1:0] vchk_bank;
-  logic      [            1:0] commit_bank;
-  logic      [            1:0] sweep_bank;
-  logic      [            1:0] vq_bank;
-  logic                        open;
-  logic      [VALID_BANKS-1:0] flush_grant;
-  logic      [VALID_BANKS-1:0] vchk_grant;
-  logic      [VALID_BANKS-1:0] commit_grant;
-  logic      [VALID_BANKS-1:0] sweep_grant;
-  logic      [VALID_BANKS-1:0] vq_grant;
-  logic      [      POS_W-1:0] commit_position;
-  logic      [      POS_W-1:0] commit_play;
-  response_t [VALID_BANKS-1:0] response;
-  logic      [VALID_BANKS-1:0] response_flush;
-  logic      [VALID_BANKS-1:0] response_vchk;
-  logic      [VALID_BANKS-1:0] response_commit;
-  logic      [VALID_BANKS-1:0] response_query;
+  logic                              init_active;
+  logic      [  BANK_WORD_W:0]       init_count;
+  logic      [            1:0]       flush_bank;
+  logic      [            1:0]       vchk_bank;
+  logic      [            1:0]       commit_bank;
+  logic      [            1:0]       sweep_bank;
+  logic      [            1:0]       vq_bank;
+  logic                              open;
+  logic      [VALID_BANKS-1:0]       flush_grant;
+  logic      [VALID_BANKS-1:0]       vchk_grant;
+  logic      [VALID_BANKS-1:0]       commit_grant;
+  logic      [VALID_BANKS-1:0]       sweep_grant;
+  logic      [VALID_BANKS-1:0]       vq_grant;
+  logic      [      POS_W-1:0]       commit_position;
+  logic      [      POS_W-1:0]       commit_play;
+  logic      [      POS_W-1:0]       issue_position;  // commit in the issue stage
+  logic      [      POS_W-1:0]       issue_play;  // play position when the commit was taken
+  logic      [        POS_W:0]       distance;
+  logic                              issue_late;
+  logic                              flush_issue_valid;
+  logic                              sweep_issue_valid;
+  logic      [           63:0]       flush_issue_mask;
+  logic      [           63:0]       flush_decide_mask;
+  logic      [           63:0]       sweep_issue_mask;
+  logic      [           63:0]       sweep_decide_mask;
+  logic      [VALID_BANKS-1:0]       bank_flush_valid;
+  logic      [VALID_BANKS-1:0][63:0] bank_flush_bits;
+  logic      [           63:0]       flush_bits;
+  response_t [VALID_BANKS-1:0]       response;
+  logic      [VALID_BANKS-1:0]       response_flush;
+  logic      [VALID_BANKS-1:0]       response_vchk;
+  logic      [VALID_BANKS-1:0]       response_commit;
+  logic      [VALID_BANKS-1:0]       response_query;
 
   function automatic logic [POS_W-1:0] linear_pos(input logic [RFN_LOW_W-1:0] rfn,
                                                   input logic [Z_W-1:0] z, input logic [X_W-1:0] x);
@@ -163,6 +172,44 @@ module hfh_pool_valid
       play_pos[commit.port].rfn, play_pos[commit.port].z, play_pos[commit.port].x
   );
 
+  // SHARED OPERANDS
+  // At most one commit, one flush and one sweep is taken per cycle, so their
+  // positions and masks follow them in one set of stage registers for all
+  // banks. Lateness is decided in the issue stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_issue_valid <= 1'b0;
+      sweep_issue_valid <= 1'b0;
+    end else begin
+      flush_issue_valid <= (flush_grant != '0);
+      sweep_issue_valid <= (sweep_grant != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_grant != '0) begin
+      issue_position <= commit_position;
+      issue_play     <= commit_play;
+    end
+    if (flush_grant != '0) begin
+      flush_issue_mask <= flush_mask;
+    end
+    if (flush_issue_valid) begin
+      flush_decide_mask <= flush_issue_mask;
+    end
+    if (sweep_grant != '0) begin
+      sweep_issue_mask <= sweep_mask;
+    end
+    if (sweep_issue_valid) begin
+      sweep_decide_mask <= sweep_issue_mask;
+    end
+  end
+
+  // Late when the first BF is behind the play position, as a signed distance
+  // modulo 256 radio frames.
+  assign distance   = {1'b0, issue_position} - {1'b0, issue_play};
+  assign issue_late = distance[POS_W] ? (distance >= (~POS_HALF + 1'b1)) : (distance >= POS_HALF);
+
   // BANKS
   for (genvar bank = 0; bank < VALID_BANKS; bank++) begin : g_bank
     op_t                    op_issue;
@@ -177,8 +224,8 @@ module hfh_pool_valid
     logic                   ram_wr_req;
     logic [BANK_WORD_W-1:0] ram_wr_addr;
     logic [           63:0] ram_wr_data;
-    logic [        POS_W:0] distance;
-    logic                   late;
+    logic [           63:0] mask;
+    logic                   decide_late;  // commit only
     logic                   flushed;
     logic                   bit_set;
 
@@ -196,7 +243,6 @@ module hfh_pool_valid
       if (flush_grant[bank]) begin
         op_issue.kind <= OP_FLUSH;
         op_issue.word <= {flush_flow[FLOW_W-1:2], flush_word};
-        op_issue.mask <= flush_mask;
         op_issue.flow <= flush_flow;
       end else if (vchk_grant[bank]) begin
         op_issue.kind      <= OP_VCHK;
@@ -208,12 +254,9 @@ module hfh_pool_valid
         op_issue.word      <= {commit.flow[FLOW_W-1:2], commit.slot[7:6]};
         op_issue.bit_index <= commit.slot[5:0];
         op_issue.flow      <= commit.flow;
-        op_issue.position  <= commit_position;
-        op_issue.play      <= commit_play;
       end else if (sweep_grant[bank]) begin
         op_issue.kind <= OP_SWEEP;
         op_issue.word <= {sweep_flow[FLOW_W-1:2], sweep_word};
-        op_issue.mask <= sweep_mask;
         op_issue.flow <= sweep_flow;
       end else if (vq_grant[bank]) begin
         op_issue.kind      <= OP_QUERY;
@@ -233,7 +276,8 @@ module hfh_pool_valid
 
     always_ff @(posedge clk) begin
       if (op_issue_valid) begin
-        op_decide <= op_issue;
+        op_decide   <= op_issue;
+        decide_late <= issue_late;
       end
     end
 
@@ -257,10 +301,7 @@ module hfh_pool_valid
         last_write_bits : ram_rdata;
 
     // DECISION
-    // Late when the first BF is behind the play position, as a signed distance
-    // modulo 256 radio frames.
-    assign distance = {1'b0, op_decide.position} - {1'b0, op_decide.play};
-    assign late = distance[POS_W] ? (distance >= (~POS_HALF + 1'b1)) : (distance >= POS_HALF);
+    assign mask = (op_decide.kind == OP_FLUSH) ? flush_decide_mask : sweep_decide_mask;
     assign flushed = init_active || flow_busy[op_decide.flow] ||
         !regs_dl_flow_cfg[op_decide.flow].enable;
     assign bit_set = current[op_decide.bit_index];
@@ -281,10 +322,10 @@ module hfh_pool_valid
           end
           OP_SWEEP: begin
             ram_wr_req  = 1'b1;
-            ram_wr_data = current & ~op_decide.mask;
+            ram_wr_data = current & ~mask;
           end
           OP_COMMIT: begin
-            if (!flushed && !late && !bit_set) begin
+            if (!flushed && !decide_late && !bit_set) begin
               ram_wr_req = 1'b1;
               ram_wr_data[op_decide.bit_index] = 1'b1;
             end
@@ -312,6 +353,9 @@ module hfh_pool_valid
     );
 
     // RESPONSES
+    assign bank_flush_valid[bank] = op_decide_valid && (op_decide.kind == OP_FLUSH);
+    assign bank_flush_bits[bank]  = current & flush_decide_mask;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         response_flush[bank]  <= 1'b0;
@@ -329,16 +373,27 @@ module hfh_pool_valid
     // A flow being flushed reports no valid bit, even one not yet cleared.
     always_ff @(posedge clk) begin
       if (op_decide_valid) begin
-        response[bank].bits <= current & op_decide.mask;
-        response[bank].set  <= bit_set && !flushed;
+        response[bank].set <= bit_set && !flushed;
         if (flushed) begin
           response[bank].result <= COMMIT_FLUSHED;
-        end else if (late) begin
+        end else if (decide_late) begin
           response[bank].result <= COMMIT_LATE;
         end else if (bit_set) begin
           response[bank].result <= COMMIT_DUPLICATE;
         end else begin
           response[bank].result <= COMMIT_ACCEPTED;
+        end
+      end
+    end
+  end
+
+  // Only the bank serving the flush answers with bits.
+  always_ff @(posedge clk) begin
+    if (bank_flush_valid != '0) begin
+      flush_bits <= '0;
+      for (int unsigned bank = 0; bank < VALID_BANKS; bank++) begin
+        if (bank_flush_valid[bank]) begin
+          flush_bits <= bank_flush_bits[bank];
         end
       end
     end
@@ -359,7 +414,7 @@ module hfh_pool_valid
     for (int unsigned bank = 0; bank < VALID_BANKS; bank++) begin
       if (response_flush[bank]) begin
         flush_rsp_valid = 1'b1;
-        flush_rsp_bits  = response[bank].bits;
+        flush_rsp_bits  = flush_bits;
       end
       if (response_vchk[bank]) begin
         vchk_rsp_valid = 1'b1;
