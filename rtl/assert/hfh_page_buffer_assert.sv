@@ -4,50 +4,54 @@
 module hfh_page_buffer_assert
   import hfh_pkg::*;
 #(
-    parameter int unsigned DL_FIRST_PAGE = 136
+    parameter int unsigned DL_FIRST_PAGE = 136,
+    parameter int unsigned NUM_CLIENTS = 9,
+    parameter logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             busy,
-    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
-    input logic             [     PAGE_W:0] pb_regs_free_pages,
-    input logic                             alloc_valid,
-    input logic             [   PAGE_W-1:0] alloc_page,
-    input logic                             release_valid,
-    input logic             [   PAGE_W-1:0] release_page,
-    input logic                             map_write_valid,
-    input logic             [    MAP_W-1:0] map_write_entry,
-    input logic                             map_write_mapped,
-    input logic             [   PAGE_W-1:0] map_write_page,
+    input logic clk,
+    input logic rst_n,
+    input logic busy,
+    input hfh_port_cfg_t [NUM_PORTS-1:0] regs_port_cfg,
+    input logic [PAGE_W:0] pb_regs_free_pages,
+    input logic alloc_valid,
+    input logic [PAGE_W-1:0] alloc_page,
+    input logic release_valid,
+    input logic [PAGE_W-1:0] release_page,
+    input logic map_write_valid,
+    input logic [MAP_W-1:0] map_write_entry,
+    input logic map_write_mapped,
+    input logic [PAGE_W-1:0] map_write_page,
     input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
-    input logic             [NUM_PORTS-1:0] fr_pb_wr_valid,
-    input logic             [NUM_PORTS-1:0] pb_fr_wr_ready,
-    input hfh_pool_wr_t     [NUM_PORTS-1:0] fr_pb_wr,
-    input logic             [NUM_PORTS-1:0] pb_fr_wr_done,
-    input logic             [          1:0] dm_pb_rd_valid,
-    input logic             [          1:0] pb_dm_rd_ready,
-    input hfh_pool_addr_t   [          1:0] dm_pb_rd_addr,
-    input logic             [          1:0] pb_dm_rd_rsp_valid,
-    input logic                             rp_pb_wr_valid,
-    input logic                             pb_rp_wr_ready,
+    input logic [NUM_PORTS-1:0] fr_pb_wr_valid,
+    input logic [NUM_PORTS-1:0] pb_fr_wr_ready,
+    input hfh_pool_wr_t [NUM_PORTS-1:0] fr_pb_wr,
+    input logic [NUM_PORTS-1:0] pb_fr_wr_done,
+    input logic [1:0] dm_pb_rd_valid,
+    input logic [1:0] pb_dm_rd_ready,
+    input hfh_pool_addr_t [1:0] dm_pb_rd_addr,
+    input logic [1:0] pb_dm_rd_rsp_valid,
+    input logic rp_pb_wr_valid,
+    input logic pb_rp_wr_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_ring_wr_t                     rp_pb_wr,                // only the address is checked
+    input hfh_ring_wr_t rp_pb_wr,  // only the address is checked
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             pb_rp_wr_done,
-    input logic                             pb_rp_wr_nopage,
-    input logic                             rp_pb_vq_valid,
-    input logic                             pb_rp_vq_ready,
-    input logic                             pb_rp_vq_rsp_valid,
-    input logic                             rp_pb_commit_valid,
-    input logic                             pb_rp_commit_ready,
-    input logic                             pb_rp_commit_rsp_valid,
-    input logic                             pl_pb_vchk_valid,
-    input logic                             pb_pl_vchk_ready,
-    input logic                             pb_pl_vchk_rsp_valid,
-    input logic             [          1:0] pl_pb_rd_valid,
-    input logic             [          1:0] pb_pl_rd_ready,
-    input hfh_ring_addr_t   [          1:0] pl_pb_rd_addr,
-    input logic             [          1:0] pb_pl_rd_rsp_valid
+    input logic pb_rp_wr_done,
+    input logic pb_rp_wr_nopage,
+    input logic rp_pb_vq_valid,
+    input logic pb_rp_vq_ready,
+    input logic pb_rp_vq_rsp_valid,
+    input logic rp_pb_commit_valid,
+    input logic pb_rp_commit_ready,
+    input logic pb_rp_commit_rsp_valid,
+    input logic pl_pb_vchk_valid,
+    input logic pb_pl_vchk_ready,
+    input logic pb_pl_vchk_rsp_valid,
+    input logic [1:0] pl_pb_rd_valid,
+    input logic [1:0] pb_pl_rd_ready,
+    input hfh_ring_addr_t [1:0] pl_pb_rd_addr,
+    input logic [1:0] pb_pl_rd_rsp_valid,
+    input logic [NUM_CLIENTS-1:0] queue_push,
+    input logic [NUM_CLIENTS-1:0][2:0] queue_count
 );
 
   localparam int unsigned POOL_PAGES = NUM_PAGES - DL_FIRST_PAGE;
@@ -153,6 +157,17 @@ module hfh_page_buffer_assert
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_pb_wr_valid |-> rp_pb_wr.addr.page_slot < regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_size);
 
+  // BANK QUEUES
+  // A bank takes write data from a queue slot in the cycle after its pop, which
+  // holds only while no push meets a full queue.
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_queue
+    localparam logic [2:0] DEPTH = DEEP_CLIENTS[client] ? 3'd4 : 3'd2;
+
+    a_queue_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_push[client] |-> (queue_count[client] < DEPTH));
+  end
+
   // NO TRANSFER WHILE INITIALIZING
   a_parser_idle_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -211,7 +226,9 @@ endmodule
 
 // Pool events are taken from inside the page map
 bind hfh_page_buffer hfh_page_buffer_assert #(
-    .DL_FIRST_PAGE(DL_FIRST_PAGE)
+    .DL_FIRST_PAGE(DL_FIRST_PAGE),
+    .NUM_CLIENTS  (NUM_CLIENTS),
+    .DEEP_CLIENTS (DEEP_CLIENTS)
 ) u_page_buffer_assert (
     .clk(clk),
     .rst_n(rst_n),
@@ -252,5 +269,7 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .pl_pb_rd_valid(pl_pb_rd_valid),
     .pb_pl_rd_ready(pb_pl_rd_ready),
     .pl_pb_rd_addr(pl_pb_rd_addr),
-    .pb_pl_rd_rsp_valid(pb_pl_rd_rsp_valid)
+    .pb_pl_rd_rsp_valid(pb_pl_rd_rsp_valid),
+    .queue_push(push_valid),
+    .queue_count(queue_count)
 );
