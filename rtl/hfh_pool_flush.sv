@@ -57,6 +57,9 @@ module hfh_pool_flush
   logic   [           1:0]          word;
   logic   [          63:0]          lost_bits;
   logic   [          63:0]          unplayed;
+  logic   [          63:0]          from_swept;
+  logic   [          63:0]          from_play;
+  logic   [          63:0]          begun;
   logic                             last_entry;
 
   // REQUESTS
@@ -166,6 +169,15 @@ module hfh_pool_flush
     slot_swept <= renumber_swept_x[port] >> n_log2;
   end
 
+  // Slots of the current word at or after a slot, one bit each.
+  function automatic logic [63:0] from_slot(input logic [1:0] word_index,
+                                            input logic [MSG_SLOT_W-1:0] slot);
+    if (word_index != slot[7:6]) begin
+      return (word_index > slot[7:6]) ? '1 : '0;
+    end
+    return '1 << slot[5:0];
+  endfunction
+
   // LOST MESSAGES
   // The positions are taken in the cycle of the renumber pulse, before the
   // playout jumps. Slots from the swept position up to the play position have
@@ -180,17 +192,14 @@ module hfh_pool_flush
     end
   end
   always_comb begin
-    for (int unsigned index = 0; index < 64; index++) begin
-      logic [MSG_SLOT_W-1:0] slot;
-      logic                  begun;
-      slot = {word, 6'(index)};
-      if (slot_swept <= slot_play) begin
-        begun = (slot >= slot_swept) && (slot < slot_play);
-      end else begin
-        begun = (slot >= slot_swept) || (slot < slot_play);
-      end
-      unplayed[index] = flow_count_lost && !begun;
+    from_swept = from_slot(word, slot_swept);
+    from_play  = from_slot(word, slot_play);
+    if (slot_swept <= slot_play) begin
+      begun = from_swept & ~from_play;
+    end else begin
+      begun = from_swept | ~from_play;
     end
+    unplayed = flow_count_lost ? ~begun : '0;
   end
 
   always_ff @(posedge clk) begin
