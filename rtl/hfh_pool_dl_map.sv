@@ -214,9 +214,9 @@ module hfh_pool_dl_map #(
 
   // PAGE MAP COPIES
   // A word holds MAP_PACK entries, and every write is a whole word from the
-  // decision. The master copy serves the operation pipeline. Each read lane
-  // translates one row per cycle and has its own copy, because the two lanes
-  // and the operations together need up to three lookups in a cycle.
+  // decision. The master copy serves parser writes, sweep frees and flushes.
+  // Each playout lane translates up to one row per cycle, which is up to 174
+  // lookups in a BF against 87 reads of one copy, so each lane keeps a copy.
   hfh_ram_1r1w #(
       .WIDTH($bits(map_word_t)),
       .DEPTH(MAP_WORDS)
