@@ -165,7 +165,9 @@ module hfh_ram_1r1w #(
     $error("MACRO is a flag");
   end
 
-  // A read and a write to one address in the same cycle return the old data.
+  // A read and a write to one address in the same cycle return the old data
+  // inverted. The macro returns undefined data then, so a design that uses
+  // such a read must fail in simulation too.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -176,7 +178,7 @@ module hfh_ram_1r1w #(
 
   always_ff @(posedge clk) begin
     if (rd_req) begin
-      rd_data <= mem[rd_addr];
+      rd_data <= (wr_req && (wr_addr == rd_addr)) ? ~mem[rd_addr] : mem[rd_addr];
     end
   end
 `endif

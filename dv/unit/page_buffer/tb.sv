@@ -936,6 +936,37 @@ module tb;
     end
   endtask
 
+  // Playout reads of mapped page slots while the parser allocates other page
+  // slots of the same map words, so that lane lookups meet map writes to
+  // their word in the same cycle.
+  task automatic test_lane_collision();
+    for (int round = 0; round < 4; round++) begin
+      configure_flow(2, 0, 0, 64, 0, 64);
+      for (int page_slot = 0; page_slot < 64; page_slot++) begin
+        if ((page_slot % 16) < 8) begin
+          for (int row = 0; row < ROWS_PER_PAGE; row++) begin
+            ring_write(2, page_slot, row, '1, random_row());
+          end
+        end
+      end
+      wait_idle();
+      wait_cycles(round);
+      for (int index = 0; index < 32; index++) begin
+        ring_write(2, 16 * (index % 4) + 8 + index / 4, index % 8, '1, random_row());
+        for (int lane = 0; lane < 2; lane++) begin
+          for (int count = 0; count < 2; count++) begin
+            ring_read(lane, 2, 16 * $urandom_range(0, 3) + $urandom_range(0, 7), $urandom_range(0, 7
+                      ));
+          end
+        end
+      end
+      wait_idle();
+      read_back_ring(2, 0, 64);
+      disable_flow(2);
+      check_free_pages("after the flow is disabled");
+    end
+  endtask
+
   // Pages come from the free list on first write until the pool is empty.
   task automatic test_exhaustion();
     int flows;
@@ -1462,6 +1493,7 @@ module tb;
       "rmw":              test_rmw();
       "rmw_pair":         test_rmw_pair();
       "rmw_mixed":        test_rmw_mixed();
+      "lane_collision":   test_lane_collision();
       "exhaustion":       test_exhaustion();
       "commit":           test_commit();
       "sweep":            test_sweep();
