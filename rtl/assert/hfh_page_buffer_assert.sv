@@ -136,6 +136,18 @@ module hfh_page_buffer_assert
         regs_port_cfg[port].enable |-> (ring_end <= DL_FIRST_PAGE));
   end
 
+  // The banks order the writes of each framer but not those of two framers to
+  // one row, which is safe only while the enabled rings are apart.
+  for (genvar first = 0; first < NUM_PORTS; first++) begin : g_ring_pair
+    for (genvar second = first + 1; second < NUM_PORTS; second++) begin : g_second
+      a_rings_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          regs_port_cfg[first].enable && regs_port_cfg[second].enable |->
+          (g_ring[first].ring_end <= int'(regs_port_cfg[second].ul_ring_base)) ||
+          (g_ring[second].ring_end <= int'(regs_port_cfg[first].ul_ring_base)));
+    end
+  end
+
   // CLIENT ADDRESSES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
     a_framer_uplink_page :
