@@ -46,7 +46,7 @@ module hfh_pool_array
 
   request_t [NUM_CLIENTS-1:0]                  head;
   /* verilator lint_off UNUSEDSIGNAL */
-  request_t [NUM_CLIENTS-1:0]                  popped;  // only the data is used
+  request_t [NUM_CLIENTS-1:0]                  popped;  // only data and byte enables are used
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [NUM_CLIENTS-1:0]                  head_valid;
   logic     [NUM_CLIENTS-1:0]                  pop;
@@ -141,6 +141,8 @@ module hfh_pool_array
       .head_byte_enable  (head[RMW_CLIENT].byte_enable),
       .head_data         (head[RMW_CLIENT].data),
       .head_granted      (rmw_granted),
+      .popped_byte_enable(popped[RMW_CLIENT].byte_enable),
+      .popped_data       (popped[RMW_CLIENT].data),
       .combine           (rmw_combine),
       .partial           (rmw_partial),
       .writeback         (rmw_writeback),

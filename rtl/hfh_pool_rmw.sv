@@ -12,6 +12,8 @@ module hfh_pool_rmw
     input logic [ ROW_BYTES-1:0] head_byte_enable,
     input logic [     ROW_W-1:0] head_data,
     input logic                  head_granted,
+    input logic [ ROW_BYTES-1:0] popped_byte_enable,  // head granted in the previous cycle
+    input logic [     ROW_W-1:0] popped_data,
 
     // BANK CONTROL
     output logic combine,  // head folds into a row in flight
@@ -26,11 +28,16 @@ module hfh_pool_rmw
   typedef struct packed {
     logic [BANK_W-1:0]     bank;
     logic [BANK_ROW_W-1:0] bank_row;
+  } row_t;
+
+  typedef struct packed {
+    logic [BANK_W-1:0]     bank;
+    logic [BANK_ROW_W-1:0] bank_row;
     logic [ROW_BYTES-1:0]  byte_enable;
     logic [ROW_W-1:0]      data;
   } rmw_t;
 
-  rmw_t             rmw_read;  // read issued, data not back yet
+  row_t             rmw_read;  // read issued, data not back yet
   rmw_t             rmw_merge;  // data back, write-back this cycle
   rmw_t             rmw_next;
   logic             rmw_read_valid;
@@ -66,10 +73,15 @@ module hfh_pool_rmw
     end
   end
 
+  // The row in the read stage takes its bytes from the client's queue slot,
+  // which stays in place for the cycle after its pop.
   always_comb begin
-    rmw_next = rmw_read;
+    rmw_next.bank        = rmw_read.bank;
+    rmw_next.bank_row    = rmw_read.bank_row;
+    rmw_next.byte_enable = popped_byte_enable;
+    rmw_next.data        = popped_data;
     if (combining && combine_read) begin
-      rmw_next.byte_enable = rmw_read.byte_enable | head_byte_enable;
+      rmw_next.byte_enable = popped_byte_enable | head_byte_enable;
       for (int unsigned byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
         if (head_byte_enable[byte_index]) begin
           rmw_next.data[8*byte_index+:8] = head_data[8*byte_index+:8];
@@ -80,10 +92,8 @@ module hfh_pool_rmw
 
   always_ff @(posedge clk) begin
     if (fresh) begin
-      rmw_read.bank        <= head_bank;
-      rmw_read.bank_row    <= head_bank_row;
-      rmw_read.byte_enable <= head_byte_enable;
-      rmw_read.data        <= head_data;
+      rmw_read.bank     <= head_bank;
+      rmw_read.bank_row <= head_bank_row;
     end
     if (rmw_read_valid) begin
       rmw_merge <= rmw_next;
