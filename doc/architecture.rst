@@ -100,6 +100,22 @@ linked list cannot place an early or reordered message without walking it,
 and per-flow uplink lists would leave partly filled pages that the budget
 below cannot afford.
 
+Only the parser writes partial rows, so one read-modify-write pipeline serves
+all banks. The row is read, merged two cycles after the grant and written back
+in the next cycle, when its bank takes no other grant. A bank registers only
+its request, row address and write source, and takes the data from the
+granted client's queue slot in the following cycle. Writes of one client land
+in order. Writes of two clients to one row land in grant order, which is safe
+because the rings never overlap (a checker asserts it).
+
+The page map holds 16 entries per word, three ``fakeregfile_128x64`` per copy.
+Each playout lane keeps its own copy because the lanes translate up to one row
+each per cycle (up to 174 in a BF), against one read per cycle from a copy.
+The master copy serves parser writes, sweep frees and flushes. The free list
+holds four pages per word in two macros, and every push writes a whole word,
+so no write mask is needed. The release sweep keeps its cursors in a 64-word
+RAM. The pool initializes in 222 cycles.
+
 Compressor
 ----------
 
