@@ -554,7 +554,7 @@ Resets
        freed, valid bits and sequence state are cleared, and the mappers send
        BFs with their control words and zero IQ. After the bit is cleared the
        parser discards input up to the next ``tlast``, unless the reset came
-       between frames. Configuration is kept.
+       between frames. The uplink goes on unaffected. Configuration is kept.
    * - flow disable (``DL_FLOW.ENABLE`` cleared)
      - the flow's messages are no longer accepted, its pages are freed and
        its valid bits cleared. ``FLOW_BUSY`` stays set until this is done and

@@ -66,6 +66,7 @@ module hfh_page_buffer
 
     // STATUS
     output logic                            pb_busy,
+    output logic                            pb_init_busy,
     output logic            [NUM_FLOWS-1:0] pb_regs_flow_busy,
     output logic            [     PAGE_W:0] pb_regs_free_pages,
     input  logic                            regs_pb_evt_ready,
@@ -163,6 +164,20 @@ module hfh_page_buffer
 
   assign busy    = map_busy || valid_busy;
   assign pb_busy = busy;
+
+  // First build after reset
+  // The uplink waits only for this one, so a downlink reset leaves it running.
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else if (!busy) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign pb_init_busy = !init_done_q;
 
   // Ports that stay open while the pool initializes are still closed in reset.
   always_ff @(posedge clk or negedge rst_n) begin

@@ -171,6 +171,7 @@ module hfh_top
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pl_play_pos;
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pl_pb_release_pos;
   logic                                          pb_busy;
+  logic                                          pb_init_busy;
   logic             [NUM_FLOWS-1:0]              pb_regs_flow_busy;
   logic             [PAGE_W:0]                   pb_regs_free_pages;
 
@@ -244,7 +245,7 @@ module hfh_top
       .regs_port_cfg        (regs_port_cfg[port]),
       .regs_ul_stop         (regs_ul_stop),
       .regs_ul_clear        (regs_ul_clear),
-      .pb_busy              (pb_busy),
+      .pb_busy              (pb_init_busy),
       .fr_pb_wr_valid       (fr_pb_wr_valid[port]),
       .pb_fr_wr_ready       (pb_fr_wr_ready[port]),
       .fr_pb_wr             (fr_pb_wr[port]),
@@ -403,6 +404,7 @@ module hfh_top
     .pl_pb_play_pos          (pl_play_pos),
     .pl_pb_release_pos       (pl_pb_release_pos),
     .pb_busy                 (pb_busy),
+    .pb_init_busy            (pb_init_busy),
     .pb_regs_flow_busy       (pb_regs_flow_busy),
     .pb_regs_free_pages      (pb_regs_free_pages),
     .regs_pb_evt_ready       (regs_flow_evt_ready[3]),
