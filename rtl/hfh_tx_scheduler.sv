@@ -36,9 +36,11 @@ module hfh_tx_scheduler
   localparam int unsigned KEY_W = 9;  // deadlines and BF ticks
   localparam int unsigned MAX_N = 16;
   localparam int unsigned MAX_NLOG = 4;
-  localparam int unsigned END_W = 5;  // head end bits, more than MAX_N plus the event lag
+  localparam int unsigned END_W = UL_RING_W + 1;  // head end bits, a signed age up to R
   localparam int unsigned RUN_W = 5;  // in-order BFs since a jump, held at MAX_N
-  localparam int unsigned GEN_W = 3;  // numbering breaks per port, modulo 8
+  localparam int unsigned GEN_W = UL_RING_W + 1;  // numbering breaks per port
+  localparam int unsigned BREAK_DEPTH = UL_RING_MAX;  // break positions kept per port
+  localparam int unsigned BREAK_ADDR_W = UL_RING_W;
   localparam int unsigned EVENT_DEPTH = 2;
   localparam int unsigned OVERWRITE_MARGIN = 4;
   localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
@@ -98,6 +100,15 @@ module hfh_tx_scheduler
     return next;
   endfunction
 
+  // The framer pads the last row of a BF, and at m = 1 that row reaches three slots ahead. One
+  // more BF of margin keeps a BF written before the demapper protects a message off its slot.
+  function automatic logic [UL_RING_W-1:0] overwrite_limit(input logic [OPTION_W-1:0] option,
+                                                           input logic [UL_RING_W-1:0] ring_bfs);
+    logic mult_one;
+    mult_one = (option_mult(option) == MULT_W'('d1));
+    return ring_bfs - (mult_one ? UL_RING_W'(OVERWRITE_MARGIN_M1) : UL_RING_W'(OVERWRITE_MARGIN));
+  endfunction
+
   // BF TICKS
   // The tick counts local BF starts, so no deadline passes while local time is unlocked.
   logic [  KEY_W-1:0] tick_q;
@@ -132,8 +143,6 @@ module hfh_tx_scheduler
   logic      [NUM_PORTS-1:0][ RFN_LOW_W-1:0] port_rfn_q;
   logic      [NUM_PORTS-1:0][     RUN_W-1:0] port_run_q;
   logic      [NUM_PORTS-1:0][     GEN_W-1:0] port_gen_q;
-  bf_pos_t   [NUM_PORTS-1:0]                 port_break_q;  // BF after the last break
-  bf_pos_t   [NUM_PORTS-1:0]                 port_break_prev_q;  // BF after the break before
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -178,15 +187,13 @@ module hfh_tx_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_have_q       <= '0;
-      port_newest_q     <= '0;
-      port_z_q          <= '0;
-      port_x_q          <= '0;
-      port_rfn_q        <= '0;
-      port_run_q        <= '0;
-      port_gen_q        <= '0;
-      port_break_q      <= '0;
-      port_break_prev_q <= '0;
+      port_have_q   <= '0;
+      port_newest_q <= '0;
+      port_z_q      <= '0;
+      port_x_q      <= '0;
+      port_rfn_q    <= '0;
+      port_run_q    <= '0;
+      port_gen_q    <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (regs_ul_clear || !regs_port_cfg[p].enable) begin
@@ -199,10 +206,6 @@ module hfh_tx_scheduler
           port_rfn_q[p]    <= fr_sch_bf_done[p].rfn;
           port_run_q[p]    <= port_run[p];
           port_gen_q[p]    <= port_gen[p];
-          if (port_break[p]) begin
-            port_break_q[p]      <= port_pos[p];
-            port_break_prev_q[p] <= port_break_q[p];
-          end
         end
       end
     end
@@ -269,6 +272,7 @@ module hfh_tx_scheduler
   logic             [NUM_FLOWS-1:0]            flow_armed_q;  // a group start arrived while active
   logic             [NUM_FLOWS-1:0]            flow_mailbox_q;  // head position in the mailbox
   logic             [NUM_FLOWS-1:0]            flow_started_q;  // sequence number in the head RAM
+  logic             [NUM_FLOWS-1:0]            flow_stale_q;  // due head already overwritten
   logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_deadline_q;
   logic             [NUM_FLOWS-1:0][GEN_W-1:0] flow_gen_q;  // port breaks the head accounts for
   logic             [NUM_FLOWS-1:0][END_W-1:0] flow_end_q;  // low bits of the head's last BF
@@ -288,6 +292,9 @@ module hfh_tx_scheduler
   logic                                        walk_set_due;
   logic                                        walk_install;
   logic                                        walk_lose_head;
+  logic                                        walk_stale;
+  logic             [    END_W-1:0]            walk_end_age;
+  logic             [    END_W-1:0]            walk_stale_limit;
   logic             [    GEN_W-1:0]            walk_gen_diff;
   logic                                        walk_newer;
   logic                                        walk_current;
@@ -322,6 +329,16 @@ module hfh_tx_scheduler
   assign walk_lose_head = walk_update && walk_idle && !walk_complete && walk_newer;
   assign walk_deadline = walk_event.tick + KEY_W'(walk_cfg.budget);
 
+  // A due head whose first BF has left the ring is marked, so it can be dropped while the
+  // pick queue is full. The age of its last BF is signed, because the event can be older
+  // than the port's newest BF that made the head due.
+  assign walk_end_age = END_W'(walk_event.pos.count) - flow_end_q[walk_flow];
+  assign walk_stale_limit = END_W'(overwrite_limit(
+      regs_port_cfg[walk_port].option, walk_ring_bfs
+  )) - END_W'(walk_n) + END_W'('d1);
+  assign walk_stale = walk_update && flow_due_q[walk_flow] && !flow_busy_q[walk_flow]
+                      && !walk_end_age[END_W-1] && (walk_end_age > walk_stale_limit);
+
   // Group start from its last BF, which shares the hyperframe
   assign walk_ring_bfs = regs_port_cfg[walk_port].ul_ring_bfs;
   assign walk_slot_diff = {1'b0, walk_event.pos.slot} - (UL_RING_W + 1)'(walk_n - RUN_W'('d1));
@@ -342,10 +359,12 @@ module hfh_tx_scheduler
 
   // Stage 1, head read
   logic s1_valid_q;
+  logic s1_stale_q;  // picked while the queue had no room, so it cannot be sent
   logic [FLOW_W-1:0] s1_flow_q;
 
   // Stage 2, next head prepared
   logic s2_valid_q;
+  logic s2_stale_q;
   logic [FLOW_W-1:0] s2_flow_q;
   logic [PORT_W-1:0] s2_port_q;
   logic [NLOG_W-1:0] s2_nlog_q;
@@ -357,11 +376,14 @@ module hfh_tx_scheduler
   logic s2_started_q;
   logic [KEY_W-1:0] s2_deadline_q;
   logic [GEN_W-1:0] s2_gen_q;
+  logic [GEN_W-1:0] s2_port_gen_q;
   logic [ENTRY_W-1:0] head_rd_data;
   logic [HEAD_W-1:0] mailbox_rd_data;
+  logic [NUM_PORTS-1:0][HEAD_W-1:0] break_rd_data;
 
   // Stage 3, decision
   logic s3_valid_q;
+  logic s3_stale_q;
   logic [FLOW_W-1:0] s3_flow_q;
   bf_pos_t s3_head_q;
   logic [SEQ_W-1:0] s3_seq_q;
@@ -389,6 +411,7 @@ module hfh_tx_scheduler
   logic resolve_decided;
   logic resolve_sent;
   logic resolve_next_due;
+  logic resolve_next_stale;
   logic s3_all_good;
   logic s3_overwritten;
   logic s3_pass;
@@ -409,6 +432,7 @@ module hfh_tx_scheduler
       flow_armed_q    <= '0;
       flow_mailbox_q  <= '0;
       flow_started_q  <= '0;
+      flow_stale_q    <= '0;
       flow_deadline_q <= '0;
       flow_gen_q      <= '0;
       flow_end_q      <= '0;
@@ -421,6 +445,7 @@ module hfh_tx_scheduler
           flow_armed_q[f]    <= 1'b0;
           flow_mailbox_q[f]  <= 1'b0;
           flow_started_q[f]  <= 1'b0;
+          flow_stale_q[f]    <= 1'b0;
           flow_deadline_q[f] <= '0;
           flow_gen_q[f]      <= '0;
           flow_end_q[f]      <= '0;
@@ -442,6 +467,9 @@ module hfh_tx_scheduler
             if (walk_lose_head) begin
               flow_have_q[f] <= 1'b0;
             end
+            if (walk_stale) begin
+              flow_stale_q[f] <= 1'b1;
+            end
           end
           if (select_valid && (select_flow == FLOW_W'(f))) begin
             flow_busy_q[f] <= 1'b1;
@@ -449,6 +477,7 @@ module hfh_tx_scheduler
           if (resolve_valid && (s3_flow_q == FLOW_W'(f))) begin
             flow_busy_q[f]     <= 1'b0;
             flow_due_q[f]      <= resolve_next_due;
+            flow_stale_q[f]    <= resolve_next_stale;
             flow_have_q[f]     <= 1'b1;
             flow_mailbox_q[f]  <= 1'b0;
             flow_started_q[f]  <= 1'b1;
@@ -463,8 +492,14 @@ module hfh_tx_scheduler
 
   // Nine bits order the deadlines that lie within 256 BFs of now. A message overdue by more
   // sorts late, but by then its BFs have been overwritten and it will be dropped anyway.
+  // While the pick queue has no room only stale heads compete, so the drops go on.
+  logic pick_room;
+  logic pick_room_q;  // room seen by this cycle's eligibility
+  logic mask_room_q;  // room seen by the eligibility that the tree works on
+
   for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_key
-    assign flow_eligible[f] = flow_active[f] && flow_due_q[f] && !flow_busy_q[f];
+    assign flow_eligible[f] = flow_active[f] && flow_due_q[f] && !flow_busy_q[f]
+                              && (flow_stale_q[f] || pick_room_q);
     assign flow_key[f] = (flow_deadline_q[f] - tick_q) ^ {1'b1, {(KEY_W - 1) {1'b0}}};
   end
 
@@ -473,14 +508,27 @@ module hfh_tx_scheduler
   logic [PICK_CNT_W-1:0] pick_inflight;
   logic                  pick_pop;
 
-  // Every pick in the pipeline holds a place in the queue. A pick also needs
-  // room in the counter queue, because a drop or a deadline miss can follow
-  // every pick and the counters take one event per cycle for all sources.
-  assign pick_inflight = PICK_CNT_W'(s1_valid_q) + PICK_CNT_W'(s2_valid_q)
-                         + PICK_CNT_W'(s3_valid_q);
+  // Every pick in the pipeline that can be sent holds a place in the queue. A
+  // pick also needs room in the counter queue, because a drop or a deadline miss
+  // can follow every pick and the counters take one event per cycle for all
+  // sources. A pick of stale heads only needs the latter.
+  assign pick_inflight = PICK_CNT_W'(s1_valid_q && !s1_stale_q)
+                         + PICK_CNT_W'(s2_valid_q && !s2_stale_q)
+                         + PICK_CNT_W'(s3_valid_q && !s3_stale_q);
+  assign pick_room = (pick_fifo_count - PICK_CNT_W'(pick_pop) + pick_inflight)
+                     < PICK_CNT_W'(PICK_FIFO_DEPTH);
   assign pick_enable = !regs_ul_stop && !regs_ul_clear && regs_sch_evt_ready
-                       && ((pick_fifo_count - PICK_CNT_W'(pick_pop) + pick_inflight)
-                           < PICK_CNT_W'(PICK_FIFO_DEPTH));
+                       && (pick_room || !mask_room_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_room_q <= 1'b0;
+      mask_room_q <= 1'b0;
+    end else begin
+      pick_room_q <= pick_room;
+      mask_room_q <= pick_room_q;
+    end
+  end
 
   hfh_tx_scheduler_select #(
       .KEY_W(KEY_W)
@@ -505,11 +553,13 @@ module hfh_tx_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s1_stale_q <= 1'b0;
       s1_flow_q  <= '0;
     end else begin
       s1_valid_q <= select_valid;
       if (select_valid) begin
-        s1_flow_q <= select_flow;
+        s1_stale_q <= !mask_room_q;
+        s1_flow_q  <= select_flow;
       end
     end
   end
@@ -544,12 +594,41 @@ module hfh_tx_scheduler
       .wr_data(walk_head)
   );
 
+  // BREAK POSITIONS
+  // Each port keeps the first BF after each of its last BREAK_DEPTH breaks, indexed by the
+  // break count. A pick reads the break that ends its head's numbering.
+  logic [BREAK_ADDR_W-1:0] break_rd_addr;
+
+  assign break_rd_addr = BREAK_ADDR_W'(flow_gen_q[s1_flow_q] + GEN_W'('d1));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_break
+    logic break_write;
+
+    assign break_write = port_valid[p] && port_break[p] && !regs_ul_clear;
+
+    hfh_ram_1r1w #(
+        .WIDTH(HEAD_W),
+        .DEPTH(BREAK_DEPTH),
+        .MACRO(1'b1)
+    ) u_break_ram (
+        .clk    (clk),
+        .rd_req (s1_valid_q),
+        .rd_addr(break_rd_addr),
+        .rd_data(break_rd_data[p]),
+        .wr_req (break_write),
+        .wr_addr(BREAK_ADDR_W'(port_gen[p])),
+        .wr_data(port_pos[p])
+    );
+  end
+
   // STAGE 2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
+      s2_stale_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q && !regs_ul_clear;
+      s2_stale_q <= s1_stale_q;
     end
   end
 
@@ -566,6 +645,7 @@ module hfh_tx_scheduler
       s2_started_q    <= flow_started_q[s1_flow_q];
       s2_deadline_q   <= flow_deadline_q[s1_flow_q];
       s2_gen_q        <= flow_gen_q[s1_flow_q];
+      s2_port_gen_q   <= port_gen_q[s1_cfg.port];
     end
   end
 
@@ -574,13 +654,11 @@ module hfh_tx_scheduler
   bf_pos_t                             s2_head;
   logic           [         SEQ_W-1:0] s2_seq;
   logic           [     UL_RING_W-1:0] s2_ring_bfs;
-  logic                                s2_mult_one;
   logic           [    UL_BFCNT_W-1:0] s2_n;
   logic           [         KEY_W-1:0] s2_late_by;
   hfh_table_sel_t                      s2_sel;
   logic           [     RFN_LOW_W-1:0] s2_rfn_diff;
   logic                                s2_copy;
-  logic           [         GEN_W-1:0] s2_port_gen;
   logic           [         GEN_W-1:0] s2_gen_diff;
   logic                                s2_known;
   logic                                s2_behind;
@@ -605,9 +683,6 @@ module hfh_tx_scheduler
 
   assign s2_ring_bfs = regs_port_cfg[s2_port_q].ul_ring_bfs;
 
-  // The framer pads the last row of a BF, and at m = 1 that row reaches three slots ahead. One
-  // more BF of margin keeps a BF written before the demapper protects this message off its slot.
-  assign s2_mult_one = (option_mult(regs_port_cfg[s2_port_q].option) == MULT_W'('d1));
   assign s2_n = UL_BFCNT_W'('d1) << s2_nlog_q;
   assign s2_late_by = tick_q - s2_deadline_q;
 
@@ -617,21 +692,19 @@ module hfh_tx_scheduler
   assign s2_copy = (s2_sel.pending && s2_rfn_diff[RFN_LOW_W-1]) ? !s2_sel.active : s2_sel.active;
 
   // Breaks since the head was placed. The groups before the first of them are decided in
-  // order, then the flow goes on at the first aligned group after it. A head that the break
-  // cuts or renumbers is passed over without a decision, and the group after a renumbering
-  // is taken again with its new number. The ports keep their last two breaks, so after three
-  // or more only the last one can be followed. A head placed after the first break can lie
-  // behind the second, when no group fitted between.
-  assign s2_port_gen = port_gen_q[s2_port_q];
-  assign s2_gen_diff = s2_port_gen - s2_gen_q;
-  assign s2_known = (s2_gen_diff == GEN_W'('d1)) || (s2_gen_diff == GEN_W'('d2));
-  assign s2_break = (s2_gen_diff == GEN_W'('d2)) ? port_break_prev_q[s2_port_q]
-                                                 : port_break_q[s2_port_q];
+  // order, then the flow goes on at the first aligned group after it, one break per pick. A
+  // head that the break cuts or renumbers is passed over without a decision, and the group
+  // after a renumbering is taken again with its new number. A resumed head can lie behind
+  // the next break when no group fitted between.
+  // The break count is taken at stage 1, so a break written in that cycle is left to the
+  // walker, whose first step for it comes after this pick has resolved.
+  assign s2_gen_diff = s2_port_gen_q - s2_gen_q;
+  assign s2_known = (s2_gen_diff != '0);
+  assign s2_break = bf_pos_t'(break_rd_data[s2_port_q]);
   assign s2_break_dist = s2_break.count - s2_head.count;
   assign s2_behind = s2_break_dist[UL_BFCNT_W-1];
   assign s2_cut_head = s2_known && (s2_behind || (s2_break_dist < s2_n));
-  assign s2_resume = (s2_gen_diff > GEN_W'('d2))
-                     || (s2_known && (s2_behind || (s2_break_dist < (s2_n << 1))));
+  assign s2_resume = s2_known && (s2_behind || (s2_break_dist < (s2_n << 1)));
   assign s2_resume_offset = (X_W'('0) - s2_break.x) & ~(X_W'('1) << s2_nlog_q);
 
   // The next head's deadline follows this one's by the BFs between them
@@ -641,7 +714,7 @@ module hfh_tx_scheduler
   always_comb begin
     if (s2_resume) begin
       s2_next     = pos_advance(s2_break, s2_resume_offset, s2_ring_bfs);
-      s2_next_gen = s2_known ? s2_gen_q + GEN_W'('d1) : s2_port_gen;
+      s2_next_gen = s2_gen_q + GEN_W'('d1);
     end else begin
       s2_next     = pos_advance(s2_head, X_W'(s2_n), s2_ring_bfs);
       s2_next_gen = s2_gen_q;
@@ -657,8 +730,10 @@ module hfh_tx_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid_q <= 1'b0;
+      s3_stale_q <= 1'b0;
     end else begin
       s3_valid_q <= s2_valid_q && !regs_ul_clear;
+      s3_stale_q <= s2_stale_q;
     end
   end
 
@@ -672,9 +747,9 @@ module hfh_tx_scheduler
       s3_nlog_q <= s2_nlog_q;
       s3_mapped_q <= regs_ul_flow_mapped[s2_copy][s2_flow_q];
       s3_late_q <= (s2_late_by != '0) && !s2_late_by[KEY_W-1];
-      s3_overwrite_limit_q <= UL_BFCNT_W'(s2_ring_bfs)
-                              - (s2_mult_one ? UL_BFCNT_W'(OVERWRITE_MARGIN_M1)
-                                             : UL_BFCNT_W'(OVERWRITE_MARGIN));
+      s3_overwrite_limit_q <= UL_BFCNT_W'(overwrite_limit(
+          regs_port_cfg[s2_port_q].option, s2_ring_bfs
+      ));
       s3_bits_q <= (18'(s2_width_q) * 18'(s2_samples_q)) << s2_nlog_q;
       s3_compressed_q <= s2_compressed_q;
       s3_width_q <= s2_width_q;
@@ -724,6 +799,7 @@ module hfh_tx_scheduler
   assign resolve_decided = resolve_valid && !s3_skip_q;
   assign resolve_sent = resolve_decided && s3_pass;
   assign resolve_next_due = !s3_next_age[UL_BFCNT_W-1] && (s3_next_age >= s3_n - UL_BFCNT_W'('d1));
+  assign resolve_next_stale = resolve_next_due && (s3_next_age > s3_overwrite_limit_q);
 
   always_comb begin
     s3_entry.head = s3_next_q;

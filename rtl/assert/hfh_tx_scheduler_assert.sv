@@ -4,6 +4,8 @@ module hfh_tx_scheduler_assert
 #(
     parameter int unsigned PICK_FIFO_DEPTH = 4,
     parameter int unsigned EVENT_DEPTH = 2,
+    parameter int unsigned GEN_W = 7,
+    parameter int unsigned BREAK_DEPTH = 64,
     localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1,
     localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1)
 ) (
@@ -22,6 +24,9 @@ module hfh_tx_scheduler_assert
     input logic                                                 resolve_valid,
     input logic             [    FLOW_W-1:0]                    s3_flow_q,
     input logic                                                 pick_push,
+    input logic                                                 s3_stale_q,
+    input logic                                                 s2_valid_q,
+    input logic             [     GEN_W-1:0]                    s2_gen_diff,
     /* verilator lint_off UNUSEDSIGNAL */  // flow and sequence number only
     input hfh_ul_pick_t                                         s3_pick,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,6 +39,8 @@ module hfh_tx_scheduler_assert
     input logic                                                 walk_valid,
     input logic             [    FLOW_W-1:0]                    walk_flow,
     input logic                                                 walk_set_due,
+    input logic                                                 walk_update,
+    input logic             [     GEN_W-1:0]                    walk_gen_diff,
     input logic                                                 walk_lose_head,
     input logic             [ NUM_PORTS-1:0]                    event_push,
     input logic             [ NUM_PORTS-1:0][EVENT_COUNT_W-1:0] event_count
@@ -116,6 +123,11 @@ module hfh_tx_scheduler_assert
     pick_push && !pick_pop |-> pick_fifo_count < PICK_CNT_W'(PICK_FIFO_DEPTH))
   else $error("pick queue overflow");
 
+  // A pick taken while the queue had no room is always a drop
+  a_stale_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear) pick_push |-> !s3_stale_q)
+  else $error("a pick taken without room in the queue was sent");
+
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_fifo_count + pick_inflight <= PICK_CNT_W'(PICK_FIFO_DEPTH))
@@ -152,6 +164,21 @@ module hfh_tx_scheduler_assert
         && !flow_due_q[walk_flow])
   else $error("walker changed a flow that is due or picked");
 
+  // BREAK POSITIONS
+  // Stale heads are dropped as they leave the ring, so no waiting flow falls more breaks
+  // behind its port than the break RAM holds. The walker's events can also be up to three
+  // breaks older than a flow.
+  a_break_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    s2_valid_q |-> s2_gen_diff <= GEN_W'(BREAK_DEPTH))
+  else $error("break position of a pick already overwritten");
+
+  a_walk_break_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    walk_update && flow_have_q[walk_flow] |->
+        (walk_gen_diff < GEN_W'(BREAK_DEPTH)) || (walk_gen_diff >= GEN_W'((1 << GEN_W) - 3)))
+  else $error("flow %0d more breaks behind its port than the walker can order", walk_flow);
+
   // EVENT QUEUES
   // The walker covers every flow once per BF, so a port never has more events waiting.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_event
@@ -168,7 +195,9 @@ endmodule
 
 bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .PICK_FIFO_DEPTH(PICK_FIFO_DEPTH),
-    .EVENT_DEPTH    (EVENT_DEPTH)
+    .EVENT_DEPTH    (EVENT_DEPTH),
+    .GEN_W          (GEN_W),
+    .BREAK_DEPTH    (BREAK_DEPTH)
 ) u_assert (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -185,6 +214,9 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .resolve_valid    (resolve_valid),
     .s3_flow_q        (s3_flow_q),
     .pick_push        (pick_push),
+    .s3_stale_q       (s3_stale_q),
+    .s2_valid_q       (s2_valid_q),
+    .s2_gen_diff      (s2_gen_diff),
     .s3_pick          (s3_pick),
     .pick_pop         (pick_pop),
     .pick_fifo_count  (pick_fifo_count),
@@ -195,6 +227,8 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .walk_valid       (walk_valid),
     .walk_flow        (walk_flow),
     .walk_set_due     (walk_set_due),
+    .walk_update      (walk_update),
+    .walk_gen_diff    (walk_gen_diff),
     .walk_lose_head   (walk_lose_head),
     .event_push       (port_valid),
     .event_count      (u_walker.queue_count_q)

@@ -106,6 +106,7 @@ module tb;
   int          port_jump2_x    [NUM_PORTS];
   int          port_rfn_load_at[NUM_PORTS];
   int unsigned jump_gap = 0;  // random jumps at least this many BFs apart when set
+  int unsigned port_jumps      [NUM_PORTS];
   int unsigned port_rfn_load   [NUM_PORTS];
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
@@ -124,6 +125,7 @@ module tb;
         int unsigned slot;
         slot   = port_count[p] % ring_of(p);
         r.jump = (port_jump_at[p] == int'(port_count[p])) || (port_jump2_at[p] == int'(port_count[p]));
+        if (r.jump) port_jumps[p]++;
         if (r.jump && (jump_gap != 0)) begin
           port_jump_at[p] = port_count[p] + jump_gap + ($urandom % jump_gap);
         end
@@ -175,6 +177,9 @@ module tb;
   int unsigned   flow_sent_after_jump [NUM_FLOWS];
   int unsigned   flow_sent_after_jump2[NUM_FLOWS];
   int unsigned   flow_dropped         [NUM_FLOWS];
+  int unsigned   flow_sent_window     [NUM_FLOWS];  // first BF in [window_from, window_to)
+  int unsigned   window_from = 0;
+  int unsigned   window_to = 0;
   int unsigned   flow_late            [NUM_FLOWS];
   hfh_ul_pick_t  expect_out           [        $];
   int unsigned   expect_evt_valid = 0;
@@ -348,6 +353,7 @@ module tb;
             flow_sent[f]++;
             if ((port_jump_at[p] >= 0) && (m.first >= port_jump_at[p])) flow_sent_after_jump[f]++;
             if ((port_jump2_at[p] >= 0) && (m.first >= port_jump2_at[p])) flow_sent_after_jump2[f]++;
+            if ((m.first >= window_from) && (m.first < window_to)) flow_sent_window[f]++;
             total_sent++;
             if (late) begin
               expect_evt_valid = 1;
@@ -457,6 +463,7 @@ module tb;
       port_jump2_x[p] = 0;
       port_rfn_load_at[p] = -1;
       port_rfn_load[p] = 0;
+      port_jumps[p] = 0;
     end
   endtask
 
@@ -720,6 +727,70 @@ module tb;
     final_checks(1);
   endtask
 
+  // Jumps two to three BFs apart while messages wait, eight or more during one wait on each
+  // port, with messages of one, two and four BFs. The one-BF groups received between the
+  // jumps in the last 16 BFs of the wait are still in the ring and must be sent.
+  task automatic test_jump_dense();
+    int unsigned jumps_before[NUM_PORTS];
+    setup_ports(2, 0);
+    for (int f = 0; f < 12; f++) setup_flow(f, f % 2, (f / 2) % 3, 3 + $urandom % 6);
+    jump_gap = 2;
+    port_jump_at[0] = 15;
+    port_jump_at[1] = 16;
+    start_ports();
+    run_bfs(12);
+    ul_stop <= 1'b1;
+    for (int p = 0; p < 2; p++) jumps_before[p] = port_jumps[p];
+    run_bfs(10);
+    window_from = port_count[0];
+    run_bfs(16);
+    window_to = port_count[0];
+    ul_stop <= 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      if (port_jumps[p] - jumps_before[p] < 8) begin
+        fail($sformatf("port %0d jumped %0d times during the wait", p,
+                       port_jumps[p] - jumps_before[p]));
+      end
+    end
+    jump_gap = 0;
+    port_jump_at[0] = -1;
+    port_jump_at[1] = -1;
+    run_bfs(20);
+    drain();
+    final_checks(1);
+    for (int f = 0; f < 12; f++) begin
+      if ((flow_cfg[f].n_log2 == 0) && (flow_sent_window[f] == 0)) begin
+        fail($sformatf("flow %0d sent nothing from between the jumps", f));
+      end
+    end
+  endtask
+
+  // The demapper takes no pick for far longer than the ring holds while the port jumps every
+  // few BFs, more often than the ports keep break positions for, so the waiting messages must
+  // be dropped as they age out.
+  task automatic test_jump_long();
+    int unsigned jumps_before;
+    setup_ports(1, 0);
+    for (int f = 0; f < 10; f++) setup_flow(f, 0, f % 3, 3 + $urandom % 6);
+    jump_gap = 2;
+    port_jump_at[0] = 14;
+    start_ports();
+    run_bfs(12);
+    ready_percent = 0;
+    jumps_before = port_jumps[0];
+    run_bfs(300);
+    ready_percent = 100;
+    if (port_jumps[0] - jumps_before < 80) begin
+      fail($sformatf("port jumped %0d times during the wait", port_jumps[0] - jumps_before));
+    end
+    jump_gap = 0;
+    port_jump_at[0] = -1;
+    run_bfs(20);
+    drain();
+    final_checks(1);
+    if (total_dropped < 100) fail("too few drops after the long wait");
+  endtask
+
   // Random jumps under traffic with bad BFs, short stops and backpressure
   task automatic test_jump_traffic();
     setup_ports(4, 0);
@@ -877,6 +948,8 @@ module tb;
       "rfn_load": test_rfn_load();
       "jump_traffic": test_jump_traffic();
       "jump_many": test_jump_many();
+      "jump_dense": test_jump_dense();
+      "jump_long": test_jump_long();
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
