@@ -403,6 +403,7 @@ module hfh_tx_scheduler
   logic [3:0] s3_rest_q;
   bf_pos_t s3_next_q;
   logic [GEN_W-1:0] s3_next_gen_q;
+  logic s3_next_cut_q;  // a later break is known, so the next head may already be cut
   logic [END_W-1:0] s3_next_end_q;
   logic [KEY_W-1:0] s3_next_deadline_q;
 
@@ -759,6 +760,7 @@ module hfh_tx_scheduler
       s3_rest_q <= 4'(s2_nk - s2_block_samples);
       s3_next_q <= s2_next;
       s3_next_gen_q <= s2_next_gen;
+      s3_next_cut_q <= (s2_next_gen != s2_port_gen_q);
       s3_next_end_q <= END_W'(s2_next.count + s2_n - UL_BFCNT_W'('d1));
       s3_next_deadline_q <= s2_deadline_q + s2_next_delta;
       for (int unsigned i = 0; i < MAX_N; i++) begin
@@ -798,8 +800,13 @@ module hfh_tx_scheduler
   assign resolve_valid = s3_valid_q && !regs_ul_clear && s3_enabled;
   assign resolve_decided = resolve_valid && !s3_skip_q;
   assign resolve_sent = resolve_decided && s3_pass;
-  assign resolve_next_due = !s3_next_age[UL_BFCNT_W-1] && (s3_next_age >= s3_n - UL_BFCNT_W'('d1));
-  assign resolve_next_stale = resolve_next_due && (s3_next_age > s3_overwrite_limit_q);
+  // A next head with a later break already known is due at once, even if its last BF never
+  // came. The walker has passed the events of that break, so the next pick must look at it.
+  assign resolve_next_due = s3_next_cut_q
+                            || (!s3_next_age[UL_BFCNT_W-1]
+                                && (s3_next_age >= s3_n - UL_BFCNT_W'('d1)));
+  assign resolve_next_stale = resolve_next_due && !s3_next_age[UL_BFCNT_W-1]
+                              && (s3_next_age > s3_overwrite_limit_q);
 
   always_comb begin
     s3_entry.head = s3_next_q;

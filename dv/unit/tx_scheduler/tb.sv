@@ -791,6 +791,26 @@ module tb;
     if (total_dropped < 100) fail("too few drops after the long wait");
   endtask
 
+  // The same on four ports with 64 flows of every N, so the drops of stale heads must keep
+  // pace with a full load of one-BF messages
+  task automatic test_jump_long_full();
+    setup_ports(4, 0);
+    for (int f = 0; f < NUM_FLOWS; f++) setup_flow(f, f % 4, (f / 4) % 5, 2 + $urandom % 10);
+    jump_gap = 2;
+    for (int p = 0; p < NUM_PORTS; p++) port_jump_at[p] = 14 + p;
+    start_ports();
+    run_bfs(12);
+    ready_percent = 0;
+    run_bfs(200);
+    ready_percent = 100;
+    jump_gap = 0;
+    for (int p = 0; p < NUM_PORTS; p++) port_jump_at[p] = -1;
+    run_bfs(20);
+    drain();
+    final_checks(1);
+    if (total_dropped < 2000) fail("too few drops after the long wait");
+  endtask
+
   // Random jumps under traffic with bad BFs, short stops and backpressure
   task automatic test_jump_traffic();
     setup_ports(4, 0);
@@ -950,6 +970,7 @@ module tb;
       "jump_many": test_jump_many();
       "jump_dense": test_jump_dense();
       "jump_long": test_jump_long();
+      "jump_long_full": test_jump_long_full();
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
