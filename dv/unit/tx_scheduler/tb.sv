@@ -707,9 +707,8 @@ module tb;
     final_checks(1);
   endtask
 
-  // Three or more jumps on one port while messages wait. The scheduler follows two jumps
-  // exactly, but after three it goes on after the last one, so the groups between the
-  // waiting message and that jump are neither sent nor counted and this test fails.
+  // Three or more jumps on one port while messages wait. Every group between the waiting
+  // message and the last jump must still be sent or dropped in order.
   task automatic test_jump_many();
     setup_ports(1, 0);
     for (int f = 0; f < 10; f++) setup_flow(f, 0, f % 3, 4 + $urandom % 6);
