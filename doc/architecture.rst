@@ -81,6 +81,27 @@ Units
      - APB, flow formats, shadowed container tables with their check,
        counters in RAM, status and interrupt
 
+Uplink scheduling
+-----------------
+
+The scheduler keeps each flow's next head in a head RAM, and the heads that
+the walker places in a mailbox RAM. On every BF-done event the walker visits
+the flows of that port and marks a head due once its last BF has arrived.
+
+Each port counts its breaks (X, Z or BF count jumps and radio frame number
+changes) in 7 bits, and writes the first BF after every break into its own
+64-entry break RAM at that count. A head carries the count of its numbering.
+When a pick finds that the port has broken since, it reads the next break and
+either decides the head or passes over a head that the break cuts, then goes
+on at the first aligned group after the break. A flow thus steps through any
+number of breaks, one pick each, and decides every complete group in BF order.
+
+To keep every waiting flow within the 64 entries, a due head is marked stale
+once its first BF is older than the overwrite limit (R - 4 BFs, R - 5 at
+option 1). While the pick queue is full only stale heads are eligible. Their
+picks are counted ``DROPPED`` and take no queue place, so a waiting head stays
+within about R BFs, and so within 64 breaks, of the port's newest BF.
+
 Page buffer
 -----------
 
