@@ -13,7 +13,7 @@ module hfh_ul_demapper_assert
     input logic                                           regs_ul_clear,
     input logic                                           sch_dm_pick_valid,
     input logic                                           dm_sch_pick_ready,
-    input logic           [MSG_BYTE_W-1:0]                pick_data_bytes,
+    input hfh_ul_pick_t                                   sch_dm_pick,
     input logic           [ NUM_LANES-1:0]                dm_pb_rd_valid,
     input logic           [ NUM_LANES-1:0]                pb_dm_rd_ready,
     input hfh_pool_addr_t [ NUM_LANES-1:0]                dm_pb_rd_addr,
@@ -102,6 +102,14 @@ module hfh_ul_demapper_assert
 
   assign seen_total = seen_bytes + MSG_BYTE_W'(dm_pk_data.nbytes);
 
+  // The demapper sends the containers as they are, compressed or not
+  logic [MSG_BYTE_W+5:0] pick_raw_bits;
+  logic [MSG_BYTE_W-1:0] pick_raw_bytes;
+
+  assign pick_raw_bits  = ((MSG_BYTE_W + 6)'(sch_dm_pick.width) * (MSG_BYTE_W + 6)'(sch_dm_pick.samples))
+                          << (sch_dm_pick.n_log2 + 3'd1);
+  assign pick_raw_bytes = MSG_BYTE_W'((pick_raw_bits + (MSG_BYTE_W + 6)'(7)) >> 3);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_wr  <= '0;
@@ -113,7 +121,7 @@ module hfh_ul_demapper_assert
       seen_bytes <= '0;
     end else begin
       if (sch_dm_pick_valid && dm_sch_pick_ready) begin
-        expect_bytes[expect_wr[RECORD_W-2:0]] <= pick_data_bytes;
+        expect_bytes[expect_wr[RECORD_W-2:0]] <= pick_raw_bytes;
         expect_wr <= expect_wr + 1'b1;
       end
       if (dm_pk_data_valid && pk_dm_data_ready) begin
@@ -147,7 +155,7 @@ bind hfh_ul_demapper hfh_ul_demapper_assert #(
     .regs_ul_clear     (regs_ul_clear),
     .sch_dm_pick_valid (sch_dm_pick_valid),
     .dm_sch_pick_ready (dm_sch_pick_ready),
-    .pick_data_bytes   (sch_dm_pick.data_bytes),
+    .sch_dm_pick       (sch_dm_pick),
     .dm_pb_rd_valid    (dm_pb_rd_valid),
     .pb_dm_rd_ready    (pb_dm_rd_ready),
     .dm_pb_rd_addr     (dm_pb_rd_addr),
