@@ -9,6 +9,7 @@ rtl/assert/hfh_timing_assert.sv
 rtl/assert/hfh_tx_scheduler_assert.sv
 rtl/assert/hfh_ul_demapper_assert.sv
 rtl/assert/hfh_ul_packetizer_assert.sv
+rtl/assert/hfh_top_cover.sv
 -f dv/env/hfh_env.f
 +incdir+dv/tests
 dv/top/ul/ul_tests_pkg.sv
