@@ -10,6 +10,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 FILE_LIST = ROOT / "rtl" / "hfh_minimal.f"
+TEST_PLAN = ROOT / "doc" / "testplan.rst"
+PLAN_CHECKER = "rtl/assert/hfh_top_cover.sv"
 THRESHOLD = 90.0
 ARM_COMMENTS = ("if", "else", "elsif", "case")
 
@@ -93,6 +95,27 @@ def excluded(ranges, name, line):
     return False
 
 
+# TEST PLAN COVER POINTS
+def plan_points(errors):
+    if not TEST_PLAN.exists():
+        errors.append(f"missing test plan {TEST_PLAN.relative_to(ROOT)}")
+        return []
+    names = re.findall(r"``(cp_\w+)``", TEST_PLAN.read_text())
+    if not names:
+        errors.append(f"no cover points in {TEST_PLAN.relative_to(ROOT)}")
+    return list(dict.fromkeys(names))
+
+
+def plan_hits(points, names, errors):
+    hits = {}
+    for (name, line, column, kind, comment, spans), count in points.items():
+        if name == PLAN_CHECKER and kind == "user":
+            hits[comment] = hits.get(comment, 0) + count
+    for comment in sorted(set(hits) - set(names)):
+        errors.append(f"cover point {comment} in {PLAN_CHECKER} is not in the test plan")
+    return {name: hits.get(name) for name in names}
+
+
 # SUMMARY
 def summarize(points, ranges):
     lines = collections.defaultdict(dict)
@@ -129,6 +152,7 @@ def main():
         else:
             errors.append(f"missing coverage data {path.relative_to(ROOT)}")
     ranges = read_exclusions(errors)
+    names = plan_points(errors)
 
     # Merged file and annotated sources for reading by hand
     present = [str(path) for path in data if path.exists()]
@@ -174,11 +198,26 @@ def main():
 
     report.append("")
     report.append("cover points")
-    for (name, line, column, kind, comment, spans), count in sorted(points.items()):
-        if kind not in ("line", "branch"):
-            report.append(f"  {name}:{line} {comment or kind}: {count}")
-    if not any(key[3] not in ("line", "branch") for key in points):
+    others = [(key, count) for key, count in sorted(points.items())
+              if key[3] not in ("line", "branch") and key[0] != PLAN_CHECKER]
+    for (name, line, column, kind, comment, spans), count in others:
+        report.append(f"  {name}:{line} {comment or kind}: {count}")
+    if not others:
         report.append("  none found")
+
+    # Every test-plan point must be hit at least once over the whole run
+    hits = plan_hits(points, names, errors)
+    report.append("")
+    report.append("test plan cover points")
+    for name, count in hits.items():
+        report.append(f"  {name:<36} {'absent' if count is None else count}")
+    absent = [name for name, count in hits.items() if count is None]
+    unhit = [name for name, count in hits.items() if count == 0]
+    if absent:
+        errors.append("test plan cover points absent from the coverage data: " + " ".join(absent))
+    if unhit:
+        errors.append("test plan cover points not hit: " + " ".join(unhit))
+    hit_count = sum(1 for count in hits.values() if count)
 
     detail = ["uncovered lines"]
     for name in sorted(lines):
@@ -203,7 +242,8 @@ def main():
 
     failed = errors or line_total < THRESHOLD or arm_total < THRESHOLD
     print("coverage " + ("FAILED" if failed else "passed")
-          + f": lines {line_total:.1f}%, branch arms {arm_total:.1f}%, threshold {THRESHOLD:.0f}%")
+          + f": lines {line_total:.1f}%, branch arms {arm_total:.1f}%, threshold {THRESHOLD:.0f}%, "
+          + f"test plan cover points {hit_count} of {len(hits)} hit")
     return 1 if failed else 0
 
 
