@@ -32,10 +32,10 @@ that port within the last 16 BFs.
      - ``ul_min_frames``
    * - ``cp_ul_frame_64_msgs``
      - an uplink frame of 64 messages
-     - ``ul_concat_messages``
+     - ``ul_concat_messages``, ``ul_pick_rate``
    * - ``cp_ul_jumbo_frame``
      - an uplink data field over 1,500 octets
-     - ``ul_concat_length``, ``ul_random``
+     - ``ul_flows64``
    * - ``cp_ul_tready_mid_frame``
      - ``mac_hfh_tx_tready`` low between the first beat and ``tlast``
      - ``ul_backpressure_random``, ``ul_backpressure_bursts``
@@ -130,7 +130,7 @@ that port within the last 16 BFs.
      - ``ul_random``
    * - ``cp_port2_discontinuity``
      - as above, port 2
-     - ``ul_random``
+     - ``ul_rst_n``, ``ul_random``
    * - ``cp_port3_discontinuity``
      - as above, port 3
      - ``ul_random``
@@ -139,7 +139,7 @@ that port within the last 16 BFs.
      - ``ul_rst_n``, ``dl_rst_n``
    * - ``cp_rst_n_first_access``
      - an APB access in the first cycle after ``rst_n`` rises
-     - ``ul_rst_n``, ``dl_rst_n``
+     - ``ul_rst_n``
    * - ``cp_ul_reset_mid_frame``
      - ``CTRL.UL_RESET`` set while an uplink frame is on the stream
      - ``ul_reset``
