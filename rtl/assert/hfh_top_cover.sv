@@ -335,7 +335,7 @@ module hfh_top_cover
                                               <= POS_W'(regs_eth_cfg.max_data_field));
   end
 
-  // A received frame counts only when the parser keeps it
+  // Received frames count only when address, length and tuser pass
   logic rx_good;
 
   assign rx_good = frame_end[STREAM_RX] && frame_good[STREAM_RX] && !mac_hfh_rx_tuser;
@@ -352,7 +352,8 @@ module hfh_top_cover
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pick_age[port] <= AGE_W'(RECENT_CYCLES);
-      end else if (sch_dm_pick_valid && dm_sch_pick_ready && (sch_dm_pick.port == PORT_W'(port))) begin
+      end else if (sch_dm_pick_valid && dm_sch_pick_ready
+                   && (sch_dm_pick.port == PORT_W'(port))) begin
         pick_age[port] <= '0;
       end else if (pick_recent[port]) begin
         pick_age[port] <= pick_age[port] + 1'b1;
@@ -447,18 +448,19 @@ module hfh_top_cover
   assign window_restart = flow_evt[5].valid && (flow_evt[5].id == CNT_DL_ACCEPTED)
                         && (window_run[flow_evt[5].flow] == 2'd3);
 
-  for (genvar flow = 0; flow < NUM_FLOWS; flow ++) begin : g_flow
+  for (genvar flow_index = 0; flow_index < NUM_FLOWS; flow_index++) begin : g_flow
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        window_run[flow] <= '0;
+        window_run[flow_index] <= '0;
       end else if (regs_dl_clear) begin
-        window_run[flow] <= '0;
+        window_run[flow_index] <= '0;
       end else if (flow_evt[4].valid && (flow_evt[4].id == CNT_DL_SEQUENCE)
-                   && (flow_evt[4].flow == FLOW_W'(flow))) begin
-        window_run[flow] <= (window_run[flow] == 2'd3) ? 2'd3 : window_run[flow] + 2'd1;
+                   && (flow_evt[4].flow == FLOW_W'(flow_index))) begin
+        window_run[flow_index] <= (window_run[flow_index] == 2'd3) ? 2'd3
+                                : window_run[flow_index] + 2'd1;
       end else if (flow_evt[5].valid && (flow_evt[5].id == CNT_DL_ACCEPTED)
-                   && (flow_evt[5].flow == FLOW_W'(flow))) begin
-        window_run[flow] <= '0;
+                   && (flow_evt[5].flow == FLOW_W'(flow_index))) begin
+        window_run[flow_index] <= '0;
       end
     end
   end
@@ -469,12 +471,13 @@ module hfh_top_cover
   logic [NUM_PORTS-1:0] ul_overrun;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fault
-    assign sync_loss[port] = global_evt[port].valid
-                           && (global_evt[port].id == hfh_global_cnt_e'(5'(GCNT_PORT0_SYNC_LOSS) + 5'(port)));
-    assign discontinuity[port] = global_evt[port].valid
-                               && (global_evt[port].id == hfh_global_cnt_e'(5'(GCNT_PORT0_SEQUENCE) + 5'(port)));
-    assign ul_overrun[port] = global_evt[port].valid
-                            && (global_evt[port].id == hfh_global_cnt_e'(5'(GCNT_PORT0_UL_OVERRUN) + 5'(port)));
+    localparam hfh_global_cnt_e SYNC_LOSS = hfh_global_cnt_e'(5'(GCNT_PORT0_SYNC_LOSS) + 5'(port));
+    localparam hfh_global_cnt_e SEQUENCE = hfh_global_cnt_e'(5'(GCNT_PORT0_SEQUENCE) + 5'(port));
+    localparam hfh_global_cnt_e OVERRUN = hfh_global_cnt_e'(5'(GCNT_PORT0_UL_OVERRUN) + 5'(port));
+
+    assign sync_loss[port]     = global_evt[port].valid && (global_evt[port].id == SYNC_LOSS);
+    assign discontinuity[port] = global_evt[port].valid && (global_evt[port].id == SEQUENCE);
+    assign ul_overrun[port]    = global_evt[port].valid && (global_evt[port].id == OVERRUN);
   end
 
   // UPLINK POINTS
@@ -609,7 +612,9 @@ module hfh_top_cover
   // reset is already low, so the fall only counts once an edge has passed. The
   // flag relies on its initial value because no reset can clear it.
   logic traffic;
+  /* verilator lint_off PROCASSINIT */
   logic clock_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   assign traffic = (pcs_hfh_rx_valid != '0) || hfh_mac_tx_tvalid || mac_hfh_rx_tvalid;
 
