@@ -10,6 +10,7 @@ rtl/hfh_playout.sv
 rtl/hfh_playout_cutter.sv
 rtl/hfh_playout_fifo.sv
 rtl/hfh_playout_lane.sv
+rtl/hfh_playout_expand.sv
 rtl/hfh_playout_merger.sv
 rtl/hfh_playout_walker.sv
 rtl/hfh_pool_array.sv

@@ -29,35 +29,27 @@ module hfh_dl_frame_buffer
   localparam int unsigned BANK_ADDR_W = FB_ADDR_W - 1;
 
   // LAYOUT
-  // Each port owns three BF slots of ceil(m/2) rows, packed in port order. The
-  // sum over ports of m is at most 96, so the layout never passes 144 rows.
-  // The layout follows the options alone, so that enabling or disabling a
-  // port never moves the slots of a port that is sending. Changing the option
-  // of a port moves the slots of the ports above it.
+  // Each port owns a fixed region of three slots sized for option 10, so an
+  // option change on one port never moves the BFs of another. This doubles
+  // the rows that a layout packed by option would need.
   logic [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0] rows_next;
-  logic [NUM_PORTS-1:0][FB_SLOTS-1:0][FB_ADDR_W-1:0] slot_base_next;
 
   always_comb begin
-    logic [FB_ADDR_W-1:0] base;
-    base = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       logic [MULT_W:0] mult;
       mult = {1'b0, option_mult(regs_port_cfg[port].option)} + 1'b1;
       rows_next[port] = FB_ROW_IDX_W'(mult >> 1);
       for (int unsigned slot = 0; slot < FB_SLOTS; slot++) begin
-        slot_base_next[port][slot] = base;
-        base = base + FB_ADDR_W'(rows_next[port]);
+        fb_slot_base[port][slot] = FB_ADDR_W'(port * FB_PORT_ROWS + slot * FB_SLOT_ROWS);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fb_rows      <= '0;
-      fb_slot_base <= '0;
+      fb_rows <= '0;
     end else begin
-      fb_rows      <= rows_next;
-      fb_slot_base <= slot_base_next;
+      fb_rows <= rows_next;
     end
   end
 

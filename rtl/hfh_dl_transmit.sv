@@ -2,7 +2,9 @@
 module hfh_dl_transmit
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
-(
+#(
+    parameter bit COMPRESSION = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,6 +16,7 @@ module hfh_dl_transmit
     input hfh_table_sel_t   [NUM_PORTS-1:0]                    regs_dl_table_sel,
     input logic                                                regs_dl_clear,
     input hfh_port_time_t   [NUM_PORTS-1:0]                    tim_tx_port_time,
+    input logic             [NUM_PORTS-1:0]                    tim_tx_renumber,
 
     // PAGE BUFFER
     output logic                                       pl_pb_vchk_valid,
@@ -57,7 +60,9 @@ module hfh_dl_transmit
   logic [NUM_PORTS-1:0][       ROW_W-1:0]                fb_tx_rd_rsp_data;
 
   // PLAYOUT
-  hfh_playout u_playout (
+  hfh_playout #(
+      .COMPRESSION(COMPRESSION)
+  ) u_playout (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_port_cfg       (regs_port_cfg),
@@ -67,6 +72,7 @@ module hfh_dl_transmit
       .regs_dl_table_sel   (regs_dl_table_sel),
       .regs_dl_clear       (regs_dl_clear),
       .tim_tx_port_time    (tim_tx_port_time),
+      .tim_tx_renumber     (tim_tx_renumber),
       .pl_pb_vchk_valid    (pl_pb_vchk_valid),
       .pb_pl_vchk_ready    (pb_pl_vchk_ready),
       .pl_pb_vchk_flow     (pl_pb_vchk_flow),

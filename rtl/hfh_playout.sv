@@ -2,7 +2,9 @@
 module hfh_playout
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
-(
+#(
+    parameter bit COMPRESSION = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,6 +16,7 @@ module hfh_playout
     input hfh_table_sel_t   [NUM_PORTS-1:0]                    regs_dl_table_sel,
     input logic                                                regs_dl_clear,
     input hfh_port_time_t   [NUM_PORTS-1:0]                    tim_tx_port_time,
+    input logic             [NUM_PORTS-1:0]                    tim_tx_renumber,
 
     // PAGE BUFFER
     output logic                                       pl_pb_vchk_valid,
@@ -49,26 +52,29 @@ module hfh_playout
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   // PORT JOBS
-  logic        [NUM_PORTS-1:0]                port_on;
-  logic        [NUM_PORTS-1:0]                bf_begin;
-  hfh_bf_pos_t [NUM_PORTS-1:0]                bf_now;
-  logic        [NUM_PORTS-1:0]                pending_q;
-  logic        [NUM_PORTS-1:0]                busy_q;
-  hfh_bf_pos_t [NUM_PORTS-1:0]                job_pos_q;
-  logic        [NUM_PORTS-1:0][FB_SLOT_W-1:0] job_slot_q;
-  hfh_bf_pos_t [NUM_PORTS-1:0]                busy_pos_q;
-  hfh_bf_pos_t [NUM_PORTS-1:0]                last_pos_q;
-  logic        [NUM_PORTS-1:0]                last_valid_q;
-  logic        [NUM_PORTS-1:0]                jump;
-  logic        [NUM_PORTS-1:0]                stale_q;  // job in flight was begun before a jump
-  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] older_q;  // [i][j]: port i waits longer than j
+  logic [NUM_PORTS-1:0] port_on;
+  logic [NUM_PORTS-1:0] bf_begin;
+  hfh_bf_pos_t [NUM_PORTS-1:0] bf_now;
+  logic [NUM_PORTS-1:0] pending_q;
+  logic [NUM_PORTS-1:0] busy_q;
+  hfh_bf_pos_t [NUM_PORTS-1:0] job_pos_q;
+  logic [NUM_PORTS-1:0][FB_SLOT_W-1:0] job_slot_q;
+  hfh_bf_pos_t [NUM_PORTS-1:0] busy_pos_q;
+  logic [NUM_PORTS-1:0] jump;
+  logic [NUM_PORTS-1:0] renumbered_q;  // no BF begun since a renumbering
+  logic [NUM_PORTS-1:0] stale_q;  // job in flight was begun before a jump
+  logic [NUM_PORTS-1:0] pending_stale_q;  // so was the waiting job
+  logic [NUM_PORTS-1:0] renumber_busy_q;  // job in flight was begun before a renumbering
+  logic [NUM_PORTS-1:0] renumber_pending_q;
+  logic [NUM_PORTS-1:0] flow_reset;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] older_q;  // [i][j]: port i waits longer than j
 
-  logic                                       wk_idle;
-  logic                                       job_take;
-  logic        [   PORT_W-1:0]                job_port;
-  logic                                       mg_pl_done_valid;
-  logic        [   PORT_W-1:0]                mg_pl_done_port;
-  logic        [FB_SLOT_W-1:0]                mg_pl_done_slot;
+  logic wk_idle;
+  logic job_take;
+  logic [PORT_W-1:0] job_port;
+  logic mg_pl_done_valid;
+  logic [PORT_W-1:0] mg_pl_done_port;
+  logic [FB_SLOT_W-1:0] mg_pl_done_slot;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -77,12 +83,10 @@ module hfh_playout
       bf_now[port].rfn = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0];
       bf_now[port].z = tim_tx_port_time[port].z;
       bf_now[port].x = tim_tx_port_time[port].x;
-      jump[port] = bf_begin[port] && last_valid_q[port] &&
-          (bf_now[port] != pos_add(last_pos_q[port], 2'd1));
+      jump[port] = port_on[port] && tim_tx_renumber[port];
+      pl_tx_discard[port] = bf_begin[port] && (jump[port] || renumbered_q[port]);
     end
   end
-
-  assign pl_tx_discard = jump;
 
   // OLDEST WAITING PORT
   logic [NUM_PORTS-1:0] eligible;
@@ -135,30 +139,41 @@ module hfh_playout
     end
   end
 
+  // Flow state that a job of the old numbering may have set is dropped
+  // again when that job ends
+  assign flow_reset = jump | (done_now & renumber_busy_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q        <= '0;
-      busy_q           <= '0;
-      job_pos_q        <= '0;
-      job_slot_q       <= '0;
-      busy_pos_q       <= '0;
-      stale_q          <= '0;
-      last_pos_q       <= '0;
-      last_valid_q     <= '0;
-      pl_play_pos      <= '0;
-      pl_tx_next_slot  <= '0;
-      pl_tx_slot_ready <= '0;
+      pending_q          <= '0;
+      busy_q             <= '0;
+      job_pos_q          <= '0;
+      job_slot_q         <= '0;
+      busy_pos_q         <= '0;
+      stale_q            <= '0;
+      pending_stale_q    <= '0;
+      renumber_busy_q    <= '0;
+      renumber_pending_q <= '0;
+      renumbered_q       <= '0;
+      pl_play_pos        <= '0;
+      pl_tx_next_slot    <= '0;
+      pl_tx_slot_ready   <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (done_now[port]) begin
           busy_q[port]                            <= 1'b0;
           stale_q[port]                           <= 1'b0;
+          renumber_busy_q[port]                   <= 1'b0;
           pl_tx_slot_ready[port][mg_pl_done_slot] <= !stale_q[port];
         end
         if (take_now[port]) begin
-          pending_q[port]  <= 1'b0;
-          busy_q[port]     <= 1'b1;
-          busy_pos_q[port] <= job_pos_q[port];
+          pending_q[port]          <= 1'b0;
+          busy_q[port]             <= 1'b1;
+          busy_pos_q[port]         <= job_pos_q[port];
+          stale_q[port]            <= pending_stale_q[port];
+          pending_stale_q[port]    <= 1'b0;
+          renumber_busy_q[port]    <= renumber_pending_q[port];
+          renumber_pending_q[port] <= 1'b0;
         end
 
         // BF T starts, preparation of BF T+2 begins in the slot T-1 used
@@ -169,21 +184,41 @@ module hfh_playout
           pl_tx_slot_ready[port][slot_next(slot_next(pl_tx_next_slot[port]))] <= 1'b0;
           pl_tx_next_slot[port] <= slot_next(pl_tx_next_slot[port]);
           pl_play_pos[port] <= pos_add(bf_now[port], 2'd3);
-          last_pos_q[port] <= bf_now[port];
-          last_valid_q[port] <= 1'b1;
+          pending_stale_q[port] <= 1'b0;
+          renumber_pending_q[port] <= 1'b0;
+          renumbered_q[port] <= 1'b0;
         end
 
-        // BFs prepared under the old numbering are never sent
-        if (jump[port]) begin
+        // BFs prepared under the old numbering are never sent. The slots
+        // are given up at the next BF start, so a BF being sent at the
+        // renumbering keeps its rows.
+        if (pl_tx_discard[port]) begin
           pl_tx_slot_ready[port] <= '0;
-          stale_q[port] <= (busy_q[port] && !done_now[port]) || take_now[port];
+        end
+
+        // Jobs begun under the old numbering still run, so that their lost
+        // messages count, but their BFs are dropped
+        if (jump[port]) begin
+          if ((busy_q[port] && !done_now[port]) || take_now[port]) begin
+            stale_q[port]         <= 1'b1;
+            renumber_busy_q[port] <= 1'b1;
+          end
+          if (pending_q[port] && !take_now[port] && !bf_begin[port]) begin
+            pending_stale_q[port]    <= 1'b1;
+            renumber_pending_q[port] <= 1'b1;
+          end
+          if (!bf_begin[port]) begin
+            renumbered_q[port] <= 1'b1;
+          end
         end
 
         if (!port_on[port]) begin
-          stale_q[port]          <= (busy_q[port] && !done_now[port]) || take_now[port];
-          pending_q[port]        <= 1'b0;
-          pl_tx_slot_ready[port] <= '0;
-          last_valid_q[port]     <= 1'b0;
+          stale_q[port]            <= (busy_q[port] && !done_now[port]) || take_now[port];
+          pending_q[port]          <= 1'b0;
+          pending_stale_q[port]    <= 1'b0;
+          renumber_pending_q[port] <= 1'b0;
+          pl_tx_slot_ready[port]   <= '0;
+          renumbered_q[port]       <= 1'b0;
         end
       end
     end
@@ -207,8 +242,16 @@ module hfh_playout
   hfh_pl_desc_t [          1:0] wk_ct_desc;
   logic         [          1:0] ct_wk_pop;
 
+  // The exponent table exists only with the decompressors.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         wk_tb_rd_req;
+  logic         [   FLOW_W-1:0] wk_tb_rd_flow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [BFP_EXP_W-1:0] tb_wk_rd_exponent;
+
   hfh_playout_walker #(
-      .OUT_DEPTH(OUT_DEPTH)
+      .COMPRESSION(COMPRESSION),
+      .OUT_DEPTH  (OUT_DEPTH)
   ) u_walker (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -224,13 +267,16 @@ module hfh_playout
       .job_rfn             (job_pos_q[job_port].rfn),
       .job_x               (job_pos_q[job_port].x),
       .job_slot            (job_slot_q[job_port]),
-      .job_jump            (jump),
+      .job_jump            (flow_reset),
       .pl_pb_vchk_valid    (pl_pb_vchk_valid),
       .pb_pl_vchk_ready    (pb_pl_vchk_ready),
       .pl_pb_vchk_flow     (pl_pb_vchk_flow),
       .pl_pb_vchk_slot     (pl_pb_vchk_slot),
       .pb_pl_vchk_rsp_valid(pb_pl_vchk_rsp_valid),
       .pb_pl_vchk_rsp_set  (pb_pl_vchk_rsp_set),
+      .wk_tb_rd_req        (wk_tb_rd_req),
+      .wk_tb_rd_flow       (wk_tb_rd_flow),
+      .tb_wk_rd_exponent   (tb_wk_rd_exponent),
       .wk_ct_count         (wk_ct_count),
       .wk_ct_desc          (wk_ct_desc),
       .ct_wk_pop           (ct_wk_pop),
@@ -262,7 +308,9 @@ module hfh_playout
   logic           [PL_LANES-1:0] mg_ln_pop;
 
   for (genvar lane = 0; lane < PL_LANES; lane++) begin : g_lane
-    hfh_playout_lane u_lane (
+    hfh_playout_lane #(
+        .PLACE(!COMPRESSION)
+    ) u_lane (
         .clk               (clk),
         .rst_n             (rst_n),
         .ln_ct_ready       (ln_ct_ready[lane]),
@@ -279,15 +327,41 @@ module hfh_playout
     );
   end
 
+  // DECOMPRESSORS
+  logic           [PL_LANES-1:0] ex_mg_valid;
+  hfh_pl_placed_t [PL_LANES-1:0] ex_mg_placed;
+  logic           [PL_LANES-1:0] mg_ex_pop;
+
+  if (COMPRESSION) begin : g_expand
+    hfh_playout_expand u_expand (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ln_ex_valid      (ln_mg_valid),
+        .ln_ex_piece      (ln_mg_placed),
+        .ex_ln_pop        (mg_ln_pop),
+        .ex_mg_valid      (ex_mg_valid),
+        .ex_mg_placed     (ex_mg_placed),
+        .mg_ex_pop        (mg_ex_pop),
+        .wk_tb_rd_req     (wk_tb_rd_req),
+        .wk_tb_rd_flow    (wk_tb_rd_flow),
+        .tb_wk_rd_exponent(tb_wk_rd_exponent)
+    );
+  end else begin : g_direct
+    assign ex_mg_valid       = ln_mg_valid;
+    assign ex_mg_placed      = ln_mg_placed;
+    assign mg_ln_pop         = mg_ex_pop;
+    assign tb_wk_rd_exponent = '0;
+  end
+
   // MERGER
   hfh_playout_merger u_merger (
       .clk             (clk),
       .rst_n           (rst_n),
       .fb_rows         (fb_rows),
       .fb_slot_base    (fb_slot_base),
-      .ln_mg_valid     (ln_mg_valid),
-      .ln_mg_placed    (ln_mg_placed),
-      .mg_ln_pop       (mg_ln_pop),
+      .ln_mg_valid     (ex_mg_valid),
+      .ln_mg_placed    (ex_mg_placed),
+      .mg_ln_pop       (mg_ex_pop),
       .pl_fb_wr_valid  (pl_fb_wr_valid),
       .pl_fb_wr_addr   (pl_fb_wr_addr),
       .pl_fb_wr_data   (pl_fb_wr_data),

@@ -29,10 +29,14 @@ module hfh_playout_cutter
 
   // PIECE OF A DESCRIPTOR
   /* verilator lint_off UNUSEDSIGNAL */
-  // Pieces end at pool row boundaries so that every piece is one row read.
+  // Pieces end at pool row boundaries so that every piece is one row read,
+  // and compressed pieces also end within their descriptor's cap.
   function automatic logic [PIECE_LEN_W-1:0] piece_len(input hfh_pl_desc_t desc);
     logic [PIECE_LEN_W-1:0] room;
     room = PIECE_LEN_W'(ROW_BITS) - PIECE_LEN_W'(desc.ring_bit[ROW_BIT_W-1:0]);
+    if (desc.cap < room) begin
+      room = desc.cap;
+    end
     piece_len = (CONT_BIT_W'(room) < desc.bits) ? room : PIECE_LEN_W'(desc.bits);
   endfunction
 
@@ -48,31 +52,22 @@ module hfh_playout_cutter
     piece.src_bit        = desc.ring_bit[ROW_BIT_W-1:0];
     piece.len            = len;
     piece.dst_bit        = desc.dst_bit;
+    piece.bfp            = desc.bfp;
+    piece.bfp.first      = !desc.started;
+    piece.bfp.closing    = (CONT_BIT_W'(len) == desc.bits);
     make_piece           = piece;
   endfunction
 
-  // Rest of a container after its first piece, or after its first two
-  // pieces, computed from the descriptor alone to keep the cut shallow
-  function automatic hfh_pl_desc_t skip_rows(input hfh_pl_desc_t desc, input logic two);
-    hfh_pl_desc_t                   next;
-    logic         [PIECE_LEN_W-1:0] room;
-    logic         [ CONT_BIT_W-1:0] taken;
-    room = PIECE_LEN_W'(ROW_BITS) - PIECE_LEN_W'(desc.ring_bit[ROW_BIT_W-1:0]);
-    taken = CONT_BIT_W'(room) + (two ? CONT_BIT_W'(ROW_BITS) : '0);
-    next = desc;
-    next.ring_bit = {
-      desc.ring_bit[RING_BIT_W-1:ROW_BIT_W] + {{(RING_BIT_W - ROW_BIT_W - 2) {1'b0}}, two, !two},
-      {ROW_BIT_W{1'b0}}
-    };
-    next.dst_bit = desc.dst_bit + BF_BIT_W'(taken);
-    next.bits = desc.bits - taken;
-    skip_rows = next;
-  endfunction
-
-  function automatic logic spans(input hfh_pl_desc_t desc, input logic two);
-    logic [PIECE_LEN_W-1:0] room;
-    room  = PIECE_LEN_W'(ROW_BITS) - PIECE_LEN_W'(desc.ring_bit[ROW_BIT_W-1:0]);
-    spans = desc.bits > (CONT_BIT_W'(room) + (two ? CONT_BIT_W'(ROW_BITS) : '0));
+  // Rest of a container after a piece of len bits
+  function automatic hfh_pl_desc_t advance(input hfh_pl_desc_t desc,
+                                           input logic [PIECE_LEN_W-1:0] len);
+    hfh_pl_desc_t next;
+    next          = desc;
+    next.ring_bit = desc.ring_bit + RING_BIT_W'(len);
+    next.dst_bit  = desc.dst_bit + BF_BIT_W'(len);
+    next.bits     = desc.bits - CONT_BIT_W'(len);
+    next.started  = 1'b1;
+    advance       = next;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -80,6 +75,7 @@ module hfh_playout_cutter
   // The held descriptor, if any, comes first and the FIFO follows, so a
   // fresh descriptor is cut in the cycle it reaches the head.
   logic                lanes_ready;
+  logic                first_ready;
   logic                first_valid;
   logic                second_valid;
   hfh_pl_piece_t       first_piece;
@@ -93,6 +89,7 @@ module hfh_playout_cutter
   hfh_pl_desc_t        following;
 
   assign lanes_ready     = &ln_ct_ready;
+  assign first_ready     = ln_ct_ready[lane_q];
   assign current_valid   = head_valid_q || (wk_ct_count != '0);
   assign current         = head_valid_q ? head_q : wk_ct_desc[0];
   assign following_valid = head_valid_q ? (wk_ct_count != '0) : (wk_ct_count >= OUT_CNT_W'(2'd2));
@@ -108,9 +105,9 @@ module hfh_playout_cutter
     first_valid     = 1'b0;
     second_valid    = 1'b0;
     first_len       = piece_len(current);
-    rest            = skip_rows(current, 1'b0);
-    second_len      = spans(current, 1'b1) ? PIECE_LEN_W'(ROW_BITS) : PIECE_LEN_W'(rest.bits);
-    next_rest       = skip_rows(current, 1'b1);
+    rest            = advance(current, first_len);
+    second_len      = piece_len(rest);
+    next_rest       = advance(rest, second_len);
     first_piece     = make_piece(current, first_len);
     second_piece    = make_piece(rest, second_len);
     head_valid_next = head_valid_q;
@@ -123,21 +120,25 @@ module hfh_playout_cutter
       // Drop without reading
       head_valid_next = 1'b0;
       fresh           = head_valid_q ? 2'd0 : 2'd1;
-    end else if (lanes_ready) begin
+    end else if (first_ready) begin
       first_valid = 1'b1;
       fresh       = head_valid_q ? 2'd0 : 2'd1;
-      if (!current.last && spans(current, 1'b0)) begin
-        // Second piece from the same container, starting on a row boundary
+      if (!lanes_ready) begin
+        // Only the lane next in order has room
+        head_valid_next = !current.last && (rest.bits != '0);
+        head_next       = rest;
+      end else if (!current.last && (rest.bits != '0)) begin
+        // Second piece from the same container
         second_valid    = 1'b1;
-        head_valid_next = spans(current, 1'b1);
+        head_valid_next = (next_rest.bits != '0);
         head_next       = next_rest;
       end else if (!current.last && following_valid && !(regs_dl_clear && !following.last)) begin
         // Second piece from the following descriptor
         second_len      = piece_len(following);
         second_valid    = 1'b1;
         second_piece    = make_piece(following, second_len);
-        head_valid_next = !following.last && spans(following, 1'b0);
-        head_next       = skip_rows(following, 1'b0);
+        head_valid_next = !following.last && (CONT_BIT_W'(second_len) != following.bits);
+        head_next       = advance(following, second_len);
         fresh           = fresh + 1'b1;
       end else begin
         head_valid_next = 1'b0;

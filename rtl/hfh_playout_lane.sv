@@ -3,7 +3,8 @@ module hfh_playout_lane
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
 #(
-    parameter int unsigned READ_DEPTH = 8  // outstanding reads, power of two
+    parameter bit          PLACE      = 1'b1,  // else the piece's bits go out from bit 0
+    parameter int unsigned READ_DEPTH = 8      // outstanding reads, power of two
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +33,14 @@ module hfh_playout_lane
   localparam int unsigned READ_CNT_W = $clog2(READ_DEPTH + 1);
 
   typedef struct packed {
-    logic                   last;
-    logic [PORT_W-1:0]      port;
-    logic [FB_SLOT_W-1:0]   slot;
-    logic [ROW_BIT_W-1:0]   src_bit;
-    logic [PIECE_LEN_W-1:0] len;
-    logic [BF_BIT_W-1:0]    dst_bit;
+    logic                    last;
+    logic [PORT_W-1:0]       port;
+    logic [FB_SLOT_W-1:0]    slot;
+    logic [ROW_BIT_W-1:0]    src_bit;
+    logic [PIECE_LEN_W-1:0]  len;
+    logic [BF_BIT_W-1:0]     dst_bit;
+    logic [FLOW_W-1:0] flow;
+    hfh_pl_bfp_t             bfp;
   } lane_meta_t;
 
   localparam int unsigned META_W = $bits(lane_meta_t);
@@ -94,6 +97,8 @@ module hfh_playout_lane
     meta_in.src_bit = req_head.src_bit;
     meta_in.len     = req_head.len;
     meta_in.dst_bit = req_head.dst_bit;
+    meta_in.flow    = req_head.addr.flow;
+    meta_in.bfp     = req_head.bfp;
   end
 
   hfh_playout_fifo #(
@@ -129,8 +134,7 @@ module hfh_playout_lane
   hfh_pl_placed_t placed;
 
   assign meta_head = meta_head_raw[0];
-  assign take      = (meta_count != '0) && (meta_head.last || (data_count != '0)) &&
-                     (!out_valid_q || mg_ln_pop);
+  assign take = (meta_count != '0) && (meta_head.last || (data_count != '0)) && (!out_valid_q || mg_ln_pop);
   assign meta_pop = take;
   assign data_pop = take && !meta_head.last;
 
@@ -138,15 +142,24 @@ module hfh_playout_lane
     logic [  ROW_W-1:0] aligned;
     logic [  ROW_W-1:0] mask;
     logic [ROW_BIT_W:0] end_bit;
-    aligned     = data_head[0] >> meta_head.src_bit;
-    mask        = {ROW_W{1'b1}} >> (PIECE_LEN_W'(ROW_W) - meta_head.len);
-    end_bit     = (ROW_BIT_W + 1)'(meta_head.dst_bit[ROW_BIT_W-1:0]) + meta_head.len;
-    placed.last = meta_head.last;
-    placed.port = meta_head.port;
-    placed.slot = meta_head.slot;
-    placed.row  = meta_head.dst_bit[BF_BIT_W-1:ROW_BIT_W];
-    placed.span = (end_bit > (ROW_BIT_W + 1)'(ROW_W));
-    placed.data = {{ROW_W{1'b0}}, aligned & mask} << meta_head.dst_bit[ROW_BIT_W-1:0];
+    aligned        = data_head[0] >> meta_head.src_bit;
+    mask           = {ROW_W{1'b1}} >> (PIECE_LEN_W'(ROW_W) - meta_head.len);
+    end_bit        = (ROW_BIT_W + 1)'(meta_head.dst_bit[ROW_BIT_W-1:0]) + meta_head.len;
+    placed.last    = meta_head.last;
+    placed.port    = meta_head.port;
+    placed.slot    = meta_head.slot;
+    placed.row     = meta_head.dst_bit[BF_BIT_W-1:ROW_BIT_W];
+    placed.span    = (end_bit > (ROW_BIT_W + 1)'(ROW_W));
+    placed.data    = {{ROW_W{1'b0}}, aligned & mask} << meta_head.dst_bit[ROW_BIT_W-1:0];
+    placed.flow    = meta_head.flow;
+    placed.len     = meta_head.len;
+    placed.dst_bit = meta_head.dst_bit;
+    placed.bfp     = meta_head.bfp;
+    if (!PLACE) begin
+      placed.row  = '0;
+      placed.span = 1'b0;
+      placed.data = {{ROW_W{1'b0}}, aligned & mask};
+    end
     if (meta_head.last) begin
       placed.row  = '0;
       placed.span = 1'b0;

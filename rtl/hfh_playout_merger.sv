@@ -39,9 +39,10 @@ module hfh_playout_merger
   logic           [WINDOW_ROWS-1:0][ROW_W-1:0] window_q;
   logic                                        order_q;  // lane holding the next piece
 
-  hfh_pl_placed_t                              first;
-  // The second piece always belongs to the first piece's job.
+  // The second piece always belongs to the first piece's job, and fields
+  // that the decompressors read are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
+  hfh_pl_placed_t                              first;
   hfh_pl_placed_t                              second;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        first_valid;

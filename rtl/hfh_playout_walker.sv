@@ -3,10 +3,11 @@ module hfh_playout_walker
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
 #(
-    parameter  int unsigned DESC_DEPTH = 8,
-    parameter  int unsigned VCHK_DEPTH = 8,
-    parameter  int unsigned OUT_DEPTH  = 4,
-    localparam int unsigned OUT_CNT_W  = $clog2(OUT_DEPTH + 1)
+    parameter  bit          COMPRESSION = 1'b0,
+    parameter  int unsigned DESC_DEPTH  = 8,
+    parameter  int unsigned VCHK_DEPTH  = 8,
+    parameter  int unsigned OUT_DEPTH   = 4,
+    localparam int unsigned OUT_CNT_W   = $clog2(OUT_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +40,11 @@ module hfh_playout_walker
     input  logic                  pb_pl_vchk_rsp_valid,
     input  logic                  pb_pl_vchk_rsp_set,
 
+    // EXPONENT TABLE
+    output logic                 wk_tb_rd_req,
+    output logic [   FLOW_W-1:0] wk_tb_rd_flow,
+    input  logic [BFP_EXP_W-1:0] tb_wk_rd_exponent,
+
     // DESCRIPTORS TO THE CUTTER
     output logic         [OUT_CNT_W-1:0] wk_ct_count,
     output hfh_pl_desc_t [          1:0] wk_ct_desc,
@@ -52,6 +58,8 @@ module hfh_playout_walker
   localparam int unsigned VCHK_CNT_W = $clog2(VCHK_DEPTH + 1);
   localparam int unsigned VREQ_W = FLOW_W + MSG_SLOT_W;
   localparam int unsigned MAX_NLOG = 4;
+  localparam int unsigned BLOCK_NUM_W = MSG_SAMPLES_W - 3;  // blocks of a message
+  localparam int unsigned RECIP_W = MSG_SAMPLES_W + 16;
 
   typedef enum logic [1:0] {
     WALK_IDLE,
@@ -60,73 +68,99 @@ module hfh_playout_walker
   } walk_state_e;
 
   // JOB STATE
-  walk_state_e                                    state_q;
-  logic         [     PORT_W-1:0]                 port_q;
-  logic         [  RFN_LOW_W-1:0]                 rfn_q;
-  logic         [        X_W-1:0]                 x_q;
-  logic         [  FB_SLOT_W-1:0]                 slot_q;
-  logic                                           copy_q;
-  logic         [TABLE_IDX_W-1:0]                 index_q;
-  logic         [TABLE_CNT_W-1:0]                 left_q;
-  logic         [   BF_BIT_W-1:0]                 iq_base_q;  // 8m, first IQ bit of the BF
+  walk_state_e                                      state_q;
+  logic         [       PORT_W-1:0]                 port_q;
+  logic         [    RFN_LOW_W-1:0]                 rfn_q;
+  logic         [          X_W-1:0]                 x_q;
+  logic         [    FB_SLOT_W-1:0]                 slot_q;
+  logic                                             copy_q;
+  logic         [  TABLE_IDX_W-1:0]                 index_q;
+  logic         [  TABLE_CNT_W-1:0]                 left_q;
+  logic         [     BF_BIT_W-1:0]                 iq_base_q;  // 8m, first IQ bit of the BF
 
   // STAGE REGISTERS
-  logic                                           s1_valid_q;
-  logic                                           s1_last_q;
-  logic         [     PORT_W-1:0]                 s1_port_q;
-  logic         [  FB_SLOT_W-1:0]                 s1_slot_q;
-  logic         [        X_W-1:0]                 s1_x_q;
-  logic         [     FLOW_W-1:0]                 s1_flow_q;
-  logic         [   BF_BIT_W-1:0]                 s1_dst_q;
+  logic                                             s1_valid_q;
+  logic                                             s1_last_q;
+  logic         [       PORT_W-1:0]                 s1_port_q;
+  logic         [    FB_SLOT_W-1:0]                 s1_slot_q;
+  logic         [          X_W-1:0]                 s1_x_q;
+  logic         [       FLOW_W-1:0]                 s1_flow_q;
+  logic         [     BF_BIT_W-1:0]                 s1_dst_q;
 
-  logic                                           s2_valid_q;
-  logic                                           s2_last_q;
-  logic                                           s2_play_q;
-  logic         [     PORT_W-1:0]                 s2_port_q;
-  logic         [  FB_SLOT_W-1:0]                 s2_slot_q;
-  logic         [     FLOW_W-1:0]                 s2_flow_q;
-  logic         [   BF_BIT_W-1:0]                 s2_dst_q;
-  logic         [ MSG_SLOT_W-1:0]                 s2_msg_slot_q;
-  logic         [   MAX_NLOG-1:0]                 s2_bf_index_q;
-  logic         [ CONT_BIT_W-1:0]                 s2_bits_q;
-  logic         [ MSG_BYTE_W-1:0]                 s2_slot_bytes_q;
+  logic                                             s2_valid_q;
+  logic                                             s2_last_q;
+  logic                                             s2_play_q;
+  logic         [       PORT_W-1:0]                 s2_port_q;
+  logic         [    FB_SLOT_W-1:0]                 s2_slot_q;
+  logic         [       FLOW_W-1:0]                 s2_flow_q;
+  logic         [     BF_BIT_W-1:0]                 s2_dst_q;
+  logic         [   MSG_SLOT_W-1:0]                 s2_msg_slot_q;
+  logic         [     MAX_NLOG-1:0]                 s2_bf_index_q;
+  logic         [   CONT_BIT_W-1:0]                 s2_bits_q;
+  logic         [   MSG_BYTE_W-1:0]                 s2_slot_bytes_q;
+  logic                                             s2_compressed_q;
+  logic         [      WIDTH_W-1:0]                 s2_mantissa_q;
+  logic         [      WIDTH_W-1:0]                 s2_width_q;
+  logic         [MSG_SAMPLES_W-1:0]                 s2_first_sample_q;
+  logic         [MSG_SAMPLES_W-1:0]                 s2_end_sample_q;
+
+  logic                                             s3_valid_q;
+  logic                                             s3_last_q;
+  logic                                             s3_play_q;
+  logic         [       PORT_W-1:0]                 s3_port_q;
+  logic         [    FB_SLOT_W-1:0]                 s3_slot_q;
+  logic         [       FLOW_W-1:0]                 s3_flow_q;
+  logic         [     BF_BIT_W-1:0]                 s3_dst_q;
+  logic         [   MSG_SLOT_W-1:0]                 s3_msg_slot_q;
+  logic                                             s3_check_q;
+  logic         [   CONT_BIT_W-1:0]                 s3_bits_q;
+  logic         [   RING_BIT_W-1:0]                 s3_msg_bit_q;  // first bit of the message
+  logic         [   RING_BIT_W-1:0]                 s3_bf_bit_q;  // container offset in the message
+  logic                                             s3_compressed_q;
+  logic         [      WIDTH_W-1:0]                 s3_mantissa_q;
+  logic         [      WIDTH_W-1:0]                 s3_width_q;
+  logic         [  BLOCK_NUM_W-1:0]                 s3_first_block_q;
+  logic         [  BLOCK_POS_W-1:0]                 s3_first_pos_q;
+  logic         [  BLOCK_NUM_W-1:0]                 s3_end_block_q;
+  logic         [  BLOCK_POS_W-1:0]                 s3_end_pos_q;
+  logic         [    BFP_EXP_W-1:0]                 s3_exponent_q;
 
   // FIFO SIGNALS
-  logic                                           desc_push;
-  hfh_pl_desc_t                                   desc_in;
-  logic         [            1:0]                 desc_pop;
-  logic         [ DESC_CNT_W-1:0]                 desc_count;
+  logic                                             desc_push;
+  hfh_pl_desc_t                                     desc_in;
+  logic         [              1:0]                 desc_pop;
+  logic         [   DESC_CNT_W-1:0]                 desc_count;
   // Only the cutter looks at the second entry of a FIFO.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [            1:0][    DESC_W-1:0] desc_head_raw;
-  hfh_pl_desc_t                                   desc_head;
-  logic                                           vreq_push;
-  logic         [     VREQ_W-1:0]                 vreq_in;
-  logic         [            1:0]                 vreq_pop;
-  logic         [ VCHK_CNT_W-1:0]                 vreq_count;
-  logic         [            1:0][    VREQ_W-1:0] vreq_head;
-  logic         [            1:0]                 vrsp_pop;
-  logic         [ VCHK_CNT_W-1:0]                 vrsp_count;
-  logic         [            1:0][           0:0] vrsp_head;
+  logic         [              1:0][    DESC_W-1:0] desc_head_raw;
+  hfh_pl_desc_t                                     desc_head;
+  logic                                             vreq_push;
+  logic         [       VREQ_W-1:0]                 vreq_in;
+  logic         [              1:0]                 vreq_pop;
+  logic         [   VCHK_CNT_W-1:0]                 vreq_count;
+  logic         [              1:0][    VREQ_W-1:0] vreq_head;
+  logic         [              1:0]                 vrsp_pop;
+  logic         [   VCHK_CNT_W-1:0]                 vrsp_count;
+  logic         [              1:0][           0:0] vrsp_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           out_push;
-  logic         [            1:0][    DESC_W-1:0] out_head_raw;
-  logic         [ VCHK_CNT_W-1:0]                 vchk_outstanding_q;
+  logic                                             out_push;
+  logic         [              1:0][    DESC_W-1:0] out_head_raw;
+  logic         [   VCHK_CNT_W-1:0]                 vchk_outstanding_q;
 
   // PER-FLOW MESSAGE STATE
   // Indexed by flow ID, never by table index, because the two copies can
   // place a flow at different indices while ports switch at different times.
-  logic         [  NUM_FLOWS-1:0]                 flow_checked_q;
-  logic         [  NUM_FLOWS-1:0]                 flow_valid_q;
-  logic         [  NUM_FLOWS-1:0][MSG_SLOT_W-1:0] flow_tag_q;
-  logic         [  NUM_FLOWS-1:0]                 visited_q;  // flows met in the current job
+  logic         [    NUM_FLOWS-1:0]                 flow_checked_q;
+  logic         [    NUM_FLOWS-1:0]                 flow_valid_q;
+  logic         [    NUM_FLOWS-1:0][MSG_SLOT_W-1:0] flow_tag_q;
+  logic         [    NUM_FLOWS-1:0]                 visited_q;  // flows met in the current job
 
   // WALK
-  logic         [            1:0]                 in_flight;
-  logic                                           credit;
-  logic                                           issue;
+  logic         [              1:0]                 in_flight;
+  logic                                             credit;
+  logic                                             issue;
 
-  assign in_flight = 2'(s1_valid_q) + 2'(s2_valid_q);
+  assign in_flight = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
   assign credit    = ((DESC_CNT_W + 1)'(desc_count) + (DESC_CNT_W + 1)'(in_flight) <
                       (DESC_CNT_W + 1)'(DESC_DEPTH)) &&
                      ((VCHK_CNT_W + 1)'(vreq_count) + (VCHK_CNT_W + 1)'(in_flight) <
@@ -213,16 +247,46 @@ module hfh_playout_walker
   end
 
   // STAGE 2 FLOW FORMAT
-  // Ring mapping and window fields belong to the page buffer and parser.
-  /* verilator lint_off UNUSEDSIGNAL */
-  hfh_dl_flow_cfg_t    s1_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NLOG_W-1:0]   s1_nlog;
-  logic [MAX_NLOG-1:0] s1_index_mask;
+  // The flow registers are read here only, for the fields the walker needs
+  typedef struct packed {
+    logic                  enable;
+    logic [PORT_W-1:0]     port;
+    logic [WIDTH_W-1:0]    width;
+    logic [SAMPLES_W-1:0]  samples;
+    logic [NLOG_W-1:0]     n_log2;
+    logic                  compressed;
+    logic [WIDTH_W-1:0]    mantissa;
+    logic [MSG_BYTE_W-1:0] slot_bytes;
+  } flow_format_t;
 
-  assign s1_cfg        = regs_dl_flow_cfg[s1_flow_q];
+  flow_format_t                s1_cfg;
+  logic         [  NLOG_W-1:0] s1_nlog;
+  logic         [MAX_NLOG-1:0] s1_index_mask;
+  logic         [MAX_NLOG-1:0] s1_bf_index;
+
+  always_comb begin
+    // Ring map and window fields belong to the page buffer and parser.
+    /* verilator lint_off UNUSEDSIGNAL */
+    hfh_dl_flow_cfg_t cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    cfg               = regs_dl_flow_cfg[s1_flow_q];
+    s1_cfg.enable     = cfg.enable;
+    s1_cfg.port       = cfg.port;
+    s1_cfg.width      = cfg.width;
+    s1_cfg.samples    = cfg.samples;
+    s1_cfg.n_log2     = cfg.n_log2;
+    s1_cfg.compressed = COMPRESSION && cfg.compressed;
+    s1_cfg.mantissa   = cfg.mantissa;
+    s1_cfg.slot_bytes = cfg.slot_bytes;
+  end
+
   assign s1_nlog       = (s1_cfg.n_log2 > NLOG_W'(MAX_NLOG)) ? NLOG_W'(MAX_NLOG) : s1_cfg.n_log2;
   assign s1_index_mask = MAX_NLOG'((5'd1 << s1_nlog) - 1'b1);
+  assign s1_bf_index   = s1_x_q[MAX_NLOG-1:0] & s1_index_mask;
+
+  // The exponent left by the flow's previous BF is read while the format is
+  assign wk_tb_rd_req  = s1_valid_q && s1_cfg.compressed;
+  assign wk_tb_rd_flow = s1_flow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,44 +302,157 @@ module hfh_playout_walker
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_port_q       <= s1_port_q;
-      s2_slot_q       <= s1_slot_q;
-      s2_flow_q       <= s1_flow_q;
-      s2_dst_q        <= s1_dst_q;
-      s2_msg_slot_q   <= s1_x_q >> s1_nlog;
-      s2_bf_index_q   <= s1_x_q[MAX_NLOG-1:0] & s1_index_mask;
-      s2_bits_q       <= (CONT_BIT_W'(s1_cfg.width) * CONT_BIT_W'(s1_cfg.samples)) << 1;
+      s2_port_q <= s1_port_q;
+      s2_slot_q <= s1_slot_q;
+      s2_flow_q <= s1_flow_q;
+      s2_dst_q <= s1_dst_q;
+      s2_msg_slot_q <= s1_x_q >> s1_nlog;
+      s2_bf_index_q <= s1_bf_index;
+      s2_bits_q <= (CONT_BIT_W'(s1_cfg.width) * CONT_BIT_W'(s1_cfg.samples)) << 1;
       s2_slot_bytes_q <= s1_cfg.slot_bytes;
+      s2_compressed_q <= s1_cfg.compressed;
+      s2_mantissa_q <= s1_cfg.mantissa;
+      s2_width_q <= s1_cfg.width;
+      s2_first_sample_q <= MSG_SAMPLES_W'(s1_cfg.samples) * MSG_SAMPLES_W'(s1_bf_index);
+      s2_end_sample_q   <= MSG_SAMPLES_W'(s1_cfg.samples) * MSG_SAMPLES_W'(s1_bf_index) +
+                           MSG_SAMPLES_W'(s1_cfg.samples);
     end
   end
 
-  // STAGE 3 RING POSITION AND CHECK
+  // STAGE 3 MESSAGE POSITION AND CHECK
   // The valid bit is asked for at the first BF of a message, and again when
-  // the flow state belongs to another message, as after a table switch.
-  logic                  s2_check;
-  logic [RING_BIT_W-1:0] s2_ring_bit;
+  // the flow state belongs to another message, as after a table switch. The
+  // request leaves a stage ahead of its descriptor.
+  logic s2_check;
 
-  assign s2_check    = (s2_bf_index_q == '0) || !flow_checked_q[s2_flow_q] ||
-                       (flow_tag_q[s2_flow_q] != s2_msg_slot_q);
-  assign s2_ring_bit = ((RING_BIT_W'(s2_msg_slot_q) * RING_BIT_W'(s2_slot_bytes_q)) << 3) +
-                       RING_BIT_W'(s2_bf_index_q) * RING_BIT_W'(s2_bits_q);
+  assign s2_check  = (s2_bf_index_q == '0) || !flow_checked_q[s2_flow_q] ||
+                     (flow_tag_q[s2_flow_q] != s2_msg_slot_q);
+  assign vreq_push = s2_valid_q && !s2_last_q && s2_play_q && (s2_bits_q != '0) && s2_check;
+  assign vreq_in = {s2_flow_q, s2_msg_slot_q};
+
+  // Block numbers are sample numbers over 12, taken as a multiply by
+  // 5,462 / 2^16, which is exact below 8,192 samples.
+  function automatic logic [BLOCK_NUM_W-1:0] block_of(input logic [MSG_SAMPLES_W-1:0] sample);
+    logic [RECIP_W-1:0] product;
+    product  = RECIP_W'(sample) * RECIP_W'(13'd5462);
+    block_of = BLOCK_NUM_W'(product >> 16);
+  endfunction
+
+  function automatic logic [BLOCK_POS_W-1:0] pos_in_block(input logic [MSG_SAMPLES_W-1:0] sample,
+                                                          input logic [BLOCK_NUM_W-1:0] block);
+    pos_in_block = BLOCK_POS_W'(sample - MSG_SAMPLES_W'(block) * MSG_SAMPLES_W'(BFP_BLOCK));
+  endfunction
+
+  logic [BLOCK_NUM_W-1:0] s2_first_block;
+  logic [BLOCK_NUM_W-1:0] s2_end_block;
+
+  assign s2_first_block = block_of(s2_first_sample_q);
+  assign s2_end_block   = block_of(s2_end_sample_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+      s3_last_q  <= 1'b0;
+      s3_play_q  <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s3_last_q  <= s2_last_q;
+      s3_play_q  <= s2_play_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_port_q        <= s2_port_q;
+      s3_slot_q        <= s2_slot_q;
+      s3_flow_q        <= s2_flow_q;
+      s3_dst_q         <= s2_dst_q;
+      s3_msg_slot_q    <= s2_msg_slot_q;
+      s3_check_q       <= s2_check;
+      s3_bits_q        <= s2_bits_q;
+      s3_msg_bit_q     <= (RING_BIT_W'(s2_msg_slot_q) * RING_BIT_W'(s2_slot_bytes_q)) << 3;
+      s3_bf_bit_q      <= RING_BIT_W'(s2_bf_index_q) * RING_BIT_W'(s2_bits_q);
+      s3_compressed_q  <= s2_compressed_q;
+      s3_mantissa_q    <= s2_mantissa_q;
+      s3_width_q       <= s2_width_q;
+      s3_first_block_q <= s2_first_block;
+      s3_first_pos_q   <= pos_in_block(s2_first_sample_q, s2_first_block);
+      s3_end_block_q   <= s2_end_block;
+      s3_end_pos_q     <= pos_in_block(s2_end_sample_q, s2_end_block);
+      s3_exponent_q    <= tb_wk_rd_exponent;
+    end
+  end
+
+  // STAGE 4 RING POSITION
+  logic [RING_BIT_W-1:0] s3_ring_bit;
+
+  assign s3_ring_bit = s3_msg_bit_q + s3_bf_bit_q;
+
+  // A compressed container starting inside a block takes the block's
+  // exponent from the flow's previous BF. Without that BF it starts at the
+  // exponent byte and skips the samples before its own.
+  function automatic logic [PIECE_LEN_W-1:0] piece_cap(input logic [WIDTH_W-1:0] width,
+                                                       input logic [WIDTH_W-1:0] mantissa);
+    logic [4:0] samples;  // whole output samples in 256 bits
+    logic [CONT_BIT_W-1:0] cap;
+    case (width)
+      5'd8:    samples = 5'd16;
+      5'd9:    samples = 5'd14;
+      5'd10:   samples = 5'd12;
+      5'd11:   samples = 5'd11;
+      5'd12:   samples = 5'd10;
+      5'd13:   samples = 5'd9;
+      5'd14:   samples = 5'd9;
+      5'd15:   samples = 5'd8;
+      5'd16:   samples = 5'd8;
+      5'd17:   samples = 5'd7;
+      5'd18:   samples = 5'd7;
+      default: samples = 5'd6;
+    endcase
+    cap = CONT_BIT_W'(samples - 1'b1) * (CONT_BIT_W'(mantissa) << 1) + 1'b1;
+    piece_cap = (cap > CONT_BIT_W'(ROW_W)) ? PIECE_LEN_W'(ROW_W) : PIECE_LEN_W'(cap);
+  endfunction
+
+  logic                  s3_fallback;
+  logic [RING_BIT_W-1:0] s3_block_bits;
+  logic [RING_BIT_W-1:0] s3_source_start;
+  logic [RING_BIT_W-1:0] s3_source_end;
+
+  assign s3_fallback = s3_check_q && (s3_first_pos_q != '0);
+  assign s3_block_bits = RING_BIT_W'(4'd8) + RING_BIT_W'(5'd24) * RING_BIT_W'(s3_mantissa_q);
+  assign s3_source_start = s3_msg_bit_q + RING_BIT_W'(s3_first_block_q) * s3_block_bits +
+      (((s3_first_pos_q != '0) && !s3_fallback) ? RING_BIT_W'(4'd8) + RING_BIT_W'(s3_first_pos_q) *
+       (RING_BIT_W'(s3_mantissa_q) << 1) : '0);
+  assign s3_source_end   = s3_msg_bit_q + RING_BIT_W'(s3_end_block_q) * s3_block_bits +
+      ((s3_end_pos_q != '0) ? RING_BIT_W'(4'd8) + RING_BIT_W'(s3_end_pos_q) *
+       (RING_BIT_W'(s3_mantissa_q) << 1) : '0);
 
   always_comb begin
     desc_in          = '0;
-    desc_in.last     = s2_last_q;
-    desc_in.port     = s2_port_q;
-    desc_in.slot     = s2_slot_q;
-    desc_in.flow     = s2_flow_q;
-    desc_in.check    = s2_check && !s2_last_q;
-    desc_in.msg_slot = s2_msg_slot_q;
-    desc_in.ring_bit = s2_ring_bit;
-    desc_in.bits     = s2_bits_q;
-    desc_in.dst_bit  = s2_dst_q;
+    desc_in.last     = s3_last_q;
+    desc_in.port     = s3_port_q;
+    desc_in.slot     = s3_slot_q;
+    desc_in.flow     = s3_flow_q;
+    desc_in.check    = s3_check_q && !s3_last_q;
+    desc_in.msg_slot = s3_msg_slot_q;
+    desc_in.ring_bit = s3_ring_bit;
+    desc_in.bits     = s3_bits_q;
+    desc_in.dst_bit  = s3_dst_q;
+    desc_in.cap      = PIECE_LEN_W'(ROW_W);
+    if (s3_compressed_q && !s3_last_q) begin
+      desc_in.ring_bit       = s3_source_start;
+      desc_in.bits           = CONT_BIT_W'(s3_source_end - s3_source_start);
+      desc_in.cap            = piece_cap(s3_width_q, s3_mantissa_q);
+      desc_in.bfp.compressed = 1'b1;
+      desc_in.bfp.mantissa   = s3_mantissa_q;
+      desc_in.bfp.width      = s3_width_q;
+      desc_in.bfp.block_pos  = s3_fallback ? '0 : s3_first_pos_q;
+      desc_in.bfp.skip       = s3_fallback ? s3_first_pos_q : '0;
+      desc_in.bfp.exponent   = s3_exponent_q;
+    end
   end
 
-  assign desc_push = s2_valid_q && (s2_last_q || (s2_play_q && (s2_bits_q != '0)));
-  assign vreq_push = desc_push && desc_in.check;
-  assign vreq_in   = {s2_flow_q, s2_msg_slot_q};
+  assign desc_push = s3_valid_q && (s3_last_q || (s3_play_q && (s3_bits_q != '0)));
 
   hfh_playout_fifo #(
       .WIDTH(DESC_W),

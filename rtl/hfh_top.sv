@@ -414,7 +414,9 @@ module hfh_top
   );
 
   // Playout, downlink frame buffer and the four transmit mappers
-  hfh_dl_transmit u_dl_transmit (
+  hfh_dl_transmit #(
+    .COMPRESSION          (HFH_COMPRESSION)
+  ) u_dl_transmit (
     .clk                  (clk),
     .rst_n                (rst_n_sync),
     .regs_port_cfg        (regs_port_cfg),
@@ -424,6 +426,7 @@ module hfh_top
     .regs_dl_table_sel    (regs_dl_table_sel),
     .regs_dl_clear        (regs_dl_clear),
     .tim_tx_port_time     (tim_tx_port_time),
+    .tim_tx_renumber      (tim_tx_renumber),
     .pl_pb_vchk_valid     (pl_pb_vchk_valid),
     .pb_pl_vchk_ready     (pb_pl_vchk_ready),
     .pl_pb_vchk_flow      (pl_pb_vchk_flow),

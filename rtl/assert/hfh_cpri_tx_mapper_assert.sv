@@ -26,14 +26,23 @@ module hfh_cpri_tx_mapper_assert
 );
 
   // WARM-UP
-  // The first two BFs after the port comes up, or after its numbering
-  // jumps, were never prepared.
-  logic [1:0] started_q;
+  // The first two BFs after the port comes up, after its numbering jumps or
+  // after its option changes, were never prepared.
+  logic [       1:0] started_q;
+  logic [MULT_W-1:0] mult_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mult_q <= '0;
+    end else begin
+      mult_q <= mult;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= '0;
-    end else if (!port_on) begin
+    end else if (!port_on || (mult != mult_q)) begin
       started_q <= '0;
     end else if (bf_begin && pl_tx_discard) begin
       started_q <= 2'd1;

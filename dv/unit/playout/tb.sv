@@ -1,4 +1,6 @@
-module tb;
+module tb #(
+    parameter bit COMPRESSION = 1'b0
+);
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
 
@@ -31,6 +33,7 @@ module tb;
   hfh_table_sel_t   [ NUM_PORTS-1:0]                    table_sel;
   logic                                                 dl_clear;
   hfh_port_time_t   [ NUM_PORTS-1:0]                    port_time;
+  logic             [ NUM_PORTS-1:0]                    renumber;
 
   // PAGE BUFFER SIDE
   logic                                                 vchk_valid;
@@ -55,7 +58,9 @@ module tb;
   logic             [ NUM_PORTS-1:0][          Z_W-1:0] tx_z;
   logic             [ NUM_PORTS-1:0][          X_W-1:0] tx_x;
 
-  hfh_dl_transmit u_dut (
+  hfh_dl_transmit #(
+      .COMPRESSION(COMPRESSION)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_port_cfg       (port_cfg),
@@ -65,6 +70,7 @@ module tb;
       .regs_dl_table_sel   (table_sel),
       .regs_dl_clear       (dl_clear),
       .tim_tx_port_time    (port_time),
+      .tim_tx_renumber     (renumber),
       .pl_pb_vchk_valid    (vchk_valid),
       .pb_pl_vchk_ready    (vchk_ready),
       .pl_pb_vchk_flow     (vchk_flow),
@@ -103,6 +109,7 @@ module tb;
   int unsigned bf_count[NUM_PORTS];
   bit jumped[NUM_PORTS];
   int unsigned jump_count[NUM_PORTS];  // BF count at the last renumbering
+  int unsigned unchecked_until[NUM_PORTS];  // BFs before this count are not compared
   int unsigned last_clear;
   bit clear_seen;
 
@@ -186,6 +193,36 @@ module tb;
     return ring[flow][index][position%8];
   endfunction
 
+  // Compressed sample j of the message at ring byte base, as the
+  // specification decompresses it into a w-bit container sample
+  function automatic int bfp_value(int unsigned flow, longint unsigned position, int unsigned m,
+                                   int unsigned w, int unsigned exponent);
+    longint value = 0;
+    longint upper = (longint'(1) << (w - 1)) - 1;
+    longint lower = -(longint'(1) << (w - 1));
+    for (int unsigned b = 0; b < m; b++) begin
+      value |= longint'(ring_bit(flow, position + 2 * b)) << b;
+    end
+    if (value >= (longint'(1) << (m - 1))) value -= longint'(1) << m;
+    value = value * (longint'(1) << exponent);
+    if (value > upper) value = upper;
+    if (value < lower) value = lower;
+    return int'(value);
+  endfunction
+
+  function automatic void bfp_sample(int unsigned flow, longint unsigned base, int unsigned j,
+                                     output int i_value, output int q_value);
+    hfh_dl_flow_cfg_t cfg = flow_cfg[flow];
+    int unsigned      m = cfg.mantissa;
+    int unsigned      w = cfg.width;
+    longint unsigned  block_byte = base + longint'(j / 12) * (1 + 3 * m);
+    int unsigned      exponent = 0;
+    longint unsigned  position = (block_byte + 1) * 8 + longint'(2 * m * (j % 12));
+    for (int unsigned b = 0; b < 4; b++) exponent |= int'(ring_bit(flow, block_byte * 8 + b)) << b;
+    i_value = bfp_value(flow, position, m, w, exponent);
+    q_value = bfp_value(flow, position + 1, m, w, exponent);
+  endfunction
+
   // Expected BF, and the lost messages its preparation counts
   function automatic bf_bits_t model_bf(int unsigned port, logic [RFN_W-1:0] frame,
                                         logic [Z_W-1:0] hyper, logic [X_W-1:0] basic,
@@ -207,6 +244,19 @@ module tb;
         if (count_lost && !lost_seen[entry.flow].exists(key)) begin
           lost_seen[entry.flow][key] = 1'b1;
           lost_expected[entry.flow]++;
+        end
+        continue;
+      end
+      if (cfg.compressed) begin
+        for (int unsigned sample = 0; sample < cfg.samples; sample ++) begin
+          int i_value;
+          int q_value;
+          bfp_sample(entry.flow, longint'(slot) * cfg.slot_bytes, index * cfg.samples + sample,
+                     i_value, q_value);
+          for (int unsigned b = 0; b < cfg.width; b++) begin
+            image[8*m+entry.offset+2*cfg.width*sample+2*b]   = i_value[b];
+            image[8*m+entry.offset+2*cfg.width*sample+2*b+1] = q_value[b];
+          end
         end
         continue;
       end
@@ -309,13 +359,14 @@ module tb;
           prepared = (bf_count[port] >= LEAD) &&
               !(bf_count[port] >= jump_count[port] && bf_count[port] < jump_count[port] + LEAD);
           if (sending[port]) report($sformatf("port %0d BF cut short", port));
-          clean                = !clear_seen || (last_clear + (LEAD + 1) * BF_CYCLES < cycle);
-          expect_bf[port]      = prepared ? model_bf(port, frame, hyper, basic, 1'b0) : '0;
+          clean                = (!clear_seen || (last_clear + (LEAD + 1) * BF_CYCLES < cycle)) &&
+                                 (bf_count[port] >= unchecked_until[port]);
+          expect_bf[port] = prepared ? model_bf(port, frame, hyper, basic, 1'b0) : '0;
           expect_bf[port][7:0] = control_byte(port, frame, hyper, basic);
-          expect_exact[port]   = clean;
-          sending[port]        = 1'b1;
-          beat_index[port]     = 0;
-          got_bf[port]         = '0;
+          expect_exact[port] = clean;
+          sending[port] = 1'b1;
+          beat_index[port] = 0;
+          got_bf[port] = '0;
 
           // Preparation of BF T+2 starts now and counts its lost messages
           advance(frame, hyper, basic, LEAD);
@@ -455,21 +506,54 @@ module tb;
     x[port]                    = X_W'($urandom);
   endtask
 
-  // One flow with a ring of random bytes and valid bits
+  // Percentage of flows that fill_port makes compressed
+  int unsigned compress_percent;
+
+  // One flow with a ring of random bytes and valid bits. A compressed flow
+  // gets exponents that mostly keep its samples in range, and its exponent
+  // bytes carry random upper bits, which the playout must ignore.
   task automatic make_flow(int unsigned flow, int unsigned port, int unsigned width,
-                           int unsigned samples, int unsigned n_log2, int unsigned valid_percent);
+                           int unsigned samples, int unsigned n_log2, int unsigned valid_percent,
+                           int unsigned mantissa = 0);
     int unsigned n = 1 << n_log2;
+    int unsigned total = n * samples;
+    int unsigned rest = total % 12;
     int unsigned data_bytes = (2 * width * samples * n + 7) / 8;
-    int unsigned slot_bytes = data_bytes + $urandom_range(8);
+    int unsigned slot_bytes;
+    if (mantissa != 0) begin
+      data_bytes = (total / 12) * (1 + 3 * mantissa);
+      if (rest != 0) data_bytes += 1 + (2 * rest * mantissa + 7) / 8;
+    end
+    slot_bytes = data_bytes + $urandom_range(8);
     if (slot_bytes < 4 * n) slot_bytes = 4 * n;
     flow_cfg[flow].enable     = 1'b1;
     flow_cfg[flow].port       = PORT_W'(port);
     flow_cfg[flow].width      = WIDTH_W'(width);
     flow_cfg[flow].samples    = SAMPLES_W'(samples);
     flow_cfg[flow].n_log2     = NLOG_W'(n_log2);
+    flow_cfg[flow].compressed = (mantissa != 0);
+    flow_cfg[flow].mantissa   = WIDTH_W'(mantissa);
     flow_cfg[flow].slot_bytes = MSG_BYTE_W'(slot_bytes);
     ring[flow]                = new[(RING_BFS / n) * slot_bytes];
     foreach (ring[flow][i]) ring[flow][i] = 8'($urandom);
+    if (mantissa != 0) begin
+      int unsigned headroom = (width > mantissa) ? width - mantissa + 1 : 1;
+      // Bounds taken from the ring keep the simulator from unrolling these loops
+      for (int unsigned slot = 0; slot * slot_bytes < ring[flow].size(); slot++) begin
+        for (
+            int unsigned block = 0; block < (total + 11) / 12 && ring[flow].size() != 0; block++
+        ) begin
+          int unsigned exponent = ($urandom_range(
+              9
+          ) == 0) ? $urandom_range(
+              15
+          ) : $urandom_range(
+              headroom
+          );
+          ring[flow][slot*slot_bytes+block*(1+3*mantissa)] = {4'($urandom), 4'(exponent)};
+        end
+      end
+    end
     for (int slot = 0; slot < RING_BFS; slot++) begin
       msg_valid[flow][slot] = ($urandom_range(99) < valid_percent);
     end
@@ -495,7 +579,8 @@ module tb;
       bits = 2 * width * samples;
       if (offset + gap + bits > capacity) break;
       offset += gap;
-      make_flow(next_flow, port, width, samples, $urandom_range(4), valid_percent);
+      make_flow(next_flow, port, width, samples, $urandom_range(4), valid_percent, ($urandom_range(
+                99) < compress_percent) ? $urandom_range(16, 8) : 0);
       table_entry[0][next_entry].flow   = FLOW_W'(next_flow);
       table_entry[0][next_entry].offset = IQ_BIT_W'(offset);
       offset += bits;
@@ -540,15 +625,28 @@ module tb;
     end
   endtask
 
+  // The timing unit's renumbering event, in the cycle the new numbering
+  // applies. Messages of the port are judged anew under the new numbering,
+  // so a lost one counts again when it is begun again.
+  task automatic pulse_renumber(int unsigned port);
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (flow_cfg[flow].enable && flow_cfg[flow].port == PORT_W'(port)) lost_seen[flow].delete();
+    end
+    renumber[port] = 1'b1;
+    @(negedge clk);
+    renumber[port] = 1'b0;
+  endtask
+
   // RUN CONTROL
   task automatic start_traffic();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      bf_count[port]   = 0;
-      sending[port]    = 1'b0;
-      sent[port]       = 0;
-      jumped[port]     = 1'b0;
-      jump_count[port] = 1 << 30;
-      compared[port]   = 0;
+      bf_count[port]        = 0;
+      sending[port]         = 1'b0;
+      sent[port]            = 0;
+      jumped[port]          = 1'b0;
+      jump_count[port]      = 1 << 30;
+      unchecked_until[port] = 0;
+      compared[port]        = 0;
     end
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       lost_seen[flow].delete();
@@ -594,8 +692,20 @@ module tb;
     if (!$value$plusargs("TEST=%s", name)) name = "basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
+
+    // A compressed_ test runs its base test with most flows compressed
+    compress_percent = 0;
+    if (name.len() > 11 && name.substr(0, 10) == "compressed_") begin
+      if (!COMPRESSION) begin
+        $display("TEST FAILED: %s needs a build with COMPRESSION", name);
+        $finish;
+      end
+      compress_percent = 70;
+      if (name.substr(0, 16) != "compressed_budget") name = name.substr(11, name.len() - 1);
+    end
     clear_config();
     dl_clear   = 1'b0;
+    renumber   = '0;
     running    = 1'b0;
     monitor_on = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -642,7 +752,8 @@ module tb;
           int unsigned samples;
           port    = (width % 2 == 0) ? 0 : 1;
           samples = (port == 0) ? $urandom_range(6, 1) : $urandom_range(25, 10);
-          make_flow(next_flow, port, width, samples, $urandom_range(4), 90);
+          make_flow(next_flow, port, width, samples, $urandom_range(4), 90, ($urandom_range(99
+                    ) < compress_percent) ? $urandom_range(16, 8) : 0);
           next_flow++;
         end
         for (int port = 0; port < 2; port++) begin
@@ -693,6 +804,29 @@ module tb;
         run_bfs(40);
         expect_compared(36);
       end
+      "compressed_budget", "compressed_budget_matched": begin
+        // All 64 flows compressed at 96 units. Containers of 180 bits with
+        // w = 9 hold the most samples, and N = 8 starts most BFs inside a
+        // block. The source rows per BF grow with M, so the first test
+        // takes M = 16, the widest mantissa, and the second M = w.
+        ready_percent = 95;
+        latency_max   = 4;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          set_port(port, 9, 20);
+          table_range[0][port].first = TABLE_IDX_W'(next_entry);
+          for (int unsigned i = 0; i < 16 && next_flow < NUM_FLOWS; i++) begin
+            make_flow(next_flow, port, 9, 10, 3, 95, (name == "compressed_budget") ? 16 : 9);
+            table_entry[0][next_entry].flow   = FLOW_W'(next_flow);
+            table_entry[0][next_entry].offset = IQ_BIT_W'(180 * i);
+            next_flow++;
+            next_entry++;
+            table_range[0][port].count = table_range[0][port].count + 1'b1;
+          end
+        end
+        start_traffic();
+        run_bfs(40);
+        expect_compared(36);
+      end
       "aligned_option10": begin
         ready_percent = 95;
         latency_max   = 4;
@@ -710,7 +844,7 @@ module tb;
         set_port(1, 6, 60);
         fill_port(0, 4, 100, 1'b1, 80);
         fill_port(1, 6, 0, 1'b0, 80);
-        make_flow(next_flow, 0, 12, 4, 2, 80);
+        make_flow(next_flow, 0, 12, 4, 2, 80, (compress_percent != 0) ? 10 : 0);
         build_switch_copy(0, next_flow);
         z[0] = Z_W'(Z_COUNT - 1);
         x[0] = 8'd200;
@@ -756,9 +890,57 @@ module tb;
           z[port]      = Z_W'($urandom_range(Z_COUNT - 1));
           x[port]      = X_W'($urandom);
           jumped[port] = 1'b1;
+          pulse_renumber(port);
         end
         run_bfs(6);
         expect_compared(40);
+      end
+      "offset_write": begin
+        // TX_OFFSET writes under traffic move a port's BF starts and
+        // renumber it, sometimes so that the numbering just goes on
+        random_ports(85);
+        start_traffic();
+        repeat (8) begin
+          int unsigned port;
+          int unsigned shift;
+          repeat ($urandom_range(700, 150)) @(posedge clk);
+          port = $urandom_range(NUM_PORTS - 1);
+          while (!port_cfg[port].enable || sending[port] ||
+                 ((cycle + BF_CYCLES - phase[port]) % BF_CYCLES > BF_CYCLES - 6) ||
+                 ((cycle + BF_CYCLES - phase[port]) % BF_CYCLES < BEAT_W / 2)) begin
+            @(posedge clk);
+          end
+          @(negedge clk);
+          shift = $urandom_range(BF_CYCLES - 1, 1);
+          phase[port] = (cycle + 3 + shift) % BF_CYCLES;
+          if ($urandom_range(1) == 0) begin
+            advance(rfn[port], z[port], x[port], $urandom_range(300));
+          end
+          jumped[port] = 1'b1;
+          pulse_renumber(port);
+        end
+        run_bfs(6);
+        expect_compared(28);
+      end
+      "option_change": begin
+        // Option changes on port 0 under traffic leave the ports above exact
+        set_port(0, 3, 10);
+        set_port(1, 7, 30);
+        set_port(2, 8, 50);
+        set_port(3, 5, 70);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          fill_port(port, $urandom_range(6, 1), 0, $urandom_range(1), 90);
+        end
+        start_traffic();
+        repeat (6) begin
+          repeat ($urandom_range(700, 200)) @(posedge clk);
+          while (sending[0] || ((cycle + 2) % BF_CYCLES == phase[0])) @(posedge clk);
+          @(negedge clk);
+          port_cfg[0].option = (port_cfg[0].option == 4'd3) ? 4'd8 : 4'd3;
+          unchecked_until[0] = bf_count[0] + LEAD + 1;
+        end
+        run_bfs(6);
+        expect_compared(12);
       end
       "valid_changes": begin
         // Valid bits set and cleared at any time, the answer at a message's
