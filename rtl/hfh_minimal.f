@@ -9,6 +9,7 @@ rtl/hfh_page_buffer.sv
 rtl/hfh_playout.sv
 rtl/hfh_playout_cutter.sv
 rtl/hfh_playout_fifo.sv
+rtl/hfh_playout_ram_fifo.sv
 rtl/hfh_playout_lane.sv
 rtl/hfh_playout_merger.sv
 rtl/hfh_playout_walker.sv

@@ -58,9 +58,10 @@ module hfh_playout_lane
   logic          [           1:0][ META_W-1:0] meta_head_raw;
   lane_meta_t                                  meta_head;
   logic                                        meta_pop;
-  logic          [READ_CNT_W-1:0]              data_count;
-  logic          [           1:0][  ROW_W-1:0] data_head;
+  logic          [READ_CNT_W-1:0]              data_count;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        data_valid;
+  logic          [     ROW_W-1:0]              data_head;
   logic                                        data_pop;
 
   assign ln_ct_ready = (req_count < REQ_CNT_W'(REQ_DEPTH));
@@ -114,17 +115,19 @@ module hfh_playout_lane
       .head     (meta_head_raw)
   );
 
-  hfh_playout_fifo #(
+  // Read data waits in a register-file macro rather than in flops
+  hfh_playout_ram_fifo #(
       .WIDTH(ROW_W),
       .DEPTH(READ_DEPTH)
   ) u_data_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (pb_pl_rd_rsp_valid),
-      .push_data(pb_pl_rd_rsp_data),
-      .pop      ({1'b0, data_pop}),
-      .count    (data_count),
-      .head     (data_head)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (pb_pl_rd_rsp_valid),
+      .push_data (pb_pl_rd_rsp_data),
+      .pop       (data_pop),
+      .count     (data_count),
+      .head_valid(data_valid),
+      .head      (data_head)
   );
 
   // PLACE
@@ -134,7 +137,7 @@ module hfh_playout_lane
   hfh_pl_placed_t placed;
 
   assign meta_head = meta_head_raw[0];
-  assign take = (meta_count != '0) && (meta_head.last || (data_count != '0)) && (!out_valid_q || mg_ln_pop);
+  assign take = (meta_count != '0) && (meta_head.last || data_valid) && (!out_valid_q || mg_ln_pop);
   assign meta_pop = take;
   assign data_pop = take && !meta_head.last;
 
@@ -142,7 +145,7 @@ module hfh_playout_lane
     logic [  ROW_W-1:0] aligned;
     logic [  ROW_W-1:0] mask;
     logic [ROW_BIT_W:0] end_bit;
-    aligned        = data_head[0] >> meta_head.src_bit;
+    aligned        = data_head >> meta_head.src_bit;
     mask           = {ROW_W{1'b1}} >> (PIECE_LEN_W'(ROW_W) - meta_head.len);
     end_bit        = (ROW_BIT_W + 1)'(meta_head.dst_bit[ROW_BIT_W-1:0]) + meta_head.len;
     placed.last    = meta_head.last;

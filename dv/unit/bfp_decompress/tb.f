@@ -2,6 +2,7 @@ rtl/hfh_pkg.sv
 rtl/hfh_playout_pkg.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_playout_fifo.sv
+rtl/hfh_playout_ram_fifo.sv
 rtl/hfh_playout_walker.sv
 rtl/hfh_playout_cutter.sv
 rtl/hfh_playout_lane.sv
