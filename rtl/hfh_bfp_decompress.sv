@@ -125,17 +125,31 @@ module hfh_bfp_decompress
   end
 
   // CONTAINER BITS
+  logic [WIDTHS-1:0][ROW_W-1:0] candidates;
+
+  for (genvar choice = 0; choice < WIDTHS; choice++) begin : g_width
+    localparam int unsigned PAIR_W = 2 * (MIN_WIDTH + choice);
+
+    logic [ROW_W-1:0] joined;
+
+    for (genvar index = 0; index < LANES; index++) begin : g_sample
+      localparam int unsigned START = PAIR_W * $unsigned(index);
+
+      if (START + PAIR_W <= ROW_W) begin : g_whole
+        assign joined[START+:PAIR_W] = pairs[index][PAIR_W-1:0];
+      end else if (START < ROW_W) begin : g_part
+        assign joined[ROW_W-1:START] = pairs[index][ROW_W-START-1:0];
+      end
+    end
+
+    assign candidates[choice] = joined;
+  end
+
   always_comb begin
     iq = '0;
     for (int unsigned choice = 0; choice < WIDTHS; choice++) begin
       if (width == WIDTH_W'(MIN_WIDTH + choice)) begin
-        for (int unsigned index = 0; index < LANES; index++) begin
-          for (int unsigned bit_index = 0; bit_index < 2 * (MIN_WIDTH + choice); bit_index++) begin
-            if (2 * (MIN_WIDTH + choice) * index + bit_index < ROW_W) begin
-              iq[2*(MIN_WIDTH+choice)*index+bit_index] = pairs[index][bit_index];
-            end
-          end
-        end
+        iq = candidates[choice];
       end
     end
   end

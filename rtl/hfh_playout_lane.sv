@@ -58,7 +58,6 @@ module hfh_playout_lane
   logic          [           1:0][ META_W-1:0] meta_head_raw;
   lane_meta_t                                  meta_head;
   logic                                        meta_pop;
-  logic          [READ_CNT_W-1:0]              data_count;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        data_valid;
   logic          [     ROW_W-1:0]              data_head;
@@ -125,7 +124,6 @@ module hfh_playout_lane
       .push      (pb_pl_rd_rsp_valid),
       .push_data (pb_pl_rd_rsp_data),
       .pop       (data_pop),
-      .count     (data_count),
       .head_valid(data_valid),
       .head      (data_head)
   );

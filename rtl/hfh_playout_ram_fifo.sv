@@ -5,14 +5,13 @@ module hfh_playout_ram_fifo #(
     localparam int unsigned PTR_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               push,
-    input  logic [  WIDTH-1:0] push_data,
-    input  logic               pop,
-    output logic [COUNT_W-1:0] count,       // entries held, the head included
-    output logic               head_valid,
-    output logic [  WIDTH-1:0] head
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             push,
+    input  logic [WIDTH-1:0] push_data,
+    input  logic             pop,
+    output logic             head_valid,
+    output logic [WIDTH-1:0] head
 );
 
   // An entry is read one cycle after it is written, so a push reaches the
@@ -30,7 +29,6 @@ module hfh_playout_ram_fifo #(
       rd_ptr_q   <= '0;
       wr_ptr_q   <= '0;
       stored_q   <= '0;
-      count      <= '0;
       head_valid <= 1'b0;
     end else begin
       if (push) begin
@@ -40,7 +38,6 @@ module hfh_playout_ram_fifo #(
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       stored_q <= stored_q + COUNT_W'(push) - COUNT_W'(read);
-      count    <= count + COUNT_W'(push) - COUNT_W'(pop);
       if (read) begin
         head_valid <= 1'b1;
       end else if (pop) begin
