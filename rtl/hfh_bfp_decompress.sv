@@ -62,20 +62,28 @@ module hfh_bfp_decompress
   end
 
   // SAMPLE VALUES
-  function automatic logic [SAMPLE_W-1:0] expand(
-      input logic [15:0] bits, input logic [WIDTH_W-1:0] mantissa_width,
-      input logic [BFP_EXP_W-1:0] shift, input logic [WIDTH_W-1:0] sample_width);
+  // Masks shared by every sample: the mantissa's bits and the bits a
+  // w-bit sample leaves above its sign
+  logic [       15:0] mantissa_mask;
+  logic [       15:0] sign_mask;
+  logic [VALUE_W-1:0] above_mask;
+
+  assign mantissa_mask = 16'hFFFF >> (5'd16 - mantissa);
+  assign sign_mask     = 16'h0001 << (mantissa - 1'b1);
+  assign above_mask    = {VALUE_W{1'b1}} << (width - 1'b1);
+
+  function automatic logic [SAMPLE_W-1:0] expand(input logic [15:0] bits,
+                                                 input logic [BFP_EXP_W-1:0] shift);
+    logic                      sign;
+    logic        [       15:0] extended;
     logic signed [VALUE_W-1:0] value;
-    logic signed [VALUE_W-1:0] upper;
-    logic        [       15:0] aligned;
-    aligned = bits << (5'd16 - mantissa_width);
-    value   = $signed({{(VALUE_W - 16) {aligned[15]}}, aligned}) >>> (5'd16 - mantissa_width);
-    value   = value <<< shift;
-    upper   = $signed((VALUE_W'(1'b1) << (sample_width - 1'b1)) - VALUE_W'(1'b1));
-    if (value > upper) begin
-      value = upper;
-    end else if (value < ~upper) begin
-      value = ~upper;
+    logic        [VALUE_W-1:0] above;
+    sign     = |(bits & sign_mask);
+    extended = (bits & mantissa_mask) | (sign ? ~mantissa_mask : '0);
+    value    = $signed({{(VALUE_W - 16) {extended[15]}}, extended}) <<< shift;
+    above    = $unsigned(value) & above_mask;
+    if ((above != '0) && (above != above_mask)) begin
+      value = sign ? $signed(above_mask) : $signed(~above_mask);
     end
     expand = SAMPLE_W'($unsigned(value));
   endfunction
@@ -112,8 +120,8 @@ module hfh_bfp_decompress
         shift = exponent;
       end
 
-      i_value = expand(i_bits, mantissa, shift, width);
-      q_value = expand(q_bits, mantissa, shift, width);
+      i_value = expand(i_bits, shift);
+      q_value = expand(q_bits, shift);
       for (int unsigned bit_index = 0; bit_index < SAMPLE_W; bit_index++) begin
         pairs[index][2*bit_index]   = i_value[bit_index];
         pairs[index][2*bit_index+1] = q_value[bit_index];
