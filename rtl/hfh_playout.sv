@@ -63,9 +63,8 @@ module hfh_playout
   logic [NUM_PORTS-1:0] jump;
   logic [NUM_PORTS-1:0] renumbered_q;  // no BF begun since a renumbering
   logic [NUM_PORTS-1:0] stale_q;  // job in flight was begun before a jump
-  logic [NUM_PORTS-1:0] pending_stale_q;  // so was the waiting job
+  logic [NUM_PORTS-1:0] pending_stale_q;  // the waiting job was begun before a renumbering
   logic [NUM_PORTS-1:0] renumber_busy_q;  // job in flight was begun before a renumbering
-  logic [NUM_PORTS-1:0] renumber_pending_q;
   logic [NUM_PORTS-1:0] flow_reset;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] older_q;  // [i][j]: port i waits longer than j
 
@@ -145,19 +144,18 @@ module hfh_playout
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q          <= '0;
-      busy_q             <= '0;
-      job_pos_q          <= '0;
-      job_slot_q         <= '0;
-      busy_pos_q         <= '0;
-      stale_q            <= '0;
-      pending_stale_q    <= '0;
-      renumber_busy_q    <= '0;
-      renumber_pending_q <= '0;
-      renumbered_q       <= '0;
-      pl_play_pos        <= '0;
-      pl_tx_next_slot    <= '0;
-      pl_tx_slot_ready   <= '0;
+      pending_q        <= '0;
+      busy_q           <= '0;
+      job_pos_q        <= '0;
+      job_slot_q       <= '0;
+      busy_pos_q       <= '0;
+      stale_q          <= '0;
+      pending_stale_q  <= '0;
+      renumber_busy_q  <= '0;
+      renumbered_q     <= '0;
+      pl_play_pos      <= '0;
+      pl_tx_next_slot  <= '0;
+      pl_tx_slot_ready <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (done_now[port]) begin
@@ -167,13 +165,12 @@ module hfh_playout
           pl_tx_slot_ready[port][mg_pl_done_slot] <= !stale_q[port];
         end
         if (take_now[port]) begin
-          pending_q[port]          <= 1'b0;
-          busy_q[port]             <= 1'b1;
-          busy_pos_q[port]         <= job_pos_q[port];
-          stale_q[port]            <= pending_stale_q[port];
-          pending_stale_q[port]    <= 1'b0;
-          renumber_busy_q[port]    <= renumber_pending_q[port];
-          renumber_pending_q[port] <= 1'b0;
+          pending_q[port]       <= 1'b0;
+          busy_q[port]          <= 1'b1;
+          busy_pos_q[port]      <= job_pos_q[port];
+          stale_q[port]         <= pending_stale_q[port];
+          pending_stale_q[port] <= 1'b0;
+          renumber_busy_q[port] <= pending_stale_q[port];
         end
 
         // BF T starts, preparation of BF T+2 begins in the slot T-1 used
@@ -185,7 +182,6 @@ module hfh_playout
           pl_tx_next_slot[port] <= slot_next(pl_tx_next_slot[port]);
           pl_play_pos[port] <= pos_add(bf_now[port], 2'd3);
           pending_stale_q[port] <= 1'b0;
-          renumber_pending_q[port] <= 1'b0;
           renumbered_q[port] <= 1'b0;
         end
 
@@ -204,8 +200,7 @@ module hfh_playout
             renumber_busy_q[port] <= 1'b1;
           end
           if (pending_q[port] && !take_now[port] && !bf_begin[port]) begin
-            pending_stale_q[port]    <= 1'b1;
-            renumber_pending_q[port] <= 1'b1;
+            pending_stale_q[port] <= 1'b1;
           end
           if (!bf_begin[port]) begin
             renumbered_q[port] <= 1'b1;
@@ -213,12 +208,11 @@ module hfh_playout
         end
 
         if (!port_on[port]) begin
-          stale_q[port]            <= (busy_q[port] && !done_now[port]) || take_now[port];
-          pending_q[port]          <= 1'b0;
-          pending_stale_q[port]    <= 1'b0;
-          renumber_pending_q[port] <= 1'b0;
-          pl_tx_slot_ready[port]   <= '0;
-          renumbered_q[port]       <= 1'b0;
+          stale_q[port]          <= (busy_q[port] && !done_now[port]) || take_now[port];
+          pending_q[port]        <= 1'b0;
+          pending_stale_q[port]  <= 1'b0;
+          pl_tx_slot_ready[port] <= '0;
+          renumbered_q[port]     <= 1'b0;
         end
       end
     end
