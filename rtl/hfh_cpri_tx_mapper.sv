@@ -70,8 +70,20 @@ module hfh_cpri_tx_mapper
   logic [   FIFO_PTR_W-1:0]            wr_ptr_q;
   logic [PREFETCH_ROWS-1:0][ROW_W-1:0] fifo_q;
 
-  assign port_on = regs_port_cfg.enable && option_valid(regs_port_cfg.option);
+  // An option change restarts the port as if it had been switched off for
+  // a cycle, because rows fetched for the old BF size no longer fit.
+  logic [       MULT_W-1:0]            mult_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mult_q <= '0;
+    end else begin
+      mult_q <= mult;
+    end
+  end
+
   assign mult = option_mult(regs_port_cfg.option);
+  assign port_on = regs_port_cfg.enable && option_valid(regs_port_cfg.option) && (mult == mult_q);
   assign bf_begin = port_on && tim_tx_port_time.bf_start;
   assign threshold = (fb_rows < FB_ROW_IDX_W'(PREFETCH_ROWS)) ? PREFETCH_W'(fb_rows)
                                                               : PREFETCH_W'(PREFETCH_ROWS);

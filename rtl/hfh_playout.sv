@@ -138,9 +138,17 @@ module hfh_playout
     end
   end
 
-  // Flow state that a job of the old numbering may have set is dropped
-  // again when that job ends
-  assign flow_reset = jump | (done_now & renumber_busy_q);
+  // Flow state is dropped at a renumbering, or when the last job begun
+  // before it ends, so that no job sees a message's state twice
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      logic waits;
+      waits = (busy_q[port] && !done_now[port]) || take_now[port] ||
+          (pending_q[port] && !bf_begin[port]);
+      flow_reset[port] = (jump[port] && !waits) ||
+          (done_now[port] && renumber_busy_q[port] && !pending_stale_q[port]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

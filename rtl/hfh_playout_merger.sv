@@ -71,7 +71,8 @@ module hfh_playout_merger
     row_next = row_q + writes;
     first_offset = J_W'(first.row) - row_next;
     second_offset = J_W'(second.row) - row_next;
-    job_done = first_valid && first.last && (row_next == rows);
+    // A job also ends if its port's option shrank the BF under it
+    job_done = first_valid && first.last && (row_next >= rows);
     first_take    = first_valid &&
                     (first.last ? job_done
                                 : (first_offset + J_W'(first.span) < J_W'(WINDOW_ROWS)));

@@ -618,6 +618,8 @@ module tb #(
     int unsigned flows_left = NUM_FLOWS;
     for (int port = 0; port < NUM_PORTS; port++) begin
       int unsigned option;
+      // Ports that no option fits any more stay off
+      if (total >= 2 * MAX_MULT) break;
       do option = $urandom_range(11, 1); while (total + option_mult(4'(option)) > 2 * MAX_MULT);
       total += option_mult(4'(option));
       set_port(port, option, $urandom_range(BF_CYCLES - 1));
@@ -635,6 +637,18 @@ module tb #(
     renumber[port] = 1'b1;
     @(negedge clk);
     renumber[port] = 1'b0;
+  endtask
+
+  // Waits for a cycle between two BFs of the port, clear of its beats and
+  // a few cycles before its next start
+  task automatic wait_between_bfs(int unsigned port);
+    int unsigned distance;
+    forever begin
+      @(posedge clk);
+      distance = (cycle + BF_CYCLES - phase[port]) % BF_CYCLES;
+      if (!sending[port] && distance > MAX_MULT + 2 && distance < BF_CYCLES - 6) break;
+    end
+    @(negedge clk);
   endtask
 
   // RUN CONTROL
@@ -904,13 +918,8 @@ module tb #(
           int unsigned port;
           int unsigned shift;
           repeat ($urandom_range(700, 150)) @(posedge clk);
-          port = $urandom_range(NUM_PORTS - 1);
-          while (!port_cfg[port].enable || sending[port] ||
-                 ((cycle + BF_CYCLES - phase[port]) % BF_CYCLES > BF_CYCLES - 6) ||
-                 ((cycle + BF_CYCLES - phase[port]) % BF_CYCLES < BEAT_W / 2)) begin
-            @(posedge clk);
-          end
-          @(negedge clk);
+          do port = $urandom_range(NUM_PORTS - 1); while (!port_cfg[port].enable);
+          wait_between_bfs(port);
           shift = $urandom_range(BF_CYCLES - 1, 1);
           phase[port] = (cycle + 3 + shift) % BF_CYCLES;
           if ($urandom_range(1) == 0) begin
@@ -934,12 +943,11 @@ module tb #(
         start_traffic();
         repeat (6) begin
           repeat ($urandom_range(700, 200)) @(posedge clk);
-          while (sending[0] || ((cycle + 2) % BF_CYCLES == phase[0])) @(posedge clk);
-          @(negedge clk);
+          wait_between_bfs(0);
           port_cfg[0].option = (port_cfg[0].option == 4'd3) ? 4'd8 : 4'd3;
           unchecked_until[0] = bf_count[0] + LEAD + 1;
         end
-        run_bfs(6);
+        run_bfs(12);
         expect_compared(12);
       end
       "valid_changes": begin
@@ -967,9 +975,8 @@ module tb #(
         repeat (5) begin
           int unsigned port;
           repeat ($urandom_range(900, 300)) @(posedge clk);
-          port = $urandom_range(NUM_PORTS - 1);
-          while (sending[port] || ((cycle + 2) % BF_CYCLES == phase[port])) @(posedge clk);
-          @(negedge clk);
+          do port = $urandom_range(NUM_PORTS - 1); while (!port_cfg[port].enable);
+          wait_between_bfs(port);
           port_cfg[port].enable = 1'b0;
           repeat ($urandom_range(400, 20)) @(posedge clk);
           @(negedge clk);
