@@ -193,8 +193,8 @@ module tb #(
     return ring[flow][index][position%8];
   endfunction
 
-  // Compressed sample j of the message at ring byte base, as the
-  // specification decompresses it into a w-bit container sample
+  // Compressed sample j of the message at ring byte base, decompressed
+  // bit by bit into a w-bit container sample
   function automatic int bfp_value(int unsigned flow, longint unsigned position, int unsigned m,
                                    int unsigned w, int unsigned exponent);
     longint value = 0;
