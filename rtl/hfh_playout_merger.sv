@@ -39,9 +39,10 @@ module hfh_playout_merger
   logic           [WINDOW_ROWS-1:0][ROW_W-1:0] window_q;
   logic                                        order_q;  // lane holding the next piece
 
-  hfh_pl_placed_t                              first;
-  // The second piece always belongs to the first piece's job.
+  // The second piece always belongs to the first piece's job, and fields
+  // that the decompressors read are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
+  hfh_pl_placed_t                              first;
   hfh_pl_placed_t                              second;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        first_valid;
@@ -70,7 +71,8 @@ module hfh_playout_merger
     row_next = row_q + writes;
     first_offset = J_W'(first.row) - row_next;
     second_offset = J_W'(second.row) - row_next;
-    job_done = first_valid && first.last && (row_next == rows);
+    // A job also ends if its port's option shrank the BF under it
+    job_done = first_valid && first.last && (row_next >= rows);
     first_take    = first_valid &&
                     (first.last ? job_done
                                 : (first_offset + J_W'(first.span) < J_W'(WINDOW_ROWS)));
