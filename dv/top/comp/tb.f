@@ -1,5 +1,6 @@
 -f rtl/hfh_default.f
 rtl/assert/hfh_bfp_assert.sv
+rtl/assert/hfh_bfp_decompress_assert.sv
 rtl/assert/hfh_cpri_rx_framer_assert.sv
 rtl/assert/hfh_cpri_tx_mapper_assert.sv
 rtl/assert/hfh_page_buffer_assert.sv
