@@ -151,9 +151,10 @@ port's ``TX_OFFSET`` register (0 to 3,340,799 cycles). The port's BF
 while locked makes a port's numbering jump, the port is renumbered: every
 downlink message stored for its flows is discarded without being played, each
 discarded committed message counts ``LOST``, and new messages are judged
-against the new numbering. The new numbering takes effect 33 cycles after the
-pulse or the register write, and a BF that it would start within those 33
-cycles is not sent.
+against the new numbering. A lost message that the playout begins again
+under the new numbering counts ``LOST`` again. The new numbering takes effect
+33 cycles after the pulse or the register write, and a BF that it would start
+within those 33 cycles is not sent.
 
 CPRI receive
 ------------
@@ -530,6 +531,10 @@ beat has ``hfh_pcs_tx_bf_start`` set, and Z and X are valid with every beat.
 The beat layout is the receive layout. Word 0 carries the control word from
 the table above in byte 0 and zeros elsewhere. Words 1 to 15 carry the IQ
 block that the playout prepared.
+
+A port's option can only change while the port is disabled. Re-enabling it
+with another option affects that port only, and its first two BFs after the
+change may carry IQ prepared for the old option.
 
 Resets
 ------
