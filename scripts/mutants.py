@@ -30,6 +30,8 @@ UNIT_TEST = {
     "tx_scheduler": "basic:5",
     "ul_demapper": "budget_mixed:10",
     "ul_packetizer": "chain:3",
+    "bfp": "basic:1",
+    "bfp_decompress": "compressed_random:1",
 }
 
 CONTROL_WORDS = re.compile(
@@ -204,6 +206,8 @@ def draw(opts):
     header, rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [c for c in candidates() if (c["file"], c["old"]) not in taken]
+    if opts.files:
+        pool = [c for c in pool if c["file"] in opts.files.split(",")]
     build = ROOT / opts.build
     build.mkdir(parents=True, exist_ok=True)
     drawn = []
@@ -351,6 +355,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="")
     parser.add_argument("--no-baseline", action="store_true")
+    parser.add_argument("--files", default="", help="draw only from these RTL files, comma-separated")
     opts = parser.parse_args()
     if opts.command == "draw":
         return draw(opts)
