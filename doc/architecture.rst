@@ -74,7 +74,8 @@ Units
        check, byte-packed ring writes, the commit list
    * - Playout, frame buffer and mappers
      - ``hfh_dl_transmit``
-     - the playout's table walk and two read lanes, the two-bank downlink
+     - the playout's table walk and two read lanes, the in-order
+       decompression stage (``HFH_COMPRESSION``), the two-bank downlink
        frame buffer, and the four transmit mappers that insert control words
    * - Registers
      - ``hfh_regs``
@@ -156,6 +157,33 @@ compressor takes one input beat per cycle whenever M < w. With M ≥ w the
 compressed stream is longer than its input, so the one output beat per cycle
 is the limit (0.955 input beats per cycle at w = M = 8, unit test
 ``rate_equal``).
+
+Playout and decompression
+-------------------------
+
+The playout walks each port's table entries and cuts every container into
+row pieces for its two lanes. The lanes keep their read data in register-file
+macros rather than flops. The frame buffer gives each port three fixed slots
+of 24 rows (288 rows in two banks of 144), so a port's option change never
+moves another port's BFs.
+
+In builds with compression the walker finds the block, the sample position
+and the exponent of each compressed container, and the cutter caps a piece so
+that it never expands to more than 256 bits. An in-order stage after the
+lanes (``hfh_playout_expand``) carries split samples, exponent bytes and the
+current exponent from piece to piece, with one decompressor per lane of up to
+16 samples a cycle. A BF that starts inside a block takes the exponent that
+the flow's previous BF left in a per-flow table. This table stays in flops
+because two pieces can write it in one cycle. Without a previous BF, the BF
+starts at the block's exponent byte and skips the samples before its own.
+
+Rows read per BF grow with 2M per sample while the block count does not depend
+on M, so the playout's worst case is the largest M. With M at most w a
+compressed flow reads at most a little more than an uncompressed one (about
+115 row reads per BF at 96 units, w = M = 9, unit test
+``compressed_budget_matched``). With M above w the data can reach twice the
+uncompressed size, and at M = 16 on w = 9 flows the playout falls behind
+(unit test ``compressed_budget``, a known failure).
 
 Downlink ring protocol
 ----------------------
