@@ -57,9 +57,10 @@ module hfh_cpri_rx_framer
   localparam hfh_global_cnt_e EVT_OVERRUN = hfh_global_cnt_e'(5'(GCNT_PORT0_UL_OVERRUN) + 5'(PORT));
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;   // write count that completes the BF
-    hfh_ul_bf_done_t  done;
-  } done_entry_t;
+    logic [RFN_LOW_W-1:0] rfn;
+    logic [Z_W-1:0]       z;
+    logic [X_W-1:0]       x;
+  } bf_stamp_t;
 
   // CONFIGURATION DECODE
   logic                  cfg_enable_q;
@@ -143,52 +144,52 @@ module hfh_cpri_rx_framer
   end
 
   // BF TRACKING
-  logic                              bf_open_q;
-  logic            [ BEAT_IDX_W-1:0] bf_beat_q;  // next beat index
-  logic            [    CYCLE_W-1:0] bf_age_q;
-  logic                              bf_good_q;
-  logic                              bf_write_q;
-  hfh_ul_bf_done_t                   bf_info_q;
-  logic                              stray_seen_q;
-  logic                              have_prev_q;
-  logic            [        Z_W-1:0] expect_z_q;
-  logic            [        X_W-1:0] expect_x_q;
-  logic            [ UL_BFCNT_W-1:0] next_count_q;
-  logic            [  UL_RING_W-1:0] next_slot_q;
-  logic            [RING_BYTE_W-1:0] next_base_q;
-  logic            [RING_BYTE_W-1:0] chunk_ptr_q;  // ring byte of the next IQ byte
-  logic            [      RFN_W-1:0] rfn_q;
-  logic                              rfn_started_q;
-  logic            [  RFN_LOW_W-1:0] bfn_low_q;
-  logic            [        Z_W-1:0] bfn_low_z_q;
-  logic                              bfn_low_valid_q;
+  logic                        bf_open_q;
+  logic      [ BEAT_IDX_W-1:0] bf_beat_q;  // next beat index
+  logic      [    CYCLE_W-1:0] bf_age_q;
+  logic                        bf_good_q;
+  logic                        bf_write_q;
+  bf_stamp_t                   bf_info_q;
+  logic                        stray_seen_q;
+  logic                        have_prev_q;
+  logic      [        Z_W-1:0] expect_z_q;
+  logic      [        X_W-1:0] expect_x_q;
+  logic      [ UL_BFCNT_W-1:0] next_count_q;
+  logic      [  UL_RING_W-1:0] next_slot_q;
+  logic      [RING_BYTE_W-1:0] next_base_q;
+  logic      [RING_BYTE_W-1:0] chunk_ptr_q;  // ring byte of the next IQ byte
+  logic      [      RFN_W-1:0] rfn_q;
+  logic                        rfn_started_q;
+  logic      [  RFN_LOW_W-1:0] bfn_low_q;
+  logic      [        Z_W-1:0] bfn_low_z_q;
+  logic                        bfn_low_valid_q;
 
-  logic                              beat_start;
-  logic                              beat_cont;
-  logic                              beat_stray;
-  logic                              short_close;
-  logic                              timeout_close;
-  logic                              sync_fall;
-  logic                              continuity_ok;
-  logic                              protect_ok;
-  logic                              intake_ok;
-  logic                              start_write;
-  logic            [ UL_BFCNT_W-1:0] protect_distance;
-  logic            [        Z_W-1:0] succ_z;
-  logic            [        X_W-1:0] succ_x;
-  logic            [      RFN_W-1:0] start_rfn;
-  logic                              bfn_load;
-  logic            [  UL_RING_W-1:0] slot_after;
-  logic                              slot_wrap;
-  logic            [ BEAT_IDX_W-1:0] beat_idx;
-  logic                              beat_last;
-  logic                              beat_has_iq;
-  logic                              beat_first_iq;
-  logic                              beat_good;
-  logic                              beat_write;
-  logic            [RING_BYTE_W-1:0] beat_ptr;
-  logic            [CHUNK_CNT_W-1:0] beat_bytes;
-  logic            [            7:0] control_byte;
+  logic                        beat_start;
+  logic                        beat_cont;
+  logic                        beat_stray;
+  logic                        short_close;
+  logic                        timeout_close;
+  logic                        sync_fall;
+  logic                        continuity_ok;
+  logic                        protect_ok;
+  logic                        intake_ok;
+  logic                        start_write;
+  logic      [ UL_BFCNT_W-1:0] protect_distance;
+  logic      [        Z_W-1:0] succ_z;
+  logic      [        X_W-1:0] succ_x;
+  logic      [      RFN_W-1:0] start_rfn;
+  logic                        bfn_load;
+  logic      [  UL_RING_W-1:0] slot_after;
+  logic                        slot_wrap;
+  logic      [ BEAT_IDX_W-1:0] beat_idx;
+  logic                        beat_last;
+  logic                        beat_has_iq;
+  logic                        beat_first_iq;
+  logic                        beat_good;
+  logic                        beat_write;
+  logic      [RING_BYTE_W-1:0] beat_ptr;
+  logic      [CHUNK_CNT_W-1:0] beat_bytes;
+  logic      [            7:0] control_byte;
 
   assign beat_start = in_valid_q && in_start_q && port_active;
   assign beat_cont = in_valid_q && !in_start_q && port_active && bf_open_q;
@@ -278,26 +279,22 @@ module hfh_cpri_rx_framer
       chunk_ptr_q  <= '0;
     end else begin
       if (beat_start) begin
-        bf_open_q          <= !beat_last;
-        bf_beat_q          <= BEAT_IDX_W'('d1);
-        bf_age_q           <= '0;
-        bf_good_q          <= beat_good;
-        bf_write_q         <= beat_write;
-        bf_info_q.port     <= PORT_W'(PORT);
-        bf_info_q.good     <= 1'b0;
-        bf_info_q.ring_idx <= next_slot_q;
-        bf_info_q.bf_count <= next_count_q;
-        bf_info_q.rfn      <= start_rfn[RFN_LOW_W-1:0];
-        bf_info_q.z        <= in_z_q;
-        bf_info_q.x        <= in_x_q;
-        stray_seen_q       <= 1'b0;
-        have_prev_q        <= 1'b1;
-        expect_z_q         <= succ_z;
-        expect_x_q         <= succ_x;
-        next_count_q       <= next_count_q + UL_BFCNT_W'('d1);
-        next_slot_q        <= slot_wrap ? '0 : slot_after;
-        next_base_q        <= slot_wrap ? '0 : next_base_q + RING_BYTE_W'(cfg_iq_bytes_q);
-        chunk_ptr_q        <= next_base_q + (beat_has_iq ? RING_BYTE_W'(beat_bytes) : '0);
+        bf_open_q     <= !beat_last;
+        bf_beat_q     <= BEAT_IDX_W'('d1);
+        bf_age_q      <= '0;
+        bf_good_q     <= beat_good;
+        bf_write_q    <= beat_write;
+        bf_info_q.rfn <= start_rfn[RFN_LOW_W-1:0];
+        bf_info_q.z   <= in_z_q;
+        bf_info_q.x   <= in_x_q;
+        stray_seen_q  <= 1'b0;
+        have_prev_q   <= 1'b1;
+        expect_z_q    <= succ_z;
+        expect_x_q    <= succ_x;
+        next_count_q  <= next_count_q + UL_BFCNT_W'('d1);
+        next_slot_q   <= slot_wrap ? '0 : slot_after;
+        next_base_q   <= slot_wrap ? '0 : next_base_q + RING_BYTE_W'(cfg_iq_bytes_q);
+        chunk_ptr_q   <= next_base_q + (beat_has_iq ? RING_BYTE_W'(beat_bytes) : '0);
       end else if (beat_cont) begin
         bf_open_q  <= !beat_last;
         bf_beat_q  <= bf_beat_q + BEAT_IDX_W'('d1);
@@ -369,22 +366,21 @@ module hfh_cpri_rx_framer
   assign fr_regs_in_sync = in_sync_q;
 
   // CHUNK STAGE
-  logic                              chunk_valid_q;
-  logic                              chunk_last_q;
-  logic                              chunk_write_q;
-  logic            [CHUNK_CNT_W-1:0] chunk_bytes_q;
-  logic            [RING_BYTE_W-1:0] chunk_ptr_s2_q;
-  logic            [     BEAT_W-1:0] chunk_data_q;
-  logic                              close_valid_q;
-  logic                              close_good_q;
-  hfh_ul_bf_done_t                   close_info_q;
-  logic            [     BEAT_W-1:0] beat_aligned;
-  logic                              beat_chunk;
-  logic                              beat_close;
+  logic                        chunk_valid_q;
+  logic                        chunk_last_q;
+  logic                        chunk_write_q;
+  logic      [CHUNK_CNT_W-1:0] chunk_bytes_q;
+  logic      [RING_BYTE_W-1:0] chunk_ptr_s2_q;
+  logic      [     BEAT_W-1:0] chunk_data_q;
+  logic      [            3:0] chunk_skip_q;  // W0 bytes left below the IQ bytes
+  logic                        close_valid_q;
+  logic                        close_good_q;
+  bf_stamp_t                   close_info_q;
+  logic                        beat_chunk;
+  logic                        beat_close;
 
-  assign beat_chunk   = (beat_start || beat_cont) && beat_has_iq;
-  assign beat_close   = (beat_start || beat_cont) && beat_last;
-  assign beat_aligned = beat_first_iq ? (in_data_q >> {cfg_first_iq_skip_q, 3'b000}) : in_data_q;
+  assign beat_chunk = (beat_start || beat_cont) && beat_has_iq;
+  assign beat_close = (beat_start || beat_cont) && beat_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,6 +389,7 @@ module hfh_cpri_rx_framer
       chunk_write_q  <= 1'b0;
       chunk_bytes_q  <= '0;
       chunk_ptr_s2_q <= '0;
+      chunk_skip_q   <= '0;
       close_valid_q  <= 1'b0;
       close_good_q   <= 1'b0;
       close_info_q   <= '0;
@@ -404,6 +401,7 @@ module hfh_cpri_rx_framer
         chunk_write_q  <= beat_write;
         chunk_bytes_q  <= beat_bytes;
         chunk_ptr_s2_q <= beat_ptr;
+        chunk_skip_q   <= beat_first_iq ? cfg_first_iq_skip_q : '0;
       end
 
       // A BF cut short or left unfinished is closed as not good
@@ -414,12 +412,9 @@ module hfh_cpri_rx_framer
         close_good_q <= beat_good;
         close_info_q <= bf_info_q;
         if (beat_start) begin
-          close_info_q.port     <= PORT_W'(PORT);
-          close_info_q.ring_idx <= next_slot_q;
-          close_info_q.bf_count <= next_count_q;
-          close_info_q.rfn      <= start_rfn[RFN_LOW_W-1:0];
-          close_info_q.z        <= in_z_q;
-          close_info_q.x        <= in_x_q;
+          close_info_q.rfn <= start_rfn[RFN_LOW_W-1:0];
+          close_info_q.z   <= in_z_q;
+          close_info_q.x   <= in_x_q;
         end
       end
     end
@@ -427,11 +422,13 @@ module hfh_cpri_rx_framer
 
   always_ff @(posedge clk) begin
     if (beat_chunk) begin
-      chunk_data_q <= beat_aligned;
+      chunk_data_q <= in_data_q;
     end
   end
 
   // ROW ASSEMBLY
+  localparam int unsigned ROTATE_LEVELS = $clog2(BEAT_BYTES);
+
   logic         [               ROW_W-1:0] row_acc_q;
   logic         [          RING_ROW_W-1:0] row_acc_idx_q;
   logic                                    row_overflow_q;
@@ -440,19 +437,23 @@ module hfh_cpri_rx_framer
   logic         [                     5:0] place_end;
   logic                                    place_complete;
   logic         [               ROW_W-1:0] place_base;
-  logic         [        ROW_W+BEAT_W-1:0] place_data;
+  logic         [       ROTATE_LEVELS-1:0] place_turn;
+  logic         [              BEAT_W-1:0] place_rotated;
   logic         [          BEAT_BYTES-1:0] chunk_mask;
   logic         [ROW_BYTES+BEAT_BYTES-1:0] place_mask;
-  logic         [        ROW_W+BEAT_W-1:0] place_window;
+  logic         [               ROW_W-1:0] place_low;  // chunk's own row
+  logic         [              BEAT_W-1:0] place_high;  // spill into the next row
   logic         [               ROW_W-1:0] acc_next;
   logic         [          RING_ROW_W-1:0] acc_idx_next;
   logic                                    push_full;
   logic                                    push_flush;
-  hfh_pool_wr_t                            push_full_row;
-  hfh_pool_wr_t                            push_flush_row;
+  hfh_pool_wr_t                            push_first_row;
+  hfh_pool_wr_t                            push_second_row;
   logic         [                     1:0] push_count;
   logic                                    push_fits;
-  logic         [          RING_ROW_W-1:0] flush_row;
+  logic         [          RING_ROW_W-1:0] second_row;
+
+  logic         [              BEAT_W-1:0] rotate_stage                           [ROTATE_LEVELS+1];
 
   assign place_pos = chunk_ptr_s2_q[4:0];
   assign place_row = chunk_ptr_s2_q[RING_BYTE_W-1:5];
@@ -461,36 +462,57 @@ module hfh_cpri_rx_framer
 
   // Bytes of another row are never carried into this one
   assign place_base = (place_row == row_acc_idx_q) ? row_acc_q : '0;
-  assign place_data = (ROW_W + BEAT_W)'(chunk_data_q) << {place_pos, 3'b000};
+
+  // One byte rotation both drops the W0 bytes and places the chunk. Row byte b then holds chunk
+  // byte (b - pos) mod 16 in either row, and the mask keeps only the chunk's own bytes.
+  assign place_turn = place_pos[ROTATE_LEVELS-1:0] - chunk_skip_q;
+  assign rotate_stage[0] = chunk_data_q;
+
+  for (genvar level = 0; level < ROTATE_LEVELS; level++) begin : g_rotate
+    localparam int unsigned STEP = 8 << level;
+
+    assign rotate_stage[level+1] = place_turn[level]
+        ? {rotate_stage[level][BEAT_W-STEP-1:0], rotate_stage[level][BEAT_W-1-:STEP]}
+        : rotate_stage[level];
+  end
+
+  assign place_rotated = rotate_stage[ROTATE_LEVELS];
   assign chunk_mask = ~({BEAT_BYTES{1'b1}} << chunk_bytes_q);
   assign place_mask = (ROW_BYTES + BEAT_BYTES)'(chunk_mask) << place_pos;
 
   always_comb begin
-    for (int unsigned b = 0; b < ROW_BYTES + BEAT_BYTES; b++) begin
+    for (int unsigned b = 0; b < ROW_BYTES; b++) begin
       if (place_mask[b]) begin
-        place_window[8*b+:8] = place_data[8*b+:8];
-      end else if (b < ROW_BYTES) begin
-        place_window[8*b+:8] = place_base[8*b+:8];
+        place_low[8*b+:8] = place_rotated[8*(b%BEAT_BYTES)+:8];
       end else begin
-        place_window[8*b+:8] = 8'h00;
+        place_low[8*b+:8] = place_base[8*b+:8];
+      end
+    end
+    for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
+      if (place_mask[ROW_BYTES+b]) begin
+        place_high[8*b+:8] = place_rotated[8*b+:8];
+      end else begin
+        place_high[8*b+:8] = 8'h00;
       end
     end
   end
 
-  assign acc_next = place_complete ? ROW_W'(place_window[ROW_W+:BEAT_W]) : place_window[ROW_W-1:0];
+  assign acc_next = place_complete ? ROW_W'(place_high) : place_low;
   assign acc_idx_next = place_complete ? place_row + RING_ROW_W'('d1) : place_row;
-  assign flush_row = acc_idx_next;
+  assign second_row = place_row + RING_ROW_W'('d1);
 
   assign push_full = chunk_valid_q && chunk_write_q && place_complete;
   assign push_flush = chunk_valid_q && chunk_write_q && chunk_last_q && (place_end[4:0] != '0);
 
+  // The first row of a cycle is always the chunk's own row, whether full or flushed. A second row
+  // is the flushed next row after a full one.
   always_comb begin
-    push_full_row.addr.page  = cfg_ring_base_q + PAGE_W'(place_row[RING_ROW_W-1:3]);
-    push_full_row.addr.row   = place_row[2:0];
-    push_full_row.data       = place_window[ROW_W-1:0];
-    push_flush_row.addr.page = cfg_ring_base_q + PAGE_W'(flush_row[RING_ROW_W-1:3]);
-    push_flush_row.addr.row  = flush_row[2:0];
-    push_flush_row.data      = acc_next;
+    push_first_row.addr.page  = cfg_ring_base_q + PAGE_W'(place_row[RING_ROW_W-1:3]);
+    push_first_row.addr.row   = place_row[2:0];
+    push_first_row.data       = place_low;
+    push_second_row.addr.page = cfg_ring_base_q + PAGE_W'(second_row[RING_ROW_W-1:3]);
+    push_second_row.addr.row  = second_row[2:0];
+    push_second_row.data      = ROW_W'(place_high);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -510,16 +532,23 @@ module hfh_cpri_rx_framer
   // ROW FIFO
   localparam int unsigned ROW_PTR_W = $clog2(ROW_FIFO_DEPTH);
 
-  hfh_pool_wr_t                 row_fifo_q      [ROW_FIFO_DEPTH];
-  logic         [ROW_PTR_W-1:0] row_wr_ptr_q;
-  logic         [ROW_PTR_W-1:0] row_rd_ptr_q;
-  logic         [  ROW_PTR_W:0] row_count_q;
-  logic                         row_pop;
-  logic         [  ROW_PTR_W:0] row_free;
-  logic         [          1:0] push_wanted;
-  logic         [    TAG_W-1:0] push_total_q;
-  logic         [    TAG_W-1:0] push_total_next;
-  logic         [    TAG_W-1:0] done_total_q;
+  if ((ROW_FIFO_DEPTH < 2) || (ROW_FIFO_DEPTH != (1 << ROW_PTR_W))) begin : g_depth_check
+    $error("ROW_FIFO_DEPTH must be a power of two from 2");
+  end
+
+  hfh_pool_wr_t                      row_fifo_q      [ROW_FIFO_DEPTH];
+  logic         [     ROW_PTR_W-1:0] row_wr_ptr_q;
+  logic         [     ROW_PTR_W-1:0] row_rd_ptr_q;
+  logic         [       ROW_PTR_W:0] row_count_q;
+  logic                              row_pop;
+  logic         [       ROW_PTR_W:0] row_free;
+  logic         [               1:0] push_wanted;
+  logic         [         TAG_W-1:0] push_total_q;
+  logic         [         TAG_W-1:0] push_total_next;
+  logic         [         TAG_W-1:0] done_total_q;
+  logic         [     ROW_PTR_W-1:0] row_second_ptr;
+  hfh_pool_wr_t [               1:0] row_half_data;
+  logic         [ROW_FIFO_DEPTH-1:0] row_slot_write;
 
   assign push_wanted = 2'(push_full) + 2'(push_flush);
   assign row_pop = fr_pb_wr_valid && pb_fr_wr_ready;
@@ -530,12 +559,24 @@ module hfh_cpri_rx_framer
   assign push_count = push_fits ? push_wanted : 2'd0;
   assign push_total_next = push_total_q + TAG_W'(push_count);
 
-  always_ff @(posedge clk) begin
-    if (push_fits && push_full) begin
-      row_fifo_q[row_wr_ptr_q] <= push_full_row;
+  // The two rows of a cycle go to consecutive slots, so even and odd slots each take one write
+  // bus and no slot needs a choice of its own.
+  always_comb begin
+    row_second_ptr = row_wr_ptr_q + ROW_PTR_W'('d1);
+    for (int unsigned half = 0; half < 2; half++) begin
+      row_half_data[half] = (row_wr_ptr_q[0] == half[0]) ? push_first_row : push_second_row;
     end
-    if (push_fits && push_flush) begin
-      row_fifo_q[row_wr_ptr_q+ROW_PTR_W'(push_full)] <= push_flush_row;
+    for (int unsigned slot = 0; slot < ROW_FIFO_DEPTH; slot++) begin
+      row_slot_write[slot] = push_fits && (((row_wr_ptr_q == ROW_PTR_W'(slot)) && (push_wanted != '0))
+                             || ((row_second_ptr == ROW_PTR_W'(slot)) && (push_wanted == 2'd2)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < ROW_FIFO_DEPTH; slot++) begin
+      if (row_slot_write[slot]) begin
+        row_fifo_q[slot] <= row_half_data[slot%2];
+      end
     end
   end
 
@@ -567,6 +608,14 @@ module hfh_cpri_rx_framer
   assign fr_pb_wr = row_fifo_q[row_rd_ptr_q];
 
   // BF DONE QUEUE
+  // Slot and BF count are left out because BFs close in the order they start, so the
+  // queue output counts them again.
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;    // write count that completes the BF
+    logic             good;
+    bf_stamp_t        stamp;
+  } done_entry_t;
+
   localparam int unsigned DONE_PTR_W = $clog2(DONE_FIFO_DEPTH);
 
   done_entry_t                  done_fifo_q     [DONE_FIFO_DEPTH];
@@ -580,19 +629,23 @@ module hfh_cpri_rx_framer
   logic        [     TAG_W-1:0] done_distance;
   logic                         overflow_now;
 
+  logic        [UL_BFCNT_W-1:0] head_count_q;
+  logic        [ UL_RING_W-1:0] head_slot_q;
+  logic        [ UL_RING_W-1:0] head_slot_after;
+
   assign overflow_now = !push_fits || row_overflow_q;
   assign done_push = close_valid_q && port_active;
 
   always_comb begin
-    done_push_entry           = '0;
-    done_push_entry.tag       = push_total_next;
-    done_push_entry.done      = close_info_q;
-    done_push_entry.done.good = close_good_q && !overflow_now && !pb_busy;
+    done_push_entry.tag   = push_total_next;
+    done_push_entry.good  = close_good_q && !overflow_now && !pb_busy;
+    done_push_entry.stamp = close_info_q;
   end
 
   assign done_head = done_fifo_q[done_rd_ptr_q];
   assign done_distance = done_total_q - done_head.tag;
   assign done_pop = (done_count_q != '0) && !done_distance[TAG_W-1];
+  assign head_slot_after = head_slot_q + UL_RING_W'('d1);
 
   always_ff @(posedge clk) begin
     if (done_push) begin
@@ -605,14 +658,22 @@ module hfh_cpri_rx_framer
       done_wr_ptr_q <= '0;
       done_rd_ptr_q <= '0;
       done_count_q  <= '0;
+      head_count_q  <= '0;
+      head_slot_q   <= '0;
     end else if (!port_active) begin
       done_wr_ptr_q <= '0;
       done_rd_ptr_q <= '0;
       done_count_q  <= '0;
+      head_count_q  <= '0;
+      head_slot_q   <= '0;
     end else begin
       done_wr_ptr_q <= done_wr_ptr_q + DONE_PTR_W'(done_push);
       done_rd_ptr_q <= done_rd_ptr_q + DONE_PTR_W'(done_pop);
       done_count_q  <= done_count_q + (DONE_PTR_W + 1)'(done_push) - (DONE_PTR_W + 1)'(done_pop);
+      if (done_pop) begin
+        head_count_q <= head_count_q + UL_BFCNT_W'('d1);
+        head_slot_q  <= (head_slot_after == cfg_ring_bfs_q) ? '0 : head_slot_after;
+      end
     end
   end
 
@@ -628,9 +689,15 @@ module hfh_cpri_rx_framer
     end else begin
       fr_sch_bf_done_valid <= done_pop;
       if (done_pop) begin
-        fr_sch_bf_done <= done_head.done;
-        if (done_head.done.good) begin
-          fr_sch_ring_good[done_head.done.ring_idx] <= 1'b1;
+        fr_sch_bf_done.port     <= PORT_W'(PORT);
+        fr_sch_bf_done.good     <= done_head.good;
+        fr_sch_bf_done.ring_idx <= head_slot_q;
+        fr_sch_bf_done.bf_count <= head_count_q;
+        fr_sch_bf_done.rfn      <= done_head.stamp.rfn;
+        fr_sch_bf_done.z        <= done_head.stamp.z;
+        fr_sch_bf_done.x        <= done_head.stamp.x;
+        if (done_head.good) begin
+          fr_sch_ring_good[head_slot_q] <= 1'b1;
         end
       end
       if (beat_start) begin

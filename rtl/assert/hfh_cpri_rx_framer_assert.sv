@@ -68,6 +68,12 @@ module hfh_cpri_rx_framer_assert
       {beat_close && !short_close, short_close, timeout_close}
   ));
 
+  // The done queue output numbers BFs in start order, so a BF must never start and close in the
+  // cycle that cuts the previous one short
+  a_close_per_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_close && short_close))
+  else $error("two BFs closed in one cycle");
+
   a_beat_needs_bf :
   assert property (@(posedge clk) disable iff (!rst_n) !(beat_start && beat_cont));
 
