@@ -134,7 +134,7 @@ module hfh_ul_demapper_lane
   logic                 issue_load;
   logic                 issue_free;
   logic                 credit_ok;
-  logic [          1:0] rows_popped;
+  logic                 row_read;
   logic                 wait_push;
 
   assign credit_ok = reserved_rows < RSP_CNT_W'(RSP_DEPTH);
@@ -168,7 +168,7 @@ module hfh_ul_demapper_lane
     end else if (clear) begin
       reserved_rows <= '0;
     end else begin
-      reserved_rows <= reserved_rows + RSP_CNT_W'(issue_load) - RSP_CNT_W'(rows_popped);
+      reserved_rows <= reserved_rows + RSP_CNT_W'(issue_load) - RSP_CNT_W'(row_read);
     end
   end
 
@@ -239,19 +239,26 @@ module hfh_ul_demapper_lane
   end
 
   // RESPONSE FIFO
-  logic [    ROW_W-1:0] rsp_mem         [RSP_DEPTH];
+  // Rows are held in a macro and read out one per cycle. A credit is returned when a row is read,
+  // because the slot cannot be written before the next pool response.
   logic [RSP_PTR_W-1:0] rsp_wr_ptr;
   logic [RSP_PTR_W-1:0] rsp_rd_ptr;
   logic [RSP_CNT_W-1:0] rsp_count;
-  logic [RSP_PTR_W-1:0] rsp_rd_next_ptr;
+  logic [    ROW_W-1:0] row_data;
 
-  assign rsp_rd_next_ptr = rsp_rd_ptr + 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (rsp_accept) begin
-      rsp_mem[rsp_wr_ptr] <= pb_dm_rd_rsp_data;
-    end
-  end
+  hfh_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(RSP_DEPTH),
+      .MACRO(1'b1)
+  ) u_rsp_ram (
+      .clk    (clk),
+      .rd_req (row_read),
+      .rd_addr(rsp_rd_ptr),
+      .rd_data(row_data),
+      .wr_req (rsp_accept),
+      .wr_addr(rsp_wr_ptr),
+      .wr_data(pb_dm_rd_rsp_data)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,44 +273,93 @@ module hfh_ul_demapper_lane
       if (rsp_accept) begin
         rsp_wr_ptr <= rsp_wr_ptr + 1'b1;
       end
-      rsp_rd_ptr <= rsp_rd_ptr + RSP_PTR_W'(rows_popped);
-      rsp_count  <= rsp_count + RSP_CNT_W'(rsp_accept) - RSP_CNT_W'(rows_popped);
+      if (row_read) begin
+        rsp_rd_ptr <= rsp_rd_ptr + 1'b1;
+      end
+      rsp_count <= rsp_count + RSP_CNT_W'(rsp_accept) - RSP_CNT_W'(row_read);
+    end
+  end
+
+  // ROW READ
+  // The first row of a two-row piece is read ahead into low_row. The last row of a piece is read
+  // only when the output FIFO has room for the piece in the next cycle.
+  logic       [      1:0] out_count;
+  logic                   out_pop;
+  logic                   first_read;  // first row of the head piece is out of the macro
+  logic                   read_first;
+  logic                   read_last;
+  logic       [      2:0] out_claimed;
+  logic                   out_room;
+  logic                   assemble_valid;
+  logic                   capture_low;
+  lane_wait_t             assemble;
+  logic       [ROW_W-1:0] low_row;
+
+  assign out_claimed = 3'(out_count) + 3'(assemble_valid) - 3'(out_pop);
+  assign out_room = out_claimed < 3'(OUT_DEPTH);
+  assign read_first = !clear && (wait_count != '0) && (rsp_count != '0) && wait_head.two_rows
+                      && !first_read;
+  assign read_last = !clear && (wait_count != '0) && (rsp_count != '0) && out_room
+                     && (!wait_head.two_rows || first_read);
+  assign row_read = read_first || read_last;
+  assign wait_pop = read_last;
+  assign lane_cut_piece_done = wait_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_read     <= 1'b0;
+      assemble_valid <= 1'b0;
+      capture_low    <= 1'b0;
+    end else if (clear) begin
+      first_read     <= 1'b0;
+      assemble_valid <= 1'b0;
+      capture_low    <= 1'b0;
+    end else begin
+      if (read_first) begin
+        first_read <= 1'b1;
+      end else if (read_last) begin
+        first_read <= 1'b0;
+      end
+      assemble_valid <= read_last;
+      capture_low    <= read_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_last) begin
+      assemble <= wait_head;
+    end
+    if (capture_low) begin
+      low_row <= row_data;
     end
   end
 
   // PIECE ASSEMBLY
-  logic        [        1:0] out_count;
-  logic                      rows_ready;
   logic        [2*ROW_W-1:0] window;
   logic        [  ROW_W-1:0] window_shifted;
   logic        [  ROW_W-1:0] piece_mask;
   lane_piece_t               assembled;
 
-  assign rows_ready = wait_head.two_rows ? (rsp_count >= RSP_CNT_W'(2'd2)) : (rsp_count != '0);
-  assign wait_pop = !clear && (wait_count != '0) && rows_ready && (out_count < 2'(OUT_DEPTH));
-  assign rows_popped = wait_pop ? (wait_head.two_rows ? 2'd2 : 2'd1) : 2'd0;
-  assign lane_cut_piece_done = wait_pop;
-
-  assign window = {rsp_mem[rsp_rd_next_ptr], rsp_mem[rsp_rd_ptr]};
-  assign window_shifted = ROW_W'(window >> wait_head.shift);
+  // A one-row piece never reaches the upper half, so the same row fills both halves.
+  assign window = {row_data, assemble.two_rows ? low_row : row_data};
+  assign window_shifted = ROW_W'(window >> assemble.shift);
   // A compare per bit avoids the 256-bit borrow chain of (1 << len) - 1
   always_comb begin
     for (int unsigned position = 0; position < ROW_W; position++) begin
-      piece_mask[position] = PIECE_LEN_W'(position) < wait_head.len;
+      piece_mask[position] = PIECE_LEN_W'(position) < assemble.len;
     end
   end
   assign assembled = '{
           data: window_shifted & piece_mask,
-          len: wait_head.len,
-          pair: wait_head.pair,
-          last: wait_head.last
+          len: assemble.len,
+          pair: assemble.pair,
+          last: assemble.last
       };
 
   // OUTPUT FIFO
   lane_piece_t out_mem    [OUT_DEPTH];
   logic        out_wr_ptr;
   logic        out_rd_ptr;
-  logic        out_pop;
   lane_piece_t out_head;
 
   assign out_head = out_mem[out_rd_ptr];
@@ -315,7 +371,7 @@ module hfh_ul_demapper_lane
   assign out_pop = lane_app_piece_valid && app_lane_piece_ready;
 
   always_ff @(posedge clk) begin
-    if (wait_pop) begin
+    if (assemble_valid) begin
       out_mem[out_wr_ptr] <= assembled;
     end
   end
@@ -330,13 +386,13 @@ module hfh_ul_demapper_lane
       out_rd_ptr <= 1'b0;
       out_count  <= '0;
     end else begin
-      if (wait_pop) begin
+      if (assemble_valid) begin
         out_wr_ptr <= !out_wr_ptr;
       end
       if (out_pop) begin
         out_rd_ptr <= !out_rd_ptr;
       end
-      out_count <= out_count + 2'(wait_pop) - 2'(out_pop);
+      out_count <= out_count + 2'(assemble_valid) - 2'(out_pop);
     end
   end
 
