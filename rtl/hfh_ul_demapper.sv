@@ -76,6 +76,16 @@ module hfh_ul_demapper
     logic [UL_BFCNT_W-1:0] count;
   } protect_t;
 
+  typedef struct packed {
+    logic [FLOW_W-1:0]    flow;
+    logic [PORT_W-1:0]    port;
+    logic [UL_RING_W-1:0] ring_idx;
+    logic [RFN_LOW_W-1:0] rfn;
+    logic [WIDTH_W-1:0]   width;
+    logic [SAMPLES_W-1:0] samples;
+    logic [NLOG_W-1:0]    n_log2;
+  } setup_pick_t;
+
   function automatic logic count_before(input logic [UL_BFCNT_W-1:0] a,
                                         input logic [UL_BFCNT_W-1:0] b);
     logic [UL_BFCNT_W-1:0] diff;
@@ -99,35 +109,68 @@ module hfh_ul_demapper
   assign dm_regs_evt = '0;
 
   // MESSAGE TABLE
-  hfh_ul_pick_t                                    entry_pick     [MSG_ENTRIES];
-  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] entry_target   [MSG_ENTRIES];
-  logic         [MSG_ENTRIES-1:0]                  entry_cut;
-  logic         [      PTR_W-1:0]                  alloc_ptr;
-  logic         [      PTR_W-1:0]                  setup_ptr;
-  logic         [      PTR_W-1:0]                  desc_ptr;
-  logic         [      PTR_W-1:0]                  free_ptr;
-  logic         [      PTR_W-1:0]                  queued;
-  logic         [      PTR_W-1:0]                  held;
-  logic                                            pick_accept;
-  logic                                            setup_issue;
-  logic                                            desc_send;
-  logic                                            entry_free;
-  logic                                            cut_done;
-  logic         [    ENTRY_W-1:0]                  cut_entry;
-  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count;
-  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count_next;
-  logic         [  NUM_LANES-1:0][PIECE_CNT_W-1:0] done_count;
-  logic         [  NUM_LANES-1:0]                  lane_done;
-  logic         [  NUM_LANES-1:0]                  reads_back;
+  logic [     PORT_W-1:0]                  entry_port     [MSG_ENTRIES];
+  logic [ UL_BFCNT_W-1:0]                  entry_count    [MSG_ENTRIES];
+  logic [  NUM_LANES-1:0][PIECE_CNT_W-1:0] entry_target   [MSG_ENTRIES];
+  logic [MSG_ENTRIES-1:0]                  entry_cut;
+  logic [      PTR_W-1:0]                  alloc_ptr;
+  logic [      PTR_W-1:0]                  setup_ptr;
+  logic [      PTR_W-1:0]                  desc_ptr;
+  logic [      PTR_W-1:0]                  free_ptr;
+  logic [      PTR_W-1:0]                  queued;
+  logic [      PTR_W-1:0]                  held;
+  logic                                    pick_accept;
+  logic                                    setup_issue;
+  logic                                    desc_send;
+  logic                                    entry_free;
+  logic                                    cut_done;
+  logic [    ENTRY_W-1:0]                  cut_entry;
+  logic [  NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count;
+  logic [  NUM_LANES-1:0][PIECE_CNT_W-1:0] cut_count_next;
+  logic [  NUM_LANES-1:0][PIECE_CNT_W-1:0] done_count;
+  logic [  NUM_LANES-1:0]                  lane_done;
+  logic [  NUM_LANES-1:0]                  reads_back;
 
   assign queued = alloc_ptr - setup_ptr;
   assign held = alloc_ptr - free_ptr;
   assign dm_sch_pick_ready = !clear && (queued < PTR_W'(PICK_QUEUE)) && (held < PTR_W'(MSG_ENTRIES));
   assign pick_accept = sch_dm_pick_valid && dm_sch_pick_ready;
 
-  assign dm_pk_desc_valid = !clear && (desc_ptr != alloc_ptr);
-  assign dm_pk_desc = entry_pick[desc_ptr[ENTRY_W-1:0]];
+  // DESCRIPTOR RAM
+  // The head entry is read again every cycle, because macro read data lasts one cycle. An entry
+  // written in the cycle it is read shows as valid one cycle later.
+  logic         [PTR_W-1:0] desc_read_ptr;
+  logic                     desc_loaded;
+  hfh_ul_pick_t             desc_data;
+
+  assign desc_read_ptr = desc_send ? desc_ptr + 1'b1 : desc_ptr;
+  assign dm_pk_desc_valid = !clear && desc_loaded;
+  assign dm_pk_desc = desc_data;
   assign desc_send = dm_pk_desc_valid && pk_dm_desc_ready;
+
+  hfh_ram_1r1w #(
+      .WIDTH($bits(hfh_ul_pick_t)),
+      .DEPTH(MSG_ENTRIES),
+      .MACRO(1'b1)
+  ) u_desc_ram (
+      .clk    (clk),
+      .rd_req (1'b1),
+      .rd_addr(desc_read_ptr[ENTRY_W-1:0]),
+      .rd_data(desc_data),
+      .wr_req (pick_accept),
+      .wr_addr(alloc_ptr[ENTRY_W-1:0]),
+      .wr_data(sch_dm_pick)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_loaded <= 1'b0;
+    end else if (clear) begin
+      desc_loaded <= 1'b0;
+    end else begin
+      desc_loaded <= desc_read_ptr != alloc_ptr;
+    end
+  end
 
   // The oldest entry leaves once its descriptor is out and every piece of it is back from the pool.
   always_comb begin
@@ -143,7 +186,8 @@ module hfh_ul_demapper
 
   always_ff @(posedge clk) begin
     if (pick_accept) begin
-      entry_pick[alloc_ptr[ENTRY_W-1:0]] <= sch_dm_pick;
+      entry_port[alloc_ptr[ENTRY_W-1:0]]  <= sch_dm_pick.port;
+      entry_count[alloc_ptr[ENTRY_W-1:0]] <= sch_dm_pick.bf_count;
     end
     if (cut_done) begin
       entry_target[cut_entry] <= cut_count_next;
@@ -183,39 +227,48 @@ module hfh_ul_demapper
     end
   end
 
-  // SETUP, CONFIGURATION LOOKUP
+  // SETUP, FIELD READ AND CONFIGURATION LOOKUP
   logic                           ctx_push;
   logic                           ctx_pop;
   logic           [CTX_CNT_W-1:0] ctx_count;
   logic                           setup1_valid;
   logic                           setup2_valid;
   logic           [CTX_CNT_W-1:0] ctx_claimed;
-  logic           [   FLOW_W-1:0] setup_flow;
-  logic           [   PORT_W-1:0] setup_port;
+  setup_pick_t                    setup_write;
+  setup_pick_t                    setup1_pick;
   hfh_table_sel_t                 setup_sel;
   logic                           setup_copy;
   logic           [RFN_LOW_W-1:0] setup_rfn_diff;
+  logic           [  ENTRY_W-1:0] setup1_entry;
+  logic           [IQ_BYTE_W-1:0] setup1_iq_bytes;
+  logic           [ IQ_BIT_W-1:0] setup1_offset;
 
   assign ctx_claimed = ctx_count + CTX_CNT_W'(setup1_valid) + CTX_CNT_W'(setup2_valid);
   assign setup_issue = !clear && (setup_ptr != alloc_ptr) && (ctx_claimed < CTX_CNT_W'(CTX_DEPTH));
-  assign setup_flow = entry_pick[setup_ptr[ENTRY_W-1:0]].flow;
-  assign setup_port = entry_pick[setup_ptr[ENTRY_W-1:0]].port;
-  assign setup_sel = regs_ul_table_sel[setup_port];
 
-  // A pending switch keeps the previous copy for messages of radio frames before flip_rfn.
-  assign setup_rfn_diff = entry_pick[setup_ptr[ENTRY_W-1:0]].rfn - setup_sel.flip_rfn;
-  assign setup_copy = (setup_sel.pending && setup_rfn_diff[RFN_LOW_W-1]) ? !setup_sel.active
-                                                                         : setup_sel.active;
+  assign setup_write = '{
+          flow : sch_dm_pick.flow,
+          port: sch_dm_pick.port,
+          ring_idx: sch_dm_pick.ring_idx,
+          rfn: sch_dm_pick.rfn,
+          width: sch_dm_pick.width,
+          samples: sch_dm_pick.samples,
+          n_log2: sch_dm_pick.n_log2
+      };
 
-  logic [  ENTRY_W-1:0] setup1_entry;
-  logic [  WIDTH_W-1:0] setup1_width;
-  logic [SAMPLES_W-1:0] setup1_samples;
-  logic [   NLOG_W-1:0] setup1_n_log2;
-  logic [IQ_BYTE_W-1:0] setup1_iq_bytes;
-  logic [   PAGE_W-1:0] setup1_ring_page;
-  logic [UL_RING_W-1:0] setup1_ring_bfs;
-  logic [ IQ_BIT_W-1:0] setup1_offset;
-  logic [UL_RING_W-1:0] setup1_slot;
+  hfh_ram_1r1w #(
+      .WIDTH($bits(setup_pick_t)),
+      .DEPTH(MSG_ENTRIES),
+      .MACRO(1'b1)
+  ) u_setup_ram (
+      .clk    (clk),
+      .rd_req (setup_issue),
+      .rd_addr(setup_ptr[ENTRY_W-1:0]),
+      .rd_data(setup1_pick),
+      .wr_req (pick_accept),
+      .wr_addr(alloc_ptr[ENTRY_W-1:0]),
+      .wr_data(setup_write)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,17 +282,17 @@ module hfh_ul_demapper
 
   always_ff @(posedge clk) begin
     if (setup_issue) begin
-      setup1_entry     <= setup_ptr[ENTRY_W-1:0];
-      setup1_width     <= entry_pick[setup_ptr[ENTRY_W-1:0]].width;
-      setup1_samples   <= entry_pick[setup_ptr[ENTRY_W-1:0]].samples;
-      setup1_n_log2    <= entry_pick[setup_ptr[ENTRY_W-1:0]].n_log2;
-      setup1_iq_bytes  <= option_iq_bytes(regs_port_cfg[setup_port].option);
-      setup1_ring_page <= regs_port_cfg[setup_port].ul_ring_base;
-      setup1_ring_bfs  <= regs_port_cfg[setup_port].ul_ring_bfs;
-      setup1_offset    <= regs_ul_flow_offset[setup_copy][setup_flow];
-      setup1_slot      <= entry_pick[setup_ptr[ENTRY_W-1:0]].ring_idx;
+      setup1_entry <= setup_ptr[ENTRY_W-1:0];
     end
   end
+
+  // A pending switch keeps the previous copy for messages of radio frames before flip_rfn.
+  assign setup_sel = regs_ul_table_sel[setup1_pick.port];
+  assign setup_rfn_diff = setup1_pick.rfn - setup_sel.flip_rfn;
+  assign setup_copy = (setup_sel.pending && setup_rfn_diff[RFN_LOW_W-1]) ? !setup_sel.active
+                                                                         : setup_sel.active;
+  assign setup1_iq_bytes = option_iq_bytes(regs_port_cfg[setup1_pick.port].option);
+  assign setup1_offset = regs_ul_flow_offset[setup_copy][setup1_pick.flow];
 
   // SETUP, CONTAINER SIZE AND FIRST SLOT
   msg_ctx_t                 setup2_ctx;
@@ -258,14 +311,14 @@ module hfh_ul_demapper
   always_ff @(posedge clk) begin
     if (setup1_valid) begin
       setup2_ctx.entry     <= setup1_entry;
-      setup2_ctx.cont_bits <= CONT_W'({setup1_width, 1'b0}) * CONT_W'(setup1_samples);
-      setup2_ctx.bfs       <= BF_LEFT_W'(1'b1) << setup1_n_log2;
-      setup2_ctx.ring_page <= setup1_ring_page;
-      setup2_ctx.ring_bfs  <= setup1_ring_bfs;
+      setup2_ctx.cont_bits <= CONT_W'({setup1_pick.width, 1'b0}) * CONT_W'(setup1_pick.samples);
+      setup2_ctx.bfs       <= BF_LEFT_W'(1'b1) << setup1_pick.n_log2;
+      setup2_ctx.ring_page <= regs_port_cfg[setup1_pick.port].ul_ring_base;
+      setup2_ctx.ring_bfs  <= regs_port_cfg[setup1_pick.port].ul_ring_bfs;
       setup2_ctx.iq_bytes  <= setup1_iq_bytes;
       setup2_ctx.offset    <= setup1_offset;
-      setup2_slot          <= setup1_slot;
-      setup2_ctx.base_a    <= RING_BYTE_W'(setup1_slot) * RING_BYTE_W'(setup1_iq_bytes);
+      setup2_slot          <= setup1_pick.ring_idx;
+      setup2_ctx.base_a    <= RING_BYTE_W'(setup1_pick.ring_idx) * RING_BYTE_W'(setup1_iq_bytes);
       setup2_ctx.slot_b    <= '0;
       setup2_ctx.base_b    <= '0;
     end
@@ -578,8 +631,8 @@ module hfh_ul_demapper
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int unsigned slot = 0; slot < MSG_ENTRIES; slot++) begin
-        candidate[port][slot].valid = entry_held[slot] && (entry_pick[slot].port == PORT_W'(port));
-        candidate[port][slot].count = entry_pick[slot].bf_count;
+        candidate[port][slot].valid = entry_held[slot] && (entry_port[slot] == PORT_W'(port));
+        candidate[port][slot].count = entry_count[slot];
       end
       port_oldest[port] = oldest_of_four(group_oldest[port][0], group_oldest[port][1],
                                          group_oldest[port][2], group_oldest[port][3]);
