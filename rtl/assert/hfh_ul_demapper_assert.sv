@@ -8,28 +8,31 @@ module hfh_ul_demapper_assert
     localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH) + 1,
     localparam int unsigned PTR_W = $clog2(MSG_ENTRIES) + 1
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           regs_ul_clear,
-    input logic                                           sch_dm_pick_valid,
-    input logic                                           dm_sch_pick_ready,
-    input hfh_ul_pick_t                                   sch_dm_pick,
-    input logic           [ NUM_LANES-1:0]                dm_pb_rd_valid,
-    input logic           [ NUM_LANES-1:0]                pb_dm_rd_ready,
-    input hfh_pool_addr_t [ NUM_LANES-1:0]                dm_pb_rd_addr,
-    input logic           [ NUM_LANES-1:0]                pb_dm_rd_rsp_valid,
-    input logic                                           dm_pk_desc_valid,
-    input logic                                           pk_dm_desc_ready,
-    input hfh_ul_pick_t                                   dm_pk_desc,
-    input logic                                           dm_pk_data_valid,
-    input logic                                           pk_dm_data_ready,
-    input hfh_msg_beat_t                                  dm_pk_data,
-    input logic           [     PTR_W-1:0]                held,
-    input logic           [ NUM_LANES-1:0][RSP_CNT_W-1:0] lane_rsp_count,
-    input logic           [ NUM_LANES-1:0][RSP_CNT_W-1:0] lane_wait_count,
-    input logic           [ NUM_LANES-1:0][RSP_CNT_W-1:0] lane_reserved,
-    input logic           [ NUM_LANES-1:0][  RSP_CNT_W:0] lane_in_flight,
-    input logic           [           9:0]                appender_fill
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          regs_ul_clear,
+    input logic                                          sch_dm_pick_valid,
+    input logic                                          dm_sch_pick_ready,
+    input hfh_ul_pick_t                                  sch_dm_pick,
+    input logic           [NUM_LANES-1:0]                dm_pb_rd_valid,
+    input logic           [NUM_LANES-1:0]                pb_dm_rd_ready,
+    input hfh_pool_addr_t [NUM_LANES-1:0]                dm_pb_rd_addr,
+    input logic           [NUM_LANES-1:0]                pb_dm_rd_rsp_valid,
+    input logic                                          dm_pk_desc_valid,
+    input logic                                          pk_dm_desc_ready,
+    input hfh_ul_pick_t                                  dm_pk_desc,
+    input logic                                          dm_pk_data_valid,
+    input logic                                          pk_dm_data_ready,
+    input hfh_msg_beat_t                                 dm_pk_data,
+    input logic           [    PTR_W-1:0]                held,
+    input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_rsp_count,
+    input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_wait_count,
+    input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_reserved,
+    input logic           [NUM_LANES-1:0][  RSP_CNT_W:0] lane_in_flight,
+    input logic           [NUM_LANES-1:0]                lane_assemble_valid,
+    input logic           [NUM_LANES-1:0][          1:0] lane_out_count,
+    input logic           [NUM_LANES-1:0]                lane_out_pop,
+    input logic           [          9:0]                appender_fill
 );
 
   // HANDSHAKES
@@ -82,6 +85,12 @@ module hfh_ul_demapper_assert
       && lane_rsp_count[lane] <= lane_reserved[lane]
       && lane_wait_count[lane] <= lane_reserved[lane])
     else $error("lane response or wait FIFO overflow");
+
+    // The macro read data lasts one cycle, so an assembled piece must always find room.
+    a_piece_room :
+    assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+      lane_assemble_valid[lane] |-> (lane_out_count[lane] < 2'd2) || lane_out_pop[lane])
+    else $error("lane piece assembled without room in its output FIFO");
   end
 
   a_appender_fill :
@@ -150,26 +159,29 @@ bind hfh_ul_demapper hfh_ul_demapper_assert #(
     .MSG_ENTRIES(MSG_ENTRIES),
     .RSP_DEPTH  (RSP_DEPTH)
 ) u_assert (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .regs_ul_clear     (regs_ul_clear),
-    .sch_dm_pick_valid (sch_dm_pick_valid),
-    .dm_sch_pick_ready (dm_sch_pick_ready),
-    .sch_dm_pick       (sch_dm_pick),
-    .dm_pb_rd_valid    (dm_pb_rd_valid),
-    .pb_dm_rd_ready    (pb_dm_rd_ready),
-    .dm_pb_rd_addr     (dm_pb_rd_addr),
-    .pb_dm_rd_rsp_valid(pb_dm_rd_rsp_valid),
-    .dm_pk_desc_valid  (dm_pk_desc_valid),
-    .pk_dm_desc_ready  (pk_dm_desc_ready),
-    .dm_pk_desc        (dm_pk_desc),
-    .dm_pk_data_valid  (dm_pk_data_valid),
-    .pk_dm_data_ready  (pk_dm_data_ready),
-    .dm_pk_data        (dm_pk_data),
-    .held              (held),
-    .lane_rsp_count    ({g_lane[1].u_lane.rsp_count, g_lane[0].u_lane.rsp_count}),
-    .lane_wait_count   ({g_lane[1].u_lane.wait_count, g_lane[0].u_lane.wait_count}),
-    .lane_reserved     ({g_lane[1].u_lane.reserved_rows, g_lane[0].u_lane.reserved_rows}),
-    .lane_in_flight    ({g_lane[1].u_lane.in_flight, g_lane[0].u_lane.in_flight}),
-    .appender_fill     (u_appender.fill)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_ul_clear      (regs_ul_clear),
+    .sch_dm_pick_valid  (sch_dm_pick_valid),
+    .dm_sch_pick_ready  (dm_sch_pick_ready),
+    .sch_dm_pick        (sch_dm_pick),
+    .dm_pb_rd_valid     (dm_pb_rd_valid),
+    .pb_dm_rd_ready     (pb_dm_rd_ready),
+    .dm_pb_rd_addr      (dm_pb_rd_addr),
+    .pb_dm_rd_rsp_valid (pb_dm_rd_rsp_valid),
+    .dm_pk_desc_valid   (dm_pk_desc_valid),
+    .pk_dm_desc_ready   (pk_dm_desc_ready),
+    .dm_pk_desc         (dm_pk_desc),
+    .dm_pk_data_valid   (dm_pk_data_valid),
+    .pk_dm_data_ready   (pk_dm_data_ready),
+    .dm_pk_data         (dm_pk_data),
+    .held               (held),
+    .lane_rsp_count     ({g_lane[1].u_lane.rsp_count, g_lane[0].u_lane.rsp_count}),
+    .lane_wait_count    ({g_lane[1].u_lane.wait_count, g_lane[0].u_lane.wait_count}),
+    .lane_reserved      ({g_lane[1].u_lane.reserved_rows, g_lane[0].u_lane.reserved_rows}),
+    .lane_in_flight     ({g_lane[1].u_lane.in_flight, g_lane[0].u_lane.in_flight}),
+    .lane_assemble_valid({g_lane[1].u_lane.assemble_valid, g_lane[0].u_lane.assemble_valid}),
+    .lane_out_count     ({g_lane[1].u_lane.out_count, g_lane[0].u_lane.out_count}),
+    .lane_out_pop       ({g_lane[1].u_lane.out_pop, g_lane[0].u_lane.out_pop}),
+    .appender_fill      (u_appender.fill)
 );
