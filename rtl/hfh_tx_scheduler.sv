@@ -272,7 +272,7 @@ module hfh_tx_scheduler
   logic             [NUM_FLOWS-1:0]            flow_armed_q;  // a group start arrived while active
   logic             [NUM_FLOWS-1:0]            flow_mailbox_q;  // head position in the mailbox
   logic             [NUM_FLOWS-1:0]            flow_started_q;  // sequence number in the head RAM
-  logic             [NUM_FLOWS-1:0]            flow_stale_q;  // due head already overwritten
+  logic             [NUM_FLOWS-1:0]            flow_stale_q;  // due head past the overwrite limit
   logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_deadline_q;
   logic             [NUM_FLOWS-1:0][GEN_W-1:0] flow_gen_q;  // port breaks the head accounts for
   logic             [NUM_FLOWS-1:0][END_W-1:0] flow_end_q;  // low bits of the head's last BF
@@ -329,9 +329,10 @@ module hfh_tx_scheduler
   assign walk_lose_head = walk_update && walk_idle && !walk_complete && walk_newer;
   assign walk_deadline = walk_event.tick + KEY_W'(walk_cfg.budget);
 
-  // A due head whose first BF has left the ring is marked, so it can be dropped while the
-  // pick queue is full. The age of its last BF is signed, because the event can be older
-  // than the port's newest BF that made the head due.
+  // A due head past the overwrite limit is marked, so it can be dropped while the pick queue
+  // is full. Any later pick would drop it as well, so the early drop changes no outcome. The
+  // age of its last BF is signed, because the event can be older than the port's newest BF
+  // that made the head due.
   assign walk_end_age = END_W'(walk_event.pos.count) - flow_end_q[walk_flow];
   assign walk_stale_limit = END_W'(overwrite_limit(
       regs_port_cfg[walk_port].option, walk_ring_bfs
