@@ -27,7 +27,8 @@ class ul_overrun_test extends ul_base_test;
     // Stall longer than the rings hold
     stall_start = env.cycle;
     stall_end = stall_start + 150 * BF_CYCLES;
-    env.ul_model.relax(stall_start - 24 * BF_CYCLES, stall_end + 24 * BF_CYCLES);
+    env.ul_model.relax(stall_start > 24 * BF_CYCLES ? stall_start - 24 * BF_CYCLES : 0,
+                       stall_end + 24 * BF_CYCLES);
     env.mac_tx.hold = 1'b1;
     env.wait_until(stall_end);
     env.mac_tx.hold = 1'b0;
@@ -337,7 +338,9 @@ class ul_deadline_test extends ul_base_test;
 
     // Messages around the stall may lose their ring slots
     stall_start = env.cycle;
-    env.ul_model.relax(stall_start - 40 * BF_CYCLES, stall_start + 90 * BF_CYCLES);
+    // The stall can start within 40 BFs of time zero, so keep the window from wrapping
+    env.ul_model.relax(stall_start > 40 * BF_CYCLES ? stall_start - 40 * BF_CYCLES : 0,
+                       stall_start + 90 * BF_CYCLES);
     env.mac_tx.hold = 1'b1;
     run_bfs(45);
     env.mac_tx.hold = 1'b0;
