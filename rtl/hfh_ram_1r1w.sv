@@ -176,11 +176,21 @@ module hfh_ram_1r1w #(
     end
   end
 
+  logic [WIDTH-1:0] read_q;
+  logic             read_fresh;
+
   always_ff @(posedge clk) begin
     if (rd_req) begin
-      rd_data <= (wr_req && (wr_addr == rd_addr)) ? ~mem[rd_addr] : mem[rd_addr];
+      read_q <= (wr_req && (wr_addr == rd_addr)) ? ~mem[rd_addr] : mem[rd_addr];
     end
+    read_fresh <= rd_req;
   end
+
+  // A macro's read data is valid only in the cycle after the read, so a
+  // macro-mapped instance garbles it in every later cycle.
+  localparam bit MAPPED = MACRO || (WIDTH * DEPTH > 4096);
+
+  assign rd_data = (MAPPED && !read_fresh) ? ~read_q : read_q;
 `endif
 
 endmodule

@@ -216,11 +216,21 @@ module hfh_ram_sp #(
     end
   end
 
+  logic [WIDTH-1:0] read_q;
+  logic             read_fresh;
+
   always_ff @(posedge clk) begin
     if (req && !write) begin
-      rdata <= mem[addr];
+      read_q <= mem[addr];
     end
+    read_fresh <= req && !write;
   end
+
+  // A macro's read data is valid only in the cycle after the read, so a
+  // macro-mapped instance garbles it in every later cycle.
+  localparam bit MAPPED = MACRO || (WIDTH * DEPTH > 4096);
+
+  assign rdata = (MAPPED && !read_fresh) ? ~read_q : read_q;
 `endif
 
 endmodule
