@@ -71,6 +71,8 @@ module hfh_rx_parser_commit
   logic            [MSG_CNT_W-1:0] frame_keep;
   logic            [MSG_CNT_W-1:0] read_index;
   logic                            read_req;
+  logic                            list_read;
+  logic            [MSG_IDX_W-1:0] list_read_index;
   logic            [  ENTRY_W-1:0] read_data;
   hfh_rp_entry_t                   list_entry;
   logic                            fetch_valid;  // list entry read, not yet decided
@@ -95,8 +97,8 @@ module hfh_rx_parser_commit
       .DEPTH(LIST_DEPTH)
   ) u_list (
       .clk    (clk),
-      .rd_req (read_req),
-      .rd_addr({frame, read_index[MSG_IDX_W-1:0]}),
+      .rd_req (list_read),
+      .rd_addr({frame, list_read_index}),
       .rd_data(read_data),
       .wr_req (wr_cm_list_valid),
       .wr_addr(wr_cm_list_index),
@@ -246,6 +248,11 @@ module hfh_rx_parser_commit
   assign start_read = frame_start && !frame_drop && (end_head.keep != '0);
   assign read_req = start_read || ((state == CM_LIST) && (read_index < frame_keep)
                                    && (!fetch_valid || fetch_move));
+
+  // The fetched entry is read again in every cycle that it waits, because the
+  // list macro holds its read data for one cycle only.
+  assign list_read = read_req || fetch_valid;
+  assign list_read_index = read_req ? read_index[MSG_IDX_W-1:0] : fetch_index;
 
   assign rp_pb_commit_valid = p1_valid && p1_commit && commit_allowed;
   assign rp_pb_commit.flow = entry.flow;
