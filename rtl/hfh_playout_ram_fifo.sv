@@ -15,14 +15,19 @@ module hfh_playout_ram_fifo #(
 );
 
   // An entry is read one cycle after it is written, so a push reaches the
-  // head two cycles later. The head is the RAM's read data, held until the
-  // next read.
+  // head two cycles later. The head is the RAM's read data. A head that is not
+  // popped is read again, because the macro holds its read data for one cycle
+  // only.
   logic [  PTR_W-1:0] rd_ptr_q;
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [COUNT_W-1:0] stored_q;  // written and not yet read
   logic               read;
+  logic               head_read;
+  logic [  PTR_W-1:0] head_addr;
 
-  assign read = (stored_q != '0) && (!head_valid || pop);
+  assign read      = (stored_q != '0) && (!head_valid || pop);
+  assign head_read = read || (head_valid && !pop);
+  assign head_addr = read ? rd_ptr_q : rd_ptr_q - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,8 +57,8 @@ module hfh_playout_ram_fifo #(
       .MACRO(1'b1)
   ) u_ram (
       .clk    (clk),
-      .rd_req (read),
-      .rd_addr(rd_ptr_q),
+      .rd_req (head_read),
+      .rd_addr(head_addr),
       .rd_data(head),
       .wr_req (push),
       .wr_addr(wr_ptr_q),
