@@ -253,3 +253,23 @@ uniform 180-bit containers.
    * - Pool in all
      - 967 in the worst phase
      - 1,024
+
+Area
+----
+
+Per-flow state sits in RAM wherever its access rate allows: the scheduler's
+heads and breaks, the parser's sequence numbers, the sweep cursors, the
+demapper's held messages and lane rows, the playout lanes' read data and the
+packed page map and free list. The parser's window runs and the playout's
+per-flow exponent table stay in flops, because a flow disable clears every
+flow at once or because two pieces can write one flow in a cycle.
+
+Three groups of configuration remain in flops in the register block and are
+read by flow ID in several units: the flow formats (about 7,700 of the
+block's 15,447 flops), the resolved downlink table (2,432 flops, read one
+entry per cycle by the playout walker) and the uplink flow offsets (1,792
+flops, read by the demapper). The scheduler now hands the flow format to the
+demapper, compressor and packetizer with each pick, and the parser and the
+playout read the fields they need once per pipeline. Moving the rest behind
+1R1W RAMs needs a read port per consumer and is not done yet, so the minimal
+build misses its standard-cell budget (figures in the README, ``make synth``).

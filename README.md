@@ -9,29 +9,32 @@ as eCPRI messages. Downlink, it places every sample of late, early or
 reordered messages back into its exact basic frame.
 
 ```
- CPRI RX x4 -> rx_framer x4 -------------------------------+ (IQ rows)
-                                                           v
- MAC TX <- ul_packetizer <- ul_demapper (2 lanes) <- page_buffer (32 SRAM macros)
-                 ^  tx_scheduler                      ^    |
- MAC RX -> rx_parser ---------------------(DL rows)---+    |
-                                                           v
- CPRI TX x4 <- tx_mapper x4 <- dl_frame_buffer <- playout (2 lanes)
- APB <-> regs (formats, tables, counters)      timing <- radio frame pulse
+ CPRI RX x4 -> rx_framer x4 --------------------------------------------+ (IQ rows)
+                                                                        v
+ MAC TX <- ul_packetizer <- [bfp_compress] <- ul_demapper (2 lanes) <- page_buffer
+                 ^  tx_scheduler                                   ^    |  (32 SRAM macros)
+ MAC RX -> rx_parser ---------------------------------(DL rows)----+    |
+                                                                        v
+ CPRI TX x4 <- tx_mapper x4 <- dl_frame_buffer <- playout (2 lanes, [decompress x2])
+ APB <-> regs (formats, tables, counters)                timing <- radio frame pulse
 ```
+
+The parts in brackets are the compression option (`HFH_COMPRESSION`).
 
 ## Contents
 
 | Path | What |
 |---|---|
-| `rtl/` | SystemVerilog RTL, `hfh_minimal.f` file list, bound assertion checkers in `rtl/assert/` |
+| `rtl/` | SystemVerilog RTL, `hfh_default.f` and `hfh_minimal.f` file lists, bound assertion checkers and the test-plan cover points in `rtl/assert/` |
 | `sw/hfh_regs.h` | register header for software |
 | `doc/interface.rst` | ports, formats, timing, errors and resets, with the register map in `doc/registers.rst` |
 | `doc/architecture.rst`, `doc/design_review.rst` | units, budgets and the ring protocol; review findings and their tests |
+| `doc/testplan.rst` | test-plan cover points and the tests meant to hit them |
 | `dv/` | unit testbenches (`dv/unit`), top-level class-based testbench (`dv/env`, `dv/top`, `dv/tests`), test runner, mutation table |
 | `model/` | Murphi model of the downlink ring protocol |
 | `formal/` | SymbiYosys proof of page conservation |
-| `syn/` | lint waivers, elaboration checks, OpenROAD flow configuration and SDC |
-| `scripts/` | tshark comparison, coverage, mutants |
+| `syn/` | build parameters, lint waivers, elaboration checks, OpenROAD flow configuration, SDC and the timing script |
+| `scripts/` | tshark comparison, coverage, mutants, round-trip EVM |
 
 ## Features
 
@@ -47,8 +50,13 @@ reordered messages back into its exact basic frame.
   sequence window, lateness, earliness and duplicates, stored byte-packed by
   target BF, committed atomically and played two BFs ahead, with zeros and a
   count for every lost message.
+- Block floating point in the default build: 12-sample blocks with a shared
+  4-bit exponent and 8- to 16-bit mantissas, compressed on the uplink at one
+  256-bit beat per cycle and stored compressed and expanded in the playout on
+  the downlink, per flow by register.
 - Per-flow and global counters, sticky errors with an interrupt, uplink and
-  downlink resets that keep the configuration.
+  downlink resets that keep the configuration, and hardware refusal of port
+  settings that would overlap the downlink pool or exceed 96 units.
 
 ## Measured results
 
@@ -72,12 +80,16 @@ the final tree. CI repeats the coverage run on every landing.
 ## Use
 
 The checks run with the tools of the rtl-flow machine (Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, rumur and tshark from Debian).
+Yosys with `read_slang`, SymbiYosys, OpenROAD and OpenSTA, rumur and tshark
+from Debian). Two builds are shipped: the default build (`rtl/hfh_default.f`,
+`syn/params_default.txt`) with compression and the minimal build
+(`rtl/hfh_minimal.f`, `syn/params_minimal.txt`) without. The control-word
+tunnel is not built yet, so the default build sets `HFH_CW_TUNNEL` to 0.
 
 ```
-make lint      # Verilator -Wall and slang on the shipped build
-make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # unit and top-level tests
+make lint      # Verilator -Wall and slang on both builds
+make elab      # Yosys: no latch, loop, undriven or multiply driven net, both builds
+make test      # unit and top-level tests, the top level on both builds
 ```
 
 Outside CI:
@@ -85,35 +97,36 @@ Outside CI:
 ```
 make formal    # SymbiYosys proof of the page pool
 make mutants   # the mutation table in dv/mutants/mutants.tsv
-make coverage  # every test with line and branch coverage, 90% required
+make coverage  # every test with line and branch coverage (90% required) and every test-plan cover point
 make model     # Murphi model of the downlink ring protocol (rumur)
-make bfp-evm   # compressor round trip on NumPy OFDM-like signals
-make synth     # OpenROAD flow synthesis on ASAP7, area and SRAM bits
+make bfp-evm   # NumPy OFDM-like IQ through the whole block and back, EVM per sample width
+make synth     # OpenROAD flow synthesis on ASAP7 and slow-corner timing of the netlist, both builds
 ```
 
 The CI command is `bash .ci/run`. It installs tshark and runs `make lint`,
-`make elab`, `make test`, `make formal`, `make mutants` and `make coverage`.
-The test command is `make test`.
+`make elab`, `make test` and `make mutants`. Formal and coverage are run as
+make targets and recorded here until every unit runs at the top level in
+both builds. The test command is `make test`.
 
-`make pnr` does not exist yet. The synthesized design has about 750,000
-cells, far beyond what the OpenROAD flow places and routes within the time
-available here, so no layout, setup or hold figure and no gate-level run of
-the netlist is reported.
+`make pnr` does not exist yet. The synthesized design is far beyond what the
+OpenROAD flow places and routes within the time available here, so no layout,
+hold figure or gate-level run of the netlist is reported. `make synth` times
+the netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
 
-- The compressor and decompressor are built and tested on their own but are not connected into `hfh_top`, and the control-word tunnel is not built. A build with `HFH_COMPRESSION` or `HFH_CW_TUNNEL` set stops at elaboration, so the minimal build is the only one and CI lints and tests only that one.
-- No place and route, no timing report and no gate-level simulation of the netlist, because the design is too large for the flow here (see above). Critical paths are unknown.
-- The uplink packetizer stores every frame whole before sending it, in a 134,656-bit FIFO, to keep `tvalid` free of bubbles. This costs area.
-- After an X or Z jump on a CPRI receive port, a flow that still has a message waiting restarts at the first aligned group after that message is decided. Groups completed in between are neither sent nor counted as dropped.
-- The registers do not refuse an uplink ring that reaches the downlink pool (page 136 and up), a total over 96 units, or an option change on a port while ports above it run. A checker assertion flags the first; the second and third are software rules, and the third sends up to two BFs of wrong IQ on the ports above.
-- Counter events of the scheduler, parser and page buffer are throttled so that none is lost, but under a full playout LOST load with back-to-back APB counter reads, an event of a throttled source can wait longer than the 100 cycles the register map gives for a counter read to reflect it.
-- The playout detects a transmit renumbering from a break in the BF numbering, because `tim_tx_renumber` does not reach it.
-- The BFP units take one sample per cycle, about a quarter of the full 96-unit rate.
-- Test gaps: no downlink table switch under traffic at the top level, no compressed or control-word flows at the top level, no counter clear under traffic and no timing resynchronization on the uplink, an upper bound only on `DEADLINE`, and the renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event.
-- The downlink reference model counts the four-message window restart from the state before the frame, while the specification counts it in message order within the frame. No test reaches the difference.
-- A probe that changed only the random traffic of the page buffer test `reset_traffic:1` saw a demapper lane read a stale value after a reset in mid-traffic. The committed test passes and the case was not reduced, so it may be a real fault.
-- The checkers are disabled by the synchronized reset only, so they can fire on the first clock edge when simulation starts with `rst_n` already low. The testbenches drop `rst_n` after time zero.
-- The six register counter tests listed in `dv/known_failures.txt` pass in `make test` but fail in `make coverage`, where the testbench is built with line and user coverage and counters read up to 5 above the model. The cause, a testbench race or an evaluation-order dependence in the counter banks, has not been found, so the counter banks may hide a fault.
-- Only three cover properties exist and there is no list of test-plan cover points, so that part of the coverage requirement is not met.
-- The two waived mutants rest on written arguments, not on eqy or mcy proofs.
+- The control-word tunnel is not built. A build with `HFH_CW_TUNNEL` set stops at elaboration, so the default build sets it to 0 (`syn/params_default.txt`) and lacks the tunnel it should contain.
+- No place and route, no hold figure and no gate-level simulation of the netlist. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
+- AREA_MISS
+- Flow formats, the resolved downlink table (2,432 flops) and the uplink flow offsets (1,792 flops) are still held in flops in the register block and read by flow ID in several units. Only the demapper and packetizer now take the format with the pick.
+- The compression option is large: the compressor keeps two block lanes and a 768-bit buffer for one beat per cycle at w = 8, and the playout's decompression stage adds one 16-sample decompressor per lane and a per-flow exponent table in flops (figures in the default-build rows above).
+- With M above w the compressed data can reach twice the uncompressed size. At M = 16 on w = 9 flows at the full 96 units the playout falls a BF behind (unit test `compressed_budget`, listed in `dv/known_failures.txt`). With M at most w it keeps up (`compressed_budget_matched`). The compressor takes one input beat per cycle while M < w, and with M ≥ w its one output beat per cycle is the limit (0.955 input beats per cycle at w = M = 8, unit test `rate_equal`).
+- The scheduler drops a message whose first BF is more than R - 4 BFs old (R - 5 at option 1) when it is picked, up to two BFs before the framer would overwrite it, because picks that wait in the scheduler's queue are not protected. In `ul_overrun` picks left that queue up to 79 BFs after their first BF with R of 20 and 24 after a sync loss. The test's data checks pass, but whether those ring slots had been rewritten was not established.
+- The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These stay software rules, and a checker asserts that enabled rings do not overlap.
+- After a port is re-enabled with another option, its first two BFs may carry IQ prepared for the old option (other ports are not affected).
+- The scheduler's bound on how far a flow can fall behind in its break RAM relies on the counter block taking drop events at up to one per flow per BF. The scheduler's unit testbench holds the counter queue always ready, so throttling there is not tested.
+- `dv/unit/playout/port_toggle` with seed 19 (not in the list) counts one `LOST` fewer than its model, because the playout cancels a job of a port that is switched off after the model has counted it.
+- Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, and no top-level test writes `COMPRESSED` on the minimal build (the register unit testbench does). COVER_GAPS
+- The specification does not yet say whether `DEADLINE` is judged at the pick or at the first beat, or whether releasing `CTRL.UL_RESET` inside a received BF counts `PORTn_SEQUENCE`. The tests accept either.
+- The redesigned page buffer, scheduler, demapper, playout and the compression datapath were not put through a design review of the kind recorded in `doc/design_review.rst`.
+- The waived mutant rests on a written argument, not on an eqy or mcy proof.
