@@ -62,20 +62,41 @@ The parts in brackets are the compression option (`HFH_COMPRESSION`).
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | 179 unit tests and 61 top-level tests pass | `make test` |
-| Uplink latency, last sample in to first beat out | 3 us | 2,244.8 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC draining at 50 Gb/s, test `ul_latency`) | `make test` |
-| Downlink buffer | 32 us of delay variation at 96 units uncompressed, zero samples misplaced | 656 of the 888 pool pages at peak, all 2,560 messages accepted, no sample misplaced (test `dl_buffer`) | `make test` |
-| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.377% on the stand-alone compressor and decompressor, w = 16 | `make bfp-evm` |
-| Area, minimal build | cell area and SRAM bits | 209,382 um2 including macros, 752,140 cells, 2,860,288 SRAM bits (32 `fakeram7_256x256`, 91 `fakeregfile_128x64`, 12 `fakeregfile_32x46`) | `make synth` |
-| Area, default build | cell area and SRAM bits | not available, the default build does not elaborate yet | `make synth` |
-| Line and branch coverage | 90% | 99.6% of lines and 99.1% of branch arms over 240 test runs | `make coverage` |
-| Page conservation, no double free, no page mapped twice | proved | proved by k-induction at 6 pages and 4 map entries, and by BMC to depth 20 | `make formal` |
-| Downlink ring protocol | model-checked | 605,124 states without error, and the two rejected rules each give a counterexample | `make model` |
-| Mutants | 30, at most two waived | 28 killed, 2 waived with reasons | `make mutants` |
+| Self-checking tests | all pass | 242 unit tests and 99 top-level tests pass (50 uplink, 27 downlink and 7 in both directions on the minimal build, 15 on the default build), with one listed known failure (`compressed_budget`) | `make test` |
+| Uplink latency, last sample in to first beat out | 3 us | 2,262.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC draining at 50 Gb/s, test `ul_latency`), 2,349.5 ns with the downlink at full load at the same time (`duplex_full_load`) | `make test` |
+| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 680 of the 888 pool pages at peak with both directions at full load, all 2,560 messages accepted, no sample misplaced, no uplink sequence skip (`duplex_full_load`); 656 pages with the downlink alone (`dl_buffer`) | `make test` |
+| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15), 0.374% (w = 16), 0.374% (w = 20), NumPy OFDM-like IQ through the whole block: CPRI receive, uplink, looped into the MAC receive port, CPRI transmit | `make bfp-evm` |
+| Compressor rate | one 256-bit beat per cycle | 1.000 input beats per cycle for every w from 8 to 20 with M below w; 0.955 to 0.983 with M = w, where the output stream is the limit (unit tests `rate_sweep`, `rate_equal`) | `make test` |
+| Playout with 64 compressed flows at 96 units | every BF in time | in time at M = w = 9 (`compressed_budget_matched`); falls behind at M = 16 on w = 9 (`compressed_budget`, known failure) | `make test` |
+| Counter read after an event | 100 cycles | 68 cycles at most with every source at its worst rate and back-to-back counter reads (`counters_worst`) | `make test` |
+| Area, minimal build | standard cells at most 65,000 um2, macro bits outside the pool at most 350 kbit | 74,314 um2 of standard cells (181,293 um2 with macros), 2,585,728 SRAM bits of which 488,576 outside the pool (32 `fakeram7_256x256`, 46 `fakeregfile_128x64`, 62 `fakeregfile_32x46`, 5 `fakeregfile_64x64`); both budgets missed. The previous release gave 99,680 um2 (flattened synthesis) and 771,968 bits | `make synth` |
+| Area, default build | reported | 94,554 um2 of standard cells (201,519 um2 with macros), the same macros as the minimal build | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path at 334.08 MHz | minimal build: worst slack +592.1 ps, no failing endpoint; default build: worst slack -308.6 ps, 234 failing endpoints, all in the playout's decompression stage | `make synth` |
+| Line and branch coverage, test-plan cover points | 90%, every point hit | 99.7% of lines and 99.1% of branch arms over 341 of 342 test runs (the known failure `compressed_budget` writes no coverage data); 35 of 40 cover points hit, so the target fails (unhit points in the known issues) | `make coverage` |
+| Page conservation, no double free, no page mapped twice | proved | proved by k-induction at 6 pages and 4 map entries, and by BMC to depth 20, on the packed page map and free list | `make formal` |
+| Downlink ring protocol | model-checked | 605,124 states without error, and the two rejected rules each give a counterexample (not rerun in this release; the ring protocol did not change) | `make model` |
+| Mutants | 30, at most two waived | 35 rows (30 from the first draw less one whose line is gone, and 6 for the compressor and decompressor): 33 killed, 2 waived with written reasons (M24, M36) | `make mutants` |
 
-The synthesis figures come from a run on the RTL before the last changes to
-the counter block, the parser and the page buffer, and were not repeated on
-the final tree. CI repeats the coverage run on every landing.
+Area per unit from `make synth` (unit boundaries kept, standard cells and
+macros in um2):
+
+| Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops |
+|---|---|---|---|---|---|
+| `hfh_regs` | 12,879 | 15,447 | 2,062 | 12,881 | 15,447 |
+| `hfh_timing` | 682 | 648 | 0 | 682 | 648 |
+| `hfh_cpri_rx_framer` (4) | 7,246 | 8,658 | 0 | 7,246 | 8,658 |
+| `hfh_tx_scheduler` | 5,703 | 4,039 | 1,053 | 5,629 | 4,039 |
+| `hfh_ul_demapper` | 7,736 | 5,620 | 1,320 | 7,699 | 5,620 |
+| `hfh_bfp_compress` | | | | 10,203 | 5,575 |
+| `hfh_ul_packetizer` | 2,850 | 2,630 | 3,382 | 2,859 | 2,630 |
+| `hfh_page_buffer` | 15,682 | 8,233 | 92,212 | 15,697 | 8,233 |
+| `hfh_rx_parser` | 11,634 | 11,883 | 1,595 | 11,635 | 11,883 |
+| `hfh_dl_transmit` | 9,901 | 8,770 | 5,389 | 20,021 | 11,500 |
+
+The minimal-build figures are from the final tree. The default-build figures
+come from the same flow on the tree before the last two RTL changes (a
+re-read of the parser's commit list and of the playout lanes' FIFO head while
+they wait), which were not repeated for that build.
 
 ## Use
 
@@ -117,16 +138,17 @@ the netlist before placement, with ideal clocks and data pins only.
 
 - The control-word tunnel is not built. A build with `HFH_CW_TUNNEL` set stops at elaboration, so the default build sets it to 0 (`syn/params_default.txt`) and lacks the tunnel it should contain.
 - No place and route, no hold figure and no gate-level simulation of the netlist. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
-- AREA_MISS
-- Flow formats, the resolved downlink table (2,432 flops) and the uplink flow offsets (1,792 flops) are still held in flops in the register block and read by flow ID in several units. Only the demapper and packetizer now take the format with the pick.
-- The compression option is large: the compressor keeps two block lanes and a 768-bit buffer for one beat per cycle at w = 8, and the playout's decompression stage adds one 16-sample decompressor per lane and a per-flow exponent table in flops (figures in the default-build rows above).
+- The minimal build misses both area budgets of `make synth`: 74,314 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. The default build fails setup timing at the slow corner by 308.6 ps at 234 endpoints, all on the path from a playout lane's placed piece into the decompression stage's state (`hfh_playout_expand`), which needs another pipeline stage.
+- Flow formats (about 7,700 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,792 flops) are still held in flops in the register block and read by flow ID in several units. The demapper, compressor and packetizer now take the format with the pick.
+- The compression option is large: the compressor (10,203 um2, two block lanes and a 768-bit buffer for one beat per cycle at w = 8) and the playout's decompression stage (about 10,100 um2 more in `hfh_dl_transmit`, one 16-sample decompressor per lane and a per-flow exponent table in flops) add about 20,000 um2 of standard cells to the default build.
 - With M above w the compressed data can reach twice the uncompressed size. At M = 16 on w = 9 flows at the full 96 units the playout falls a BF behind (unit test `compressed_budget`, listed in `dv/known_failures.txt`). With M at most w it keeps up (`compressed_budget_matched`). The compressor takes one input beat per cycle while M < w, and with M ≥ w its one output beat per cycle is the limit (0.955 input beats per cycle at w = M = 8, unit test `rate_equal`).
 - The scheduler drops a message whose first BF is more than R - 4 BFs old (R - 5 at option 1) when it is picked, up to two BFs before the framer would overwrite it, because picks that wait in the scheduler's queue are not protected. In `ul_overrun` picks left that queue up to 79 BFs after their first BF with R of 20 and 24 after a sync loss. The test's data checks pass, but whether those ring slots had been rewritten was not established.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These stay software rules, and a checker asserts that enabled rings do not overlap.
 - After a port is re-enabled with another option, its first two BFs may carry IQ prepared for the old option (other ports are not affected).
 - The scheduler's bound on how far a flow can fall behind in its break RAM relies on the counter block taking drop events at up to one per flow per BF. The scheduler's unit testbench holds the counter queue always ready, so throttling there is not tested.
 - `dv/unit/playout/port_toggle` with seed 19 (not in the list) counts one `LOST` fewer than its model, because the playout cancels a job of a port that is switched off after the model has counted it.
-- Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, and no top-level test writes `COMPRESSED` on the minimal build (the register unit testbench does). COVER_GAPS
+- Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, and no top-level test writes `COMPRESSED` on the minimal build (the register unit testbench does).
+- `make coverage` fails on five test-plan cover points that no test hits (`doc/testplan.rst`): `cp_ul_rfn_wrap` (`ul_wrap` starts its ports after the BFN byte of the last hyperframe, so the framers never hold radio frame 4,095), `cp_dl_jumbo_frame` (no downlink test sets `MAX_DATA_FIELD` above 1,500), and `cp_port2_sync_loss`, `cp_port3_sync_loss` and `cp_port3_discontinuity` (only `ul_random` could reach them, and its seeds do not).
 - The specification does not yet say whether `DEADLINE` is judged at the pick or at the first beat, or whether releasing `CTRL.UL_RESET` inside a received BF counts `PORTn_SEQUENCE`. The tests accept either.
 - The redesigned page buffer, scheduler, demapper, playout and the compression datapath were not put through a design review of the kind recorded in `doc/design_review.rst`.
-- The waived mutant rests on a written argument, not on an eqy or mcy proof.
+- The two waived mutants (M24, M36) rest on written arguments, not on eqy or mcy proofs.
