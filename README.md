@@ -70,8 +70,8 @@ The parts in brackets are the compression option (`HFH_COMPRESSION`).
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at M = w = 9 (`compressed_budget_matched`); falls behind at M = 16 on w = 9 (`compressed_budget`, known failure) | `make test` |
 | Counter read after an event | 100 cycles | 68 cycles at most with every source at its worst rate and back-to-back counter reads (`counters_worst`) | `make test` |
 | Area, minimal build | standard cells at most 65,000 um2, macro bits outside the pool at most 350 kbit | 74,314 um2 of standard cells (181,293 um2 with macros), 2,585,728 SRAM bits of which 488,576 outside the pool (32 `fakeram7_256x256`, 46 `fakeregfile_128x64`, 62 `fakeregfile_32x46`, 5 `fakeregfile_64x64`); both budgets missed. The previous release gave 99,680 um2 (flattened synthesis) and 771,968 bits | `make synth` |
-| Area, default build | reported | 94,554 um2 of standard cells (201,519 um2 with macros), the same macros as the minimal build | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path at 334.08 MHz | minimal build: worst slack +592.1 ps, no failing endpoint; default build: worst slack -308.6 ps, 234 failing endpoints, all in the playout's decompression stage | `make synth` |
+| Area, default build | reported | 94,753 um2 of standard cells (201,727 um2 with macros), the same macros as the minimal build | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path at 334.08 MHz | minimal build: worst slack +592.1 ps, no failing endpoint; default build: worst slack +23.9 ps, no failing endpoint, the worst paths in the playout's decompression stage | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, every point hit | 99.7% of lines and 99.1% of branch arms over 341 of 342 test runs (the known failure `compressed_budget` writes no coverage data); 35 of 40 cover points hit, so the target fails (unhit points in the known issues) | `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction at 6 pages and 4 map entries, and by BMC to depth 20, on the packed page map and free list | `make formal` |
 | Downlink ring protocol | model-checked | 605,124 states without error, and the two rejected rules each give a counterexample (not rerun in this release; the ring protocol did not change) | `make model` |
@@ -82,21 +82,20 @@ macros in um2):
 
 | Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops |
 |---|---|---|---|---|---|
-| `hfh_regs` | 12,879 | 15,447 | 2,062 | 12,881 | 15,447 |
+| `hfh_regs` | 12,879 | 15,447 | 2,062 | 12,911 | 15,447 |
 | `hfh_timing` | 682 | 648 | 0 | 682 | 648 |
 | `hfh_cpri_rx_framer` (4) | 7,246 | 8,658 | 0 | 7,246 | 8,658 |
-| `hfh_tx_scheduler` | 5,703 | 4,039 | 1,053 | 5,629 | 4,039 |
-| `hfh_ul_demapper` | 7,736 | 5,620 | 1,320 | 7,699 | 5,620 |
+| `hfh_tx_scheduler` | 5,703 | 4,039 | 1,053 | 5,618 | 4,039 |
+| `hfh_ul_demapper` | 7,736 | 5,620 | 1,320 | 7,761 | 5,620 |
 | `hfh_bfp_compress` | | | | 10,203 | 5,575 |
 | `hfh_ul_packetizer` | 2,850 | 2,630 | 3,382 | 2,859 | 2,630 |
 | `hfh_page_buffer` | 15,682 | 8,233 | 92,212 | 15,697 | 8,233 |
-| `hfh_rx_parser` | 11,634 | 11,883 | 1,595 | 11,635 | 11,883 |
-| `hfh_dl_transmit` | 9,901 | 8,770 | 5,389 | 20,021 | 11,500 |
+| `hfh_rx_parser` | 11,634 | 11,883 | 1,595 | 11,653 | 11,883 |
+| `hfh_dl_transmit` | 9,901 | 8,770 | 5,389 | 20,121 | 11,500 |
 
-The minimal-build figures are from the final tree. The default-build figures
-come from the same flow on the tree before the last two RTL changes (a
-re-read of the parser's commit list and of the playout lanes' FIFO head while
-they wait), which were not repeated for that build.
+The default build has the same macros as the minimal build. The timing
+figures are before placement, with ideal clocks and no wires, so the default
+build's 23.9 ps of slack in the decompression stage is a thin margin.
 
 ## Use
 
@@ -138,7 +137,7 @@ the netlist before placement, with ideal clocks and data pins only.
 
 - The control-word tunnel is not built. A build with `HFH_CW_TUNNEL` set stops at elaboration, so the default build sets it to 0 (`syn/params_default.txt`) and lacks the tunnel it should contain.
 - No place and route, no hold figure and no gate-level simulation of the netlist. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
-- The minimal build misses both area budgets of `make synth`: 74,314 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. The default build fails setup timing at the slow corner by 308.6 ps at 234 endpoints, all on the path from a playout lane's placed piece into the decompression stage's state (`hfh_playout_expand`), which needs another pipeline stage.
+- The minimal build misses both area budgets of `make synth`: 74,314 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. The default build meets setup at the slow corner before placement by only 23.9 ps, on paths from a playout lane's placed piece into the decompression stage (`hfh_playout_expand`); a run of the tree before the last fix to the playout lanes' FIFO failed there by 308.6 ps, so this stage is the first candidate for another pipeline stage.
 - Flow formats (about 7,700 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,792 flops) are still held in flops in the register block and read by flow ID in several units. The demapper, compressor and packetizer now take the format with the pick.
 - The compression option is large: the compressor (10,203 um2, two block lanes and a 768-bit buffer for one beat per cycle at w = 8) and the playout's decompression stage (about 10,100 um2 more in `hfh_dl_transmit`, one 16-sample decompressor per lane and a per-flow exponent table in flops) add about 20,000 um2 of standard cells to the default build.
 - With M above w the compressed data can reach twice the uncompressed size. At M = 16 on w = 9 flows at the full 96 units the playout falls a BF behind (unit test `compressed_budget`, listed in `dv/known_failures.txt`). With M at most w it keeps up (`compressed_budget_matched`). The compressor takes one input beat per cycle while M < w, and with M ≥ w its one output beat per cycle is the limit (0.955 input beats per cycle at w = M = 8, unit test `rate_equal`).
