@@ -137,7 +137,7 @@ the netlist before placement, with ideal clocks and data pins only.
 
 - The control-word tunnel is not built. A build with `HFH_CW_TUNNEL` set stops at elaboration, so the default build sets it to 0 (`syn/params_default.txt`) and lacks the tunnel it should contain.
 - No place and route, no hold figure and no gate-level simulation of the netlist. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
-- The minimal build misses both area budgets of `make synth`: 74,314 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. The default build meets setup at the slow corner before placement by only 23.9 ps, on paths from a playout lane's placed piece into the decompression stage (`hfh_playout_expand`); a run of the tree before the last fix to the playout lanes' FIFO failed there by 308.6 ps, so this stage is the first candidate for another pipeline stage.
+- The minimal build misses both area budgets of `make synth`: 74,314 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. The default build meets setup at the slow corner before placement by only 23.9 ps, on paths inside the decompression stage (`hfh_playout_expand`, from its lane order flop to its carried state); a run of the tree before the last fix to the playout lanes' FIFO failed in the same stage by 308.6 ps, so this stage is the first candidate for another pipeline stage.
 - Flow formats (about 7,700 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,792 flops) are still held in flops in the register block and read by flow ID in several units. The demapper, compressor and packetizer now take the format with the pick.
 - The compression option is large: the compressor (10,203 um2, two block lanes and a 768-bit buffer for one beat per cycle at w = 8) and the playout's decompression stage (about 10,100 um2 more in `hfh_dl_transmit`, one 16-sample decompressor per lane and a per-flow exponent table in flops) add about 20,000 um2 of standard cells to the default build.
 - With M above w the compressed data can reach twice the uncompressed size. At M = 16 on w = 9 flows at the full 96 units the playout falls a BF behind (unit test `compressed_budget`, listed in `dv/known_failures.txt`). With M at most w it keeps up (`compressed_budget_matched`). The compressor takes one input beat per cycle while M < w, and with M ≥ w its one output beat per cycle is the limit (0.955 input beats per cycle at w = M = 8, unit test `rate_equal`).
