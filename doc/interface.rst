@@ -216,7 +216,10 @@ X = Ns + 64·Xs. We use byte 0 of each control word:
    * - 192
      - BFN bits 11:8 in bits 3:0, bits 7:4 zero
    * - 2, 66, 130, 194
-     - transmit only, bytes 0 to 3 of the port's ``SUBCHANNEL2`` register
+     - transmit only, bytes 0 to 3 of the port's ``SUBCHANNEL2`` register,
+       unless the subchannel is tunneled
+   * - tunneled (``HFH_CW_TUNNEL`` builds)
+     - all Tcw bits, see `Control-word tunnel`_
    * - others
      - zero on transmit, ignored on receive
 
@@ -426,7 +429,8 @@ next message.
      - ``RX_EXCESS_MSG``, once per frame
    * - revision not ``REVISION``
      - ``RX_REVISION``
-   * - type not ``IQ_TYPE``, or flow not enabled
+   * - type not ``IQ_TYPE``, or flow not enabled (a ``CW_TYPE`` message
+       in a build with the tunnel goes to the control-word checks instead)
      - ``RX_UNKNOWN``
    * - flow ID bits 7:6 not zero, format byte, log2 N or payload size not
        those of the flow (8 plus the uncompressed or compressed data bytes
@@ -536,6 +540,142 @@ A port's option can only change while the port is disabled. Re-enabling it
 with another option affects that port only, and its first two BFs after the
 change may carry IQ prepared for the old option.
 
+Control-word tunnel
+-------------------
+
+Builds with ``HFH_CW_TUNNEL`` carry selected control words of each CPRI port
+over Ethernet, in both directions, in control-word messages of type
+``CW_TYPE``. Each port has one control-word flow each way, whose flow ID is
+the port number.
+
+Selection
+~~~~~~~~~
+
+The port's ``CW_NS`` and ``CW_CTRL.XS`` registers select subchannels Ns and
+indices Xs. Control word X = Ns + 64·Xs is tunneled when bit Ns of ``CW_NS``
+and bit Xs of ``XS`` are both set. Bit 0 of ``CW_NS`` is always zero, so the
+synchronization byte (X = 0), HFN (X = 64) and BFN (X = 128, 192) are never
+tunneled and never overwritten. The tunnel of a port is active while the
+port is enabled and at least one bit of ``CW_NS`` and of ``XS`` is set. The
+selection can only change while the port is disabled.
+
+A tunneled control word carries all its Tcw bits, t = Tcw/8 bytes (1 to 16,
+from the option table). Byte j of the word is BF byte j.
+
+Messages
+~~~~~~~~
+
+A control-word message covers one quarter of a hyperframe, the 64 BFs from
+X = 64·Xs to 64·Xs + 63, for every Xs with its ``XS`` bit set. Its data holds
+the quarter's tunneled words in ascending Ns, t bytes each, so it has S·t
+data bytes, where S is the number of bits set in ``CW_NS``. The message
+header is the IQ layout with these values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Value
+   * - 1
+     - ``CW_TYPE``
+   * - 4
+     - port number, bits 7:2 zero
+   * - 5 to 6
+     - the flow's sequence number
+   * - 7 to 9
+     - radio frame number bits 7:0, Z and X of the quarter's first BF
+   * - 10
+     - t in bits 4:0, bits 7:5 zero
+   * - 11
+     - 6, the log2 of the 64 BFs covered
+
+The payload size is 8 + S·t. With every subchannel selected at Tcw = 128 a
+message has 1,008 data bytes. The whole message must fit in
+``MAX_DATA_FIELD``.
+
+Uplink
+~~~~~~
+
+An active port yields one message for every selected quarter whose 64 BFs
+are received directly one after another, starting with the first selected
+quarter whose first BF arrives after the tunnel becomes active. A quarter cut
+by a discontinuity yields no message and counts nothing. A quarter with a BF
+that is not good (see `CPRI receive`_) is dropped.
+
+A message is due when its last BF has been received. The scheduler picks a
+control-word message only in a cycle where no IQ message is due, so every
+due IQ message is sent first. Control-word messages are concatenated with IQ
+messages like any other. Sequence numbers start at 0 when the tunnel becomes
+active and after an uplink reset, and advance by one for every message sent.
+
+Each port stages two messages. A due message that has not been picked when
+the port's next selected quarter begins is dropped, and when the port's other
+message has been picked but not yet read at that moment, the new quarter is
+dropped instead. IQ messages are never dropped for control-word traffic. A
+dropped control-word message counts ``CW_DROPPED`` and the port's
+``CWn_DROPPED``, and does not advance the sequence number. A message sent
+counts ``CWn_SENT``.
+
+Downlink
+~~~~~~~~
+
+A received ``CW_TYPE`` message goes through the frame checks and the first
+three message checks like an IQ message (chain overrun, excess messages,
+revision), then through these checks. The first failing check decides and
+the message is dropped.
+
+.. list-table:: Control-word message checks
+   :header-rows: 1
+
+   * - Check
+     - Counter
+   * - flow ID (byte 4 bits 5:0) above 3, or the port's tunnel not active
+     - ``RX_UNKNOWN``
+   * - byte 4 bits 7:6 not zero, format byte not t, byte 11 not 6, payload
+       size not 8 + S·t, X not a multiple of 64, ``XS`` bit of X/64 clear,
+       or Z above 149
+     - ``CWn_FORMAT``
+   * - sequence number outside the window
+     - ``CWn_SEQUENCE``
+   * - late
+     - ``CWn_LATE``
+   * - early
+     - ``CWn_EARLY``
+   * - duplicate
+     - ``CWn_DUPLICATE``
+
+The sequence window works as for IQ flows, with W from ``CW_CTRL.SEQ_WINDOW``.
+Messages that pass are committed at the end of a good frame and count
+``CWn_ACCEPTED``. Late and duplicate are checked again at commit. As for IQ
+messages, nothing is counted for the messages of a frame that is dropped.
+
+Each port stores one hyperframe of received words, one slot per quarter.
+The control-word position C of a port is the first of its BFs whose word the
+tunnel has not begun to prepare. The tunnel begins preparing BF T+1 at the
+start of BF T, so C is T+2 while BF T is sent. With the quarter's first BF a
+and positions counted as for IQ messages:
+
+- a message is late if a is before C,
+- it is early if its quarter lies four or more quarters after the quarter
+  holding C,
+- it is a duplicate if its slot holds a committed message, or if an earlier
+  message of the same frame for the same quarter passed every check but the
+  window.
+
+So a message is accepted from 192 to 256 BFs ahead of its first BF until the
+start of BF a-1. Until a port has sent its first BF after reset, after the
+tunnel becomes active or after a renumbering, its messages count early. A
+commit in the same cycle as the start of BF a-1 may be accepted or late.
+
+In every BF the tunnel hands the mapper the word for each tunneled
+subchannel, which replaces all Tcw bits of the control word. When the
+quarter's slot holds no committed message, every tunneled word of the
+quarter is zero and ``CWn_LOST`` counts once, when the tunnel begins the
+quarter's first BF. A slot is emptied once its quarter has been prepared.
+The first BF after a renumbering of the port may carry its control word
+without the tunneled bytes, and nothing is counted for it. During a downlink
+reset tunneled words are zero and nothing is counted.
+
 Resets
 ------
 
@@ -552,12 +692,14 @@ Resets
    * - ``CTRL.UL_RESET``
      - intake and picks stop at once. A frame in progress on the uplink
        stream is finished up to ``tlast``. Then every uplink state is cleared
-       (rings invalid, sequence numbers 0) and held clear while the bit is
-       set. Configuration is kept.
+       (rings invalid, staged control words dropped without being counted,
+       sequence numbers 0) and held clear while the bit is set.
+       Configuration is kept.
    * - ``CTRL.DL_RESET``
      - ``hfh_mac_rx_tready`` falls at once. Every mapped downlink page is
-       freed, valid bits and sequence state are cleared, and the mappers send
-       BFs with their control words and zero IQ. After the bit is cleared the
+       freed, valid bits, stored control words and sequence state are
+       cleared, and the mappers send BFs with their control words and zero
+       IQ. After the bit is cleared the
        parser discards input up to the next ``tlast``, unless the reset came
        between frames. The uplink goes on unaffected. Configuration is kept.
    * - flow disable (``DL_FLOW.ENABLE`` cleared)
@@ -573,7 +715,8 @@ Errors and counters
 Per-flow counters count ``SENT``, ``DROPPED`` and ``DEADLINE`` for uplink
 flows and ``ACCEPTED``, ``LATE``, ``EARLY``, ``DUPLICATE``, ``SEQUENCE``,
 ``FORMAT`` and ``LOST`` for downlink flows. Global counters count frame-level
-errors, pool exhaustion, timing resynchronizations and per-port CPRI faults.
+errors, pool exhaustion, timing resynchronizations and per-port CPRI faults,
+and, in builds with the tunnel, the control-word flows of each port.
 Every counter is 32 bits and wraps. The counters and the events that set the
 sticky error bits are listed in the register map.
 

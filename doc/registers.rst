@@ -56,6 +56,9 @@ Address map
    * - 0x0200
      - 4 x 0x10
      - CPRI ports, port p at 0x0200 + 0x10·p
+   * - 0x0300
+     - 4 x 0x10
+     - control-word tunnel of port p at 0x0300 + 0x10·p (tunnel builds)
    * - 0x1000
      - 64 x 0x10
      - uplink flows, flow f at 0x1000 + 0x10·f
@@ -74,9 +77,15 @@ Address map
    * - 0x9000
      - 24 x 4
      - global counters, counter n at 0x9000 + 4·n
+   * - 0x9080
+     - 4 x 0x40
+     - control-word counters, counter c of port p at 0x9080 + 0x40·p + 4·c
+       (tunnel builds)
 
 Copy 0 is called A and copy 1 is called B. Every address not listed in the
-tables below is unmapped, including counter numbers 10 to 15 of a flow.
+tables below is unmapped, including counter numbers 10 to 15 of a flow,
+control-word counter numbers 9 to 15 of a port, and the control-word
+registers and counters in a build without ``HFH_CW_TUNNEL``.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -173,16 +182,16 @@ Global registers
    * - 0x0010
      - ``ERR_STATUS``
      - see `Error status`_
-     - 29:0
+     - 30:0
      - W1C
      - 0
      - sticky event bits
    * - 0x0014
      - ``IRQ_MASK``
      - one bit per ``ERR_STATUS`` bit
-     - 29:0
+     - 30:0
      - RW
-     - 0x3FFFFFFF
+     - 0x7FFFFFFF
      - 1 keeps the bit off ``hfh_irq``
    * - 0x0018
      - ``TABLE_STATUS``
@@ -424,6 +433,53 @@ resynchronizes and after a ``TX_OFFSET`` write while locked. The port keeps its
 old numbering for 33 cycles after the pulse or the end of the write, then
 jumps to the new one. A BF that the new numbering starts within those 33
 cycles is not started.
+
+Control-word tunnel registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Port p uses addresses 0x0300 + 0x10·p to 0x0308 + 0x10·p in builds with
+``HFH_CW_TUNNEL``. The selection is described in `Control-word tunnel`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 14 8 6 8 42
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0
+     - ``CW_NS_LOW``
+     - ``NS``
+     - 31:1
+     - RW
+     - 0
+     - subchannels Ns 1 to 31, bit Ns (bit 0 reads zero)
+   * - 0x4
+     - ``CW_NS_HIGH``
+     - ``NS``
+     - 31:0
+     - RW
+     - 0
+     - subchannels Ns 32 to 63, bit Ns - 32
+   * - 0x8
+     - ``CW_CTRL``
+     - ``XS``
+     - 3:0
+     - RW
+     - 0
+     - indices Xs 0 to 3, bit Xs
+   * -
+     -
+     - ``SEQ_WINDOW``
+     - 31:16
+     - RW
+     - 0
+     - downlink sequence window W of the port's control-word flow, 0 turns
+       the check off
 
 Flow registers
 ~~~~~~~~~~~~~~
@@ -698,6 +754,8 @@ or when its value is out of range. The cases are:
        or the total of the enabled ports breaks a port rule (see below)
    * - ``UL_RING``
      - the port is enabled
+   * - ``CW_NS_LOW``, ``CW_NS_HIGH``, ``CW_CTRL``
+     - the port is enabled
    * - ``TX_OFFSET``
      - the value is above 3,340,799
    * - ``MAX_DATA_FIELD``
@@ -858,6 +916,44 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
      - ``PORTn_UL_OVERRUN``
      - received BFs discarded because their ring slot was protected
 
+In builds with the tunnel, each port n has its control-word counters at
+0x9080 + 0x40·n + 4·c. They count like the per-flow counters and are
+cleared by ``CTRL.CNT_CLEAR``.
+
+.. list-table:: Control-word counters
+   :header-rows: 1
+
+   * - c
+     - Name
+     - Counts
+   * - 0
+     - ``CWn_SENT``
+     - uplink control-word messages sent
+   * - 1
+     - ``CWn_DROPPED``
+     - uplink control-word messages dropped
+   * - 2
+     - ``CWn_ACCEPTED``
+     - downlink control-word messages committed
+   * - 3
+     - ``CWn_LATE``
+     - downlink control-word messages late
+   * - 4
+     - ``CWn_EARLY``
+     - downlink control-word messages early
+   * - 5
+     - ``CWn_DUPLICATE``
+     - downlink control-word duplicates
+   * - 6
+     - ``CWn_SEQUENCE``
+     - downlink control-word messages outside the sequence window
+   * - 7
+     - ``CWn_FORMAT``
+     - downlink control-word messages with a format error
+   * - 8
+     - ``CWn_LOST``
+     - quarters sent without a committed control-word message
+
 Events reach the per-flow counters through a queue per source, 16 events
 deep for the packetizer and the playout and 8 deep for the other sources.
 The per-flow counters sit in four RAMs: ``SENT``, ``DROPPED`` with
@@ -939,3 +1035,7 @@ bit set. ``hfh_irq`` is high while any bit is set whose ``IRQ_MASK`` bit is
    * - 29
      - ``DL_SWITCHED``
      - a downlink switch completing on every port
+   * - 30
+     - ``CW_DL``
+     - ``CWn_LATE``, ``CWn_EARLY``, ``CWn_DUPLICATE``, ``CWn_SEQUENCE``,
+       ``CWn_FORMAT`` or ``CWn_LOST`` on any port (tunnel builds)

@@ -52,9 +52,9 @@ module hfh_cpri_rx_framer
   localparam int unsigned CHUNK_CNT_W = 5;  // 0 to 16 bytes
   localparam int unsigned EVT_CNT_W = 3;
 
-  localparam hfh_global_cnt_e EVT_SYNC_LOSS = hfh_global_cnt_e'(5'(GCNT_PORT0_SYNC_LOSS) + 5'(PORT));
-  localparam hfh_global_cnt_e EVT_SEQUENCE = hfh_global_cnt_e'(5'(GCNT_PORT0_SEQUENCE) + 5'(PORT));
-  localparam hfh_global_cnt_e EVT_OVERRUN = hfh_global_cnt_e'(5'(GCNT_PORT0_UL_OVERRUN) + 5'(PORT));
+  localparam hfh_global_cnt_e EVT_SYNC_LOSS = hfh_global_cnt_e'(7'(GCNT_PORT0_SYNC_LOSS) + 7'(PORT));
+  localparam hfh_global_cnt_e EVT_SEQUENCE = hfh_global_cnt_e'(7'(GCNT_PORT0_SEQUENCE) + 7'(PORT));
+  localparam hfh_global_cnt_e EVT_OVERRUN = hfh_global_cnt_e'(7'(GCNT_PORT0_UL_OVERRUN) + 7'(PORT));
 
   typedef struct packed {
     logic [RFN_LOW_W-1:0] rfn;

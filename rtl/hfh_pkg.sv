@@ -94,33 +94,85 @@ package hfh_pkg;
   } hfh_flow_cnt_e;
   localparam int unsigned NUM_FLOW_CNT = 10;
 
-  typedef enum logic [4:0] {
-    GCNT_RX_BAD_FRAME     = 5'd0,   // tuser set on tlast
-    GCNT_RX_FILTERED      = 5'd1,   // destination, VLAN or EtherType mismatch
-    GCNT_RX_OVERSIZE      = 5'd2,
-    GCNT_RX_RUNT          = 5'd3,   // shorter than header plus one message
-    GCNT_RX_CHAIN_OVERRUN = 5'd4,   // payload size past the frame end
-    GCNT_RX_EXCESS_MSG    = 5'd5,   // messages past the 64th
-    GCNT_RX_UNKNOWN       = 5'd6,   // type or flow not enabled
-    GCNT_RX_REVISION      = 5'd7,
-    GCNT_POOL_EXHAUSTED   = 5'd8,
-    GCNT_CW_DROPPED       = 5'd9,
-    GCNT_TIMING_RESYNC    = 5'd10,
-    GCNT_RX_FIFO_OVERFLOW = 5'd11,
-    GCNT_PORT0_SYNC_LOSS  = 5'd12,
-    GCNT_PORT1_SYNC_LOSS  = 5'd13,
-    GCNT_PORT2_SYNC_LOSS  = 5'd14,
-    GCNT_PORT3_SYNC_LOSS  = 5'd15,
-    GCNT_PORT0_SEQUENCE   = 5'd16,  // X or Z discontinuity
-    GCNT_PORT1_SEQUENCE   = 5'd17,
-    GCNT_PORT2_SEQUENCE   = 5'd18,
-    GCNT_PORT3_SEQUENCE   = 5'd19,
-    GCNT_PORT0_UL_OVERRUN = 5'd20,  // incoming BF discarded, ring slot still protected
-    GCNT_PORT1_UL_OVERRUN = 5'd21,
-    GCNT_PORT2_UL_OVERRUN = 5'd22,
-    GCNT_PORT3_UL_OVERRUN = 5'd23
+  typedef enum logic [6:0] {
+    GCNT_RX_BAD_FRAME     = 7'd0,   // tuser set on tlast
+    GCNT_RX_FILTERED      = 7'd1,   // destination, VLAN or EtherType mismatch
+    GCNT_RX_OVERSIZE      = 7'd2,
+    GCNT_RX_RUNT          = 7'd3,   // shorter than header plus one message
+    GCNT_RX_CHAIN_OVERRUN = 7'd4,   // payload size past the frame end
+    GCNT_RX_EXCESS_MSG    = 7'd5,   // messages past the 64th
+    GCNT_RX_UNKNOWN       = 7'd6,   // type or flow not enabled
+    GCNT_RX_REVISION      = 7'd7,
+    GCNT_POOL_EXHAUSTED   = 7'd8,
+    GCNT_CW_DROPPED       = 7'd9,
+    GCNT_TIMING_RESYNC    = 7'd10,
+    GCNT_RX_FIFO_OVERFLOW = 7'd11,
+    GCNT_PORT0_SYNC_LOSS  = 7'd12,
+    GCNT_PORT1_SYNC_LOSS  = 7'd13,
+    GCNT_PORT2_SYNC_LOSS  = 7'd14,
+    GCNT_PORT3_SYNC_LOSS  = 7'd15,
+    GCNT_PORT0_SEQUENCE   = 7'd16,  // X or Z discontinuity
+    GCNT_PORT1_SEQUENCE   = 7'd17,
+    GCNT_PORT2_SEQUENCE   = 7'd18,
+    GCNT_PORT3_SEQUENCE   = 7'd19,
+    GCNT_PORT0_UL_OVERRUN = 7'd20,  // incoming BF discarded, ring slot still protected
+    GCNT_PORT1_UL_OVERRUN = 7'd21,
+    GCNT_PORT2_UL_OVERRUN = 7'd22,
+    GCNT_PORT3_UL_OVERRUN = 7'd23,
+    // control-word flow of port p, counter c at 32 + 16p + c
+    GCNT_CW0_SENT         = 7'd32,
+    GCNT_CW0_DROPPED      = 7'd33,
+    GCNT_CW0_ACCEPTED     = 7'd34,
+    GCNT_CW0_LATE         = 7'd35,
+    GCNT_CW0_EARLY        = 7'd36,
+    GCNT_CW0_DUPLICATE    = 7'd37,
+    GCNT_CW0_SEQUENCE     = 7'd38,
+    GCNT_CW0_FORMAT       = 7'd39,
+    GCNT_CW0_LOST         = 7'd40,
+    GCNT_CW1_SENT         = 7'd48,
+    GCNT_CW1_DROPPED      = 7'd49,
+    GCNT_CW1_ACCEPTED     = 7'd50,
+    GCNT_CW1_LATE         = 7'd51,
+    GCNT_CW1_EARLY        = 7'd52,
+    GCNT_CW1_DUPLICATE    = 7'd53,
+    GCNT_CW1_SEQUENCE     = 7'd54,
+    GCNT_CW1_FORMAT       = 7'd55,
+    GCNT_CW1_LOST         = 7'd56,
+    GCNT_CW2_SENT         = 7'd64,
+    GCNT_CW2_DROPPED      = 7'd65,
+    GCNT_CW2_ACCEPTED     = 7'd66,
+    GCNT_CW2_LATE         = 7'd67,
+    GCNT_CW2_EARLY        = 7'd68,
+    GCNT_CW2_DUPLICATE    = 7'd69,
+    GCNT_CW2_SEQUENCE     = 7'd70,
+    GCNT_CW2_FORMAT       = 7'd71,
+    GCNT_CW2_LOST         = 7'd72,
+    GCNT_CW3_SENT         = 7'd80,
+    GCNT_CW3_DROPPED      = 7'd81,
+    GCNT_CW3_ACCEPTED     = 7'd82,
+    GCNT_CW3_LATE         = 7'd83,
+    GCNT_CW3_EARLY        = 7'd84,
+    GCNT_CW3_DUPLICATE    = 7'd85,
+    GCNT_CW3_SEQUENCE     = 7'd86,
+    GCNT_CW3_FORMAT       = 7'd87,
+    GCNT_CW3_LOST         = 7'd88
   } hfh_global_cnt_e;
-  localparam int unsigned NUM_GLOBAL_CNT = 24;
+  localparam int unsigned NUM_GLOBAL_CNT = 24;  // counters 0 to 23
+  localparam int unsigned GCNT_CW_BASE = 32;
+
+  // Control-word flow counters, one set per port
+  typedef enum logic [3:0] {
+    CW_CNT_SENT      = 4'd0,
+    CW_CNT_DROPPED   = 4'd1,
+    CW_CNT_ACCEPTED  = 4'd2,
+    CW_CNT_LATE      = 4'd3,
+    CW_CNT_EARLY     = 4'd4,
+    CW_CNT_DUPLICATE = 4'd5,
+    CW_CNT_SEQUENCE  = 4'd6,
+    CW_CNT_FORMAT    = 4'd7,
+    CW_CNT_LOST      = 4'd8
+  } hfh_cw_cnt_e;
+  localparam int unsigned NUM_CW_CNT = 9;
 
   typedef struct packed {
     logic                 valid;
@@ -172,6 +224,59 @@ package hfh_pkg;
     logic [TX_OFFSET_W-1:0] tx_offset;
     logic [31:0]            subchannel2;   // byte Xs goes to X = 2 + 64*Xs
   } hfh_port_cfg_t;
+
+  // CONTROL-WORD TUNNEL
+  localparam int unsigned CW_WORD_W = 128;  // Tcw of 128 bits at most
+  localparam int unsigned CW_WORD_BYTES = 16;
+  localparam int unsigned CW_NS_COUNT = 64;
+  localparam int unsigned CW_XS_COUNT = 4;
+  localparam int unsigned CW_MSG_BFS = 64;  // one message per Xs quarter
+  localparam int unsigned CW_NLOG2 = 6;
+  localparam int unsigned CW_BYTE_CNT_W = 5;  // Tcw / 8, 1 to 16
+
+  typedef struct packed {
+    logic                   active;      // port enabled, option valid, some Ns and Xs selected
+    logic [CW_NS_COUNT-1:0] ns_select;   // bit 0 is always zero
+    logic [CW_XS_COUNT-1:0] xs_select;
+    logic [SEQ_W-1:0]       seq_window;  // downlink sequence window W
+  } hfh_cw_cfg_t;
+
+  // Word 0 of a received BF, BF byte j in bits 8j+7:8j
+  typedef struct packed {
+    logic [Z_W-1:0]       z;
+    logic [X_W-1:0]       x;
+    logic [CW_WORD_W-1:0] word;
+  } hfh_cw_word_t;
+
+  // Header of a received control-word message, bytes 4 to 11 and the payload size
+  typedef struct packed {
+    logic [7:0]           flow;
+    logic [SEQ_W-1:0]     seq;
+    logic [RFN_LOW_W-1:0] rfn;
+    logic [Z_W-1:0]       z;
+    logic [X_W-1:0]       x;
+    logic [7:0]           format;
+    logic [7:0]           n_log2;
+    logic [15:0]          payload_size;
+  } hfh_cw_hdr_t;
+
+  // Received control-word message, data bytes 32i to 32i+31 in beat i
+  typedef struct packed {
+    logic             first;
+    logic             last;
+    logic             dropped; // with last, the parser dropped the message
+    hfh_cw_hdr_t      hdr;     // valid with first
+    logic [ROW_W-1:0] data;
+    logic [5:0]       nbytes;  // 0 to 32, 32 on every beat but the last
+  } hfh_cw_rx_beat_t;
+
+  // Word for one transmitted BF, bytes from Tcw / 8 on are zero
+  typedef struct packed {
+    logic                 valid;
+    logic [Z_W-1:0]       z;
+    logic [X_W-1:0]       x;
+    logic [CW_WORD_W-1:0] word;
+  } hfh_cw_tx_t;
 
   typedef struct packed {
     logic                   enable;
@@ -325,6 +430,11 @@ package hfh_pkg;
       4'd8, 4'd9, 4'd10, 4'd11: option_tcw_bytes = 5'd16;
       default:                  option_tcw_bytes = 5'(option_mult(option));
     endcase
+  endfunction
+
+  function automatic hfh_global_cnt_e gcnt_cw(input logic [PORT_W-1:0] port,
+                                              input hfh_cw_cnt_e kind);
+    gcnt_cw = hfh_global_cnt_e'(7'(GCNT_CW_BASE) + {1'b0, port, 4'd0} + 7'(kind));
   endfunction
 
   function automatic logic option_valid(input logic [OPTION_W-1:0] option);

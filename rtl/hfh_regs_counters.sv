@@ -338,7 +338,7 @@ module hfh_regs_counters
       dl_flow_error <= 1'b0;
       for (int unsigned source = 0; source < NUM_GLOBAL_EVT; source++) begin
         if (global_evt[source].valid && (global_evt[source].id <= GCNT_PORT3_UL_OVERRUN)) begin
-          global_seen[global_evt[source].id] <= 1'b1;
+          global_seen[5'(global_evt[source].id)] <= 1'b1;
         end
       end
       for (int unsigned source = 0; source < NUM_FLOW_EVT; source++) begin
