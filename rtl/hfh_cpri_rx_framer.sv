@@ -38,6 +38,10 @@ module hfh_cpri_rx_framer
     input  logic                              dm_fr_protect_valid,
     input  logic            [ UL_BFCNT_W-1:0] dm_fr_protect_count,
 
+    // CONTROL-WORD TUNNEL
+    output logic         fr_tn_cw_valid,
+    output hfh_cw_word_t fr_tn_cw,
+
     // STATUS AND EVENTS
     output logic                        fr_regs_rf_start,
     output logic            [RFN_W-1:0] fr_regs_rfn,
@@ -192,6 +196,10 @@ module hfh_cpri_rx_framer
   logic      [            7:0] control_byte;
 
   assign beat_start = in_valid_q && in_start_q && port_active;
+
+  // CONTROL WORD SPLIT
+  assign fr_tn_cw_valid = beat_start;
+  assign fr_tn_cw       = '{z: in_z_q, x: in_x_q, word: in_data_q[CW_WORD_W-1:0]};
   assign beat_cont = in_valid_q && !in_start_q && port_active && bf_open_q;
   assign beat_stray = in_valid_q && !in_start_q && port_active && !bf_open_q;
   assign short_close = beat_start && bf_open_q;

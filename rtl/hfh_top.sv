@@ -113,6 +113,10 @@ module hfh_top
   logic             [NUM_PORTS-1:0]              fr_regs_in_sync;
   logic             [NUM_PORTS-1:0]              dm_fr_protect_valid;
   logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] dm_fr_protect_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // the tunnel is wired in a later step
+  logic             [NUM_PORTS-1:0]              fr_tn_cw_valid;
+  hfh_cw_word_t     [NUM_PORTS-1:0]              fr_tn_cw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                          sch_dm_pick_valid;
   logic                                          dm_sch_pick_ready;
@@ -255,6 +259,8 @@ module hfh_top
       .fr_sch_ring_good     (fr_sch_ring_good[port]),
       .dm_fr_protect_valid  (dm_fr_protect_valid[port]),
       .dm_fr_protect_count  (dm_fr_protect_count[port]),
+      .fr_tn_cw_valid       (fr_tn_cw_valid[port]),
+      .fr_tn_cw             (fr_tn_cw[port]),
       .fr_regs_rf_start     (fr_regs_rf_start[port]),
       .fr_regs_rfn          (fr_regs_rfn[port]),
       .fr_regs_in_sync      (fr_regs_in_sync[port]),
