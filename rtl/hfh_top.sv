@@ -54,17 +54,10 @@ module hfh_top
   output logic                             hfh_irq
 );
 
-  // OPTIONS
-  // The control-word tunnel is not built yet, so a build that asks for it
-  // stops at elaboration.
-  if (HFH_CW_TUNNEL) begin : g_options_missing
-    $error("HFH_CW_TUNNEL is not available in this release");
-  end
-
   localparam int unsigned NUM_UL_LANES = 2;
   localparam int unsigned NUM_DL_LANES = 2;
   localparam int unsigned NUM_FLOW_EVT = 8;
-  localparam int unsigned NUM_GLOBAL_EVT = 10;
+  localparam int unsigned NUM_GLOBAL_EVT = 12;
 
   // RESET
   logic rst_n_sync;
@@ -113,10 +106,8 @@ module hfh_top
   logic             [NUM_PORTS-1:0]              fr_regs_in_sync;
   logic             [NUM_PORTS-1:0]              dm_fr_protect_valid;
   logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] dm_fr_protect_count;
-  /* verilator lint_off UNUSEDSIGNAL */  // the tunnel is wired in a later step
   logic             [NUM_PORTS-1:0]              fr_tn_cw_valid;
   hfh_cw_word_t     [NUM_PORTS-1:0]              fr_tn_cw;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                          sch_dm_pick_valid;
   logic                                          dm_sch_pick_ready;
@@ -141,6 +132,24 @@ module hfh_top
   logic                                          pk_dm_data_ready;
   hfh_msg_beat_t                                 dm_pk_data;
   logic                                          pk_regs_idle;
+
+  // CONTROL-WORD TUNNEL
+  hfh_cw_cfg_t      [NUM_PORTS-1:0]              regs_cw_cfg;
+  logic             [NUM_PORTS-1:0]              tn_sch_cw_due;
+  hfh_ul_pick_t     [NUM_PORTS-1:0]              tn_sch_cw_pick;
+  logic             [NUM_PORTS-1:0]              sch_tn_cw_taken;
+  logic                                          dm_tn_rd_valid;
+  logic                                          tn_dm_rd_ready;
+  logic             [PORT_W-1:0]                 dm_tn_rd_port;
+  logic                                          tn_dm_data_valid;
+  logic                                          dm_tn_data_ready;
+  hfh_msg_beat_t                                 tn_dm_data;
+  logic                                          rp_tn_cw_valid;
+  logic                                          tn_rp_cw_ready;
+  hfh_cw_rx_beat_t                               rp_tn_cw;
+  logic                                          rp_tn_frame_valid;
+  logic                                          rp_tn_frame_good;
+  hfh_cw_tx_t       [NUM_PORTS-1:0]              tn_tm_cw;
 
   // DOWNLINK
   logic                                          rp_pb_wr_valid;
@@ -181,7 +190,8 @@ module hfh_top
 
   // REGISTERS
   hfh_regs #(
-    .COMPRESSION (HFH_COMPRESSION)
+    .COMPRESSION (HFH_COMPRESSION),
+    .CW_TUNNEL   (HFH_CW_TUNNEL)
   ) u_regs (
     .clk                 (clk),
     .rst_n               (rst_n_sync),
@@ -196,6 +206,7 @@ module hfh_top
     .hfh_irq             (hfh_irq),
     .regs_eth_cfg        (regs_eth_cfg),
     .regs_port_cfg       (regs_port_cfg),
+    .regs_cw_cfg         (regs_cw_cfg),
     .regs_ul_flow_cfg    (regs_ul_flow_cfg),
     .regs_dl_flow_cfg    (regs_dl_flow_cfg),
     .regs_ul_flow_mapped (regs_ul_flow_mapped),
@@ -284,6 +295,9 @@ module hfh_top
     .sch_dm_pick_valid    (sch_dm_pick_valid),
     .dm_sch_pick_ready    (dm_sch_pick_ready),
     .sch_dm_pick          (sch_dm_pick),
+    .tn_sch_cw_due        (tn_sch_cw_due),
+    .tn_sch_cw_pick       (tn_sch_cw_pick),
+    .sch_tn_cw_taken      (sch_tn_cw_taken),
     .sch_regs_evt         (flow_evt[0]),
     .regs_sch_evt_ready   (regs_flow_evt_ready[0])
   );
@@ -305,6 +319,12 @@ module hfh_top
     .pb_dm_rd_rsp_data   (pb_dm_rd_rsp_data),
     .dm_fr_protect_valid (dm_fr_protect_valid),
     .dm_fr_protect_count (dm_fr_protect_count),
+    .dm_tn_rd_valid      (dm_tn_rd_valid),
+    .tn_dm_rd_ready      (tn_dm_rd_ready),
+    .dm_tn_rd_port       (dm_tn_rd_port),
+    .tn_dm_data_valid    (tn_dm_data_valid),
+    .dm_tn_data_ready    (dm_tn_data_ready),
+    .tn_dm_data          (tn_dm_data),
     .dm_pk_desc_valid    (dm_cp_desc_valid),
     .pk_dm_desc_ready    (cp_dm_desc_ready),
     .dm_pk_desc          (dm_cp_desc),
@@ -358,8 +378,9 @@ module hfh_top
     .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
     .hfh_mac_tx_tkeep  (hfh_mac_tx_tkeep),
     .hfh_mac_tx_tlast  (hfh_mac_tx_tlast),
-    .pk_regs_idle      (pk_regs_idle),
-    .pk_regs_evt       (flow_evt[2])
+    .pk_regs_idle       (pk_regs_idle),
+    .pk_regs_evt        (flow_evt[2]),
+    .pk_regs_global_evt (global_evt[8])
   );
 
   // PAGE BUFFER
@@ -419,7 +440,9 @@ module hfh_top
   );
 
   // DOWNLINK
-  hfh_rx_parser u_rx_parser (
+  hfh_rx_parser #(
+    .CW_TUNNEL (HFH_CW_TUNNEL)
+  ) u_rx_parser (
     .clk                     (clk),
     .rst_n                   (rst_n_sync),
     .regs_eth_cfg            (regs_eth_cfg),
@@ -450,6 +473,11 @@ module hfh_top
     .rp_pb_commit            (rp_pb_commit),
     .pb_rp_commit_rsp_valid  (pb_rp_commit_rsp_valid),
     .pb_rp_commit_rsp_result (pb_rp_commit_rsp_result),
+    .rp_tn_cw_valid          (rp_tn_cw_valid),
+    .tn_rp_cw_ready          (tn_rp_cw_ready),
+    .rp_tn_cw                (rp_tn_cw),
+    .rp_tn_frame_valid       (rp_tn_frame_valid),
+    .rp_tn_frame_good        (rp_tn_frame_good),
     .regs_rp_evt_ready       (regs_flow_evt_ready[5:4]),
     .rp_regs_flow_evt        (flow_evt[5:4]),
     .rp_regs_global_evt      (global_evt[7:6])
@@ -487,12 +515,64 @@ module hfh_top
     .hfh_pcs_tx_bf_start  (hfh_pcs_tx_bf_start),
     .hfh_pcs_tx_z         (hfh_pcs_tx_z),
     .hfh_pcs_tx_x         (hfh_pcs_tx_x),
+    .tn_tm_cw             (tn_tm_cw),
     .pl_regs_evt          (flow_evt[6])
   );
 
+  // CONTROL-WORD TUNNEL
+  if (HFH_CW_TUNNEL) begin : g_cw_tunnel
+    hfh_cw_tunnel u_cw_tunnel (
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .regs_cw_cfg          (regs_cw_cfg),
+      .regs_port_cfg        (regs_port_cfg),
+      .regs_ul_clear        (regs_ul_clear),
+      .regs_dl_clear        (regs_dl_clear),
+      .fr_tn_cw_valid       (fr_tn_cw_valid),
+      .fr_tn_cw             (fr_tn_cw),
+      .fr_sch_bf_done_valid (fr_sch_bf_done_valid),
+      .fr_sch_bf_done       (fr_sch_bf_done),
+      .tn_sch_cw_due        (tn_sch_cw_due),
+      .tn_sch_cw_pick       (tn_sch_cw_pick),
+      .sch_tn_cw_taken      (sch_tn_cw_taken),
+      .dm_tn_rd_valid       (dm_tn_rd_valid),
+      .tn_dm_rd_ready       (tn_dm_rd_ready),
+      .dm_tn_rd_port        (dm_tn_rd_port),
+      .tn_dm_data_valid     (tn_dm_data_valid),
+      .dm_tn_data_ready     (dm_tn_data_ready),
+      .tn_dm_data           (tn_dm_data),
+      .rp_tn_cw_valid       (rp_tn_cw_valid),
+      .tn_rp_cw_ready       (tn_rp_cw_ready),
+      .rp_tn_cw             (rp_tn_cw),
+      .rp_tn_frame_valid    (rp_tn_frame_valid),
+      .rp_tn_frame_good     (rp_tn_frame_good),
+      .tim_tx_port_time     (tim_tx_port_time),
+      .tim_tx_renumber      (tim_tx_renumber),
+      .tn_tm_cw             (tn_tm_cw),
+      .tn_regs_ul_evt       (global_evt[10:9]),
+      .tn_regs_dl_evt       (global_evt[11])
+    );
+  end else begin : g_no_cw_tunnel
+    // Without the tunnel nothing is due, no data comes back and no word is
+    // inserted. The parser counts control-word messages as unknown.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_tunnel_inputs;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_tunnel_inputs = ^{fr_tn_cw_valid, fr_tn_cw, sch_tn_cw_taken, dm_tn_rd_valid,
+                                    dm_tn_rd_port, dm_tn_data_ready, rp_tn_cw_valid, rp_tn_cw,
+                                    rp_tn_frame_valid, rp_tn_frame_good};
+    assign tn_sch_cw_due    = '0;
+    assign tn_sch_cw_pick   = '0;
+    assign tn_dm_rd_ready   = 1'b0;
+    assign tn_dm_data_valid = 1'b0;
+    assign tn_dm_data       = '0;
+    assign tn_rp_cw_ready   = 1'b0;
+    assign tn_tm_cw         = '0;
+    assign global_evt[10:9] = '0;
+    assign global_evt[11]   = '0;
+  end
+
   // UNUSED EVENT SOURCES
-  assign flow_evt[7]   = '0;
-  assign global_evt[8] = '0;
-  assign global_evt[9] = '0;
+  assign flow_evt[7] = '0;
 
 endmodule

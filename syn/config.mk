@@ -22,7 +22,8 @@ HFH_UNITS = hfh_regs$$hfh_top.u_regs hfh_timing$$hfh_top.u_timing \
   hfh_rx_parser$$hfh_top.u_rx_parser hfh_dl_transmit$$hfh_top.u_dl_transmit \
   $(foreach port,0 1 2 3,hfh_cpri_rx_framer$$hfh_top.g_rx_framer[$(port)].u_rx_framer)
 ifeq ($(HFH_BUILD),default)
-HFH_UNITS += hfh_bfp_compress$$hfh_top.g_compress.u_bfp_compress
+HFH_UNITS += hfh_bfp_compress$$hfh_top.g_compress.u_bfp_compress \
+  hfh_cw_tunnel$$hfh_top.g_cw_tunnel.u_cw_tunnel
 endif
 export SYNTH_KEEP_MODULES = $(HFH_UNITS)
 

@@ -11,7 +11,7 @@ POOL_MACRO = "fakeram7_256x256"
 CELL = re.compile(r"^\s*(\d+)\s+([\d.Ee+-]+)\s+(\S+)\s*$")
 MACRO = re.compile(r"fake(?:ram7|regfile)_(\d+)x(\d+)$")
 FLOP = re.compile(r"^(DFF|SDF|DHL|DLL)")
-UNITS = ["u_regs", "u_timing", "g_rx_framer", "u_tx_scheduler", "u_ul_demapper", "g_compress",
+UNITS = ["u_regs", "u_timing", "g_rx_framer", "u_tx_scheduler", "u_ul_demapper", "g_compress", "g_cw_tunnel",
          "u_ul_packetizer", "u_page_buffer", "u_rx_parser", "u_dl_transmit", "u_reset_sync"]
 
 
