@@ -77,6 +77,12 @@ Units
      - the playout's table walk and two read lanes, the in-order
        decompression stage (``HFH_COMPRESSION``), the two-bank downlink
        frame buffer, and the four transmit mappers that insert control words
+   * - Control-word tunnel (``HFH_CW_TUNNEL``)
+     - ``hfh_cw_tunnel``
+     - uplink staging of the selected control words per hyperframe
+       quarter, control-word messages through the scheduler and demapper,
+       downlink checks, storage by port and X, and the word for every
+       transmitted BF
    * - Registers
      - ``hfh_regs``
      - APB, flow formats, shadowed container tables with their check,
@@ -184,6 +190,37 @@ compressed flow reads at most a little more than an uncompressed one (about
 ``compressed_budget_matched``). With M above w the data can reach twice the
 uncompressed size, and at M = 16 on w = 9 flows the playout falls behind
 (unit test ``compressed_budget``, a known failure).
+
+Control-word tunnel
+-------------------
+
+A control-word message covers one quarter of a hyperframe (64 BFs, one Xs),
+so one message per port carries every selected subchannel of that quarter,
+at most 63 words of up to 16 bytes, and every message of a port has the same
+size. A quarter is the natural unit because the selection is made by Ns and
+Xs and a message per BF would carry a single word.
+
+Uplink, the framer hands word 0 of every BF to the tunnel, which writes the
+selected words into staging and learns from the framer's BF-done events
+whether the quarter was received whole and good. A due message is offered to
+the scheduler, which picks it only when no IQ message is due, so control-word
+traffic fills the line only where IQ leaves room. The pick goes down the
+normal message path, and the demapper fetches its data from the tunnel
+instead of the pool, so IQ and control-word messages keep one order and
+concatenate in one frame. Staging holds two messages per port (4 x 2 x 64
+words of 128 bits, 64 kbit). A message that is still waiting when its port's
+next quarter begins is dropped and counted, which is exactly the case the
+review found (row 9 of ``design_review.rst``): at 96 units IQ leaves about
+39 bytes per BF, and all subchannels of four option-8 ports need about
+64 bytes per BF.
+
+Downlink, the parser forwards control-word messages to the tunnel, which
+checks them like IQ messages against its own per-port position and commits
+them at the end of a good frame. Words are stored by port and X, one
+hyperframe per port (4 x 256 words of 128 bits, 128 kbit), so the mapper's
+word for a BF is one read, and a quarter's slot is free again once the
+quarter has been prepared. A window of one hyperframe accepts a message from
+192 to 256 BFs ahead of its quarter, more than the IQ window of 150 BFs.
 
 Downlink ring protocol
 ----------------------
