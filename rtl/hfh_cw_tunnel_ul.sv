@@ -127,6 +127,9 @@ module hfh_cw_tunnel_ul
   logic          [NUM_PORTS-1:0][       NS_W-1:0] sp_ns_q;
 
   // PICK
+  // Due drops for a cycle when a new quarter drops the message on offer, so the pick never
+  // changes while due is high.
+  logic          [NUM_PORTS-1:0]                  due_gap_q;
   logic          [NUM_PORTS-1:0]                  pick_buffer;
   logic          [NUM_PORTS-1:0]                  read_buffer;
 
@@ -144,7 +147,7 @@ module hfh_cw_tunnel_ul
       // The older message goes first, and it is the one in the buffer not staged last
       pick_buffer[port] = (due0 && due1) ? !newest_q[port] : due1;
       read_buffer[port] = (picked0 && picked1) ? !newest_q[port] : picked1;
-      tn_sch_cw_due[port] = due0 || due1;
+      tn_sch_cw_due[port] = (due0 || due1) && !due_gap_q[port];
 
       tn_sch_cw_pick[port]            = '0;
       tn_sch_cw_pick[port].flow       = FLOW_W'(port);
@@ -337,6 +340,14 @@ module hfh_cw_tunnel_ul
   assign tn_dm_rd_ready = !reader_busy && !regs_ul_clear;
   assign reader_start = dm_tn_rd_valid && tn_dm_rd_ready;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_gap_q <= '0;
+    end else begin
+      due_gap_q <= wp_begin & stage_drops_older;
+    end
+  end
+
   // BUFFER UPDATE
   always_comb begin
     state_next = state_taken;
@@ -434,7 +445,8 @@ module hfh_cw_tunnel_ul
   );
 
   // DROP EVENTS
-  // Each drop raises the global and the port's counter together, one drop per cycle.
+  // Each drop raises the global and the port's counter together, one drop per cycle. Drops
+  // counted before an uplink reset are still sent during it.
   logic [NUM_PORTS-1:0][PENDING_W-1:0] pending_q;
   logic [NUM_PORTS-1:0]                pending_any;
   logic                                send;
@@ -454,9 +466,6 @@ module hfh_cw_tunnel_ul
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q      <= '0;
-      tn_regs_ul_evt <= '0;
-    end else if (regs_ul_clear) begin
       pending_q      <= '0;
       tn_regs_ul_evt <= '0;
     end else begin
