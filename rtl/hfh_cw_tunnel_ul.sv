@@ -13,9 +13,9 @@ module hfh_cw_tunnel_ul
     input logic                          regs_ul_clear,
 
     // FRAMERS
-    input logic         [NUM_PORTS-1:0] fr_tn_cw_valid,
-    input hfh_cw_word_t [NUM_PORTS-1:0] fr_tn_cw,
-    input logic         [NUM_PORTS-1:0] fr_sch_bf_done_valid,
+    input logic            [NUM_PORTS-1:0] fr_tn_cw_valid,
+    input hfh_cw_word_t    [NUM_PORTS-1:0] fr_tn_cw,
+    input logic            [NUM_PORTS-1:0] fr_sch_bf_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // ring position fields are for the scheduler
     input hfh_ul_bf_done_t [NUM_PORTS-1:0] fr_sch_bf_done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -26,12 +26,12 @@ module hfh_cw_tunnel_ul
     input  logic         [NUM_PORTS-1:0] sch_tn_cw_taken,
 
     // DEMAPPER
-    input  logic                dm_tn_rd_valid,
-    output logic                tn_dm_rd_ready,
-    input  logic [  PORT_W-1:0] dm_tn_rd_port,
-    output logic                tn_dm_data_valid,
-    input  logic                dm_tn_data_ready,
-    output hfh_msg_beat_t       tn_dm_data,
+    input  logic                       dm_tn_rd_valid,
+    output logic                       tn_dm_rd_ready,
+    input  logic          [PORT_W-1:0] dm_tn_rd_port,
+    output logic                       tn_dm_data_valid,
+    input  logic                       dm_tn_data_ready,
+    output hfh_msg_beat_t              tn_dm_data,
 
     // EVENTS
     output hfh_global_evt_t [1:0] tn_regs_ul_evt
@@ -44,6 +44,7 @@ module hfh_cw_tunnel_ul
   localparam int unsigned RAM_ADDR_W = 7;  // buffer and word
   localparam int unsigned RAM_DEPTH = 128;
   localparam int unsigned PENDING_W = 2;
+  localparam int unsigned DATA_BYTES_W = 10;  // 63 words of 16 bytes at most
 
   typedef enum logic [1:0] {
     BUF_FREE    = 2'd0,
@@ -69,12 +70,12 @@ module hfh_cw_tunnel_ul
   // SELECTION SIZE
   // The selection cannot change while a port is enabled, so one shared count visits the ports in
   // turn. It is frozen while a port is off, for a message that is read after the port went off.
-  logic [           PORT_W-1:0]                    size_port_q;
-  logic [       WORD_IDX_W-1:0]                    size_count;
-  logic [    CW_BYTE_CNT_W-1:0]                    size_word_bytes;
-  logic [NUM_PORTS-1:0][   WORD_IDX_W-1:0]         words_q;  // S
-  logic [NUM_PORTS-1:0][CW_BYTE_CNT_W-1:0]         word_bytes_q;  // t
-  logic [NUM_PORTS-1:0][   MSG_BYTE_W-1:0]         data_bytes_q;  // S * t
+  logic [       PORT_W-1:0]                    size_port_q;
+  logic [   WORD_IDX_W-1:0]                    size_count;
+  logic [CW_BYTE_CNT_W-1:0]                    size_word_bytes;
+  logic [    NUM_PORTS-1:0][   WORD_IDX_W-1:0] words_q;  // S
+  logic [    NUM_PORTS-1:0][CW_BYTE_CNT_W-1:0] word_bytes_q;  // t
+  logic [    NUM_PORTS-1:0][ DATA_BYTES_W-1:0] data_bytes_q;  // S * t
 
   always_comb begin
     size_count = '0;
@@ -95,7 +96,7 @@ module hfh_cw_tunnel_ul
       if (port_on[size_port_q]) begin
         words_q[size_port_q]      <= size_count;
         word_bytes_q[size_port_q] <= size_word_bytes;
-        data_bytes_q[size_port_q] <= MSG_BYTE_W'(size_count) * MSG_BYTE_W'(size_word_bytes);
+        data_bytes_q[size_port_q] <= DATA_BYTES_W'(size_count) * DATA_BYTES_W'(size_word_bytes);
       end
     end
   end
@@ -139,15 +140,15 @@ module hfh_cw_tunnel_ul
       logic due1;
       logic picked0;
       logic picked1;
-      due0 = (state_q[port][0] == BUF_DUE);
-      due1 = (state_q[port][1] == BUF_DUE);
-      picked0 = (state_q[port][0] == BUF_PICKED);
-      picked1 = (state_q[port][1] == BUF_PICKED);
+      due0                            = (state_q[port][0] == BUF_DUE);
+      due1                            = (state_q[port][1] == BUF_DUE);
+      picked0                         = (state_q[port][0] == BUF_PICKED);
+      picked1                         = (state_q[port][1] == BUF_PICKED);
 
       // The older message goes first, and it is the one in the buffer not staged last
-      pick_buffer[port] = (due0 && due1) ? !newest_q[port] : due1;
-      read_buffer[port] = (picked0 && picked1) ? !newest_q[port] : picked1;
-      tn_sch_cw_due[port] = (due0 || due1) && !due_gap_q[port];
+      pick_buffer[port]               = (due0 && due1) ? !newest_q[port] : due1;
+      read_buffer[port]               = (picked0 && picked1) ? !newest_q[port] : picked1;
+      tn_sch_cw_due[port]             = (due0 || due1) && !due_gap_q[port];
 
       tn_sch_cw_pick[port]            = '0;
       tn_sch_cw_pick[port].flow       = FLOW_W'(port);
@@ -157,8 +158,8 @@ module hfh_cw_tunnel_ul
       tn_sch_cw_pick[port].rfn        = info_q[port][pick_buffer[port]].rfn;
       tn_sch_cw_pick[port].z          = info_q[port][pick_buffer[port]].z;
       tn_sch_cw_pick[port].x          = {info_q[port][pick_buffer[port]].xs, NS_W'('d0)};
-      tn_sch_cw_pick[port].data_bytes = data_bytes_q[port];
-      tn_sch_cw_pick[port].width      = WIDTH_W'(word_bytes_q[port]);
+      tn_sch_cw_pick[port].data_bytes = MSG_BYTE_W'(data_bytes_q[port]);
+      tn_sch_cw_pick[port].width      = word_bytes_q[port];
       tn_sch_cw_pick[port].n_log2     = NLOG_W'(CW_NLOG2);
     end
   end
@@ -327,18 +328,18 @@ module hfh_cw_tunnel_ul
   end
 
   // READ REQUESTS
-  logic                     reader_busy;
-  logic                     reader_start;
-  logic                     reader_finish;
-  logic [       PORT_W-1:0] reader_finish_port;
-  logic                     reader_finish_buffer;
-  logic                     ram_rd_req;
-  logic [   RAM_ADDR_W-1:0] ram_rd_addr;
-  logic [       PORT_W-1:0] ram_rd_port;
-  logic [NUM_PORTS-1:0][CW_WORD_W-1:0] ram_rd_data;
+  logic                                 reader_busy;
+  logic                                 reader_start;
+  logic                                 reader_finish;
+  logic [    PORT_W-1:0]                reader_finish_port;
+  logic                                 reader_finish_buffer;
+  logic                                 ram_rd_req;
+  logic [RAM_ADDR_W-1:0]                ram_rd_addr;
+  logic [    PORT_W-1:0]                ram_rd_port;
+  logic [ NUM_PORTS-1:0][CW_WORD_W-1:0] ram_rd_data;
 
   assign tn_dm_rd_ready = !reader_busy && !regs_ul_clear;
-  assign reader_start = dm_tn_rd_valid && tn_dm_rd_ready;
+  assign reader_start   = dm_tn_rd_valid && tn_dm_rd_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,15 +364,21 @@ module hfh_cw_tunnel_ul
         state_next[port][stage_buffer[port]] = BUF_COLLECT;
       end
       if (!port_on[port]) begin
-        state_next[port] = {NUM_BUFFERS{BUF_FREE}};
+        for (int unsigned buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+          state_next[port][buffer] = BUF_FREE;
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= {(NUM_PORTS * NUM_BUFFERS) {BUF_FREE}};
-      seq_q   <= '0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+          state_q[port][buffer] <= BUF_FREE;
+        end
+      end
+      seq_q <= '0;
     end else begin
       state_q <= state_next;
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -404,12 +411,14 @@ module hfh_cw_tunnel_ul
   // One RAM per port takes that port's word in the cycle the framer offers it, so words of
   // coinciding BFs need no queue.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ram
+    localparam int unsigned PORT_ID = port;
+
     hfh_ram_1r1w #(
         .WIDTH(CW_WORD_W),
         .DEPTH(RAM_DEPTH)
     ) u_ram (
         .clk    (clk),
-        .rd_req (ram_rd_req && (ram_rd_port == PORT_W'(port))),
+        .rd_req (ram_rd_req && (ram_rd_port == PORT_W'(PORT_ID))),
         .rd_addr(ram_rd_addr),
         .rd_data(ram_rd_data[port]),
         .wr_req (wp_write[port]),
@@ -455,9 +464,9 @@ module hfh_cw_tunnel_ul
   always_comb begin
     send = 1'b0;
     send_port = '0;
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       pending_any[port] = (pending_q[port] != '0);
-      if (pending_any[port]) begin
+      if (pending_any[port] && !send) begin
         send = 1'b1;
         send_port = PORT_W'(port);
       end

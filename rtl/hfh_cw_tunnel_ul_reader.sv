@@ -41,39 +41,39 @@ module hfh_cw_tunnel_ul_reader
   localparam int unsigned ROTATE_LEVELS = $clog2(CW_WORD_BYTES);
 
   // READ STATE
-  logic                     busy_q;
-  logic [       PORT_W-1:0] port_q;
-  logic                     buffer_q;
-  logic [   WORD_IDX_W-1:0] words_q;
-  logic [   WORD_IDX_W-1:0] index_q;
-  logic [CW_BYTE_CNT_W-1:0] word_bytes_q;
-  logic [       FILL_W-1:0] fill_q;  // bytes issued, modulo one beat
-  logic                     flush_q;  // a last short beat follows the words
-  logic                     issued_q;
+  logic                              busy_q;
+  logic          [       PORT_W-1:0] port_q;
+  logic                              buffer_q;
+  logic          [   WORD_IDX_W-1:0] words_q;
+  logic          [   WORD_IDX_W-1:0] index_q;
+  logic          [CW_BYTE_CNT_W-1:0] word_bytes_q;
+  logic          [       FILL_W-1:0] fill_q;  // bytes issued, modulo one beat
+  logic                              flush_q;  // a last short beat follows the words
+  logic                              issued_q;
 
   // DATA STAGE
-  logic                     op_valid_q;
-  logic                     op_word_q;
-  logic                     op_last_q;
-  logic                     op_completes_q;
-  logic [       FILL_W-1:0] op_fill_q;
+  logic                              op_valid_q;
+  logic                              op_word_q;
+  logic                              op_last_q;
+  logic                              op_completes_q;
+  logic          [       FILL_W-1:0] op_fill_q;
 
   // OUTPUT
-  logic [ 8*ACC_BYTES-1:0] acc_q;
-  logic                    out_valid_q;
-  hfh_msg_beat_t           out_q;
+  logic          [  8*ACC_BYTES-1:0] acc_q;
+  logic                              out_valid_q;
+  hfh_msg_beat_t                     out_q;
 
   // ISSUE
-  logic                    word_left;
-  logic                    flush_op;
-  logic                    last_word;
-  logic [       SUM_W-1:0] issue_sum;
-  logic                    completes;
-  logic                    slot_free;
-  logic                    issue;
-  logic                    issue_last;
-  logic                    handshake;
-  logic                    done;
+  logic                              word_left;
+  logic                              flush_op;
+  logic                              last_word;
+  logic          [        SUM_W-1:0] issue_sum;
+  logic                              completes;
+  logic                              slot_free;
+  logic                              issue;
+  logic                              issue_last;
+  logic                              handshake;
+  logic                              done;
 
   assign word_left = busy_q && !issued_q && (index_q != words_q);
   assign flush_op = busy_q && !issued_q && (index_q == words_q) && flush_q;
@@ -159,12 +159,12 @@ module hfh_cw_tunnel_ul_reader
   // PLACEMENT
   // The word is rotated by the fill so that window byte b takes rotated byte b mod 16, and the
   // mask keeps its first t bytes only. Bytes of the accumulator from the fill on are always zero.
-  logic [  CW_WORD_W-1:0] rotate_stage                  [ROTATE_LEVELS+1];
-  logic [  CW_WORD_W-1:0] rotated;
-  logic [ CW_WORD_BYTES:0] word_mask;
-  logic [WINDOW_BYTES-1:0] place_mask;
+  logic [     CW_WORD_W-1:0] rotate_stage[ROTATE_LEVELS+1];
+  logic [     CW_WORD_W-1:0] rotated;
+  logic [   CW_WORD_BYTES:0] word_mask;
+  logic [  WINDOW_BYTES-1:0] place_mask;
   logic [8*WINDOW_BYTES-1:0] window;
-  logic [       SUM_W-1:0] data_sum;
+  logic [         SUM_W-1:0] data_sum;
 
   assign rotate_stage[0] = ram_rd_data;
 
@@ -194,10 +194,10 @@ module hfh_cw_tunnel_ul_reader
   end
 
   // PACKING
-  logic          beat_now;
-  hfh_msg_beat_t beat_next;
-  logic          acc_load;
-  logic [8*ACC_BYTES-1:0] acc_next;
+  logic                            beat_now;
+  hfh_msg_beat_t                   beat_next;
+  logic                            acc_load;
+  logic          [8*ACC_BYTES-1:0] acc_next;
 
   always_comb begin
     beat_now  = 1'b0;

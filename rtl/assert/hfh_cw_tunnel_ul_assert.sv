@@ -2,27 +2,27 @@
 module hfh_cw_tunnel_ul_assert
   import hfh_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           regs_ul_clear,
-    input logic          [NUM_PORTS-1:0]                  port_on,
-    input logic          [NUM_PORTS-1:0][1:0][       1:0] state_q,
-    input logic          [NUM_PORTS-1:0]                  wp_write,
-    input logic          [NUM_PORTS-1:0]                  wp_buffer_q,
-    input logic          [NUM_PORTS-1:0]                  sp_complete,
-    input logic          [NUM_PORTS-1:0]                  sp_staged_q,
-    input logic          [NUM_PORTS-1:0]                  sp_buffer_q,
-    input logic          [NUM_PORTS-1:0][           1:0] pending_q,
-    input logic          [NUM_PORTS-1:0]                  tn_sch_cw_due,
-    input hfh_ul_pick_t  [NUM_PORTS-1:0]                  tn_sch_cw_pick,
-    input logic          [NUM_PORTS-1:0]                  sch_tn_cw_taken,
-    input logic                                           dm_tn_rd_valid,
-    input logic                                           tn_dm_rd_ready,
-    input logic          [   PORT_W-1:0]                  dm_tn_rd_port,
-    input logic          [NUM_PORTS-1:0][           5:0] words_q,
-    input logic                                           tn_dm_data_valid,
-    input logic                                           dm_tn_data_ready,
-    input hfh_msg_beat_t                                  tn_dm_data
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    regs_ul_clear,
+    input logic          [NUM_PORTS-1:0]           port_on,
+    input logic          [NUM_PORTS-1:0][1:0][1:0] state_q,
+    input logic          [NUM_PORTS-1:0]           wp_write,
+    input logic          [NUM_PORTS-1:0]           wp_buffer_q,
+    input logic          [NUM_PORTS-1:0]           sp_complete,
+    input logic          [NUM_PORTS-1:0]           sp_staged_q,
+    input logic          [NUM_PORTS-1:0]           sp_buffer_q,
+    input logic          [NUM_PORTS-1:0][1:0]      pending_q,
+    input logic          [NUM_PORTS-1:0]           tn_sch_cw_due,
+    input hfh_ul_pick_t  [NUM_PORTS-1:0]           tn_sch_cw_pick,
+    input logic          [NUM_PORTS-1:0]           sch_tn_cw_taken,
+    input logic                                    dm_tn_rd_valid,
+    input logic                                    tn_dm_rd_ready,
+    input logic          [   PORT_W-1:0]           dm_tn_rd_port,
+    input logic          [NUM_PORTS-1:0][5:0]      words_q,
+    input logic                                    tn_dm_data_valid,
+    input logic                                    dm_tn_data_ready,
+    input hfh_msg_beat_t                           tn_dm_data
 );
 
   localparam logic [1:0] COLLECT = 2'd1;
@@ -36,7 +36,9 @@ module hfh_cw_tunnel_ul_assert
 
     a_pick_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tn_sch_cw_due[port] && !sch_tn_cw_taken[port] |=> !tn_sch_cw_due[port] || $stable(tn_sch_cw_pick[port]))
+      tn_sch_cw_due[port] && !sch_tn_cw_taken[port] |=> !tn_sch_cw_due[port] || $stable(
+        tn_sch_cw_pick[port]
+    ))
     else $error("port %0d pick changed while due", port);
 
     // Sequence numbers advance by one per pick and restart only with the port
@@ -87,12 +89,16 @@ module hfh_cw_tunnel_ul_assert
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dm_tn_rd_valid && !tn_dm_rd_ready && !regs_ul_clear |=> dm_tn_rd_valid && $stable(dm_tn_rd_port))
+    dm_tn_rd_valid && !tn_dm_rd_ready && !regs_ul_clear |=> dm_tn_rd_valid && $stable(
+      dm_tn_rd_port
+  ))
   else $error("read request withdrawn");
 
   a_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tn_dm_data_valid && !dm_tn_data_ready && !regs_ul_clear |=> tn_dm_data_valid && $stable(tn_dm_data))
+    tn_dm_data_valid && !dm_tn_data_ready && !regs_ul_clear |=> tn_dm_data_valid && $stable(
+      tn_dm_data
+  ))
   else $error("data beat changed while stalled");
 
   a_beat_size :

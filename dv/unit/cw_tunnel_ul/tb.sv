@@ -12,14 +12,14 @@ module tb;
   } msg_state_e;
 
   class cw_message;
-    int unsigned port;
-    int unsigned z;
-    int unsigned xs;
-    int unsigned rfn;
-    int unsigned bytes;  // S * t when it was picked
-    msg_state_e  state;
-    bit          orphan;  // its port went off after the pick
-    byte unsigned data[$];
+    int unsigned  port;
+    int unsigned  z;
+    int unsigned  xs;
+    int unsigned  rfn;
+    int unsigned  bytes;  // S * t when it was picked
+    msg_state_e   state;
+    bit           orphan;  // its port went off after the pick
+    byte unsigned data                                        [$];
   endclass
 
   class tracker;
@@ -87,58 +87,58 @@ module tb;
   );
 
   // TEST KNOBS
-  string           test_name;
-  int unsigned     seed;
-  int unsigned     run_cycles;
-  int unsigned     word_bytes_class;  // 0 for a random option per port
-  int unsigned     ns_density;  // percent of subchannels selected, 100 for all
-  bit              all_quarters;
-  bit              coincide;
-  int unsigned     bad_per_10k;
-  int unsigned     jump_per_10k;
-  int unsigned     sync_per_10k;
-  int unsigned     take_delay_max;
-  bit              [NUM_PORTS-1:0] never_take;
-  int unsigned     read_delay_max;
-  int unsigned     ready_percent;
-  int unsigned     clear_per_100k;
-  int unsigned     toggle_per_100k;
-  int unsigned     done_lag_max;
+  string test_name;
+  int unsigned seed;
+  int unsigned run_cycles;
+  int unsigned word_bytes_class;  // 0 for a random option per port
+  int unsigned ns_density;  // percent of subchannels selected, 100 for all
+  bit all_quarters;
+  bit coincide;
+  int unsigned bad_per_10k;
+  int unsigned jump_per_10k;
+  int unsigned sync_per_10k;
+  int unsigned take_delay_max;
+  bit [NUM_PORTS-1:0] never_take;
+  int unsigned read_delay_max;
+  int unsigned ready_percent;
+  int unsigned clear_per_100k;
+  int unsigned toggle_per_100k;
+  int unsigned done_lag_max;
 
   // STIMULUS STATE
   longint unsigned cycle;
-  bit              [NUM_PORTS-1:0] port_up;
-  int unsigned     phase       [NUM_PORTS];
-  int unsigned     bf_z        [NUM_PORTS];
-  int unsigned     bf_x        [NUM_PORTS];
-  int unsigned     bf_rfn      [NUM_PORTS];
-  int unsigned     sync_left   [NUM_PORTS];
-  longint unsigned last_done   [NUM_PORTS];
-  done_job_t       done_jobs   [NUM_PORTS][$];
-  bit              stimulus_on;
-  int unsigned     clear_left;
+  bit [NUM_PORTS-1:0] port_up;
+  int unsigned phase[NUM_PORTS];
+  int unsigned bf_z[NUM_PORTS];
+  int unsigned bf_x[NUM_PORTS];
+  int unsigned bf_rfn[NUM_PORTS];
+  int unsigned sync_left[NUM_PORTS];
+  longint unsigned last_done[NUM_PORTS];
+  done_job_t done_jobs[NUM_PORTS][$];
+  bit stimulus_on;
+  int unsigned clear_left;
 
   // MODEL STATE
-  cw_message       staged      [NUM_PORTS][$];  // oldest first, at most two
-  tracker          word_track  [NUM_PORTS];
-  tracker          done_track  [NUM_PORTS];
-  int unsigned     model_seq   [NUM_PORTS];
-  int unsigned     expect_drops[NUM_PORTS];
-  int unsigned     seen_drops  [NUM_PORTS];
-  int unsigned     seen_global;
-  int unsigned     sent        [NUM_PORTS];
-  int unsigned     read_count  [NUM_PORTS];
-  int unsigned     errors;
+  cw_message staged[NUM_PORTS][$];  // oldest first, at most two
+  tracker word_track[NUM_PORTS];
+  tracker done_track[NUM_PORTS];
+  int unsigned model_seq[NUM_PORTS];
+  int unsigned expect_drops[NUM_PORTS];
+  int unsigned seen_drops[NUM_PORTS];
+  int unsigned seen_global;
+  int unsigned sent[NUM_PORTS];
+  int unsigned read_count[NUM_PORTS];
+  int unsigned errors;
 
   // SCHEDULER AND DEMAPPER MODELS
-  int unsigned     due_wait    [NUM_PORTS];
-  int unsigned     take_delay  [NUM_PORTS];
-  int unsigned     take_turn;
-  cw_message       read_queue  [$];
-  cw_message       reading;
-  int unsigned     read_offset;
-  int unsigned     read_wait;
-  bit              requesting;
+  int unsigned due_wait[NUM_PORTS];
+  int unsigned take_delay[NUM_PORTS];
+  int unsigned take_turn;
+  cw_message read_queue[$];
+  cw_message reading;
+  int unsigned read_offset;
+  int unsigned read_wait;
+  bit requesting;
 
   function automatic void report(string text);
     errors++;
@@ -236,14 +236,29 @@ module tb;
         || (int'(pick[port].seq) != model_seq[port]) || (int'(pick[port].z) != msg.z)
         || (int'(pick[port].x) != 64 * msg.xs) || (int'(pick[port].rfn) != msg.rfn)
         || (int'(pick[port].data_bytes) != msg.bytes)
-        || (int'(pick[port].width) != word_bytes(port)) || (pick[port].n_log2 != 3'd6)
-        || pick[port].compressed || (pick[port].mantissa != '0) || (pick[port].samples != '0)
-        || (pick[port].ring_idx != '0) || (pick[port].bf_count != '0)) begin
+        || (int'(pick[port].width) != word_bytes(
+            port
+        )) || (pick[port].n_log2 != 3'd6) || pick[port].compressed || (pick[port].mantissa != '0) ||
+            (pick[port].samples != '0) || (pick[port].ring_idx != '0) ||
+            (pick[port].bf_count != '0)) begin
       report($sformatf(
              "port %0d pick seq %0d z %0d x %0d rfn %0d bytes %0d width %0d, expected seq %0d z %0d x %0d rfn %0d bytes %0d width %0d",
-             port, pick[port].seq, pick[port].z, pick[port].x, pick[port].rfn,
-             pick[port].data_bytes, pick[port].width, model_seq[port], msg.z, 64 * msg.xs,
-             msg.rfn, msg.bytes, word_bytes(port)));
+             port,
+             pick[port].seq,
+             pick[port].z,
+             pick[port].x,
+             pick[port].rfn,
+             pick[port].data_bytes,
+             pick[port].width,
+             model_seq[port],
+             msg.z,
+             64 * msg.xs,
+             msg.rfn,
+             msg.bytes,
+             word_bytes(
+                 port
+             )
+             ));
     end
     if (msg.data.size() != msg.bytes) begin
       report($sformatf("port %0d model holds %0d bytes for %0d", port, msg.data.size(), msg.bytes));
@@ -343,7 +358,7 @@ module tb;
       bf_x[port] = 0;
       bf_z[port]++;
       if (bf_z[port] == Z_COUNT) begin
-        bf_z[port] = 0;
+        bf_z[port]   = 0;
         bf_rfn[port] = (bf_rfn[port] + 1) % 4096;
       end
     end
@@ -351,7 +366,7 @@ module tb;
 
   task automatic drive_framers();
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      cw_valid[port] = 1'b0;
+      cw_valid[port]   = 1'b0;
       done_valid[port] = 1'b0;
       if (ul_clear) done_jobs[port].delete();
       if (stimulus_on && ((cycle % BF_CYCLES) == phase[port])) begin
@@ -436,22 +451,33 @@ module tb;
       end
     end
     rd_valid = requesting;
-    rd_port = requesting ? PORT_W'(read_queue[0].port) : PORT_W'($urandom);
+    rd_port  = requesting ? PORT_W'(read_queue[0].port) : PORT_W'($urandom);
   endtask
 
   task automatic check_beat();
     int unsigned left = reading.bytes - read_offset;
     int unsigned expect_bytes = (left > ROW_BYTES) ? ROW_BYTES : left;
     if ((int'(data.nbytes) != expect_bytes) || (data.last != (left <= ROW_BYTES))) begin
-      report($sformatf("port %0d beat at byte %0d has %0d bytes last %0d, expected %0d of %0d",
-                       reading.port, read_offset, data.nbytes, data.last, expect_bytes,
-                       reading.bytes));
+      report($sformatf(
+             "port %0d beat at byte %0d has %0d bytes last %0d, expected %0d of %0d",
+             reading.port,
+             read_offset,
+             data.nbytes,
+             data.last,
+             expect_bytes,
+             reading.bytes
+             ));
     end
     if (!reading.orphan) begin
       for (int unsigned j = 0; j < expect_bytes; j++) begin
         if (data.data[8*j+:8] !== reading.data[read_offset+j]) begin
-          report($sformatf("port %0d data byte %0d is %h, expected %h", reading.port,
-                           read_offset + j, data.data[8*j+:8], reading.data[read_offset+j]));
+          report($sformatf(
+                 "port %0d data byte %0d is %h, expected %h",
+                 reading.port,
+                 read_offset + j,
+                 data.data[8*j+:8],
+                 reading.data[read_offset+j]
+                 ));
           break;
         end
       end
@@ -460,7 +486,7 @@ module tb;
     if (data.last) begin
       model_read_end(reading);
       read_count[reading.port]++;
-      reading = null;
+      reading   = null;
       read_wait = $urandom_range(read_delay_max);
     end
   endtask
@@ -525,7 +551,7 @@ module tb;
       ul_clear = (clear_left != 0);
     end else if ($urandom_range(99_999) < clear_per_100k) begin
       clear_left = $urandom_range(400, 2);
-      ul_clear = 1'b1;
+      ul_clear   = 1'b1;
 
       // Every other reset ends right where a BF of port 0 starts
       if ($urandom_range(1)) begin
@@ -583,7 +609,7 @@ module tb;
       "t10": word_bytes_class = 10;
       "t16": word_bytes_class = 16;
       "full": begin
-        ns_density = 100;
+        ns_density   = 100;
         all_quarters = 1'b1;
       end
       "partial": ns_density = 5;
@@ -594,10 +620,10 @@ module tb;
         ready_percent = 100;
       end
       "faults": begin
-        bad_per_10k = 25;
+        bad_per_10k  = 25;
         jump_per_10k = 25;
         sync_per_10k = 10;
-        run_cycles = 10 * HYPER_CYCLES;
+        run_cycles   = 10 * HYPER_CYCLES;
       end
       "late_pick": begin
         all_quarters = 1'b1;
@@ -707,7 +733,7 @@ module tb;
     for (int unsigned port = 0; port < NUM_PORTS; port++) take_delay[port] = 0;
     repeat (2 * BF_CYCLES) step(1'b0);
     stimulus_on = 1'b0;
-    read_wait = 0;
+    read_wait   = 0;
     repeat (4 * BF_CYCLES) step(1'b0);
     for (int unsigned wait_cycles = 0; wait_cycles < QUARTER_CYCLES; wait_cycles++) begin
       if ((due == '0) && (read_queue.size() == 0) && (reading == null)) break;
@@ -717,13 +743,20 @@ module tb;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       foreach (staged[port][i]) begin
         if (staged[port][i].state != MSG_COLLECT) begin
-          report($sformatf("port %0d message z %0d x %0d left %0s", port, staged[port][i].z,
-                           64 * staged[port][i].xs, staged[port][i].state.name()));
+          report($sformatf(
+                 "port %0d message z %0d x %0d left %0s",
+                 port,
+                 staged[port][i].z,
+                 64 * staged[port][i].xs,
+                 staged[port][i].state.name()
+                 ));
         end
       end
       if (seen_drops[port] != expect_drops[port]) begin
-        report($sformatf("port %0d counted %0d drops, expected %0d", port, seen_drops[port],
-                         expect_drops[port]));
+        report(
+            $sformatf(
+            "port %0d counted %0d drops, expected %0d", port, seen_drops[port], expect_drops[port]
+            ));
       end
       if (due[port]) report($sformatf("port %0d still due", port));
       $display("port %0d: option %0d, %0d subchannels, XS %b, %0d sent, %0d read, %0d dropped",
