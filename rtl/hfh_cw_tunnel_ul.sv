@@ -69,34 +69,69 @@ module hfh_cw_tunnel_ul
 
   // SELECTION SIZE
   // The selection cannot change while a port is enabled, so one shared count visits the ports in
-  // turn. It is frozen while a port is off, for a message that is read after the port went off.
+  // turn, a tree in one cycle and the byte count in the next. The result is frozen while a port
+  // is off, for a message that is read after the port went off.
   logic [       PORT_W-1:0]                    size_port_q;
+  logic [       PORT_W-1:0]                    size_result_port_q;
+  logic                                        size_valid_q;
+  logic [   WORD_IDX_W-1:0]                    size_count_q;
+  logic [CW_BYTE_CNT_W-1:0]                    size_word_bytes_q;
   logic [   WORD_IDX_W-1:0]                    size_count;
-  logic [CW_BYTE_CNT_W-1:0]                    size_word_bytes;
   logic [    NUM_PORTS-1:0][   WORD_IDX_W-1:0] words_q;  // S
   logic [    NUM_PORTS-1:0][CW_BYTE_CNT_W-1:0] word_bytes_q;  // t
   logic [    NUM_PORTS-1:0][ DATA_BYTES_W-1:0] data_bytes_q;  // S * t
 
-  always_comb begin
-    size_count = '0;
-    for (int unsigned ns = 0; ns < CW_NS_COUNT; ns++) begin
-      size_count = size_count + WORD_IDX_W'(regs_cw_cfg[size_port_q].ns_select[ns]);
+  function automatic logic [3:0] count_byte(input logic [7:0] bits);
+    logic [1:0] pair[4];
+    logic [2:0] half[2];
+    for (int unsigned i = 0; i < 4; i++) begin
+      pair[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
     end
-    size_word_bytes = option_tcw_bytes(regs_port_cfg[size_port_q].option);
+    half[0] = 3'(pair[0]) + 3'(pair[1]);
+    half[1] = 3'(pair[2]) + 3'(pair[3]);
+    return 4'(half[0]) + 4'(half[1]);
+  endfunction
+
+  always_comb begin
+    logic [CW_NS_COUNT-1:0] select;
+    logic [3:0] byte_count[8];
+    logic [4:0] pair_count[4];
+    logic [5:0] quad_count[2];
+    select = regs_cw_cfg[size_port_q].ns_select;
+    for (int unsigned i = 0; i < 8; i++) begin
+      byte_count[i] = count_byte(select[8*i+:8]);
+    end
+    for (int unsigned i = 0; i < 4; i++) begin
+      pair_count[i] = 5'(byte_count[2*i]) + 5'(byte_count[2*i+1]);
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      quad_count[i] = 6'(pair_count[2*i]) + 6'(pair_count[2*i+1]);
+    end
+    // Bit 0 of the selection is never set, so the total stays below 64
+    size_count = WORD_IDX_W'(quad_count[0]) + WORD_IDX_W'(quad_count[1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      size_port_q  <= '0;
-      words_q      <= '0;
-      word_bytes_q <= '0;
-      data_bytes_q <= '0;
+      size_port_q        <= '0;
+      size_result_port_q <= '0;
+      size_valid_q       <= 1'b0;
+      size_count_q       <= '0;
+      size_word_bytes_q  <= '0;
+      words_q            <= '0;
+      word_bytes_q       <= '0;
+      data_bytes_q       <= '0;
     end else begin
-      size_port_q <= size_port_q + PORT_W'('d1);
-      if (port_on[size_port_q]) begin
-        words_q[size_port_q]      <= size_count;
-        word_bytes_q[size_port_q] <= size_word_bytes;
-        data_bytes_q[size_port_q] <= DATA_BYTES_W'(size_count) * DATA_BYTES_W'(size_word_bytes);
+      size_port_q        <= size_port_q + PORT_W'('d1);
+      size_result_port_q <= size_port_q;
+      size_valid_q       <= port_on[size_port_q];
+      size_count_q       <= size_count;
+      size_word_bytes_q  <= option_tcw_bytes(regs_port_cfg[size_port_q].option);
+      if (size_valid_q && port_on[size_result_port_q]) begin
+        words_q[size_result_port_q] <= size_count_q;
+        word_bytes_q[size_result_port_q] <= size_word_bytes_q;
+        data_bytes_q[size_result_port_q] <= DATA_BYTES_W'(size_count_q)
+            * DATA_BYTES_W'(size_word_bytes_q);
       end
     end
   end
