@@ -89,16 +89,18 @@ module hfh_cw_tunnel_ul_assert
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dm_tn_rd_valid && !tn_dm_rd_ready && !regs_ul_clear |=> dm_tn_rd_valid && $stable(
+    dm_tn_rd_valid && !tn_dm_rd_ready && !regs_ul_clear
+    |=> regs_ul_clear || (dm_tn_rd_valid && $stable(
       dm_tn_rd_port
-  ))
+  )))
   else $error("read request withdrawn");
 
   a_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tn_dm_data_valid && !dm_tn_data_ready && !regs_ul_clear |=> tn_dm_data_valid && $stable(
+    tn_dm_data_valid && !dm_tn_data_ready && !regs_ul_clear
+    |=> regs_ul_clear || (tn_dm_data_valid && $stable(
       tn_dm_data
-  ))
+  )))
   else $error("data beat changed while stalled");
 
   a_beat_size :

@@ -139,6 +139,7 @@ module tb;
   int unsigned read_offset;
   int unsigned read_wait;
   bit requesting;
+  bit overlap_reads;
 
   function automatic void report(string text);
     errors++;
@@ -443,10 +444,13 @@ module tb;
       rd_valid = 1'b0;
       return;
     end
-    if (!requesting && (reading == null) && (read_queue.size() != 0)) begin
-      if (read_wait == 0) begin
+    // The next request can wait while the current message still streams
+    if (!requesting && (read_queue.size() != 0)) begin
+      if ((reading != null) && overlap_reads) begin
         requesting = 1'b1;
-      end else begin
+      end else if ((reading == null) && (read_wait == 0)) begin
+        requesting = 1'b1;
+      end else if (reading == null) begin
         read_wait--;
       end
     end
@@ -524,6 +528,7 @@ module tb;
       else check_beat();
     end
     if (rd_valid && rd_ready) begin
+      if (reading != null) report("read accepted while another streams");
       reading = read_queue.pop_front();
       read_offset = 0;
       requesting = 1'b0;
@@ -600,6 +605,7 @@ module tb;
     clear_per_100k = 0;
     toggle_per_100k = 0;
     done_lag_max = 2 * BF_CYCLES;
+    overlap_reads = $urandom_range(1);
     case (test_name)
       "t1": word_bytes_class = 1;
       "t2": word_bytes_class = 2;
