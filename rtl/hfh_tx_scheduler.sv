@@ -1,4 +1,4 @@
-// Uplink transmit scheduler, earliest deadline first over the IQ flows.
+// Uplink transmit scheduler, earliest deadline first over the IQ flows, control words after them.
 module hfh_tx_scheduler
   import hfh_pkg::*;
 #(
@@ -22,6 +22,11 @@ module hfh_tx_scheduler
     input logic            [NUM_PORTS-1:0]                  fr_sch_bf_done_valid,
     input hfh_ul_bf_done_t [NUM_PORTS-1:0]                  fr_sch_bf_done,
     input logic            [NUM_PORTS-1:0][UL_RING_MAX-1:0] fr_sch_ring_good,
+
+    // CONTROL-WORD TUNNEL
+    input  logic         [NUM_PORTS-1:0] tn_sch_cw_due,
+    input  hfh_ul_pick_t [NUM_PORTS-1:0] tn_sch_cw_pick,
+    output logic         [NUM_PORTS-1:0] sch_tn_cw_taken,
 
     // DEMAPPER
     output logic         sch_dm_pick_valid,
@@ -858,6 +863,49 @@ module hfh_tx_scheduler
     end
   end
 
+  // CONTROL-WORD PICKS
+  // A control-word pick goes into an empty queue, and only while no IQ message is due,
+  // selected or in the pick pipeline. It never meets a resolve, and the queue is not empty
+  // again before the tunnel has lowered the port's due.
+  logic              cw_idle;
+  logic              cw_found;
+  logic              cw_push;
+  logic [PORT_W-1:0] cw_port;
+  logic [PORT_W-1:0] cw_last_q;  // port of the last control-word pick
+
+  assign cw_idle = !regs_ul_stop && !regs_ul_clear && (flow_due_q == '0) && !walk_set_due
+                   && !select_valid && !s1_valid_q && !s2_valid_q && !s3_valid_q
+                   && (pick_fifo_count == '0);
+
+  // Round robin from the port after the last one picked
+  always_comb begin
+    cw_found = 1'b0;
+    cw_port  = cw_last_q;
+    for (int unsigned step = 1; step <= NUM_PORTS; step++) begin
+      logic [PORT_W-1:0] candidate;
+      candidate = cw_last_q + PORT_W'(step);
+      if (!cw_found && tn_sch_cw_due[candidate]) begin
+        cw_found = 1'b1;
+        cw_port  = candidate;
+      end
+    end
+  end
+
+  assign cw_push = cw_idle && cw_found;
+
+  always_comb begin
+    sch_tn_cw_taken = '0;
+    sch_tn_cw_taken[cw_port] = cw_push;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_last_q <= PORT_W'(NUM_PORTS - 1);
+    end else if (cw_push) begin
+      cw_last_q <= cw_port;
+    end
+  end
+
   // PICK QUEUE
   localparam int unsigned PICK_PTR_W = $clog2(PICK_FIFO_DEPTH);
 
@@ -865,13 +913,15 @@ module hfh_tx_scheduler
   logic         [PICK_PTR_W-1:0] pick_wr_ptr_q;
   logic         [PICK_PTR_W-1:0] pick_rd_ptr_q;
   logic                          pick_push;
+  hfh_ul_pick_t                  pick_in;
 
-  assign pick_push = resolve_sent;
+  assign pick_push = resolve_sent || cw_push;
+  assign pick_in   = cw_push ? tn_sch_cw_pick[cw_port] : s3_pick;
   assign pick_pop  = sch_dm_pick_valid && dm_sch_pick_ready;
 
   always_ff @(posedge clk) begin
     if (pick_push) begin
-      pick_fifo_q[pick_wr_ptr_q] <= s3_pick;
+      pick_fifo_q[pick_wr_ptr_q] <= pick_in;
     end
   end
 

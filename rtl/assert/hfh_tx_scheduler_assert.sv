@@ -24,6 +24,9 @@ module hfh_tx_scheduler_assert
     input logic                                                 resolve_valid,
     input logic             [    FLOW_W-1:0]                    s3_flow_q,
     input logic                                                 pick_push,
+    input logic                                                 cw_push,
+    input logic             [ NUM_PORTS-1:0]                    tn_sch_cw_due,
+    input logic             [ NUM_PORTS-1:0]                    sch_tn_cw_taken,
     input logic                                                 s3_stale_q,
     input logic                                                 s2_valid_q,
     input logic             [     GEN_W-1:0]                    s2_gen_diff,
@@ -84,7 +87,7 @@ module hfh_tx_scheduler_assert
           next_seq_q[f] <= '0;
         end
       end
-      if (pick_push && !regs_ul_clear) begin
+      if (pick_push && !cw_push && !regs_ul_clear) begin
         next_seq_q[s3_pick.flow] <= s3_pick.seq + SEQ_W'(1'b1);
       end
     end
@@ -93,7 +96,8 @@ module hfh_tx_scheduler_assert
   assign seq_in_order = (s3_pick.seq == next_seq_q[s3_pick.flow]);
 
   a_seq_no_skip :
-  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear) pick_push |-> seq_in_order)
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    pick_push && !cw_push |-> seq_in_order)
   else $error("uplink sequence number skipped or repeated");
 
   // SELECTION
@@ -125,7 +129,8 @@ module hfh_tx_scheduler_assert
 
   // A pick taken while the queue had no room is always a drop
   a_stale_not_sent :
-  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear) pick_push |-> !s3_stale_q)
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    pick_push && !cw_push |-> !s3_stale_q)
   else $error("a pick taken without room in the queue was sent");
 
   a_credit :
@@ -188,8 +193,38 @@ module hfh_tx_scheduler_assert
     else $error("BF-done event queue of port %0d overflows", p);
   end
 
-  a_iq_only :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_dm_pick_valid |-> !sch_dm_pick.cw);
+  // CONTROL-WORD PICKS
+  a_cw_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sch_tn_cw_taken))
+  else $error("control-word pick taken from two ports at once");
+
+  a_cw_taken_due :
+  assert property (@(posedge clk) disable iff (!rst_n) (sch_tn_cw_taken & ~tn_sch_cw_due) == '0)
+  else $error("control-word pick taken from a port that was not due");
+
+  // Nothing of IQ may be due or waiting, also in the cycle a flow becomes due
+  a_cw_after_iq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_tn_cw_taken != '0) |-> (flow_due_q == '0) && !walk_set_due && !select_valid
+                                && (pick_inflight == '0) && (pick_fifo_count == '0)
+                                && !regs_ul_stop && !regs_ul_clear)
+  else $error("control-word pick while an IQ message was due or waiting");
+
+  a_cw_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_push |-> !resolve_valid)
+  else $error("control-word pick met a resolve");
+
+  // The tunnel lowers due one cycle after the pulse, so a port is never taken twice in a row
+  a_cw_no_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_tn_cw_taken != '0) |=> (sch_tn_cw_taken == '0))
+  else $error("control-word picks in consecutive cycles");
+
+  a_cw_pick_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_dm_pick_valid && sch_dm_pick.cw |-> (sch_dm_pick.flow == FLOW_W'(sch_dm_pick.port))
+                                            && !sch_dm_pick.compressed)
+  else $error("control-word pick with a flow other than its port or compressed");
 
 endmodule
 
@@ -214,6 +249,9 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .resolve_valid    (resolve_valid),
     .s3_flow_q        (s3_flow_q),
     .pick_push        (pick_push),
+    .cw_push          (cw_push),
+    .tn_sch_cw_due    (tn_sch_cw_due),
+    .sch_tn_cw_taken  (sch_tn_cw_taken),
     .s3_stale_q       (s3_stale_q),
     .s2_valid_q       (s2_valid_q),
     .s2_gen_diff      (s2_gen_diff),

@@ -23,6 +23,9 @@ module tb;
   logic                                              pick_ready;
   hfh_ul_pick_t                                      pick;
   hfh_flow_evt_t                                     evt;
+  logic             [NUM_PORTS-1:0]                  cw_due;
+  hfh_ul_pick_t     [NUM_PORTS-1:0]                  cw_pick;
+  logic             [NUM_PORTS-1:0]                  cw_taken;
 
   hfh_tx_scheduler dut (
       .clk                 (clk),
@@ -37,6 +40,9 @@ module tb;
       .fr_sch_bf_done_valid(done_valid),
       .fr_sch_bf_done      (done),
       .fr_sch_ring_good    (ring_good),
+      .tn_sch_cw_due       (cw_due),
+      .tn_sch_cw_pick      (cw_pick),
+      .sch_tn_cw_taken     (cw_taken),
       .sch_dm_pick_valid   (pick_valid),
       .dm_sch_pick_ready   (pick_ready),
       .sch_dm_pick         (pick),
@@ -408,6 +414,94 @@ module tb;
       track_groups();
     end
   end
+
+  // CONTROL-WORD TUNNEL MODEL
+  // Each port offers one control-word message at a time. After a pick it lowers due in the
+  // next cycle, or offers its next message there when the gap is zero.
+  bit          cw_on            [NUM_PORTS];
+  int unsigned cw_gap_max = 0;
+  int unsigned cw_wait          [NUM_PORTS];
+  int unsigned cw_seq           [NUM_PORTS];
+  int unsigned cw_port_sent     [NUM_PORTS];
+  int unsigned cw_sent = 0;
+  int unsigned cw_last_port = NUM_PORTS - 1;
+  int unsigned iq_due_limit = BF_CYCLES;
+
+  function automatic hfh_ul_pick_t make_cw_pick(input int unsigned p);
+    hfh_ul_pick_t c;
+    int unsigned t;
+    t = option_tcw_bytes(port_cfg[p].option);
+    c = '0;
+    c.flow = FLOW_W'(p);
+    c.cw = 1'b1;
+    c.port = PORT_W'(p);
+    c.seq = SEQ_W'(cw_seq[p]);
+    c.rfn = RFN_LOW_W'($urandom);
+    c.z = Z_W'($urandom_range(149));
+    c.x = X_W'(64 * $urandom_range(3));
+    c.data_bytes = MSG_BYTE_W'(t * $urandom_range(63, 1));
+    c.width = WIDTH_W'(t);
+    c.n_log2 = NLOG_W'(CW_NLOG2);
+    return c;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || ul_clear) begin
+      cw_due <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) cw_wait[p] = 0;
+    end else begin
+      if (cw_taken != '0) begin
+        int unsigned p;
+        p = 0;
+        for (int q = 0; q < NUM_PORTS; q++) if (cw_taken[q]) p = q;
+        if ($countones(cw_taken) != 1) fail($sformatf("control-word taken %b", cw_taken));
+        if (!cw_due[p]) fail($sformatf("control-word pick of port %0d without due", p));
+        if (ul_stop) fail("control-word pick under stop");
+        for (int step = 1; ((cw_last_port + step) % NUM_PORTS) != p; step++) begin
+          if (cw_due[(cw_last_port+step)%NUM_PORTS]) begin
+            fail($sformatf("control-word pick of port %0d passed over port %0d", p,
+                           (cw_last_port + step) % NUM_PORTS));
+          end
+        end
+        if (expect_out.size() != 0) begin
+          fail($sformatf("control-word pick while %0d IQ picks wait", expect_out.size()));
+        end
+        for (int f = 0; f < NUM_FLOWS; f++) begin
+          if (flow_active(f) && (due_cycle[f].size() != 0)
+              && (cycle - due_cycle[f][0] > iq_due_limit)) begin
+            fail($sformatf("control-word pick while flow %0d has been due for %0d cycles", f,
+                           cycle - due_cycle[f][0]));
+          end
+        end
+        expect_out.push_back(cw_pick[p]);
+        cw_sent++;
+        cw_port_sent[p]++;
+        cw_seq[p]++;
+        cw_last_port = p;
+        cw_due[p] <= 1'b0;
+        cw_wait[p] = (cw_gap_max == 0) ? 0 : $urandom_range(cw_gap_max);
+        if (cw_on[p] && (cw_wait[p] == 0)) begin
+          cw_due[p]  <= 1'b1;
+          cw_pick[p] <= make_cw_pick(p);
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!cw_taken[p] && !cw_due[p] && cw_on[p]) begin
+          if (cw_wait[p] == 0) begin
+            cw_due[p]  <= 1'b1;
+            cw_pick[p] <= make_cw_pick(p);
+          end else begin
+            cw_wait[p]--;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic cw_report();
+    $display("%0d control-word picks, per port %0d %0d %0d %0d", cw_sent, cw_port_sent[0],
+             cw_port_sent[1], cw_port_sent[2], cw_port_sent[3]);
+  endtask
 
   // EDF ORDER
   // A pick must not pass over a flow that was eligible in the cycle before and still is.
@@ -930,6 +1024,102 @@ module tb;
     final_checks(1);
   endtask
 
+  // Control words alone, always due on every port, so they go in strict rotation
+  task automatic test_cw_idle();
+    setup_ports(4, 0);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 1;
+    ready_percent = 50;
+    repeat (4000) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 0;
+    repeat (50) @(posedge clk);
+    final_checks(1);
+    cw_report();
+    if (cw_sent < 500) fail("too few control-word picks");
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if ((cw_port_sent[p] + 1 < cw_port_sent[0]) || (cw_port_sent[p] > cw_port_sent[0])) begin
+        fail("control-word picks not in rotation");
+      end
+    end
+  endtask
+
+  // IQ traffic with control words offered at random gaps and backpressure
+  task automatic test_cw_mixed();
+    setup_ports(4, 0);
+    for (int f = 0; f < 40; f++) setup_flow(f, f % 4, $urandom % 5, 4 + $urandom % 10);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 1;
+    cw_gap_max = 300;
+    ready_percent = 70;
+    start_ports();
+    run_bfs(200);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 0;
+    drain();
+    repeat (1000) @(posedge clk);
+    final_checks(1);
+    cw_report();
+    if (total_sent < 1000) fail("too few messages sent");
+    if (cw_sent < 100) fail("too few control-word picks");
+    if (total_late != 0) fail("deadline missed with control words");
+  endtask
+
+  // Full IQ pick rate with every port's control words always due. IQ keeps its rate and
+  // control words fill the remaining cycles.
+  task automatic test_cw_rate64();
+    setup_ports(4, 1);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      setup_flow(f, f % 4, 0, 1);
+      flow_cfg[f].width   = WIDTH_W'(8);
+      flow_cfg[f].samples = SAMPLES_W'(1);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 1;
+    start_ports();
+    run_bfs(120);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 0;
+    drain();
+    final_checks(1);
+    cw_report();
+    if (total_sent != NUM_FLOWS * 120) fail($sformatf("%0d sent", total_sent));
+    if (total_late != 0) fail("deadline missed at full pick rate");
+    if (max_wait >= BF_CYCLES) fail($sformatf("a pick waited %0d cycles", max_wait));
+    if (cw_sent < 120) fail("too few control-word picks at full IQ rate");
+  endtask
+
+  // No control-word pick under stop or clear, and picks resume after both
+  task automatic test_cw_stop();
+    int unsigned cw_before;
+    setup_ports(4, 0);
+    for (int f = 0; f < 24; f++) setup_flow(f, f % 4, $urandom % 5, 4 + $urandom % 8);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 1;
+    cw_gap_max = 40;
+    ready_percent = 80;
+    start_ports();
+    for (int i = 0; i < 6; i++) begin
+      run_bfs(10 + $urandom % 10);
+      ul_stop <= 1'b1;
+      run_bfs(1 + $urandom % 2);
+      ul_stop <= 1'b0;
+    end
+    run_bfs(10);
+    ul_stop  <= 1'b1;
+    ul_clear <= 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = 0;
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_count[p]  = 0;
+      port_newest[p] = -1;
+    end
+    ul_clear <= 1'b0;
+    ul_stop  <= 1'b0;
+    cw_before = cw_sent;
+    @(posedge clk);
+    start_ports();
+    run_bfs(40);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 0;
+    drain();
+    final_checks(1);
+    cw_report();
+    if (cw_sent - cw_before < 20) fail("control-word picks did not resume after the clear");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -945,7 +1135,15 @@ module tb;
     done = '0;
     ring_good = '0;
     pick_ready = 1'b1;
-    for (int p = 0; p < NUM_PORTS; p++) port_running[p] = 0;
+    cw_due = '0;
+    cw_pick = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_running[p] = 0;
+      cw_on[p] = 0;
+      cw_wait[p] = 0;
+      cw_seq[p] = 0;
+      cw_port_sent[p] = 0;
+    end
     for (int f = 0; f < NUM_FLOWS; f++) flow_start[f] = -1;
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -974,6 +1172,10 @@ module tb;
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();
       "compressed": test_compressed();
+      "cw_idle": test_cw_idle();
+      "cw_mixed": test_cw_mixed();
+      "cw_rate64": test_cw_rate64();
+      "cw_stop": test_cw_stop();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
