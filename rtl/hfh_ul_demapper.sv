@@ -32,6 +32,14 @@ module hfh_ul_demapper
     output logic [NUM_PORTS-1:0]                 dm_fr_protect_valid,
     output logic [NUM_PORTS-1:0][UL_BFCNT_W-1:0] dm_fr_protect_count,
 
+    // CONTROL-WORD TUNNEL
+    output logic                       dm_tn_rd_valid,
+    input  logic                       tn_dm_rd_ready,
+    output logic          [PORT_W-1:0] dm_tn_rd_port,
+    input  logic                       tn_dm_data_valid,
+    output logic                       dm_tn_data_ready,
+    input  hfh_msg_beat_t              tn_dm_data,
+
     // PACKETIZER
     // One descriptor per message in pick order, then its data beats, last on the final one.
     output logic          dm_pk_desc_valid,
@@ -57,9 +65,14 @@ module hfh_ul_demapper
   localparam int unsigned BF_LEFT_W = 5;
   localparam int unsigned GROUP_SIZE = 4;
   localparam int unsigned NUM_GROUPS = MSG_ENTRIES / GROUP_SIZE;
+  localparam int unsigned CW_DEPTH = 4;  // control-word messages accepted and not yet sent
+  localparam int unsigned CW_PTR_W = unsigned'($clog2(CW_DEPTH));
+  localparam int unsigned CW_CNT_W = CW_PTR_W + 1;
+  localparam int unsigned ORDER_W = 7;  // IQ messages counted modulo 128
 
   typedef struct packed {
     logic [ENTRY_W-1:0]     entry;
+    logic                   cw;         // no pieces, the tunnel sends the data
     logic [CONT_W-1:0]      cont_bits;
     logic [BF_LEFT_W-1:0]   bfs;
     logic [PAGE_W-1:0]      ring_page;
@@ -77,13 +90,14 @@ module hfh_ul_demapper
   } protect_t;
 
   typedef struct packed {
-    logic [FLOW_W-1:0]    flow;
-    logic [PORT_W-1:0]    port;
-    logic [UL_RING_W-1:0] ring_idx;
-    logic [RFN_LOW_W-1:0] rfn;
-    logic [WIDTH_W-1:0]   width;
-    logic [SAMPLES_W-1:0] samples;
-    logic [NLOG_W-1:0]    n_log2;
+    logic [FLOW_W-1:0] flow;
+    logic                    cw;
+    logic [PORT_W-1:0]       port;
+    logic [UL_RING_W-1:0]    ring_idx;
+    logic [RFN_LOW_W-1:0]    rfn;
+    logic [WIDTH_W-1:0]      width;
+    logic [SAMPLES_W-1:0]    samples;
+    logic [NLOG_W-1:0]       n_log2;
   } setup_pick_t;
 
   function automatic logic count_before(input logic [UL_BFCNT_W-1:0] a,
@@ -113,6 +127,8 @@ module hfh_ul_demapper
   logic [ UL_BFCNT_W-1:0]                  entry_count    [MSG_ENTRIES];
   logic [  NUM_LANES-1:0][PIECE_CNT_W-1:0] entry_target   [MSG_ENTRIES];
   logic [MSG_ENTRIES-1:0]                  entry_cut;
+  logic [MSG_ENTRIES-1:0]                  entry_cw;
+  logic                                    cw_full;
   logic [      PTR_W-1:0]                  alloc_ptr;
   logic [      PTR_W-1:0]                  setup_ptr;
   logic [      PTR_W-1:0]                  desc_ptr;
@@ -133,7 +149,8 @@ module hfh_ul_demapper
 
   assign queued = alloc_ptr - setup_ptr;
   assign held = alloc_ptr - free_ptr;
-  assign dm_sch_pick_ready = !clear && (queued < PTR_W'(PICK_QUEUE)) && (held < PTR_W'(MSG_ENTRIES));
+  assign dm_sch_pick_ready = !clear && (queued < PTR_W'(PICK_QUEUE)) && (held < PTR_W'(MSG_ENTRIES))
+                             && !cw_full;
   assign pick_accept = sch_dm_pick_valid && dm_sch_pick_ready;
 
   // DESCRIPTOR RAM
@@ -188,6 +205,7 @@ module hfh_ul_demapper
     if (pick_accept) begin
       entry_port[alloc_ptr[ENTRY_W-1:0]]  <= sch_dm_pick.port;
       entry_count[alloc_ptr[ENTRY_W-1:0]] <= sch_dm_pick.bf_count;
+      entry_cw[alloc_ptr[ENTRY_W-1:0]]    <= sch_dm_pick.cw;
     end
     if (cut_done) begin
       entry_target[cut_entry] <= cut_count_next;
@@ -248,6 +266,7 @@ module hfh_ul_demapper
 
   assign setup_write = '{
           flow : sch_dm_pick.flow,
+          cw: sch_dm_pick.cw,
           port: sch_dm_pick.port,
           ring_idx: sch_dm_pick.ring_idx,
           rfn: sch_dm_pick.rfn,
@@ -311,6 +330,7 @@ module hfh_ul_demapper
   always_ff @(posedge clk) begin
     if (setup1_valid) begin
       setup2_ctx.entry     <= setup1_entry;
+      setup2_ctx.cw        <= setup1_pick.cw;
       setup2_ctx.cont_bits <= CONT_W'({setup1_pick.width, 1'b0}) * CONT_W'(setup1_pick.samples);
       setup2_ctx.bfs       <= BF_LEFT_W'(1'b1) << setup1_pick.n_log2;
       setup2_ctx.ring_page <= regs_port_cfg[setup1_pick.port].ul_ring_base;
@@ -428,6 +448,10 @@ module hfh_ul_demapper
     end
     cut_last = cut_single ? (cut.bfs <= BF_LEFT_W'(2'd2))
                         : (cut_bf_end && (cut.bfs == BF_LEFT_W'(1'b1)));
+    if (cut.cw) begin
+      cut_pair = 1'b0;
+      cut_last = 1'b1;
+    end
   end
 
   // Ring slots one and two BFs after BF b, wrapping at R
@@ -464,8 +488,10 @@ module hfh_ul_demapper
   // messages keep both lanes reading.
   logic                                  first_lane;
 
-  assign cut_issue = !clear && cut_busy && lane_cmd_ready[first_lane]
-                     && (!cut_pair || lane_cmd_ready[!first_lane]);
+  // A control-word message passes the cutter in one cycle without a piece
+  assign cut_issue = !clear && cut_busy
+                     && (cut.cw || (lane_cmd_ready[first_lane]
+                                    && (!cut_pair || lane_cmd_ready[!first_lane])));
   assign cut_done = cut_issue && cut_last;
   assign cut_entry = cut.entry;
   assign ctx_pop = !clear && (ctx_count != '0) && (!cut_busy || cut_done);
@@ -486,7 +512,7 @@ module hfh_ul_demapper
       first_lane <= 1'b0;
     end else begin
       cut_count <= cut_count_next;
-      if (cut_issue && !cut_pair) begin
+      if (cut_issue && !cut_pair && !cut.cw) begin
         first_lane <= !first_lane;
       end
       if (ctx_pop) begin
@@ -533,7 +559,7 @@ module hfh_ul_demapper
   always_comb begin
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       if (first_lane == 1'(lane)) begin
-        lane_cmd_valid[lane] = cut_issue;
+        lane_cmd_valid[lane] = cut_issue && !cut.cw;
         lane_cmd_addr[lane]  = piece_a_addr;
         lane_cmd_len[lane]   = piece_a_len;
         lane_cmd_pair[lane]  = cut_pair;
@@ -589,6 +615,10 @@ module hfh_ul_demapper
   end
 
   // APPENDER
+  logic          app_data_valid;
+  logic          app_data_ready;
+  hfh_msg_beat_t app_data;
+
   hfh_ul_demapper_appender u_appender (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -605,10 +635,91 @@ module hfh_ul_demapper
       .lane1_app_piece_len  (lane_piece_len[1]),
       .lane1_app_piece_pair (lane_piece_pair[1]),
       .lane1_app_piece_last (lane_piece_last[1]),
-      .app_pk_data_valid    (dm_pk_data_valid),
-      .pk_app_data_ready    (pk_dm_data_ready),
-      .app_pk_data          (dm_pk_data)
+      .app_pk_data_valid    (app_data_valid),
+      .pk_app_data_ready    (app_data_ready),
+      .app_pk_data          (app_data)
   );
+
+  // CONTROL-WORD DATA
+  // Each accepted control-word message records its port and the number of IQ messages picked
+  // before it. Its request goes to the tunnel once every earlier control-word message is
+  // out, and its beats pass once that many IQ messages have left the appender.
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [ORDER_W-1:0] iq_before;
+  } cw_record_t;
+
+  cw_record_t                cw_mem       [CW_DEPTH];
+  cw_record_t                cw_head;
+  logic       [CW_PTR_W-1:0] cw_wr_ptr;
+  logic       [CW_PTR_W-1:0] cw_rd_ptr;
+  logic       [CW_CNT_W-1:0] cw_count;
+  logic                      cw_push;
+  logic                      cw_pop;
+  logic                      cw_requested;
+  logic                      cw_turn;
+  logic       [ ORDER_W-1:0] iq_accepted;
+  logic       [ ORDER_W-1:0] iq_sent;
+  logic                      iq_sent_last;
+
+  assign cw_full = (cw_count == CW_CNT_W'(CW_DEPTH));
+  assign cw_push = pick_accept && sch_dm_pick.cw;
+  assign cw_head = cw_mem[cw_rd_ptr];
+  assign cw_turn = (cw_count != '0) && (iq_sent == cw_head.iq_before);
+  assign cw_pop = tn_dm_data_valid && dm_tn_data_ready && tn_dm_data.last;
+  assign iq_sent_last = app_data_valid && app_data_ready && app_data.last;
+
+  assign dm_tn_rd_valid = !clear && (cw_count != '0) && !cw_requested;
+  assign dm_tn_rd_port = cw_head.port;
+  assign dm_tn_data_ready = !clear && cw_turn && cw_requested && pk_dm_data_ready;
+
+  always_ff @(posedge clk) begin
+    if (cw_push) begin
+      cw_mem[cw_wr_ptr] <= '{port: sch_dm_pick.port, iq_before: iq_accepted};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_wr_ptr    <= '0;
+      cw_rd_ptr    <= '0;
+      cw_count     <= '0;
+      cw_requested <= 1'b0;
+      iq_accepted  <= '0;
+      iq_sent      <= '0;
+    end else if (clear) begin
+      cw_wr_ptr    <= '0;
+      cw_rd_ptr    <= '0;
+      cw_count     <= '0;
+      cw_requested <= 1'b0;
+      iq_accepted  <= '0;
+      iq_sent      <= '0;
+    end else begin
+      if (cw_push) begin
+        cw_wr_ptr <= cw_wr_ptr + 1'b1;
+      end
+      if (cw_pop) begin
+        cw_rd_ptr <= cw_rd_ptr + 1'b1;
+      end
+      cw_count <= cw_count + CW_CNT_W'(cw_push) - CW_CNT_W'(cw_pop);
+      if (dm_tn_rd_valid && tn_dm_rd_ready) begin
+        cw_requested <= 1'b1;
+      end else if (cw_pop) begin
+        cw_requested <= 1'b0;
+      end
+      if (pick_accept && !sch_dm_pick.cw) begin
+        iq_accepted <= iq_accepted + 1'b1;
+      end
+      if (iq_sent_last) begin
+        iq_sent <= iq_sent + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUT
+  assign app_data_ready = !clear && !cw_turn && pk_dm_data_ready;
+  assign dm_pk_data_valid = cw_turn ? (cw_requested && tn_dm_data_valid) : app_data_valid;
+  assign dm_pk_data = cw_turn ? tn_dm_data : app_data;
 
   // RING PROTECTION
   // The oldest first BF per port is found by a four-way tree in two registered steps, so the
@@ -631,7 +742,8 @@ module hfh_ul_demapper
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int unsigned slot = 0; slot < MSG_ENTRIES; slot++) begin
-        candidate[port][slot].valid = entry_held[slot] && (entry_port[slot] == PORT_W'(port));
+        candidate[port][slot].valid = entry_held[slot] && !entry_cw[slot]
+                                      && (entry_port[slot] == PORT_W'(port));
         candidate[port][slot].count = entry_count[slot];
       end
       port_oldest[port] = oldest_of_four(group_oldest[port][0], group_oldest[port][1],

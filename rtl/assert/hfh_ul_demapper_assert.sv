@@ -24,6 +24,12 @@ module hfh_ul_demapper_assert
     input logic                                          dm_pk_data_valid,
     input logic                                          pk_dm_data_ready,
     input hfh_msg_beat_t                                 dm_pk_data,
+    input logic                                          dm_tn_rd_valid,
+    input logic                                          tn_dm_rd_ready,
+    input logic           [   PORT_W-1:0]                dm_tn_rd_port,
+    input logic                                          tn_dm_data_valid,
+    input logic                                          dm_tn_data_ready,
+    input logic           [          6:0]                iq_outstanding,
     input logic           [    PTR_W-1:0]                held,
     input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_rsp_count,
     input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_wait_count,
@@ -93,6 +99,24 @@ module hfh_ul_demapper_assert
     else $error("lane piece assembled without room in its output FIFO");
   end
 
+  // CONTROL-WORD DATA
+  a_cw_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    dm_tn_rd_valid && !tn_dm_rd_ready |=> dm_tn_rd_valid && $stable(
+      dm_tn_rd_port
+  ))
+  else $error("control-word request withdrawn or changed before it was taken");
+
+  a_cw_data_routed :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    tn_dm_data_valid && dm_tn_data_ready |-> dm_pk_data_valid && pk_dm_data_ready)
+  else $error("control-word beat taken without passing it on");
+
+  // The IQ message count that orders control-word data wraps at 128
+  a_iq_order_range :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_outstanding < 7'd64)
+  else $error("too many IQ messages between pick and data for the order count");
+
   a_appender_fill :
   assert property (@(posedge clk) disable iff (!rst_n) appender_fill <= 10'd768)
   else $error("appender accumulator overflow");
@@ -111,13 +135,15 @@ module hfh_ul_demapper_assert
 
   assign seen_total = seen_bytes + MSG_BYTE_W'(dm_pk_data.nbytes);
 
-  // The demapper sends the containers as they are, compressed or not
+  // The demapper sends the containers as they are, compressed or not, and control words
+  // as the tunnel gives them
   logic [MSG_BYTE_W+5:0] pick_raw_bits;
   logic [MSG_BYTE_W-1:0] pick_raw_bytes;
 
   assign pick_raw_bits  = ((MSG_BYTE_W + 6)'(sch_dm_pick.width) * (MSG_BYTE_W + 6)'(sch_dm_pick.samples))
                           << (sch_dm_pick.n_log2 + 3'd1);
-  assign pick_raw_bytes = MSG_BYTE_W'((pick_raw_bits + (MSG_BYTE_W + 6)'(7)) >> 3);
+  assign pick_raw_bytes = sch_dm_pick.cw ? sch_dm_pick.data_bytes
+                                        : MSG_BYTE_W'((pick_raw_bits + (MSG_BYTE_W + 6)'(7)) >> 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,6 +201,12 @@ bind hfh_ul_demapper hfh_ul_demapper_assert #(
     .dm_pk_data_valid   (dm_pk_data_valid),
     .pk_dm_data_ready   (pk_dm_data_ready),
     .dm_pk_data         (dm_pk_data),
+    .dm_tn_rd_valid     (dm_tn_rd_valid),
+    .tn_dm_rd_ready     (tn_dm_rd_ready),
+    .dm_tn_rd_port      (dm_tn_rd_port),
+    .tn_dm_data_valid   (tn_dm_data_valid),
+    .dm_tn_data_ready   (dm_tn_data_ready),
+    .iq_outstanding     (iq_accepted - iq_sent),
     .held               (held),
     .lane_rsp_count     ({g_lane[1].u_lane.rsp_count, g_lane[0].u_lane.rsp_count}),
     .lane_wait_count    ({g_lane[1].u_lane.wait_count, g_lane[0].u_lane.wait_count}),

@@ -34,6 +34,12 @@ module tb;
   logic                                             pk_dm_data_ready;
   hfh_msg_beat_t                                    dm_pk_data;
   hfh_flow_evt_t                                    dm_regs_evt;
+  logic                                             dm_tn_rd_valid;
+  logic                                             tn_dm_rd_ready;
+  logic             [PORT_W-1:0]                    dm_tn_rd_port;
+  logic                                             tn_dm_data_valid;
+  logic                                             dm_tn_data_ready;
+  hfh_msg_beat_t                                    tn_dm_data;
 
   hfh_ul_demapper u_dut (
     .clk                 (clk),
@@ -52,6 +58,12 @@ module tb;
     .pb_dm_rd_rsp_data   (pb_dm_rd_rsp_data),
     .dm_fr_protect_valid (dm_fr_protect_valid),
     .dm_fr_protect_count (dm_fr_protect_count),
+    .dm_tn_rd_valid      (dm_tn_rd_valid),
+    .tn_dm_rd_ready      (tn_dm_rd_ready),
+    .dm_tn_rd_port       (dm_tn_rd_port),
+    .tn_dm_data_valid    (tn_dm_data_valid),
+    .dm_tn_data_ready    (dm_tn_data_ready),
+    .tn_dm_data          (tn_dm_data),
     .dm_pk_desc_valid    (dm_pk_desc_valid),
     .pk_dm_desc_ready    (pk_dm_desc_ready),
     .dm_pk_desc          (dm_pk_desc),
@@ -77,6 +89,11 @@ module tb;
   int unsigned data_ready_pct = 100;
   int unsigned desc_ready_pct = 100;
   int unsigned pick_valid_pct = 100;
+  int unsigned cw_pct = 0;  // share of control-word picks
+  int unsigned tn_rd_ready_pct = 100;
+  int unsigned tn_data_valid_pct = 100;
+  int unsigned cw_max_words = 63;
+  bit          cw_only = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -278,6 +295,30 @@ module tb;
     return pick;
   endfunction
 
+  // Control-word message of a port as the tunnel offers it, S words of Tcw/8 bytes
+  int unsigned cw_seq[NUM_PORTS];
+  int unsigned cw_picks = 0;
+
+  function automatic hfh_ul_pick_t make_cw_pick(input int unsigned port);
+    hfh_ul_pick_t pick;
+    int unsigned tcw_bytes;
+    tcw_bytes = option_tcw_bytes(regs_port_cfg[port].option);
+    pick = '0;
+    pick.flow = FLOW_W'(port);
+    pick.cw = 1'b1;
+    pick.port = PORT_W'(port);
+    pick.seq = SEQ_W'(cw_seq[port]);
+    cw_seq[port]++;
+    cw_picks++;
+    pick.rfn = 8'($urandom);
+    pick.z = Z_W'($urandom_range(149));
+    pick.x = X_W'(64 * $urandom_range(3));
+    pick.data_bytes = MSG_BYTE_W'(tcw_bytes * $urandom_range(cw_max_words, 1));
+    pick.width = WIDTH_W'(tcw_bytes);
+    pick.n_log2 = NLOG_W'(CW_NLOG2);
+    return pick;
+  endfunction
+
   task automatic queue_random_picks(input int unsigned count, input bit near_wrap);
     int unsigned attempts = 0;
     while (count > 0 && attempts < 100_000) begin
@@ -286,6 +327,11 @@ module tb;
       int signed slot;
       attempts++;
       port = $urandom_range(NUM_PORTS - 1);
+      if ($urandom_range(99) < cw_pct) begin
+        pick_q.push_back(make_cw_pick(port));
+        count--;
+        continue;
+      end
       if (flow_list[port].size() == 0) begin
         continue;
       end
@@ -314,6 +360,84 @@ module tb;
       end
     end
   end
+
+  // CONTROL-WORD TUNNEL MODEL
+  // Serves one request at a time, for the oldest control-word message picked and not yet
+  // requested, and streams its bytes with random gaps.
+  typedef struct {
+    int unsigned port;
+    byte_q_t     data;
+  } cw_msg_t;
+
+  cw_msg_t     cw_picked_q[$];
+  cw_msg_t     cw_serving;
+  bit          cw_busy = 1'b0;
+  int unsigned cw_pos = 0;
+  int unsigned cw_requests = 0;
+  logic        tn_taken_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && !regs_ul_clear) begin
+      tn_dm_rd_ready <= !cw_busy && ($urandom_range(99) < tn_rd_ready_pct);
+      if (!tn_dm_data_valid || tn_taken_seen) begin
+        tn_dm_data_valid <= 1'b0;
+        if (cw_busy && (cw_pos < cw_serving.data.size())
+            && ($urandom_range(99) < tn_data_valid_pct)) begin
+          hfh_msg_beat_t beat;
+          int unsigned left;
+          left = cw_serving.data.size() - cw_pos;
+          beat = '0;
+          beat.nbytes = 6'((left > 32) ? 32 : left);
+          for (int unsigned b = 0; b < 32; b++) begin
+            beat.data[8*b+:8] = (b < beat.nbytes) ? cw_serving.data[cw_pos+b] : 8'($urandom);
+          end
+          beat.last = (left <= 32);
+          tn_dm_data_valid <= 1'b1;
+          tn_dm_data <= beat;
+        end
+      end
+    end else begin
+      tn_dm_rd_ready <= 1'b0;
+      tn_dm_data_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    tn_taken_seen <= 1'b0;
+    if (rst_n && !regs_ul_clear && dm_tn_rd_valid && tn_dm_rd_ready) begin
+      cw_requests++;
+      if (cw_busy) begin
+        fail("control-word request while one is served");
+      end else if (cw_picked_q.size() == 0) begin
+        fail("control-word request without a control-word pick");
+      end else begin
+        cw_serving = cw_picked_q.pop_front();
+        if (dm_tn_rd_port != PORT_W'(cw_serving.port)) begin
+          fail($sformatf("control-word request for port %0d, expected port %0d", dm_tn_rd_port,
+                         cw_serving.port));
+        end
+        cw_busy = 1'b1;
+        cw_pos = 0;
+      end
+    end
+    if (rst_n && !regs_ul_clear && tn_dm_data_valid && dm_tn_data_ready) begin
+      tn_taken_seen <= 1'b1;
+      cw_pos += tn_dm_data.nbytes;
+      if (tn_dm_data.last) begin
+        cw_busy = 1'b0;
+      end
+    end
+    if (rst_n && cw_only && ((dm_pb_rd_valid != '0) || (dm_fr_protect_valid != '0))) begin
+      fail("pool read or ring protection with control-word picks only");
+    end
+  end
+
+  task automatic cw_model_clear();
+    cw_picked_q.delete();
+    cw_busy = 1'b0;
+    cw_pos = 0;
+    tn_dm_data_valid = 1'b0;
+  endtask
 
   // Accepted picks, with their cycle, for the protection check
   typedef struct {
@@ -366,7 +490,19 @@ module tb;
 
   always @(posedge clk) begin
     dm_sch_pick_ready_seen <= 1'b0;
-    if (rst_n && sch_dm_pick_valid && dm_sch_pick_ready) begin
+    if (rst_n && sch_dm_pick_valid && dm_sch_pick_ready && sch_dm_pick.cw) begin
+      cw_msg_t msg;
+      dm_sch_pick_ready_seen <= 1'b1;
+      msg.port = sch_dm_pick.port;
+      msg.data.delete();
+      for (int unsigned b = 0; b < sch_dm_pick.data_bytes; b++) begin
+        msg.data.push_back(8'($urandom));
+      end
+      sent_q.push_back(sch_dm_pick);
+      desc_expect_q.push_back(sch_dm_pick);
+      data_expect_q.push_back(msg.data);
+      cw_picked_q.push_back(msg);
+    end else if (rst_n && sch_dm_pick_valid && dm_sch_pick_ready) begin
       held_t entry;
       dm_sch_pick_ready_seen <= 1'b1;
       sent_q.push_back(sch_dm_pick);
@@ -567,6 +703,9 @@ module tb;
     pb_dm_rd_rsp_valid = '0;
     pb_dm_rd_rsp_data = '0;
     pb_dm_rd_ready = '0;
+    tn_dm_rd_ready = 1'b0;
+    tn_dm_data_valid = 1'b0;
+    tn_dm_data = '0;
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -584,6 +723,7 @@ module tb;
     data_expect_q.delete();
     held_q.delete();
     got_bytes.delete();
+    cw_model_clear();
     regs_ul_clear = 1'b0;
   endtask
 
@@ -600,6 +740,7 @@ module tb;
     data_expect_q.delete();
     held_q.delete();
     got_bytes.delete();
+    cw_model_clear();
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       rd_q[lane].delete();
       lane_last_due[lane] = cycle;
@@ -625,6 +766,7 @@ module tb;
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       bf_counter[port] = $urandom;
+      cw_seq[port] = 0;
     end
     fill_pool();
     regs_ul_clear = 1'b0;
@@ -775,10 +917,79 @@ module tb;
           fail("budget exceeded");
         end
       end
+      "cw_mixed": begin
+        // Control-word messages between IQ messages, with backpressure on every side
+        config_flows(1'b1, 8, 20, 24, -1);
+        cw_pct = 25;
+        rd_ready_pct = 70;
+        data_ready_pct = 70;
+        desc_ready_pct = 70;
+        tn_rd_ready_pct = 60;
+        tn_data_valid_pct = 50;
+        queue_random_picks(400, 1'b0);
+        wait_drained(200_000);
+      end
+      "cw_stall": begin
+        // Long tunnel stalls and the largest messages, so IQ data waits behind them
+        config_ports(1'b1);
+        config_flows(1'b1, 8, 20, 40, -1);
+        cw_pct = 30;
+        cw_max_words = 63;
+        rd_ready_pct = 40;
+        rsp_delay_min = 1;
+        rsp_delay_max = 30;
+        data_ready_pct = 40;
+        desc_ready_pct = 50;
+        pick_valid_pct = 60;
+        tn_rd_ready_pct = 20;
+        tn_data_valid_pct = 15;
+        queue_random_picks(300, 1'b0);
+        wait_drained(400_000);
+      end
+      "cw_only": begin
+        // Control words alone issue no pool read and protect no ring BF
+        cw_pct = 100;
+        cw_only = 1'b1;
+        data_ready_pct = 60;
+        tn_data_valid_pct = 60;
+        queue_random_picks(200, 1'b0);
+        wait_drained(200_000);
+      end
+      "cw_back_to_back": begin
+        // Runs of control-word messages, then runs of IQ messages, at full rate
+        config_ports(1'b1);
+        for (int round = 0; round < 20; round++) begin
+          cw_pct = (round % 2 == 0) ? 100 : 0;
+          cw_max_words = (round % 4 == 0) ? 63 : 2;
+          queue_random_picks($urandom_range(12, 1), 1'b0);
+        end
+        wait_drained(200_000);
+      end
+      "cw_clear": begin
+        config_flows(1'b1, 8, 20, 40, -1);
+        cw_pct = 30;
+        rsp_delay_max = 20;
+        data_ready_pct = 60;
+        tn_data_valid_pct = 60;
+        for (int round = 0; round < 4; round++) begin
+          queue_random_picks(60, 1'b0);
+          repeat ($urandom_range(300, 20)) @(posedge clk);
+          clear_midway($urandom_range(8, 1));
+        end
+        queue_random_picks(100, 1'b0);
+        wait_drained(200_000);
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
+
+    if (cw_picks != 0) begin
+      $display("%0d control-word messages made, %0d requests", cw_picks, cw_requests);
+      if (cw_requests == 0) begin
+        fail("no control-word request");
+      end
+    end
 
     $display("%0d messages checked", msgs_checked);
     if (msgs_checked == 0) begin
