@@ -14,6 +14,7 @@ module hfh_cpri_tx_mapper
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           regs_dl_clear,
     input hfh_port_time_t tim_tx_port_time,
+    input hfh_cw_tx_t     tn_tm_cw,
 
     // PREPARED BFS
     input logic [   FB_SLOT_W-1:0]                pl_tx_next_slot,
@@ -41,6 +42,7 @@ module hfh_cpri_tx_mapper
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH_ROWS + 1);
   localparam int unsigned FIFO_PTR_W = $clog2(PREFETCH_ROWS);
   localparam logic [7:0] SYNC_BYTE = 8'hBC;
+  localparam int unsigned NS_W = $clog2(CW_NS_COUNT);
 
   logic                                port_on;
   logic [       MULT_W-1:0]            mult;
@@ -136,6 +138,23 @@ module hfh_cpri_tx_mapper
     endcase
   end
 
+  // TUNNELED WORD
+  // The sync, HFN and BFN words are kept even if the tunnel marks them,
+  // because a wrong byte there breaks the link.
+  logic [CW_BYTE_CNT_W-1:0] tcw_bytes;
+  logic                     tunnel_hit;
+  logic [   BEAT_BYTES-1:0] tunnel_bytes;
+
+  assign tcw_bytes = option_tcw_bytes(regs_port_cfg.option);
+  assign tunnel_hit = tn_tm_cw.valid && (tn_tm_cw.z == tim_tx_port_time.z) &&
+                      (tn_tm_cw.x == tim_tx_port_time.x) && (tim_tx_port_time.x[NS_W-1:0] != '0);
+
+  always_comb begin
+    for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+      tunnel_bytes[i] = tunnel_hit && (CW_BYTE_CNT_W'(i) < tcw_bytes);
+    end
+  end
+
   // BEAT OUTPUT
   logic [ ROW_W-1:0] head_row;
   logic [BEAT_W-1:0] iq_beat;
@@ -154,6 +173,11 @@ module hfh_cpri_tx_mapper
     hfh_pcs_tx_data     = iq_beat;
     if (bf_begin) begin
       hfh_pcs_tx_data[7:0] = control_byte;
+      for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+        if (tunnel_bytes[i]) begin
+          hfh_pcs_tx_data[8*i+:8] = tn_tm_cw.word[8*i+:8];
+        end
+      end
     end
     if (!send) begin
       hfh_pcs_tx_data = '0;

@@ -17,6 +17,7 @@ module hfh_dl_transmit
     input logic                                                regs_dl_clear,
     input hfh_port_time_t   [NUM_PORTS-1:0]                    tim_tx_port_time,
     input logic             [NUM_PORTS-1:0]                    tim_tx_renumber,
+    input hfh_cw_tx_t       [NUM_PORTS-1:0]                    tn_tm_cw,
 
     // PAGE BUFFER
     output logic                                       pl_pb_vchk_valid,
@@ -123,6 +124,7 @@ module hfh_dl_transmit
         .regs_port_cfg      (regs_port_cfg[port]),
         .regs_dl_clear      (regs_dl_clear),
         .tim_tx_port_time   (tim_tx_port_time[port]),
+        .tn_tm_cw           (tn_tm_cw[port]),
         .pl_tx_next_slot    (pl_tx_next_slot[port]),
         .pl_tx_slot_ready   (pl_tx_slot_ready[port]),
         .pl_tx_discard      (pl_tx_discard[port]),

@@ -31,6 +31,7 @@ module tb;
   logic           [ FB_BANKS-1:0]                                  wr_valid;
   logic           [ FB_BANKS-1:0][   FB_ADDR_W-1:0]                wr_addr;
   logic           [ FB_BANKS-1:0][       ROW_W-1:0]                wr_data;
+  hfh_cw_tx_t     [NUM_PORTS-1:0]                                  tunnel_word;
 
   // DUT SIGNALS
   logic           [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0]                fb_rows;
@@ -71,6 +72,7 @@ module tb;
         .regs_port_cfg      (port_cfg[port]),
         .regs_dl_clear      (dl_clear),
         .tim_tx_port_time   (port_time[port]),
+        .tn_tm_cw           (tunnel_word[port]),
         .pl_tx_next_slot    (next_slot[port]),
         .pl_tx_slot_ready   (slot_ready[port]),
         .pl_tx_discard      (discard[port]),
@@ -114,6 +116,61 @@ module tb;
     end
   end
 
+  // TUNNEL MODEL
+  // Each BF gets a random word whose tag matches or misses the BF, with
+  // every byte random so that bytes past Tcw must be masked by the mapper.
+  typedef enum int unsigned {
+    CW_MATCH,
+    CW_Z_MISS,
+    CW_X_MISS,
+    CW_INVALID
+  } cw_kind_e;
+
+  bit                          tunnel_on;
+  cw_kind_e                    cw_kind         [NUM_PORTS];
+  logic        [CW_WORD_W-1:0] cw_bits         [NUM_PORTS];
+  logic        [      Z_W-1:0] cw_z_flip       [NUM_PORTS];
+  logic        [      X_W-1:0] cw_x_flip       [NUM_PORTS];
+  int unsigned                 cw_inserted     [NUM_PORTS];
+  int unsigned                 cw_ignored;
+  int unsigned                 cw_sync_refused;
+  int unsigned                 cw_sc2_tunneled;
+  int unsigned                 cw_sc2_kept;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      tunnel_word[port].valid = tunnel_on && (cw_kind[port] != CW_INVALID);
+      tunnel_word[port].z     = z[port] ^ cw_z_flip[port];
+      tunnel_word[port].x     = x[port] ^ cw_x_flip[port];
+      tunnel_word[port].word  = cw_bits[port];
+    end
+  end
+
+  task automatic draw_tunnel_word(int unsigned port);
+    int unsigned roll = $urandom_range(9);
+    cw_kind[port]   = (roll < 6) ? CW_MATCH : (roll == 6) ? CW_Z_MISS : (roll == 7) ? CW_X_MISS :
+        CW_INVALID;
+    cw_bits[port] = {$urandom, $urandom, $urandom, $urandom};
+    cw_z_flip[port] = '0;
+    cw_x_flip[port] = '0;
+    if (cw_kind[port] == CW_Z_MISS) cw_z_flip[port] = Z_W'($urandom_range(255, 1));
+    if (cw_kind[port] == CW_X_MISS) cw_x_flip[port] = X_W'($urandom_range(255, 1));
+  endtask
+
+  // Tcw / 8 from the CPRI option table
+  function automatic int unsigned tcw_bytes_of(int unsigned option);
+    case (option)
+      1: return 1;
+      2: return 2;
+      3: return 4;
+      4: return 5;
+      5: return 8;
+      6: return 10;
+      7: return 16;
+      default: return 16;
+    endcase
+  endfunction
+
   // REFERENCE
   bf_image_t             images    [NUM_PORTS] [int];
   job_t                  jobs      [        $];
@@ -121,6 +178,7 @@ module tb;
   int unsigned           checked   [NUM_PORTS];
   int unsigned           sent_count[NUM_PORTS];
   int unsigned           beat_index[NUM_PORTS];
+  int unsigned           head_bytes[NUM_PORTS];
   bit                    sending   [NUM_PORTS];
   bf_image_t             expect_bf [NUM_PORTS];
   logic        [Z_W-1:0] expect_z  [NUM_PORTS];
@@ -160,6 +218,24 @@ module tb;
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
   endtask
 
+  // Expected word 0 of a BF with the tunnel model driving
+  task automatic check_tunnel(int unsigned port);
+    int unsigned t = tcw_bytes_of(port_cfg[port].option);
+    bit sync_word = (x[port] % 64) == 0;
+    bit subchannel2 = (x[port] % 64) == 2;
+    if (cw_kind[port] == CW_MATCH && sync_word) begin
+      cw_sync_refused++;
+    end else if (cw_kind[port] == CW_MATCH) begin
+      for (int unsigned i = 0; i < t; i++) expect_bf[port][8*i+:8] = cw_bits[port][8*i+:8];
+      head_bytes[port] = t;
+      cw_inserted[port]++;
+      if (subchannel2) cw_sc2_tunneled++;
+    end else begin
+      if (cw_kind[port] != CW_INVALID) cw_ignored++;
+      if (subchannel2) cw_sc2_kept++;
+    end
+  endtask
+
   // BEAT CHECK
   task automatic check_port(int unsigned port);
     int unsigned m = mult_of(port);
@@ -175,6 +251,8 @@ module tb;
       end
       expect_bf[port] = images[port].exists(sent_count[port]) ? images[port][sent_count[port]] : '0;
       expect_bf[port][7:0] = control_byte(port, rfn[port], z[port], x[port]);
+      head_bytes[port] = 1;
+      if (tunnel_on) check_tunnel(port);
       expect_z[port] = z[port];
       expect_x[port] = x[port];
       beat_index[port] = 0;
@@ -192,7 +270,10 @@ module tb;
     expect_beat = expect_bf[port][BEAT_W*beat_index[port]+:BEAT_W];
     if (dl_clear) begin
       expect_beat = '0;
-      if (beat_index[port] == 0) expect_beat[7:0] = expect_bf[port][7:0];
+      if (beat_index[port] == 0) begin
+        for (int unsigned i = 0; i < head_bytes[port]; i++)
+        expect_beat[8*i+:8] = expect_bf[port][8*i+:8];
+      end
     end
     if (tx_data[port] !== expect_beat) begin
       report($sformatf(
@@ -233,6 +314,9 @@ module tb;
         end
       end
       for (int port = 0; port < NUM_PORTS; port++) check_port(port);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_time[port].bf_start) draw_tunnel_word(port);
+      end
 
       wr_valid <= '0;
       // Ready rises the cycle after the last write, as the merger does
@@ -327,6 +411,7 @@ module tb;
       next_slot[port]  = '0;
       slot_ready[port] = '0;
       jump_request[port] = 1'b0;
+      draw_tunnel_word(port);
     end
     jobs.delete();
     job_busy = 1'b0;
@@ -355,6 +440,17 @@ module tb;
     end
   endtask
 
+  task automatic expect_tunnel_coverage();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_cfg[port].enable && cw_inserted[port] == 0) begin
+        report($sformatf("port %0d never had a word inserted", port));
+      end
+    end
+    if (cw_ignored == 0) report("no mismatched tag was sent");
+    if (cw_sync_refused == 0) report("no tunneled word was offered at X = 0, 64, 128 or 192");
+    if (cw_sc2_tunneled == 0 || cw_sc2_kept == 0) report("subchannel 2 not covered both ways");
+  endtask
+
   task automatic expect_checked(int unsigned minimum);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (port_cfg[port].enable && checked[port] < minimum) begin
@@ -375,7 +471,15 @@ module tb;
     running  = 1'b0;
     cycle    = 0;
     errors   = 0;
-    for (int port = 0; port < NUM_PORTS; port++) phase[port] = 0;
+    tunnel_on = 1'b0;
+    cw_ignored = 0;
+    cw_sync_refused = 0;
+    cw_sc2_tunneled = 0;
+    cw_sc2_kept = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      phase[port] = 0;
+      cw_inserted[port] = 0;
+    end
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -467,6 +571,38 @@ module tb;
         end
         run_bfs(20);
         expect_checked(18);
+      end
+      "cw_every_option": begin
+        // Options 1 to 7 give t = 1, 2, 4, 5, 8, 10, 16, and 7A to 10 give 16
+        int unsigned rounds[3][NUM_PORTS] = '{'{1, 2, 3, 4}, '{5, 6, 7, 8}, '{9, 10, 11, 0}};
+        tunnel_on = 1'b1;
+        foreach (rounds[round]) begin
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            configure(port, rounds[round][port], $urandom_range(BF_CYCLES - 1));
+            cw_inserted[port] = 0;
+          end
+          start_traffic();
+          run_bfs(300);
+          expect_checked(298);
+          expect_tunnel_coverage();
+          stop_traffic();
+          port_cfg = '0;
+          repeat (4) @(posedge clk);
+        end
+      end
+      "cw_dl_clear": begin
+        tunnel_on = 1'b1;
+        random_mix();
+        start_traffic();
+        repeat (20) begin
+          repeat ($urandom_range(2000, 100)) @(posedge clk);
+          dl_clear = 1'b1;
+          repeat ($urandom_range(2000, 1)) @(posedge clk);
+          dl_clear = 1'b0;
+        end
+        run_bfs(4);
+        expect_checked(300);
+        expect_tunnel_coverage();
       end
       default: report($sformatf("unknown test %s", name));
     endcase
