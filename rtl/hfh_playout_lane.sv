@@ -45,6 +45,12 @@ module hfh_playout_lane
 
   localparam int unsigned META_W = $bits(lane_meta_t);
 
+  // A lane that places its pieces hands the merger no flow or format, so
+  // its queues drop those low fields.
+  localparam int unsigned BFP_W = $bits(hfh_pl_bfp_t);
+  localparam int unsigned PIECE_STORED_W = PLACE ? PIECE_W - BFP_W : PIECE_W;
+  localparam int unsigned META_STORED_W = PLACE ? META_W - FLOW_W - BFP_W : META_W;
+
   // REQUEST QUEUE
   logic          [ REQ_CNT_W-1:0]              req_count;
   // Only the cutter looks at the second entry of a FIFO.
@@ -66,8 +72,9 @@ module hfh_playout_lane
   assign ln_ct_ready = (req_count < REQ_CNT_W'(REQ_DEPTH));
 
   hfh_playout_fifo #(
-      .WIDTH(PIECE_W),
-      .DEPTH(REQ_DEPTH)
+      .WIDTH   (PIECE_W),
+      .DEPTH   (REQ_DEPTH),
+      .STORED_W(PIECE_STORED_W)
   ) u_req_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -102,8 +109,9 @@ module hfh_playout_lane
   end
 
   hfh_playout_fifo #(
-      .WIDTH(META_W),
-      .DEPTH(READ_DEPTH)
+      .WIDTH   (META_W),
+      .DEPTH   (READ_DEPTH),
+      .STORED_W(META_STORED_W)
   ) u_meta_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -54,6 +54,9 @@ module hfh_playout_walker
 );
 
   localparam int unsigned DESC_W = $bits(hfh_pl_desc_t);
+  // The format of compressed containers closes the descriptor and is left
+  // out of the queues when the build has no decompressors.
+  localparam int unsigned DESC_STORED_W = COMPRESSION ? DESC_W : DESC_W - $bits(hfh_pl_bfp_t);
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned VCHK_CNT_W = $clog2(VCHK_DEPTH + 1);
   localparam int unsigned VREQ_W = FLOW_W + MSG_SLOT_W;
@@ -455,8 +458,9 @@ module hfh_playout_walker
   assign desc_push = s3_valid_q && (s3_last_q || (s3_play_q && (s3_bits_q != '0)));
 
   hfh_playout_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(DESC_DEPTH)
+      .WIDTH   (DESC_W),
+      .DEPTH   (DESC_DEPTH),
+      .STORED_W(DESC_STORED_W)
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -571,8 +575,9 @@ module hfh_playout_walker
 
   // OUTPUT FIFO
   hfh_playout_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH   (DESC_W),
+      .DEPTH   (OUT_DEPTH),
+      .STORED_W(DESC_STORED_W)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
