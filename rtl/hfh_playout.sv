@@ -48,7 +48,7 @@ module hfh_playout
     output hfh_flow_evt_t pl_regs_evt
 );
 
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   // PORT JOBS

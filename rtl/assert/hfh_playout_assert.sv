@@ -126,7 +126,7 @@ bind hfh_playout hfh_playout_assert u_assert (
     .merger_first_row(u_merger.first.row),
     .merger_row_q(u_merger.row_q),
     .cutter_pop(ct_wk_pop),
-    .cutter_count(wk_ct_count),
+    .cutter_count(3'(wk_ct_count)),
     .lane_meta_count({g_lane[1].u_lane.meta_count, g_lane[0].u_lane.meta_count}),
     .lane_data_count({
       g_lane[1].u_lane.u_data_fifo.stored_q + 4'(g_lane[1].u_lane.data_valid),
