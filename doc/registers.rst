@@ -9,7 +9,8 @@ Access and errors
 Every transfer takes at least one wait state. ``hfh_apb_pready`` rises in the
 second cycle of the access phase. Reads of a table ``ENTRY`` and of a
 counter come from RAMs, so ``hfh_apb_pready`` rises in the third cycle for an
-``ENTRY`` or a global counter and in the fourth for a per-flow counter. An
+``ENTRY``, a global counter or a control-word counter and in the fourth for a
+per-flow counter. An
 ``ENTRY`` read whose first access cycle meets a read of the same direction's
 table check takes one cycle more. A write takes effect at the end of the
 first cycle of its access phase. While ``rst_n`` is low ``hfh_apb_pready``
@@ -438,7 +439,10 @@ Control-word tunnel registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Port p uses addresses 0x0300 + 0x10·p to 0x0308 + 0x10·p in builds with
-``HFH_CW_TUNNEL``. The selection is described in `Control-word tunnel`_.
+``HFH_CW_TUNNEL``. The selection is described in `Control-word tunnel`_. The
+datapath treats the tunnel of a port as active while the port is enabled with
+an ``OPTION`` from 1 to 11 and both ``NS`` and ``XS`` have a bit set. A port
+enabled with ``OPTION`` 0 has no active tunnel.
 
 .. list-table::
    :header-rows: 1
@@ -917,8 +921,8 @@ Every counter is 32 bits, read only, and wraps. Counter n of flow f is at
      - received BFs discarded because their ring slot was protected
 
 In builds with the tunnel, each port n has its control-word counters at
-0x9080 + 0x40·n + 4·c. They count like the per-flow counters and are
-cleared by ``CTRL.CNT_CLEAR``.
+0x9080 + 0x40·n + 4·c. They are kept, read and cleared like the global
+counters.
 
 .. list-table:: Control-word counters
    :header-rows: 1
@@ -960,9 +964,12 @@ The per-flow counters sit in four RAMs: ``SENT``, ``DROPPED`` with
 ``DEADLINE``, ``ACCEPTED`` to ``FORMAT``, and ``LOST``. Each RAM takes one
 event per cycle and gives up that cycle to a read of one of its counters.
 The ``SENT`` and ``LOST`` RAMs serve the packetizer and the playout ahead of
-any other queue. The global counters sit in a fifth RAM. Each global event
-adds to a pending count of its counter, and a sweep adds one pending count to
-the RAM in every cycle that no global counter read takes.
+any other queue. The global counters, and the control-word counters in builds
+with the tunnel, sit in a fifth RAM. Global events come on 12 channels
+without a ready, and every channel can raise an event for any counter in
+every cycle. Each global event adds to a pending count of its counter, and a
+sweep adds one pending count to the RAM in every cycle that no global or
+control-word counter read takes.
 
 A counter can therefore lag its event. A read includes every event presented
 to the register block at least 100 cycles before the first cycle of its
@@ -985,8 +992,12 @@ back-to-back counter reads:
 - In the ``SENT`` and ``LOST`` RAMs, urgent events and reads can take every
   cycle for at most 81 cycles in a row (64 events and 17 reads). The page
   buffer's single queued event is counted at the end of such a run.
-- Global counter reads take at most one cycle in four, so the sweep reaches
-  every global counter within 32 cycles.
+- Global and control-word counter reads take at most one cycle in four, so
+  the sweep reaches each of its 24 counters within 32 cycles, or each of its
+  60 counters within 80 cycles in a build with the tunnel. An event is in the
+  pending count two cycles after it is presented, and a sweep step is seen by
+  a read whose first access cycle comes one cycle later, so such a read
+  includes every event presented 82 cycles before it or earlier.
 
 Writing ``CTRL.CNT_CLEAR`` clears every counter in the cycle the write takes
 effect, so there is no clear in progress and a read that follows returns
@@ -1038,4 +1049,5 @@ bit set. ``hfh_irq`` is high while any bit is set whose ``IRQ_MASK`` bit is
    * - 30
      - ``CW_DL``
      - ``CWn_LATE``, ``CWn_EARLY``, ``CWn_DUPLICATE``, ``CWn_SEQUENCE``,
-       ``CWn_FORMAT`` or ``CWn_LOST`` on any port (tunnel builds)
+       ``CWn_FORMAT`` or ``CWn_LOST`` on any port (tunnel builds, never set
+       in a build without the tunnel)

@@ -3,8 +3,9 @@ module hfh_regs
   import hfh_pkg::*;
 #(
   parameter int unsigned NUM_FLOW_EVT = 8,
-  parameter int unsigned NUM_GLOBAL_EVT = 10,
-  parameter bit          COMPRESSION = 1'b0  // flows may set COMPRESSED
+  parameter int unsigned NUM_GLOBAL_EVT = 12,
+  parameter bit          COMPRESSION = 1'b0,  // flows may set COMPRESSED
+  parameter bit          CW_TUNNEL = 1'b0     // control-word registers and counters
 ) (
   input  logic                                               clk,
   input  logic                                               rst_n,
@@ -25,6 +26,7 @@ module hfh_regs
   output hfh_port_cfg_t    [NUM_PORTS-1:0]                   regs_port_cfg,
   output hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                   regs_ul_flow_cfg,
   output hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                   regs_dl_flow_cfg,
+  output hfh_cw_cfg_t      [NUM_PORTS-1:0]                   regs_cw_cfg,
 
   // CONTAINER TABLES
   output logic             [1:0][NUM_FLOWS-1:0]              regs_ul_flow_mapped,
@@ -56,7 +58,7 @@ module hfh_regs
 );
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4846_0100;
-  localparam int unsigned NUM_ERR = NUM_GLOBAL_CNT + 6;
+  localparam int unsigned NUM_ERR = NUM_GLOBAL_CNT + 7;
   localparam logic [NUM_ERR-1:0] IRQ_MASK_RESET = '1;
   localparam int unsigned IDLE_LIMIT = 2 * BF_CYCLES;
 
@@ -188,7 +190,8 @@ module hfh_regs
 
   // CONFIGURATION
   hfh_regs_config #(
-    .COMPRESSION (COMPRESSION)
+    .COMPRESSION (COMPRESSION),
+    .CW_TUNNEL   (CW_TUNNEL)
   ) u_config (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -204,7 +207,8 @@ module hfh_regs
     .regs_eth_cfg      (regs_eth_cfg),
     .regs_port_cfg     (regs_port_cfg),
     .regs_ul_flow_cfg  (regs_ul_flow_cfg),
-    .regs_dl_flow_cfg  (regs_dl_flow_cfg)
+    .regs_dl_flow_cfg  (regs_dl_flow_cfg),
+    .regs_cw_cfg       (regs_cw_cfg)
   );
 
   // FORMATS SEEN BY THE TABLE CHECKS
@@ -476,10 +480,12 @@ module hfh_regs
   logic [NUM_GLOBAL_CNT-1:0] global_seen;
   logic                      ul_flow_error;
   logic                      dl_flow_error;
+  logic                      cw_dl_error;
 
   hfh_regs_counters #(
     .NUM_FLOW_EVT   (NUM_FLOW_EVT),
-    .NUM_GLOBAL_EVT (NUM_GLOBAL_EVT)
+    .NUM_GLOBAL_EVT (NUM_GLOBAL_EVT),
+    .CW_TUNNEL      (CW_TUNNEL)
   ) u_counters (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -494,7 +500,8 @@ module hfh_regs
     .global_evt     (global_evt),
     .global_seen    (global_seen),
     .ul_flow_error  (ul_flow_error),
-    .dl_flow_error  (dl_flow_error)
+    .dl_flow_error  (dl_flow_error),
+    .cw_dl_error    (cw_dl_error)
   );
 
   // ERRORS AND INTERRUPT
@@ -503,8 +510,8 @@ module hfh_regs
   logic [NUM_ERR-1:0] err_set;
   logic [NUM_ERR-1:0] err_clear;
 
-  assign err_set = {dl_switched_event, ul_switched_event, dl_refused_event, ul_refused_event,
-                    dl_flow_error, ul_flow_error, global_seen};
+  assign err_set = {cw_dl_error, dl_switched_event, ul_switched_event, dl_refused_event,
+                    ul_refused_event, dl_flow_error, ul_flow_error, global_seen};
   assign err_clear = (global_write && (global_reg == REG_ERR_STATUS))
                    ? apb_hfh_pwdata[NUM_ERR-1:0] : '0;
 

@@ -2,7 +2,8 @@
 module hfh_regs_config
   import hfh_pkg::*;
 #(
-  parameter bit COMPRESSION = 1'b0
+  parameter bit COMPRESSION = 1'b0,
+  parameter bit CW_TUNNEL = 1'b0
 ) (
   input  logic                                  clk,
   input  logic                                  rst_n,
@@ -22,7 +23,8 @@ module hfh_regs_config
   output hfh_eth_cfg_t                          regs_eth_cfg,
   output hfh_port_cfg_t    [NUM_PORTS-1:0]      regs_port_cfg,
   output hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]      regs_ul_flow_cfg,
-  output hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]      regs_dl_flow_cfg
+  output hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]      regs_dl_flow_cfg,
+  output hfh_cw_cfg_t      [NUM_PORTS-1:0]      regs_cw_cfg
 );
 
   // REGISTER OFFSETS
@@ -41,6 +43,10 @@ module hfh_regs_config
   localparam logic [1:0] PORT_UL_RING = 2'd1;
   localparam logic [1:0] PORT_TX_OFFSET = 2'd2;
   localparam logic [1:0] PORT_SUBCHANNEL2 = 2'd3;
+
+  localparam logic [1:0] CW_NS_LOW = 2'd0;
+  localparam logic [1:0] CW_NS_HIGH = 2'd1;
+  localparam logic [1:0] CW_CTRL = 2'd2;
 
   localparam logic [1:0] FLOW_FORMAT = 2'd0;
   localparam logic [1:0] FLOW_BUDGET_SLOT = 2'd1;
@@ -92,6 +98,7 @@ module hfh_regs_config
   // ADDRESS DECODE
   logic                   eth_sel;
   logic                   port_sel;
+  logic                   cw_sel;
   logic                   ul_flow_sel;
   logic                   dl_flow_sel;
   logic [5:0]             eth_reg;
@@ -108,9 +115,11 @@ module hfh_regs_config
 
   assign eth_sel     = (bus_addr[15:8] == 8'h01) && (bus_addr[1:0] == 2'b00) && (eth_reg <= ETH_MAX_DATA);
   assign port_sel    = (bus_addr[15:6] == 10'h008) && (bus_addr[1:0] == 2'b00);
+  assign cw_sel      = CW_TUNNEL && (bus_addr[15:6] == 10'h00C) && (bus_addr[1:0] == 2'b00)
+                    && (port_reg != 2'd3);
   assign ul_flow_sel = (bus_addr[15:10] == 6'h04) && (bus_addr[1:0] == 2'b00) && !flow_reg[1];
   assign dl_flow_sel = (bus_addr[15:10] == 6'h08) && (bus_addr[1:0] == 2'b00);
-  assign cfg_hit     = eth_sel || port_sel || ul_flow_sel || dl_flow_sel;
+  assign cfg_hit     = eth_sel || port_sel || cw_sel || ul_flow_sel || dl_flow_sel;
 
   // SELECTED ENTRIES
   hfh_port_cfg_t    port_cur;
@@ -265,8 +274,10 @@ module hfh_regs_config
     end
   end
 
+  // The tunnel selection is locked while its port is enabled.
   assign cfg_error = (eth_sel && eth_error) || (port_sel && port_error)
-                  || (ul_flow_sel && ul_flow_error) || (dl_flow_sel && dl_flow_error);
+                  || (cw_sel && port_cur.enable) || (ul_flow_sel && ul_flow_error)
+                  || (dl_flow_sel && dl_flow_error);
 
   // WRITE ENABLES
   logic                 eth_write;
@@ -343,6 +354,48 @@ module hfh_regs_config
     end
   end
 
+  // CONTROL-WORD TUNNEL REGISTERS
+  logic [NUM_PORTS-1:0][CW_NS_COUNT-1:1] cw_ns;  // Ns 0 is never tunneled
+  logic [NUM_PORTS-1:0][CW_XS_COUNT-1:0] cw_xs;
+  logic [NUM_PORTS-1:0][SEQ_W-1:0]       cw_seq_window;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_cw
+    if (CW_TUNNEL) begin : g_store
+      logic write;
+
+      assign write = bus_write && cw_sel && !port_cur.enable && (port_index == PORT_W'(port));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cw_ns[port]         <= '0;
+          cw_xs[port]         <= '0;
+          cw_seq_window[port] <= '0;
+        end else if (write) begin
+          unique case (port_reg)
+            CW_NS_LOW:  cw_ns[port][31:1] <= bus_wdata[31:1];
+            CW_NS_HIGH: cw_ns[port][CW_NS_COUNT-1:32] <= bus_wdata;
+            CW_CTRL: begin
+              cw_xs[port]         <= bus_wdata[CW_XS_COUNT-1:0];
+              cw_seq_window[port] <= bus_wdata[16+:SEQ_W];
+            end
+            default: ;
+          endcase
+        end
+      end
+    end else begin : g_none
+      assign cw_ns[port]         = '0;
+      assign cw_xs[port]         = '0;
+      assign cw_seq_window[port] = '0;
+    end
+
+    assign regs_cw_cfg[port].active     = regs_port_cfg[port].enable
+                                       && option_valid(regs_port_cfg[port].option)
+                                       && (cw_ns[port] != '0) && (cw_xs[port] != '0);
+    assign regs_cw_cfg[port].ns_select  = {cw_ns[port], 1'b0};
+    assign regs_cw_cfg[port].xs_select  = cw_xs[port];
+    assign regs_cw_cfg[port].seq_window = cw_seq_window[port];
+  end
+
   // FLOW REGISTERS
   for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow
     always_ff @(posedge clk or negedge rst_n) begin
@@ -391,6 +444,7 @@ module hfh_regs_config
   // READ DATA
   logic [APB_DATA_W-1:0] eth_rdata;
   logic [APB_DATA_W-1:0] port_rdata;
+  logic [APB_DATA_W-1:0] cw_rdata;
   logic [APB_DATA_W-1:0] ul_flow_rdata;
   logic [APB_DATA_W-1:0] dl_flow_rdata;
 
@@ -436,6 +490,19 @@ module hfh_regs_config
   end
 
   always_comb begin
+    cw_rdata = '0;
+    case (port_reg)
+      CW_NS_LOW:  cw_rdata[31:1] = cw_ns[port_index][31:1];
+      CW_NS_HIGH: cw_rdata = cw_ns[port_index][CW_NS_COUNT-1:32];
+      CW_CTRL: begin
+        cw_rdata[CW_XS_COUNT-1:0] = cw_xs[port_index];
+        cw_rdata[16+:SEQ_W]       = cw_seq_window[port_index];
+      end
+      default: cw_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
     ul_flow_rdata = '0;
     if (flow_reg == FLOW_FORMAT) begin
       ul_flow_rdata = format_pack(ul_cur_format);
@@ -466,6 +533,8 @@ module hfh_regs_config
       cfg_rdata = eth_rdata;
     end else if (port_sel) begin
       cfg_rdata = port_rdata;
+    end else if (cw_sel) begin
+      cfg_rdata = cw_rdata;
     end else if (ul_flow_sel) begin
       cfg_rdata = ul_flow_rdata;
     end else if (dl_flow_sel) begin

@@ -3,7 +3,8 @@ module hfh_regs_counters
   import hfh_pkg::*;
 #(
   parameter int unsigned NUM_FLOW_EVT = 8,
-  parameter int unsigned NUM_GLOBAL_EVT = 10,
+  parameter int unsigned NUM_GLOBAL_EVT = 12,
+  parameter bit          CW_TUNNEL = 1'b0,  // control-word counters after the global ones
   parameter int unsigned FIFO_DEPTH = 8,
   parameter int unsigned URGENT_DEPTH = 16
 ) (
@@ -24,7 +25,8 @@ module hfh_regs_counters
   input  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]   global_evt,
   output logic            [NUM_GLOBAL_CNT-1:0]   global_seen,
   output logic                                   ul_flow_error,
-  output logic                                   dl_flow_error
+  output logic                                   dl_flow_error,
+  output logic                                   cw_dl_error
 );
 
   localparam int unsigned EVT_W = 4 + FLOW_W;
@@ -35,16 +37,17 @@ module hfh_regs_counters
   logic                   global_sel;
   logic [3:0]             read_id;
   logic [FLOW_W-1:0]      read_flow;
-  logic [4:0]             global_index;
+  hfh_global_cnt_e        read_global_id;
 
-  assign read_id      = bus_addr[5:2];
-  assign read_flow    = bus_addr[11:6];
-  assign global_index = bus_addr[6:2];
-  assign flow_sel     = (bus_addr[15:12] == 4'h8) && (bus_addr[1:0] == 2'b00)
-                     && (read_id < 4'(NUM_FLOW_CNT));
-  assign global_sel   = (bus_addr[15:7] == 9'h120) && (bus_addr[1:0] == 2'b00)
-                     && (global_index < 5'(NUM_GLOBAL_CNT));
-  assign cnt_hit      = flow_sel || global_sel;
+  // Global and control-word counter n sits at 0x9000 + 4n, so the address is the counter ID.
+  assign read_id        = bus_addr[5:2];
+  assign read_flow      = bus_addr[11:6];
+  assign read_global_id = hfh_global_cnt_e'(bus_addr[8:2]);
+  assign flow_sel       = (bus_addr[15:12] == 4'h8) && (bus_addr[1:0] == 2'b00)
+                       && (read_id < 4'(NUM_FLOW_CNT));
+  assign global_sel     = (bus_addr[15:9] == 7'h48) && (bus_addr[1:0] == 2'b00)
+                       && global_known(read_global_id);
+  assign cnt_hit        = flow_sel || global_sel;
 
   // COUNTER RAMS
   // The counters that the packetizer and the playout raise sit in RAMs of their
@@ -166,18 +169,60 @@ module hfh_regs_counters
   // Events add to a small pending count per counter, and a sweep folds one
   // pending count into the counter RAM in every cycle that no global counter
   // read takes, so one 32-bit adder serves all counters. APB reads come at most
-  // one in 4 cycles, so every counter is folded within 32 cycles and its
-  // pending count stays below 10 x 32 = 320.
-  localparam int unsigned GLOBAL_ADDR_W = $clog2(NUM_GLOBAL_CNT);
-  localparam int unsigned PENDING_W = 9;
-  localparam logic [GLOBAL_ADDR_W-1:0] SWEEP_LAST = GLOBAL_ADDR_W'(NUM_GLOBAL_CNT - 1);
+  // one in 4 cycles, so every counter is folded within 4/3 of the sweep length
+  // (32 cycles, or 80 with the control-word counters), and its pending count
+  // never holds more than the events of that many cycles plus one.
+  localparam int unsigned NUM_CW_COUNTERS = CW_TUNNEL ? NUM_PORTS * NUM_CW_CNT : 0;
+  localparam int unsigned NUM_COUNTERS = NUM_GLOBAL_CNT + NUM_CW_COUNTERS;
+  localparam int unsigned GLOBAL_ADDR_W = $clog2(NUM_COUNTERS);
+  localparam int unsigned SWEEP_CYCLES = (4 * NUM_COUNTERS + 2) / 3;
+  localparam int unsigned PENDING_W = $clog2(NUM_GLOBAL_EVT * (SWEEP_CYCLES + 1) + 1);
+  localparam logic [GLOBAL_ADDR_W-1:0] SWEEP_LAST = GLOBAL_ADDR_W'(NUM_COUNTERS - 1);
 
-  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]                global_stage;
-  logic            [NUM_GLOBAL_CNT-1:0][PENDING_W-1:0] pending_q;
-  logic            [NUM_GLOBAL_CNT-1:0]                global_stale_q;  // reads as zero
-  logic            [GLOBAL_ADDR_W-1:0]                 sweep_q;
-  logic                                                global_read;
-  logic                                                fold;
+  function automatic logic global_known(input hfh_global_cnt_e id);
+    logic [6:0] value;
+    value = 7'(id);
+    if (value < 7'(NUM_GLOBAL_CNT)) begin
+      global_known = 1'b1;
+    end else begin
+      global_known = CW_TUNNEL && (value >= 7'(GCNT_CW_BASE))
+                  && (value < 7'(GCNT_CW_BASE + 16 * NUM_PORTS))
+                  && (value[3:0] < 4'(NUM_CW_CNT));
+    end
+  endfunction
+
+  // Control-word counter c of port p is RAM entry 24 + 4c + p.
+  function automatic logic [GLOBAL_ADDR_W-1:0] global_entry(input hfh_global_cnt_e id);
+    logic [6:0]        value;
+    logic [PORT_W-1:0] port;
+    value = 7'(id);
+    port  = PORT_W'(value[6:4] - 3'(GCNT_CW_BASE / 16));
+    if (value < 7'(NUM_GLOBAL_CNT)) begin
+      global_entry = GLOBAL_ADDR_W'(value);
+    end else begin
+      global_entry = GLOBAL_ADDR_W'(NUM_GLOBAL_CNT) + GLOBAL_ADDR_W'({value[3:0], port});
+    end
+  endfunction
+
+  // The ID is built here because gcnt_cw() fails the enum checks of Verilator in a constant.
+  function automatic hfh_global_cnt_e entry_id(input int unsigned entry);
+    int unsigned port;
+    int unsigned kind;
+    port = (entry - NUM_GLOBAL_CNT) % NUM_PORTS;
+    kind = (entry - NUM_GLOBAL_CNT) / NUM_PORTS;
+    if (entry < NUM_GLOBAL_CNT) begin
+      entry_id = hfh_global_cnt_e'(7'(entry));
+    end else begin
+      entry_id = hfh_global_cnt_e'(7'(GCNT_CW_BASE + 16 * port + kind));
+    end
+  endfunction
+
+  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]              global_stage;
+  logic            [NUM_COUNTERS-1:0][PENDING_W-1:0] pending_q;
+  logic            [NUM_COUNTERS-1:0]                global_stale_q;  // reads as zero
+  logic            [GLOBAL_ADDR_W-1:0]               sweep_q;
+  logic                                              global_read;
+  logic                                              fold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,14 +245,16 @@ module hfh_regs_counters
     end
   end
 
-  for (genvar counter = 0; counter < NUM_GLOBAL_CNT; counter++) begin : g_global
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_global
+    localparam hfh_global_cnt_e ID = entry_id(counter);
+
     logic [HITS_W-1:0] hits;
     logic              folded;
 
     always_comb begin
       hits = '0;
       for (int unsigned source = 0; source < NUM_GLOBAL_EVT; source++) begin
-        if (global_stage[source].valid && (global_stage[source].id == hfh_global_cnt_e'(counter))) begin
+        if (global_stage[source].valid && (global_stage[source].id == ID)) begin
           hits = hits + HITS_W'(1'b1);
         end
       end
@@ -244,11 +291,11 @@ module hfh_regs_counters
   logic [COUNTER_W-1:0]     global_rd_data;
   logic [COUNTER_W-1:0]     g1_base;
 
-  assign g0_addr = global_read ? global_index[GLOBAL_ADDR_W-1:0] : sweep_q;
+  assign g0_addr = global_read ? global_entry(read_global_id) : sweep_q;
 
   hfh_ram_1r1w #(
     .WIDTH (COUNTER_W),
-    .DEPTH (NUM_GLOBAL_CNT),
+    .DEPTH (NUM_COUNTERS),
     .MACRO (1'b1)
   ) u_global_ram (
     .clk     (clk),
@@ -332,13 +379,20 @@ module hfh_regs_counters
       global_seen   <= '0;
       ul_flow_error <= 1'b0;
       dl_flow_error <= 1'b0;
+      cw_dl_error   <= 1'b0;
     end else begin
       global_seen   <= '0;
       ul_flow_error <= 1'b0;
       dl_flow_error <= 1'b0;
+      cw_dl_error   <= 1'b0;
       for (int unsigned source = 0; source < NUM_GLOBAL_EVT; source++) begin
         if (global_evt[source].valid && (global_evt[source].id <= GCNT_PORT3_UL_OVERRUN)) begin
           global_seen[5'(global_evt[source].id)] <= 1'b1;
+        end
+        if (global_evt[source].valid && global_known(global_evt[source].id)
+            && (7'(global_evt[source].id) >= 7'(GCNT_CW_BASE))
+            && (global_evt[source].id[3:0] >= 4'(CW_CNT_LATE))) begin
+          cw_dl_error <= 1'b1;
         end
       end
       for (int unsigned source = 0; source < NUM_FLOW_EVT; source++) begin

@@ -59,10 +59,12 @@
 #define HFH_ERR_UL_SWITCHED_MASK        0x10000000u
 #define HFH_ERR_DL_SWITCHED_SHIFT       29u
 #define HFH_ERR_DL_SWITCHED_MASK        0x20000000u
-#define HFH_ERR_ALL_MASK                0x3FFFFFFFu
+#define HFH_ERR_CW_DL_SHIFT             30u
+#define HFH_ERR_CW_DL_MASK              0x40000000u
+#define HFH_ERR_ALL_MASK                0x7FFFFFFFu
 
 #define HFH_IRQ_MASK                    0x0014u
-#define HFH_IRQ_MASK_RESET              0x3FFFFFFFu
+#define HFH_IRQ_MASK_RESET              0x7FFFFFFFu
 
 #define HFH_TABLE_STATUS                0x0018u
 #define HFH_TABLE_STATUS_UL_COPY_SHIFT          0u
@@ -175,6 +177,25 @@
 #define HFH_TX_OFFSET_VALUE_SHIFT       0u
 #define HFH_TX_OFFSET_VALUE_MASK        0x003FFFFFu
 #define HFH_TX_OFFSET_MAX               3340799u
+
+/* CONTROL-WORD TUNNEL, p = 0 to 3, builds with the tunnel only */
+#define HFH_CW_BASE                     0x0300u
+#define HFH_CW_STRIDE                   0x0010u
+#define HFH_CW_NS_LOW_OFFSET            0x0u
+#define HFH_CW_NS_HIGH_OFFSET           0x4u
+#define HFH_CW_CTRL_OFFSET              0x8u
+#define HFH_CW_NS_LOW(p)     (HFH_CW_BASE + HFH_CW_STRIDE * (p) + HFH_CW_NS_LOW_OFFSET)
+#define HFH_CW_NS_HIGH(p)    (HFH_CW_BASE + HFH_CW_STRIDE * (p) + HFH_CW_NS_HIGH_OFFSET)
+#define HFH_CW_CTRL(p)       (HFH_CW_BASE + HFH_CW_STRIDE * (p) + HFH_CW_CTRL_OFFSET)
+
+#define HFH_CW_NS_LOW_NS_SHIFT          1u
+#define HFH_CW_NS_LOW_NS_MASK           0xFFFFFFFEu
+#define HFH_CW_NS_HIGH_NS_SHIFT         0u
+#define HFH_CW_NS_HIGH_NS_MASK          0xFFFFFFFFu
+#define HFH_CW_CTRL_XS_SHIFT            0u
+#define HFH_CW_CTRL_XS_MASK             0x0000000Fu
+#define HFH_CW_CTRL_SEQ_WINDOW_SHIFT    16u
+#define HFH_CW_CTRL_SEQ_WINDOW_MASK     0xFFFF0000u
 
 /* FLOWS, f = 0 to 63 */
 #define HFH_UL_FLOW_BASE                0x1000u
@@ -293,5 +314,21 @@
 #define HFH_GCNT_PORT2_UL_OVERRUN       22u
 #define HFH_GCNT_PORT3_UL_OVERRUN       23u
 #define HFH_NUM_GLOBAL_CNT              24u
+
+/* CONTROL-WORD COUNTERS, p = 0 to 3, counter c as numbered below, builds with the tunnel only */
+#define HFH_CW_CNT_BASE                 0x9080u
+#define HFH_CW_CNT_STRIDE               0x0040u
+#define HFH_CW_CNT(p, c)     (HFH_CW_CNT_BASE + HFH_CW_CNT_STRIDE * (p) + 4u * (c))
+
+#define HFH_CW_CNT_SENT                 0u
+#define HFH_CW_CNT_DROPPED              1u
+#define HFH_CW_CNT_ACCEPTED             2u
+#define HFH_CW_CNT_LATE                 3u
+#define HFH_CW_CNT_EARLY                4u
+#define HFH_CW_CNT_DUPLICATE            5u
+#define HFH_CW_CNT_SEQUENCE             6u
+#define HFH_CW_CNT_FORMAT               7u
+#define HFH_CW_CNT_LOST                 8u
+#define HFH_NUM_CW_CNT                  9u
 
 #endif

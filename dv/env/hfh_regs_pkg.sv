@@ -52,9 +52,11 @@ package hfh_regs_pkg;
   localparam int unsigned HFH_ERR_UL_SWITCHED_MASK = 32'h10000000;
   localparam int unsigned HFH_ERR_DL_SWITCHED_SHIFT = 29;
   localparam int unsigned HFH_ERR_DL_SWITCHED_MASK = 32'h20000000;
-  localparam int unsigned HFH_ERR_ALL_MASK = 32'h3FFFFFFF;
+  localparam int unsigned HFH_ERR_CW_DL_SHIFT = 30;
+  localparam int unsigned HFH_ERR_CW_DL_MASK = 32'h40000000;
+  localparam int unsigned HFH_ERR_ALL_MASK = 32'h7FFFFFFF;
   localparam int unsigned HFH_IRQ_MASK = 32'h0014;
-  localparam int unsigned HFH_IRQ_MASK_RESET = 32'h3FFFFFFF;
+  localparam int unsigned HFH_IRQ_MASK_RESET = 32'h7FFFFFFF;
   localparam int unsigned HFH_TABLE_STATUS = 32'h0018;
   localparam int unsigned HFH_TABLE_STATUS_UL_COPY_SHIFT = 0;
   localparam int unsigned HFH_TABLE_STATUS_UL_COPY_MASK = 32'h00000001;
@@ -166,6 +168,30 @@ package hfh_regs_pkg;
   localparam int unsigned HFH_TX_OFFSET_VALUE_SHIFT = 0;
   localparam int unsigned HFH_TX_OFFSET_VALUE_MASK = 32'h003FFFFF;
   localparam int unsigned HFH_TX_OFFSET_MAX = 3340799;
+
+  // CONTROL-WORD TUNNEL, p = 0 to 3, builds with the tunnel only
+  localparam int unsigned HFH_CW_BASE = 32'h0300;
+  localparam int unsigned HFH_CW_STRIDE = 32'h0010;
+  localparam int unsigned HFH_CW_NS_LOW_OFFSET = 32'h0;
+  localparam int unsigned HFH_CW_NS_HIGH_OFFSET = 32'h4;
+  localparam int unsigned HFH_CW_CTRL_OFFSET = 32'h8;
+  function automatic int unsigned HFH_CW_NS_LOW(input int unsigned p);
+    return (HFH_CW_BASE + HFH_CW_STRIDE * (p) + HFH_CW_NS_LOW_OFFSET);
+  endfunction
+  function automatic int unsigned HFH_CW_NS_HIGH(input int unsigned p);
+    return (HFH_CW_BASE + HFH_CW_STRIDE * (p) + HFH_CW_NS_HIGH_OFFSET);
+  endfunction
+  function automatic int unsigned HFH_CW_CTRL(input int unsigned p);
+    return (HFH_CW_BASE + HFH_CW_STRIDE * (p) + HFH_CW_CTRL_OFFSET);
+  endfunction
+  localparam int unsigned HFH_CW_NS_LOW_NS_SHIFT = 1;
+  localparam int unsigned HFH_CW_NS_LOW_NS_MASK = 32'hFFFFFFFE;
+  localparam int unsigned HFH_CW_NS_HIGH_NS_SHIFT = 0;
+  localparam int unsigned HFH_CW_NS_HIGH_NS_MASK = 32'hFFFFFFFF;
+  localparam int unsigned HFH_CW_CTRL_XS_SHIFT = 0;
+  localparam int unsigned HFH_CW_CTRL_XS_MASK = 32'h0000000F;
+  localparam int unsigned HFH_CW_CTRL_SEQ_WINDOW_SHIFT = 16;
+  localparam int unsigned HFH_CW_CTRL_SEQ_WINDOW_MASK = 32'hFFFF0000;
 
   // FLOWS, f = 0 to 63
   localparam int unsigned HFH_UL_FLOW_BASE = 32'h1000;
@@ -298,5 +324,22 @@ package hfh_regs_pkg;
   localparam int unsigned HFH_GCNT_PORT2_UL_OVERRUN = 22;
   localparam int unsigned HFH_GCNT_PORT3_UL_OVERRUN = 23;
   localparam int unsigned HFH_NUM_GLOBAL_CNT = 24;
+
+  // CONTROL-WORD COUNTERS, p = 0 to 3, counter c as numbered below, builds with the tunnel only
+  localparam int unsigned HFH_CW_CNT_BASE = 32'h9080;
+  localparam int unsigned HFH_CW_CNT_STRIDE = 32'h0040;
+  function automatic int unsigned HFH_CW_CNT(input int unsigned p, input int unsigned c);
+    return (HFH_CW_CNT_BASE + HFH_CW_CNT_STRIDE * (p) + 4 * (c));
+  endfunction
+  localparam int unsigned HFH_CW_CNT_SENT = 0;
+  localparam int unsigned HFH_CW_CNT_DROPPED = 1;
+  localparam int unsigned HFH_CW_CNT_ACCEPTED = 2;
+  localparam int unsigned HFH_CW_CNT_LATE = 3;
+  localparam int unsigned HFH_CW_CNT_EARLY = 4;
+  localparam int unsigned HFH_CW_CNT_DUPLICATE = 5;
+  localparam int unsigned HFH_CW_CNT_SEQUENCE = 6;
+  localparam int unsigned HFH_CW_CNT_FORMAT = 7;
+  localparam int unsigned HFH_CW_CNT_LOST = 8;
+  localparam int unsigned HFH_NUM_CW_CNT = 9;
 
 endpackage

@@ -3,11 +3,13 @@ module hfh_regs_assert
   import hfh_pkg::*;
 #(
   parameter int unsigned NUM_FLOW_EVT = 8,
-  parameter int unsigned NUM_GLOBAL_EVT = 10,
+  parameter int unsigned NUM_GLOBAL_EVT = 12,
+  parameter bit          CW_TUNNEL = 1'b0,
   parameter logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100,  // packetizer, playout
   parameter int unsigned URGENT_BACKLOG = 14,
   parameter int unsigned NUM_RAMS = 4,
-  parameter int unsigned PENDING_W = 9
+  parameter int unsigned NUM_COUNTERS = NUM_GLOBAL_CNT + (CW_TUNNEL ? NUM_PORTS * NUM_CW_CNT : 0),
+  parameter int unsigned PENDING_W = $clog2(NUM_GLOBAL_EVT * ((4 * NUM_COUNTERS + 2) / 3 + 1) + 1)
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -25,7 +27,7 @@ module hfh_regs_assert
   input logic            [NUM_FLOW_EVT-1:0]    fifo_push,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                                  counter_clear,
-  input logic [NUM_GLOBAL_CNT-1:0][PENDING_W-1:0] pending_q,
+  input logic [NUM_COUNTERS-1:0][PENDING_W-1:0] pending_q,
   input logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_request,
   input logic [NUM_RAMS-1:0][NUM_FLOW_EVT-1:0] ram_pop,
   input logic [NUM_RAMS-1:0]                   ram_read,
@@ -158,17 +160,26 @@ module hfh_regs_assert
   end
 
   // GLOBAL PENDING COUNTS
-  for (genvar counter = 0; counter < NUM_GLOBAL_CNT; counter++) begin : g_pending
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_pending
     a_pending_room :
     assert property (@(posedge clk) disable iff (!rst_n)
       int'(pending_q[counter]) <= (1 << PENDING_W) - 1 - NUM_GLOBAL_EVT)
     else $error("global counter %0d has %0d pending events", counter, pending_q[counter]);
   end
 
+  // Control-word counters exist only in builds with the tunnel.
+  function automatic logic global_id_known(input hfh_global_cnt_e id);
+    int unsigned value;
+    value = int'(id);
+    global_id_known = (value < NUM_GLOBAL_CNT)
+                   || (CW_TUNNEL && (value >= GCNT_CW_BASE)
+                       && (value < GCNT_CW_BASE + 16 * NUM_PORTS) && (value % 16 < NUM_CW_CNT));
+  endfunction
+
   for (genvar source = 0; source < NUM_GLOBAL_EVT; source++) begin : g_global_source
     a_global_id :
     assert property (@(posedge clk) disable iff (!rst_n)
-      global_evt[source].valid |-> global_evt[source].id <= GCNT_PORT3_UL_OVERRUN)
+      global_evt[source].valid |-> global_id_known(global_evt[source].id))
     else $error("global event source %0d sent an unknown counter", source);
   end
 
@@ -246,7 +257,8 @@ endmodule
 
 bind hfh_regs hfh_regs_assert #(
   .NUM_FLOW_EVT   (NUM_FLOW_EVT),
-  .NUM_GLOBAL_EVT (NUM_GLOBAL_EVT)
+  .NUM_GLOBAL_EVT (NUM_GLOBAL_EVT),
+  .CW_TUNNEL      (CW_TUNNEL)
 ) u_regs_assert (
   .clk               (clk),
   .rst_n             (rst_n),

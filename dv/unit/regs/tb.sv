@@ -3,7 +3,8 @@ module tb;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned NUM_FLOW_EVT = 8;
-  localparam int unsigned NUM_GLOBAL_EVT = 10;
+  localparam int unsigned NUM_GLOBAL_EVT = 12;
+  localparam int unsigned GLOBAL_IDS = 128;  // every value of the 7-bit counter ID
   localparam int unsigned HISTORY = 128;
   localparam int unsigned READ_LAG = 100;  // bound on event-to-count delay
   localparam int unsigned CNT_ENTRIES = NUM_FLOWS * NUM_FLOW_CNT;
@@ -28,6 +29,8 @@ module tb;
   hfh_port_cfg_t    [NUM_PORTS-1:0]             port_cfg;
   hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]             ul_flow_cfg;
   hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]             dl_flow_cfg;
+  hfh_cw_cfg_t      [NUM_PORTS-1:0]             cw_cfg;
+  hfh_cw_cfg_t      [NUM_PORTS-1:0]             minimal_cw_cfg;
   logic             [1:0][NUM_FLOWS-1:0]        ul_flow_mapped;
   logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] ul_flow_offset;
   hfh_table_sel_t   [NUM_PORTS-1:0]             ul_table_sel;
@@ -61,7 +64,8 @@ module tb;
   assign pslverr = to_minimal ? minimal_pslverr : full_pslverr;
 
   hfh_regs #(
-    .COMPRESSION (1'b1)
+    .COMPRESSION (1'b1),
+    .CW_TUNNEL   (1'b1)
   ) dut (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -78,6 +82,7 @@ module tb;
     .regs_port_cfg       (port_cfg),
     .regs_ul_flow_cfg    (ul_flow_cfg),
     .regs_dl_flow_cfg    (dl_flow_cfg),
+    .regs_cw_cfg         (cw_cfg),
     .regs_ul_flow_mapped (ul_flow_mapped),
     .regs_ul_flow_offset (ul_flow_offset),
     .regs_ul_table_sel   (ul_table_sel),
@@ -100,10 +105,11 @@ module tb;
     .global_evt          (global_evt)
   );
 
-  // A build without compression, reached through to_minimal
+  // A build without compression and tunnel, reached through to_minimal
   /* verilator lint_off PINCONNECTEMPTY */
   hfh_regs #(
-    .COMPRESSION (1'b0)
+    .COMPRESSION (1'b0),
+    .CW_TUNNEL   (1'b0)
   ) dut_minimal (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -120,6 +126,7 @@ module tb;
     .regs_port_cfg       (),
     .regs_ul_flow_cfg    (),
     .regs_dl_flow_cfg    (),
+    .regs_cw_cfg         (minimal_cw_cfg),
     .regs_ul_flow_mapped (),
     .regs_ul_flow_offset (),
     .regs_ul_table_sel   (),
@@ -235,8 +242,20 @@ module tb;
     return 16'(h("HFH_FLOW_CNT_BASE") + h("HFH_FLOW_CNT_STRIDE") * flow + 4 * id);
   endfunction
 
+  // Control-word counters use their own address map, the other IDs the global one.
   function automatic logic [15:0] global_cnt_reg(input int id);
+    if (id >= GCNT_CW_BASE) begin
+      return cw_cnt_reg((id - GCNT_CW_BASE) / 16, (id - GCNT_CW_BASE) % 16);
+    end
     return 16'(h("HFH_GLOBAL_CNT_BASE") + 4 * id);
+  endfunction
+
+  function automatic logic [15:0] cw_cnt_reg(input int port, input int kind);
+    return 16'(h("HFH_CW_CNT_BASE") + h("HFH_CW_CNT_STRIDE") * port + 4 * kind);
+  endfunction
+
+  function automatic logic [15:0] cw_reg(input int port, input string offset);
+    return 16'(h("HFH_CW_BASE") + h("HFH_CW_STRIDE") * port + h(offset));
   endfunction
 
   function automatic int unsigned field(input int unsigned value, input string name);
@@ -340,13 +359,35 @@ module tb;
   bit          hot_mode = 1'b0;  // events on two flows and two counters only
   int unsigned event_percent = 30;
   int unsigned flow_model [CNT_ENTRIES];
-  int unsigned global_model [NUM_GLOBAL_CNT];
+  int unsigned global_model [GLOBAL_IDS];
   int unsigned flow_history [HISTORY][CNT_ENTRIES];
-  int unsigned global_history [HISTORY][NUM_GLOBAL_CNT];
+  int unsigned global_history [HISTORY][GLOBAL_IDS];
   int          last_clear = -1000;
   bit          ul_flow_seen;
   bit          dl_flow_seen;
   bit [NUM_GLOBAL_CNT-1:0] global_seen_model;
+  bit          cw_dl_seen;
+  int unsigned known_ids [$];  // counter IDs of the tunnel build
+
+  // Global counters 0 to 23 and the nine control-word counters of each port
+  function automatic void build_known_ids();
+    known_ids.delete();
+    for (int id = 0; id < NUM_GLOBAL_CNT; id++) known_ids.push_back(id);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int kind = 0; kind < NUM_CW_CNT; kind++) begin
+        known_ids.push_back(int'(gcnt_cw(PORT_W'(port), hfh_cw_cnt_e'(kind))));
+      end
+    end
+  endfunction
+
+  function automatic int unsigned random_id();
+    return known_ids[$urandom_range(known_ids.size() - 1)];
+  endfunction
+
+  function automatic bit is_cw_error(input int unsigned id);
+    return id >= GCNT_CW_BASE && (id - GCNT_CW_BASE) % 16 >= CW_CNT_LATE
+        && (id - GCNT_CW_BASE) % 16 <= CW_CNT_LOST;
+  endfunction
 
   function automatic int cnt_index(input int flow, input int id);
     return flow * NUM_FLOW_CNT + id;
@@ -440,7 +481,7 @@ module tb;
       for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
         global_evt[source].valid = 1'b1;
         global_evt[source].id    = hfh_global_cnt_e'(($urandom_range(3) == 0)
-                                                     ? $urandom_range(NUM_GLOBAL_CNT - 1) : 0);
+                                                     ? random_id() : 0);
       end
     end else if (events_on && burst_mode) begin
       events_driven = 1'b1;
@@ -456,7 +497,7 @@ module tb;
       end
       for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
         global_evt[source].valid = ($urandom_range(99) < event_percent / 3);
-        global_evt[source].id    = hfh_global_cnt_e'($urandom_range(NUM_GLOBAL_CNT - 1));
+        global_evt[source].id    = hfh_global_cnt_e'(random_id());
       end
     end else if (events_driven) begin
       events_driven = 1'b0;
@@ -495,12 +536,16 @@ module tb;
         end
       end
       for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
-        if (global_evt[source].valid) global_seen_model[global_evt[source].id] = 1'b1;
+        if (global_evt[source].valid && global_evt[source].id < NUM_GLOBAL_CNT) begin
+          global_seen_model[global_evt[source].id] = 1'b1;
+        end
+        if (global_evt[source].valid && is_cw_error(global_evt[source].id)) cw_dl_seen = 1'b1;
       end
     end
   end
 
   int unsigned max_lag = 0;  // cycles by which a read trailed its events
+  int unsigned max_global_lag = 0;
 
   // Reads a flow counter and checks it against the model at the access cycle.
   task automatic check_flow_counter_live(input int flow, input int id);
@@ -542,6 +587,10 @@ module tb;
       fail($sformatf("global counter %0d read %0d, expected %0d to %0d (error %0d)", id, data,
                      lower, upper, error));
     end
+    for (int age = 0; age < HISTORY - 1 && int'(access) - age > last_clear; age++) begin
+      if (global_history[(access - age) % HISTORY][id] <= data) break;
+      if (age + 1 > max_global_lag) max_global_lag = age + 1;
+    end
   endtask
 
   task automatic check_all_counters();
@@ -553,9 +602,9 @@ module tb;
                   flow_model[cnt_index(flow, id)]);
       end
     end
-    for (int id = 0; id < NUM_GLOBAL_CNT; id++) begin
-      read_reg(global_cnt_reg(id), data);
-      expect_eq($sformatf("global counter %0d", id), data, global_model[id]);
+    foreach (known_ids[i]) begin
+      read_reg(global_cnt_reg(known_ids[i]), data);
+      expect_eq($sformatf("global counter %0d", known_ids[i]), data, global_model[known_ids[i]]);
     end
   endtask
 
@@ -572,6 +621,7 @@ module tb;
     ul_flow_seen = 1'b0;
     dl_flow_seen = 1'b0;
     global_seen_model = '0;
+    cw_dl_seen = 1'b0;
   endtask
 
   // REGISTER LIST
@@ -655,6 +705,15 @@ module tb;
                ~h("HFH_TX_OFFSET_VALUE_MASK") | h("HFH_TX_OFFSET_MAX"));
       add_spec($sformatf("SUBCHANNEL2[%0d]", port), port_reg(port, "HFH_SUBCHANNEL2_OFFSET"), 0,
                ACC_RW, '1);
+      add_spec($sformatf("CW_NS_LOW[%0d]", port), cw_reg(port, "HFH_CW_NS_LOW_OFFSET"), 0, ACC_RW,
+               h("HFH_CW_NS_LOW_NS_MASK"));
+      add_spec($sformatf("CW_NS_HIGH[%0d]", port), cw_reg(port, "HFH_CW_NS_HIGH_OFFSET"), 0,
+               ACC_RW, h("HFH_CW_NS_HIGH_NS_MASK"));
+      add_spec($sformatf("CW_CTRL[%0d]", port), cw_reg(port, "HFH_CW_CTRL_OFFSET"), 0, ACC_RW,
+               h("HFH_CW_CTRL_XS_MASK") | h("HFH_CW_CTRL_SEQ_WINDOW_MASK"));
+      for (int kind = 0; kind < h("HFH_NUM_CW_CNT"); kind++) begin
+        add_spec($sformatf("CW_CNT[%0d][%0d]", port, kind), cw_cnt_reg(port, kind), 0, ACC_RO);
+      end
     end
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
       add_spec($sformatf("UL_FLOW[%0d]", flow), flow_reg(0, flow, "HFH_FLOW_FORMAT_OFFSET"), 0,
@@ -712,6 +771,8 @@ module tb;
     expect_eq("irq", irq, 0);
     expect_eq("ul stop", ul_stop, 0);
     expect_eq("dl clear", dl_clear, 0);
+    expect_eq("tunnel selection out", cw_cfg, 0);
+    expect_eq("minimal build selection out", minimal_cw_cfg, 0);
   endtask
 
   task automatic test_access_types();
@@ -760,8 +821,12 @@ module tb;
     addresses = '{16'h0024, 16'h0040, 16'h00FC, 16'h0128, 16'h01FC, 16'h0240, 16'h0FFC,
                   16'h1008, 16'h100C, 16'h13F8, 16'h1400, 16'h2400, 16'h3000, 16'h4104,
                   16'h4110, 16'h4200, 16'h4300, 16'h4514, 16'h4F00, 16'h5000, 16'h7FFC,
-                  16'h8028, 16'h803C, 16'h8FE8, 16'h9060, 16'h907C, 16'h9080, 16'hA000,
-                  16'hFFFC, 16'h0001, 16'h0102, 16'h4003, 16'h8002};
+                  16'h8028, 16'h803C, 16'h8FE8, 16'h9060, 16'h907C, 16'hA000,
+                  16'hFFFC, 16'h0001, 16'h0102, 16'h4003, 16'h8002,
+                  // holes around the control-word registers and counters
+                  16'h02FC, 16'h030C, 16'h031C, 16'h033C, 16'h0340, 16'h03FC, 16'h0301,
+                  16'h90A4, 16'h90BC, 16'h90E4, 16'h9164, 16'h917C, 16'h9180, 16'h91FC,
+                  16'h9200, 16'h9082};
     foreach (addresses[i]) begin
       // 0x4104 is a range register, the others are holes
       if (addresses[i] == 16'h4104) continue;
@@ -769,6 +834,25 @@ module tb;
       expect_eq($sformatf("unmapped read 0x%04h", addresses[i]), data, 0);
       write_reg(addresses[i], 32'h1234_5678, 1'b1);
     end
+
+    // The build without the tunnel maps neither its registers nor its counters.
+    to_minimal = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      addresses = '{cw_reg(port, "HFH_CW_NS_LOW_OFFSET"), cw_reg(port, "HFH_CW_NS_HIGH_OFFSET"),
+                    cw_reg(port, "HFH_CW_CTRL_OFFSET")};
+      for (int kind = 0; kind < h("HFH_NUM_CW_CNT"); kind++) begin
+        addresses.push_back(cw_cnt_reg(port, kind));
+      end
+      foreach (addresses[i]) begin
+        write_reg(addresses[i], 32'hFFFF_FFFF, 1'b1);
+        read_reg(addresses[i], data, 1'b1);
+        expect_eq($sformatf("minimal build read 0x%04h", addresses[i]), data, 0);
+      end
+    end
+    read_reg(16'(h("HFH_IRQ_MASK")), data);
+    expect_eq("minimal build IRQ_MASK", data, h("HFH_IRQ_MASK_RESET"));
+    to_minimal = 1'b0;
+    expect_eq("minimal build selection out", minimal_cw_cfg, 0);
   endtask
 
   task automatic test_locks();
@@ -1650,7 +1734,7 @@ module tb;
       if (with_clear && $urandom_range(99) == 0) begin
         write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
       end else if ($urandom_range(3) == 0) begin
-        check_global_counter_live(hot ? $urandom_range(1) : $urandom_range(NUM_GLOBAL_CNT - 1));
+        check_global_counter_live(hot ? $urandom_range(1) : random_id());
       end else begin
         check_flow_counter_live(hot ? $urandom_range(1) : $urandom_range(NUM_FLOWS - 1),
                                 hot ? $urandom_range(1) : $urandom_range(NUM_FLOW_CNT - 1));
@@ -1688,8 +1772,9 @@ module tb;
     end
     $display("largest counter lag %0d cycles, bound %0d", max_lag, READ_LAG);
     for (int round = 0; round < 500; round++) begin
-      check_global_counter_live(($urandom_range(1) == 0) ? 0 : $urandom_range(NUM_GLOBAL_CNT - 1));
+      check_global_counter_live(($urandom_range(1) == 0) ? 0 : random_id());
     end
+    $display("largest global counter lag %0d cycles, bound %0d", max_global_lag, READ_LAG);
     events_on  = 1'b0;
     worst_mode = 1'b0;
     wait_cycles(400);
@@ -1709,6 +1794,216 @@ module tb;
     check_all_counters();
   endtask
 
+
+  // CONTROL-WORD TUNNEL REGISTERS
+  typedef struct {
+    bit [63:0]   ns;
+    bit [3:0]    xs;
+    int unsigned window;
+  } cw_port_t;
+
+  cw_port_t cw_ports [NUM_PORTS];
+
+  task automatic write_cw(input int port, input bit [63:0] ns, input bit [3:0] xs,
+                          input int unsigned window, input bit refused);
+    write_reg(cw_reg(port, "HFH_CW_NS_LOW_OFFSET"), ns[31:0], refused);
+    write_reg(cw_reg(port, "HFH_CW_NS_HIGH_OFFSET"), ns[63:32], refused);
+    write_reg(cw_reg(port, "HFH_CW_CTRL_OFFSET"),
+              place(xs, "HFH_CW_CTRL_XS") | place(window, "HFH_CW_CTRL_SEQ_WINDOW"), refused);
+    if (!refused) begin
+      cw_ports[port].ns     = ns & ~64'd1;
+      cw_ports[port].xs     = xs;
+      cw_ports[port].window = window;
+    end
+  endtask
+
+  // Registers read back and the selection seen by the datapath, from the register map.
+  task automatic check_cw(input int port);
+    bit active;
+    check_reg($sformatf("CW_NS_LOW[%0d]", port), cw_reg(port, "HFH_CW_NS_LOW_OFFSET"),
+              cw_ports[port].ns[31:0]);
+    check_reg($sformatf("CW_NS_HIGH[%0d]", port), cw_reg(port, "HFH_CW_NS_HIGH_OFFSET"),
+              cw_ports[port].ns[63:32]);
+    check_reg($sformatf("CW_CTRL[%0d]", port), cw_reg(port, "HFH_CW_CTRL_OFFSET"),
+              place(cw_ports[port].xs, "HFH_CW_CTRL_XS")
+              | place(cw_ports[port].window, "HFH_CW_CTRL_SEQ_WINDOW"));
+    active = ports[port].enable && ports[port].option >= 1 && ports[port].option <= 11
+          && cw_ports[port].ns != 0 && cw_ports[port].xs != 0;
+    expect_eq($sformatf("port %0d tunnel active", port), cw_cfg[port].active, active);
+    expect_eq($sformatf("port %0d Ns out", port), cw_cfg[port].ns_select, cw_ports[port].ns);
+    expect_eq($sformatf("port %0d Xs out", port), cw_cfg[port].xs_select, cw_ports[port].xs);
+    expect_eq($sformatf("port %0d window out", port), cw_cfg[port].seq_window,
+              cw_ports[port].window);
+  endtask
+
+  task automatic test_cw_registers();
+    foreach (ports[port]) ports[port] = '{enable: 1'b0, option: 0, ring_base: 0, ring_bfs: 0};
+    foreach (cw_ports[port]) cw_ports[port] = '{ns: 0, xs: 0, window: 0};
+
+    // Ns 0 is never selected, whatever is written
+    write_cw(0, 64'd1, 4'h1, 0, 1'b0);
+    check_cw(0);
+    expect_eq("Ns 0 alone selects nothing", cw_cfg[0].ns_select, 0);
+    write_cw(0, '1, 4'hF, 16'hFFFF, 1'b0);
+    check_cw(0);
+    write_cw(0, 64'h8000_0000_0000_0001, 4'h8, 3, 1'b0);
+    check_cw(0);
+
+    // each port has its own registers
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      write_cw(port, {32'h1357_9BDF ^ 32'(port), 32'h2468_ACE0 << port}, 4'(1 << port),
+               100 + port, 1'b0);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) check_cw(port);
+
+    // locked while the port is enabled, including by a port of option 0
+    port_ring(1, 0, 20);
+    port_ctrl(1, 1'b1, 3);
+    write_cw(1, 64'h0F0, 4'h3, 7, 1'b1);
+    check_cw(1);
+    check_cw(0);
+    port_ctrl(1, 1'b0, 3);
+    write_cw(1, 64'h0F0, 4'h3, 7, 1'b0);
+    check_cw(1);
+    port_ctrl(1, 1'b1, 0);
+    write_cw(1, 64'h0F00, 4'h1, 8, 1'b1);
+    check_cw(1);
+
+    // active needs an enabled port with an option and some Ns and Xs
+    port_ctrl(1, 1'b0, 0);
+    for (int step = 0; step < 64; step++) begin
+      int port;
+      port = $urandom_range(NUM_PORTS - 1);
+      if (ports[port].enable) begin
+        if ($urandom_range(3) == 0) write_cw(port, 64'($urandom), 4'($urandom), $urandom, 1'b1);
+        port_ctrl(port, 1'b0, ports[port].option);
+      end else begin
+        bit [63:0] ns;
+        bit [3:0]  xs;
+        ns = ($urandom_range(3) == 0) ? 64'($urandom_range(1)) : {$urandom, $urandom};
+        xs = ($urandom_range(3) == 0) ? 4'd0 : 4'($urandom_range(15));
+        write_cw(port, ns, xs, $urandom_range(65535), 1'b0);
+        port_ring(port, 0, 20);
+        port_ctrl(port, 1'b1, ($urandom_range(4) == 0) ? 0 : $urandom_range(1, 11));
+      end
+      for (int other = 0; other < NUM_PORTS; other++) check_cw(other);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) port_ctrl(port, 1'b0, ports[port].option);
+  endtask
+
+  // CONTROL-WORD COUNTERS
+  // Every counter ID of every port gets its own number of events, from several
+  // sources at once, then one clear empties them all.
+  task automatic test_cw_counters();
+    logic [31:0] data;
+    int unsigned expected [NUM_PORTS][NUM_CW_CNT];
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int kind = 0; kind < NUM_CW_CNT; kind++) begin
+        expected[port][kind] = 1 + port * NUM_CW_CNT + kind;
+      end
+    end
+    for (int round = 0; round < 60; round++) begin
+      @(negedge clk);
+      for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
+        global_evt[source] = '0;
+        if ($urandom_range(2) != 0) begin
+          int port;
+          int kind;
+          port = $urandom_range(NUM_PORTS - 1);
+          kind = $urandom_range(NUM_CW_CNT - 1);
+          if (expected[port][kind] > 0) begin
+            expected[port][kind]--;
+            global_evt[source] = '{valid: 1'b1, id: gcnt_cw(PORT_W'(port), hfh_cw_cnt_e'(kind))};
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    global_evt = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int kind = 0; kind < NUM_CW_CNT; kind++) begin
+        while (expected[port][kind] > 0) begin
+          @(negedge clk);
+          global_evt[$urandom_range(NUM_GLOBAL_EVT - 1)] =
+              '{valid: 1'b1, id: gcnt_cw(PORT_W'(port), hfh_cw_cnt_e'(kind))};
+          expected[port][kind]--;
+          @(negedge clk);
+          global_evt = '0;
+        end
+      end
+    end
+    wait_cycles(READ_LAG);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int kind = 0; kind < NUM_CW_CNT; kind++) begin
+        check_reg($sformatf("CW%0d counter %0d", port, kind), cw_cnt_reg(port, kind),
+                  1 + port * NUM_CW_CNT + kind);
+      end
+    end
+    for (int id = 0; id < NUM_GLOBAL_CNT; id++) begin
+      check_reg($sformatf("global counter %0d untouched", id), global_cnt_reg(id), 0);
+    end
+    read_reg(cw_cnt_reg(2, 4), data);
+    expect_eq("access cycles of a control-word counter", response_waits, 3);
+
+    write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int kind = 0; kind < NUM_CW_CNT; kind++) begin
+        check_reg($sformatf("CW%0d counter %0d cleared", port, kind), cw_cnt_reg(port, kind), 0);
+      end
+    end
+
+    // counting goes on after the clear, and under random load from every source
+    event_percent = 8;
+    events_on = 1'b1;
+    for (int round = 0; round < 300; round++) begin
+      check_global_counter_live(random_id());
+    end
+    events_on = 1'b0;
+    wait_cycles(200);
+    check_all_counters();
+  endtask
+
+  // ERR_STATUS.CW_DL follows the downlink kinds of the control-word counters only.
+  task automatic test_cw_error();
+    write_reg(16'(h("HFH_IRQ_MASK")), ~h("HFH_ERR_CW_DL_MASK"));
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int kind = 0; kind < NUM_CW_CNT; kind++) begin
+        bit sets;
+        sets = kind inside {CW_CNT_LATE, CW_CNT_EARLY, CW_CNT_DUPLICATE, CW_CNT_SEQUENCE,
+                            CW_CNT_FORMAT, CW_CNT_LOST};
+        write_reg(16'(h("HFH_ERR_STATUS")), '1);
+        @(negedge clk);
+        global_evt[8 + (port + kind) % 4] =
+            '{valid: 1'b1, id: gcnt_cw(PORT_W'(port), hfh_cw_cnt_e'(kind))};
+        @(negedge clk);
+        global_evt = '0;
+        wait_cycles(3);
+        check_reg($sformatf("ERR_STATUS after CW%0d counter %0d", port, kind),
+                  16'(h("HFH_ERR_STATUS")), sets ? h("HFH_ERR_CW_DL_MASK") : 0);
+        expect_eq($sformatf("irq after CW%0d counter %0d", port, kind), irq, sets);
+      end
+    end
+
+    // masked, and set again by an event in the cycle of the clearing write
+    write_reg(16'(h("HFH_IRQ_MASK")), '1);
+    wait_cycles(3);
+    expect_eq("CW_DL masked", irq, 0);
+    fork
+      write_reg(16'(h("HFH_ERR_STATUS")), h("HFH_ERR_CW_DL_MASK"));
+      begin
+        wait (penable);
+        global_evt[11] = '{valid: 1'b1, id: gcnt_cw(PORT_W'(3), CW_CNT_FORMAT)};
+        @(negedge clk);
+        global_evt[11] = '0;
+      end
+    join
+    wait_cycles(3);
+    check_reg("CW_DL set wins", 16'(h("HFH_ERR_STATUS")), h("HFH_ERR_CW_DL_MASK"));
+    write_reg(16'(h("HFH_ERR_STATUS")), h("HFH_ERR_CW_DL_MASK"));
+    check_reg("CW_DL cleared", 16'(h("HFH_ERR_STATUS")), 0);
+  endtask
+
   // INTERRUPT
   task automatic test_irq();
     logic [31:0] expected;
@@ -1718,7 +2013,7 @@ module tb;
     events_on = 1'b0;
     wait_cycles(10);
     expect_eq("irq masked", irq, 0);
-    expected = {2'b00, 4'b0000, dl_flow_seen, ul_flow_seen, global_seen_model};
+    expected = {1'b0, cw_dl_seen, 4'b0000, dl_flow_seen, ul_flow_seen, global_seen_model};
     check_reg("ERR_STATUS", 16'(h("HFH_ERR_STATUS")), expected);
 
     write_reg(16'(h("HFH_IRQ_MASK")), ~h("HFH_ERR_DL_FLOW_MASK"));
@@ -1841,6 +2136,7 @@ module tb;
     ul_flow_seen = 1'b0;
     dl_flow_seen = 1'b0;
     global_seen_model = '0;
+    cw_dl_seen = 1'b0;
     foreach (flows[d, f]) flows[d][f] = '{default: 0};
     copy_in_use = '{0, 0};
 
@@ -1872,6 +2168,9 @@ module tb;
       "counters_worst":      test_counters_worst();
       "counter_clear":       test_counter_clear();
       "irq":                 test_irq();
+      "cw_registers":        test_cw_registers();
+      "cw_counters":         test_cw_counters();
+      "cw_error":            test_cw_error();
       "datapath_resets":     test_datapath_resets();
       "reset_mid_operation": test_reset_mid_operation();
       default:               fail({"unknown test ", name});
@@ -1890,6 +2189,7 @@ module tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     load_header();
+    build_known_ids();
     build_specs();
     apply_reset();
     run_test(test_name);
