@@ -547,6 +547,7 @@ module hfh_cpri_rx_framer
   hfh_pool_wr_t                      row_fifo_q      [ROW_FIFO_DEPTH];
   logic         [     ROW_PTR_W-1:0] row_wr_ptr_q;
   logic         [     ROW_PTR_W-1:0] row_rd_ptr_q;
+  logic         [     ROW_PTR_W-1:0] row_taken_ptr_q;
   logic         [       ROW_PTR_W:0] row_count_q;
   logic                              row_pop;
   logic         [       ROW_PTR_W:0] row_free;
@@ -592,6 +593,7 @@ module hfh_cpri_rx_framer
     if (!rst_n) begin
       row_wr_ptr_q   <= '0;
       row_rd_ptr_q   <= '0;
+      row_taken_ptr_q <= '0;
       row_count_q    <= '0;
       push_total_q   <= '0;
       done_total_q   <= '0;
@@ -599,6 +601,9 @@ module hfh_cpri_rx_framer
     end else begin
       row_wr_ptr_q <= row_wr_ptr_q + ROW_PTR_W'(push_full && push_fits) + ROW_PTR_W'(push_flush && push_fits);
       row_rd_ptr_q <= row_rd_ptr_q + ROW_PTR_W'(row_pop);
+      if (row_pop) begin
+        row_taken_ptr_q <= row_rd_ptr_q;
+      end
       row_count_q <= row_count_q + (ROW_PTR_W + 1)'(push_count) - (ROW_PTR_W + 1)'(row_pop);
       push_total_q <= push_total_next;
       if (pb_fr_wr_done) begin
@@ -612,8 +617,11 @@ module hfh_cpri_rx_framer
     end
   end
 
+  // The page buffer takes a row's data in the cycle after the row is taken. Its
+  // slot is safe then because a push checks the count from before the pop.
   assign fr_pb_wr_valid = (row_count_q != '0);
-  assign fr_pb_wr = row_fifo_q[row_rd_ptr_q];
+  assign fr_pb_wr.addr  = row_fifo_q[row_rd_ptr_q].addr;
+  assign fr_pb_wr.data  = row_fifo_q[row_taken_ptr_q].data;
 
   // BF DONE QUEUE
   // Slot and BF count are left out because BFs close in the order they start, so the

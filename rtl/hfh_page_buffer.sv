@@ -86,16 +86,13 @@ module hfh_page_buffer
   localparam int unsigned CLIENT_DEMAP = 7;
   localparam logic [NUM_CLIENTS-1:0] READ_CLIENTS = 9'b1_1011_0000;
   localparam logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = 9'b0_0111_0000;
+  localparam logic [NUM_CLIENTS-1:0] DIRECT_CLIENTS = 9'b0_0000_1111;
   localparam int unsigned DEEP_DEPTH = 4;
   localparam int unsigned NUM_LANES = 2;
 
   typedef struct packed {logic [ROW_IN_PAGE_W-1:0] row;} lane_stage_t;
 
-  typedef struct packed {
-    logic [ROW_IN_PAGE_W-1:0] row;
-    logic [ROW_BYTES-1:0]     byte_enable;
-    logic [ROW_W-1:0]         data;
-  } parser_stage_t;
+  typedef struct packed {logic [ROW_IN_PAGE_W-1:0] row;} parser_stage_t;
 
   logic          [NUM_CLIENTS-1:0]                 push_valid;
   logic          [NUM_CLIENTS-1:0]                 push_skip;
@@ -106,6 +103,10 @@ module hfh_page_buffer
   logic          [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row;
   logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] push_data;
   logic          [NUM_CLIENTS-1:0][           2:0] queue_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NUM_CLIENTS-1:0]                 queue_push;  // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [NUM_CLIENTS-1:0]                 taken;
   logic          [NUM_CLIENTS-1:0]                 rsp_valid;
   logic          [NUM_CLIENTS-1:0]                 rsp_nopage;
   logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] rsp_data;
@@ -192,11 +193,13 @@ module hfh_page_buffer
   assign pb_pl_vchk_ready = vchk_ready && running;
 
   // FRAMER WRITES
+  // A framer's row FIFO is its bank queue. The row is taken when the bank
+  // grants it, and its data follows on fr_pb_wr in the next cycle.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
     localparam int unsigned CLIENT = CLIENT_FRAMER + port;
 
-    assign pb_fr_wr_ready[port]     = running && (queue_count[CLIENT] < 3'd2);
-    assign push_valid[CLIENT]       = fr_pb_wr_valid[port] && pb_fr_wr_ready[port];
+    assign pb_fr_wr_ready[port]     = taken[CLIENT];
+    assign push_valid[CLIENT]       = fr_pb_wr_valid[port] && running;
     assign push_skip[CLIENT]        = 1'b0;
     assign push_nopage[CLIENT]      = 1'b0;
     assign push_write[CLIENT]       = 1'b1;
@@ -273,8 +276,7 @@ module hfh_page_buffer
   assign flush_map_ready = map_op_ready;
   assign sweep_map_ready = map_op_ready && !flush_map_valid;
   assign pb_rp_wr_ready  = map_op_ready && !flush_map_valid && !sweep_map_valid &&
-      ((queue_count[CLIENT_PARSER] + 3'(parser_lookup_valid) + 3'(parser_result_valid)) <
-       3'(DEEP_DEPTH));
+      (queue_count[CLIENT_PARSER] < 3'(DEEP_DEPTH));
   assign parser_accept = rp_pb_wr_valid && pb_rp_wr_ready;
 
   always_comb begin
@@ -294,6 +296,8 @@ module hfh_page_buffer
   end
 
   // PARSER WRITES
+  // Row data enters its queue slot when the parser hands it over, and the bank
+  // address follows once the page lookup is back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parser_lookup_valid <= 1'b0;
@@ -306,14 +310,10 @@ module hfh_page_buffer
 
   always_ff @(posedge clk) begin
     if (parser_accept) begin
-      parser_lookup.row         <= rp_pb_wr.addr.row;
-      parser_lookup.byte_enable <= rp_pb_wr.byte_enable;
-      parser_lookup.data        <= rp_pb_wr.data;
+      parser_lookup.row <= rp_pb_wr.addr.row;
     end
     if (parser_lookup_valid) begin
-      parser_result.row         <= parser_lookup.row;
-      parser_result.byte_enable <= parser_lookup.byte_enable;
-      parser_result.data        <= parser_lookup.data;
+      parser_result.row <= parser_lookup.row;
     end
   end
 
@@ -321,10 +321,10 @@ module hfh_page_buffer
   assign push_skip[CLIENT_PARSER]        = !map_result_mapped;
   assign push_nopage[CLIENT_PARSER]      = map_result_nopage;
   assign push_write[CLIENT_PARSER]       = 1'b1;
-  assign push_byte_enable[CLIENT_PARSER] = parser_result.byte_enable;
+  assign push_byte_enable[CLIENT_PARSER] = rp_pb_wr.byte_enable;
   assign push_bank[CLIENT_PARSER]        = {map_result_page[0], parser_result.row};
   assign push_bank_row[CLIENT_PARSER]    = map_result_page[PAGE_W-1:1];
-  assign push_data[CLIENT_PARSER]        = parser_result.data;
+  assign push_data[CLIENT_PARSER]        = rp_pb_wr.data;
 
   // A partial row finishes its write-back one cycle after a whole row would, so
   // every parser write reports done one cycle later than the bank response.
@@ -345,12 +345,18 @@ module hfh_page_buffer
   assign pb_rp_wr_done   = parser_done;
   assign pb_rp_wr_nopage = parser_done && parser_nopage;
 
+  always_comb begin
+    queue_push                = push_valid;
+    queue_push[CLIENT_PARSER] = parser_accept;
+  end
+
   // ROW BANKS
   hfh_pool_array #(
-      .NUM_CLIENTS (NUM_CLIENTS),
-      .RMW_CLIENT  (CLIENT_PARSER),
+      .NUM_CLIENTS(NUM_CLIENTS),
+      .RMW_CLIENT(CLIENT_PARSER),
       .READ_CLIENTS(READ_CLIENTS),
-      .DEEP_CLIENTS(DEEP_CLIENTS)
+      .DEEP_CLIENTS(DEEP_CLIENTS),
+      .DIRECT_CLIENTS(DIRECT_CLIENTS)
   ) u_array (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -363,6 +369,8 @@ module hfh_page_buffer
       .push_bank_row   (push_bank_row),
       .push_data       (push_data),
       .queue_count     (queue_count),
+      .taken           (taken),
+      .rmw_data_push   (parser_accept),
       .rsp_valid       (rsp_valid),
       .rsp_nopage      (rsp_nopage),
       .rsp_data        (rsp_data)

@@ -2,16 +2,19 @@
 module hfh_pool_array
   import hfh_pkg::*;
 #(
-    parameter  int unsigned                   NUM_CLIENTS  = 9,
-    parameter  int unsigned                   RMW_CLIENT   = 6,
-    parameter  logic        [NUM_CLIENTS-1:0] READ_CLIENTS = '0,
-    parameter  logic        [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,  // queues of four instead of two
-    localparam int unsigned                   COUNT_W      = 3
+    parameter  int unsigned                   NUM_CLIENTS    = 9,
+    parameter  int unsigned                   RMW_CLIENT     = 6,
+    parameter  logic        [NUM_CLIENTS-1:0] READ_CLIENTS   = '0,
+    parameter  logic        [NUM_CLIENTS-1:0] DEEP_CLIENTS   = '0,  // queues of four instead of two
+    parameter  logic        [NUM_CLIENTS-1:0] DIRECT_CLIENTS = '0,  // no queue, data a cycle late
+    localparam int unsigned                   COUNT_W        = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     // REQUESTS
+    // A direct client presents its head on the push inputs and drives the
+    // write data of a granted request in the cycle after the grant.
     input logic [NUM_CLIENTS-1:0] push_valid,
     input logic [NUM_CLIENTS-1:0] push_skip,  // no bank access, answered in order
     input logic [NUM_CLIENTS-1:0] push_nopage,
@@ -21,6 +24,10 @@ module hfh_pool_array
     input logic [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row,
     input logic [NUM_CLIENTS-1:0][ROW_W-1:0] push_data,
     output logic [NUM_CLIENTS-1:0][COUNT_W-1:0] queue_count,
+    output logic [NUM_CLIENTS-1:0] taken,
+
+    // The read-modify-write client pushes its data before its address
+    input logic rmw_data_push,
 
     // RESPONSES, THREE CYCLES AFTER THE GRANT
     output logic [NUM_CLIENTS-1:0]            rsp_valid,
@@ -83,21 +90,110 @@ module hfh_pool_array
       pushed.data        = push_write[client] ? push_data[client] : '0;
     end
 
-    hfh_pool_queue #(
-        .WIDTH  ($bits(request_t)),
-        .DEPTH  (DEPTH),
-        .COUNT_W(COUNT_W)
-    ) u_queue (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .push       (push_valid[client]),
-        .push_data  (pushed),
-        .pop        (pop[client]),
-        .head_valid (head_valid[client]),
-        .head_data  (head[client]),
-        .popped_data(popped[client]),
-        .count      (queue_count[client])
-    );
+    if (DIRECT_CLIENTS[client]) begin : g_direct
+      assign head_valid[client]  = push_valid[client];
+      assign head[client]        = pushed;
+      assign popped[client]      = pushed;
+      assign queue_count[client] = '0;
+    end else if (client == RMW_CLIENT) begin : g_split
+      // Address and data queues pop together. The address of an entry is
+      // pushed after its data, so the data head always matches the address head.
+      typedef struct packed {
+        logic                  skip;
+        logic                  nopage;
+        logic                  write;
+        logic [BANK_W-1:0]     bank;
+        logic [BANK_ROW_W-1:0] bank_row;
+      } address_t;
+
+      typedef struct packed {
+        logic [ROW_BYTES-1:0] byte_enable;
+        logic [ROW_W-1:0]     data;
+      } payload_t;
+
+      address_t address_pushed;
+      address_t address_head;
+      payload_t payload_pushed;
+      payload_t payload_head;
+      payload_t payload_popped;
+      /* verilator lint_off UNUSEDSIGNAL */
+      address_t address_popped;
+      logic [COUNT_W-1:0] address_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always_comb begin
+        address_pushed.skip        = pushed.skip;
+        address_pushed.nopage      = pushed.nopage;
+        address_pushed.write       = pushed.write;
+        address_pushed.bank        = pushed.bank;
+        address_pushed.bank_row    = pushed.bank_row;
+        payload_pushed.byte_enable = pushed.byte_enable;
+        payload_pushed.data        = pushed.data;
+      end
+
+      hfh_pool_queue #(
+          .WIDTH  ($bits(address_t)),
+          .DEPTH  (DEPTH),
+          .COUNT_W(COUNT_W)
+      ) u_queue (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .push       (push_valid[client]),
+          .push_data  (address_pushed),
+          .pop        (pop[client]),
+          .head_valid (head_valid[client]),
+          .head_data  (address_head),
+          .popped_data(address_popped),
+          .count      (address_count)
+      );
+
+      hfh_pool_queue #(
+          .WIDTH  ($bits(payload_t)),
+          .DEPTH  (DEPTH),
+          .COUNT_W(COUNT_W)
+      ) u_data_queue (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .push       (rmw_data_push),
+          .push_data  (payload_pushed),
+          .pop        (pop[client]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .head_valid (),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .head_data  (payload_head),
+          .popped_data(payload_popped),
+          .count      (queue_count[client])
+      );
+
+      always_comb begin
+        head[client].skip          = address_head.skip;
+        head[client].nopage        = address_head.nopage;
+        head[client].write         = address_head.write;
+        head[client].byte_enable   = payload_head.byte_enable;
+        head[client].bank          = address_head.bank;
+        head[client].bank_row      = address_head.bank_row;
+        head[client].data          = payload_head.data;
+        popped[client]             = head[client];
+        popped[client].byte_enable = payload_popped.byte_enable;
+        popped[client].data        = payload_popped.data;
+      end
+    end else begin : g_queued
+      hfh_pool_queue #(
+          .WIDTH  ($bits(request_t)),
+          .DEPTH  (DEPTH),
+          .COUNT_W(COUNT_W)
+      ) u_queue (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .push       (push_valid[client]),
+          .push_data  (pushed),
+          .pop        (pop[client]),
+          .head_valid (head_valid[client]),
+          .head_data  (head[client]),
+          .popped_data(popped[client]),
+          .count      (queue_count[client])
+      );
+    end
 
     assign head_bank_row[client] = head[client].bank_row;
     assign head_write[client]    = head[client].write;
@@ -123,6 +219,8 @@ module hfh_pool_array
       end
     end
   end
+
+  assign taken = pop;
 
   // SHARED READ-MODIFY-WRITE
   always_comb begin
