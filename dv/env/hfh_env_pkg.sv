@@ -21,6 +21,10 @@ package hfh_env_pkg;
   `include "hfh_ul_model.svh"
   `include "hfh_ul_scoreboard.svh"
 
+  // CONTROL-WORD TUNNEL
+  `include "hfh_cw_ul.svh"
+  `include "hfh_cw_dl.svh"
+
   // ENVIRONMENT
   `include "hfh_reg_helper.svh"
   `include "hfh_env.svh"

@@ -15,6 +15,7 @@ class hfh_cpri_bf;
   bit                complete;  // every beat sent with sync held
   bit                in_sequence;  // Z and X follow the previous BF sent
   byte unsigned      iq[$];  // 15m bytes of the IQ data block
+  byte unsigned      word0[$];  // m bytes of word 0, the control word first
   longint unsigned   beat_cycle[$];
 
   // Cycle of the beat that carries IQ bit position
@@ -187,6 +188,7 @@ class hfh_pcs_rx_model extends hfh_component;
     line.push_back(control_byte(rfn, z, x));
     for (int unsigned i = 1; i < 16 * mult; i++) line.push_back(rng.byte_value());
     for (int unsigned i = 0; i < 15 * mult; i++) current.iq.push_back(line[mult+i]);
+    for (int unsigned i = 0; i < mult; i++) current.word0.push_back(line[i]);
     choose_offsets();
     beat = 0;
   endfunction

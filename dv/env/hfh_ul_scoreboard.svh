@@ -1,6 +1,13 @@
+// Takes the control-word messages of an uplink frame, returns the common header
+virtual class hfh_cw_checker;
+  pure virtual function string check(hfh_eth_frame frame, int unsigned at, string prefix,
+                                     int unsigned position, bit c_bit);
+endclass
+
 class hfh_ul_scoreboard extends hfh_frame_listener;
   hfh_cfg          cfg;
   hfh_ul_model     model;
+  hfh_cw_checker   cw;  // control-word messages, tunnel builds only
   int              dump;  // common headers per frame for the tshark comparison
   bit              verbose;
 
@@ -157,7 +164,9 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       if (frame.data[at][0] != more)
         hfh_log::error($sformatf("%s: message %0d has C=%0d", prefix, count, frame.data[at][0]));
       if (count != 0) line = {line, ", "};
-      line = {line, check_message(frame, at, prefix, count, more)};
+      if (cw != null && frame.data[at+1] == cfg.eth.type_cw)
+        line = {line, cw.check(frame, at, prefix, count, more)};
+      else line = {line, check_message(frame, at, prefix, count, more)};
       at += ECPRI_HDR_BYTES + size;
       count++;
       if (more) begin

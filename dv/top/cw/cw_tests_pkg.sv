@@ -1,0 +1,30 @@
+package cw_tests_pkg;
+  import hfh_pkg::*;
+  import hfh_regs_pkg::*;
+  import hfh_env_pkg::*;
+
+  // UPLINK TEST BASE
+  `include "ul_base_test.svh"
+
+  // TUNNEL TESTS
+  `include "cw_base_test.svh"
+  `include "cw_tests.svh"
+
+  function automatic hfh_base_test cw_create_test(string name, hfh_env env);
+    case (name)
+      "cw_ul_option1": begin cw_ul_option_test test = new(env, name, 1); return test; end
+      "cw_ul_option2": begin cw_ul_option_test test = new(env, name, 2); return test; end
+      "cw_ul_option8": begin cw_ul_option_test test = new(env, name, 8); return test; end
+      "cw_ul_option7a": begin cw_ul_option_test test = new(env, name, 11); return test; end
+      "cw_ul_faults": begin cw_ul_faults_test test = new(env, name); return test; end
+      "cw_design_review": begin cw_design_review_test test = new(env, name); return test; end
+      "cw_dl_insert": begin cw_dl_insert_test test = new(env, name); return test; end
+      "cw_dl_checks": begin cw_dl_checks_test test = new(env, name); return test; end
+      "cw_counters": begin cw_counters_test test = new(env, name); return test; end
+      "cw_rst_n": begin cw_reset_test test = new(env, name, CW_RST_N); return test; end
+      "cw_ul_reset": begin cw_reset_test test = new(env, name, CW_UL_RESET); return test; end
+      "cw_dl_reset": begin cw_reset_test test = new(env, name, CW_DL_RESET); return test; end
+      default: return null;
+    endcase
+  endfunction
+endpackage
