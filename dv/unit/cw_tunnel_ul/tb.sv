@@ -140,6 +140,11 @@ module tb;
   int unsigned read_wait;
   bit requesting;
   bit overlap_reads;
+  bit race_take;  // some picks land in the cycle a quarter of the port begins
+  bit race_read;  // every read ends in the cycle a quarter of the port begins
+  bit exact_lag;  // each BF report comes with the next BF's word
+  int unsigned race_takes;
+  int unsigned race_reads;
 
   function automatic void report(string text);
     errors++;
@@ -391,7 +396,7 @@ module tb;
           cw_word[port].z = Z_W'(bf_z[port]);
           cw_word[port].x = X_W'(bf_x[port]);
           cw_word[port].word = {$urandom, $urandom, $urandom, $urandom};
-          when = cycle + $urandom_range(done_lag_max, 3);
+          when = cycle + (exact_lag ? BF_CYCLES : $urandom_range(done_lag_max, 3));
           if (when <= last_done[port]) when = last_done[port] + 1;
           last_done[port] = when;
           done_jobs[port].push_back('{when, bf_z[port], bf_x[port], bf_rfn[port], good});
@@ -414,6 +419,12 @@ module tb;
     end
   endtask
 
+  // A quarter of the port begins in this cycle
+  function automatic bit begin_now(int unsigned port);
+    return stimulus_on && port_up[port] && ((cycle % BF_CYCLES) == phase[port])
+        && ((bf_x[port] % 64) == 0) && cw_cfg[port].xs_select[bf_x[port]/64];
+  endfunction
+
   // SCHEDULER
   task automatic drive_scheduler();
     int chosen = -1;
@@ -425,7 +436,9 @@ module tb;
     if (ul_clear) return;
     for (int unsigned step = 0; step < NUM_PORTS; step++) begin
       int unsigned port = (take_turn + step) % NUM_PORTS;
-      if ((chosen < 0) && due[port] && port_up[port] && (due_wait[port] > take_delay[port])) begin
+      bit ready_to_take = (due_wait[port] > take_delay[port]);
+      if (race_take && (take_delay[port] == 0)) ready_to_take = begin_now(port);
+      if ((chosen < 0) && due[port] && port_up[port] && ready_to_take) begin
         chosen = port;
       end
     end
@@ -434,12 +447,16 @@ module tb;
       take_turn = chosen + 1;
       due_wait[chosen] = 0;
       take_delay[chosen] = never_take[chosen] ? NEVER : $urandom_range(take_delay_max);
+      if (race_take && $urandom_range(1)) take_delay[chosen] = 0;
     end
   endtask
 
   // DEMAPPER
   task automatic drive_demapper();
     data_ready = ($urandom_range(99) < ready_percent);
+    if (race_read && data_valid && data.last && (reading != null)) begin
+      data_ready = begin_now(reading.port);
+    end
     if (ul_clear) begin
       rd_valid = 1'b0;
       return;
@@ -511,7 +528,14 @@ module tb;
       if (!port_active(port)) model_clear_port(port);
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      bit begins = cw_valid[port] && ((cw_word[port].x % 64) == 0)
+          && cw_cfg[port].xs_select[cw_word[port].x/64];
       if (taken[port]) model_take(port);
+      if (taken[port] && begins) race_takes++;
+      if (data_valid && data_ready && data.last && (reading != null) && (reading.port == port)
+          && begins) begin
+        race_reads++;
+      end
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (cw_valid[port] && port_active(port)) begin
@@ -606,6 +630,9 @@ module tb;
     toggle_per_100k = 0;
     done_lag_max = 2 * BF_CYCLES;
     overlap_reads = $urandom_range(1);
+    race_take = 1'b0;
+    race_read = 1'b0;
+    exact_lag = 1'b0;
     case (test_name)
       "t1": word_bytes_class = 1;
       "t2": word_bytes_class = 2;
@@ -642,6 +669,14 @@ module tb;
         read_delay_max = 2 * QUARTER_CYCLES;
         ready_percent = 20;
         run_cycles = 10 * HYPER_CYCLES;
+      end
+      "races": begin
+        all_quarters = 1'b1;
+        race_take = 1'b1;
+        race_read = 1'b1;
+        exact_lag = 1'b1;
+        take_delay_max = QUARTER_CYCLES;
+        run_cycles = 12 * HYPER_CYCLES;
       end
       "ul_reset": begin
         clear_per_100k = 6;
@@ -700,6 +735,8 @@ module tb;
     requesting = 1'b0;
     read_wait = 0;
     seen_global = 0;
+    race_takes = 0;
+    race_reads = 0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       word_track[port] = new();
       done_track[port] = new();
@@ -733,6 +770,8 @@ module tb;
     jump_per_10k = 0;
     sync_per_10k = 0;
     never_take = '0;
+    race_take = 1'b0;
+    race_read = 1'b0;
     take_delay_max = 20;
     read_delay_max = 20;
     ready_percent = 100;
@@ -770,6 +809,8 @@ module tb;
                sent[port], read_count[port], expect_drops[port]);
     end
     if ((read_queue.size() != 0) || (reading != null)) report("reads left over");
+    $display("%0d picks and %0d read ends in a cycle where a quarter of the port began",
+             race_takes, race_reads);
     if (seen_global != seen_drops[0] + seen_drops[1] + seen_drops[2] + seen_drops[3]) begin
       report("global and port drop events differ");
     end
