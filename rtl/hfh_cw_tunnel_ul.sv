@@ -1,4 +1,4 @@
-// Uplink half of the control-word tunnel: stages each port's tunneled words per hyperframe quarter.
+// Uplink half of the control-word tunnel, staging each port's tunneled words by hyperframe quarter.
 module hfh_cw_tunnel_ul
   import hfh_pkg::*;
 (
