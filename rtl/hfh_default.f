@@ -51,4 +51,5 @@ rtl/hfh_regs_counter_bank.sv
 rtl/hfh_bfp_compress_lane.sv
 rtl/hfh_bfp_compress.sv
 rtl/hfh_bfp_decompress.sv
+rtl/hfh_cw_tunnel_dl.sv
 rtl/hfh_top.sv

@@ -1,0 +1,713 @@
+// Downlink half of the control-word tunnel: checks, stores and plays received control words.
+module hfh_cw_tunnel_dl
+  import hfh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    input hfh_cw_cfg_t   [NUM_PORTS-1:0] regs_cw_cfg,
+    input hfh_port_cfg_t [NUM_PORTS-1:0] regs_port_cfg,
+    input logic                          regs_dl_clear,
+
+    // TIME
+    input hfh_port_time_t [NUM_PORTS-1:0] tim_tx_port_time,
+    input logic           [NUM_PORTS-1:0] tim_tx_renumber,
+
+    // RECEIVED MESSAGES
+    input  logic            rp_tn_cw_valid,
+    output logic            tn_rp_cw_ready,
+    input  hfh_cw_rx_beat_t rp_tn_cw,
+    input  logic            rp_tn_frame_valid,
+    input  logic            rp_tn_frame_good,
+
+    // WORDS AND EVENTS
+    output hfh_cw_tx_t      [NUM_PORTS-1:0] tn_tm_cw,
+    output hfh_global_evt_t                 tn_regs_dl_evt
+);
+
+  localparam int unsigned HF_W = 16;  // hyperframe over 256 radio frames
+  localparam int unsigned HF_COUNT = 256 * Z_COUNT;
+  localparam int unsigned QUARTER_W = HF_W + 2;
+  localparam int unsigned QUARTER_COUNT = 4 * HF_COUNT;
+  localparam int unsigned DIST_W = QUARTER_W + 1;
+  localparam int unsigned NS_W = 6;
+  localparam int unsigned XS_W = 2;
+  localparam int unsigned WORD_ADDR_W = PORT_W + X_W;
+  localparam int unsigned LIST_IDX_W = 6;
+  localparam int unsigned LIST_CNT_W = 7;
+  localparam int unsigned OFFSET_W = 6;  // byte offset in a beat, 0 to 32
+  localparam int unsigned CARRY_W = 5;  // bytes carried over a beat end, 0 to 15
+  localparam int unsigned SIZE_W = 16;
+  localparam logic [1:0] RESTART_RUN = 2'd3;  // the fourth window failure restarts
+  localparam logic signed [DIST_W-1:0] HALF_SPAN = DIST_W'(QUARTER_COUNT / 2);
+  localparam logic signed [DIST_W-1:0] FULL_SPAN = DIST_W'(QUARTER_COUNT);
+  localparam logic signed [DIST_W-1:0] EARLY_QUARTERS = DIST_W'(CW_XS_COUNT);
+
+  typedef enum logic [2:0] {
+    ST_OK,
+    ST_UNKNOWN,
+    ST_FORMAT,
+    ST_LATE,
+    ST_EARLY,
+    ST_DUPLICATE
+  } status_e;
+
+  typedef struct packed {
+    status_e              status;
+    logic                 window_fail;
+    logic [PORT_W-1:0]    port;
+    logic [QUARTER_W-1:0] quarter;      // Xs in bits 1:0
+    logic [SEQ_W-1:0]     seq;
+  } entry_t;
+
+  typedef enum logic [2:0] {
+    RX_IDLE,
+    RX_HEADER,
+    RX_DECIDE,
+    RX_DATA,
+    RX_SKIP,
+    RX_COMMIT
+  } rx_state_e;
+
+  function automatic logic [HF_W-1:0] hyperframe(input logic [RFN_LOW_W-1:0] rfn,
+                                                 input logic [Z_W-1:0] z);
+    hyperframe = HF_W'(rfn) * HF_W'(Z_COUNT) + HF_W'(z);
+  endfunction
+
+  // Signed distance in quarters, modulo 256 radio frames
+  function automatic logic signed [DIST_W-1:0] quarter_distance(input logic [QUARTER_W-1:0] to,
+                                                                input logic [QUARTER_W-1:0] from);
+    logic signed [DIST_W-1:0] diff;
+    diff = signed'({1'b0, to}) - signed'({1'b0, from});
+    if (diff >= HALF_SPAN) begin
+      diff = diff - FULL_SPAN;
+    end else if (diff < -HALF_SPAN) begin
+      diff = diff + FULL_SPAN;
+    end
+    quarter_distance = diff;
+  endfunction
+
+  // Lowest selected subchannel above ns, bit 0 never counts
+  function automatic logic [NS_W:0] ns_above(input logic [CW_NS_COUNT-1:0] select,
+                                             input logic [NS_W-1:0] ns);
+    ns_above = '0;
+    for (int i = CW_NS_COUNT - 1; i >= 1; i--) begin
+      if (select[i] && (NS_W'(i) > ns)) begin
+        ns_above = {1'b1, NS_W'(i)};
+      end
+    end
+  endfunction
+
+  function automatic logic [CW_WORD_W-1:0] byte_mask(input logic [CW_BYTE_CNT_W-1:0] count);
+    for (int i = 0; i < CW_WORD_BYTES; i++) begin
+      byte_mask[8*i+:8] = (CW_BYTE_CNT_W'(i) < count) ? 8'hFF : 8'h00;
+    end
+  endfunction
+
+  // PORT STATE
+  logic            [    NUM_PORTS-1:0]                  port_active;
+  logic            [    NUM_PORTS-1:0]                  port_reset;  // inactive or renumbered
+  logic            [    NUM_PORTS-1:0]                  begin_bf;  // begins preparing the next BF
+  logic                                                 begin_any;
+  logic            [    NUM_PORTS-1:0]                  known_q;  // C is known
+  logic            [    NUM_PORTS-1:0][  QUARTER_W-1:0] position_q;  // quarter holding C
+  logic            [    NUM_PORTS-1:0]                  boundary_q;  // C is a quarter's first BF
+  logic            [    NUM_PORTS-1:0]                  playing_q;  // quarter in play was committed
+  logic            [    NUM_PORTS-1:0][CW_XS_COUNT-1:0] committed_q;
+  logic            [    NUM_PORTS-1:0][CW_XS_COUNT-1:0] claimed_q;  // passed in this frame
+  logic            [    NUM_PORTS-1:0]                  lost_q;
+  logic            [    NUM_PORTS-1:0]                  read_pending_q;
+  hfh_cw_tx_t      [    NUM_PORTS-1:0]                  word_q;
+
+  // Sequence window
+  logic            [    NUM_PORTS-1:0]                  seq_known_q;
+  logic            [    NUM_PORTS-1:0][      SEQ_W-1:0] seq_last_q;
+  logic            [    NUM_PORTS-1:0][            1:0] run_q;
+
+  // Commit results
+  logic                                                 commit_fire;
+  logic                                                 commit_set;
+  logic                                                 commit_seq;
+  logic                                                 commit_run_write;
+  logic            [              1:0]                  commit_run;
+  hfh_global_evt_t                                      commit_evt;
+  entry_t                                               commit_entry;
+
+  // Word store access
+  logic                                                 read_issue;
+  logic            [       PORT_W-1:0]                  read_port;
+  logic                                                 return_q;
+  logic            [       PORT_W-1:0]                  return_port_q;
+  logic                                                 write_emit;
+  logic            [  WORD_ADDR_W-1:0]                  write_addr;
+  logic            [    CW_WORD_W-1:0]                  write_word;
+  logic            [    CW_WORD_W-1:0]                  read_word;
+
+  // Receive state
+  rx_state_e                                            state_q;
+  logic            [       PORT_W-1:0]                  check_port_q;
+  logic                                                 check_unknown_q;
+  logic                                                 check_format_q;
+  logic                                                 check_window_q;
+  logic            [    QUARTER_W-1:0]                  check_quarter_q;
+  logic            [CW_BYTE_CNT_W-1:0]                  bytes_q;  // t
+  logic                                                 decide;
+  status_e                                              decide_status;
+  logic            [         NS_W-1:0]                  ns_q;
+  logic                                                 words_done_q;
+  logic            [     OFFSET_W-1:0]                  offset_q;
+  logic            [      CARRY_W-1:0]                  carry_count_q;
+  logic            [    CW_WORD_W-1:0]                  carry_q;
+  logic            [   LIST_CNT_W-1:0]                  list_count_q;
+  logic                                                 frame_pending_q;
+  logic                                                 frame_good_q;
+  logic            [   LIST_IDX_W-1:0]                  commit_index_q;
+  logic                                                 fetched_q;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_flags
+    assign port_active[port] = regs_cw_cfg[port].active;
+    assign port_reset[port]  = !port_active[port] || tim_tx_renumber[port];
+    assign begin_bf[port]    = tim_tx_port_time[port].bf_start && !port_reset[port];
+  end
+
+  assign begin_any = |begin_bf;
+
+  // Lowest port with a LOST event waiting
+  logic [NUM_PORTS-1:0]           lost_first;
+  logic [NUM_PORTS-1:0]           quarter_start_all;
+  logic [NUM_PORTS-1:0][XS_W-1:0] next_xs_all;
+  logic [   PORT_W-1:0]           lost_port;
+
+  assign lost_first = lost_q & (~lost_q + 1'b1);
+
+  always_comb begin
+    lost_port = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (lost_q[port]) begin
+        lost_port = PORT_W'(port);
+      end
+    end
+  end
+
+  // PLAY SIDE
+  // The word of BF T+1 is read at the start of BF T, when C moves to T+2, so no
+  // message that the new C admits can overwrite it first. A slot is emptied when
+  // its quarter begins, which nothing outside can tell from emptying it after the
+  // quarter, because a message for that slot is late or early until then.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_play
+    logic [RFN_LOW_W-1:0] now_rfn;
+    logic [      Z_W-1:0] now_z;
+    logic [      X_W-1:0] now_x;
+    logic [      X_W-1:0] next_x;
+    logic [      Z_W-1:0] next_z;
+    logic [     NS_W-1:0] next_ns;
+    logic [     XS_W-1:0] next_xs;
+    logic                 next_tunneled;
+    logic                 quarter_start;
+    logic                 slot_selected;
+    logic [      X_W-1:0] after_x;
+    logic [     HF_W-1:0] now_hf;
+    logic [     HF_W-1:0] after_hf;
+    logic                 lost_emit;
+
+    assign now_rfn = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0];
+    assign now_z = tim_tx_port_time[port].z;
+    assign now_x = tim_tx_port_time[port].x;
+    assign next_x = now_x + X_W'(1);
+    assign next_z = (now_x != '1) ? now_z : (now_z == Z_W'(Z_COUNT - 1)) ? '0 : now_z + Z_W'(1);
+    assign next_ns = next_x[NS_W-1:0];
+    assign next_xs = next_x[X_W-1:NS_W];
+    assign slot_selected = regs_cw_cfg[port].xs_select[next_xs];
+    assign next_tunneled = (next_ns != '0) && regs_cw_cfg[port].ns_select[next_ns] && slot_selected;
+    assign quarter_start = (next_ns == '0);
+    assign after_x = now_x + X_W'(2);
+    assign now_hf = hyperframe(now_rfn, now_z);
+    assign after_hf = (now_x < X_W'(254)) ? now_hf
+                    : (now_hf == HF_W'(HF_COUNT - 1)) ? '0 : now_hf + HF_W'(1);
+    assign lost_emit = lost_first[port];
+    assign quarter_start_all[port] = quarter_start;
+    assign next_xs_all[port] = next_xs;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        known_q[port]        <= 1'b0;
+        position_q[port]     <= '0;
+        boundary_q[port]     <= 1'b0;
+        playing_q[port]      <= 1'b0;
+        lost_q[port]         <= 1'b0;
+        read_pending_q[port] <= 1'b0;
+        word_q[port]         <= '0;
+      end else if (port_reset[port]) begin
+        known_q[port]        <= 1'b0;
+        playing_q[port]      <= 1'b0;
+        lost_q[port]         <= 1'b0;
+        read_pending_q[port] <= 1'b0;
+        word_q[port]         <= '0;
+      end else begin
+        if (lost_emit || regs_dl_clear) begin
+          lost_q[port] <= 1'b0;
+        end
+        if (read_issue && (read_port == PORT_W'(port))) begin
+          read_pending_q[port] <= 1'b0;
+        end
+        if (return_q && (return_port_q == PORT_W'(port)) && !regs_dl_clear) begin
+          word_q[port].word <= read_word;
+        end
+        if (regs_dl_clear) begin
+          playing_q[port]      <= 1'b0;
+          read_pending_q[port] <= 1'b0;
+          word_q[port].word    <= '0;
+        end
+
+        if (begin_bf[port]) begin
+          known_q[port]    <= 1'b1;
+          position_q[port] <= {after_hf, after_x[X_W-1:NS_W]};
+          boundary_q[port] <= (after_x[NS_W-1:0] == '0);
+          word_q[port]     <= '{valid: next_tunneled, z: next_z, x: next_x, word: '0};
+          if (quarter_start) begin
+            playing_q[port] <= slot_selected && committed_q[port][next_xs] && !regs_dl_clear;
+            if (slot_selected && !committed_q[port][next_xs] && !regs_dl_clear) begin
+              lost_q[port] <= 1'b1;
+            end
+          end else begin
+            read_pending_q[port] <= next_tunneled && playing_q[port] && !regs_dl_clear;
+          end
+        end
+      end
+    end
+
+    assign tn_tm_cw[port].valid = word_q[port].valid && port_active[port] && !tim_tx_renumber[port];
+    assign tn_tm_cw[port].z = word_q[port].z;
+    assign tn_tm_cw[port].x = word_q[port].x;
+    assign tn_tm_cw[port].word = word_q[port].word;
+  end
+
+  // WORD STORE
+  // Reads for the play side go first, a data word waits while any is pending.
+  always_comb begin
+    read_port = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (read_pending_q[port]) begin
+        read_port = PORT_W'(port);
+      end
+    end
+  end
+
+  assign read_issue = |read_pending_q;
+
+  hfh_ram_sp #(
+      .WIDTH(CW_WORD_W),
+      .DEPTH(NUM_PORTS * RING_BFS)
+  ) u_words (
+      .clk  (clk),
+      .req  (read_issue || write_emit),
+      .write(!read_issue),
+      .addr (read_issue ? {read_port, word_q[read_port].x} : write_addr),
+      .wdata(write_word),
+      .rdata(read_word)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_q      <= 1'b0;
+      return_port_q <= '0;
+    end else begin
+      return_q      <= read_issue && !begin_bf[read_port] && !port_reset[read_port];
+      return_port_q <= read_port;
+    end
+  end
+
+  // HEADER CHECKS
+  // The first beat stays on the input while its header is judged. The window is
+  // judged here too, because no commit runs while a frame is received.
+  hfh_cw_hdr_t                     header;
+  logic        [       PORT_W-1:0] header_port;
+  logic        [CW_BYTE_CNT_W-1:0] header_bytes;
+  logic        [           NS_W:0] header_count;
+  logic        [       SIZE_W-1:0] header_size;
+  logic                            header_format;
+  logic                            header_window;
+  logic        [        SEQ_W-1:0] seq_diff;
+  logic signed [        SEQ_W+1:0] seq_diff_ext;
+  logic signed [        SEQ_W+1:0] window_ext;
+
+  assign header = rp_tn_cw.hdr;
+  assign header_port = header.flow[PORT_W-1:0];
+  assign header_bytes = option_tcw_bytes(regs_port_cfg[header_port].option);
+  assign header_count = (NS_W + 1)'($countones(
+      regs_cw_cfg[header_port].ns_select[CW_NS_COUNT-1:1]
+  ));
+  assign header_size = SIZE_W'(MSG_HDR_BYTES) + SIZE_W'(header_count) * SIZE_W'(header_bytes);
+  assign header_format = (header.flow[7:6] != '0) || (header.format != 8'(header_bytes))
+                      || (header.n_log2 != 8'(CW_NLOG2)) || (header.payload_size != header_size)
+                      || (header.x[NS_W-1:0] != '0)
+                      || !regs_cw_cfg[header_port].xs_select[header.x[X_W-1:NS_W]]
+                      || (header.z >= Z_W'(Z_COUNT));
+  assign seq_diff = header.seq - seq_last_q[header_port];
+  assign seq_diff_ext = signed'((SEQ_W + 2)'(signed'(seq_diff)));
+  assign window_ext = signed'((SEQ_W + 2)'(regs_cw_cfg[header_port].seq_window));
+  assign header_window = seq_known_q[header_port] && (regs_cw_cfg[header_port].seq_window != '0)
+                      && !((seq_diff_ext + window_ext > 0) && (seq_diff_ext <= window_ext));
+
+  // Late, early and duplicate, after any BF begun in the same cycle
+  logic signed [DIST_W-1:0] check_distance;
+  logic                     check_late;
+  logic                     check_early;
+  logic                     check_duplicate;
+
+  assign check_distance = quarter_distance(check_quarter_q, position_q[check_port_q]);
+  assign check_late = known_q[check_port_q] && ((check_distance < 0)
+                      || ((check_distance == '0) && !boundary_q[check_port_q]));
+  assign check_early = !known_q[check_port_q] || (check_distance >= EARLY_QUARTERS);
+  assign check_duplicate = committed_q[check_port_q][check_quarter_q[XS_W-1:0]]
+                        || claimed_q[check_port_q][check_quarter_q[XS_W-1:0]];
+
+  always_comb begin
+    if (check_unknown_q) begin
+      decide_status = ST_UNKNOWN;
+    end else if (check_format_q) begin
+      decide_status = ST_FORMAT;
+    end else if (check_late) begin
+      decide_status = ST_LATE;
+    end else if (check_early) begin
+      decide_status = ST_EARLY;
+    end else if (check_duplicate) begin
+      decide_status = ST_DUPLICATE;
+    end else begin
+      decide_status = ST_OK;
+    end
+  end
+
+  assign decide = (state_q == RX_DECIDE) && !begin_any && !regs_dl_clear;
+
+  // DATA WORDS
+  // Words are cut from the beat on the input and any bytes carried from the
+  // beat before, one per cycle. A word is t bytes and goes to (port, Xs, Ns).
+  logic [ OFFSET_W-1:0] beat_avail;
+  logic [ OFFSET_W-1:0] word_need;
+  logic [CW_WORD_W-1:0] beat_tail;
+  logic [CW_WORD_W-1:0] word_joined;
+  logic                 word_fits;
+  logic                 beat_done;
+  logic                 data_take;
+  logic [       NS_W:0] ns_next;
+  logic [       NS_W:0] ns_first;
+  logic                 message_end;
+
+  assign beat_avail = rp_tn_cw.nbytes - offset_q;
+  assign word_need = OFFSET_W'(bytes_q) - OFFSET_W'(carry_count_q);
+  assign beat_tail = CW_WORD_W'(rp_tn_cw.data >> {offset_q, 3'b000});
+  assign word_joined = carry_q | (beat_tail << {carry_count_q, 3'b000});
+  assign word_fits = (beat_avail >= word_need);
+  assign ns_next = ns_above(regs_cw_cfg[check_port_q].ns_select, ns_q);
+  assign ns_first = ns_above(regs_cw_cfg[check_port_q].ns_select, '0);
+
+  assign write_emit = (state_q == RX_DATA) && rp_tn_cw_valid && !rp_tn_cw.dropped && !words_done_q
+                    && word_fits && !read_issue && !regs_dl_clear;
+  assign write_addr = {check_port_q, check_quarter_q[XS_W-1:0], ns_q};
+  assign write_word = word_joined & byte_mask(bytes_q);
+
+  // The beat is taken once its bytes are used up, or at once when dropped or
+  // when every word of the message has been written.
+  assign beat_done = rp_tn_cw.dropped || words_done_q || !word_fits
+                  || (OFFSET_W'(offset_q + word_need) >= rp_tn_cw.nbytes);
+  always_comb begin
+    data_take = 1'b0;
+    if (rp_tn_cw_valid && !regs_dl_clear) begin
+      if (state_q == RX_SKIP) begin
+        data_take = 1'b1;
+      end else if (state_q == RX_DATA) begin
+        data_take = beat_done && (write_emit || rp_tn_cw.dropped || words_done_q || !word_fits);
+      end else if ((state_q == RX_IDLE) && !rp_tn_cw.first && !frame_pending_q) begin
+        data_take = 1'b1;
+      end
+    end
+  end
+
+  assign tn_rp_cw_ready = data_take;
+  assign message_end = data_take && rp_tn_cw.last && ((state_q == RX_DATA) || (state_q == RX_SKIP));
+
+  // ENTRY LIST
+  entry_t list_write;
+  logic   list_full;
+
+  assign list_full = (list_count_q == LIST_CNT_W'(MAX_MSGS_PER_FRAME));
+  assign list_write = '{
+          status: decide_status,
+          window_fail: check_window_q,
+          port: check_port_q,
+          quarter: check_quarter_q,
+          seq: header.seq
+      };
+
+  logic                      list_read;
+  logic [    LIST_IDX_W-1:0] list_read_index;
+  logic [$bits(entry_t)-1:0] list_data;
+
+  hfh_ram_1r1w #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(MAX_MSGS_PER_FRAME),
+      .MACRO(1'b1)
+  ) u_list (
+      .clk    (clk),
+      .rd_req (list_read),
+      .rd_addr(list_read_index),
+      .rd_data(list_data),
+      .wr_req (decide && !list_full),
+      .wr_addr(list_count_q[LIST_IDX_W-1:0]),
+      .wr_data(list_write)
+  );
+
+  // RECEIVE SEQUENCE
+  logic commit_last;
+  logic frame_close;  // claims of the frame are dropped
+
+  assign commit_last = commit_fire && (LIST_CNT_W'(commit_index_q) == list_count_q - 1'b1);
+  assign frame_close = commit_last || ((state_q == RX_IDLE) && frame_pending_q
+                                       && !(frame_good_q && (list_count_q != '0)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= RX_IDLE;
+      check_port_q    <= '0;
+      check_unknown_q <= 1'b0;
+      check_format_q  <= 1'b0;
+      check_window_q  <= 1'b0;
+      check_quarter_q <= '0;
+      bytes_q         <= '0;
+      ns_q            <= '0;
+      words_done_q    <= 1'b0;
+      offset_q        <= '0;
+      carry_count_q   <= '0;
+      carry_q         <= '0;
+      list_count_q    <= '0;
+      frame_pending_q <= 1'b0;
+      frame_good_q    <= 1'b0;
+      commit_index_q  <= '0;
+      fetched_q       <= 1'b0;
+    end else if (regs_dl_clear) begin
+      state_q         <= RX_IDLE;
+      words_done_q    <= 1'b0;
+      offset_q        <= '0;
+      carry_count_q   <= '0;
+      carry_q         <= '0;
+      list_count_q    <= '0;
+      frame_pending_q <= 1'b0;
+      frame_good_q    <= 1'b0;
+      commit_index_q  <= '0;
+      fetched_q       <= 1'b0;
+    end else begin
+      if (rp_tn_frame_valid) begin
+        frame_pending_q <= 1'b1;
+        frame_good_q    <= rp_tn_frame_good;
+      end
+
+      case (state_q)
+        RX_IDLE: begin
+          if (frame_pending_q) begin
+            if (frame_good_q && (list_count_q != '0)) begin
+              state_q        <= RX_COMMIT;
+              commit_index_q <= '0;
+              fetched_q      <= 1'b0;
+            end else begin
+              list_count_q    <= '0;
+              frame_pending_q <= 1'b0;
+            end
+          end else if (rp_tn_cw_valid && rp_tn_cw.first) begin
+            state_q <= RX_HEADER;
+          end
+        end
+        RX_HEADER: begin
+          check_port_q    <= header_port;
+          check_unknown_q <= (header.flow[5:0] >= 6'(NUM_PORTS)) || !port_active[header_port];
+          check_format_q  <= header_format;
+          check_window_q  <= header_window;
+          check_quarter_q <= {hyperframe(header.rfn, header.z), header.x[X_W-1:NS_W]};
+          bytes_q         <= header_bytes;
+          state_q         <= RX_DECIDE;
+        end
+        RX_DECIDE: begin
+          if (decide) begin
+            ns_q          <= ns_first[NS_W-1:0];
+            words_done_q  <= !ns_first[NS_W];
+            offset_q      <= '0;
+            carry_count_q <= '0;
+            carry_q       <= '0;
+            state_q       <= (decide_status == ST_OK) ? RX_DATA : RX_SKIP;
+          end
+        end
+        RX_DATA: begin
+          if (write_emit) begin
+            ns_q          <= ns_next[NS_W-1:0];
+            words_done_q  <= !ns_next[NS_W];
+            offset_q      <= offset_q + word_need;
+            carry_count_q <= '0;
+            carry_q       <= '0;
+          end else if (data_take && !words_done_q && !word_fits && !rp_tn_cw.dropped) begin
+            carry_q <= word_joined & byte_mask(
+                CW_BYTE_CNT_W'(carry_count_q) + CW_BYTE_CNT_W'(beat_avail)
+            );
+            carry_count_q <= carry_count_q + CARRY_W'(beat_avail);
+          end
+          if (data_take) begin
+            offset_q <= '0;
+          end
+          if (message_end) begin
+            state_q <= RX_IDLE;
+            if (!rp_tn_cw.dropped) begin
+              list_count_q <= list_count_q + LIST_CNT_W'(!list_full);
+            end
+          end
+        end
+        RX_SKIP: begin
+          if (message_end) begin
+            state_q <= RX_IDLE;
+            if (!rp_tn_cw.dropped) begin
+              list_count_q <= list_count_q + LIST_CNT_W'(!list_full);
+            end
+          end
+        end
+        RX_COMMIT: begin
+          fetched_q <= 1'b1;
+          if (commit_fire) begin
+            commit_index_q <= commit_index_q + 1'b1;
+          end
+          if (commit_last) begin
+            state_q         <= RX_IDLE;
+            list_count_q    <= '0;
+            frame_pending_q <= 1'b0;
+          end
+        end
+        default: begin
+          state_q <= RX_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // COMMIT
+  // Entries are read one per cycle in message order. The list is read again in
+  // every cycle that an entry waits, because its macro holds read data for one
+  // cycle only. An entry waits while a LOST event is out and in any cycle where a
+  // port begins a BF, so that a commit racing the begin of its quarter is late.
+  logic signed [DIST_W-1:0] commit_distance;
+  logic                     commit_late;
+  logic        [ SEQ_W-1:0] commit_seq_diff;
+  logic        [  XS_W-1:0] commit_xs;
+
+  assign list_read = (state_q == RX_COMMIT);
+  assign list_read_index = commit_fire ? commit_index_q + 1'b1 : commit_index_q;
+  assign commit_entry = list_data;
+  assign commit_fire = (state_q == RX_COMMIT) && fetched_q && !(|lost_q) && !begin_any
+                    && !regs_dl_clear;
+  assign commit_xs = commit_entry.quarter[XS_W-1:0];
+  assign commit_distance = quarter_distance(commit_entry.quarter, position_q[commit_entry.port]);
+  assign commit_late = !known_q[commit_entry.port] || (commit_distance < 0)
+                    || ((commit_distance == '0) && !boundary_q[commit_entry.port]);
+  assign commit_seq_diff = commit_entry.seq - seq_last_q[commit_entry.port];
+
+  always_comb begin
+    commit_evt       = '0;
+    commit_set       = 1'b0;
+    commit_seq       = 1'b0;
+    commit_run_write = 1'b0;
+    commit_run       = '0;
+    if (commit_entry.status == ST_UNKNOWN) begin
+      commit_evt = '{valid: 1'b1, id: GCNT_RX_UNKNOWN};
+    end else if (!port_active[commit_entry.port]) begin
+      commit_evt = '0;
+    end else if (commit_entry.status == ST_FORMAT) begin
+      commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_FORMAT)};
+    end else if (commit_entry.window_fail && !((commit_entry.status == ST_OK)
+                                                && (run_q[commit_entry.port] == RESTART_RUN))) begin
+      commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_SEQUENCE)};
+      commit_run_write = (commit_entry.status == ST_OK);
+      commit_run = run_q[commit_entry.port] + 2'd1;
+    end else if (commit_entry.status == ST_LATE) begin
+      commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_LATE)};
+    end else if (commit_entry.status == ST_EARLY) begin
+      commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_EARLY)};
+    end else if (commit_entry.status == ST_DUPLICATE) begin
+      commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_DUPLICATE)};
+    end else begin
+      commit_run_write = 1'b1;
+      if (commit_late) begin
+        commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_LATE)};
+      end else if (committed_q[commit_entry.port][commit_xs]) begin
+        commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_DUPLICATE)};
+      end else begin
+        commit_evt = '{valid: 1'b1, id: gcnt_cw(commit_entry.port, CW_CNT_ACCEPTED)};
+        commit_set = 1'b1;
+        commit_seq = commit_entry.window_fail || !seq_known_q[commit_entry.port]
+                  || (!commit_seq_diff[SEQ_W-1] && (commit_seq_diff != '0));
+      end
+    end
+  end
+
+  // SLOTS AND WINDOW STATE
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slots
+    logic [CW_XS_COUNT-1:0] begin_clear;
+
+    assign begin_clear = (begin_bf[port] && quarter_start_all[port])
+                       ? CW_XS_COUNT'(1 << next_xs_all[port]) : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        committed_q[port] <= '0;
+        claimed_q[port]   <= '0;
+        seq_known_q[port] <= 1'b0;
+        seq_last_q[port]  <= '0;
+        run_q[port]       <= '0;
+      end else begin
+        if (port_reset[port] || regs_dl_clear) begin
+          committed_q[port] <= '0;
+        end else begin
+          committed_q[port] <= committed_q[port] & ~begin_clear;
+          if (commit_fire && commit_set && (commit_entry.port == PORT_W'(port))) begin
+            committed_q[port][commit_xs] <= 1'b1;
+          end
+        end
+
+        if (!port_active[port] || regs_dl_clear || frame_close) begin
+          claimed_q[port] <= '0;
+        end else if (decide && (decide_status == ST_OK) && (check_port_q == PORT_W'(port))) begin
+          claimed_q[port][check_quarter_q[XS_W-1:0]] <= 1'b1;
+        end
+
+        if (!port_active[port] || regs_dl_clear) begin
+          seq_known_q[port] <= 1'b0;
+          run_q[port]       <= '0;
+        end else if (commit_fire && (commit_entry.port == PORT_W'(port))
+                     && (commit_entry.status != ST_UNKNOWN)) begin
+          if (commit_run_write) begin
+            run_q[port] <= commit_run;
+          end
+          if (commit_seq) begin
+            seq_known_q[port] <= 1'b1;
+            seq_last_q[port]  <= commit_entry.seq;
+          end
+        end
+      end
+    end
+  end
+
+  // EVENTS
+  // LOST goes out first, the commit walk waits for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tn_regs_dl_evt <= '0;
+    end else begin
+      tn_regs_dl_evt <= '0;
+      if (!regs_dl_clear) begin
+        if (|lost_q) begin
+          tn_regs_dl_evt.valid <= 1'b1;
+          tn_regs_dl_evt.id    <= gcnt_cw(lost_port, CW_CNT_LOST);
+        end else if (commit_fire) begin
+          tn_regs_dl_evt <= commit_evt;
+        end
+      end
+    end
+  end
+
+endmodule
