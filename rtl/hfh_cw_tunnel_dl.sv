@@ -37,7 +37,11 @@ module hfh_cw_tunnel_dl
   localparam int unsigned LIST_IDX_W = 6;
   localparam int unsigned LIST_CNT_W = 7;
   localparam int unsigned OFFSET_W = 6;  // byte offset in a beat, 0 to 32
-  localparam int unsigned CARRY_W = 5;  // bytes carried over a beat end, 0 to 15
+  // Beats hold 32 bytes, so only words of 5 and 10 bytes straddle two beats and
+  // at most 9 bytes are carried from one beat to the next.
+  localparam int unsigned CARRY_BYTES = 9;
+  localparam int unsigned CARRY_DATA_W = 8 * CARRY_BYTES;
+  localparam int unsigned CARRY_W = 4;
   localparam int unsigned SIZE_W = 16;
   localparam logic [1:0] RESTART_RUN = 2'd3;  // the fourth window failure restarts
   localparam logic signed [DIST_W-1:0] HALF_SPAN = DIST_W'(QUARTER_COUNT / 2);
@@ -158,7 +162,7 @@ module hfh_cw_tunnel_dl
   logic                                                 words_done_q;
   logic            [     OFFSET_W-1:0]                  offset_q;
   logic            [      CARRY_W-1:0]                  carry_count_q;
-  logic            [    CW_WORD_W-1:0]                  carry_q;
+  logic            [ CARRY_DATA_W-1:0]                  carry_q;
   logic            [   LIST_CNT_W-1:0]                  list_count_q;
   logic                                                 frame_pending_q;
   logic                                                 frame_good_q;
@@ -398,7 +402,7 @@ module hfh_cw_tunnel_dl
   assign beat_avail = rp_tn_cw.nbytes - offset_q;
   assign word_need = OFFSET_W'(bytes_q) - OFFSET_W'(carry_count_q);
   assign beat_tail = CW_WORD_W'(rp_tn_cw.data >> {offset_q, 3'b000});
-  assign word_joined = carry_q | (beat_tail << {carry_count_q, 3'b000});
+  assign word_joined = CW_WORD_W'(carry_q) | (beat_tail << {carry_count_q, 3'b000});
   assign word_fits = (beat_avail >= word_need);
   assign ns_next = ns_above(regs_cw_cfg[check_port_q].ns_select, ns_q);
   assign ns_first = ns_above(regs_cw_cfg[check_port_q].ns_select, '0);
@@ -545,9 +549,9 @@ module hfh_cw_tunnel_dl
             carry_count_q <= '0;
             carry_q       <= '0;
           end else if (data_take && !words_done_q && !word_fits && !rp_tn_cw.dropped) begin
-            carry_q <= word_joined & byte_mask(
+            carry_q <= CARRY_DATA_W'(word_joined & byte_mask(
                 CW_BYTE_CNT_W'(carry_count_q) + CW_BYTE_CNT_W'(beat_avail)
-            );
+            ));
             carry_count_q <= carry_count_q + CARRY_W'(beat_avail);
           end
           if (data_take) begin

@@ -22,7 +22,8 @@ module hfh_cw_tunnel_dl_assert
     input logic                                               write_emit,
     input logic            [WORD_ADDR_W-1:0]                  write_addr,
     input logic                                               decide,
-    input logic            [ LIST_CNT_W-1:0]                  list_count_q
+    input logic            [ LIST_CNT_W-1:0]                  list_count_q,
+    input logic            [            3:0]                  carry_count_q
 );
 
   // RECEIVE HANDSHAKE
@@ -48,6 +49,10 @@ module hfh_cw_tunnel_dl_assert
   a_list_room :
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> (list_count_q < LIST_CNT_W'(MAX_MSGS_PER_FRAME)))
   else $error("more than 64 control-word messages in one frame");
+
+  a_carry_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_count_q <= 4'd9)
+  else $error("more bytes carried over a beat end than a 10-byte word leaves");
 
   // WORD STORE
   logic [PORT_W-1:0] write_port;
@@ -114,5 +119,6 @@ bind hfh_cw_tunnel_dl hfh_cw_tunnel_dl_assert #(
     .write_emit       (write_emit),
     .write_addr       (write_addr),
     .decide           (decide),
-    .list_count_q     (list_count_q)
+    .list_count_q     (list_count_q),
+    .carry_count_q    (carry_count_q)
 );
