@@ -54,4 +54,5 @@ rtl/hfh_bfp_decompress.sv
 rtl/hfh_cw_tunnel.sv
 rtl/hfh_cw_tunnel_ul_reader.sv
 rtl/hfh_cw_tunnel_ul.sv
+rtl/hfh_cw_tunnel_dl.sv
 rtl/hfh_top.sv
