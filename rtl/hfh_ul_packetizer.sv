@@ -35,8 +35,9 @@ module hfh_ul_packetizer
     output logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
     output logic                   hfh_mac_tx_tlast,
 
-    output logic          pk_regs_idle,
-    output hfh_flow_evt_t pk_regs_evt
+    output logic            pk_regs_idle,
+    output hfh_flow_evt_t   pk_regs_evt,
+    output hfh_global_evt_t pk_regs_global_evt
 );
 
   localparam int unsigned DESC_PTR_W = unsigned'($clog2(DESC_DEPTH));
@@ -382,14 +383,18 @@ module hfh_ul_packetizer
     end
   end
 
-  // SENT COUNTER EVENT
+  // SENT COUNTER EVENTS
+  // Control-word messages count in the global counters. Their flow ID is the port number.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_regs_evt <= '0;
+      pk_regs_evt        <= '0;
+      pk_regs_global_evt <= '0;
     end else begin
-      pk_regs_evt.valid <= header_step;
-      pk_regs_evt.id    <= CNT_UL_SENT;
-      pk_regs_evt.flow  <= desc_head.flow;
+      pk_regs_evt.valid        <= header_step && !desc_head.cw;
+      pk_regs_evt.id           <= CNT_UL_SENT;
+      pk_regs_evt.flow         <= desc_head.flow;
+      pk_regs_global_evt.valid <= header_step && desc_head.cw;
+      pk_regs_global_evt.id    <= gcnt_cw(desc_head.flow[PORT_W-1:0], CW_CNT_SENT);
     end
   end
 

@@ -33,7 +33,9 @@ module hfh_ul_packetizer_assert
     input logic [            6:0] frame_msgs,
     input logic [      LEN_W-1:0] frame_len,
     input logic [            1:0] bld_state,
-    input logic [            6:0] realign_fill
+    input logic [            6:0] realign_fill,
+    input logic                   flow_sent_valid,
+    input logic                   global_sent_valid
 );
 
   // AXI4-STREAM
@@ -118,6 +120,22 @@ module hfh_ul_packetizer_assert
   assert property (@(posedge clk) disable iff (!rst_n)
     dm_pk_desc_valid && pk_dm_desc_ready |-> desc_count < DESC_CNT_W'(DESC_DEPTH));
 
+  // Every message header counts once, on the flow or on the port's control-word counter
+  logic header_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_step_q <= 1'b0;
+    end else begin
+      header_step_q <= header_step;
+    end
+  end
+
+  a_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    header_step_q == (flow_sent_valid || global_sent_valid) && !(flow_sent_valid && global_sent_valid))
+  else $error("message header without exactly one sent event");
+
 endmodule
 
 bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
@@ -148,5 +166,7 @@ bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
     .frame_msgs       (frame_msgs),
     .frame_len        (frame_len),
     .bld_state        (bld_state),
-    .realign_fill     (u_realign.fill)
+    .realign_fill     (u_realign.fill),
+    .flow_sent_valid  (pk_regs_evt.valid),
+    .global_sent_valid(pk_regs_global_evt.valid)
 );

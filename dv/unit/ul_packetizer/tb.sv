@@ -23,6 +23,7 @@ module tb;
   logic                             hfh_mac_tx_tlast;
   logic                             pk_regs_idle;
   hfh_flow_evt_t                    pk_regs_evt;
+  hfh_global_evt_t                  pk_regs_global_evt;
 
   hfh_ul_packetizer u_dut (
     .clk               (clk),
@@ -41,7 +42,8 @@ module tb;
     .hfh_mac_tx_tkeep  (hfh_mac_tx_tkeep),
     .hfh_mac_tx_tlast  (hfh_mac_tx_tlast),
     .pk_regs_idle      (pk_regs_idle),
-    .pk_regs_evt       (pk_regs_evt)
+    .pk_regs_evt       (pk_regs_evt),
+    .pk_regs_global_evt(pk_regs_global_evt)
   );
 
   // TEST STATE
@@ -77,6 +79,12 @@ module tb;
   int unsigned full_count_seen = 0;
   int unsigned sent_events[NUM_FLOWS];
   int unsigned seq_next[NUM_FLOWS];
+  int unsigned cw_pct = 10;  // share of control-word messages
+  int unsigned cw_words_max = 63;
+  int unsigned cw_seq_next[NUM_PORTS];
+  int unsigned cw_events[NUM_PORTS];
+  int unsigned cw_seen[NUM_PORTS];
+  int unsigned cw_chained_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -96,11 +104,49 @@ module tb;
   endtask
 
   // STIMULUS
-  function automatic msg_t make_msg(input int unsigned flow, input int unsigned data_bytes);
+  // Control-word message of a port, S words of t bytes, t one of the Tcw / 8 of the options
+  function automatic msg_t make_cw_msg(input int unsigned port, input int unsigned tcw_bytes,
+                                       input int unsigned words);
     msg_t msg;
     msg.desc = '0;
+    msg.desc.flow = FLOW_W'(port);
+    msg.desc.cw = 1'b1;
+    msg.desc.port = PORT_W'(port);
+    msg.desc.seq = SEQ_W'(cw_seq_next[port]);
+    cw_seq_next[port]++;
+    msg.desc.rfn = 8'($urandom);
+    msg.desc.z = Z_W'($urandom_range(149));
+    msg.desc.x = X_W'(64 * $urandom_range(3));
+    msg.desc.data_bytes = MSG_BYTE_W'(tcw_bytes * words);
+    msg.desc.width = WIDTH_W'(tcw_bytes);
+    msg.desc.n_log2 = NLOG_W'(CW_NLOG2);
+    msg.data.delete();
+    for (int unsigned b = 0; b < tcw_bytes * words; b++) begin
+      msg.data.push_back(8'($urandom));
+    end
+    msg.desc_cycle = -1;
+    msg.first_cycle = -1;
+    return msg;
+  endfunction
+
+  function automatic int unsigned random_tcw_bytes();
+    int unsigned sizes[7] = '{1, 2, 4, 5, 8, 10, 16};
+    return sizes[$urandom_range(6)];
+  endfunction
+
+  function automatic msg_t make_msg(input int unsigned flow, input int unsigned data_bytes);
+    msg_t msg;
+    if ($urandom_range(99) < cw_pct) begin
+      int unsigned tcw_bytes;
+      int unsigned words;
+      tcw_bytes = random_tcw_bytes();
+      words = data_bytes / tcw_bytes;
+      words = (words < 1) ? 1 : (words > cw_words_max) ? cw_words_max : words;
+      return make_cw_msg($urandom_range(NUM_PORTS - 1), tcw_bytes, words);
+    end
+    msg.desc = '0;
     msg.desc.flow = FLOW_W'(flow);
-    msg.desc.cw = 1'($urandom_range(9) == 0);
+    msg.desc.cw = 1'b0;
     msg.desc.port = PORT_W'(flow_cfg[flow].port);
     msg.desc.ring_idx = UL_RING_W'($urandom);
     msg.desc.bf_count = UL_BFCNT_W'($urandom);
@@ -292,6 +338,16 @@ module tb;
         end
         sent_events[pk_regs_evt.flow]++;
       end
+      if (pk_regs_global_evt.valid) begin
+        int unsigned id;
+        id = int'(pk_regs_global_evt.id);
+        // CWp_SENT is global counter 32 + 16p
+        if ((id < 32) || (id >= 32 + 16 * NUM_PORTS) || (id % 16 != 0)) begin
+          fail($sformatf("global event id %0d", id));
+        end else begin
+          cw_events[(id-32)/16]++;
+        end
+      end
     end
   end
 
@@ -361,7 +417,21 @@ module tb;
       if (payload != 8 + want.desc.data_bytes) begin
         fail($sformatf("payload size %0d, expected %0d", payload, 8 + want.desc.data_bytes));
       end
-      if (frame_bytes[pos+4] != {2'b00, want.desc.flow}
+      if (want.desc.cw) begin
+        // Port number, t in the format byte (the model's t is in width), 6 for 64 BFs
+        if (frame_bytes[pos+4] != 8'(want.desc.port)
+            || get16(pos + 5) != want.desc.seq
+            || frame_bytes[pos+7] != want.desc.rfn
+            || frame_bytes[pos+8] != want.desc.z
+            || frame_bytes[pos+9] != want.desc.x
+            || frame_bytes[pos+10] != 8'(want.desc.width)
+            || frame_bytes[pos+11] != 8'd6) begin
+          fail($sformatf("control-word header of port %0d seq %0d: %02x %02x %02x", want.desc.port,
+                         want.desc.seq, frame_bytes[pos+4], frame_bytes[pos+10],
+                         frame_bytes[pos+11]));
+        end
+        cw_seen[want.desc.port]++;
+      end else if (frame_bytes[pos+4] != {2'b00, want.desc.flow}
           || get16(pos + 5) != want.desc.seq
           || frame_bytes[pos+7] != want.desc.rfn
           || frame_bytes[pos+8] != want.desc.z
@@ -369,6 +439,9 @@ module tb;
           || frame_bytes[pos+10] != format_byte(want.desc.flow)
           || frame_bytes[pos+11] != {5'b00000, flow_cfg[want.desc.flow].n_log2}) begin
         fail($sformatf("message header of flow %0d seq %0d", want.desc.flow, want.desc.seq));
+      end
+      if (want.desc.cw && ((c_bit != 0) || (msgs > 1))) begin
+        cw_chained_seen++;
       end
       pos += 12;
       for (int unsigned b = 0; b < want.data.size(); b++) begin
@@ -509,7 +582,13 @@ module tb;
       seq_next[flow] = 0;
       sent_events[flow] = 0;
     end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      cw_seq_next[port] = 0;
+      cw_events[port] = 0;
+      cw_seen[port] = 0;
+    end
     msgs_seen = 0;
+    cw_chained_seen = 0;
     queue_msgs(40, 2, 300);
     #0.5 rst_n = 1'b1;
   endtask
@@ -527,6 +606,11 @@ module tb;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       sent_events[flow] = 0;
       seq_next[flow] = 0;
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      cw_seq_next[port] = 0;
+      cw_events[port] = 0;
+      cw_seen[port] = 0;
     end
     configure(1'b0);
     reset_dut();
@@ -614,6 +698,9 @@ module tb;
           // Sequence numbers restart after an uplink reset
           for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
             seq_next[flow] = 0;
+          end
+          for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+            cw_seq_next[port] = 0;
           end
           feed_q.delete();
           dm_pk_desc_valid = 1'b0;
@@ -711,6 +798,53 @@ module tb;
         end
         wait_drained(100_000);
       end
+      "cw_chain": begin
+        // The largest control-word message, 12 + 63 x 16 bytes, among IQ messages under the
+        // default maximum, with descriptors well ahead of the data
+        cw_pct = 0;
+        data_valid_pct = 70;
+        tready_pct = 70;
+        for (int unsigned i = 0; i < 200; i++) begin
+          if ($urandom_range(3) == 0) begin
+            feed_q.push_back(make_cw_msg($urandom_range(NUM_PORTS - 1), 16, 63));
+          end else begin
+            queue_msgs(1, 20, 480);
+          end
+        end
+        wait_drained(300_000);
+        if (cw_chained_seen == 0) begin
+          fail("no control-word message concatenated");
+        end
+      end
+      "cw_limits": begin
+        // Control-word messages of every size in jumbo frames up to the 64-message limit
+        // and in frames whose maximum leaves room for exactly one largest message
+        cw_pct = 0;
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        data_valid_pct = 30;
+        for (int unsigned i = 0; i < 400; i++) begin
+          if ($urandom_range(1) == 0) begin
+            feed_q.push_back(make_cw_msg($urandom_range(NUM_PORTS - 1), random_tcw_bytes(),
+                                         $urandom_range(3, 1)));
+          end else begin
+            queue_msgs(1, 2, 8);
+          end
+        end
+        wait_drained(200_000);
+        if (full_count_seen == 0) begin
+          fail("no frame reached 64 messages");
+        end
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(1020);
+        data_valid_pct = 50;
+        for (int unsigned i = 0; i < 60; i++) begin
+          if ($urandom_range(1) == 0) begin
+            feed_q.push_back(make_cw_msg($urandom_range(NUM_PORTS - 1), 16, 63));
+          end else begin
+            queue_msgs(1, 2, 40);
+          end
+        end
+        wait_drained(200_000);
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
@@ -720,6 +854,15 @@ module tb;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       messages_total += sent_events[flow];
     end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      messages_total += cw_events[port];
+      if (cw_events[port] != cw_seen[port]) begin
+        fail($sformatf("port %0d: %0d control-word sent events for %0d messages", port,
+                       cw_events[port], cw_seen[port]));
+      end
+    end
+    $display("%0d control-word messages, %0d of them concatenated", cw_seen[0] + cw_seen[1]
+             + cw_seen[2] + cw_seen[3], cw_chained_seen);
     if (messages_total != msgs_seen) begin
       fail($sformatf("%0d sent events for %0d messages", messages_total, msgs_seen));
     end
