@@ -2,7 +2,9 @@
 module hfh_rx_parser
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
-(
+#(
+    parameter bit CW_TUNNEL = 1'b0
+) (
     input logic                             clk,
     input logic                             rst_n,
     input hfh_eth_cfg_t                     regs_eth_cfg,
@@ -41,7 +43,13 @@ module hfh_rx_parser
 
     input  logic            [1:0] regs_rp_evt_ready,
     output hfh_flow_evt_t   [1:0] rp_regs_flow_evt,
-    output hfh_global_evt_t [1:0] rp_regs_global_evt
+    output hfh_global_evt_t [1:0] rp_regs_global_evt,
+
+    output logic            rp_tn_cw_valid,
+    input  logic            tn_rp_cw_ready,
+    output hfh_cw_rx_beat_t rp_tn_cw,
+    output logic            rp_tn_frame_valid,
+    output logic            rp_tn_frame_good
 );
 
   // INGRESS FIFO
@@ -117,7 +125,9 @@ module hfh_rx_parser
   hfh_rp_msg_t ck_wr_msg;
   logic        cm_ck_frame_done;
 
-  hfh_rx_parser_check u_check (
+  hfh_rx_parser_check #(
+      .CW_TUNNEL(CW_TUNNEL)
+  ) u_check (
       .clk               (clk),
       .rst_n             (rst_n),
       .regs_dl_clear     (regs_dl_clear),
@@ -151,29 +161,36 @@ module hfh_rx_parser
   logic              cm_wr_end_ready;
   hfh_rp_frame_end_t wr_cm_end;
 
-  hfh_rx_parser_writer u_writer (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_dl_clear   (regs_dl_clear),
-      .wk_wr_beat_valid(wk_wr_beat_valid),
-      .wr_wk_beat_ready(wr_wk_beat_ready),
-      .wk_wr_beat_data (wk_wr_beat_data),
-      .wk_wr_beat_last (wk_wr_beat_last),
-      .ck_wr_valid     (ck_wr_valid),
-      .wr_ck_ready     (wr_ck_ready),
-      .ck_wr_msg       (ck_wr_msg),
-      .rp_pb_wr_valid  (rp_pb_wr_valid),
-      .pb_rp_wr_ready  (pb_rp_wr_ready),
-      .rp_pb_wr        (rp_pb_wr),
-      .wr_cm_list_valid(wr_cm_list_valid),
-      .wr_cm_list_index(wr_cm_list_index),
-      .wr_cm_list_entry(wr_cm_list_entry),
-      .wr_cm_tag_valid (wr_cm_tag_valid),
-      .wr_cm_tag_index (wr_cm_tag_index),
-      .cm_wr_tag_full  (cm_wr_tag_full),
-      .wr_cm_end_valid (wr_cm_end_valid),
-      .cm_wr_end_ready (cm_wr_end_ready),
-      .wr_cm_end       (wr_cm_end)
+  hfh_rx_parser_writer #(
+      .CW_TUNNEL(CW_TUNNEL)
+  ) u_writer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_dl_clear    (regs_dl_clear),
+      .wk_wr_beat_valid (wk_wr_beat_valid),
+      .wr_wk_beat_ready (wr_wk_beat_ready),
+      .wk_wr_beat_data  (wk_wr_beat_data),
+      .wk_wr_beat_last  (wk_wr_beat_last),
+      .ck_wr_valid      (ck_wr_valid),
+      .wr_ck_ready      (wr_ck_ready),
+      .ck_wr_msg        (ck_wr_msg),
+      .rp_pb_wr_valid   (rp_pb_wr_valid),
+      .pb_rp_wr_ready   (pb_rp_wr_ready),
+      .rp_pb_wr         (rp_pb_wr),
+      .wr_cm_list_valid (wr_cm_list_valid),
+      .wr_cm_list_index (wr_cm_list_index),
+      .wr_cm_list_entry (wr_cm_list_entry),
+      .wr_cm_tag_valid  (wr_cm_tag_valid),
+      .wr_cm_tag_index  (wr_cm_tag_index),
+      .cm_wr_tag_full   (cm_wr_tag_full),
+      .wr_cm_end_valid  (wr_cm_end_valid),
+      .cm_wr_end_ready  (cm_wr_end_ready),
+      .wr_cm_end        (wr_cm_end),
+      .rp_tn_cw_valid   (rp_tn_cw_valid),
+      .tn_rp_cw_ready   (tn_rp_cw_ready),
+      .rp_tn_cw         (rp_tn_cw),
+      .rp_tn_frame_valid(rp_tn_frame_valid),
+      .rp_tn_frame_good (rp_tn_frame_good)
   );
 
   // COMMIT LIST

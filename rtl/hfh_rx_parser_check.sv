@@ -2,12 +2,14 @@
 module hfh_rx_parser_check
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
-(
+#(
+    parameter bit CW_TUNNEL = 1'b0
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             regs_dl_clear,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the revision and the IQ message type are used here
+    // Only the revision and the message types are used here
     input hfh_eth_cfg_t                     regs_eth_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
@@ -118,6 +120,7 @@ module hfh_rx_parser_check
     logic [MSG_BYTE_W-1:0] slot_bytes;
   } s2_cfg;
   logic s2_revision_bad;
+  logic s2_tunnel;
   logic s2_unknown;
   logic s2_field_bad;
   logic [MSG_SLOT_W-1:0] s2_slot;
@@ -186,6 +189,7 @@ module hfh_rx_parser_check
   logic [PORT_W-1:0] s3_port;
   logic [WIDTH_W-1:0] s3_mantissa;
   logic s3_revision_bad;
+  logic s3_tunnel;
   logic s3_unknown;
   logic s3_field_bad;
   logic [MSG_SLOT_W-1:0] s3_slot;
@@ -203,6 +207,7 @@ module hfh_rx_parser_check
   logic s4_compressed;
   logic [PORT_W-1:0] s4_port;
   logic s4_revision_bad;
+  logic s4_tunnel;
   logic s4_unknown;
   logic s4_field_bad;
   logic [MSG_SLOT_W-1:0] s4_slot;
@@ -220,6 +225,9 @@ module hfh_rx_parser_check
   logic early4;
   hfh_rp_status_e status4;
   logic [MSG_BYTE_W-1:0] data_bytes4;
+  hfh_rp_cw_fields_t tunnel_fields4;
+  logic [MSG_BYTE_W-1:0] message_bytes4;
+  logic [RING_BYTE_W-1:0] ring_byte4;
 
   // STAGE 5: OUTCOME
   logic s5_valid;
@@ -269,11 +277,21 @@ module hfh_rx_parser_check
     expected4 = s4_compressed ? s4_packed_bytes : s4_plain_bytes;
     size_bad4 = (20'(s4.header.payload_size) != expected4 + 20'(MSG_HDR_BYTES));
     data_bytes4 = MSG_BYTE_W'(s4.header.payload_size) - MSG_BYTE_W'(MSG_HDR_BYTES);
+
+    tunnel_fields4 = '{
+        flow_high: s4.header.flow_byte[7:6],
+        payload_high: s4.header.payload_size[15:14],
+        format: s4.header.format,
+        n_byte: s4.header.n_byte
+    };
+
     early4 = (s4_hf_ahead >= HF_DIST_W'(2))
              || ((s4_hf_ahead == HF_DIST_W'(1))
                  && (s4_ring_end > (RING_BYTE_W + 1)'(s4_swept_page_start)));
     if (s4_revision_bad) begin
       status4 = RP_REVISION;
+    end else if (s4_tunnel) begin
+      status4 = RP_TUNNEL;
     end else if (s4_unknown) begin
       status4 = RP_UNKNOWN;
     end else if (s4_field_bad || size_bad4) begin
@@ -286,6 +304,15 @@ module hfh_rx_parser_check
       status4 = RP_DUPLICATE;
     end else begin
       status4 = RP_OK;
+    end
+
+    // A tunneled message passes payload size bits 13:0 and its other header bytes
+    if (status4 == RP_TUNNEL) begin
+      message_bytes4 = s4.header.payload_size[MSG_BYTE_W-1:0];
+      ring_byte4     = RING_BYTE_W'(tunnel_fields4);
+    end else begin
+      message_bytes4 = data_bytes4;
+      ring_byte4     = s4_ring_byte;
     end
   end
 
@@ -350,6 +377,8 @@ module hfh_rx_parser_check
       };
       s2_revision_bad <= (s1.header.revision != regs_eth_cfg.revision);
       s2_unknown <= (s1.header.msg_type != regs_eth_cfg.type_iq) || !cfg1.enable;
+      s2_tunnel <= CW_TUNNEL && (s1.header.msg_type == regs_eth_cfg.type_cw)
+                   && (s1.header.msg_type != regs_eth_cfg.type_iq);
       s2_field_bad      <= (s1.header.flow_byte[7:FLOW_W] != '0)
                            || (s1.header.format != {cfg1.compressed, 2'b00, format_width1})
                            || (s1.header.n_byte != {5'd0, cfg1.n_log2})
@@ -371,6 +400,7 @@ module hfh_rx_parser_check
       s3_port <= s2_cfg.port;
       s3_mantissa <= s2_cfg.mantissa;
       s3_revision_bad <= s2_revision_bad;
+      s3_tunnel <= s2_tunnel;
       s3_unknown <= s2_unknown;
       s3_field_bad <= s2_field_bad;
       s3_slot <= s2_slot;
@@ -390,6 +420,7 @@ module hfh_rx_parser_check
       s4_compressed <= s3_compressed;
       s4_port <= s3_port;
       s4_revision_bad <= s3_revision_bad;
+      s4_tunnel <= s3_tunnel;
       s4_unknown <= s3_unknown;
       s4_field_bad <= s3_field_bad;
       s4_slot <= s3_slot;
@@ -418,8 +449,8 @@ module hfh_rx_parser_check
       s5.frame_end    <= s4.frame_end;
       s5.index        <= s4.index;
       s5.data_offset  <= s4.data_offset;
-      s5.data_bytes   <= data_bytes4;
-      s5.ring_byte    <= s4_ring_byte;
+      s5.data_bytes   <= message_bytes4;
+      s5.ring_byte    <= ring_byte4;
       s5.write        <= (status4 == RP_OK);
       s5.entry.status <= status4;
       s5.entry.flow   <= s4.header.flow_byte[FLOW_W-1:0];

@@ -212,6 +212,8 @@ module hfh_rx_parser_commit
     end else if (entry.status == RP_FORMAT) begin
       p1_flow_evt.valid = 1'b1;
       p1_flow_evt.id    = CNT_DL_FORMAT;
+    end else if (entry.status == RP_TUNNEL) begin
+      // Counted by the tunnel
     end else if (window_fail) begin
       if (window_only && !entry_no_page && (run_count[entry.flow] == RESTART_RUN)) begin
         p1_commit    = 1'b1;

@@ -78,7 +78,8 @@ package hfh_rx_parser_pkg;
     RP_FORMAT    = 3'd3,
     RP_LATE      = 3'd4,
     RP_EARLY     = 3'd5,
-    RP_DUPLICATE = 3'd6
+    RP_DUPLICATE = 3'd6,
+    RP_TUNNEL    = 3'd7   // control-word message for the tunnel
   } hfh_rp_status_e;
 
   // Message number with the parity of its frame, two frames being in flight at most
@@ -98,6 +99,16 @@ package hfh_rx_parser_pkg;
     logic [X_W-1:0]          x;
     logic [SEQ_W-1:0]        seq;
   } hfh_rp_entry_t;
+
+  // A control-word message has no ring position, so its ring byte field carries the
+  // header bytes that the entry does not hold. Its data byte field holds payload size
+  // bits 13:0 instead of the data bytes.
+  typedef struct packed {
+    logic [1:0] flow_high;     // flow byte bits 7:6
+    logic [1:0] payload_high;  // payload size bits 15:14
+    logic [7:0] format;
+    logic [7:0] n_byte;
+  } hfh_rp_cw_fields_t;
 
   // Checked message, or the end of a frame
   typedef struct packed {

@@ -2,7 +2,9 @@
 module hfh_rx_parser_writer
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
-(
+#(
+    parameter bit CW_TUNNEL = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic regs_dl_clear,
@@ -30,7 +32,13 @@ module hfh_rx_parser_writer
 
     output logic              wr_cm_end_valid,
     input  logic              cm_wr_end_ready,
-    output hfh_rp_frame_end_t wr_cm_end
+    output hfh_rp_frame_end_t wr_cm_end,
+
+    output logic            rp_tn_cw_valid,
+    input  logic            tn_rp_cw_ready,
+    output hfh_cw_rx_beat_t rp_tn_cw,
+    output logic            rp_tn_frame_valid,
+    output logic            rp_tn_frame_good
 );
 
   // Deep enough to cover the check latency at one message per beat, and at
@@ -84,6 +92,11 @@ module hfh_rx_parser_writer
   logic [BEAT_IDX_W-1:0] msg_data_beat;
   logic [OFFSET_W-1:0] msg_data_end;
   logic [4:0] msg_delta;
+  logic msg_tunnel;  // control-word message, streamed to the tunnel
+  logic msg_empty;  // control-word message without data
+  logic w1_valid;
+  logic w1_tunnel;
+  logic tunnel_valid;
   hfh_rp_frame_end_t frame_end;
 
   // ROW SELECTION
@@ -97,11 +110,15 @@ module hfh_rx_parser_writer
 
   logic available;
   logic abandon;
+  logic row_ready;
+  logic tail_row;
+  logic tunnel_ready;
   logic w1_free;
   logic fire;
+  logic row_end;  // last row of the message goes, or the message is cut
   logic [OFFSET_W:0] row_base_next;
 
-  assign last_row = (msg_row == msg_row_last);
+  assign last_row = (msg_row == msg_row_last) || msg_empty;
   assign row_base_next = msg_row_base + (OFFSET_W + 1)'(AXIS_BYTES);
   assign low_beat_plus = BEAT_IDX_W'(msg_row_base >> 5);
 
@@ -118,30 +135,86 @@ module hfh_rx_parser_writer
   // the end of frame drops it as a chain overrun.
   assign abandon = ((beat_count >= 1) && near[0].last && (rel_last > 0))
                    || ((beat_count >= 2) && near[1].last && (rel_last > 1));
-  assign fire = (state == WR_ROWS) && (rel_first <= 1) && available && !abandon
-                && !cm_wr_tag_full && w1_free;
+  assign row_ready = (rel_first <= 1) && available && !abandon;
+
+  // The last row of a control-word message that reaches the last beat of the frame
+  // waits for the next checked item. Only the end of frame can follow it, and that
+  // tells whether the message ran past the frame end.
+  assign tail_row = ((beat_count >= 1) && near[0].last && (rel_last == 0))
+                    || ((beat_count >= 2) && near[1].last && (rel_last == 1))
+                    || ((beat_count >= 3) && near[2].last && (rel_last == 2));
+  assign tunnel_ready = msg_empty || abandon
+                        || (row_ready && (!(last_row && tail_row) || ck_wr_valid));
+  assign fire = (state == WR_ROWS) && w1_free
+                && (msg_tunnel ? tunnel_ready : (row_ready && !cm_wr_tag_full));
+
+  // A cut control-word message still sends a last beat that marks it dropped
+  assign row_end = (state == WR_ROWS)
+                   && (msg_tunnel ? (fire && (last_row || (abandon && !msg_empty)))
+                                  : (abandon || (fire && last_row)));
 
   // BEAT RELEASE
-  assign wr_cm_end_valid = (state == WR_END) && (beat_count != '0) && near[0].last;
+  // The end of a frame that forwarded control words waits until its last beat has
+  // left for the tunnel.
+  logic frame_tunnel;  // a control-word beat of this frame was forwarded
+  logic tunnel_busy;
+  logic end_clear;
+
+  assign tunnel_busy = (w1_valid && w1_tunnel) || tunnel_valid;
+  assign end_clear = !(frame_tunnel && tunnel_busy);
+  assign wr_cm_end_valid = (state == WR_END) && (beat_count != '0) && near[0].last && end_clear;
   assign wr_cm_end = frame_end;
   assign pop = (beat_count != '0)
-               && ((state == WR_END) ? (!near[0].last || cm_wr_end_ready)
+               && ((state == WR_END) ? (!near[0].last || (cm_wr_end_ready && end_clear))
                                      : (!near[0].last && (front_index < consume)));
 
   // MESSAGE INTAKE
+  logic load_tunnel;
+  // verilator lint_off UNUSEDSIGNAL
+  // Most header bytes go to the tunnel output only
+  hfh_rp_cw_fields_t load_fields;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [15:0] load_payload;
+  logic [MSG_BYTE_W-1:0] load_bytes;
+  logic [RING_BYTE_W-1:0] load_place;
   logic [RING_BYTE_W-1:0] ring_end;
-  logic [ BEAT_IDX_W-1:0] skip_beat;
+  logic [BEAT_IDX_W-1:0] skip_beat;
+  logic header_held;  // header register still needed by a control-word beat
 
   assign skip_beat = BEAT_IDX_W'((ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes)) >> 5);
 
-  // The next message is taken in the cycle the last row of the current one goes
-  assign wr_ck_ready = (state == WR_IDLE) || ((state == WR_ROWS) && fire && last_row);
+  // Control-word data lands at byte 0 of the first beat, as if at ring byte 0. A
+  // payload too long for the byte count saturates, because it runs past any frame.
+  assign load_tunnel = CW_TUNNEL && !ck_wr_msg.end_marker && (ck_wr_msg.entry.status == RP_TUNNEL);
+  assign load_fields = ck_wr_msg.ring_byte[$bits(hfh_rp_cw_fields_t)-1:0];
+  assign load_payload = {load_fields.payload_high, ck_wr_msg.data_bytes};
+  always_comb begin
+    load_bytes = ck_wr_msg.data_bytes;
+    load_place = ck_wr_msg.ring_byte;
+    if (load_tunnel) begin
+      load_place = '0;
+      if (load_payload < 16'(MSG_HDR_BYTES)) begin
+        load_bytes = '0;
+      end else if (load_payload[15:MSG_BYTE_W] != '0) begin
+        load_bytes = '1;
+      end else begin
+        load_bytes = ck_wr_msg.data_bytes - MSG_BYTE_W'(MSG_HDR_BYTES);
+      end
+    end
+  end
+
+  // The next message is taken in the cycle the last row of the current one goes. A
+  // control-word message waits until the one before it has left, as they share the
+  // header register.
+  assign header_held = msg_tunnel || tunnel_busy;
+  assign wr_ck_ready = ((state == WR_IDLE) || ((state == WR_ROWS) && fire && last_row))
+                       && !(load_tunnel && header_held);
   assign load = ck_wr_valid && wr_ck_ready;
-  assign ring_end = ck_wr_msg.ring_byte + RING_BYTE_W'(ck_wr_msg.data_bytes) - 1'b1;
+  assign ring_end = load_place + RING_BYTE_W'(load_bytes) - 1'b1;
   assign wr_cm_list_valid = load && !ck_wr_msg.end_marker;
   assign wr_cm_list_index = '{frame: frame, index: ck_wr_msg.index};
   assign wr_cm_list_entry = ck_wr_msg.entry;
-  assign wr_cm_tag_valid = fire;
+  assign wr_cm_tag_valid = fire && !msg_tunnel;
   assign wr_cm_tag_index = '{frame: frame, index: msg_index};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,6 +227,7 @@ module hfh_rx_parser_writer
       frame       <= 1'b0;
       consume     <= '0;
       frame_end   <= '0;
+      msg_tunnel  <= 1'b0;
     end else if (regs_dl_clear) begin
       beat_wr     <= '0;
       beat_rd     <= '0;
@@ -163,6 +237,7 @@ module hfh_rx_parser_writer
       frame       <= 1'b0;
       consume     <= '0;
       frame_end   <= '0;
+      msg_tunnel  <= 1'b0;
     end else begin
       if (wk_wr_beat_valid && wr_wk_beat_ready) begin
         beat_wr <= beat_wr + 1'b1;
@@ -178,16 +253,22 @@ module hfh_rx_parser_writer
         front_index <= front_index + 1'b1;
       end
 
+      if (load) begin
+        msg_tunnel <= load_tunnel;
+      end else if (row_end) begin
+        msg_tunnel <= 1'b0;
+      end
+
       if (load && ck_wr_msg.end_marker) begin
         state     <= WR_END;
         frame_end <= ck_wr_msg.frame_end;
-      end else if (load && ck_wr_msg.write && (ck_wr_msg.data_bytes != '0)) begin
+      end else if (load && ((ck_wr_msg.write && (ck_wr_msg.data_bytes != '0)) || load_tunnel)) begin
         state   <= WR_ROWS;
         consume <= ck_wr_msg.data_offset[OFFSET_W-1:5];
       end else if (load) begin
         state   <= WR_IDLE;
         consume <= skip_beat;
-      end else if ((state == WR_ROWS) && (abandon || (fire && last_row))) begin
+      end else if (row_end) begin
         state   <= WR_IDLE;
         consume <= msg_data_end[OFFSET_W-1:5];
       end else if ((state == WR_ROWS) && fire) begin
@@ -208,16 +289,17 @@ module hfh_rx_parser_writer
     if (load && !ck_wr_msg.end_marker) begin
       msg_flow <= ck_wr_msg.entry.flow;
       msg_index <= ck_wr_msg.index;
-      msg_row <= ck_wr_msg.ring_byte[RING_BYTE_W-1:5];
+      msg_row <= load_place[RING_BYTE_W-1:5];
       msg_row_last <= ring_end[RING_BYTE_W-1:5];
       msg_first <= 1'b1;
-      msg_lane_first <= ck_wr_msg.ring_byte[4:0];
+      msg_empty <= load_tunnel && (load_bytes == '0);
+      msg_lane_first <= load_place[4:0];
       msg_lane_last <= ring_end[4:0];
       msg_row_base    <= (OFFSET_W + 1)'(ck_wr_msg.data_offset) + (OFFSET_W + 1)'(AXIS_BYTES)
-                         - (OFFSET_W + 1)'(ck_wr_msg.ring_byte[4:0]);
+                         - (OFFSET_W + 1)'(load_place[4:0]);
       msg_data_beat <= ck_wr_msg.data_offset[OFFSET_W-1:5];
-      msg_data_end <= ck_wr_msg.data_offset + OFFSET_W'(ck_wr_msg.data_bytes);
-      msg_delta <= ck_wr_msg.data_offset[4:0] - ck_wr_msg.ring_byte[4:0];
+      msg_data_end <= ck_wr_msg.data_offset + OFFSET_W'(load_bytes);
+      msg_delta <= ck_wr_msg.data_offset[4:0] - load_place[4:0];
     end else if (fire) begin
       msg_row      <= msg_row + 1'b1;
       msg_first    <= 1'b0;
@@ -226,7 +308,6 @@ module hfh_rx_parser_writer
   end
 
   // ROW ASSEMBLY, STAGE 1
-  logic                           w1_valid;
   logic           [   AXIS_W-1:0] w1_high;
   logic           [   AXIS_W-1:0] w1_low;
   logic           [          4:0] w1_delta;
@@ -237,7 +318,7 @@ module hfh_rx_parser_writer
   logic           [          4:0] lane_low;
   logic           [          4:0] lane_high;
 
-  assign w2_free   = !rp_pb_wr_valid || pb_rp_wr_ready;
+  assign w2_free   = (!rp_pb_wr_valid || pb_rp_wr_ready) && (!tunnel_valid || tn_rp_cw_ready);
   assign w1_free   = !w1_valid || w2_free;
   assign lane_low  = msg_first ? msg_lane_first : 5'd0;
   assign lane_high = last_row ? msg_lane_last : 5'd31;
@@ -251,16 +332,30 @@ module hfh_rx_parser_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w1_valid       <= 1'b0;
+      w1_tunnel      <= 1'b0;
       rp_pb_wr_valid <= 1'b0;
+      tunnel_valid   <= 1'b0;
+      frame_tunnel   <= 1'b0;
     end else if (regs_dl_clear) begin
       w1_valid       <= 1'b0;
+      w1_tunnel      <= 1'b0;
       rp_pb_wr_valid <= 1'b0;
+      tunnel_valid   <= 1'b0;
+      frame_tunnel   <= 1'b0;
     end else begin
       if (w1_free) begin
-        w1_valid <= fire;
+        w1_valid  <= fire;
+        w1_tunnel <= fire && msg_tunnel;
       end
       if (w2_free) begin
-        rp_pb_wr_valid <= w1_valid;
+        rp_pb_wr_valid <= w1_valid && !w1_tunnel;
+        tunnel_valid   <= w1_valid && w1_tunnel;
+      end
+
+      if (wr_cm_end_valid && cm_wr_end_ready) begin
+        frame_tunnel <= 1'b0;
+      end else if (fire && msg_tunnel) begin
+        frame_tunnel <= 1'b1;
       end
     end
   end
@@ -291,6 +386,88 @@ module hfh_rx_parser_writer
       rp_pb_wr.byte_enable <= w1_enable;
       rp_pb_wr.data        <= rotated;
     end
+  end
+
+  // TUNNEL OUTPUT
+  // The data register is shared with the pool write.
+  if (CW_TUNNEL) begin : g_tunnel
+    logic                       w1_first;
+    logic                       w1_last;
+    logic                       w1_dropped;
+    logic        [NBYTES_W-1:0] w1_nbytes;
+    logic                       tunnel_first;
+    logic                       tunnel_last;
+    logic                       tunnel_dropped;
+    logic        [NBYTES_W-1:0] tunnel_nbytes;
+    hfh_cw_hdr_t                tunnel_hdr;
+    logic                       frame_valid;
+    logic                       frame_good;
+    logic                       tunnel_cut;
+
+    assign tunnel_cut = !msg_empty
+                        && (abandon
+                            || (last_row && tail_row && ck_wr_msg.end_marker
+                                && (ck_wr_msg.frame_end.keep <= MSG_CNT_W'(msg_index))));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_valid <= 1'b0;
+        frame_good  <= 1'b0;
+      end else if (regs_dl_clear) begin
+        frame_valid <= 1'b0;
+        frame_good  <= 1'b0;
+      end else begin
+        frame_valid <= wr_cm_end_valid && cm_wr_end_ready && frame_tunnel;
+        if (wr_cm_end_valid && cm_wr_end_ready) begin
+          frame_good <= (frame_end.flags == '0);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fire) begin
+        w1_first <= msg_first;
+        w1_last <= last_row || tunnel_cut;
+        w1_dropped <= tunnel_cut;
+        w1_nbytes  <= (msg_empty || tunnel_cut) ? '0
+                      : last_row ? NBYTES_W'(msg_lane_last) + 1'b1 : NBYTES_W'(ROW_BYTES);
+      end
+      if (w2_free && w1_valid) begin
+        tunnel_first   <= w1_first;
+        tunnel_last    <= w1_last;
+        tunnel_dropped <= w1_dropped;
+        tunnel_nbytes  <= w1_nbytes;
+      end
+      if (load_tunnel && load) begin
+        tunnel_hdr <= '{
+            flow : {load_fields.flow_high, ck_wr_msg.entry.flow},
+            seq: ck_wr_msg.entry.seq,
+            rfn: ck_wr_msg.entry.rfn,
+            z: ck_wr_msg.entry.z,
+            x: ck_wr_msg.entry.x,
+            format: load_fields.format,
+            n_log2: load_fields.n_byte,
+            payload_size: load_payload
+        };
+      end
+    end
+
+    assign rp_tn_cw_valid = tunnel_valid;
+    assign rp_tn_cw = '{
+            first: tunnel_first,
+            last: tunnel_last,
+            dropped: tunnel_dropped,
+            hdr: tunnel_hdr,
+            data: rp_pb_wr.data,
+            nbytes: tunnel_nbytes
+        };
+    assign rp_tn_frame_valid = frame_valid;
+    assign rp_tn_frame_good = frame_good;
+  end else begin : g_no_tunnel
+    assign rp_tn_cw_valid = 1'b0;
+    assign rp_tn_cw = '0;
+    assign rp_tn_frame_valid = 1'b0;
+    assign rp_tn_frame_good = 1'b0;
   end
 
 endmodule

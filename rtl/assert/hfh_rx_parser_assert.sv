@@ -23,7 +23,11 @@ module hfh_rx_parser_assert
     input logic                             pb_rp_commit_rsp_valid,
     input logic            [           1:0] regs_rp_evt_ready,
     input hfh_flow_evt_t   [           1:0] rp_regs_flow_evt,
-    input hfh_global_evt_t [           1:0] rp_regs_global_evt
+    input hfh_global_evt_t [           1:0] rp_regs_global_evt,
+    input logic                             rp_tn_cw_valid,
+    input logic                             tn_rp_cw_ready,
+    input hfh_cw_rx_beat_t                  rp_tn_cw,
+    input logic                             rp_tn_frame_valid
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -117,15 +121,47 @@ module hfh_rx_parser_assert
 
   // COUNTER QUEUE ROOM
   a_check_event_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rp_regs_flow_evt[0].valid |-> $past(regs_rp_evt_ready[0]))
+  assert property (@(posedge clk) disable iff (!rst_n) rp_regs_flow_evt[0].valid |-> $past(
+      regs_rp_evt_ready[0]
+  ))
   else $error("message check event raised into a queue without room");
 
   a_commit_offer_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rp_pb_commit_valid && !$past(rp_pb_commit_valid && !pb_rp_commit_ready)
-    |-> regs_rp_evt_ready[1])
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pb_commit_valid && !$past(
+      rp_pb_commit_valid && !pb_rp_commit_ready
+  ) |-> regs_rp_evt_ready[1])
   else $error("commit offered while its result queue lacks room");
+
+  // TUNNEL STREAM
+  logic tunnel_open;  // a control-word message has begun and not ended
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tunnel_open <= 1'b0;
+    end else if (regs_dl_clear) begin
+      tunnel_open <= 1'b0;
+    end else if (rp_tn_cw_valid && tn_rp_cw_ready) begin
+      tunnel_open <= !rp_tn_cw.last;
+    end
+  end
+
+  a_tunnel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (rp_tn_cw_valid && !tn_rp_cw_ready) |=> (rp_tn_cw_valid && $stable(
+      rp_tn_cw
+  )));
+
+  a_tunnel_first :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    rp_tn_cw_valid |-> (rp_tn_cw.first == !tunnel_open));
+
+  a_tunnel_full_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (rp_tn_cw_valid && !rp_tn_cw.last) |-> (rp_tn_cw.nbytes == 6'(AXIS_BYTES) && !rp_tn_cw.dropped));
+
+  a_tunnel_frame_between_messages :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    rp_tn_frame_valid |-> (!tunnel_open && !rp_tn_cw_valid));
 
   // ACCESS RIGHT AFTER A DOWNLINK RESET
   c_tready_after_clear :

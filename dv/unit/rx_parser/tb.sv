@@ -57,40 +57,139 @@ module tb;
   hfh_global_evt_t [1:0]            global_evt;
   logic [1:0]                       evt_ready;
 
-  hfh_rx_parser u_dut (
+  // Both builds of the parser see the same inputs. The one in use drives the models,
+  // and in lockstep the other must answer exactly alike, otherwise it is held in reset.
+  bit             use_base = 1'b0;  // the build without the tunnel drives the models
+  bit             lockstep = 1'b1;
+  logic           tn_ready = 1'b1;
+  logic           tn_valid;
+  hfh_cw_rx_beat_t tn_beat;
+  logic           tn_frame_valid;
+  logic           tn_frame_good;
+
+  typedef struct packed {
+    logic                  tready;
+    logic                  wr_valid;
+    hfh_ring_wr_t          wr;
+    logic                  vq_valid;
+    logic [FLOW_W-1:0]     vq_flow;
+    logic [MSG_SLOT_W-1:0] vq_slot;
+    logic                  commit_valid;
+    hfh_commit_t           commit;
+    hfh_flow_evt_t [1:0]   flow_evt;
+    hfh_global_evt_t [1:0] global_evt;
+    logic                  tn_valid;
+    hfh_cw_rx_beat_t       tn_beat;
+    logic                  tn_frame_valid;
+    logic                  tn_frame_good;
+  } tb_outputs_t;
+
+  tb_outputs_t out_tunnel;
+  tb_outputs_t out_base;
+  tb_outputs_t out_used;
+  logic        rst_tunnel_n;
+  logic        rst_base_n;
+
+  assign rst_tunnel_n = rst_n && (!use_base || lockstep);
+  assign rst_base_n = rst_n && (use_base || lockstep);
+  assign out_used = use_base ? out_base : out_tunnel;
+  assign tready = out_used.tready;
+  assign wr_valid = out_used.wr_valid;
+  assign wr = out_used.wr;
+  assign vq_valid = out_used.vq_valid;
+  assign vq_flow = out_used.vq_flow;
+  assign vq_slot = out_used.vq_slot;
+  assign commit_valid = out_used.commit_valid;
+  assign commit = out_used.commit;
+  assign flow_evt = out_used.flow_evt;
+  assign global_evt = out_used.global_evt;
+  assign tn_valid = out_used.tn_valid;
+  assign tn_beat = out_used.tn_beat;
+  assign tn_frame_valid = out_used.tn_frame_valid;
+  assign tn_frame_good = out_used.tn_frame_good;
+
+  hfh_rx_parser #(
+    .CW_TUNNEL(1'b1)
+  ) u_dut (
     .clk                     (clk),
-    .rst_n                   (rst_n),
+    .rst_n                   (rst_tunnel_n),
     .regs_eth_cfg            (eth_cfg),
     .regs_dl_flow_cfg        (flow_cfg),
     .regs_dl_clear           (dl_clear),
     .pb_busy                 (pb_busy),
     .mac_hfh_rx_tvalid       (tvalid),
-    .hfh_mac_rx_tready       (tready),
+    .hfh_mac_rx_tready       (out_tunnel.tready),
     .mac_hfh_rx_tdata        (tdata),
     .mac_hfh_rx_tkeep        (tkeep),
     .mac_hfh_rx_tlast        (tlast),
     .mac_hfh_rx_tuser        (tuser),
     .pl_rp_play_pos          (play_pos),
     .pb_rp_swept_pos         (swept_pos),
-    .rp_pb_wr_valid          (wr_valid),
+    .rp_pb_wr_valid          (out_tunnel.wr_valid),
     .pb_rp_wr_ready          (wr_ready),
-    .rp_pb_wr                (wr),
+    .rp_pb_wr                (out_tunnel.wr),
     .pb_rp_wr_done           (wr_done),
     .pb_rp_wr_nopage         (wr_nopage),
-    .rp_pb_vq_valid          (vq_valid),
+    .rp_pb_vq_valid          (out_tunnel.vq_valid),
     .pb_rp_vq_ready          (vq_ready),
-    .rp_pb_vq_flow           (vq_flow),
-    .rp_pb_vq_slot           (vq_slot),
+    .rp_pb_vq_flow           (out_tunnel.vq_flow),
+    .rp_pb_vq_slot           (out_tunnel.vq_slot),
     .pb_rp_vq_rsp_valid      (vq_rsp_valid),
     .pb_rp_vq_rsp_set        (vq_rsp_set),
-    .rp_pb_commit_valid      (commit_valid),
+    .rp_pb_commit_valid      (out_tunnel.commit_valid),
     .pb_rp_commit_ready      (commit_ready),
-    .rp_pb_commit            (commit),
+    .rp_pb_commit            (out_tunnel.commit),
     .pb_rp_commit_rsp_valid  (commit_rsp_valid),
     .pb_rp_commit_rsp_result (commit_rsp_result),
     .regs_rp_evt_ready       (evt_ready),
-    .rp_regs_flow_evt        (flow_evt),
-    .rp_regs_global_evt      (global_evt)
+    .rp_regs_flow_evt        (out_tunnel.flow_evt),
+    .rp_regs_global_evt      (out_tunnel.global_evt),
+    .rp_tn_cw_valid          (out_tunnel.tn_valid),
+    .tn_rp_cw_ready          (tn_ready),
+    .rp_tn_cw                (out_tunnel.tn_beat),
+    .rp_tn_frame_valid       (out_tunnel.tn_frame_valid),
+    .rp_tn_frame_good        (out_tunnel.tn_frame_good)
+  );
+
+  hfh_rx_parser u_base (
+    .clk                     (clk),
+    .rst_n                   (rst_base_n),
+    .regs_eth_cfg            (eth_cfg),
+    .regs_dl_flow_cfg        (flow_cfg),
+    .regs_dl_clear           (dl_clear),
+    .pb_busy                 (pb_busy),
+    .mac_hfh_rx_tvalid       (tvalid),
+    .hfh_mac_rx_tready       (out_base.tready),
+    .mac_hfh_rx_tdata        (tdata),
+    .mac_hfh_rx_tkeep        (tkeep),
+    .mac_hfh_rx_tlast        (tlast),
+    .mac_hfh_rx_tuser        (tuser),
+    .pl_rp_play_pos          (play_pos),
+    .pb_rp_swept_pos         (swept_pos),
+    .rp_pb_wr_valid          (out_base.wr_valid),
+    .pb_rp_wr_ready          (wr_ready),
+    .rp_pb_wr                (out_base.wr),
+    .pb_rp_wr_done           (wr_done),
+    .pb_rp_wr_nopage         (wr_nopage),
+    .rp_pb_vq_valid          (out_base.vq_valid),
+    .pb_rp_vq_ready          (vq_ready),
+    .rp_pb_vq_flow           (out_base.vq_flow),
+    .rp_pb_vq_slot           (out_base.vq_slot),
+    .pb_rp_vq_rsp_valid      (vq_rsp_valid),
+    .pb_rp_vq_rsp_set        (vq_rsp_set),
+    .rp_pb_commit_valid      (out_base.commit_valid),
+    .pb_rp_commit_ready      (commit_ready),
+    .rp_pb_commit            (out_base.commit),
+    .pb_rp_commit_rsp_valid  (commit_rsp_valid),
+    .pb_rp_commit_rsp_result (commit_rsp_result),
+    .regs_rp_evt_ready       (evt_ready),
+    .rp_regs_flow_evt        (out_base.flow_evt),
+    .rp_regs_global_evt      (out_base.global_evt),
+    .rp_tn_cw_valid          (out_base.tn_valid),
+    .tn_rp_cw_ready          (tn_ready),
+    .rp_tn_cw                (out_base.tn_beat),
+    .rp_tn_frame_valid       (out_base.tn_frame_valid),
+    .rp_tn_frame_good        (out_base.tn_frame_good)
   );
 
   function automatic void fail(string text);
@@ -102,9 +201,41 @@ module tb;
     return ($urandom_range(99) < pct);
   endfunction
 
+  // LOCKSTEP
+  function automatic bit outputs_differ(tb_outputs_t a, tb_outputs_t b);
+    if ((a.tready != b.tready) || (a.wr_valid != b.wr_valid) || (a.vq_valid != b.vq_valid)
+        || (a.commit_valid != b.commit_valid)) begin
+      return 1'b1;
+    end
+    if (a.wr_valid && (a.wr != b.wr)) return 1'b1;
+    if (a.vq_valid && ({a.vq_flow, a.vq_slot} != {b.vq_flow, b.vq_slot})) return 1'b1;
+    if (a.commit_valid && (a.commit != b.commit)) return 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      if ((a.flow_evt[i].valid != b.flow_evt[i].valid)
+          || (a.flow_evt[i].valid && (a.flow_evt[i] != b.flow_evt[i]))) begin
+        return 1'b1;
+      end
+      if ((a.global_evt[i].valid != b.global_evt[i].valid)
+          || (a.global_evt[i].valid && (a.global_evt[i] != b.global_evt[i]))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && lockstep && outputs_differ(out_tunnel, out_base)) begin
+      fail("the builds with and without the tunnel answer differently");
+    end
+    if (rst_n && (out_base.tn_valid || out_base.tn_frame_valid)) begin
+      fail("tunnel output raised in the build without the tunnel");
+    end
+  end
+
   `include "tb_model.svh"
   `include "tb_pool.svh"
   `include "tb_mac.svh"
+  `include "tb_tunnel.svh"
   `include "tb_tests.svh"
 
   // TRACE

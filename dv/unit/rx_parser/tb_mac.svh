@@ -54,6 +54,9 @@ end
 // Build a frame, judge it in the model unless it will be cut by a reset, and queue it
 task automatic send(tb_frame fr, bit judge = 1'b1);
   build_frame(fr);
+  foreach (fr.msgs[i]) begin
+    if (fr.msgs[i].msg_type == int'(eth_cfg.type_cw)) lockstep = 1'b0;
+  end
   if (judge) begin
     model_frame(fr.bytes, fr.bad);
   end else begin

@@ -23,7 +23,8 @@ typedef enum int {
   M_SEQUENCE,
   M_LATE,
   M_EARLY,
-  M_DUPLICATE
+  M_DUPLICATE,
+  M_TUNNEL
 } tb_status_e;
 
 typedef struct {
@@ -287,6 +288,12 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
   dlen = len - hlen;
   for (int i = hlen; i < len; i++) d.push_back(b[i]);
   writes_happen = (dlen <= int'(eth_cfg.max_data_field));
+  if (!use_base && writes_happen) begin
+    model_tunnel(d, dlen, (dlen - 1) / 32, !bad);
+  end else if (!use_base) begin
+    int visible = oversize_visible(len, hlen);
+    model_tunnel(d, visible, visible / 32, 1'b0);
+  end
 
   // Walk the chain
   off = 0;
@@ -354,6 +361,8 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
       window_fail = !((seq_dist > -w) && (seq_dist <= w));
     end
     if ((d[off] >> 4) != eth_cfg.revision) e.status = M_REVISION;
+    else if (!use_base && (d[off+1] == eth_cfg.type_cw) && (eth_cfg.type_cw != eth_cfg.type_iq))
+      e.status = M_TUNNEL;
     else if ((d[off+1] != eth_cfg.type_iq) || !flow_cfg[flow].enable) e.status = M_UNKNOWN;
     else if ((d[off+4] >> 6) != 0
              || d[off+10] != flow_format(flow)
@@ -420,6 +429,7 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
       M_LATE: expect_flow(CNT_DL_LATE, e.flow);
       M_EARLY: expect_flow(CNT_DL_EARLY, e.flow);
       M_DUPLICATE: expect_flow(CNT_DL_DUPLICATE, e.flow);
+      M_TUNNEL: ;
       M_SEQUENCE: begin
         if (e.window_only && !e.no_page && model_run[e.flow] == 3) begin
           restart = 1;

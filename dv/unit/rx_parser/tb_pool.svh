@@ -269,6 +269,7 @@ function automatic void final_checks();
     for (int f = 0; f < NUM_FLOWS; f++) total += exp_flow_cnt[id][f];
     if (total != 0) $display("  %s %0d", hfh_flow_cnt_e'(id), total);
   end
+  tunnel_checks();
   $display("worst tlast to commit end after an empty ingress FIFO: %0d cycles", worst_latency);
   $display("%0d frames sent, %0d commits, %0d accepted bytes checked", frames_sent,
            got_commits.size(), exp_ring.size());

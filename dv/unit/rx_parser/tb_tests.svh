@@ -116,6 +116,9 @@ task automatic test_checks();
   m = fresh(FLOW_B);
   m.msg_type = 'h81;
   one(m);
+  m = fresh(FLOW_B);
+  m.msg_type = 'h82;
+  one(m);
   m = at(5, 0, 10, 5, 0);
   m.format = 'h08;
   m.n_byte = 0;
@@ -668,6 +671,257 @@ task automatic test_reset();
   if (!(tvalid && tready)) fail("first beat after the page buffer is ready not taken");
 endtask
 
+// CONTROL-WORD MESSAGES
+// Header values are those of a port with t bytes per word and S selected subchannels.
+// The parser forwards them as received and leaves every check to the tunnel.
+function automatic tb_msg cw_msg(int port, int t, int words);
+  tb_msg m = new(port, $urandom_range(65535), 10, $urandom_range(149), 64 * $urandom_range(3));
+  m.msg_type = 'h81;
+  m.format = t;
+  m.n_byte = 6;
+  m.flow_byte = port;
+  m.data_len = t * words;
+  repeat (m.data_len) m.data.push_back(8'($urandom));
+  m.payload = 8 + m.data_len;
+  return m;
+endfunction
+
+function automatic tb_msg cw_random();
+  int t = $urandom_range(16, 1);
+  return cw_msg($urandom_range(3), t, $urandom_range((t > 1) ? 63 : 40));
+endfunction
+
+// Lockstep only holds while no control-word message is sent
+task automatic tunnel_alone();
+  lockstep = 1'b0;
+  @(posedge clk);
+endtask
+
+task automatic test_cw_alone();
+  int sizes[12] = '{1, 2, 4, 5, 8, 10, 16, 16, 16, 7, 3, 12};
+  int words[12] = '{1, 63, 20, 31, 2, 4, 63, 1, 2, 13, 11, 0};
+  tb_msg m;
+  tunnel_alone();
+  foreach (sizes[i]) one(cw_msg(i % 4, sizes[i], words[i]));
+
+  // Payload of exactly the header, below it, and the flow byte and format as sent
+  m = cw_msg(1, 4, 0);
+  one(m);
+  m = cw_msg(2, 4, 0);
+  m.payload = 5;
+  one(m);
+  m = cw_msg(3, 4, 0);
+  m.payload = 0;
+  one(m);
+  m = cw_msg(0, 8, 3);
+  m.flow_byte = 'hc7;
+  m.format = 'he8;
+  m.n_byte = 2;
+  one(m);
+
+  // Revision check stays with the parser
+  m = cw_msg(0, 2, 5);
+  m.revision = 2;
+  one(m);
+
+  // Every offset within a beat
+  for (int pad = 0; pad < 32; pad++) begin
+    tb_frame fr = new();
+    fr.msgs.push_back(cw_msg(pad % 4, 1, pad));
+    fr.msgs.push_back(cw_msg((pad + 1) % 4, 5, (pad * 7) % 64));
+    send(fr);
+  end
+endtask
+
+task automatic test_cw_concat();
+  tb_frame fr;
+  tunnel_alone();
+
+  // Before, between and after IQ messages
+  fr = new();
+  fr.msgs.push_back(cw_msg(0, 2, 10));
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.msgs.push_back(fresh(FLOW_B));
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_C));
+  fr.msgs.push_back(cw_msg(1, 16, 9));
+  fr.msgs.push_back(fresh(FLOW_D));
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_B));
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.msgs.push_back(cw_msg(2, 1, 63));
+  send(fr);
+  fr = new();
+  for (int i = 0; i < 6; i++) fr.msgs.push_back(cw_msg(i % 4, 1 + i, 3 * i));
+  fr.msgs.push_back(fresh(FLOW_D));
+  send(fr);
+
+  // Random chains of both kinds, then with the tunnel holding its ready low
+  repeat (2) begin
+    repeat (30) begin
+      int bytes = 0;
+      fr = new();
+      repeat ($urandom_range(8, 1)) begin
+        tb_msg m = chance(40) ? cw_random() : fresh(RATE_FLOWS[$urandom_range(3)]);
+        if (m.msg_type == 'h80) fill_msg(m);
+        if (bytes + 12 + m.data.size() + 3 > 1500) break;
+        bytes += 12 + m.data.size() + 3;
+        fr.msgs.push_back(m);
+      end
+      send(fr);
+    end
+    wait_idle();
+    tn_stall_pct = 60;
+  end
+endtask
+
+// Messages cut by the frame end, in every position of the last beat
+task automatic test_cw_cut();
+  tb_frame fr;
+  tb_msg m;
+  tunnel_alone();
+  for (int cut = 0; cut < 40; cut++) begin
+    fr = new();
+    fr.msgs.push_back(fresh(FLOW_D));
+    fr.msgs.push_back(cw_msg(cut % 4, 4, 20));
+    fr.cut_to = 14 + 16 + 12 + 80 - cut;
+    send(fr);
+  end
+
+  // Second header cut at every byte, straddling two beats
+  for (int length = 29; length <= 41; length++) begin
+    fr = new();
+    fr.msgs.push_back(cw_msg(0, 4, 4));
+    fr.msgs.push_back(cw_msg(1, 4, 20));
+    fr.cut_to = 14 + length;
+    send(fr);
+  end
+
+  // Payload size past the frame in the middle of a chain, and a long one
+  fr = new();
+  fr.msgs.push_back(cw_msg(0, 2, 4));
+  m = cw_msg(1, 2, 4);
+  m.payload = 300;
+  fr.msgs.push_back(m);
+  fr.msgs.push_back(fresh(FLOW_B));
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_B));
+  m = cw_msg(2, 16, 2);
+  m.payload = 65535;
+  fr.msgs.push_back(m);
+  send(fr);
+  fr = new();
+  m = cw_msg(3, 16, 2);
+  m.payload = 16400;
+  fr.msgs.push_back(m);
+  send(fr);
+
+  // A complete message whose C bit promises one more, and one that ends the frame exactly
+  fr = new();
+  fr.msgs.push_back(cw_msg(0, 1, 7));
+  fr.msgs[0].concat = 1;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(cw_msg(0, 16, 2));
+  fr.msgs.push_back(cw_msg(1, 16, 4));
+  send(fr);
+  one(fresh(FLOW_A));
+endtask
+
+// Bad, filtered, oversize and over-long chains
+task automatic test_cw_frames();
+  tb_frame fr;
+  tunnel_alone();
+  fr = new();
+  fr.msgs.push_back(cw_msg(0, 4, 10));
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.bad = 1'b1;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(cw_msg(1, 4, 10));
+  fr.destination = 48'h02_00_00_00_00_02;
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(cw_msg(2, 4, 10));
+  fr.ethertype = 16'h0800;
+  send(fr);
+  fr = new();
+  fr.cut_to = 12;
+  send(fr);
+  wait_idle();
+
+  // Over MAX_DATA_FIELD, the messages before the cut are forwarded and the frame is not good
+  eth_cfg.max_data_field = 14'd300;
+  for (int i = 0; i < 4; i++) begin
+    fr = new();
+    fr.msgs.push_back(cw_msg(0, 2, 5 + i));
+    fr.msgs.push_back(cw_msg(1, 16, 10 + i));
+    fr.msgs.push_back(cw_msg(2, 16, 8));
+    send(fr);
+  end
+  wait_idle();
+  eth_cfg.max_data_field = 14'd1500;
+
+  // The 65th message is not forwarded
+  fr = new();
+  for (int i = 0; i < 66; i++) begin
+    fr.msgs.push_back((i % 2 == 0) ? cw_msg(i % 4, 1, 1) : at(SMALL_FLOWS[0], i, 10, 5, i));
+  end
+  send(fr);
+
+  // Another type register value
+  wait_idle();
+  eth_cfg.type_cw = 8'h93;
+  fr = new();
+  fr.msgs.push_back(cw_msg(0, 2, 3));
+  fr.msgs[0].msg_type = 'h93;
+  fr.msgs.push_back(cw_msg(1, 2, 3));
+  send(fr);
+endtask
+
+task automatic test_cw_stress();
+  tunnel_alone();
+  gap_pct = 30;
+  wr_stall_pct = 40;
+  vq_stall_pct = 40;
+  commit_stall_pct = 40;
+  tn_stall_pct = 50;
+  rsp_delay_max = 8;
+  repeat (60) begin
+    tb_frame fr = new();
+    int bytes = 0;
+    repeat ($urandom_range(10, 1)) begin
+      int flows[4] = '{FLOW_A, FLOW_B, FLOW_C, FLOW_D};
+      tb_msg m = chance(30) ? cw_random() : fresh(flows[$urandom_range(3)]);
+      if (m.msg_type == 'h80) fill_msg(m);
+      if (bytes + 12 + m.data.size() + 3 > 1500) break;
+      bytes += 12 + m.data.size() + 3;
+      fr.msgs.push_back(m);
+    end
+    if (chance(10)) fr.bad = 1'b1;
+    if (chance(10)) fr.cut_to = 14 + $urandom_range(bytes + 20, 20);
+    send(fr);
+  end
+endtask
+
+// Without the tunnel a control-word message is of unknown type
+task automatic test_cw_base();
+  tb_frame fr;
+  lockstep = 1'b0;
+  use_base = 1'b1;
+  @(posedge clk);
+  one(cw_msg(0, 4, 10));
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.msgs.push_back(cw_msg(1, 16, 63));
+  fr.msgs.push_back(fresh(FLOW_B));
+  send(fr);
+  random_frames(10, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 6);
+endtask
+
 // The counts seen so far are dropped with the frame in flight
 function automatic void clear_counts();
   for (int id = 0; id < NUM_FLOW_CNT; id++) begin
@@ -701,6 +955,12 @@ task automatic run_test(string name);
     "latency": test_latency();
     "clear": test_clear();
     "reset": test_reset();
+    "cw_alone": test_cw_alone();
+    "cw_concat": test_cw_concat();
+    "cw_cut": test_cw_cut();
+    "cw_frames": test_cw_frames();
+    "cw_stress": test_cw_stress();
+    "cw_base": test_cw_base();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
