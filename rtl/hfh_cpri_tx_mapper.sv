@@ -3,7 +3,7 @@ module hfh_cpri_tx_mapper
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
 #(
-    parameter int unsigned PREFETCH_ROWS = 3
+    parameter int unsigned PREFETCH_ROWS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -90,10 +90,14 @@ module hfh_cpri_tx_mapper
   assign threshold = (fb_rows < FB_ROW_IDX_W'(PREFETCH_ROWS)) ? PREFETCH_W'(fb_rows)
                                                               : PREFETCH_W'(PREFETCH_ROWS);
 
-  // A BF is sent from the buffer only when its first rows are already held.
-  // Otherwise it goes out with zero IQ and its rows are skipped.
+  // A BF is sent from the buffer only when its first rows are already held
+  // and its slot starts on the bank that keeps two rows enough. Otherwise it
+  // goes out with zero IQ and its rows are skipped.
+  logic slot_aligned;
+
+  assign slot_aligned = (fb_slot_base[fetch_slot_q][0] != fb_tx_rd_bank);
   assign bf_good = (fetch_slot_q == pl_tx_next_slot) && (level_q >= threshold) &&
-      (threshold != '0) && !pl_tx_discard;
+      (threshold != '0) && slot_aligned && !pl_tx_discard;
   assign flush = bf_begin && !bf_good;
 
   // BEAT SEQUENCE

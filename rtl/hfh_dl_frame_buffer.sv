@@ -8,6 +8,12 @@ module hfh_dl_frame_buffer
 
     input hfh_port_cfg_t [NUM_PORTS-1:0] regs_port_cfg,
 
+    // Only the BF start is read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_port_time_t [NUM_PORTS-1:0] tim_tx_port_time,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_PORTS-1:0][FB_SLOT_W-1:0] pl_tx_next_slot,
+
     // LAYOUT
     output logic [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0]                fb_rows,
     output logic [NUM_PORTS-1:0][    FB_SLOTS-1:0][FB_ADDR_W-1:0] fb_slot_base,
@@ -33,6 +39,7 @@ module hfh_dl_frame_buffer
   // option change on one port never moves the BFs of another. This doubles
   // the rows that a layout packed by option would need.
   logic [NUM_PORTS-1:0][FB_ROW_IDX_W-1:0] rows_next;
+  logic [NUM_PORTS-1:0][    FB_SLOTS-1:0] first_bank_q;  // bank of each slot's row 0
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -40,7 +47,9 @@ module hfh_dl_frame_buffer
       mult = {1'b0, option_mult(regs_port_cfg[port].option)} + 1'b1;
       rows_next[port] = FB_ROW_IDX_W'(mult >> 1);
       for (int unsigned slot = 0; slot < FB_SLOTS; slot++) begin
-        fb_slot_base[port][slot] = FB_ADDR_W'(port * FB_PORT_ROWS + slot * FB_SLOT_ROWS);
+        logic [FB_ADDR_W-1:0] region;
+        region = FB_ADDR_W'(port * FB_PORT_ROWS + slot * FB_SLOT_SPAN);
+        fb_slot_base[port][slot] = region + FB_ADDR_W'(region[0] != first_bank_q[port][slot]);
       end
     end
   end
@@ -53,10 +62,28 @@ module hfh_dl_frame_buffer
     end
   end
 
+  // SLOT ALIGNMENT
+  // A mapper streams one row every other cycle and its read turns alternate
+  // banks, so it keeps pace with two rows held only if each row's bank comes
+  // up in the turn just before the row is due. BF T+2 starts 174 cycles,
+  // two phases, after BF T, so when BF T starts its slot is aligned to the
+  // bank that the port's turn shows in that cycle. The slot is free then,
+  // because BF T-1 has been sent, and the playout writes it only later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_bank_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (tim_tx_port_time[port].bf_start) begin
+          first_bank_q[port][slot_next(slot_next(pl_tx_next_slot[port]))] <= fb_tx_rd_bank[port];
+        end
+      end
+    end
+  end
+
   // READ SCHEDULE
   // Bank 0 serves port phase and bank 1 serves port phase+2, so every port
-  // gets one read every other cycle on alternating banks. A mapper that reads
-  // its rows in order therefore never waits more than four cycles for a bank.
+  // gets one read every other cycle on alternating banks.
   logic [FB_PHASE_W-1:0] phase;
 
   always_ff @(posedge clk or negedge rst_n) begin

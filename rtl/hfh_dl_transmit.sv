@@ -103,6 +103,8 @@ module hfh_dl_transmit
       .clk               (clk),
       .rst_n             (rst_n),
       .regs_port_cfg     (regs_port_cfg),
+      .tim_tx_port_time  (tim_tx_port_time),
+      .pl_tx_next_slot   (pl_tx_next_slot),
       .fb_rows           (fb_rows),
       .fb_slot_base      (fb_slot_base),
       .pl_fb_wr_valid    (pl_fb_wr_valid),

@@ -7,7 +7,8 @@ package hfh_playout_pkg;
   localparam int unsigned FB_SLOT_W = 2;
   localparam int unsigned FB_BANKS = 2;
   localparam int unsigned FB_SLOT_ROWS = MAX_MULT / 2;  // rows of an option 10 BF
-  localparam int unsigned FB_PORT_ROWS = FB_SLOTS * FB_SLOT_ROWS;
+  localparam int unsigned FB_SLOT_SPAN = FB_SLOT_ROWS + 1;  // one spare row to pick the first bank
+  localparam int unsigned FB_PORT_ROWS = FB_SLOTS * FB_SLOT_SPAN;
   localparam int unsigned FB_DEPTH = NUM_PORTS * FB_PORT_ROWS;
   localparam int unsigned FB_ADDR_W = 9;
   localparam int unsigned FB_BANK_DEPTH = FB_DEPTH / FB_BANKS;

@@ -3,7 +3,7 @@ module hfh_cpri_tx_mapper_assert
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
 #(
-    parameter int unsigned PREFETCH_ROWS = 3,
+    parameter int unsigned PREFETCH_ROWS = 2,
     parameter int unsigned PREFETCH_W = 2
 ) (
     input logic                  clk,

@@ -52,6 +52,8 @@ module tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .regs_port_cfg     (port_cfg),
+      .tim_tx_port_time  (port_time),
+      .pl_tx_next_slot   (next_slot),
       .fb_rows           (fb_rows),
       .fb_slot_base      (fb_slot_base),
       .pl_fb_wr_valid    (wr_valid),
