@@ -966,10 +966,10 @@ event per cycle and gives up that cycle to a read of one of its counters.
 The ``SENT`` and ``LOST`` RAMs serve the packetizer and the playout ahead of
 any other queue. The global counters, and the control-word counters in builds
 with the tunnel, sit in a fifth RAM. Global events come on 12 channels
-without a ready, and every channel can raise an event for any counter in
-every cycle. Each global event adds to a pending count of its counter, and a
-sweep adds one pending count to the RAM in every cycle that no global or
-control-word counter read takes.
+without a ready, each driven from a flop of its source, and every channel can
+raise an event for any counter in every cycle. Each global event adds to a
+pending count of its counter, and a sweep adds one pending count to the RAM
+in every cycle that no global or control-word counter read takes.
 
 A counter can therefore lag its event. A read includes every event presented
 to the register block at least 100 cycles before the first cycle of its
@@ -995,9 +995,9 @@ back-to-back counter reads:
 - Global and control-word counter reads take at most one cycle in four, so
   the sweep reaches each of its 24 counters within 32 cycles, or each of its
   60 counters within 80 cycles in a build with the tunnel. An event is in the
-  pending count two cycles after it is presented, and a sweep step is seen by
-  a read whose first access cycle comes one cycle later, so such a read
-  includes every event presented 82 cycles before it or earlier.
+  pending count in the cycle after it is presented, and a sweep step is seen
+  by a read whose first access cycle comes one cycle later, so such a read
+  includes every event presented 81 cycles before it or earlier.
 
 Writing ``CTRL.CNT_CLEAR`` clears every counter in the cycle the write takes
 effect, so there is no clear in progress and a read that follows returns

@@ -397,47 +397,60 @@ module hfh_regs_config
   end
 
   // FLOW REGISTERS
+  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] ul_flow_q;
+  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] dl_flow_q;
+
   for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        regs_ul_flow_cfg[f] <= '0;
+        ul_flow_q[f] <= '0;
       end else if (ul_flow_write[f]) begin
         if (flow_reg == FLOW_FORMAT) begin
-          regs_ul_flow_cfg[f].enable     <= new_format.enable;
-          regs_ul_flow_cfg[f].compressed <= new_format.compressed;
-          regs_ul_flow_cfg[f].port       <= new_format.port;
-          regs_ul_flow_cfg[f].width      <= new_format.width;
-          regs_ul_flow_cfg[f].n_log2     <= new_format.n_log2;
-          regs_ul_flow_cfg[f].samples    <= new_format.samples;
-          regs_ul_flow_cfg[f].mantissa   <= new_format.mantissa;
+          ul_flow_q[f].enable     <= new_format.enable;
+          ul_flow_q[f].compressed <= new_format.compressed;
+          ul_flow_q[f].port       <= new_format.port;
+          ul_flow_q[f].width      <= new_format.width;
+          ul_flow_q[f].n_log2     <= new_format.n_log2;
+          ul_flow_q[f].samples    <= new_format.samples;
+          ul_flow_q[f].mantissa   <= new_format.mantissa;
         end else begin
-          regs_ul_flow_cfg[f].budget <= bus_wdata[BUDGET_W-1:0];
+          ul_flow_q[f].budget <= bus_wdata[BUDGET_W-1:0];
         end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        regs_dl_flow_cfg[f] <= '0;
+        dl_flow_q[f] <= '0;
       end else if (dl_flow_write[f]) begin
         unique case (flow_reg)
           FLOW_FORMAT: begin
-            regs_dl_flow_cfg[f].enable     <= new_format.enable;
-            regs_dl_flow_cfg[f].compressed <= new_format.compressed;
-            regs_dl_flow_cfg[f].port       <= new_format.port;
-            regs_dl_flow_cfg[f].width      <= new_format.width;
-            regs_dl_flow_cfg[f].n_log2     <= new_format.n_log2;
-            regs_dl_flow_cfg[f].samples    <= new_format.samples;
-            regs_dl_flow_cfg[f].mantissa   <= new_format.mantissa;
+            dl_flow_q[f].enable     <= new_format.enable;
+            dl_flow_q[f].compressed <= new_format.compressed;
+            dl_flow_q[f].port       <= new_format.port;
+            dl_flow_q[f].width      <= new_format.width;
+            dl_flow_q[f].n_log2     <= new_format.n_log2;
+            dl_flow_q[f].samples    <= new_format.samples;
+            dl_flow_q[f].mantissa   <= new_format.mantissa;
           end
-          FLOW_BUDGET_SLOT: regs_dl_flow_cfg[f].slot_bytes <= bus_wdata[MSG_BYTE_W-1:0];
+          FLOW_BUDGET_SLOT: dl_flow_q[f].slot_bytes <= bus_wdata[MSG_BYTE_W-1:0];
           FLOW_MAP: begin
-            regs_dl_flow_cfg[f].map_base <= bus_wdata[MAP_W-1:0];
-            regs_dl_flow_cfg[f].map_size <= bus_wdata[16+:MAP_W];
+            dl_flow_q[f].map_base <= bus_wdata[MAP_W-1:0];
+            dl_flow_q[f].map_size <= bus_wdata[16+:MAP_W];
           end
-          FLOW_SEQ: regs_dl_flow_cfg[f].seq_window <= bus_wdata[SEQ_W-1:0];
+          FLOW_SEQ: dl_flow_q[f].seq_window <= bus_wdata[SEQ_W-1:0];
         endcase
       end
+    end
+  end
+
+  // A build without compression refuses COMPRESSED, so its flops are left unused.
+  always_comb begin
+    regs_ul_flow_cfg = ul_flow_q;
+    regs_dl_flow_cfg = dl_flow_q;
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+      regs_ul_flow_cfg[f].compressed = COMPRESSION && ul_flow_q[f].compressed;
+      regs_dl_flow_cfg[f].compressed = COMPRESSION && dl_flow_q[f].compressed;
     end
   end
 

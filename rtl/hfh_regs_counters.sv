@@ -171,7 +171,8 @@ module hfh_regs_counters
   // read takes, so one 32-bit adder serves all counters. APB reads come at most
   // one in 4 cycles, so every counter is folded within 4/3 of the sweep length
   // (32 cycles, or 80 with the control-word counters), and its pending count
-  // never holds more than the events of that many cycles plus one.
+  // never holds more than the events of that many cycles plus one. Events go
+  // straight into the pending counts, so every source drives them from a flop.
   localparam int unsigned NUM_CW_COUNTERS = CW_TUNNEL ? NUM_PORTS * NUM_CW_CNT : 0;
   localparam int unsigned NUM_COUNTERS = NUM_GLOBAL_CNT + NUM_CW_COUNTERS;
   localparam int unsigned GLOBAL_ADDR_W = $clog2(NUM_COUNTERS);
@@ -217,22 +218,11 @@ module hfh_regs_counters
     end
   endfunction
 
-  hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]              global_stage;
-  logic            [NUM_COUNTERS-1:0][PENDING_W-1:0] pending_q;
-  logic            [NUM_COUNTERS-1:0]                global_stale_q;  // reads as zero
-  logic            [GLOBAL_ADDR_W-1:0]               sweep_q;
-  logic                                              global_read;
-  logic                                              fold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      global_stage <= '0;
-    end else if (counter_clear) begin
-      global_stage <= '0;
-    end else begin
-      global_stage <= global_evt;
-    end
-  end
+  logic [NUM_COUNTERS-1:0][PENDING_W-1:0] pending_q;
+  logic [NUM_COUNTERS-1:0]                global_stale_q;  // reads as zero
+  logic [GLOBAL_ADDR_W-1:0]               sweep_q;
+  logic                                   global_read;
+  logic                                   fold;
 
   assign global_read = bus_read && global_sel;
   assign fold        = !global_read && !counter_clear;
@@ -254,7 +244,7 @@ module hfh_regs_counters
     always_comb begin
       hits = '0;
       for (int unsigned source = 0; source < NUM_GLOBAL_EVT; source++) begin
-        if (global_stage[source].valid && (global_stage[source].id == ID)) begin
+        if (global_evt[source].valid && (global_evt[source].id == ID)) begin
           hits = hits + HITS_W'(1'b1);
         end
       end
