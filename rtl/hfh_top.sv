@@ -558,7 +558,7 @@ module hfh_top
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_tunnel_inputs;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_tunnel_inputs = ^{fr_tn_cw_valid, fr_tn_cw, sch_tn_cw_taken, dm_tn_rd_valid,
+    assign unused_tunnel_inputs = ^{regs_cw_cfg, fr_tn_cw_valid, fr_tn_cw, sch_tn_cw_taken, dm_tn_rd_valid,
                                     dm_tn_rd_port, dm_tn_data_ready, rp_tn_cw_valid, rp_tn_cw,
                                     rp_tn_frame_valid, rp_tn_frame_good};
     assign tn_sch_cw_due    = '0;
