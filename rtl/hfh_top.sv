@@ -556,7 +556,10 @@ module hfh_top
     // Without the tunnel nothing is due, no data comes back and no word is
     // inserted. The parser counts control-word messages as unknown.
     /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
     logic unused_tunnel_inputs;
+`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_tunnel_inputs = ^{regs_cw_cfg, fr_tn_cw_valid, fr_tn_cw, sch_tn_cw_taken, dm_tn_rd_valid,
                                     dm_tn_rd_port, dm_tn_data_ready, rp_tn_cw_valid, rp_tn_cw,
