@@ -450,7 +450,13 @@ module tb;
   // EVERY CYCLE: MODEL, THEN TIMING, THEN MESSAGES
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n) begin
+    if (!rst_n) begin
+      model_clear();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_reset(port);
+        seq_known[port] = 0;
+      end
+    end else begin
       // Events of the cycle before
       if (evt.valid) begin
         int id;
@@ -882,26 +888,53 @@ module tb;
         traffic(200, 250);
       end
       "boundary": begin
-        // A message for the quarter whose first BF is C, or C - 1: accepted at the last
-        // moment or late by one BF
-        for (int i = 0; i < 60; i++) begin
+        // Right after C passes a quarter's first BF: a message for that quarter (late by
+        // one BF, or accepted at the last moment), and messages three and four quarters
+        // ahead (at the early limit and one quarter beyond)
+        for (int i = 0; i < 80; i++) begin
           int unsigned port;
           bit found;
           tb_frame fr;
+          longint quarter;
           found = 0;
           while (!found) begin
             @(posedge clk);
             port = $urandom_range(NUM_PORTS - 1);
             found = active(port) && known[port] && (c_pos[port] % BF_PER_QUARTER <= 1) &&
-                xs_sel(port, (c_pos[port] / BF_PER_QUARTER) % 4) && !frame_open &&
-                frames.size() == 0 && pending.size() == 0;
+                !frame_open && frames.size() == 0 && pending.size() == 0;
           end
+          quarter = c_pos[port] / BF_PER_QUARTER;
           fr = new;
           fr.good = 1;
-          fr.msgs.push_back(make_msg(port, quarter_start(c_pos[port] / BF_PER_QUARTER)));
-          frames.push_back(fr);
+          if (xs_sel(port, quarter % 4)) fr.msgs.push_back(make_msg(port, quarter_start(quarter)));
+          if (xs_sel(port, (quarter + 3) % 4) && chance(50)) begin
+            fr.msgs.push_back(make_msg(port, quarter_start(quarter + 3)));
+            next_quarter[port] = quarter + 4;
+          end
+          if (xs_sel(port, (quarter + 4) % 4) && chance(50)) begin
+            fr.msgs.push_back(make_msg(port, quarter_start(quarter + 4)));
+          end
+          if (fr.msgs.size() != 0) frames.push_back(fr);
           repeat (20) @(posedge clk);
         end
+      end
+      "reset": begin
+        dup_pct = 10;
+        reorder_pct = 30;
+        late_pct = 10;
+        for (int i = 0; i < 8; i++) begin
+          fork
+            traffic(20, 250);
+            begin
+              repeat ($urandom_range(6000, 100)) @(posedge clk);
+              rst_n <= 1'b0;
+              repeat ($urandom_range(20, 1)) @(posedge clk);
+              rst_n <= 1'b1;
+            end
+          join
+        end
+        // Long enough for messages accepted after the last reset to play
+        traffic(100, 300);
       end
       "late_early": begin
         late_pct  = 40;
@@ -986,7 +1019,8 @@ module tb;
             end
           join
         end
-        traffic(30, 300);
+        // Long enough for messages accepted after the last reset to play
+        traffic(100, 300);
       end
       "random": begin
         late_pct = 10;
