@@ -363,7 +363,8 @@ module hfh_regs_config
     if (CW_TUNNEL) begin : g_store
       logic write;
 
-      assign write = bus_write && cw_sel && !port_cur.enable && (port_index == PORT_W'(port));
+      assign write = bus_write && cw_sel && !port_cur.enable
+                  && (port_index == PORT_W'(unsigned'(port)));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -371,7 +372,7 @@ module hfh_regs_config
           cw_xs[port]         <= '0;
           cw_seq_window[port] <= '0;
         end else if (write) begin
-          unique case (port_reg)
+          case (port_reg)
             CW_NS_LOW:  cw_ns[port][31:1] <= bus_wdata[31:1];
             CW_NS_HIGH: cw_ns[port][CW_NS_COUNT-1:32] <= bus_wdata;
             CW_CTRL: begin

@@ -40,14 +40,15 @@ module hfh_regs_counters
   hfh_global_cnt_e        read_global_id;
 
   // Global and control-word counter n sits at 0x9000 + 4n, so the address is the counter ID.
-  assign read_id        = bus_addr[5:2];
-  assign read_flow      = bus_addr[11:6];
+  assign read_id      = bus_addr[5:2];
+  assign read_flow    = bus_addr[11:6];
+  assign flow_sel     = (bus_addr[15:12] == 4'h8) && (bus_addr[1:0] == 2'b00)
+                     && (read_id < 4'(NUM_FLOW_CNT));
+  assign global_sel   = (bus_addr[15:9] == 7'h48) && (bus_addr[1:0] == 2'b00)
+                     && global_known(read_global_id);
+  assign cnt_hit      = flow_sel || global_sel;
+
   assign read_global_id = hfh_global_cnt_e'(bus_addr[8:2]);
-  assign flow_sel       = (bus_addr[15:12] == 4'h8) && (bus_addr[1:0] == 2'b00)
-                       && (read_id < 4'(NUM_FLOW_CNT));
-  assign global_sel     = (bus_addr[15:9] == 7'h48) && (bus_addr[1:0] == 2'b00)
-                       && global_known(read_global_id);
-  assign cnt_hit        = flow_sel || global_sel;
 
   // COUNTER RAMS
   // The counters that the packetizer and the playout raise sit in RAMs of their
