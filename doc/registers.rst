@@ -10,9 +10,8 @@ Every transfer takes at least one wait state. ``hfh_apb_pready`` rises in the
 second cycle of the access phase. Reads of a table ``ENTRY`` and of a
 counter come from RAMs, so ``hfh_apb_pready`` rises in the third cycle for an
 ``ENTRY``, a global counter or a control-word counter and in the fourth for a
-per-flow counter. An
-``ENTRY`` read whose first access cycle meets a read of the same direction's
-table check takes one cycle more. A write takes effect at the end of the
+per-flow counter. An ``ENTRY`` read whose first access cycle meets a read of
+the same direction's table check takes one cycle more. A write takes effect at the end of the
 first cycle of its access phase. While ``rst_n`` is low ``hfh_apb_pready``
 is low.
 
@@ -1049,5 +1048,5 @@ bit set. ``hfh_irq`` is high while any bit is set whose ``IRQ_MASK`` bit is
    * - 30
      - ``CW_DL``
      - ``CWn_LATE``, ``CWn_EARLY``, ``CWn_DUPLICATE``, ``CWn_SEQUENCE``,
-       ``CWn_FORMAT`` or ``CWn_LOST`` on any port (tunnel builds, never set
-       in a build without the tunnel)
+       ``CWn_FORMAT`` or ``CWn_LOST`` on any port, never set in a build
+       without the tunnel
