@@ -77,7 +77,7 @@ First review
      - medium
      - Control-word flows are dropped and counted when the line or their
        staging is full, never IQ.
-     - not covered: the control-word tunnel is not built yet
+     - ``cw_design_review`` in ``dv/top/cw/tests.txt``
    * - A 1,500-byte frame can hold 93 messages of 16 bytes, beyond the commit
        list and one header per cycle.
      - medium

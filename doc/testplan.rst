@@ -154,3 +154,31 @@ that port within the last 16 BFs.
      - ``mac_hfh_rx_tvalid`` or an APB access in the first cycle after
        ``CTRL.DL_RESET`` is cleared
      - ``dl_dl_reset``
+   * - ``cp_cw_ul_concat``
+     - an uplink frame with a control-word message behind an IQ message
+     - ``cw_ul_option1``, ``cw_design_review``
+   * - ``cp_cw_ul_full_word``
+     - an uplink control-word message of 1,008 data bytes (every subchannel
+       at Tcw = 128)
+     - ``cw_ul_option8``, ``cw_design_review``
+   * - ``cp_cw_ul_dropped``
+     - a ``CWn_DROPPED`` event on any port
+     - ``cw_ul_faults``, ``cw_design_review``
+   * - ``cp_cw_dl_accepted``
+     - a ``CWn_ACCEPTED`` event on any port
+     - ``cw_dl_insert``, ``cw_dl_checks``
+   * - ``cp_cw_dl_late``
+     - a ``CWn_LATE`` event on any port
+     - ``cw_dl_checks``, ``cw_counters``
+   * - ``cp_cw_dl_early``
+     - a ``CWn_EARLY`` event on any port
+     - ``cw_dl_checks``
+   * - ``cp_cw_dl_duplicate``
+     - a ``CWn_DUPLICATE`` event on any port
+     - ``cw_dl_checks``
+   * - ``cp_cw_dl_format``
+     - a ``CWn_FORMAT`` event on any port
+     - ``cw_dl_checks``
+   * - ``cp_cw_dl_lost``
+     - a ``CWn_LOST`` event on any port
+     - ``cw_dl_insert``, ``cw_dl_checks``

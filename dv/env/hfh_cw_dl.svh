@@ -271,6 +271,7 @@ class hfh_cw_quarter;
   bit                maybe;
   int                choice = -1;  // 1 data, 0 zeros, as first seen
   bit                lost_free;  // LOST may or may not count
+  int                reset_state;  // downlink reset at the begin, see in_reset
 endclass
 
 // Downlink of the tunnel: the outcome of every message and the word of every
@@ -504,9 +505,9 @@ class hfh_cw_dl_model;
       record.message = slot_maybe[port][q];
       record.maybe = 1'b1;
     end
-    record.lost_free = first_after_lock || abs_bf % CW_MSG_BFS != 0 ||
-                       in_reset(port, record.begin_cycle) != 0;
-    if (in_reset(port, record.begin_cycle) == 1) record.message = null;
+    record.reset_state = in_reset(port, record.begin_cycle);
+    record.lost_free = first_after_lock || abs_bf % CW_MSG_BFS != 0 || record.reset_state != 0;
+    if (record.reset_state == 1) record.message = null;
     played[port][q] = record;
     return record;
   endfunction
@@ -533,12 +534,20 @@ class hfh_cw_dl_model;
     lo = 0;
     hi = 0;
     if (kind == CW_CNT_LOST) begin
+      longint next_q;
+
+      // A quarter begun just before the read may not have been seen yet
+      next_q = (port_bf_at(port, read_cycle) + 1) / CW_MSG_BFS;
+      if (!played[port].exists(next_q) && cw_cfg.xs[port][int'(next_q % 4)] &&
+          port_start(port, next_q * CW_MSG_BFS - 1) <= read_cycle &&
+          !slot_sure[port].exists(next_q))
+        hi++;
       foreach (played[port][q]) begin
         hfh_cw_quarter record;
         bit lost;
         bit maybe_lost;
         record = played[port][q];
-        if (!cw_cfg.xs[port][int'(q % 4)]) continue;
+        if (!cw_cfg.xs[port][int'(q % 4)] || record.reset_state == 1) continue;
         if (record.begin_cycle + 100 < counted_from || record.begin_cycle >= read_cycle) continue;
         lost = record.message == null || (record.maybe && record.choice == 0);
         maybe_lost = record.maybe && record.choice < 0;

@@ -84,13 +84,20 @@ class cw_base_test extends ul_base_test;
   // Messages of one batch in random order over one to three frames, sent now
   function void send_shuffled(hfh_cw_dl_message batch[$], longint due);
     hfh_cw_dl_frame frame;
+    int unsigned field;
+    int unsigned size;
     batch.shuffle();
     frame = null;
+    field = 0;
     foreach (batch[i]) begin
-      if (frame == null || env.rng.chance(35)) begin
+      size = 12 + batch[i].data.size();
+      if (frame == null || env.rng.chance(35) ||
+          ((field + 3) & ~3) + size > env.cfg.eth.max_data_field) begin
         if (frame != null) cw_driver.push(frame);
         frame = cw_dl.new_frame(due);
+        field = 0;
       end
+      field = ((field + 3) & ~3) + size;
       frame.messages.push_back(batch[i]);
     end
     if (frame != null) cw_driver.push(frame);
@@ -109,8 +116,7 @@ class cw_base_test extends ul_base_test;
     do begin
       env.wait_cycles(1);
       bf = cw_dl.port_bf_at(port, now());
-    end while (bf % CW_MSG_BFS != bfs_in ||
-               now() - cw_dl.port_start(port, bf) > 4);
+    end while (bf % CW_MSG_BFS != bfs_in || now() - cw_dl.port_start(port, bf) != 2);
   endtask
 
   // One message for every selected quarter three quarters ahead, on every

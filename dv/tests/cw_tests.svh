@@ -103,22 +103,34 @@ class cw_design_review_test extends cw_base_test;
     start_timing();
     for (int unsigned port = 0; port < NUM_PORTS; port++)
       start_port(port, 8'd20, 8'd40, 3, BEATS_BACK_TO_BACK);
-    run_bfs(560);
+    run_bfs(1100);
     stop_and_drain();
   endtask
 
+  // Every quarter after the first one whole is sent or counted
   virtual task final_checks();
     int unsigned quarters;
     int unsigned sent;
+    int unsigned dropped;
     super.final_checks();
     quarters = 0;
     sent = 0;
+    dropped = 0;
     foreach (cw_ul.quarters[p]) begin
+      bit [31:0] port_sent;
+      bit [31:0] port_dropped;
+      read_cw_counter(p, CW_CNT_SENT, port_sent);
+      read_cw_counter(p, CW_CNT_DROPPED, port_dropped);
+      if (port_sent + port_dropped != cw_ul.quarters[p])
+        hfh_log::error($sformatf("port %0d: %0d control-word messages sent and %0d dropped for %0d quarters",
+                                 p, port_sent, port_dropped, cw_ul.quarters[p]));
       quarters += cw_ul.quarters[p];
-      sent += cw_sb.sent[p];
+      sent += port_sent;
+      dropped += port_dropped;
     end
     hfh_log::metric("cw_quarters", $sformatf("%0d", quarters));
     hfh_log::metric("cw_sent", $sformatf("%0d", sent));
+    hfh_log::metric("cw_dropped", $sformatf("%0d", dropped));
   endtask
 endclass
 
