@@ -608,12 +608,17 @@ due IQ message is sent first. Control-word messages are concatenated with IQ
 messages like any other. Sequence numbers start at 0 when the tunnel becomes
 active and after an uplink reset, and advance by one for every message sent.
 
-Each port stages two messages. A due message that has not been picked when
-the port's next selected quarter begins is dropped, and when the port's other
-message has been picked but not yet read at that moment, the new quarter is
-dropped instead. IQ messages are never dropped for control-word traffic. A
+Each port stages two messages, and a quarter being received takes one of
+the two places. A selected quarter that begins takes a free place if there is
+one. Otherwise the older message gives way: if it is due and not yet picked
+it is dropped, and if it has been picked but its data has not been read out
+completely, the new quarter is dropped instead. A dropped quarter counts once
+its 64th BF has been received, and counts nothing when a discontinuity cuts
+it. A pick, the end of a read or the last BF of a quarter that falls within a
+few cycles of the next quarter's first BF may count before or after that
+quarter begins. IQ messages are never dropped for control-word traffic. A
 dropped control-word message counts ``CW_DROPPED`` and the port's
-``CWn_DROPPED``, and does not advance the sequence number. A message sent
+``CWn_DROPPED`` and does not advance the sequence number. A message sent
 counts ``CWn_SENT``.
 
 Downlink
