@@ -556,7 +556,8 @@ indices Xs. Control word X = Ns + 64·Xs is tunneled when bit Ns of ``CW_NS``
 and bit Xs of ``XS`` are both set. Bit 0 of ``CW_NS`` is always zero, so the
 synchronization byte (X = 0), HFN (X = 64) and BFN (X = 128, 192) are never
 tunneled and never overwritten. The tunnel of a port is active while the
-port is enabled and at least one bit of ``CW_NS`` and of ``XS`` is set. The
+port is enabled with an ``OPTION`` from 1 to 11 and at least one bit of
+``CW_NS`` and of ``XS`` is set. The
 selection can only change while the port is disabled.
 
 A tunneled control word carries all its Tcw bits, t = Tcw/8 bytes (1 to 16,
