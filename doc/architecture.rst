@@ -211,7 +211,7 @@ concatenate in one frame. Staging holds two messages per port (4 x 2 x 64
 words of 128 bits, 64 kbit). A message that is still waiting when its port's
 next quarter begins is dropped and counted, which is exactly the case the
 review found (row 9 of ``design_review.rst``): at 96 units IQ leaves about
-39 bytes per BF, and all subchannels of four option-8 ports need about
+39 bytes per BF, and all subchannels of four option-9 ports need about
 64 bytes per BF.
 
 Downlink, the parser forwards control-word messages to the tunnel, which

@@ -591,22 +591,28 @@ header is the IQ layout with these values:
      - 6, the log2 of the 64 BFs covered
 
 The payload size is 8 + S·t. With every subchannel selected at Tcw = 128 a
-message has 1,008 data bytes. The whole message must fit in
-``MAX_DATA_FIELD``.
+message has 1,008 data bytes. The whole message, 12 + S·t bytes, must fit in
+``MAX_DATA_FIELD``, and ``CW_TYPE`` must differ from ``IQ_TYPE``. The
+hardware checks neither.
 
 Uplink
 ~~~~~~
 
 An active port yields one message for every selected quarter whose 64 BFs
 are received directly one after another, starting with the first selected
-quarter whose first BF arrives after the tunnel becomes active. A quarter cut
+quarter whose first BF arrives after the tunnel becomes active or after an
+uplink reset ends. A quarter cut
 by a discontinuity yields no message and counts nothing. A quarter with a BF
 that is not good (see `CPRI receive`_) is dropped.
 
 A message is due when its last BF has been received. The scheduler picks a
-control-word message only in a cycle where no IQ message is due, so every
-due IQ message is sent first. Control-word messages are concatenated with IQ
-messages like any other. Sequence numbers start at 0 when the tunnel becomes
+control-word message only in a cycle where no IQ message is due, no picked
+message is still waiting in the demapper, and the packetizer holds fewer
+than 32 beats (1,024 bytes) not yet sent. A control-word message therefore
+enters an almost idle line and delays the IQ messages that become due after
+it by at most its own length. Due messages of different ports are picked in
+turn. Control-word messages are concatenated with IQ messages like any
+other, and they count neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0 when the tunnel becomes
 active and after an uplink reset, and advance by one for every message sent.
 
 Each port stages two messages, and a quarter being received takes one of
@@ -663,22 +669,28 @@ and positions counted as for IQ messages:
 
 - a message is late if a is before C,
 - it is early if its quarter lies four or more quarters after the quarter
-  holding C,
+  holding C-1,
 - it is a duplicate if its slot holds a committed message, or if an earlier
   message of the same frame for the same quarter passed every check but the
   window.
 
-So a message is accepted from 192 to 256 BFs ahead of its first BF until the
-start of BF a-1. Until a port has sent its first BF after reset, after the
-tunnel becomes active or after a renumbering, its messages count early. A
-commit in the same cycle as the start of BF a-1 may be accepted or late.
+So a message is accepted from the time C reaches a-191 until the start of
+BF a-1. Until a port has sent its first BF after ``rst_n``, after a downlink
+reset, after the tunnel becomes active or after a renumbering, its messages
+count early. The tunnel beginning BF a is served before a commit in the same
+cycle, so such a commit is late.
+
+The sequence state of a port's control-word flow is cleared when its tunnel
+becomes active and by a downlink reset.
 
 In every BF the tunnel hands the mapper the word for each tunneled
 subchannel, which replaces all Tcw bits of the control word. When the
 quarter's slot holds no committed message, every tunneled word of the
 quarter is zero and ``CWn_LOST`` counts once, when the tunnel begins the
 quarter's first BF. A slot is emptied once its quarter has been prepared.
-The first BF after a renumbering of the port may carry its control word
+All four slots of a port are emptied when its tunnel becomes active or
+inactive and when the port is renumbered. A committed message emptied by a
+renumbering counts ``CWn_LOST``. The first BF after a renumbering of the port may carry its control word
 without the tunneled bytes, and nothing is counted for it. During a downlink
 reset tunneled words are zero and nothing is counted.
 
