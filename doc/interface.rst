@@ -669,29 +669,31 @@ and positions counted as for IQ messages:
 
 - a message is late if a is before C,
 - it is early if its quarter lies four or more quarters after the quarter
-  holding C-1,
+  holding C,
 - it is a duplicate if its slot holds a committed message, or if an earlier
   message of the same frame for the same quarter passed every check but the
   window.
 
-So a message is accepted from the time C reaches a-191 until the start of
-BF a-1. Until a port has sent its first BF after ``rst_n``, after a downlink
-reset, after the tunnel becomes active or after a renumbering, its messages
-count early. The tunnel beginning BF a is served before a commit in the same
-cycle, so such a commit is late.
+A slot is emptied in the step that moves C past its quarter's last BF, so a
+message is accepted from the start of BF a-194, when C reaches a-192, until
+the start of BF a-1. Until a port has begun a BF after ``rst_n``, after the
+tunnel becomes active or after a renumbering, its messages count early. A
+downlink reset does not stop C. The tunnel beginning BF a is served before a
+commit in the same cycle, so such a commit is late.
 
-The sequence state of a port's control-word flow is cleared when its tunnel
-becomes active and by a downlink reset.
+The sequence state of a port's control-word flow is also cleared by a
+downlink reset.
 
 In every BF the tunnel hands the mapper the word for each tunneled
 subchannel, which replaces all Tcw bits of the control word. When the
 quarter's slot holds no committed message, every tunneled word of the
 quarter is zero and ``CWn_LOST`` counts once, when the tunnel begins the
-quarter's first BF. A slot is emptied once its quarter has been prepared.
-All four slots of a port are emptied when its tunnel becomes active or
-inactive and when the port is renumbered. A committed message emptied by a
-renumbering counts ``CWn_LOST``. The first BF after a renumbering of the port may carry its control word
-without the tunneled bytes, and nothing is counted for it. During a downlink
+quarter's first BF. While the tunnel of a port is not active, its slots are
+empty and its sequence window has no A, and messages of a frame still being
+committed for it are dropped without a count. A renumbering of the port
+empties its slots without a count. The first BF after it may carry its
+control word without the tunneled bytes, the rest of the quarter under way
+carries zero words, and nothing is counted for either. During a downlink
 reset tunneled words are zero and nothing is counted.
 
 Resets
