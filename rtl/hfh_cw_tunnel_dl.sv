@@ -96,7 +96,7 @@ module hfh_cw_tunnel_dl
   function automatic logic [NS_W:0] ns_above(input logic [CW_NS_COUNT-1:0] select,
                                              input logic [NS_W-1:0] ns);
     ns_above = '0;
-    for (int i = CW_NS_COUNT - 1; i >= 1; i--) begin
+    for (int unsigned i = CW_NS_COUNT - 1; i >= 1; i--) begin
       if (select[i] && (NS_W'(i) > ns)) begin
         ns_above = {1'b1, NS_W'(i)};
       end
@@ -104,7 +104,7 @@ module hfh_cw_tunnel_dl
   endfunction
 
   function automatic logic [CW_WORD_W-1:0] byte_mask(input logic [CW_BYTE_CNT_W-1:0] count);
-    for (int i = 0; i < CW_WORD_BYTES; i++) begin
+    for (int unsigned i = 0; i < CW_WORD_BYTES; i++) begin
       byte_mask[8*i+:8] = (CW_BYTE_CNT_W'(i) < count) ? 8'hFF : 8'h00;
     end
   endfunction
@@ -189,7 +189,7 @@ module hfh_cw_tunnel_dl
     lost_port = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       if (lost_q[port]) begin
-        lost_port = PORT_W'(port);
+        lost_port = PORT_W'(unsigned'(port));
       end
     end
   end
@@ -218,17 +218,17 @@ module hfh_cw_tunnel_dl
     assign now_rfn = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0];
     assign now_z = tim_tx_port_time[port].z;
     assign now_x = tim_tx_port_time[port].x;
-    assign next_x = now_x + X_W'(1);
-    assign next_z = (now_x != '1) ? now_z : (now_z == Z_W'(Z_COUNT - 1)) ? '0 : now_z + Z_W'(1);
+    assign next_x = now_x + X_W'(1'b1);
+    assign next_z = (now_x != '1) ? now_z : (now_z == Z_W'(Z_COUNT - 1)) ? '0 : now_z + Z_W'(1'b1);
     assign next_ns = next_x[NS_W-1:0];
     assign next_xs = next_x[X_W-1:NS_W];
     assign slot_selected = regs_cw_cfg[port].xs_select[next_xs];
     assign next_tunneled = (next_ns != '0) && regs_cw_cfg[port].ns_select[next_ns] && slot_selected;
     assign quarter_start = (next_ns == '0);
-    assign after_x = now_x + X_W'(2);
+    assign after_x = now_x + X_W'(2'd2);
     assign now_hf = hyperframe(now_rfn, now_z);
-    assign after_hf = (now_x < X_W'(254)) ? now_hf
-                    : (now_hf == HF_W'(HF_COUNT - 1)) ? '0 : now_hf + HF_W'(1);
+    assign after_hf = (now_x < X_W'(8'd254)) ? now_hf
+                    : (now_hf == HF_W'(HF_COUNT - 1)) ? '0 : now_hf + HF_W'(1'b1);
     assign lost_emit = lost_first[port];
     assign quarter_start_all[port] = quarter_start;
     assign next_xs_all[port] = next_xs;
@@ -252,10 +252,10 @@ module hfh_cw_tunnel_dl
         if (lost_emit || regs_dl_clear) begin
           lost_q[port] <= 1'b0;
         end
-        if (read_issue && (read_port == PORT_W'(port))) begin
+        if (read_issue && (read_port == PORT_W'(unsigned'(port)))) begin
           read_pending_q[port] <= 1'b0;
         end
-        if (return_q && (return_port_q == PORT_W'(port)) && !regs_dl_clear) begin
+        if (return_q && (return_port_q == PORT_W'(unsigned'(port))) && !regs_dl_clear) begin
           word_q[port].word <= read_word;
         end
         if (regs_dl_clear) begin
@@ -293,7 +293,7 @@ module hfh_cw_tunnel_dl
     read_port = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       if (read_pending_q[port]) begin
-        read_port = PORT_W'(port);
+        read_port = PORT_W'(unsigned'(port));
       end
     end
   end
@@ -339,9 +339,9 @@ module hfh_cw_tunnel_dl
   assign header = rp_tn_cw.hdr;
   assign header_port = header.flow[PORT_W-1:0];
   assign header_bytes = option_tcw_bytes(regs_port_cfg[header_port].option);
-  assign header_count = (NS_W + 1)'($countones(
+  assign header_count = (NS_W + 1)'(unsigned'($countones(
       regs_cw_cfg[header_port].ns_select[CW_NS_COUNT-1:1]
-  ));
+  )));
   assign header_size = SIZE_W'(MSG_HDR_BYTES) + SIZE_W'(header_count) * SIZE_W'(header_bytes);
   assign header_format = (header.flow[7:6] != '0) || (header.format != 8'(header_bytes))
                       || (header.n_log2 != 8'(CW_NLOG2)) || (header.payload_size != header_size)
@@ -654,7 +654,7 @@ module hfh_cw_tunnel_dl
     logic [CW_XS_COUNT-1:0] begin_clear;
 
     assign begin_clear = (begin_bf[port] && quarter_start_all[port])
-                       ? CW_XS_COUNT'(1 << next_xs_all[port]) : '0;
+                       ? CW_XS_COUNT'(1'b1) << next_xs_all[port] : '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -668,21 +668,21 @@ module hfh_cw_tunnel_dl
           committed_q[port] <= '0;
         end else begin
           committed_q[port] <= committed_q[port] & ~begin_clear;
-          if (commit_fire && commit_set && (commit_entry.port == PORT_W'(port))) begin
+          if (commit_fire && commit_set && (commit_entry.port == PORT_W'(unsigned'(port)))) begin
             committed_q[port][commit_xs] <= 1'b1;
           end
         end
 
         if (!port_active[port] || regs_dl_clear || frame_close) begin
           claimed_q[port] <= '0;
-        end else if (decide && (decide_status == ST_OK) && (check_port_q == PORT_W'(port))) begin
+        end else if (decide && (decide_status == ST_OK) && (check_port_q == PORT_W'(unsigned'(port)))) begin
           claimed_q[port][check_quarter_q[XS_W-1:0]] <= 1'b1;
         end
 
         if (!port_active[port] || regs_dl_clear) begin
           seq_known_q[port] <= 1'b0;
           run_q[port]       <= '0;
-        end else if (commit_fire && (commit_entry.port == PORT_W'(port))
+        end else if (commit_fire && (commit_entry.port == PORT_W'(unsigned'(port)))
                      && (commit_entry.status != ST_UNKNOWN)) begin
           if (commit_run_write) begin
             run_q[port] <= commit_run;
