@@ -394,6 +394,8 @@ module tb;
   beat_t beats[$];
   int unsigned beat_index = 0;
   bit frame_open = 0;
+  bit release_now = 0;  // the reset ends in this cycle
+  int unsigned offers_at_release = 0;
   bit frame_sent = 0;
   int unsigned pulse_wait = 0;
   bit current_good = 0;
@@ -499,7 +501,6 @@ module tb;
 
       if (dl_clear) begin
         model_clear();
-        for (int port = 0; port < NUM_PORTS; port++) cleared[port] = 1;
       end
 
       // Frame end
@@ -543,6 +544,10 @@ module tb;
           begin_bf(port, bf_now[port]);
         end
       end
+      // Words already prepared are zero from the cycle after a downlink reset starts
+      if (dl_clear) begin
+        for (int port = 0; port < NUM_PORTS; port++) cleared[port] = 1;
+      end
     end
 
     // Timing of the next cycle
@@ -572,7 +577,7 @@ module tb;
 
     // Message beats
     frame_valid <= 1'b0;
-    if (!rst_n || dl_clear) begin
+    if ((!rst_n || dl_clear) && !release_now) begin
       cw_valid <= 1'b0;
       if (frame_open) begin
         frame_open = 0;
@@ -597,26 +602,35 @@ module tb;
         end else begin
           pulse_wait--;
         end
-      end else if (!frame_open) begin
-        cw_valid <= 1'b0;
-        if (frames.size() != 0 && pending.size() == 0 && cycle - frame_done_cycle > 4) begin
-          tb_frame fr;
-          fr = frames.pop_front();
-          load_frame(fr);
-          frames_closing = fr.msgs;
-          frame_open = 1;
-          frame_sent = (beats.size() == 0);
-          pulse_wait = 0;
-        end
-      end else if (!(cw_valid && !cw_ready)) begin
-        beat_t next;
-        next = beats[beat_index];
-        if (chance(gap_pct) || (next.msg != null && !quiet())) begin
+      end else begin
+        bit loaded;
+        loaded = 0;
+        if (!frame_open) begin
           cw_valid <= 1'b0;
-        end else begin
-          cw_valid <= 1'b1;
-          cw_beat  <= next.beat;
-          if (next.msg != null) judge_header(next.msg);
+          if (frames.size() != 0 && pending.size() == 0 && cycle - frame_done_cycle > 4) begin
+            tb_frame fr;
+            loaded = 1;
+            fr = frames.pop_front();
+            load_frame(fr);
+            frames_closing = fr.msgs;
+            frame_open = 1;
+            frame_sent = (beats.size() == 0);
+            pulse_wait = 0;
+          end
+        end
+        // A frame loaded as a reset ends offers its first beat at once. Otherwise it
+        // waits a cycle, so that the test's configuration writes are seen first.
+        if (frame_open && !frame_sent && !(cw_valid && !cw_ready) && (!loaded || release_now)) begin
+          beat_t next;
+          next = beats[beat_index];
+          if (chance(gap_pct) || (next.msg != null && !quiet())) begin
+            cw_valid <= 1'b0;
+          end else begin
+            cw_valid <= 1'b1;
+            cw_beat  <= next.beat;
+            if (next.msg != null) judge_header(next.msg);
+            if (release_now) offers_at_release++;
+          end
         end
       end
     end
@@ -808,11 +822,47 @@ module tb;
     apply_cfg(port);
   endtask
 
+  // A frame waiting when a reset ends, so that its first beat is offered in the
+  // first cycle after the reset
+  task automatic release_with_frame(bit full);
+    int unsigned saved_gap;
+    tb_frame fr;
+    fr = new;
+    fr.good = 1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (active(port) && fr.msgs.size() == 0) begin
+        fr.msgs.push_back(
+            make_msg(
+            port, quarter_start((known[port] ? c_pos[port] : bf_next[port]) / BF_PER_QUARTER + 2)));
+      end
+    end
+    while (!quiet() || until_start_min() < QUIET + 2) @(posedge clk);
+    saved_gap = gap_pct;
+    gap_pct   = 0;
+    if (fr.msgs.size() != 0) frames.push_front(fr);
+    frame_done_cycle = 0;
+    release_now <= 1'b1;
+    @(posedge clk);
+    release_now <= 1'b0;
+    if (full) rst_n <= 1'b1;
+    else dl_clear <= 1'b0;
+    repeat (2) @(posedge clk);
+    gap_pct = saved_gap;
+  endtask
+
+  function automatic int unsigned until_start_min();
+    int unsigned least;
+    least = 86;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (until_start[port] < least) least = until_start[port];
+    end
+    return least;
+  endfunction
+
   task automatic dl_reset(int unsigned length);
     dl_clear <= 1'b1;
     repeat (length) @(posedge clk);
-    dl_clear <= 1'b0;
-    @(posedge clk);
+    release_with_frame(1'b0);
   endtask
 
   task automatic jump(int unsigned port);
@@ -929,7 +979,7 @@ module tb;
               repeat ($urandom_range(6000, 100)) @(posedge clk);
               rst_n <= 1'b0;
               repeat ($urandom_range(20, 1)) @(posedge clk);
-              rst_n <= 1'b1;
+              release_with_frame(1'b1);
             end
           join
         end
@@ -1061,6 +1111,7 @@ module tb;
     end
     if (pending.size() != 0) fail($sformatf("%0d messages without their event", pending.size()));
     foreach (counts[id]) $display("event %0d: %0d", id, counts[id]);
+    $display("%0d messages offered in the first cycle after a reset", offers_at_release);
     $display("%0d messages accepted, %0d window restarts, %0d tunneled words played", accepted,
              restarts, played_words);
     if (accepted == 0 && name != "errors") fail("no message accepted");
