@@ -865,8 +865,8 @@ module hfh_tx_scheduler
 
   // CONTROL-WORD PICKS
   // A control-word pick goes into an empty queue, and only while no IQ message is due,
-  // selected or in the pick pipeline. It never meets a resolve, and the queue is not empty
-  // again before the tunnel has lowered the port's due.
+  // becoming due, selected or in the pick pipeline, so it never meets a resolve. It stays
+  // queued for at least one cycle, by which time the tunnel has lowered the port's due.
   logic              cw_idle;
   logic              cw_found;
   logic              cw_push;

@@ -498,9 +498,22 @@ module tb;
     end
   end
 
+  // Cycles where a control word waits, nothing of IQ is queued or in flight and a flow becomes
+  // due. The checker's a_cw_after_iq rule must hold the control word back in them.
+  int unsigned cw_due_edges = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !ul_clear && !ul_stop && (cw_due != '0) && dut.walk_set_due
+        && (dut.flow_due_q == '0) && (dut.pick_fifo_count == '0) && !dut.select_valid
+        && !dut.s1_valid_q && !dut.s2_valid_q && !dut.s3_valid_q) begin
+      cw_due_edges++;
+    end
+  end
+
   task automatic cw_report();
-    $display("%0d control-word picks, per port %0d %0d %0d %0d", cw_sent, cw_port_sent[0],
-             cw_port_sent[1], cw_port_sent[2], cw_port_sent[3]);
+    $display("%0d control-word picks, per port %0d %0d %0d %0d, %0d cycles with a flow becoming due",
+             cw_sent, cw_port_sent[0], cw_port_sent[1], cw_port_sent[2], cw_port_sent[3],
+             cw_due_edges);
   endtask
 
   // EDF ORDER
@@ -1059,6 +1072,7 @@ module tb;
     if (total_sent < 1000) fail("too few messages sent");
     if (cw_sent < 100) fail("too few control-word picks");
     if (total_late != 0) fail("deadline missed with control words");
+    if (cw_due_edges == 0) fail("no control word met a flow becoming due");
   endtask
 
   // Full IQ pick rate with every port's control words always due. IQ keeps its rate and
