@@ -41,9 +41,9 @@ module hfh_rx_parser_writer
     output logic            rp_tn_frame_good
 );
 
-  // Deep enough to cover the check latency at one message per beat, and at
-  // exactly 4,096 bits of data it can stay in flops.
-  localparam int unsigned BEAT_DEPTH = 16;
+  // Deep enough to cover the check latency at the line rate with messages of one
+  // beat each (12 beats pass the rate test, 8 do not), and small enough to stay in flops.
+  localparam int unsigned BEAT_DEPTH = 12;
   localparam int unsigned BEAT_PTR_W = 4;
 
   typedef enum logic [1:0] {
@@ -69,10 +69,17 @@ module hfh_rx_parser_writer
 
   assign wr_wk_beat_ready = (beat_count < (BEAT_PTR_W + 1)'(BEAT_DEPTH));
 
+  function automatic logic [BEAT_PTR_W-1:0] beat_step(input logic [BEAT_PTR_W-1:0] pointer,
+                                                      input logic [1:0] step);
+    logic [BEAT_PTR_W:0] sum;
+    sum = (BEAT_PTR_W + 1)'(pointer) + (BEAT_PTR_W + 1)'(step);
+    beat_step = (sum >= (BEAT_PTR_W + 1)'(BEAT_DEPTH)) ? BEAT_PTR_W'(sum - BEAT_DEPTH) : BEAT_PTR_W'(sum);
+  endfunction
+
   always_comb begin
     for (int unsigned i = 0; i < 3; i++) begin
-      near[i].data = beat_data[beat_rd+BEAT_PTR_W'(i)];
-      near[i].last = beat_last[beat_rd+BEAT_PTR_W'(i)];
+      near[i].data = beat_data[beat_step(beat_rd, 2'(i))];
+      near[i].last = beat_last[beat_step(beat_rd, 2'(i))];
     end
   end
 
@@ -240,10 +247,10 @@ module hfh_rx_parser_writer
       msg_tunnel  <= 1'b0;
     end else begin
       if (wk_wr_beat_valid && wr_wk_beat_ready) begin
-        beat_wr <= beat_wr + 1'b1;
+        beat_wr <= beat_step(beat_wr, 2'd1);
       end
       if (pop) begin
-        beat_rd <= beat_rd + 1'b1;
+        beat_rd <= beat_step(beat_rd, 2'd1);
       end
       beat_count <= beat_count + (BEAT_PTR_W + 1)'(wk_wr_beat_valid && wr_wk_beat_ready)
                     - (BEAT_PTR_W + 1)'(pop);
@@ -308,8 +315,7 @@ module hfh_rx_parser_writer
   end
 
   // ROW ASSEMBLY, STAGE 1
-  logic           [   AXIS_W-1:0] w1_high;
-  logic           [   AXIS_W-1:0] w1_low;
+  logic           [   AXIS_W-1:0] w1_mix;
   logic           [          4:0] w1_delta;
   hfh_ring_addr_t                 w1_addr;
   logic           [ROW_BYTES-1:0] w1_enable;
@@ -360,21 +366,25 @@ module hfh_rx_parser_writer
     end
   end
 
-  // Row bytes at or above the delta lane come from the older beat
+  // Row bytes at or above the delta lane come from the older beat. The two beats are
+  // merged before the stage register and rotated after it.
+  logic [AXIS_W-1:0] high_beat;
+  logic [AXIS_W-1:0] low_beat;
   logic [AXIS_W-1:0] mix;
   logic [AXIS_W-1:0] rotated;
 
   always_comb begin
+    high_beat = near[low_pick].data;
+    low_beat  = (low_pick == 2'd0) ? near[0].data : near[low_pick-2'd1].data;
     for (int unsigned j = 0; j < ROW_BYTES; j++) begin
-      mix[8*j+:8] = (5'(j) >= w1_delta) ? w1_low[8*j+:8] : w1_high[8*j+:8];
+      mix[8*j+:8] = (5'(j) >= msg_delta) ? low_beat[8*j+:8] : high_beat[8*j+:8];
     end
-    rotated = AXIS_W'({mix, mix} >> {w1_delta, 3'd0});
+    rotated = AXIS_W'({w1_mix, w1_mix} >> {w1_delta, 3'd0});
   end
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      w1_high           <= near[low_pick].data;
-      w1_low            <= (low_pick == 2'd0) ? near[0].data : near[low_pick-2'd1].data;
+      w1_mix            <= mix;
       w1_delta          <= msg_delta;
       w1_enable         <= enable_next;
       w1_addr.flow      <= msg_flow;
