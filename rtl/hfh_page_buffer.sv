@@ -86,7 +86,6 @@ module hfh_page_buffer
   localparam int unsigned CLIENT_DEMAP = 7;
   localparam logic [NUM_CLIENTS-1:0] READ_CLIENTS = 9'b1_1011_0000;
   localparam logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = 9'b0_0111_0000;
-  localparam logic [NUM_CLIENTS-1:0] DIRECT_CLIENTS = 9'b0_0000_1111;
   localparam int unsigned DEEP_DEPTH = 4;
   localparam int unsigned NUM_LANES = 2;
 
@@ -106,7 +105,6 @@ module hfh_page_buffer
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [NUM_CLIENTS-1:0]                 queue_push;  // read by the checker
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [NUM_CLIENTS-1:0]                 taken;
   logic          [NUM_CLIENTS-1:0]                 rsp_valid;
   logic          [NUM_CLIENTS-1:0]                 rsp_nopage;
   logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] rsp_data;
@@ -193,13 +191,11 @@ module hfh_page_buffer
   assign pb_pl_vchk_ready = vchk_ready && running;
 
   // FRAMER WRITES
-  // A framer's row FIFO is its bank queue. The row is taken when the bank
-  // grants it, and its data follows on fr_pb_wr in the next cycle.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
     localparam int unsigned CLIENT = CLIENT_FRAMER + port;
 
-    assign pb_fr_wr_ready[port]     = taken[CLIENT];
-    assign push_valid[CLIENT]       = fr_pb_wr_valid[port] && running;
+    assign pb_fr_wr_ready[port]     = running && (queue_count[CLIENT] < 3'd2);
+    assign push_valid[CLIENT]       = fr_pb_wr_valid[port] && pb_fr_wr_ready[port];
     assign push_skip[CLIENT]        = 1'b0;
     assign push_nopage[CLIENT]      = 1'b0;
     assign push_write[CLIENT]       = 1'b1;
@@ -352,11 +348,10 @@ module hfh_page_buffer
 
   // ROW BANKS
   hfh_pool_array #(
-      .NUM_CLIENTS(NUM_CLIENTS),
-      .RMW_CLIENT(CLIENT_PARSER),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .RMW_CLIENT  (CLIENT_PARSER),
       .READ_CLIENTS(READ_CLIENTS),
-      .DEEP_CLIENTS(DEEP_CLIENTS),
-      .DIRECT_CLIENTS(DIRECT_CLIENTS)
+      .DEEP_CLIENTS(DEEP_CLIENTS)
   ) u_array (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -369,7 +364,6 @@ module hfh_page_buffer
       .push_bank_row   (push_bank_row),
       .push_data       (push_data),
       .queue_count     (queue_count),
-      .taken           (taken),
       .rmw_data_push   (parser_accept),
       .rsp_valid       (rsp_valid),
       .rsp_nopage      (rsp_nopage),

@@ -2,19 +2,16 @@
 module hfh_pool_array
   import hfh_pkg::*;
 #(
-    parameter  int unsigned                   NUM_CLIENTS    = 9,
-    parameter  int unsigned                   RMW_CLIENT     = 6,
-    parameter  logic        [NUM_CLIENTS-1:0] READ_CLIENTS   = '0,
-    parameter  logic        [NUM_CLIENTS-1:0] DEEP_CLIENTS   = '0,  // queues of four instead of two
-    parameter  logic        [NUM_CLIENTS-1:0] DIRECT_CLIENTS = '0,  // no queue, data a cycle late
-    localparam int unsigned                   COUNT_W        = 3
+    parameter  int unsigned                   NUM_CLIENTS  = 9,
+    parameter  int unsigned                   RMW_CLIENT   = 6,
+    parameter  logic        [NUM_CLIENTS-1:0] READ_CLIENTS = '0,
+    parameter  logic        [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,  // queues of four instead of two
+    localparam int unsigned                   COUNT_W      = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     // REQUESTS
-    // A direct client presents its head on the push inputs and drives the
-    // write data of a granted request in the cycle after the grant.
     input logic [NUM_CLIENTS-1:0] push_valid,
     input logic [NUM_CLIENTS-1:0] push_skip,  // no bank access, answered in order
     input logic [NUM_CLIENTS-1:0] push_nopage,
@@ -24,7 +21,6 @@ module hfh_pool_array
     input logic [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row,
     input logic [NUM_CLIENTS-1:0][ROW_W-1:0] push_data,
     output logic [NUM_CLIENTS-1:0][COUNT_W-1:0] queue_count,
-    output logic [NUM_CLIENTS-1:0] taken,
 
     // The read-modify-write client pushes its data before its address
     input logic rmw_data_push,
@@ -90,12 +86,7 @@ module hfh_pool_array
       pushed.data        = push_write[client] ? push_data[client] : '0;
     end
 
-    if (DIRECT_CLIENTS[client]) begin : g_direct
-      assign head_valid[client]  = push_valid[client];
-      assign head[client]        = pushed;
-      assign popped[client]      = pushed;
-      assign queue_count[client] = '0;
-    end else if (client == RMW_CLIENT) begin : g_split
+    if (client == RMW_CLIENT) begin : g_split
       // Address and data queues pop together. The address of an entry is
       // pushed after its data, so the data head always matches the address head.
       typedef struct packed {
@@ -219,8 +210,6 @@ module hfh_pool_array
       end
     end
   end
-
-  assign taken = pop;
 
   // SHARED READ-MODIFY-WRITE
   always_comb begin

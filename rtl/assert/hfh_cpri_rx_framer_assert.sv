@@ -48,7 +48,7 @@ module hfh_cpri_rx_framer_assert
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     fr_pb_wr_valid && !pb_fr_wr_ready |=> fr_pb_wr_valid && $stable(
-      fr_pb_wr.addr
+      fr_pb_wr
   ))
   else $error("row write withdrawn or changed before it was accepted");
 

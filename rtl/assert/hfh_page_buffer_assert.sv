@@ -6,8 +6,7 @@ module hfh_page_buffer_assert
 #(
     parameter int unsigned DL_FIRST_PAGE = 136,
     parameter int unsigned NUM_CLIENTS = 9,
-    parameter logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,
-    parameter logic [NUM_CLIENTS-1:0] DIRECT_CLIENTS = '0
+    parameter logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -176,18 +175,9 @@ module hfh_page_buffer_assert
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_queue
     localparam logic [2:0] DEPTH = DEEP_CLIENTS[client] ? 3'd4 : 3'd2;
 
-    if (!DIRECT_CLIENTS[client]) begin : g_queued
-      a_queue_room :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          queue_push[client] |-> (queue_count[client] < DEPTH));
-    end
-  end
-
-  // A framer's row is taken only while it is offered
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer_take
-    a_framer_take_offered :
+    a_queue_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pb_fr_wr_ready[port] |-> fr_pb_wr_valid[port]);
+        queue_push[client] |-> (queue_count[client] < DEPTH));
   end
 
   // NO TRANSFER WHILE INITIALIZING
@@ -249,9 +239,8 @@ endmodule
 // Pool events are taken from inside the page map
 bind hfh_page_buffer hfh_page_buffer_assert #(
     .DL_FIRST_PAGE(DL_FIRST_PAGE),
-    .NUM_CLIENTS(NUM_CLIENTS),
-    .DEEP_CLIENTS(DEEP_CLIENTS),
-    .DIRECT_CLIENTS(DIRECT_CLIENTS)
+    .NUM_CLIENTS  (NUM_CLIENTS),
+    .DEEP_CLIENTS (DEEP_CLIENTS)
 ) u_page_buffer_assert (
     .clk(clk),
     .rst_n(rst_n),

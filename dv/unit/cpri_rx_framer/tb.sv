@@ -98,17 +98,9 @@ module tb;
   bit                      busy_hold = 0;
   int unsigned             rows_written = 0;
 
-  // The row's data follows in the cycle after it is taken
-  bit                      take_pending = 0;
-  hfh_pool_addr_t          take_addr;
-
   always @(posedge clk) begin
-    if (take_pending) begin
-      pool[{take_addr.page, take_addr.row}] <= wr.data;
-    end
-    take_pending <= rst_n && wr_valid && wr_ready;
-    take_addr    <= wr.addr;
     if (rst_n && wr_valid && wr_ready) begin
+      pool[{wr.addr.page, wr.addr.row}] <= wr.data;
       done_due.push_back(cycle + 1 + ($urandom % 4));
       if (done_due.size() > 1 && done_due[$] < done_due[$-1]) done_due[$] = done_due[$-1];
       rows_written++;

@@ -212,31 +212,22 @@ module tb;
     return 1'b0;
   endfunction
 
-  // A framer offers a row's address and drives its data in the cycle after the
-  // row is taken. Data in any other cycle is random.
-  hfh_pool_wr_t fr_offered[NUM_PORTS];
-
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
     always @(posedge clk) begin
       if (!rst_n) begin
         fr_pb_wr_valid[port] <= 1'b0;
       end else begin
-        fr_pb_wr[port].data <= {8{$urandom}};
         if (fr_pb_wr_valid[port] && pb_fr_wr_ready[port]) begin
           int key;
           key = ul_key(fr_pb_wr[port].addr);
-          ul_history[key].push_back('{data: fr_offered[port].data, taken: int'(cycle), done: -1});
+          ul_history[key].push_back('{data: fr_pb_wr[port].data, taken: int'(cycle), done: -1});
           fr_pending_key[port].push_back(key);
           fr_pending_index[port].push_back(ul_history[key].size() - 1);
-          fr_pb_wr[port].data <= fr_offered[port].data;
         end
         if (!fr_pb_wr_valid[port] || pb_fr_wr_ready[port]) begin
           if ((fr_queue[port].size() != 0) && chance(rate_fr)) begin
-            hfh_pool_wr_t next;
-            next = fr_queue[port].pop_front();
-            fr_pb_wr_valid[port]     <= 1'b1;
-            fr_pb_wr[port].addr      <= next.addr;
-            fr_offered[port]         = next;
+            fr_pb_wr_valid[port] <= 1'b1;
+            fr_pb_wr[port]       <= fr_queue[port].pop_front();
           end else begin
             fr_pb_wr_valid[port] <= 1'b0;
           end
