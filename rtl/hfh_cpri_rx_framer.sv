@@ -373,64 +373,42 @@ module hfh_cpri_rx_framer
   assign fr_regs_rfn = rfn_q;
   assign fr_regs_in_sync = in_sync_q;
 
-  // CHUNK STAGE
-  logic                        chunk_valid_q;
-  logic                        chunk_last_q;
-  logic                        chunk_write_q;
-  logic      [CHUNK_CNT_W-1:0] chunk_bytes_q;
-  logic      [RING_BYTE_W-1:0] chunk_ptr_s2_q;
-  logic      [     BEAT_W-1:0] chunk_data_q;
-  logic      [            3:0] chunk_skip_q;  // W0 bytes left below the IQ bytes
-  logic                        close_valid_q;
-  logic                        close_good_q;
-  bf_stamp_t                   close_info_q;
+  // CHUNK OF THE CURRENT BEAT
+  // The beat is placed into its row in the cycle it is tracked, so the BF
+  // closes in the cycle of its last row pushes.
+  logic                        chunk_valid;
+  logic                        chunk_last;
+  logic                        chunk_write;
+  logic      [CHUNK_CNT_W-1:0] chunk_bytes;
+  logic      [RING_BYTE_W-1:0] chunk_ptr;
+  logic      [     BEAT_W-1:0] chunk_data;
+  logic      [            3:0] chunk_skip;  // W0 bytes left below the IQ bytes
+  logic                        close_valid;
+  logic                        close_good;
+  bf_stamp_t                   close_info;
   logic                        beat_chunk;
   logic                        beat_close;
 
   assign beat_chunk = (beat_start || beat_cont) && beat_has_iq;
   assign beat_close = (beat_start || beat_cont) && beat_last;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chunk_valid_q  <= 1'b0;
-      chunk_last_q   <= 1'b0;
-      chunk_write_q  <= 1'b0;
-      chunk_bytes_q  <= '0;
-      chunk_ptr_s2_q <= '0;
-      chunk_skip_q   <= '0;
-      close_valid_q  <= 1'b0;
-      close_good_q   <= 1'b0;
-      close_info_q   <= '0;
-    end else begin
-      chunk_valid_q <= beat_chunk;
-      chunk_last_q  <= beat_close;
-      close_valid_q <= beat_close || short_close || timeout_close;
-      if (beat_chunk) begin
-        chunk_write_q  <= beat_write;
-        chunk_bytes_q  <= beat_bytes;
-        chunk_ptr_s2_q <= beat_ptr;
-        chunk_skip_q   <= beat_first_iq ? cfg_first_iq_skip_q : '0;
-      end
+  assign chunk_valid = beat_chunk;
+  assign chunk_last = beat_close;
+  assign chunk_write = beat_write;
+  assign chunk_bytes = beat_bytes;
+  assign chunk_ptr = beat_ptr;
+  assign chunk_data = in_data_q;
+  assign chunk_skip = beat_first_iq ? cfg_first_iq_skip_q : '0;
+  assign close_valid = beat_close || short_close || timeout_close;
 
-      // A BF cut short or left unfinished is closed as not good
-      if (short_close || timeout_close) begin
-        close_good_q <= 1'b0;
-        close_info_q <= bf_info_q;
-      end else if (beat_close) begin
-        close_good_q <= beat_good;
-        close_info_q <= bf_info_q;
-        if (beat_start) begin
-          close_info_q.rfn <= start_rfn[RFN_LOW_W-1:0];
-          close_info_q.z   <= in_z_q;
-          close_info_q.x   <= in_x_q;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_chunk) begin
-      chunk_data_q <= in_data_q;
+  // A BF cut short or left unfinished is closed as not good
+  always_comb begin
+    close_good = beat_good && !short_close && !timeout_close;
+    close_info = bf_info_q;
+    if (beat_start && !short_close) begin
+      close_info.rfn = start_rfn[RFN_LOW_W-1:0];
+      close_info.z   = in_z_q;
+      close_info.x   = in_x_q;
     end
   end
 
@@ -463,9 +441,9 @@ module hfh_cpri_rx_framer
 
   logic         [              BEAT_W-1:0] rotate_stage                           [ROTATE_LEVELS+1];
 
-  assign place_pos = chunk_ptr_s2_q[4:0];
-  assign place_row = chunk_ptr_s2_q[RING_BYTE_W-1:5];
-  assign place_end = {1'b0, place_pos} + 6'(chunk_bytes_q);
+  assign place_pos = chunk_ptr[4:0];
+  assign place_row = chunk_ptr[RING_BYTE_W-1:5];
+  assign place_end = {1'b0, place_pos} + 6'(chunk_bytes);
   assign place_complete = place_end[5];
 
   // Bytes of another row are never carried into this one
@@ -473,8 +451,8 @@ module hfh_cpri_rx_framer
 
   // One byte rotation both drops the W0 bytes and places the chunk. Row byte b then holds chunk
   // byte (b - pos) mod 16 in either row, and the mask keeps only the chunk's own bytes.
-  assign place_turn = place_pos[ROTATE_LEVELS-1:0] - chunk_skip_q;
-  assign rotate_stage[0] = chunk_data_q;
+  assign place_turn = place_pos[ROTATE_LEVELS-1:0] - chunk_skip;
+  assign rotate_stage[0] = chunk_data;
 
   for (genvar level = 0; level < ROTATE_LEVELS; level++) begin : g_rotate
     localparam int unsigned STEP = 8 << level;
@@ -485,7 +463,7 @@ module hfh_cpri_rx_framer
   end
 
   assign place_rotated = rotate_stage[ROTATE_LEVELS];
-  assign chunk_mask = ~({BEAT_BYTES{1'b1}} << chunk_bytes_q);
+  assign chunk_mask = ~({BEAT_BYTES{1'b1}} << chunk_bytes);
   assign place_mask = (ROW_BYTES + BEAT_BYTES)'(chunk_mask) << place_pos;
 
   always_comb begin
@@ -509,8 +487,8 @@ module hfh_cpri_rx_framer
   assign acc_idx_next = place_complete ? place_row + RING_ROW_W'('d1) : place_row;
   assign second_row = place_row + RING_ROW_W'('d1);
 
-  assign push_full = chunk_valid_q && chunk_write_q && place_complete;
-  assign push_flush = chunk_valid_q && chunk_write_q && chunk_last_q && (place_end[4:0] != '0);
+  assign push_full = chunk_valid && chunk_write && place_complete;
+  assign push_flush = chunk_valid && chunk_write && chunk_last && (place_end[4:0] != '0);
 
   // The first row of a cycle is always the chunk's own row, whether full or flushed. A second row
   // is the flushed next row after a full one.
@@ -526,13 +504,13 @@ module hfh_cpri_rx_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_acc_idx_q <= '1;
-    end else if (chunk_valid_q) begin
+    end else if (chunk_valid) begin
       row_acc_idx_q <= acc_idx_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (chunk_valid_q) begin
+    if (chunk_valid) begin
       row_acc_q <= acc_next;
     end
   end
@@ -547,7 +525,6 @@ module hfh_cpri_rx_framer
   hfh_pool_wr_t                      row_fifo_q      [ROW_FIFO_DEPTH];
   logic         [     ROW_PTR_W-1:0] row_wr_ptr_q;
   logic         [     ROW_PTR_W-1:0] row_rd_ptr_q;
-  logic         [     ROW_PTR_W-1:0] row_taken_ptr_q;
   logic         [       ROW_PTR_W:0] row_count_q;
   logic                              row_pop;
   logic         [       ROW_PTR_W:0] row_free;
@@ -593,7 +570,6 @@ module hfh_cpri_rx_framer
     if (!rst_n) begin
       row_wr_ptr_q   <= '0;
       row_rd_ptr_q   <= '0;
-      row_taken_ptr_q <= '0;
       row_count_q    <= '0;
       push_total_q   <= '0;
       done_total_q   <= '0;
@@ -601,15 +577,12 @@ module hfh_cpri_rx_framer
     end else begin
       row_wr_ptr_q <= row_wr_ptr_q + ROW_PTR_W'(push_full && push_fits) + ROW_PTR_W'(push_flush && push_fits);
       row_rd_ptr_q <= row_rd_ptr_q + ROW_PTR_W'(row_pop);
-      if (row_pop) begin
-        row_taken_ptr_q <= row_rd_ptr_q;
-      end
       row_count_q <= row_count_q + (ROW_PTR_W + 1)'(push_count) - (ROW_PTR_W + 1)'(row_pop);
       push_total_q <= push_total_next;
       if (pb_fr_wr_done) begin
         done_total_q <= done_total_q + TAG_W'('d1);
       end
-      if (close_valid_q) begin
+      if (close_valid) begin
         row_overflow_q <= 1'b0;
       end else if (!push_fits) begin
         row_overflow_q <= 1'b1;
@@ -617,11 +590,8 @@ module hfh_cpri_rx_framer
     end
   end
 
-  // The page buffer takes a row's data in the cycle after the row is taken. Its
-  // slot is safe then because a push checks the count from before the pop.
   assign fr_pb_wr_valid = (row_count_q != '0);
-  assign fr_pb_wr.addr  = row_fifo_q[row_rd_ptr_q].addr;
-  assign fr_pb_wr.data  = row_fifo_q[row_taken_ptr_q].data;
+  assign fr_pb_wr = row_fifo_q[row_rd_ptr_q];
 
   // BF DONE QUEUE
   // Slot and BF count are left out because BFs close in the order they start, so the
@@ -650,12 +620,12 @@ module hfh_cpri_rx_framer
   logic        [ UL_RING_W-1:0] head_slot_after;
 
   assign overflow_now = !push_fits || row_overflow_q;
-  assign done_push = close_valid_q && port_active;
+  assign done_push = close_valid && port_active;
 
   always_comb begin
     done_push_entry.tag   = push_total_next;
-    done_push_entry.good  = close_good_q && !overflow_now && !pb_busy;
-    done_push_entry.stamp = close_info_q;
+    done_push_entry.good  = close_good && !overflow_now && !pb_busy;
+    done_push_entry.stamp = close_info;
   end
 
   assign done_head = done_fifo_q[done_rd_ptr_q];
@@ -735,7 +705,7 @@ module hfh_cpri_rx_framer
   assign evt_seq_now = (beat_start && !continuity_ok) || short_close || timeout_close
                        || (beat_stray && !stray_seen_q);
   assign evt_overrun_now = (beat_start && intake_ok && !protect_ok)
-                           || (chunk_valid_q && chunk_write_q && !push_fits);
+                           || (chunk_valid && chunk_write && !push_fits);
   assign send_sync = (evt_sync_q != '0);
   assign send_seq = !send_sync && (evt_seq_q != '0);
   assign send_overrun = !send_sync && !send_seq && (evt_overrun_q != '0);
