@@ -16,7 +16,9 @@ class cw_base_test extends ul_base_test;
   bit                  supply_paused;
 
   function new(hfh_env env, string name);
+    int unsigned limit;
     super.new(env, name);
+    if ($value$plusargs("PRINT_LIMIT=%d", limit)) hfh_log::print_limit = limit;
     cw_cfg = new(env.cfg);
     cw_ul = new(cw_cfg);
     cw_sb = new(env.cfg, cw_cfg, cw_ul);

@@ -415,14 +415,18 @@ class cw_reset_test extends cw_base_test;
     check_dl_capture = 1'b0;
   endfunction
 
+  // The table goes in while the ports are disabled, so they flip at once
+  // even when the links run on from before an rst_n
   task automatic configure();
     next_ring_page = 0;
     setup_eth();
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      setup_cw_port(port, 3, random_ns(25), 4'hF);
+      env.cfg.port[port].option = OPTION_W'(3);
       setup_flows(port, 8 * port, 2, 10 + port, 3, 1 + port);
     end
     setup_table('0);
+    for (int unsigned port = 0; port < NUM_PORTS; port++)
+      setup_cw_port(port, 3, random_ns(25), 4'hF);
   endtask
 
   function longint next_window(longint ahead);
