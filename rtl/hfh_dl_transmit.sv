@@ -17,6 +17,7 @@ module hfh_dl_transmit
     input logic                                                regs_dl_clear,
     input hfh_port_time_t   [NUM_PORTS-1:0]                    tim_tx_port_time,
     input logic             [NUM_PORTS-1:0]                    tim_tx_renumber,
+    input hfh_cw_tx_t       [NUM_PORTS-1:0]                    tn_tm_cw,
 
     // PAGE BUFFER
     output logic                                       pl_pb_vchk_valid,
@@ -102,6 +103,8 @@ module hfh_dl_transmit
       .clk               (clk),
       .rst_n             (rst_n),
       .regs_port_cfg     (regs_port_cfg),
+      .tim_tx_port_time  (tim_tx_port_time),
+      .pl_tx_next_slot   (pl_tx_next_slot),
       .fb_rows           (fb_rows),
       .fb_slot_base      (fb_slot_base),
       .pl_fb_wr_valid    (pl_fb_wr_valid),
@@ -123,6 +126,7 @@ module hfh_dl_transmit
         .regs_port_cfg      (regs_port_cfg[port]),
         .regs_dl_clear      (regs_dl_clear),
         .tim_tx_port_time   (tim_tx_port_time[port]),
+        .tn_tm_cw           (tn_tm_cw[port]),
         .pl_tx_next_slot    (pl_tx_next_slot[port]),
         .pl_tx_slot_ready   (pl_tx_slot_ready[port]),
         .pl_tx_discard      (pl_tx_discard[port]),
