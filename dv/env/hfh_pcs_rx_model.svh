@@ -233,10 +233,11 @@ class hfh_pcs_rx_model extends hfh_component;
         end_bf();
       end
     end
-    if (!sync && running && cycle >= sync_back_at && cycle == window_start) sync = 1'b1;
 
     // BEATS
+    // The window advances first, so that sync can return at the new window start
     if (running && cycle == window_start + BF_CYCLES) advance_window();
+    if (!sync && running && cycle >= sync_back_at && cycle == window_start) sync = 1'b1;
     if (current == null && running && sync && cycle == window_start) begin_bf();
     if (current != null && beat < mult && cycle == window_start + offsets[beat]) begin
       bit [BEAT_W-1:0] data;

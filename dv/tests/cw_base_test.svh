@@ -48,13 +48,30 @@ class cw_base_test extends ul_base_test;
 
   // Port with its ring and subchannel 2 bytes, enabled with its tunnel
   task automatic setup_cw_port(int unsigned port, int unsigned option, bit [63:0] ns,
-                               bit [3:0] xs);
+                               bit [3:0] xs, bit enable = 1'b1);
     env.cfg.port[port].subchannel2 = env.rng.next();
     set_tunnel(port, ns, xs);
     cw_cfg.active_at[port] = env.cycle;
-    setup_port(port, option);
+    setup_port(port, option, 20, enable);
+    if (enable) begin
+      cw_ul.port_enabled(port, env.cycle);
+      cw_sb.restart(port);
+    end
+  endtask
+
+  task automatic enable_cw_port(int unsigned port);
+    cw_cfg.active_at[port] = env.cycle;
+    enable_port(port);
     cw_ul.port_enabled(port, env.cycle);
     cw_sb.restart(port);
+  endtask
+
+  // Local time, with the transmit checks from the first BF after lock
+  task automatic start_timing();
+    super.start_timing();
+    fork
+      start_cw_checks();
+    join_none
   endtask
 
   function bit [63:0] random_ns(int unsigned percent);
@@ -74,8 +91,7 @@ class cw_base_test extends ul_base_test;
   // Transmit checks from a few BFs after lock
   task automatic start_cw_checks();
     while (!env.timing.locked) env.wait_cycles(1);
-    env.wait_cycles(4 * BF_CYCLES);
-    foreach (cw_monitors[p]) cw_monitors[p].check_from = longint'(env.cycle);
+    foreach (cw_monitors[p]) if (cw_monitors[p].check_from < 0) cw_monitors[p].check_from = now();
   endtask
 
   // DOWNLINK TRAFFIC
@@ -115,6 +131,8 @@ class cw_base_test extends ul_base_test;
   // Wait until port 0 is this many BFs into a quarter
   task automatic wait_quarter_phase(int unsigned bfs_in, int port = 0);
     longint bf;
+    while (!env.timing.locked || now() < longint'(env.timing.lock_cycle) + 3 * BF_CYCLES)
+      env.wait_cycles(1);
     do begin
       env.wait_cycles(1);
       bf = cw_dl.port_bf_at(port, now());

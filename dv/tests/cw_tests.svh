@@ -154,7 +154,6 @@ class cw_dl_insert_test extends cw_base_test;
     setup_cw_port(2, options[2], '1, 4'hF);
     setup_cw_port(3, options[3], random_ns(60), random_xs());
     start_timing();
-    start_cw_checks();
     supply_quarters(12, 4'b1000, 33);
     finish_downlink();
   endtask
@@ -195,7 +194,6 @@ class cw_dl_checks_test extends cw_base_test;
     setup_cw_port(0, 2, random_ns(50), 4'hF);
     setup_cw_port(1, 5, random_ns(50), 4'b0110);
     start_timing();
-    start_cw_checks();
     wait_quarter_phase(20);
     q0 = cw_dl.port_bf_at(0, now()) / CW_MSG_BFS;
     base = (q0 + 3) * CW_MSG_BFS;
@@ -302,7 +300,6 @@ class cw_counters_test extends cw_base_test;
     env.regs.write(hfh_cw_map::ns_low(1), 32'h0);
 
     start_timing();
-    start_cw_checks();
     env.regs.write(HFH_IRQ_MASK, ~(32'h1 << 30) & 32'h7FFF_FFFF);
     supply_quarters(4);
 
@@ -421,12 +418,11 @@ class cw_reset_test extends cw_base_test;
     next_ring_page = 0;
     setup_eth();
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      env.cfg.port[port].option = OPTION_W'(3);
+      setup_cw_port(port, 3, random_ns(25), 4'hF, 1'b0);
       setup_flows(port, 8 * port, 2, 10 + port, 3, 1 + port);
     end
     setup_table('0);
-    for (int unsigned port = 0; port < NUM_PORTS; port++)
-      setup_cw_port(port, 3, random_ns(25), 4'hF);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) enable_cw_port(port);
   endtask
 
   function longint next_window(longint ahead);
@@ -471,7 +467,6 @@ class cw_reset_test extends cw_base_test;
     start_timing();
     for (int unsigned port = 0; port < NUM_PORTS; port++)
       start_port(port, 8'd10, 8'd30, 3, BEATS_BACK_TO_BACK);
-    start_cw_checks();
     fork
       while (!stop_supply) supply_quarters(1);
     join_none
