@@ -614,6 +614,10 @@ it by at most its own length. Due messages of different ports are picked in
 turn. Control-word messages are concatenated with IQ messages like any
 other, and they count neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0 when the tunnel becomes
 active and after an uplink reset, and advance by one for every message sent.
+A picked message is always sent with the length and words of its pick. If
+the port's tunnel becomes inactive before its data has been read out, the
+message keeps its place until the read ends, also when the tunnel becomes
+active again meanwhile, and the port's next message is not due before then.
 
 Each port stages two messages, and a quarter being received takes one of
 the two places. A selected quarter that begins takes a free place if there is
@@ -625,8 +629,9 @@ it. A pick, the end of a read or the last BF of a quarter that falls within a
 few cycles of the next quarter's first BF may count before or after that
 quarter begins. IQ messages are never dropped for control-word traffic. A
 dropped control-word message counts ``CW_DROPPED`` and the port's
-``CWn_DROPPED`` and does not advance the sequence number. A message sent
-counts ``CWn_SENT``.
+``CWn_DROPPED`` and does not advance the sequence number. No drop is counted
+from the cycle in which ``CTRL.UL_RESET`` is set, and drops counted before
+that cycle are still raised. A message sent counts ``CWn_SENT``.
 
 Downlink
 ~~~~~~~~
@@ -634,7 +639,11 @@ Downlink
 A received ``CW_TYPE`` message goes through the frame checks and the first
 three message checks like an IQ message (chain overrun, excess messages,
 revision), then through these checks. The first failing check decides and
-the message is dropped.
+the message is dropped. The flow and format checks use the configuration of
+the cycle after the message's first beat is offered. Late, early and
+duplicate are judged against C in the first cycle, from the second cycle
+after that offer, in which no port begins a BF and no downlink reset is
+held.
 
 .. list-table:: Control-word message checks
    :header-rows: 1
@@ -693,8 +702,8 @@ empty and its sequence window has no A, and messages of a frame still being
 committed for it are dropped without a count. A renumbering of the port
 empties its slots without a count. The first BF after it may carry its
 control word without the tunneled bytes, the rest of the quarter under way
-carries zero words, and nothing is counted for either. During a downlink
-reset tunneled words are zero and nothing is counted.
+carries zero words, and nothing is counted for either. From the first
+cycle of a downlink reset, tunneled words are zero and nothing is counted.
 
 Resets
 ------
