@@ -8,6 +8,7 @@ module hfh_cw_tunnel
     // CONFIGURATION
     input hfh_cw_cfg_t   [NUM_PORTS-1:0] regs_cw_cfg,
     input hfh_port_cfg_t [NUM_PORTS-1:0] regs_port_cfg,
+    input logic                          regs_ul_stop,
     input logic                          regs_ul_clear,
     input logic                          regs_dl_clear,
 
@@ -23,12 +24,12 @@ module hfh_cw_tunnel
     input  logic         [NUM_PORTS-1:0] sch_tn_cw_taken,
 
     // DEMAPPER
-    input  logic                dm_tn_rd_valid,
-    output logic                tn_dm_rd_ready,
-    input  logic [  PORT_W-1:0] dm_tn_rd_port,
-    output logic                tn_dm_data_valid,
-    input  logic                dm_tn_data_ready,
-    output hfh_msg_beat_t       tn_dm_data,
+    input  logic                       dm_tn_rd_valid,
+    output logic                       tn_dm_rd_ready,
+    input  logic          [PORT_W-1:0] dm_tn_rd_port,
+    output logic                       tn_dm_data_valid,
+    input  logic                       dm_tn_data_ready,
+    output hfh_msg_beat_t              tn_dm_data,
 
     // RECEIVE PARSER
     input  logic            rp_tn_cw_valid,
@@ -53,6 +54,7 @@ module hfh_cw_tunnel
       .rst_n               (rst_n),
       .regs_cw_cfg         (regs_cw_cfg),
       .regs_port_cfg       (regs_port_cfg),
+      .regs_ul_stop        (regs_ul_stop),
       .regs_ul_clear       (regs_ul_clear),
       .fr_tn_cw_valid      (fr_tn_cw_valid),
       .fr_tn_cw            (fr_tn_cw),

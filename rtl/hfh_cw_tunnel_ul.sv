@@ -10,6 +10,7 @@ module hfh_cw_tunnel_ul
     input hfh_cw_cfg_t   [NUM_PORTS-1:0] regs_cw_cfg,
     input hfh_port_cfg_t [NUM_PORTS-1:0] regs_port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          regs_ul_stop,
     input logic                          regs_ul_clear,
 
     // FRAMERS
@@ -70,7 +71,8 @@ module hfh_cw_tunnel_ul
   // SELECTION SIZE
   // The selection cannot change while a port is enabled, so one shared count visits the ports in
   // turn, a tree in one cycle and the byte count in the next. The result is frozen while a port
-  // is off, for a message that is read after the port went off.
+  // is off and while a message picked before it went off is unread. A port's messages are not
+  // offered before its result has been taken with the current selection.
   logic [       PORT_W-1:0]                    size_port_q;
   logic [       PORT_W-1:0]                    size_result_port_q;
   logic                                        size_valid_q;
@@ -80,6 +82,9 @@ module hfh_cw_tunnel_ul
   logic [    NUM_PORTS-1:0][   WORD_IDX_W-1:0] words_q;  // S
   logic [    NUM_PORTS-1:0][CW_BYTE_CNT_W-1:0] word_bytes_q;  // t
   logic [    NUM_PORTS-1:0][ DATA_BYTES_W-1:0] data_bytes_q;  // S * t
+  logic [    NUM_PORTS-1:0]                    size_fresh_q;
+  logic [    NUM_PORTS-1:0]                    size_update;
+  logic [    NUM_PORTS-1:0][  NUM_BUFFERS-1:0] held_q;  // picked before the port went off
 
   function automatic logic [3:0] count_byte(input logic [7:0] bits);
     logic [1:0] pair[4];
@@ -111,6 +116,27 @@ module hfh_cw_tunnel_ul
     size_count = WORD_IDX_W'(quad_count[0]) + WORD_IDX_W'(quad_count[1]);
   end
 
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      size_update[port] = size_valid_q && (size_result_port_q == PORT_W'(port)) && port_on[port]
+                          && (held_q[port] == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_fresh_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (!port_on[port]) begin
+          size_fresh_q[port] <= 1'b0;
+        end else if (size_update[port]) begin
+          size_fresh_q[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       size_port_q        <= '0;
@@ -127,7 +153,7 @@ module hfh_cw_tunnel_ul
       size_valid_q       <= port_on[size_port_q];
       size_count_q       <= size_count;
       size_word_bytes_q  <= option_tcw_bytes(regs_port_cfg[size_port_q].option);
-      if (size_valid_q && port_on[size_result_port_q]) begin
+      if (size_update[size_result_port_q]) begin
         words_q[size_result_port_q] <= size_count_q;
         word_bytes_q[size_result_port_q] <= size_word_bytes_q;
         data_bytes_q[size_result_port_q] <= DATA_BYTES_W'(size_count_q)
@@ -183,7 +209,7 @@ module hfh_cw_tunnel_ul
       // The older message goes first, and it is the one in the buffer not staged last
       pick_buffer[port]               = (due0 && due1) ? !newest_q[port] : due1;
       read_buffer[port]               = (picked0 && picked1) ? !newest_q[port] : picked1;
-      tn_sch_cw_due[port]             = (due0 || due1) && !due_gap_q[port];
+      tn_sch_cw_due[port]             = (due0 || due1) && !due_gap_q[port] && size_fresh_q[port];
 
       tn_sch_cw_pick[port]            = '0;
       tn_sch_cw_pick[port].flow       = FLOW_W'(port);
@@ -272,9 +298,10 @@ module hfh_cw_tunnel_ul
       newest_q    <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        // The newest buffer is kept across a port off, because it orders the reads of held
+        // messages.
         if (!port_on[port]) begin
           wp_active_q[port] <= 1'b0;
-          newest_q[port]    <= 1'b0;
         end else if (wp_begin[port]) begin
           wp_active_q[port] <= 1'b1;
           wp_staged_q[port] <= stage_ok[port];
@@ -398,9 +425,28 @@ module hfh_cw_tunnel_ul
       if (wp_begin[port] && stage_ok[port]) begin
         state_next[port][stage_buffer[port]] = BUF_COLLECT;
       end
+      // A picked message is always sent, so it keeps its buffer when the port goes off
       if (!port_on[port]) begin
         for (int unsigned buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-          state_next[port][buffer] = BUF_FREE;
+          if (regs_ul_clear || (state_taken[port][buffer] != BUF_PICKED)) begin
+            state_next[port][buffer] = BUF_FREE;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+          if (state_next[port][buffer] != BUF_PICKED) begin
+            held_q[port][buffer] <= 1'b0;
+          end else if (!port_on[port]) begin
+            held_q[port][buffer] <= 1'b1;
+          end
         end
       end
     end
@@ -490,7 +536,8 @@ module hfh_cw_tunnel_ul
 
   // DROP EVENTS
   // Each drop raises the global and the port's counter together, one drop per cycle. Drops
-  // counted before an uplink reset are still sent during it.
+  // counted before an uplink reset are still sent during it. From the stop on nothing is counted,
+  // because the framers then report their BFs as not good.
   logic [NUM_PORTS-1:0][PENDING_W-1:0] pending_q;
   logic [NUM_PORTS-1:0]                pending_any;
   logic                                send;
@@ -515,8 +562,8 @@ module hfh_cw_tunnel_ul
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         pending_q[port] <= pending_q[port]
-                           + PENDING_W'(wp_begin[port] && stage_drops_older[port])
-                           + PENDING_W'(sp_drop[port])
+                           + PENDING_W'(wp_begin[port] && stage_drops_older[port] && !regs_ul_stop)
+                           + PENDING_W'(sp_drop[port] && !regs_ul_stop)
                            - PENDING_W'(send && (send_port == PORT_W'(port)));
       end
       tn_regs_ul_evt[0].valid <= send;

@@ -526,6 +526,7 @@ module hfh_top
       .rst_n                (rst_n_sync),
       .regs_cw_cfg          (regs_cw_cfg),
       .regs_port_cfg        (regs_port_cfg),
+      .regs_ul_stop         (regs_ul_stop),
       .regs_ul_clear        (regs_ul_clear),
       .regs_dl_clear        (regs_dl_clear),
       .fr_tn_cw_valid       (fr_tn_cw_valid),

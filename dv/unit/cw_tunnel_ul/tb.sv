@@ -48,6 +48,7 @@ module tb;
   // DUT SIGNALS
   hfh_cw_cfg_t     [NUM_PORTS-1:0] cw_cfg;
   hfh_port_cfg_t   [NUM_PORTS-1:0] port_cfg;
+  logic                            ul_stop;
   logic                            ul_clear;
   logic            [NUM_PORTS-1:0] cw_valid;
   hfh_cw_word_t    [NUM_PORTS-1:0] cw_word;
@@ -69,6 +70,7 @@ module tb;
       .rst_n               (rst_n),
       .regs_cw_cfg         (cw_cfg),
       .regs_port_cfg       (port_cfg),
+      .regs_ul_stop        (ul_stop),
       .regs_ul_clear       (ul_clear),
       .fr_tn_cw_valid      (cw_valid),
       .fr_tn_cw            (cw_word),
@@ -103,6 +105,8 @@ module tb;
   int unsigned ready_percent;
   int unsigned clear_per_100k;
   int unsigned toggle_per_100k;
+  int unsigned held_toggle_percent;  // picks whose port goes off and on before the read
+  int unsigned stop_per_1k;  // per cycle while a quarter's last BF report is on its way
   int unsigned done_lag_max;
 
   // STIMULUS STATE
@@ -116,7 +120,12 @@ module tb;
   longint unsigned last_done[NUM_PORTS];
   done_job_t done_jobs[NUM_PORTS][$];
   bit stimulus_on;
+  int unsigned stop_left;
   int unsigned clear_left;
+  int unsigned off_left[NUM_PORTS];
+  bit off_request[NUM_PORTS];
+  int unsigned held_toggles;
+  int unsigned stop_drops;
 
   // MODEL STATE
   cw_message staged[NUM_PORTS][$];  // oldest first, at most two
@@ -210,10 +219,18 @@ module tb;
   // Written from the interface text: a quarter is staged when its first BF arrives, the older of
   // two staged messages gives way to a new quarter unless it has been picked, and a quarter is
   // due when its 64th BF is received, every BF directly after the one before and good.
-  function automatic void model_clear_port(int unsigned port);
-    foreach (read_queue[i]) if (read_queue[i].port == port) read_queue[i].orphan = 1'b1;
-    if ((reading != null) && (reading.port == port)) reading.orphan = 1'b1;
-    staged[port].delete();
+  // A port going off keeps its picked messages, which are still read in full. An uplink reset
+  // drops them with the reads.
+  function automatic void model_clear_port(int unsigned port, bit reset);
+    cw_message kept[$];
+    if (reset) begin
+      foreach (read_queue[i]) if (read_queue[i].port == port) read_queue[i].orphan = 1'b1;
+      if ((reading != null) && (reading.port == port)) reading.orphan = 1'b1;
+    end else begin
+      foreach (staged[port][i])
+      if (staged[port][i].state == MSG_PICKED) kept.push_back(staged[port][i]);
+    end
+    staged[port] = kept;
     word_track[port].active = 1'b0;
     done_track[port].active = 1'b0;
     model_seq[port] = 0;
@@ -275,6 +292,12 @@ module tb;
     read_queue.push_back(msg);
   endfunction
 
+  // Nothing is counted from the stop of an uplink reset on
+  function automatic void count_drop(int unsigned port);
+    if (ul_stop) stop_drops++;
+    else expect_drops[port]++;
+  endfunction
+
   function automatic void model_word(int unsigned port, int unsigned z, int unsigned x,
                                      logic [CW_WORD_W-1:0] word);
     tracker track = word_track[port];
@@ -303,7 +326,7 @@ module tb;
     if (staged[port].size() == 2) begin
       if (staged[port][0].state == MSG_DUE) begin
         staged[port].delete(0);
-        expect_drops[port]++;
+        count_drop(port);
       end else begin
         track.staged = 1'b0;
       end
@@ -330,10 +353,10 @@ module tb;
       if (track.ns < 64) return;
       track.active = 1'b0;
       if (!track.staged) begin
-        expect_drops[port]++;
+        count_drop(port);
       end else if (track.bad) begin
         model_remove(port, track.msg);
-        expect_drops[port]++;
+        count_drop(port);
       end else begin
         track.msg.state = MSG_DUE;
       end
@@ -391,7 +414,7 @@ module tb;
           good = 1'b0;
         end
         if ($urandom_range(9999) < bad_per_10k) good = 1'b0;
-        if (port_up[port] && !ul_clear) begin
+        if (port_up[port] && !ul_stop) begin
           cw_valid[port] = 1'b1;
           cw_word[port].z = Z_W'(bf_z[port]);
           cw_word[port].x = X_W'(bf_x[port]);
@@ -409,7 +432,7 @@ module tb;
         done_valid[port] = 1'b1;
         done[port] = '0;
         done[port].port = PORT_W'(port);
-        done[port].good = job.good;
+        done[port].good = job.good && !ul_stop;
         done[port].rfn = RFN_LOW_W'(job.rfn);
         done[port].z = Z_W'(job.z);
         done[port].x = X_W'(job.x);
@@ -421,7 +444,7 @@ module tb;
 
   // A quarter of the port begins in this cycle
   function automatic bit begin_now(int unsigned port);
-    return stimulus_on && port_up[port] && ((cycle % BF_CYCLES) == phase[port])
+    return stimulus_on && port_up[port] && !ul_stop && ((cycle % BF_CYCLES) == phase[port])
         && ((bf_x[port] % 64) == 0) && cw_cfg[port].xs_select[bf_x[port]/64];
   endfunction
 
@@ -433,7 +456,7 @@ module tb;
       if (!due[port]) due_wait[port] = 0;
       else due_wait[port]++;
     end
-    if (ul_clear) return;
+    if (ul_stop) return;
     for (int unsigned step = 0; step < NUM_PORTS; step++) begin
       int unsigned port = (take_turn + step) % NUM_PORTS;
       bit ready_to_take = (due_wait[port] > take_delay[port]);
@@ -518,14 +541,14 @@ module tb;
   // and the end of a read.
   task automatic model_cycle();
     if (ul_clear) begin
-      for (int unsigned port = 0; port < NUM_PORTS; port++) model_clear_port(port);
+      for (int unsigned port = 0; port < NUM_PORTS; port++) model_clear_port(port, 1'b1);
       read_queue.delete();
       reading = null;
       requesting = 1'b0;
       return;
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (!port_active(port)) model_clear_port(port);
+      if (!port_active(port)) model_clear_port(port, 1'b0);
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       bit begins = cw_valid[port] && ((cw_word[port].x % 64) == 0)
@@ -574,13 +597,29 @@ module tb;
   endtask
 
   // RESET AND PORT CHANGES
+  function automatic bit last_report_stop();
+    if (stop_per_1k == 0) return 1'b0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      foreach (done_jobs[port][i]) begin
+        if (((done_jobs[port][i].x % 64) == 63) && ($urandom_range(999) < stop_per_1k)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An uplink reset stops intake and picks first, and clears the uplink some cycles later
   task automatic drive_controls();
-    if (clear_left != 0) begin
+    if (stop_left != 0) begin
+      stop_left--;
+      if (stop_left == 0) ul_clear = 1'b1;
+    end else if (clear_left != 0) begin
       clear_left--;
       ul_clear = (clear_left != 0);
-    end else if ($urandom_range(99_999) < clear_per_100k) begin
+      ul_stop  = (clear_left != 0);
+    end else if (($urandom_range(99_999) < clear_per_100k) || last_report_stop()) begin
+      stop_left  = $urandom_range(2 * BF_CYCLES, 1);
       clear_left = $urandom_range(400, 2);
-      ul_clear   = 1'b1;
+      ul_stop    = 1'b1;
 
       // Every other reset ends right where a BF of port 0 starts
       if ($urandom_range(1)) begin
@@ -599,6 +638,30 @@ module tb;
         end
       end
     end
+
+    // Off after a pick and on again, reconfigured, before its read
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (off_request[port]) begin
+        off_request[port] = 1'b0;
+        set_port(port, 1'b0);
+        off_left[port] = ($urandom_range(3) == 0) ? 1 : $urandom_range(2 * BF_CYCLES, 1);
+        held_toggles++;
+      end else if (off_left[port] != 0) begin
+        off_left[port]--;
+        if (off_left[port] == 0) begin
+          configure_port(port);
+          set_port(port, 1'b1);
+        end
+      end
+    end
+  endtask
+
+  task automatic toggle_after_pick();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (taken[port] && port_up[port] && ($urandom_range(99) < held_toggle_percent)) begin
+        off_request[port] = 1'b1;
+      end
+    end
   endtask
 
   task automatic step(bit controls);
@@ -610,6 +673,7 @@ module tb;
     drive_framers();
     #2;
     model_cycle();
+    if (controls) toggle_after_pick();
   endtask
 
   // TESTS
@@ -628,6 +692,8 @@ module tb;
     ready_percent = 70;
     clear_per_100k = 0;
     toggle_per_100k = 0;
+    held_toggle_percent = 0;
+    stop_per_1k = 0;
     done_lag_max = 2 * BF_CYCLES;
     overlap_reads = $urandom_range(1);
     race_take = 1'b0;
@@ -688,6 +754,18 @@ module tb;
         toggle_per_100k = 4;
         run_cycles = 12 * HYPER_CYCLES;
       end
+      "held_toggle": begin
+        held_toggle_percent = 50;
+        read_delay_max = 3 * BF_CYCLES;
+        ready_percent = 40;
+        run_cycles = 12 * HYPER_CYCLES;
+      end
+      "ul_stop": begin
+        stop_per_1k  = 2;
+        bad_per_10k  = 10;
+        all_quarters = 1'b1;
+        run_cycles   = 12 * HYPER_CYCLES;
+      end
       "random": begin
         ns_density = $urandom_range(100, 1);
         all_quarters = $urandom_range(1);
@@ -718,6 +796,7 @@ module tb;
 
     cycle = 0;
     errors = 0;
+    ul_stop = 1'b0;
     ul_clear = 1'b0;
     taken = '0;
     rd_valid = 1'b0;
@@ -729,7 +808,10 @@ module tb;
     done = '0;
     port_up = '0;
     stimulus_on = 1'b1;
+    stop_left = 0;
     clear_left = 0;
+    held_toggles = 0;
+    stop_drops = 0;
     take_turn = 0;
     reading = null;
     requesting = 1'b0;
@@ -750,6 +832,8 @@ module tb;
       seen_drops[port] = 0;
       sent[port] = 0;
       read_count[port] = 0;
+      off_left[port] = 0;
+      off_request[port] = 1'b0;
       due_wait[port] = 0;
       take_delay[port] = never_take[port] ? NEVER : $urandom_range(take_delay_max);
       configure_port(port);
@@ -764,8 +848,20 @@ module tb;
     repeat (run_cycles) step(1'b1);
 
     // Drain: the link stays up without faults until every due message has been taken and read
+    ul_stop = 1'b0;
     ul_clear = 1'b0;
+    stop_left = 0;
     clear_left = 0;
+    held_toggle_percent = 0;
+    stop_per_1k = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (off_left[port] != 0 || off_request[port]) begin
+        off_left[port] = 0;
+        off_request[port] = 1'b0;
+        configure_port(port);
+        set_port(port, 1'b1);
+      end
+    end
     bad_per_10k = 0;
     jump_per_10k = 0;
     sync_per_10k = 0;
@@ -811,6 +907,11 @@ module tb;
     if ((read_queue.size() != 0) || (reading != null)) report("reads left over");
     $display("%0d picks and %0d read ends in a cycle where a quarter of the port began",
              race_takes, race_reads);
+    $display("%0d ports turned off and on between a pick and its read", held_toggles);
+    $display("%0d drops in the stop window of an uplink reset, not counted", stop_drops);
+    if ((test_name == "held_toggle") && (held_toggles == 0))
+      report("no port went off after a pick");
+    if ((test_name == "ul_stop") && (stop_drops == 0)) report("no quarter ended in a stop window");
     if (seen_global != seen_drops[0] + seen_drops[1] + seen_drops[2] + seen_drops[3]) begin
       report("global and port drop events differ");
     end
