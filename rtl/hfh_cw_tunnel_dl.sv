@@ -284,7 +284,9 @@ module hfh_cw_tunnel_dl
     assign tn_tm_cw[port].valid = word_q[port].valid && port_active[port] && !tim_tx_renumber[port];
     assign tn_tm_cw[port].z = word_q[port].z;
     assign tn_tm_cw[port].x = word_q[port].x;
-    assign tn_tm_cw[port].word = word_q[port].word;
+    // The word register still holds the word prepared before a downlink reset in the reset's
+    // first cycle, so the output is cleared here as well.
+    assign tn_tm_cw[port].word = regs_dl_clear ? '0 : word_q[port].word;
   end
 
   // WORD STORE

@@ -3,6 +3,8 @@ module tb;
 
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned QUIET = 10;  // cycles without a BF start after a header is offered
+  localparam int EDGE_BEFORE = 6;  // header offsets around a BF start, in cycles
+  localparam int EDGE_AFTER = 8;
   localparam int unsigned LOST_DELAY = 12;  // cycles from a quarter's begin to its LOST event
   localparam longint BF_PER_HF = 256;
   localparam longint BF_PER_QUARTER = 64;
@@ -91,6 +93,7 @@ module tb;
   class tb_frame;
     tb_msg msgs[$];
     bit good;
+    longint not_before;  // first cycle its first header may be offered
   endclass
 
   typedef struct {
@@ -112,6 +115,7 @@ module tb;
   int unsigned wild_pct = 0;
   int unsigned skip_pct = 0;
   int unsigned max_msgs = 64;
+  bit anywhere = 0;  // headers are offered whatever the BF starts nearby
 
   function automatic bit chance(int unsigned pct);
     return ($urandom_range(99) < pct);
@@ -221,6 +225,21 @@ module tb;
     for (int xs = 0; xs < 4; xs++) committed[port][xs] = 0;
   endfunction
 
+  // Messages of a port whose tunnel is off are committed without an event. The commit walk
+  // goes on meanwhile, so the next frame waits for it.
+  int unsigned silent_drops = 0;
+
+  function automatic void drop_silent(int unsigned port);
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      if (pending[i].flow[5:0] == 6'(port) && pending[i].status != S_UNKNOWN) begin
+        if (pending[i].frame_first && i + 1 < pending.size()) pending[i+1].frame_first = 1;
+        pending.delete(i);
+        silent_drops++;
+        frame_done_cycle = cycle + 150;
+      end
+    end
+  endfunction
+
   function automatic void model_clear();
     for (int port = 0; port < NUM_PORTS; port++) begin
       playing[port] = 0;
@@ -250,7 +269,10 @@ module tb;
     return best * BF_PER_HF + longint'(m.x);
   endfunction
 
-  function automatic void judge_header(tb_msg m);
+  // The flow and format checks take the configuration of the cycle after the header is
+  // offered. Position checks take C as it stands in the first cycle from the one after that in
+  // which no port begins a BF.
+  function automatic void judge_fields(tb_msg m);
     int unsigned port;
     int unsigned xs;
     int unsigned t;
@@ -265,6 +287,18 @@ module tb;
             port, xs
         ) || m.z >= 150) begin
       m.status = S_FORMAT;
+    end else begin
+      m.status = S_OK;
+    end
+  endfunction
+
+  function automatic void judge_header(tb_msg m);
+    int unsigned port;
+    int unsigned xs;
+    port = m.flow[1:0];
+    xs   = m.x / 64;
+    if (m.status != S_OK) begin
+      return;
     end else if (known[port] && header_bf(m) < c_pos[port]) begin
       m.status = S_LATE;
     end else if (!known[port] || (header_bf(
@@ -401,6 +435,14 @@ module tb;
   bit current_good = 0;
   longint frame_done_cycle = 0;
 
+  bit clear_armed = 0;
+  int unsigned edge_clears = 0;
+  tb_msg judging = null;
+  longint judge_offer = 0;
+  longint current_not_before = 0;
+  int unsigned early_flips = 0;
+  int unsigned edge_offers[NUM_PORTS][int];
+
   function automatic bit quiet();
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (jump_request[port]) return 0;
@@ -446,7 +488,8 @@ module tb;
       end
     end
     current_good = fr.good;
-    beat_index   = 0;
+    current_not_before = fr.not_before;
+    beat_index = 0;
   endfunction
 
   // EVERY CYCLE: MODEL, THEN TIMING, THEN MESSAGES
@@ -522,16 +565,34 @@ module tb;
         end
       end
 
+      // Header judgment
+      if (dl_clear) begin
+        judging = null;
+      end else if (judging != null) begin
+        bit begins;
+        begins = 0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          begins |= port_time[port].bf_start && active(port) && !renumber[port];
+        end
+        if (cycle == judge_offer + 1) begin
+          judge_fields(judging);
+        end else if (cycle >= judge_offer + 2 && !begins) begin
+          judge_header(judging);
+          judging = null;
+        end
+      end
+
       // BF starts
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (!active(port)) begin
           seq_known[port] = 0;
           run[port] = 0;
+          drop_silent(port);
         end
         if (!active(port) || renumber[port]) begin
           port_reset(port);
         end else if (port_time[port].bf_start) begin
-          if (cleared[port]) expect_word[port].word = '0;
+          if (cleared[port] || dl_clear) expect_word[port].word = '0;
           if (prepared[port] && (tm_cw[port] != expect_word[port])) begin
             fail($sformatf(
                  "port %0d BF x %0d: word %h, expected %h",
@@ -560,6 +621,14 @@ module tb;
         until_start[port] = jump_delay[port];
       end
       if (running && until_start[port] == 0) begin
+        // A downlink reset armed by the test starts with a BF that carries tunneled bytes
+        if (clear_armed && !dl_clear && !jump_request[port] && active(
+                port
+            ) && prepared[port] && expect_word[port].valid && (expect_word[port].word != '0)) begin
+          dl_clear <= 1'b1;
+          clear_armed = 0;
+          edge_clears++;
+        end
         port_time[port] <= '{
             bf_start: 1'b1,
             rfn: pos_rfn(bf_next[port]),
@@ -579,6 +648,7 @@ module tb;
     frame_valid <= 1'b0;
     if ((!rst_n || dl_clear) && !release_now) begin
       cw_valid <= 1'b0;
+      judging = null;
       if (frame_open) begin
         frame_open = 0;
         frames_closing.delete();
@@ -623,12 +693,28 @@ module tb;
         if (frame_open && !frame_sent && !(cw_valid && !cw_ready) && (!loaded || release_now)) begin
           beat_t next;
           next = beats[beat_index];
-          if (chance(gap_pct) || (next.msg != null && !quiet())) begin
+          if (chance(
+                  gap_pct
+              ) || (next.msg != null && !anywhere && !quiet()) ||
+                  (beat_index == 0 && cycle + 1 < current_not_before)) begin
             cw_valid <= 1'b0;
           end else begin
             cw_valid <= 1'b1;
             cw_beat  <= next.beat;
-            if (next.msg != null) judge_header(next.msg);
+            if (next.msg != null) begin
+              judging = next.msg;
+              judge_offer = cycle + 1;
+              for (int port = 0; port < NUM_PORTS; port++) begin
+                int offset;
+                offset = int'(until_start[port]) + 1;
+                if (offset > 43) offset -= 87;
+                offset = -offset;
+                if (offset >= -EDGE_BEFORE && offset <= EDGE_AFTER) begin
+                  edge_offers[port][offset] = edge_offers[port].exists(offset) ?
+                      edge_offers[port][offset] + 1 : 1;
+                end
+              end
+            end
             if (release_now) offers_at_release++;
           end
         end
@@ -873,6 +959,25 @@ module tb;
   endtask
 
   int unsigned options_used[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11};
+  int unsigned off_events = 0;
+  int unsigned mid_jumps = 0;
+  int unsigned playing_jumps = 0;
+
+  // Every quarter of every port selected, so that words play in most BFs
+  task automatic all_selected();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      set_enable[port] = 0;
+      apply_cfg(port);
+    end
+    repeat (2) @(posedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      set_port(port, set_option[port], 1'b1);
+      set_xs[port] = 4'hF;
+      if (set_ns[port] == 64'd2) set_ns[port] = ~64'd1;
+      apply_cfg(port);
+    end
+    repeat (2) @(posedge clk);
+  endtask
 
   initial begin
     string name;
@@ -1057,6 +1162,125 @@ module tb;
         end
         traffic(30, 300);
       end
+      "bf_edges": begin
+        // The first header of a frame is offered at each offset around the BF start of each
+        // port that moves C into a new quarter. Its message lies four quarters ahead of C
+        // before that start and three after it.
+        anywhere = 1;
+        gap_pct  = 0;
+        for (int offset = -EDGE_BEFORE; offset <= EDGE_AFTER; offset++) begin
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            longint  target;
+            longint  start_cycle;
+            longint  quarter;
+            tb_frame fr;
+            tb_msg   m;
+            wait_idle();
+            @(negedge clk);
+            target = bf_next[port];
+            while (target % BF_PER_QUARTER != BF_PER_QUARTER - 2 || !xs_sel(
+                port, ((target + 1) / BF_PER_QUARTER) % 4
+            ) || target < bf_next[port] + 1) begin
+              target++;
+            end
+            start_cycle = cycle + 1 + longint'(until_start[port]) + 87 * (target - bf_next[port]);
+            quarter = (target + 1) / BF_PER_QUARTER;
+            fr = new;
+            fr.good = 1;
+            fr.not_before = start_cycle + offset;
+            m = make_msg(port, quarter_start(quarter + 4));
+            fr.msgs.push_back(m);
+            if (xs_sel(port, (quarter + 1) % 4)) begin
+              fr.msgs.push_back(make_msg(port, quarter_start(quarter + 1)));
+            end
+            frames.push_back(fr);
+            wait_idle();
+            if (m.status == S_OK) early_flips++;
+          end
+        end
+        traffic(40, 300);
+      end
+      "dl_reset_edge": begin
+        // Downlink resets that begin with a BF start carrying tunneled bytes
+        all_selected();
+        dup_pct = 10;
+        for (int i = 0; i < 12; i++) begin
+          fork
+            traffic(20, 250);
+            begin
+              repeat ($urandom_range(3000, 500)) @(posedge clk);
+              clear_armed = 1;
+              while (clear_armed) @(posedge clk);
+              repeat ($urandom_range(200, 1)) @(posedge clk);
+              release_with_frame(1'b0);
+            end
+          join
+        end
+        traffic(100, 300);
+      end
+      "port_off": begin
+        // A port turned off while frames with its messages are received and committed
+        dup_pct = 10;
+        reorder_pct = 30;
+        for (int i = 0; i < 16; i++) begin
+          int unsigned port;
+          fork
+            traffic(20, 150);
+            begin
+              repeat ($urandom_range(3000, 100)) @(posedge clk);
+              // The port of a message whose header has been judged in the frame on the input
+              port = $urandom_range(NUM_PORTS - 1);
+              for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
+                @(negedge clk);
+                if (frame_open && beat_index != 0 && frames_closing.size() != 0
+                    && frames_closing[0].flow[7:2] == '0) begin
+                  port = frames_closing[0].flow[1:0];
+                  if (lost_expect[port].size() == 0 && until_start[port] >= 12) break;
+                end
+              end
+              set_enable[port] = 0;
+              apply_cfg(port);
+              off_events++;
+              repeat ($urandom_range(400, 1)) @(posedge clk);
+              while (frame_open || pending.size() != 0 || cycle < frame_done_cycle + 150) begin
+                @(posedge clk);
+              end
+              set_port(port, options_used[$urandom_range(options_used.size()-1)], 1'b1);
+            end
+          join
+        end
+        traffic(100, 300);
+      end
+      "renumber_mid": begin
+        // Renumberings in the middle of a quarter that plays, with messages in flight
+        all_selected();
+        dup_pct = 10;
+        for (int i = 0; i < 16; i++) begin
+          fork
+            traffic(20, 200);
+            begin
+              int unsigned port;
+              repeat ($urandom_range(4000, 500)) @(posedge clk);
+              port = $urandom_range(NUM_PORTS - 1);
+              for (int wait_cycles = 0; wait_cycles < 40000; wait_cycles++) begin
+                @(negedge clk);
+                if (c_pos[port] % BF_PER_QUARTER >= 8 && c_pos[port] % BF_PER_QUARTER <= 56
+                    && (playing[port] || wait_cycles > 30000)) begin
+                  break;
+                end
+              end
+              if (playing[port]) playing_jumps++;
+              jump_to[port] = (bf_next[port] / BF_PER_QUARTER + longint'($urandom_range(40)) - 20) *
+                  BF_PER_QUARTER + longint'($urandom_range(50, 10));
+              jump_delay[port] = $urandom_range(86);
+              jump_request[port] = 1;
+              next_quarter[port] = 0;
+              mid_jumps++;
+            end
+          join
+        end
+        traffic(60, 300);
+      end
       "dl_reset": begin
         dup_pct = 10;
         reorder_pct = 30;
@@ -1112,6 +1336,29 @@ module tb;
     if (pending.size() != 0) fail($sformatf("%0d messages without their event", pending.size()));
     foreach (counts[id]) $display("event %0d: %0d", id, counts[id]);
     $display("%0d messages offered in the first cycle after a reset", offers_at_release);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      string line;
+      line = "";
+      for (int offset = -EDGE_BEFORE; offset <= EDGE_AFTER; offset++) begin
+        int unsigned hits;
+        hits = edge_offers[port].exists(offset) ? edge_offers[port][offset] : 0;
+        line = {line, $sformatf(" %0d", hits)};
+        if (name == "bf_edges" && hits == 0) begin
+          fail($sformatf("no header offered %0d cycles from a BF start of port %0d", offset, port));
+        end
+      end
+      $display("port %0d headers offered %0d to %0d cycles from a BF start:%s", port, -EDGE_BEFORE,
+               EDGE_AFTER, line);
+    end
+    if (name == "bf_edges")
+      $display("%0d messages four quarters ahead before a start accepted", early_flips);
+    if (name == "dl_reset_edge" && edge_clears == 0) fail("no reset began with tunneled bytes");
+    if (name == "port_off" && silent_drops == 0) fail("no message committed for a port turned off");
+    if (name == "renumber_mid" && playing_jumps == 0) fail("no renumbering while words play");
+    $display("%0d resets began with tunneled bytes, %0d ports turned off, %0d renumberings",
+             edge_clears, off_events, mid_jumps);
+    $display("%0d renumberings while words played, %0d messages of ports turned off",
+             playing_jumps, silent_drops);
     $display("%0d messages accepted, %0d window restarts, %0d tunneled words played", accepted,
              restarts, played_words);
     if (accepted == 0 && name != "errors") fail("no message accepted");
