@@ -13,6 +13,9 @@ module hfh_cw_tunnel_ul_assert
     input logic          [NUM_PORTS-1:0]           sp_staged_q,
     input logic          [NUM_PORTS-1:0]           sp_buffer_q,
     input logic          [NUM_PORTS-1:0][1:0]      pending_q,
+    input logic                                    reader_finish,
+    input logic          [   PORT_W-1:0]           reader_finish_port,
+    input logic                                    reader_finish_buffer,
     input logic          [NUM_PORTS-1:0]           tn_sch_cw_due,
     input hfh_ul_pick_t  [NUM_PORTS-1:0]           tn_sch_cw_pick,
     input logic          [NUM_PORTS-1:0]           sch_tn_cw_taken,
@@ -70,6 +73,17 @@ module hfh_cw_tunnel_ul_assert
       sp_complete[port] && sp_staged_q[port] |-> (state_q[port][sp_buffer_q[port]] == COLLECT))
     else $error("port %0d quarter completed on a buffer not collecting", port);
 
+    // A picked message keeps its buffer, also across a port off, until its read ends
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+      a_picked_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (state_q[port][buffer] == PICKED) && !regs_ul_clear
+        && !(reader_finish && (reader_finish_port == PORT_W'(port))
+             && (reader_finish_buffer == 1'(buffer)))
+        |=> (state_q[port][buffer] == PICKED))
+      else $error("port %0d buffer %0d freed before its read ended", port, buffer);
+    end
+
     a_pending_room :
     assert property (@(posedge clk) disable iff (!rst_n) pending_q[port] != 2'd3)
     else $error("port %0d drop events piling up", port);
@@ -112,25 +126,28 @@ module hfh_cw_tunnel_ul_assert
 endmodule
 
 bind hfh_cw_tunnel_ul hfh_cw_tunnel_ul_assert u_assert (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .regs_ul_clear   (regs_ul_clear),
-    .port_on         (port_on),
-    .state_q         (state_q),
-    .wp_write        (wp_write),
-    .wp_buffer_q     (wp_buffer_q),
-    .sp_complete     (sp_complete),
-    .sp_staged_q     (sp_staged_q),
-    .sp_buffer_q     (sp_buffer_q),
-    .pending_q       (pending_q),
-    .tn_sch_cw_due   (tn_sch_cw_due),
-    .tn_sch_cw_pick  (tn_sch_cw_pick),
-    .sch_tn_cw_taken (sch_tn_cw_taken),
-    .dm_tn_rd_valid  (dm_tn_rd_valid),
-    .tn_dm_rd_ready  (tn_dm_rd_ready),
-    .dm_tn_rd_port   (dm_tn_rd_port),
-    .words_q         (words_q),
-    .tn_dm_data_valid(tn_dm_data_valid),
-    .dm_tn_data_ready(dm_tn_data_ready),
-    .tn_dm_data      (tn_dm_data)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_ul_clear       (regs_ul_clear),
+    .port_on             (port_on),
+    .state_q             (state_q),
+    .wp_write            (wp_write),
+    .wp_buffer_q         (wp_buffer_q),
+    .sp_complete         (sp_complete),
+    .sp_staged_q         (sp_staged_q),
+    .sp_buffer_q         (sp_buffer_q),
+    .pending_q           (pending_q),
+    .reader_finish       (reader_finish),
+    .reader_finish_port  (reader_finish_port),
+    .reader_finish_buffer(reader_finish_buffer),
+    .tn_sch_cw_due       (tn_sch_cw_due),
+    .tn_sch_cw_pick      (tn_sch_cw_pick),
+    .sch_tn_cw_taken     (sch_tn_cw_taken),
+    .dm_tn_rd_valid      (dm_tn_rd_valid),
+    .tn_dm_rd_ready      (tn_dm_rd_ready),
+    .dm_tn_rd_port       (dm_tn_rd_port),
+    .words_q             (words_q),
+    .tn_dm_data_valid    (tn_dm_data_valid),
+    .dm_tn_data_ready    (dm_tn_data_ready),
+    .tn_dm_data          (tn_dm_data)
 );
