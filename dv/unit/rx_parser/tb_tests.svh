@@ -907,6 +907,55 @@ task automatic test_cw_stress();
   end
 endtask
 
+// Downlink reset while a control-word message streams to a slow tunnel, and a frame
+// offered in the first cycle after it
+task automatic test_cw_clear();
+  tb_frame fr;
+  int beats_before;
+  tunnel_alone();
+  repeat (4) begin
+    fr = new();
+    fr.msgs.push_back(cw_random());
+    fr.msgs.push_back(fresh(FLOW_B));
+    send(fr);
+  end
+  wait_idle();
+
+  tn_stall_pct = 80;
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  for (int i = 0; i < 4; i++) fr.msgs.push_back(cw_msg(i, 16, 20));
+  beats_before = tn_beats_seen;
+  send(fr, 1'b0);
+  wait (tn_beats_seen >= beats_before + 3);
+  @(posedge clk);
+  dl_clear <= 1'b1;
+  model_clear();
+
+  // The outputs are registered, so they fall in the second cycle of the reset
+  @(posedge clk);
+  repeat (4) begin
+    @(posedge clk);
+    if (tn_valid || tn_frame_valid) fail("tunnel output raised during the downlink reset");
+  end
+  clear_counts();
+  tn_expected = tn_got;
+  tn_stall_pct = 20;
+  slot_used.delete();
+  fr = new();
+  fr.msgs.push_back(cw_msg(3, 8, 30));
+  fr.msgs.push_back(fresh(FLOW_C));
+  send(fr);
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_D));
+  fr.msgs.push_back(cw_msg(2, 2, 40));
+  send(fr);
+  repeat (2) @(posedge clk);
+  dl_clear <= 1'b0;
+  @(posedge clk);
+  if (!(tvalid && tready)) fail("first beat after the downlink reset not taken");
+endtask
+
 // Without the tunnel a control-word message is of unknown type
 task automatic test_cw_base();
   tb_frame fr;
@@ -960,6 +1009,7 @@ task automatic run_test(string name);
     "cw_cut": test_cw_cut();
     "cw_frames": test_cw_frames();
     "cw_stress": test_cw_stress();
+    "cw_clear": test_cw_clear();
     "cw_base": test_cw_base();
     default: fail($sformatf("unknown test %s", name));
   endcase
