@@ -41,8 +41,8 @@ module hfh_rx_parser_writer
     output logic            rp_tn_frame_good
 );
 
-  // Deep enough to cover the check latency at the line rate with messages of one
-  // beat each (12 beats pass the rate test, 8 do not), and small enough to stay in flops.
+  // Deep enough to cover the check latency at the line rate with 32-byte messages,
+  // which eight beats are not, and small enough to stay in flops.
   localparam int unsigned BEAT_DEPTH = 12;
   localparam int unsigned BEAT_PTR_W = 4;
 
