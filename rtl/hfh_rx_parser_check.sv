@@ -307,7 +307,7 @@ module hfh_rx_parser_check
     end
 
     // A tunneled message passes payload size bits 13:0 and its other header bytes
-    if (status4 == RP_TUNNEL) begin
+    if (CW_TUNNEL && (status4 == RP_TUNNEL)) begin
       message_bytes4 = s4.header.payload_size[MSG_BYTE_W-1:0];
       ring_byte4     = RING_BYTE_W'(tunnel_fields4);
     end else begin
