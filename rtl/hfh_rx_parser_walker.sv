@@ -23,17 +23,19 @@ module hfh_rx_parser_walker
 );
 
   // WINDOW OF TWO BEATS
-  hfh_rp_beat_t              window       [2];
-  hfh_rp_frame_flags_t       window_flags [2];
-  logic                [1:0] window_count;
-  logic                      advance;
-  logic                      fill;
+  // The walk holds the current beat here and reads the next one in the output
+  // register of the frame checks without taking it, so that no second copy is kept.
+  hfh_rp_beat_t        current;
+  hfh_rp_frame_flags_t current_flags;
+  logic                cur_valid;
+  logic                advance;
+  logic                fill;
 
-  assign wk_fc_ready = (window_count != 2'd2) || advance;
+  assign wk_fc_ready = !cur_valid || advance;
   assign fill = fc_wk_valid && wk_fc_ready;
 
   // CHAIN STATE
-  logic [BEAT_IDX_W-1:0] beat_index;  // of window[0]
+  logic [BEAT_IDX_W-1:0] beat_index;  // of the current beat
   logic header_pending;
   logic [OFFSET_W-1:0] header_offset;
   logic [OFFSET_W-1:0] message_end;
@@ -42,7 +44,6 @@ module hfh_rx_parser_walker
   logic excess;
 
   // HEADER EXTRACTION
-  logic cur_valid;
   logic cur_last;
   logic [OFFSET_W-1:0] data_length;
   logic [OFFSET_W-1:0] header_end;
@@ -64,11 +65,10 @@ module hfh_rx_parser_walker
   logic message_over;
   logic past_limit;
 
-  assign cur_valid    = (window_count != 2'd0);
-  assign cur_last     = window[0].last;
-  assign data_length  = {beat_index, 5'd0} + OFFSET_W'(window[0].nbytes);
+  assign cur_last     = current.last;
+  assign data_length  = {beat_index, 5'd0} + OFFSET_W'(current.nbytes);
   assign header_end   = header_offset + OFFSET_W'(MSG_ALL_HDR_BYTES);
-  assign pair         = {window[1].data, window[0].data};
+  assign pair         = {fc_wk_beat.data, current.data};
   assign header_bytes = (MSG_ALL_HDR_BYTES * 8)'(pair >> {header_offset[4:0], 3'd0});
 
   always_comb begin
@@ -85,13 +85,13 @@ module hfh_rx_parser_walker
     header.n_byte       = header_bytes[95:88];
   end
 
-  // A header that starts in window[0] blocks its advance until it is parsed, unless
-  // the frame ends first, which is a chain overrun.
+  // A header that starts in the current beat blocks its advance until it is parsed,
+  // unless the frame ends first, which is a chain overrun.
   assign header_here = cur_valid && header_pending && (header_offset[OFFSET_W-1:5] == beat_index);
   assign header_cut = cur_last && (header_end > data_length);
   assign header_ready = header_here && !header_cut
                         && ((header_offset[4:0] <= 5'(AXIS_BYTES - MSG_ALL_HDR_BYTES))
-                            || (window_count == 2'd2));
+                            || fc_wk_valid);
   assign listed = (message_count < MSG_CNT_W'(MAX_MSGS_PER_FRAME));
   assign parse = header_ready && (!listed || ck_wk_ready);
 
@@ -99,8 +99,8 @@ module hfh_rx_parser_walker
   assign next_header = {next_end[OFFSET_W-1:2] + (OFFSET_W - 2)'(next_end[1:0] != 2'd0), 2'd0};
   assign next_here = header.concat && (next_header[OFFSET_W-1:5] == beat_index);
 
-  // Window[0] moves on when no header is left in it. A last beat waits for a cycle
-  // without a parse so that the end of frame has the descriptor port alone.
+  // The current beat moves on when no header is left in it. A last beat waits for a
+  // cycle without a parse so that the end of frame has the descriptor port alone.
   assign end_frame = cur_last && !(header_here && !header_cut) && !parse;
   assign advance   = cur_valid && wr_wk_beat_ready
                      && (parse ? (!cur_last && !next_here)
@@ -115,8 +115,8 @@ module hfh_rx_parser_walker
 
   // OUTPUTS
   assign wk_wr_beat_valid = advance;
-  assign wk_wr_beat_data = window[0].data;
-  assign wk_wr_beat_last = window[0].last;
+  assign wk_wr_beat_data = current.data;
+  assign wk_wr_beat_last = current.last;
 
   always_comb begin
     wk_ck_valid = 1'b0;
@@ -129,7 +129,7 @@ module hfh_rx_parser_walker
     end else if (end_frame && cur_valid && wr_wk_beat_ready) begin
       wk_ck_valid                  = 1'b1;
       wk_ck_desc.end_marker        = 1'b1;
-      wk_ck_desc.frame_end.flags   = window_flags[0];
+      wk_ck_desc.frame_end.flags   = current_flags;
       wk_ck_desc.frame_end.overrun = header_pending || message_over;
       wk_ck_desc.frame_end.excess  = excess || (past_limit && !message_over);
       wk_ck_desc.frame_end.keep    = message_count - MSG_CNT_W'(message_over && last_listed);
@@ -138,7 +138,7 @@ module hfh_rx_parser_walker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_count   <= '0;
+      cur_valid      <= 1'b0;
       beat_index     <= '0;
       header_pending <= 1'b1;
       header_offset  <= '0;
@@ -147,7 +147,7 @@ module hfh_rx_parser_walker
       last_listed    <= 1'b0;
       excess         <= 1'b0;
     end else if (regs_dl_clear) begin
-      window_count   <= '0;
+      cur_valid      <= 1'b0;
       beat_index     <= '0;
       header_pending <= 1'b1;
       header_offset  <= '0;
@@ -156,7 +156,7 @@ module hfh_rx_parser_walker
       last_listed    <= 1'b0;
       excess         <= 1'b0;
     end else begin
-      window_count <= window_count + 2'(fill) - 2'(advance);
+      cur_valid <= fill || (cur_valid && !advance);
 
       if (parse) begin
         header_pending <= header.concat;
@@ -185,23 +185,11 @@ module hfh_rx_parser_walker
     end
   end
 
-  // Window shift, data only
+  // Window data only
   always_ff @(posedge clk) begin
-    if (advance) begin
-      window[0]       <= (window_count == 2'd2) ? window[1] : fc_wk_beat;
-      window_flags[0] <= (window_count == 2'd2) ? window_flags[1] : fc_wk_flags;
-      if (fill) begin
-        window[1]       <= fc_wk_beat;
-        window_flags[1] <= fc_wk_flags;
-      end
-    end else if (fill) begin
-      if (window_count == 2'd0) begin
-        window[0]       <= fc_wk_beat;
-        window_flags[0] <= fc_wk_flags;
-      end else begin
-        window[1]       <= fc_wk_beat;
-        window_flags[1] <= fc_wk_flags;
-      end
+    if (fill) begin
+      current       <= fc_wk_beat;
+      current_flags <= fc_wk_flags;
     end
   end
 

@@ -73,7 +73,10 @@ module hfh_rx_parser_writer
                                                       input logic [1:0] step);
     logic [BEAT_PTR_W:0] sum;
     sum = (BEAT_PTR_W + 1)'(pointer) + (BEAT_PTR_W + 1)'(step);
-    beat_step = (sum >= (BEAT_PTR_W + 1)'(BEAT_DEPTH)) ? BEAT_PTR_W'(sum - BEAT_DEPTH) : BEAT_PTR_W'(sum);
+    if (sum >= (BEAT_PTR_W + 1)'(BEAT_DEPTH)) begin
+      sum = sum - (BEAT_PTR_W + 1)'(BEAT_DEPTH);
+    end
+    beat_step = BEAT_PTR_W'(sum);
   endfunction
 
   always_comb begin
