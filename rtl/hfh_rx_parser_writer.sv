@@ -41,8 +41,8 @@ module hfh_rx_parser_writer
     output logic            rp_tn_frame_good
 );
 
-  // Deep enough to cover the check latency at the line rate with messages of one
-  // beat each (12 beats pass the rate test, 8 do not), and small enough to stay in flops.
+  // Deep enough to cover the check latency at the line rate with 32-byte messages,
+  // which eight beats are not, and small enough to stay in flops.
   localparam int unsigned BEAT_DEPTH = 12;
   localparam int unsigned BEAT_PTR_W = 4;
 
@@ -73,7 +73,10 @@ module hfh_rx_parser_writer
                                                       input logic [1:0] step);
     logic [BEAT_PTR_W:0] sum;
     sum = (BEAT_PTR_W + 1)'(pointer) + (BEAT_PTR_W + 1)'(step);
-    beat_step = (sum >= (BEAT_PTR_W + 1)'(BEAT_DEPTH)) ? BEAT_PTR_W'(sum - BEAT_DEPTH) : BEAT_PTR_W'(sum);
+    if (sum >= (BEAT_PTR_W + 1)'(BEAT_DEPTH)) begin
+      sum = sum - (BEAT_PTR_W + 1)'(BEAT_DEPTH);
+    end
+    beat_step = BEAT_PTR_W'(sum);
   endfunction
 
   always_comb begin
