@@ -130,33 +130,28 @@ module hfh_playout_merger
   end
 
   // FRAME BUFFER WRITES
-  // Done is raised with the last write, so the mappers see the slot ready
-  // only after the row is in the RAM.
+  // Complete rows go to the RAM straight from the window, which the RAM
+  // samples at the clock edge anyway. Done follows the last write by a
+  // cycle, so the mappers see the slot ready only after the row is in the RAM.
   logic [FB_ADDR_W-1:0] row_addr;
 
-  assign row_addr = fb_slot_base[first.port][first.slot] + FB_ADDR_W'(row_q);
+  assign row_addr          = fb_slot_base[first.port][first.slot] + FB_ADDR_W'(row_q);
+  assign pl_fb_wr_valid[0] = (writes != '0);
+  assign pl_fb_wr_valid[1] = (writes == J_W'(2'd2));
+  assign pl_fb_wr_addr[0]  = row_addr;
+  assign pl_fb_wr_addr[1]  = row_addr + 1'b1;
+  assign pl_fb_wr_data[0]  = window_q[0];
+  assign pl_fb_wr_data[1]  = window_q[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pl_fb_wr_valid   <= '0;
       mg_pl_done_valid <= 1'b0;
       mg_pl_done_port  <= '0;
       mg_pl_done_slot  <= '0;
     end else begin
-      pl_fb_wr_valid[0] <= (writes != '0);
-      pl_fb_wr_valid[1] <= (writes == J_W'(2'd2));
-      mg_pl_done_valid  <= job_done;
-      mg_pl_done_port   <= first.port;
-      mg_pl_done_slot   <= first.slot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (writes != '0) begin
-      pl_fb_wr_addr[0] <= row_addr;
-      pl_fb_wr_addr[1] <= row_addr + 1'b1;
-      pl_fb_wr_data[0] <= window_q[0];
-      pl_fb_wr_data[1] <= window_q[1];
+      mg_pl_done_valid <= job_done;
+      mg_pl_done_port  <= first.port;
+      mg_pl_done_slot  <= first.slot;
     end
   end
 
