@@ -65,10 +65,11 @@ module hfh_dl_frame_buffer
   // SLOT ALIGNMENT
   // A mapper streams one row every other cycle and its read turns alternate
   // banks, so it keeps pace with two rows held only if each row's bank comes
-  // up in the turn just before the row is due. BF T+2 starts 174 cycles,
-  // two phases, after BF T, so when BF T starts its slot is aligned to the
-  // bank that the port's turn shows in that cycle. The slot is free then,
-  // because BF T-1 has been sent, and the playout writes it only later.
+  // up in the turn just before the row is due. BF T+2 starts 174 cycles
+  // after BF T, two cycles on in the four-cycle read schedule, so its slot is
+  // aligned to the bank that the port's turn shows when BF T starts. The
+  // slot is free then, because BF T-1 has been sent, and the playout writes
+  // it only later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_bank_q <= '0;
