@@ -54,9 +54,10 @@ module hfh_playout_walker
 );
 
   localparam int unsigned DESC_W = $bits(hfh_pl_desc_t);
+  localparam int unsigned BFP_W = $bits(hfh_pl_bfp_t);
   // The format of compressed containers closes the descriptor and is left
   // out of the queues when the build has no decompressors.
-  localparam int unsigned DESC_STORED_W = COMPRESSION ? DESC_W : DESC_W - $bits(hfh_pl_bfp_t);
+  localparam int unsigned DESC_STORED_W = COMPRESSION ? DESC_W : DESC_W - BFP_W;
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned VCHK_CNT_W = $clog2(VCHK_DEPTH + 1);
   localparam int unsigned VREQ_W = FLOW_W + MSG_SLOT_W;
