@@ -133,7 +133,8 @@ module hfh_page_buffer
   logic                                            sweep_clear_ready;
   logic          [     FLOW_W-1:0]                 sweep_clear_flow;
   logic          [            1:0]                 sweep_clear_word;
-  logic          [           63:0]                 sweep_clear_mask;
+  logic          [            5:0]                 sweep_clear_low;
+  logic          [            6:0]                 sweep_clear_high;
   logic                                            flush_map_valid;
   logic                                            flush_map_ready;
   logic          [      MAP_W-1:0]                 flush_map_entry;
@@ -141,7 +142,6 @@ module hfh_page_buffer
   logic                                            flush_clear_ready;
   logic          [     FLOW_W-1:0]                 flush_clear_flow;
   logic          [            1:0]                 flush_clear_word;
-  logic          [           63:0]                 flush_clear_mask;
   logic                                            flush_rsp_valid;
   logic          [           63:0]                 flush_rsp_bits;
 
@@ -410,14 +410,14 @@ module hfh_page_buffer
       .flush_ready      (flush_clear_ready),
       .flush_flow       (flush_clear_flow),
       .flush_word       (flush_clear_word),
-      .flush_mask       (flush_clear_mask),
       .flush_rsp_valid  (flush_rsp_valid),
       .flush_rsp_bits   (flush_rsp_bits),
       .sweep_valid      (sweep_clear_valid),
       .sweep_ready      (sweep_clear_ready),
       .sweep_flow       (sweep_clear_flow),
       .sweep_word       (sweep_clear_word),
-      .sweep_mask       (sweep_clear_mask),
+      .sweep_low        (sweep_clear_low),
+      .sweep_high       (sweep_clear_high),
       .vchk_valid       (vchk_valid),
       .vchk_ready       (vchk_ready),
       .vchk_flow        (pl_pb_vchk_flow),
@@ -452,7 +452,8 @@ module hfh_page_buffer
       .clear_ready     (sweep_clear_ready),
       .clear_flow      (sweep_clear_flow),
       .clear_word      (sweep_clear_word),
-      .clear_mask      (sweep_clear_mask),
+      .clear_low       (sweep_clear_low),
+      .clear_high      (sweep_clear_high),
       .swept_pos       (pb_rp_swept_pos)
   );
 
@@ -473,7 +474,6 @@ module hfh_page_buffer
       .clear_ready     (flush_clear_ready),
       .clear_flow      (flush_clear_flow),
       .clear_word      (flush_clear_word),
-      .clear_mask      (flush_clear_mask),
       .clear_rsp_valid (flush_rsp_valid),
       .clear_rsp_bits  (flush_rsp_bits),
       .evt_ready       (regs_pb_evt_ready),

@@ -21,7 +21,6 @@ module hfh_pool_flush
     input  logic              clear_ready,
     output logic [FLOW_W-1:0] clear_flow,
     output logic [       1:0] clear_word,
-    output logic [      63:0] clear_mask,
     input  logic              clear_rsp_valid,
     input  logic [      63:0] clear_rsp_bits,
 
@@ -204,7 +203,7 @@ module hfh_pool_flush
 
   always_ff @(posedge clk) begin
     if (clear_rsp_valid && (state == ST_WAIT)) begin
-      lost_bits <= clear_rsp_bits;
+      lost_bits <= clear_rsp_bits & unplayed;
     end else if ((state == ST_COUNT) && evt_ready) begin
       lost_bits <= lost_bits & (lost_bits - 1'b1);
     end
@@ -216,7 +215,6 @@ module hfh_pool_flush
   assign clear_valid = (state == ST_VALID);
   assign clear_flow  = flow;
   assign clear_word  = word;
-  assign clear_mask  = unplayed;
 
   // Lost messages are counted only while the counter queue has room, so the
   // flush waits rather than drop an event.

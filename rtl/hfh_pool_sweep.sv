@@ -19,7 +19,8 @@ module hfh_pool_sweep
     input  logic              clear_ready,
     output logic [FLOW_W-1:0] clear_flow,
     output logic [       1:0] clear_word,
-    output logic [      63:0] clear_mask,
+    output logic [       5:0] clear_low,
+    output logic [       6:0] clear_high,
 
     output hfh_bf_pos_t [NUM_PORTS-1:0] swept_pos
 );
@@ -69,7 +70,7 @@ module hfh_pool_sweep
   logic [MSG_SLOT_W-1:0] slot;
   logic [PAGE_SLOT_W-1:0] page_next;
   logic [MSG_SLOT_W-1:0] slot_next;
-  logic [6:0] slot_low;
+  logic [5:0] slot_low;
   logic [6:0] slot_high;
   logic [MSG_SLOT_W:0] slot_end;
   logic page_done;
@@ -153,7 +154,7 @@ module hfh_pool_sweep
   // Valid bits are cleared a 64-bit word at a time, up to the release slot or
   // the end of the word, whichever comes first.
   always_comb begin
-    slot_low = {1'b0, slot[5:0]};
+    slot_low = slot[5:0];
     if ((sweeping.slot[7:6] == slot[7:6]) && (sweeping.slot > slot)) begin
       slot_high = {1'b0, sweeping.slot[5:0]};
     end else if (sweeping.ring_slots < 9'd64) begin
@@ -163,10 +164,10 @@ module hfh_pool_sweep
     end
     slot_end  = {1'b0, slot[7:6], 6'd0} + 9'(slot_high);
     slot_next = (slot_end >= sweeping.ring_slots) ? '0 : slot_end[MSG_SLOT_W-1:0];
-    for (int unsigned index = 0; index < 64; index++) begin
-      clear_mask[index] = (7'(index) >= slot_low) && (7'(index) < slot_high);
-    end
   end
+
+  assign clear_low   = slot_low;
+  assign clear_high  = slot_high;
 
   assign map_valid   = active && started[sweeping.flow] && (page != sweeping.page);
   assign map_entry   = sweeping.map_base + page;

@@ -11,21 +11,21 @@ module hfh_pool_valid
     input logic [NUM_FLOWS-1:0] flow_busy,
     input hfh_bf_pos_t [NUM_PORTS-1:0] play_pos,
 
-    // FLUSH, WORD CLEARED AND ITS MASKED OLD VALUE RETURNED
+    // FLUSH, WORD CLEARED AND ITS OLD VALUE RETURNED
     input  logic              flush_valid,
     output logic              flush_ready,
     input  logic [FLOW_W-1:0] flush_flow,
     input  logic [       1:0] flush_word,
-    input  logic [      63:0] flush_mask,
     output logic              flush_rsp_valid,
     output logic [      63:0] flush_rsp_bits,
 
-    // SWEEP, MASKED BITS CLEARED
+    // SWEEP, BITS LOW TO HIGH - 1 CLEARED
     input  logic              sweep_valid,
     output logic              sweep_ready,
     input  logic [FLOW_W-1:0] sweep_flow,
     input  logic [       1:0] sweep_word,
-    input  logic [      63:0] sweep_mask,
+    input  logic [       5:0] sweep_low,
+    input  logic [       6:0] sweep_high,
 
     // PLAYOUT CHECK
     input  logic                  vchk_valid,
@@ -94,11 +94,11 @@ module hfh_pool_valid
   logic      [      POS_W-1:0]       issue_play;  // play position when the commit was taken
   logic      [        POS_W:0]       distance;
   logic                              issue_late;
-  logic                              flush_issue_valid;
   logic                              sweep_issue_valid;
-  logic      [           63:0]       flush_issue_mask;
-  logic      [           63:0]       flush_decide_mask;
-  logic      [           63:0]       sweep_issue_mask;
+  logic      [            5:0]       sweep_issue_low;
+  logic      [            6:0]       sweep_issue_high;
+  logic      [            5:0]       sweep_decide_low;
+  logic      [            6:0]       sweep_decide_high;
   logic      [           63:0]       sweep_decide_mask;
   logic      [VALID_BANKS-1:0]       bank_flush_valid;
   logic      [VALID_BANKS-1:0][63:0] bank_flush_bits;
@@ -173,15 +173,13 @@ module hfh_pool_valid
   );
 
   // SHARED OPERANDS
-  // At most one commit, one flush and one sweep is taken per cycle, so their
-  // positions and masks follow them in one set of stage registers for all
-  // banks. Lateness is decided in the issue stage.
+  // At most one commit and one sweep is taken per cycle, so their positions
+  // and bit ranges follow them in one set of stage registers for all banks.
+  // Lateness is decided in the issue stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_issue_valid <= 1'b0;
       sweep_issue_valid <= 1'b0;
     end else begin
-      flush_issue_valid <= (flush_grant != '0);
       sweep_issue_valid <= (sweep_grant != '0);
     end
   end
@@ -191,17 +189,20 @@ module hfh_pool_valid
       issue_position <= commit_position;
       issue_play     <= commit_play;
     end
-    if (flush_grant != '0) begin
-      flush_issue_mask <= flush_mask;
-    end
-    if (flush_issue_valid) begin
-      flush_decide_mask <= flush_issue_mask;
-    end
     if (sweep_grant != '0) begin
-      sweep_issue_mask <= sweep_mask;
+      sweep_issue_low  <= sweep_low;
+      sweep_issue_high <= sweep_high;
     end
     if (sweep_issue_valid) begin
-      sweep_decide_mask <= sweep_issue_mask;
+      sweep_decide_low  <= sweep_issue_low;
+      sweep_decide_high <= sweep_issue_high;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < 64; index++) begin
+      sweep_decide_mask[index] = (7'(index) >= {1'b0, sweep_decide_low}) &&
+          (7'(index) < sweep_decide_high);
     end
   end
 
@@ -224,7 +225,6 @@ module hfh_pool_valid
     logic                   ram_wr_req;
     logic [BANK_WORD_W-1:0] ram_wr_addr;
     logic [           63:0] ram_wr_data;
-    logic [           63:0] mask;
     logic                   decide_late;  // commit only
     logic                   flushed;
     logic                   bit_set;
@@ -301,7 +301,6 @@ module hfh_pool_valid
         last_write_bits : ram_rdata;
 
     // DECISION
-    assign mask = (op_decide.kind == OP_FLUSH) ? flush_decide_mask : sweep_decide_mask;
     assign flushed = init_active || flow_busy[op_decide.flow] ||
         !regs_dl_flow_cfg[op_decide.flow].enable;
     assign bit_set = current[op_decide.bit_index];
@@ -322,7 +321,7 @@ module hfh_pool_valid
           end
           OP_SWEEP: begin
             ram_wr_req  = 1'b1;
-            ram_wr_data = current & ~mask;
+            ram_wr_data = current & ~sweep_decide_mask;
           end
           OP_COMMIT: begin
             if (!flushed && !decide_late && !bit_set) begin
@@ -354,7 +353,7 @@ module hfh_pool_valid
 
     // RESPONSES
     assign bank_flush_valid[bank] = op_decide_valid && (op_decide.kind == OP_FLUSH);
-    assign bank_flush_bits[bank]  = current & flush_decide_mask;
+    assign bank_flush_bits[bank]  = current;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
