@@ -102,9 +102,6 @@ module hfh_page_buffer
   logic          [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row;
   logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] push_data;
   logic          [NUM_CLIENTS-1:0][           2:0] queue_count;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [NUM_CLIENTS-1:0]                 queue_push;  // read by the checker
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [NUM_CLIENTS-1:0]                 rsp_valid;
   logic          [NUM_CLIENTS-1:0]                 rsp_nopage;
   logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] rsp_data;
@@ -340,11 +337,6 @@ module hfh_page_buffer
 
   assign pb_rp_wr_done   = parser_done;
   assign pb_rp_wr_nopage = parser_done && parser_nopage;
-
-  always_comb begin
-    queue_push                = push_valid;
-    queue_push[CLIENT_PARSER] = parser_accept;
-  end
 
   // ROW BANKS
   hfh_pool_array #(

@@ -108,6 +108,9 @@ module hfh_pool_array
       payload_t payload_head;
       payload_t payload_popped;
       /* verilator lint_off UNUSEDSIGNAL */
+      logic payload_valid;  // follows the address head
+      /* verilator lint_on UNUSEDSIGNAL */
+      /* verilator lint_off UNUSEDSIGNAL */
       address_t address_popped;
       logic [COUNT_W-1:0] address_count;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -148,9 +151,7 @@ module hfh_pool_array
           .push       (rmw_data_push),
           .push_data  (payload_pushed),
           .pop        (pop[client]),
-          /* verilator lint_off PINCONNECTEMPTY */
-          .head_valid (),
-          /* verilator lint_on PINCONNECTEMPTY */
+          .head_valid (payload_valid),
           .head_data  (payload_head),
           .popped_data(payload_popped),
           .count      (queue_count[client])

@@ -6,7 +6,8 @@ module hfh_page_buffer_assert
 #(
     parameter int unsigned DL_FIRST_PAGE = 136,
     parameter int unsigned NUM_CLIENTS = 9,
-    parameter logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0
+    parameter logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,
+    parameter int unsigned RMW_CLIENT = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,6 +52,7 @@ module hfh_page_buffer_assert
     input hfh_ring_addr_t [1:0] pl_pb_rd_addr,
     input logic [1:0] pb_pl_rd_rsp_valid,
     input logic [NUM_CLIENTS-1:0] queue_push,
+    input logic rmw_data_push,  // the parser's queue fills with its data
     input logic [NUM_CLIENTS-1:0][2:0] queue_count
 );
 
@@ -175,9 +177,12 @@ module hfh_page_buffer_assert
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_queue
     localparam logic [2:0] DEPTH = DEEP_CLIENTS[client] ? 3'd4 : 3'd2;
 
+    logic push;
+
+    assign push = (client == RMW_CLIENT) ? rmw_data_push : queue_push[client];
+
     a_queue_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        queue_push[client] |-> (queue_count[client] < DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n) push |-> (queue_count[client] < DEPTH));
   end
 
   // NO TRANSFER WHILE INITIALIZING
@@ -240,7 +245,8 @@ endmodule
 bind hfh_page_buffer hfh_page_buffer_assert #(
     .DL_FIRST_PAGE(DL_FIRST_PAGE),
     .NUM_CLIENTS  (NUM_CLIENTS),
-    .DEEP_CLIENTS (DEEP_CLIENTS)
+    .DEEP_CLIENTS (DEEP_CLIENTS),
+    .RMW_CLIENT   (CLIENT_PARSER)
 ) u_page_buffer_assert (
     .clk(clk),
     .rst_n(rst_n),
@@ -282,6 +288,7 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .pb_pl_rd_ready(pb_pl_rd_ready),
     .pl_pb_rd_addr(pl_pb_rd_addr),
     .pb_pl_rd_rsp_valid(pb_pl_rd_rsp_valid),
-    .queue_push(queue_push),
+    .queue_push(push_valid),
+    .rmw_data_push(parser_accept),
     .queue_count(queue_count)
 );
