@@ -130,6 +130,14 @@ granted client's queue slot in the following cycle. Writes of one client land
 in order. Writes of two clients to one row land in grant order, which is safe
 because the rings never overlap (a checker asserts it).
 
+The framer and demapper queues hold two requests and the playout and parser
+queues four, because their page lookup takes two cycles and the queue counts
+the requests still in lookup. The parser's row data enters its queue slot when
+the write is taken, and only the row index waits for the lookup. The release
+sweep passes the valid banks a bit range rather than a 64-bit mask. A flush
+clears the whole word anyway, so it gets the old word back and picks the lost
+messages out of it itself.
+
 The page map holds 16 entries per word, three ``fakeregfile_128x64`` per copy.
 Each playout lane keeps its own copy because the lanes translate up to one row
 each per cycle (up to 174 in a BF), against one read per cycle from a copy.
@@ -263,6 +271,37 @@ demapper's held messages and lane rows, the playout lanes' read data and the
 packed page map and free list. The parser's window runs and the playout's
 per-flow exponent table stay in flops, because a flow disable clears every
 flow at once or because two pieces can write one flow in a cycle.
+
+Most flops of the receive framers, and a third of the page buffer's, hold
+uplink rows on their way to the banks. Each framer keeps four rows in its FIFO and one in
+assembly, and has two more in its page buffer queue. We checked that depth
+against the worst case we could construct in a cycle-level estimate of the
+bank arbitration: four ports at one option with BF-aligned beats back to back,
+rings on the same bank phase, and read-modify-write write-backs on top. The
+lowest-priority framer then holds up to six rows, so the depth was kept.
+Handing the FIFO head straight to the banks saves no rows, because a taken row
+must stay in its slot for the cycle after the grant. The framer places a beat
+into its row in the cycle it tracks it, so it keeps no second copy of the beat.
+
+.. list-table:: Flops of the minimal build (Yosys count by instance)
+   :header-rows: 1
+
+   * - Part
+     - Flops
+   * - Page buffer in all
+     - 6,363
+   * - Framer queues, four of two rows
+     - 2,176
+   * - Parser queue, four rows with their byte enables
+     - 1,228
+   * - Read-modify-write pipeline
+     - 572
+   * - Release sweep, flush, valid bits and page map
+     - 1,811
+   * - Receive framer, each of four
+     - 1,874
+   * - Its row FIFO of four rows
+     - 1,076
 
 Three groups of configuration remain in flops in the register block and are
 read by flow ID in several units: the flow formats (about 7,700 of the
