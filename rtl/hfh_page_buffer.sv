@@ -102,9 +102,6 @@ module hfh_page_buffer
   logic          [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row;
   logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] push_data;
   logic          [NUM_CLIENTS-1:0][           2:0] queue_count;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [NUM_CLIENTS-1:0]                 queue_push;  // read by the checker
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [NUM_CLIENTS-1:0]                 rsp_valid;
   logic          [NUM_CLIENTS-1:0]                 rsp_nopage;
   logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] rsp_data;
@@ -133,7 +130,8 @@ module hfh_page_buffer
   logic                                            sweep_clear_ready;
   logic          [     FLOW_W-1:0]                 sweep_clear_flow;
   logic          [            1:0]                 sweep_clear_word;
-  logic          [           63:0]                 sweep_clear_mask;
+  logic          [            5:0]                 sweep_clear_low;
+  logic          [            6:0]                 sweep_clear_high;
   logic                                            flush_map_valid;
   logic                                            flush_map_ready;
   logic          [      MAP_W-1:0]                 flush_map_entry;
@@ -141,7 +139,6 @@ module hfh_page_buffer
   logic                                            flush_clear_ready;
   logic          [     FLOW_W-1:0]                 flush_clear_flow;
   logic          [            1:0]                 flush_clear_word;
-  logic          [           63:0]                 flush_clear_mask;
   logic                                            flush_rsp_valid;
   logic          [           63:0]                 flush_rsp_bits;
 
@@ -341,11 +338,6 @@ module hfh_page_buffer
   assign pb_rp_wr_done   = parser_done;
   assign pb_rp_wr_nopage = parser_done && parser_nopage;
 
-  always_comb begin
-    queue_push                = push_valid;
-    queue_push[CLIENT_PARSER] = parser_accept;
-  end
-
   // ROW BANKS
   hfh_pool_array #(
       .NUM_CLIENTS (NUM_CLIENTS),
@@ -410,14 +402,14 @@ module hfh_page_buffer
       .flush_ready      (flush_clear_ready),
       .flush_flow       (flush_clear_flow),
       .flush_word       (flush_clear_word),
-      .flush_mask       (flush_clear_mask),
       .flush_rsp_valid  (flush_rsp_valid),
       .flush_rsp_bits   (flush_rsp_bits),
       .sweep_valid      (sweep_clear_valid),
       .sweep_ready      (sweep_clear_ready),
       .sweep_flow       (sweep_clear_flow),
       .sweep_word       (sweep_clear_word),
-      .sweep_mask       (sweep_clear_mask),
+      .sweep_low        (sweep_clear_low),
+      .sweep_high       (sweep_clear_high),
       .vchk_valid       (vchk_valid),
       .vchk_ready       (vchk_ready),
       .vchk_flow        (pl_pb_vchk_flow),
@@ -452,7 +444,8 @@ module hfh_page_buffer
       .clear_ready     (sweep_clear_ready),
       .clear_flow      (sweep_clear_flow),
       .clear_word      (sweep_clear_word),
-      .clear_mask      (sweep_clear_mask),
+      .clear_low       (sweep_clear_low),
+      .clear_high      (sweep_clear_high),
       .swept_pos       (pb_rp_swept_pos)
   );
 
@@ -473,7 +466,6 @@ module hfh_page_buffer
       .clear_ready     (flush_clear_ready),
       .clear_flow      (flush_clear_flow),
       .clear_word      (flush_clear_word),
-      .clear_mask      (flush_clear_mask),
       .clear_rsp_valid (flush_rsp_valid),
       .clear_rsp_bits  (flush_rsp_bits),
       .evt_ready       (regs_pb_evt_ready),
