@@ -77,7 +77,10 @@ First review
      - medium
      - Control-word flows are dropped and counted when the line or their
        staging is full, never IQ.
-     - ``cw_design_review`` in ``dv/top/cw/tests.txt``
+     - ``cw_design_review`` in ``dv/top/cw/tests.txt``. Every drop is
+       counted and no IQ message is dropped or late, but the uplink latency
+       reaches 4.75 us against the 3 us target, so the test is a known
+       failure.
    * - A 1,500-byte frame can hold 93 messages of 16 bytes, beyond the commit
        list and one header per cycle.
      - medium

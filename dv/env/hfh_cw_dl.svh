@@ -275,7 +275,11 @@ class hfh_cw_quarter;
 endclass
 
 // Downlink of the tunnel: the outcome of every message and the word of every
-// tunneled subchannel in every transmitted BF
+// tunneled subchannel in every transmitted BF. A commit whose tlast lies
+// within commit_margin cycles before the start of BF a-1 may be accepted or
+// late, and a message whose checks may see C on either side of a quarter
+// boundary may be early or not. Such a message takes either outcome, and the
+// words played in its quarter decide which one the counters must show.
 class hfh_cw_dl_model;
   hfh_cfg            cfg;
   hfh_cw_cfg         cw_cfg;

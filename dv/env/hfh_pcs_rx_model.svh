@@ -87,6 +87,7 @@ class hfh_pcs_rx_model extends hfh_component;
   int unsigned       sync_loss_cycles;
   longint unsigned   sync_back_at;
   int unsigned       jump_bfs;  // extra BFs skipped before the next BF
+  bit                sync_returns;  // sync comes back after a loss (left off by the older tests)
   int unsigned       stats_sync_losses;
   int unsigned       stats_jumps;
 
@@ -233,11 +234,12 @@ class hfh_pcs_rx_model extends hfh_component;
         end_bf();
       end
     end
+    if (!sync && running && cycle >= sync_back_at && cycle == window_start) sync = 1'b1;
 
     // BEATS
-    // The window advances first, so that sync can return at the new window start
     if (running && cycle == window_start + BF_CYCLES) advance_window();
-    if (!sync && running && cycle >= sync_back_at && cycle == window_start) sync = 1'b1;
+    if (sync_returns && !sync && running && cycle >= sync_back_at && cycle == window_start)
+      sync = 1'b1;
     if (current == null && running && sync && cycle == window_start) begin_bf();
     if (current != null && beat < mult && cycle == window_start + offsets[beat]) begin
       bit [BEAT_W-1:0] data;

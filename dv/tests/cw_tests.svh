@@ -68,6 +68,7 @@ class cw_ul_faults_test extends cw_base_test;
     run_bfs(200);
     env.pcs_rx[0].jump(17);
     expected_sequence[0] = 1;
+    env.pcs_rx[1].sync_returns = 1'b1;
     env.pcs_rx[1].lose_sync(env.cycle + 30, 2 * BF_CYCLES);
     expected_sync_loss[1] = 1;
     expected_sequence[1] = -1;
@@ -163,6 +164,8 @@ endclass
 // per case: a duplicate in a later frame, a duplicate in the same frame, one
 // BF too late, just in time, every format fault, the early limit and one
 // quarter beyond it, an unknown flow, a wrong revision and lost quarters.
+// Every timed case sits outside the bands where either outcome is allowed, so
+// each message has exactly one outcome here.
 class cw_dl_checks_test extends cw_base_test;
   function new(hfh_env env, string name);
     super.new(env, name);

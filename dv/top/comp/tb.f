@@ -3,6 +3,8 @@ rtl/assert/hfh_bfp_assert.sv
 rtl/assert/hfh_bfp_decompress_assert.sv
 rtl/assert/hfh_cpri_rx_framer_assert.sv
 rtl/assert/hfh_cpri_tx_mapper_assert.sv
+rtl/assert/hfh_cw_tunnel_dl_assert.sv
+rtl/assert/hfh_cw_tunnel_ul_assert.sv
 rtl/assert/hfh_page_buffer_assert.sv
 rtl/assert/hfh_playout_assert.sv
 rtl/assert/hfh_regs_assert.sv

@@ -18,7 +18,7 @@ module tb;
 
   hfh_top #(
     .HFH_COMPRESSION(1'b1),
-    .HFH_CW_TUNNEL  (1'b0)
+    .HFH_CW_TUNNEL  (1'b1)
   ) dut (
     .clk                (clk),
     .rst_n              (top_if.rst_n),
