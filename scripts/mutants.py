@@ -32,6 +32,8 @@ UNIT_TEST = {
     "ul_packetizer": "chain:3",
     "bfp": "basic:1",
     "bfp_decompress": "compressed_random:1",
+    "cw_tunnel_ul": "random:1",
+    "cw_tunnel_dl": "random:1",
 }
 
 CONTROL_WORDS = re.compile(
