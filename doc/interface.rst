@@ -636,6 +636,12 @@ that cycle are still raised. A message sent counts ``CWn_SENT``.
 Downlink
 ~~~~~~~~
 
+A control-word message is one of the frame's messages for the chain walk
+and for the limit of 64 messages. A control-word message that runs past the
+end of the frame is dropped with the rest of the chain and counts only
+``RX_CHAIN_OVERRUN``, once per frame. When ``CW_TYPE`` equals ``IQ_TYPE``,
+messages of that type are IQ messages.
+
 A received ``CW_TYPE`` message goes through the frame checks and the first
 three message checks like an IQ message (chain overrun, excess messages,
 revision), then through these checks. The first failing check decides and

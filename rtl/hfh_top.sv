@@ -569,7 +569,7 @@ module hfh_top
     assign tn_dm_rd_ready   = 1'b0;
     assign tn_dm_data_valid = 1'b0;
     assign tn_dm_data       = '0;
-    assign tn_rp_cw_ready   = 1'b0;
+    assign tn_rp_cw_ready   = 1'b1;
     assign tn_tm_cw         = '0;
     assign global_evt[10:9] = '0;
     assign global_evt[11]   = '0;
