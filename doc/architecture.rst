@@ -303,6 +303,9 @@ into its row in the cycle it tracks it, so it keeps no second copy of the beat.
    * - Its row FIFO of four rows
      - 1,076
 
+In ``make synth`` of the minimal build the page buffer takes 15,275 um2 of
+standard cells and the four framers 7,063 um2.
+
 Three groups of configuration remain in flops in the register block and are
 read by flow ID in several units: the flow formats (about 7,700 of the
 block's 15,447 flops), the resolved downlink table (2,432 flops, read one
