@@ -138,10 +138,13 @@ endclass
 // Downlink insertion on four ports of different options. Every selected
 // quarter three quarters ahead gets a message, the batch in random order over
 // several frames. Port 1 tunnels subchannel 2, and port 3 loses a third of
-// its quarters.
+// its quarters. The offsets variant gives every port its own BF numbering.
 class cw_dl_insert_test extends cw_base_test;
-  function new(hfh_env env, string name);
+  bit offsets;  // each port at its own transmit offset, up to 20 BFs
+
+  function new(hfh_env env, string name, bit offsets = 1'b0);
     super.new(env, name);
+    this.offsets = offsets;
     check_iq = 1'b0;
     check_dl_capture = 1'b1;
   endfunction
@@ -149,12 +152,20 @@ class cw_dl_insert_test extends cw_base_test;
   virtual task body();
     int unsigned options[NUM_PORTS] = '{1, 2, 8, 11};
     cw_driver.open_capture("cw_dl.pcap", "cw_dl.jsonl");
+    if (offsets)
+      foreach (env.cfg.port[p]) env.cfg.port[p].tx_offset = TX_OFFSET_W'(env.rng.range(1, 20 * BF_CYCLES));
     setup_eth();
     setup_cw_port(0, options[0], random_ns(40), 4'hF);
     setup_cw_port(1, options[1], random_ns(20) | 64'h4, 4'b1011);
     setup_cw_port(2, options[2], '1, 4'hF);
     setup_cw_port(3, options[3], random_ns(60), random_xs());
     start_timing();
+
+    // A port that has not sent its first BF counts every message early
+    if (offsets) begin
+      while (!env.timing.locked) env.wait_cycles(1);
+      env.wait_cycles(22 * BF_CYCLES);
+    end
     supply_quarters(12, 4'b1000, 33);
     finish_downlink();
   endtask

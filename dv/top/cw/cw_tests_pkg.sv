@@ -19,6 +19,7 @@ package cw_tests_pkg;
       "cw_ul_faults": begin cw_ul_faults_test test = new(env, name); return test; end
       "cw_design_review": begin cw_design_review_test test = new(env, name); return test; end
       "cw_dl_insert": begin cw_dl_insert_test test = new(env, name); return test; end
+      "cw_dl_offsets": begin cw_dl_insert_test test = new(env, name, 1'b1); return test; end
       "cw_dl_checks": begin cw_dl_checks_test test = new(env, name); return test; end
       "cw_counters": begin cw_counters_test test = new(env, name); return test; end
       "cw_rst_n": begin cw_reset_test test = new(env, name, CW_RST_N); return test; end
