@@ -556,7 +556,8 @@ indices Xs. Control word X = Ns + 64·Xs is tunneled when bit Ns of ``CW_NS``
 and bit Xs of ``XS`` are both set. Bit 0 of ``CW_NS`` is always zero, so the
 synchronization byte (X = 0), HFN (X = 64) and BFN (X = 128, 192) are never
 tunneled and never overwritten. The tunnel of a port is active while the
-port is enabled and at least one bit of ``CW_NS`` and of ``XS`` is set. The
+port is enabled with an ``OPTION`` from 1 to 11 and at least one bit of
+``CW_NS`` and of ``XS`` is set. The
 selection can only change while the port is disabled.
 
 A tunneled control word carries all its Tcw bits, t = Tcw/8 bytes (1 to 16,
@@ -590,30 +591,41 @@ header is the IQ layout with these values:
      - 6, the log2 of the 64 BFs covered
 
 The payload size is 8 + S·t. With every subchannel selected at Tcw = 128 a
-message has 1,008 data bytes. The whole message must fit in
-``MAX_DATA_FIELD``.
+message has 1,008 data bytes. The whole message, 12 + S·t bytes, must fit in
+``MAX_DATA_FIELD``, and ``CW_TYPE`` must differ from ``IQ_TYPE``. The
+hardware checks neither.
 
 Uplink
 ~~~~~~
 
 An active port yields one message for every selected quarter whose 64 BFs
 are received directly one after another, starting with the first selected
-quarter whose first BF arrives after the tunnel becomes active. A quarter cut
+quarter whose first BF arrives after the tunnel becomes active or after an
+uplink reset ends. A quarter cut
 by a discontinuity yields no message and counts nothing. A quarter with a BF
 that is not good (see `CPRI receive`_) is dropped.
 
 A message is due when its last BF has been received. The scheduler picks a
-control-word message only in a cycle where no IQ message is due, so every
-due IQ message is sent first. Control-word messages are concatenated with IQ
-messages like any other. Sequence numbers start at 0 when the tunnel becomes
+control-word message only in a cycle where no IQ message is due, no picked
+message is still waiting in the demapper, and the packetizer holds fewer
+than 32 beats (1,024 bytes) not yet sent. A control-word message therefore
+enters an almost idle line and delays the IQ messages that become due after
+it by at most its own length. Due messages of different ports are picked in
+turn. Control-word messages are concatenated with IQ messages like any
+other, and they count neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0 when the tunnel becomes
 active and after an uplink reset, and advance by one for every message sent.
 
-Each port stages two messages. A due message that has not been picked when
-the port's next selected quarter begins is dropped, and when the port's other
-message has been picked but not yet read at that moment, the new quarter is
-dropped instead. IQ messages are never dropped for control-word traffic. A
+Each port stages two messages, and a quarter being received takes one of
+the two places. A selected quarter that begins takes a free place if there is
+one. Otherwise the older message gives way: if it is due and not yet picked
+it is dropped, and if it has been picked but its data has not been read out
+completely, the new quarter is dropped instead. A dropped quarter counts once
+its 64th BF has been received, and counts nothing when a discontinuity cuts
+it. A pick, the end of a read or the last BF of a quarter that falls within a
+few cycles of the next quarter's first BF may count before or after that
+quarter begins. IQ messages are never dropped for control-word traffic. A
 dropped control-word message counts ``CW_DROPPED`` and the port's
-``CWn_DROPPED``, and does not advance the sequence number. A message sent
+``CWn_DROPPED`` and does not advance the sequence number. A message sent
 counts ``CWn_SENT``.
 
 Downlink
@@ -662,18 +674,26 @@ and positions counted as for IQ messages:
   message of the same frame for the same quarter passed every check but the
   window.
 
-So a message is accepted from 192 to 256 BFs ahead of its first BF until the
-start of BF a-1. Until a port has sent its first BF after reset, after the
+A slot is emptied in the step that moves C past its quarter's last BF, so a
+message is accepted from the start of BF a-194, when C reaches a-192, until
+the start of BF a-1. Until a port has begun a BF after ``rst_n``, after the
 tunnel becomes active or after a renumbering, its messages count early. A
-commit in the same cycle as the start of BF a-1 may be accepted or late.
+downlink reset does not stop C. The tunnel beginning BF a is served before a
+commit in the same cycle, so such a commit is late.
+
+The sequence state of a port's control-word flow is also cleared by a
+downlink reset.
 
 In every BF the tunnel hands the mapper the word for each tunneled
 subchannel, which replaces all Tcw bits of the control word. When the
 quarter's slot holds no committed message, every tunneled word of the
 quarter is zero and ``CWn_LOST`` counts once, when the tunnel begins the
-quarter's first BF. A slot is emptied once its quarter has been prepared.
-The first BF after a renumbering of the port may carry its control word
-without the tunneled bytes, and nothing is counted for it. During a downlink
+quarter's first BF. While the tunnel of a port is not active, its slots are
+empty and its sequence window has no A, and messages of a frame still being
+committed for it are dropped without a count. A renumbering of the port
+empties its slots without a count. The first BF after it may carry its
+control word without the tunneled bytes, the rest of the quarter under way
+carries zero words, and nothing is counted for either. During a downlink
 reset tunneled words are zero and nothing is counted.
 
 Resets
