@@ -112,6 +112,8 @@ module hfh_top
   logic                                          sch_dm_pick_valid;
   logic                                          dm_sch_pick_ready;
   hfh_ul_pick_t                                  sch_dm_pick;
+  logic                                          dm_sch_idle;
+  logic                                          pk_sch_room;
 
   logic             [NUM_UL_LANES-1:0]           dm_pb_rd_valid;
   logic             [NUM_UL_LANES-1:0]           pb_dm_rd_ready;
@@ -295,6 +297,8 @@ module hfh_top
     .sch_dm_pick_valid    (sch_dm_pick_valid),
     .dm_sch_pick_ready    (dm_sch_pick_ready),
     .sch_dm_pick          (sch_dm_pick),
+    .dm_sch_idle          (dm_sch_idle),
+    .pk_sch_room          (pk_sch_room),
     .tn_sch_cw_due        (tn_sch_cw_due),
     .tn_sch_cw_pick       (tn_sch_cw_pick),
     .sch_tn_cw_taken      (sch_tn_cw_taken),
@@ -312,6 +316,7 @@ module hfh_top
     .sch_dm_pick_valid   (sch_dm_pick_valid),
     .dm_sch_pick_ready   (dm_sch_pick_ready),
     .sch_dm_pick         (sch_dm_pick),
+    .dm_sch_idle         (dm_sch_idle),
     .dm_pb_rd_valid      (dm_pb_rd_valid),
     .pb_dm_rd_ready      (pb_dm_rd_ready),
     .dm_pb_rd_addr       (dm_pb_rd_addr),
@@ -378,6 +383,7 @@ module hfh_top
     .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
     .hfh_mac_tx_tkeep  (hfh_mac_tx_tkeep),
     .hfh_mac_tx_tlast  (hfh_mac_tx_tlast),
+    .pk_sch_room        (pk_sch_room),
     .pk_regs_idle       (pk_regs_idle),
     .pk_regs_evt        (flow_evt[2]),
     .pk_regs_global_evt (global_evt[8])

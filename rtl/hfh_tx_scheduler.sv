@@ -28,10 +28,12 @@ module hfh_tx_scheduler
     input  hfh_ul_pick_t [NUM_PORTS-1:0] tn_sch_cw_pick,
     output logic         [NUM_PORTS-1:0] sch_tn_cw_taken,
 
-    // DEMAPPER
+    // DEMAPPER AND PACKETIZER
     output logic         sch_dm_pick_valid,
     input  logic         dm_sch_pick_ready,
     output hfh_ul_pick_t sch_dm_pick,
+    input  logic         dm_sch_idle,
+    input  logic         pk_sch_room,
 
     // EVENTS
     output hfh_flow_evt_t sch_regs_evt,
@@ -867,6 +869,8 @@ module hfh_tx_scheduler
   // A control-word pick goes into an empty queue, and only while no IQ message is due,
   // becoming due, selected or in the pick pipeline, so it never meets a resolve. It stays
   // queued for at least one cycle, by which time the tunnel has lowered the port's due.
+  // Picks run far ahead of the wire, so a control-word pick also waits for an empty demapper
+  // and a packetizer with line room. Otherwise it would queue in front of later IQ messages.
   logic              cw_idle;
   logic              cw_found;
   logic              cw_push;
@@ -875,7 +879,7 @@ module hfh_tx_scheduler
 
   assign cw_idle = !regs_ul_stop && !regs_ul_clear && (flow_due_q == '0) && !walk_set_due
                    && !select_valid && !s1_valid_q && !s2_valid_q && !s3_valid_q
-                   && (pick_fifo_count == '0);
+                   && (pick_fifo_count == '0) && dm_sch_idle && pk_sch_room;
 
   // Round robin from the port after the last one picked
   always_comb begin

@@ -20,6 +20,7 @@ module hfh_ul_demapper
     input  logic         sch_dm_pick_valid,
     output logic         dm_sch_pick_ready,
     input  hfh_ul_pick_t sch_dm_pick,
+    output logic         dm_sch_idle,        // no accepted message still to leave
 
     // POOL READS
     output logic           [NUM_LANES-1:0]            dm_pb_rd_valid,
@@ -69,6 +70,7 @@ module hfh_ul_demapper
   localparam int unsigned CW_PTR_W = unsigned'($clog2(CW_DEPTH));
   localparam int unsigned CW_CNT_W = CW_PTR_W + 1;
   localparam int unsigned ORDER_W = 7;  // IQ messages counted modulo 128
+  localparam int unsigned OPEN_W = 6;  // messages accepted and not yet out
 
   typedef struct packed {
     logic [ENTRY_W-1:0]     entry;
@@ -720,6 +722,25 @@ module hfh_ul_demapper
   assign app_data_ready = !clear && !cw_turn && pk_dm_data_ready;
   assign dm_pk_data_valid = cw_turn ? (cw_requested && tn_dm_data_valid) : app_data_valid;
   assign dm_pk_data = cw_turn ? tn_dm_data : app_data;
+
+  // OPEN MESSAGES
+  // A message is open from its acceptance until its last beat has gone to the packetizer, which
+  // also covers data still in the lanes and the appender after its table entry is freed.
+  logic [OPEN_W-1:0] open_count;
+  logic              open_done;
+
+  assign open_done = dm_pk_data_valid && pk_dm_data_ready && dm_pk_data.last;
+  assign dm_sch_idle = (open_count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else if (clear) begin
+      open_count <= '0;
+    end else if (pick_accept || open_done) begin
+      open_count <= open_count + OPEN_W'(pick_accept) - OPEN_W'(open_done);
+    end
+  end
 
   // RING PROTECTION
   // The oldest first BF per port is found by a four-way tree in two registered steps, so the

@@ -4,7 +4,8 @@ module hfh_ul_packetizer
 #(
     parameter int unsigned FRAME_FIFO_DEPTH = 384,  // beats, holds the largest frame
     parameter int unsigned FRAME_QUEUE_DEPTH = 32,  // whole frames waiting
-    parameter int unsigned DESC_DEPTH = 4
+    parameter int unsigned DESC_DEPTH = 4,
+    parameter int unsigned ROOM_BEATS = 32  // line room for a control-word pick
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +36,7 @@ module hfh_ul_packetizer
     output logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
     output logic                   hfh_mac_tx_tlast,
 
+    output logic            pk_sch_room,  // fewer than ROOM_BEATS beats not yet sent
     output logic            pk_regs_idle,
     output hfh_flow_evt_t   pk_regs_evt,
     output hfh_global_evt_t pk_regs_global_evt
@@ -57,6 +59,9 @@ module hfh_ul_packetizer
   localparam int unsigned HEAD_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = 2;
+  localparam int unsigned REALIGN_FILL_W = unsigned'($clog2(CHUNK_BYTES + AXIS_BYTES + 1));
+  localparam int unsigned ASSEMBLY_W = REALIGN_FILL_W + 1;  // chunk, realigner and rounding
+  localparam int unsigned HELD_W = FIFO_CNT_W + 1;
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
@@ -405,6 +410,7 @@ module hfh_ul_packetizer
   logic [BEAT_CNT_W-1:0] beat_nbytes;
   logic                  beat_last;
   logic                  realign_empty;
+  logic [  REALIGN_FILL_W-1:0] realign_fill;
 
   hfh_ul_packetizer_realign #(
       .CHUNK_BYTES(CHUNK_BYTES)
@@ -422,7 +428,8 @@ module hfh_ul_packetizer
       .rea_fifo_beat_data  (beat_data),
       .rea_fifo_beat_nbytes(beat_nbytes),
       .rea_fifo_beat_last  (beat_last),
-      .rea_bld_empty       (realign_empty)
+      .rea_bld_empty       (realign_empty),
+      .rea_bld_fill        (realign_fill)
   );
 
   // FRAME FIFO
@@ -639,6 +646,19 @@ module hfh_ul_packetizer
       out_count <= out_count + OUT_CNT_W'(read_pending) - OUT_CNT_W'(out_pop);
     end
   end
+
+  // LINE ROOM
+  // Beats not yet taken by the MAC, with the bytes still in the chunk and the realigner rounded
+  // up to whole beats. It is not registered, so the last beat of a message is counted in the
+  // cycle after the demapper hands it over.
+  logic [ASSEMBLY_W-1:0] assembly_bytes;
+  logic [    HELD_W-1:0] held_beats;
+
+  assign assembly_bytes = ASSEMBLY_W'(chunk_valid ? chunk_count : '0) + ASSEMBLY_W'(realign_fill)
+                          + ASSEMBLY_W'(AXIS_BYTES - 1);
+  assign held_beats = HELD_W'(fifo_count) + HELD_W'(read_pending) + HELD_W'(out_count)
+                      + HELD_W'(assembly_bytes >> $clog2(AXIS_BYTES));
+  assign pk_sch_room = (held_beats < HELD_W'(ROOM_BEATS));
 
   // IDLE
   assign pk_regs_idle = (bld_state == BLD_IDLE) && (desc_count == '0) && !chunk_valid

@@ -4,7 +4,8 @@ module hfh_ul_packetizer_realign
 #(
     parameter  int unsigned CHUNK_BYTES = 64,
     localparam int unsigned CHUNK_CNT_W = unsigned'($clog2(CHUNK_BYTES + 1)),
-    localparam int unsigned BEAT_CNT_W  = 6
+    localparam int unsigned BEAT_CNT_W  = 6,
+    localparam int unsigned FILL_W      = unsigned'($clog2(CHUNK_BYTES + AXIS_BYTES + 1))
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,11 +25,11 @@ module hfh_ul_packetizer_realign
     output logic [BEAT_CNT_W-1:0] rea_fifo_beat_nbytes,
     output logic                  rea_fifo_beat_last,
 
-    output logic rea_bld_empty
+    output logic                rea_bld_empty,
+    output logic [FILL_W-1:0] rea_bld_fill    // bytes held
 );
 
   localparam int unsigned ACC_BYTES = CHUNK_BYTES + AXIS_BYTES;
-  localparam int unsigned FILL_W = unsigned'($clog2(ACC_BYTES + 1));
 
   // ACCUMULATOR
   // Bytes above fill are kept at zero, so padding chunks only need a count.
@@ -50,6 +51,7 @@ module hfh_ul_packetizer_realign
 
   assign rea_bld_chunk_ready = accept;
   assign rea_bld_empty = (fill == '0);
+  assign rea_bld_fill = fill;
 
   assign rea_fifo_beat_valid = emit;
   assign rea_fifo_beat_data = acc[AXIS_W-1:0];

@@ -18,6 +18,8 @@ module hfh_tx_scheduler_assert
     input logic                                                 sch_dm_pick_valid,
     input logic                                                 dm_sch_pick_ready,
     input hfh_ul_pick_t                                         sch_dm_pick,
+    input logic                                                 dm_sch_idle,
+    input logic                                                 pk_sch_room,
     input logic             [ NUM_FLOWS-1:0]                    flow_eligible,
     input logic                                                 select_valid,
     input logic             [    FLOW_W-1:0]                    select_flow,
@@ -210,6 +212,11 @@ module hfh_tx_scheduler_assert
                                 && !regs_ul_stop && !regs_ul_clear)
   else $error("control-word pick while an IQ message was due or waiting");
 
+  a_cw_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_tn_cw_taken != '0) |-> dm_sch_idle && pk_sch_room)
+  else $error("control-word pick while the demapper was busy or the line had no room");
+
   a_cw_alone :
   assert property (@(posedge clk) disable iff (!rst_n) cw_push |-> !resolve_valid)
   else $error("control-word pick met a resolve");
@@ -243,6 +250,8 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .sch_dm_pick_valid(sch_dm_pick_valid),
     .dm_sch_pick_ready(dm_sch_pick_ready),
     .sch_dm_pick      (sch_dm_pick),
+    .dm_sch_idle      (dm_sch_idle),
+    .pk_sch_room      (pk_sch_room),
     .flow_eligible    (flow_eligible),
     .select_valid     (select_valid),
     .select_flow      (select_flow),

@@ -26,6 +26,8 @@ module tb;
   logic             [NUM_PORTS-1:0]                  cw_due;
   hfh_ul_pick_t     [NUM_PORTS-1:0]                  cw_pick;
   logic             [NUM_PORTS-1:0]                  cw_taken;
+  logic                                              dm_idle;
+  logic                                              pk_room;
 
   hfh_tx_scheduler dut (
       .clk                 (clk),
@@ -46,6 +48,8 @@ module tb;
       .sch_dm_pick_valid   (pick_valid),
       .dm_sch_pick_ready   (pick_ready),
       .sch_dm_pick         (pick),
+      .dm_sch_idle         (dm_idle),
+      .pk_sch_room         (pk_room),
       .sch_regs_evt        (evt),
       .regs_sch_evt_ready  (1'b1)
   );
@@ -493,6 +497,65 @@ module tb;
           end else begin
             cw_wait[p]--;
           end
+        end
+      end
+    end
+  end
+
+  // DOWNSTREAM MODEL
+  // With the model on, the demapper holds each accepted pick for a random time and leaves them
+  // in order, and the packetizer's line room comes and goes in random runs. Off, both stay
+  // idle so the other tests see the scheduler alone.
+  bit          downstream_on = 0;
+  int unsigned dm_hold_max = 0;
+  int unsigned room_low_percent = 0;
+  bit          dm_force_busy = 0;
+  bit          pk_force_full = 0;
+  int unsigned dm_release[$];
+  int unsigned dm_held = 0;
+  int unsigned room_run = 0;
+  bit          room_state = 1;
+  int unsigned cw_gated_busy = 0;  // cycles a control word was due and only the gate held it
+  int unsigned cw_missed = 0;
+
+  assign dm_idle = !downstream_on || ((dm_held == 0) && !dm_force_busy);
+  assign pk_room = !downstream_on || (room_state && !pk_force_full);
+
+  always @(posedge clk) begin
+    if (!rst_n || ul_clear) begin
+      dm_release.delete();
+    end else begin
+      if ((dm_release.size() != 0) && (cycle >= dm_release[0])) void'(dm_release.pop_front());
+      if (downstream_on && pick_valid && pick_ready) begin
+        int unsigned leave;
+        leave = cycle + 1 + $urandom_range(dm_hold_max);
+        if ((dm_release.size() != 0) && (leave < dm_release[$])) leave = dm_release[$];
+        dm_release.push_back(leave);
+      end
+    end
+    dm_held <= dm_release.size();
+    if (room_run == 0) begin
+      room_state <= (($urandom % 100) >= room_low_percent);
+      room_run   <= 1 + $urandom_range(200);
+    end else begin
+      room_run <= room_run - 1;
+    end
+  end
+
+  // Gate checks. A control-word pick needs an idle demapper and line room, and it must come in
+  // every cycle where those and the IQ conditions hold.
+  always @(posedge clk) begin
+    if (rst_n && !ul_clear) begin
+      if ((cw_taken != '0) && !dm_idle) fail("control-word pick while the demapper is busy");
+      if ((cw_taken != '0) && !pk_room) fail("control-word pick without line room");
+      if ((cw_due != '0) && !ul_stop && (dut.flow_due_q == '0) && !dut.walk_set_due
+          && (dut.pick_fifo_count == '0) && !dut.select_valid && !dut.s1_valid_q
+          && !dut.s2_valid_q && !dut.s3_valid_q) begin
+        if (!dm_idle || !pk_room) begin
+          cw_gated_busy++;
+        end else if (cw_taken == '0) begin
+          cw_missed++;
+          fail("control word due, line idle and nothing of IQ waiting, but no pick");
         end
       end
     end
@@ -1134,6 +1197,57 @@ module tb;
     if (cw_sent - cw_before < 20) fail("control-word picks did not resume after the clear");
   endtask
 
+  // IQ traffic and control words behind a busy demapper and a packetizer that comes and goes,
+  // then each gate held alone on an otherwise idle line
+  task automatic test_cw_gated();
+    int unsigned cw_before;
+    setup_ports(4, 0);
+    for (int f = 0; f < 40; f++) setup_flow(f, f % 4, $urandom % 5, 4 + $urandom % 10);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 1;
+    cw_gap_max = 200;
+    ready_percent = 70;
+    downstream_on = 1;
+    dm_hold_max = 40;
+    room_low_percent = 40;
+    start_ports();
+    run_bfs(200);
+    drain();
+    repeat (500) @(posedge clk);
+    cw_report();
+    $display("%0d cycles with a control word held by the gate", cw_gated_busy);
+    if (cw_sent < 50) fail("too few control-word picks behind the gate");
+    if (cw_gated_busy == 0) fail("the gate never held a control word");
+
+    // Packetizer full
+    dm_hold_max = 20;
+    room_low_percent = 0;
+    pk_force_full = 1;
+    repeat (300) @(posedge clk);
+    cw_before = cw_sent;
+    repeat (2000) @(posedge clk);
+    if (cw_sent != cw_before) fail($sformatf("%0d control-word picks without line room",
+                                             cw_sent - cw_before));
+    pk_force_full = 0;
+    repeat (300) @(posedge clk);
+    if (cw_sent - cw_before < 4) fail("control-word picks did not resume with line room");
+
+    // Demapper busy
+    dm_force_busy = 1;
+    repeat (300) @(posedge clk);
+    cw_before = cw_sent;
+    repeat (2000) @(posedge clk);
+    if (cw_sent != cw_before) fail($sformatf("%0d control-word picks with a busy demapper",
+                                             cw_sent - cw_before));
+    dm_force_busy = 0;
+    repeat (300) @(posedge clk);
+    if (cw_sent - cw_before < 4) fail("control-word picks did not resume with an idle demapper");
+
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 0;
+    repeat (1000) @(posedge clk);
+    final_checks(1);
+    if (total_late != 0) fail("deadline missed with control words");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1190,6 +1304,7 @@ module tb;
       "cw_mixed": test_cw_mixed();
       "cw_rate64": test_cw_rate64();
       "cw_stop": test_cw_stop();
+      "cw_gated": test_cw_gated();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

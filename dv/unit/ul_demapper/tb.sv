@@ -20,6 +20,7 @@ module tb;
   logic                                             sch_dm_pick_valid;
   logic                                             dm_sch_pick_ready;
   hfh_ul_pick_t                                     sch_dm_pick;
+  logic                                             dm_sch_idle;
   logic             [NUM_LANES-1:0]                 dm_pb_rd_valid;
   logic             [NUM_LANES-1:0]                 pb_dm_rd_ready;
   hfh_pool_addr_t   [NUM_LANES-1:0]                 dm_pb_rd_addr;
@@ -51,6 +52,7 @@ module tb;
     .sch_dm_pick_valid   (sch_dm_pick_valid),
     .dm_sch_pick_ready   (dm_sch_pick_ready),
     .sch_dm_pick         (sch_dm_pick),
+    .dm_sch_idle         (dm_sch_idle),
     .dm_pb_rd_valid      (dm_pb_rd_valid),
     .pb_dm_rd_ready      (pb_dm_rd_ready),
     .dm_pb_rd_addr       (dm_pb_rd_addr),
@@ -671,6 +673,26 @@ module tb;
     end
   end
 
+  // IDLE FLAG
+  // The flag follows the messages accepted and not yet ended by their last beat, one cycle late.
+  int unsigned open_msgs = 0;
+  int unsigned idle_cycles = 0;
+  int unsigned busy_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || regs_ul_clear) begin
+      open_msgs = 0;
+    end else begin
+      if (dm_sch_idle !== (open_msgs == 0)) begin
+        fail($sformatf("idle flag %b with %0d messages open", dm_sch_idle, open_msgs));
+      end
+      if (dm_sch_idle) idle_cycles++;
+      else busy_cycles++;
+      if (sch_dm_pick_valid && dm_sch_pick_ready) open_msgs++;
+      if (dm_pk_data_valid && pk_dm_data_ready && dm_pk_data.last) open_msgs--;
+    end
+  end
+
   // SEQUENCING
   task automatic wait_drained(input longint limit);
     longint start;
@@ -978,6 +1000,22 @@ module tb;
         end
         queue_random_picks(100, 1'b0);
         wait_drained(200_000);
+      end
+      "idle_flag": begin
+        // Single messages, IQ and control word, each drained before the next
+        config_flows(1'b1, 8, 20, 24, -1);
+        cw_pct = 50;
+        data_ready_pct = 50;
+        tn_data_valid_pct = 50;
+        for (int round = 0; round < 40; round++) begin
+          queue_random_picks(1, 1'b0);
+          wait_drained(20_000);
+          if (!dm_sch_idle) fail("demapper not idle once drained");
+        end
+        queue_random_picks(100, 1'b0);
+        wait_drained(200_000);
+        $display("idle flag: %0d idle cycles, %0d busy cycles", idle_cycles, busy_cycles);
+        if ((idle_cycles == 0) || (busy_cycles == 0)) fail("idle flag never changed");
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));

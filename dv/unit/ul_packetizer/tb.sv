@@ -21,6 +21,7 @@ module tb;
   logic [AXIS_W-1:0]                hfh_mac_tx_tdata;
   logic [AXIS_KEEP_W-1:0]           hfh_mac_tx_tkeep;
   logic                             hfh_mac_tx_tlast;
+  logic                             pk_sch_room;
   logic                             pk_regs_idle;
   hfh_flow_evt_t                    pk_regs_evt;
   hfh_global_evt_t                  pk_regs_global_evt;
@@ -41,6 +42,7 @@ module tb;
     .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
     .hfh_mac_tx_tkeep  (hfh_mac_tx_tkeep),
     .hfh_mac_tx_tlast  (hfh_mac_tx_tlast),
+    .pk_sch_room       (pk_sch_room),
     .pk_regs_idle      (pk_regs_idle),
     .pk_regs_evt       (pk_regs_evt),
     .pk_regs_global_evt(pk_regs_global_evt)
@@ -48,6 +50,9 @@ module tb;
 
   // TEST STATE
   typedef byte unsigned byte_q_t[$];
+
+  localparam int unsigned ETH_HDR_BYTES = 14;
+  localparam int unsigned HDR_TOTAL_BYTES = ECPRI_HDR_BYTES + MSG_HDR_BYTES;
 
   typedef struct {
     hfh_ul_pick_t desc;
@@ -593,6 +598,67 @@ module tb;
     #0.5 rst_n = 1'b1;
   endtask
 
+  // LINE ROOM
+  // Frames of one message each, so the beats held follow from the frame layout. The flag is
+  // checked where the packetizer has settled and, while it drains, in every cycle.
+  localparam int unsigned ROOM_BEATS = 32;
+
+  int unsigned room_held = 0;  // beats of the frames handed over
+  int unsigned room_popped = 0;  // beats taken by the MAC
+  bit          room_drain_check = 1'b0;
+  int unsigned room_low_seen = 0;
+  int unsigned room_high_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && room_drain_check) begin
+      if (pk_sch_room !== ((room_held - room_popped) < ROOM_BEATS)) begin
+        fail($sformatf("line room %b with %0d beats held", pk_sch_room, room_held - room_popped));
+      end
+      if (hfh_mac_tx_tvalid && mac_hfh_tx_tready) room_popped++;
+    end
+  end
+
+  function automatic int unsigned frame_beats_of(input int unsigned data_bytes);
+    int unsigned field;
+    field = HDR_TOTAL_BYTES + data_bytes;
+    if (field < MIN_DATA_FIELD) field = MIN_DATA_FIELD;
+    return (ETH_HDR_BYTES + field + AXIS_BYTES - 1) / AXIS_BYTES;
+  endfunction
+
+  task automatic test_room();
+    configure(1'b0);
+    cw_pct = 0;
+    for (int round = 0; round < 8; round++) begin
+      tready_pct = 0;
+      room_held = 0;
+      room_popped = 0;
+      while (room_held < ROOM_BEATS + 12) begin
+        msg_t msg;
+        msg = make_msg($urandom_range(NUM_FLOWS - 1), $urandom_range((round % 2) ? 400 : 60, 2));
+        room_held += frame_beats_of(msg.desc.data_bytes);
+        feed_q.push_back(msg);
+        while (feed_q.size() > 0 || data_q.size() > 0) @(posedge clk);
+        repeat (20) @(posedge clk);
+        if (pk_sch_room !== (room_held < ROOM_BEATS)) begin
+          fail($sformatf("line room %b with %0d beats held", pk_sch_room, room_held));
+        end
+        if (pk_sch_room) room_high_seen++;
+        else room_low_seen++;
+      end
+      @(negedge clk);
+      room_drain_check = 1'b1;
+      tready_pct = (round % 2) ? 100 : 40;
+      wait_drained(50_000);
+      room_drain_check = 1'b0;
+      if (room_popped != room_held) begin
+        fail($sformatf("%0d beats sent, %0d expected", room_popped, room_held));
+      end
+    end
+    $display("line room: %0d settled checks with room, %0d without", room_high_seen,
+             room_low_seen);
+    if ((room_high_seen == 0) || (room_low_seen == 0)) fail("line room never changed");
+  endtask
+
   // TESTS
   initial begin
     int unsigned messages_total;
@@ -845,6 +911,7 @@ module tb;
         end
         wait_drained(200_000);
       end
+      "room": test_room();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
