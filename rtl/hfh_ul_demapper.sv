@@ -729,7 +729,7 @@ module hfh_ul_demapper
   logic [OPEN_W-1:0] open_count;
   logic              open_done;
 
-  assign open_done = dm_pk_data_valid && pk_dm_data_ready && dm_pk_data.last;
+  assign open_done   = dm_pk_data_valid && pk_dm_data_ready && dm_pk_data.last;
   assign dm_sch_idle = (open_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

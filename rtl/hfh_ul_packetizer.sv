@@ -36,7 +36,7 @@ module hfh_ul_packetizer
     output logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
     output logic                   hfh_mac_tx_tlast,
 
-    output logic            pk_sch_room,  // fewer than ROOM_BEATS beats not yet sent
+    output logic            pk_sch_room,        // fewer than ROOM_BEATS beats not yet sent
     output logic            pk_regs_idle,
     output hfh_flow_evt_t   pk_regs_evt,
     output hfh_global_evt_t pk_regs_global_evt
@@ -404,13 +404,13 @@ module hfh_ul_packetizer
   end
 
   // REALIGNER
-  logic                  beat_valid;
-  logic                  beat_ready;
-  logic [    AXIS_W-1:0] beat_data;
-  logic [BEAT_CNT_W-1:0] beat_nbytes;
-  logic                  beat_last;
-  logic                  realign_empty;
-  logic [  REALIGN_FILL_W-1:0] realign_fill;
+  logic                      beat_valid;
+  logic                      beat_ready;
+  logic [        AXIS_W-1:0] beat_data;
+  logic [    BEAT_CNT_W-1:0] beat_nbytes;
+  logic                      beat_last;
+  logic                      realign_empty;
+  logic [REALIGN_FILL_W-1:0] realign_fill;
 
   hfh_ul_packetizer_realign #(
       .CHUNK_BYTES(CHUNK_BYTES)
@@ -657,7 +657,9 @@ module hfh_ul_packetizer
   assign assembly_bytes = ASSEMBLY_W'(chunk_valid ? chunk_count : '0) + ASSEMBLY_W'(realign_fill)
                           + ASSEMBLY_W'(AXIS_BYTES - 1);
   assign held_beats = HELD_W'(fifo_count) + HELD_W'(read_pending) + HELD_W'(out_count)
-                      + HELD_W'(assembly_bytes >> $clog2(AXIS_BYTES));
+                      + HELD_W'(assembly_bytes >> $clog2(
+      AXIS_BYTES
+  ));
   assign pk_sch_room = (held_beats < HELD_W'(ROOM_BEATS));
 
   // IDLE

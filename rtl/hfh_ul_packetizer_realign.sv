@@ -25,7 +25,7 @@ module hfh_ul_packetizer_realign
     output logic [BEAT_CNT_W-1:0] rea_fifo_beat_nbytes,
     output logic                  rea_fifo_beat_last,
 
-    output logic                rea_bld_empty,
+    output logic              rea_bld_empty,
     output logic [FILL_W-1:0] rea_bld_fill    // bytes held
 );
 
