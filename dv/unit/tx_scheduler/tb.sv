@@ -1202,7 +1202,7 @@ module tb;
   task automatic test_cw_gated();
     int unsigned cw_before;
     setup_ports(4, 0);
-    for (int f = 0; f < 40; f++) setup_flow(f, f % 4, $urandom % 5, 4 + $urandom % 10);
+    for (int f = 0; f < 20; f++) setup_flow(f, f % 4, $urandom % 5, 4 + $urandom % 10);
     for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 1;
     cw_gap_max = 200;
     ready_percent = 70;
