@@ -30,6 +30,8 @@ module hfh_ul_demapper_assert
     input logic                                          tn_dm_data_valid,
     input logic                                          dm_tn_data_ready,
     input logic           [          6:0]                iq_outstanding,
+    input logic           [          5:0]                open_count,
+    input logic                                          dm_sch_idle,
     input logic           [    PTR_W-1:0]                held,
     input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_rsp_count,
     input logic           [NUM_LANES-1:0][RSP_CNT_W-1:0] lane_wait_count,
@@ -116,6 +118,16 @@ module hfh_ul_demapper_assert
   a_iq_order_range :
   assert property (@(posedge clk) disable iff (!rst_n) iq_outstanding < 7'd64)
   else $error("too many IQ messages between pick and data for the order count");
+
+  // The open count that feeds the scheduler's idle flag never wraps
+  a_open_range :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count != 6'h3f)
+  else $error("open message count at its top value");
+
+  a_idle_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    sch_dm_pick_valid && dm_sch_pick_ready |=> !dm_sch_idle)
+  else $error("idle flag high in the cycle after a pick was accepted");
 
   a_appender_fill :
   assert property (@(posedge clk) disable iff (!rst_n) appender_fill <= 10'd768)
@@ -207,6 +219,8 @@ bind hfh_ul_demapper hfh_ul_demapper_assert #(
     .tn_dm_data_valid   (tn_dm_data_valid),
     .dm_tn_data_ready   (dm_tn_data_ready),
     .iq_outstanding     (iq_accepted - iq_sent),
+    .open_count         (open_count),
+    .dm_sch_idle        (dm_sch_idle),
     .held               (held),
     .lane_rsp_count     ({g_lane[1].u_lane.rsp_count, g_lane[0].u_lane.rsp_count}),
     .lane_wait_count    ({g_lane[1].u_lane.wait_count, g_lane[0].u_lane.wait_count}),
