@@ -62,6 +62,7 @@ module hfh_ul_packetizer
   localparam int unsigned REALIGN_FILL_W = unsigned'($clog2(CHUNK_BYTES + AXIS_BYTES + 1));
   localparam int unsigned ASSEMBLY_W = REALIGN_FILL_W + 1;  // chunk, realigner and rounding
   localparam int unsigned HELD_W = FIFO_CNT_W + 1;
+  localparam int unsigned BEAT_SHIFT = unsigned'($clog2(AXIS_BYTES));  // bytes to beats
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
@@ -657,9 +658,7 @@ module hfh_ul_packetizer
   assign assembly_bytes = ASSEMBLY_W'(chunk_valid ? chunk_count : '0) + ASSEMBLY_W'(realign_fill)
                           + ASSEMBLY_W'(AXIS_BYTES - 1);
   assign held_beats = HELD_W'(fifo_count) + HELD_W'(read_pending) + HELD_W'(out_count)
-                      + HELD_W'(assembly_bytes >> $clog2(
-      AXIS_BYTES
-  ));
+                      + HELD_W'(assembly_bytes >> BEAT_SHIFT);
   assign pk_sch_room = (held_beats < HELD_W'(ROOM_BEATS));
 
   // IDLE
