@@ -6,6 +6,7 @@ module tb;
   localparam int EDGE_BEFORE = 6;  // header offsets around a BF start, in cycles
   localparam int EDGE_AFTER = 8;
   localparam int unsigned LOST_DELAY = 12;  // cycles from a quarter's begin to its LOST event
+  localparam int unsigned STRAY_LIMIT = 20;  // cycles a stray beat may wait to be taken
   localparam longint BF_PER_HF = 256;
   localparam longint BF_PER_QUARTER = 64;
 
@@ -100,6 +101,14 @@ module tb;
     hfh_cw_rx_beat_t beat;
     tb_msg msg;  // set on the first beat of a message
   } beat_t;
+
+  // A beat without a message start, offered between frames
+  typedef struct {
+    hfh_cw_rx_beat_t beat;
+    bit aim;  // offered at the given offset from a BF start of the port
+    int unsigned port;
+    int offset;
+  } stray_t;
 
   // TEST KNOBS
   int unsigned gap_pct = 20;
@@ -443,6 +452,27 @@ module tb;
   int unsigned early_flips = 0;
   int unsigned edge_offers[NUM_PORTS][int];
 
+  stray_t strays[$];
+  bit stray_on = 0;  // the beat on the input is a stray one
+  longint stray_since = 0;
+  int unsigned strays_offered = 0;
+  int unsigned strays_taken = 0;
+  int unsigned stray_offsets[int];
+
+  // Cycles from the port's nearest BF start to the beat offered next
+  function automatic int start_offset(int unsigned port);
+    int offset;
+    offset = int'(until_start[port]) + 1;
+    if (offset > 43) offset -= 87;
+    return -offset;
+  endfunction
+
+  // The unit has no frame on its input, none ending and no commit walk
+  function automatic bit stray_window();
+    return rst_n && !dl_clear && !release_now && judging == null && pending.size() == 0
+        && cycle - frame_done_cycle > 4;
+  endfunction
+
   function automatic bit quiet();
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (jump_request[port]) return 0;
@@ -648,13 +678,18 @@ module tb;
     frame_valid <= 1'b0;
     if ((!rst_n || dl_clear) && !release_now) begin
       cw_valid <= 1'b0;
-      judging = null;
+      judging  = null;
+      stray_on = 0;
+      strays.delete();
       if (frame_open) begin
         frame_open = 0;
         frames_closing.delete();
       end
     end else begin
-      if (cw_valid && cw_ready) begin
+      if (cw_valid && cw_ready && stray_on) begin
+        stray_on = 0;
+        strays_taken++;
+      end else if (cw_valid && cw_ready) begin
         beat_index++;
         if (beat_index == beats.size()) begin
           frame_sent = 1;
@@ -675,7 +710,31 @@ module tb;
       end else begin
         bit loaded;
         loaded = 0;
-        if (!frame_open) begin
+        if (!frame_open && stray_on) begin
+          // The test ends here, because the beat can't be withdrawn and the parser would stall
+          if (cycle - stray_since >= STRAY_LIMIT) begin
+            fail($sformatf("stray beat offered at cycle %0d not taken", stray_since));
+            $display("TEST FAILED: stray beat not taken within %0d cycles", STRAY_LIMIT);
+            $finish;
+          end
+        end else if (!frame_open && strays.size() != 0) begin
+          bit placed;
+          placed = !strays[0].aim || (start_offset(strays[0].port) == strays[0].offset);
+          cw_valid <= 1'b0;
+          if (stray_window() && placed && !chance(gap_pct)) begin
+            stray_t next;
+            next = strays.pop_front();
+            cw_valid <= 1'b1;
+            cw_beat  <= next.beat;
+            stray_on = 1;
+            stray_since = cycle + 1;
+            strays_offered++;
+            if (next.aim) begin
+              stray_offsets[next.offset] = stray_offsets.exists(next.offset) ?
+                  stray_offsets[next.offset] + 1 : 1;
+            end
+          end
+        end else if (!frame_open) begin
           cw_valid <= 1'b0;
           if (frames.size() != 0 && pending.size() == 0 && cycle - frame_done_cycle > 4) begin
             tb_frame fr;
@@ -944,6 +1003,26 @@ module tb;
     end
     return least;
   endfunction
+
+  // One to four beats with first clear, the first of them at an offset from a BF start
+  task automatic add_strays(bit aim, int offset);
+    int unsigned count;
+    count = $urandom_range(4, 1);
+    for (int i = 0; i < count; i++) begin
+      stray_t entry;
+      entry.beat = '0;
+      entry.beat.hdr = hfh_cw_hdr_t'(80'({$urandom, $urandom, $urandom}));
+      for (int b = 0; b < 32; b++) entry.beat.data[8*b+:8] = 8'($urandom);
+      entry.beat.first = 1'b0;
+      entry.beat.last = 1'($urandom);
+      entry.beat.dropped = chance(20);
+      entry.beat.nbytes = 6'($urandom_range(32));
+      entry.aim = aim && (i == 0);
+      entry.port = $urandom_range(NUM_PORTS - 1);
+      entry.offset = offset;
+      strays.push_back(entry);
+    end
+  endtask
 
   task automatic dl_reset(int unsigned length);
     dl_clear <= 1'b1;
@@ -1281,6 +1360,29 @@ module tb;
         end
         traffic(60, 300);
       end
+      "stray_beat": begin
+        // Beats without a message start while the unit waits between frames, among
+        // ordinary traffic. Every stray beat must be taken and change nothing.
+        late_pct = 10;
+        early_pct = 10;
+        dup_pct = 15;
+        format_pct = 10;
+        unknown_pct = 5;
+        drop_pct = 10;
+        bad_pct = 10;
+        reorder_pct = 30;
+        wild_pct = 20;
+        fork
+          traffic(150, 300);
+          for (int i = 0; i < 60; i++) begin
+            repeat ($urandom_range(1500, 20)) @(posedge clk);
+            if (i % 4 == 3) add_strays(1'b0, 0);
+            else add_strays(1'b1, -EDGE_BEFORE + (i - i / 4) % (EDGE_BEFORE + EDGE_AFTER + 1));
+            while (strays.size() != 0 || stray_on) @(posedge clk);
+          end
+        join
+        traffic(40, 300);
+      end
       "dl_reset": begin
         dup_pct = 10;
         reorder_pct = 30;
@@ -1355,6 +1457,22 @@ module tb;
     if (name == "dl_reset_edge" && edge_clears == 0) fail("no reset began with tunneled bytes");
     if (name == "port_off" && silent_drops == 0) fail("no message committed for a port turned off");
     if (name == "renumber_mid" && playing_jumps == 0) fail("no renumbering while words play");
+    if (name == "stray_beat") begin
+      string line;
+      line = "";
+      for (int offset = -EDGE_BEFORE; offset <= EDGE_AFTER; offset++) begin
+        int unsigned hits;
+        hits = stray_offsets.exists(offset) ? stray_offsets[offset] : 0;
+        line = {line, $sformatf(" %0d", hits)};
+        if (hits == 0) fail($sformatf("no stray beat offered %0d cycles from a BF start", offset));
+      end
+      $display("stray groups offered %0d to %0d cycles from a BF start:%s", -EDGE_BEFORE,
+               EDGE_AFTER, line);
+      $display("%0d stray beats offered, %0d taken", strays_offered, strays_taken);
+      if (strays_taken == 0 || strays_taken != strays_offered) begin
+        fail("stray beats not all taken");
+      end
+    end
     $display("%0d resets began with tunneled bytes, %0d ports turned off, %0d renumberings",
              edge_clears, off_events, mid_jumps);
     $display("%0d renumberings while words played, %0d messages of ports turned off",
