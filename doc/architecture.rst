@@ -211,8 +211,13 @@ Xs and a message per BF would carry a single word.
 Uplink, the framer hands word 0 of every BF to the tunnel, which writes the
 selected words into staging and learns from the framer's BF-done events
 whether the quarter was received whole and good. A due message is offered to
-the scheduler, which picks it only when no IQ message is due, so control-word
-traffic fills the line only where IQ leaves room. The pick goes down the
+the scheduler, which picks it only when no IQ message is due and the line is
+almost idle, so control-word traffic fills the line only where IQ leaves
+room. The demapper raises ``dm_sch_idle`` while no accepted pick is still to
+leave it, and the packetizer raises ``pk_sch_room`` while it holds fewer than
+32 beats not yet taken by the MAC. Data inside the compressor counts for
+neither flag, which lets at most a few beats more wait ahead of a
+control-word message in the default build. The pick goes down the
 normal message path, and the demapper fetches its data from the tunnel
 instead of the pool, so IQ and control-word messages keep one order and
 concatenate in one frame. Staging holds two messages per port (4 x 2 x 64

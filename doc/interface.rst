@@ -608,10 +608,11 @@ that is not good (see `CPRI receive`_) is dropped.
 A message is due when its last BF has been received. The scheduler picks a
 control-word message only in a cycle where no IQ message is due, no picked
 message is still waiting in the demapper, and the packetizer holds fewer
-than 32 beats (1,024 bytes) not yet sent. A control-word message therefore
+than 32 beats (1,024 bytes) not yet sent, bytes not yet packed into beats
+rounded up to whole beats. A control-word message therefore
 enters an almost idle line and delays the IQ messages that become due after
-it by at most its own length. Due messages of different ports are picked in
-turn. Control-word messages are concatenated with IQ messages like any
+it by at most its own length. At the full 96 units most control-word
+messages are dropped. Due messages of different ports are picked in turn. Control-word messages are concatenated with IQ messages like any
 other, and they count neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0 when the tunnel becomes
 active and after an uplink reset, and advance by one for every message sent.
 A picked message is always sent with the length and words of its pick. If
