@@ -28,7 +28,7 @@ module hfh_top_cover
     input logic                                            regs_ul_stop,
     input logic                                            regs_dl_clear,
     input hfh_flow_evt_t      [            7:0]            flow_evt,
-    input hfh_global_evt_t    [            9:0]            global_evt,
+    input hfh_global_evt_t    [           11:0]            global_evt,
     input hfh_port_time_t     [  NUM_PORTS-1:0]            tim_tx_port_time,
     input logic               [  NUM_PORTS-1:0]            fr_regs_rf_start,
     input logic               [  NUM_PORTS-1:0][RFN_W-1:0] fr_regs_rfn,
@@ -128,6 +128,8 @@ module hfh_top_cover
   logic [1:0]                  frame_late_by_one;
   logic [1:0]                  frame_at_early_limit;
   logic [1:0]                  frame_past_early_limit;
+  logic [1:0]                  frame_cw_after_iq;
+  logic [1:0]                  frame_cw_full;
 
   assign beat[STREAM_TX]      = hfh_mac_tx_tvalid && mac_hfh_tx_tready;
   assign beat_data[STREAM_TX] = hfh_mac_tx_tdata;
@@ -151,6 +153,9 @@ module hfh_top_cover
     logic                      late_by_one_q;
     logic                      at_early_limit_q;
     logic                      past_early_limit_q;
+    logic                      iq_seen_q;
+    logic                      cw_after_iq_q;
+    logic                      cw_full_q;
 
     logic                      walking;
     logic [    POS_W-1:0]      base;
@@ -163,6 +168,9 @@ module hfh_top_cover
     logic                      late_by_one;
     logic                      at_early_limit;
     logic                      past_early_limit;
+    logic                      iq_seen;
+    logic                      cw_after_iq;
+    logic                      cw_full;
     logic [    POS_W-1:0]      frame_bytes;
 
     always_comb begin
@@ -207,6 +215,9 @@ module hfh_top_cover
         late_by_one      = late_by_one_q;
         at_early_limit   = at_early_limit_q;
         past_early_limit = past_early_limit_q;
+        iq_seen          = iq_seen_q;
+        cw_after_iq      = cw_after_iq_q;
+        cw_full          = cw_full_q;
       end else begin
         tag = {beat_data[stream][12*8+:8], beat_data[stream][13*8+:8]};
         data_start = (tag == VLAN_TPID) ? ETH_VLAN_HDR : ETH_HDR;
@@ -226,6 +237,9 @@ module hfh_top_cover
         late_by_one      = 1'b0;
         at_early_limit   = 1'b0;
         past_early_limit = 1'b0;
+        iq_seen          = 1'b0;
+        cw_after_iq      = 1'b0;
+        cw_full          = 1'b0;
       end
 
       // Message headers within the beat
@@ -247,6 +261,12 @@ module hfh_top_cover
             // inside this one, so the walk stops there.
             if (size < 16'(MSG_HDR_BYTES)) begin
               walking = 1'b0;
+            end
+            if (head[1] == regs_eth_cfg.type_iq) begin
+              iq_seen = 1'b1;
+            end else if (head[1] == regs_eth_cfg.type_cw) begin
+              cw_after_iq = cw_after_iq || iq_seen;
+              cw_full     = cw_full || (size == 16'(MSG_HDR_BYTES + 63 * CW_WORD_BYTES));
             end
           end
 
@@ -303,6 +323,9 @@ module hfh_top_cover
         late_by_one_q      <= 1'b0;
         at_early_limit_q   <= 1'b0;
         past_early_limit_q <= 1'b0;
+        iq_seen_q          <= 1'b0;
+        cw_after_iq_q      <= 1'b0;
+        cw_full_q          <= 1'b0;
       end else if (beat[stream]) begin
         in_frame_q         <= !beat_last[stream];
         base_q             <= base + POS_W'(AXIS_BYTES);
@@ -316,6 +339,9 @@ module hfh_top_cover
         late_by_one_q      <= late_by_one;
         at_early_limit_q   <= at_early_limit;
         past_early_limit_q <= past_early_limit;
+        iq_seen_q          <= iq_seen;
+        cw_after_iq_q      <= cw_after_iq;
+        cw_full_q          <= cw_full;
       end
     end
 
@@ -330,6 +356,8 @@ module hfh_top_cover
     assign frame_late_by_one[stream] = late_by_one;
     assign frame_at_early_limit[stream] = at_early_limit;
     assign frame_past_early_limit[stream] = past_early_limit;
+    assign frame_cw_after_iq[stream] = cw_after_iq;
+    assign frame_cw_full[stream] = cw_full;
     assign frame_good[stream]             = address_ok
                                           && (frame_data_field[stream]
                                               <= POS_W'(regs_eth_cfg.max_data_field));
@@ -471,9 +499,9 @@ module hfh_top_cover
   logic [NUM_PORTS-1:0] ul_overrun;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fault
-    localparam hfh_global_cnt_e SYNC_LOSS = hfh_global_cnt_e'(5'(GCNT_PORT0_SYNC_LOSS) + 5'(port));
-    localparam hfh_global_cnt_e SEQUENCE = hfh_global_cnt_e'(5'(GCNT_PORT0_SEQUENCE) + 5'(port));
-    localparam hfh_global_cnt_e OVERRUN = hfh_global_cnt_e'(5'(GCNT_PORT0_UL_OVERRUN) + 5'(port));
+    localparam hfh_global_cnt_e SYNC_LOSS = hfh_global_cnt_e'(7'(GCNT_PORT0_SYNC_LOSS) + 7'(port));
+    localparam hfh_global_cnt_e SEQUENCE = hfh_global_cnt_e'(7'(GCNT_PORT0_SEQUENCE) + 7'(port));
+    localparam hfh_global_cnt_e OVERRUN = hfh_global_cnt_e'(7'(GCNT_PORT0_UL_OVERRUN) + 7'(port));
 
     assign sync_loss[port]     = global_evt[port].valid && (global_evt[port].id == SYNC_LOSS);
     assign discontinuity[port] = global_evt[port].valid && (global_evt[port].id == SEQUENCE);
@@ -605,6 +633,52 @@ module hfh_top_cover
 
   cp_port3_discontinuity :
   cover property (@(posedge clk) disable iff (!rst_n_sync) discontinuity[3]);
+
+  // CONTROL-WORD TUNNEL
+  // Control-word counter ids are 32 + 16p + c, so bits 3:0 give the kind
+  logic [NUM_CW_CNT-1:0] cw_event;
+
+  always_comb begin
+    cw_event = '0;
+    for (int unsigned source = 8; source < 12; source++) begin
+      if (global_evt[source].valid && (7'(global_evt[source].id) >= 7'(GCNT_CW_BASE))) begin
+        for (int unsigned kind = 0; kind < NUM_CW_CNT; kind++) begin
+          if (global_evt[source].id[3:0] == 4'(kind)) begin
+            cw_event[kind] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  cp_cw_ul_concat :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+    frame_end[STREAM_TX] && frame_cw_after_iq[STREAM_TX]);
+
+  cp_cw_ul_full_word :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+    frame_end[STREAM_TX] && frame_cw_full[STREAM_TX]);
+
+  cp_cw_ul_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n_sync) cw_event[CW_CNT_DROPPED]);
+
+  cp_cw_dl_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n_sync) cw_event[CW_CNT_ACCEPTED]);
+
+  cp_cw_dl_late :
+  cover property (@(posedge clk) disable iff (!rst_n_sync) cw_event[CW_CNT_LATE]);
+
+  cp_cw_dl_early :
+  cover property (@(posedge clk) disable iff (!rst_n_sync) cw_event[CW_CNT_EARLY]);
+
+  cp_cw_dl_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n_sync) cw_event[CW_CNT_DUPLICATE]);
+
+  cp_cw_dl_format :
+  cover property (@(posedge clk) disable iff (!rst_n_sync) cw_event[CW_CNT_FORMAT]);
+
+  cp_cw_dl_lost :
+  cover property (@(posedge clk) disable iff (!rst_n_sync) cw_event[CW_CNT_LOST]);
 
   // RESET POINTS
   // The rst_n points sample the port itself, so they carry no disable. The
