@@ -232,7 +232,9 @@ previous BF (X+1, X wrapping from 255 to 0 with Z+1, Z wrapping from 149 to
 0), it had exactly m beats, the page buffer was not initializing, and its ring
 slot could be written. A discontinuity counts ``PORTn_SEQUENCE`` once and
 tracking resumes from the new values. A fall of sync counts
-``PORTn_SYNC_LOSS``. A disabled port ignores its input.
+``PORTn_SYNC_LOSS``. The first BF after a fall of sync is not checked for
+continuity, so it counts no discontinuity and is good when it is otherwise
+good. A disabled port ignores its input.
 
 Containers
 ----------
@@ -533,7 +535,9 @@ For every BF of an enabled port, once local time is locked, the mapper sends
 m beats in m consecutive cycles starting in the BF's start cycle. The first
 beat has ``hfh_pcs_tx_bf_start`` set, and Z and X are valid with every beat.
 The beat layout is the receive layout. Word 0 carries the control word from
-the table above in byte 0 and zeros elsewhere. Words 1 to 15 carry the IQ
+the table above in byte 0 and zeros elsewhere. In ``HFH_CW_TUNNEL`` builds a
+tunneled control word fills BF bytes 0 to t-1 instead (see
+`Control-word tunnel`_), and bytes t to m-1 of word 0 stay zero. Words 1 to 15 carry the IQ
 block that the playout prepared.
 
 A port's option can only change while the port is disabled. Re-enabling it

@@ -87,7 +87,7 @@ class hfh_pcs_rx_model extends hfh_component;
   int unsigned       sync_loss_cycles;
   longint unsigned   sync_back_at;
   int unsigned       jump_bfs;  // extra BFs skipped before the next BF
-  bit                sync_returns;  // sync comes back after a loss (left off by the older tests)
+  bit                sync_returns = 1'b1;  // sync comes back after a loss
   int unsigned       stats_sync_losses;
   int unsigned       stats_jumps;
 

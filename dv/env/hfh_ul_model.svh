@@ -56,6 +56,7 @@ class hfh_ul_model extends hfh_bf_listener;
   bit [Z_W-1:0]    bfn_low_z[NUM_PORTS];
   longint unsigned rfn_known_from[NUM_PORTS];  // first BF index with a decoded rfn
   bit              port_sync[NUM_PORTS];
+  bit              tracking_fresh[NUM_PORTS];  // sync fell, so tracking starts afresh
   longint unsigned unsure_until[NUM_PORTS];  // BFs starting before this are unsure
   bit              intake_stopped;
   int unsigned     active_copy[NUM_PORTS];
@@ -164,6 +165,7 @@ class hfh_ul_model extends hfh_bf_listener;
 
   virtual function void sync_changed(int unsigned port, bit sync);
     port_sync[port] = sync;
+    if (!sync) tracking_fresh[port] = 1'b1;
     if (!sync && switch_armed[port]) begin
       active_copy[port] = switch_copy[port];
       switch_armed[port] = 1'b0;
@@ -194,6 +196,9 @@ class hfh_ul_model extends hfh_bf_listener;
     end else if (!bf.complete) begin
       record.fate = UL_DROP;
       record.reason = "sync lost inside a BF";
+    end else if (tracking_fresh[port]) begin
+      // The first whole BF after sync returns starts tracking afresh and is good
+      tracking_fresh[port] = 1'b0;
     end else if (history[port].size() == 0) begin
       record.fate = UL_EITHER;
       record.reason = "first BF after a gap";
