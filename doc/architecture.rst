@@ -178,8 +178,10 @@ Playout and decompression
 The playout walks each port's table entries and cuts every container into
 row pieces for its two lanes. The lanes keep their read data in register-file
 macros rather than flops. The frame buffer gives each port three fixed slots
-of 24 rows (288 rows in two banks of 144), so a port's option change never
-moves another port's BFs.
+of 25 rows (300 rows in two banks of 150), so a port's option change never
+moves another port's BFs. A BF starts in either bank, chosen when the BF two
+before it starts, so that each row's bank comes up in the mapper's read turn
+just before the row is due and two prefetched rows per mapper are enough.
 
 In builds with compression the walker finds the block, the sample position
 and the exponent of each compressed container, and the cutter caps a piece so
