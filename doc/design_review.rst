@@ -76,11 +76,12 @@ First review
    * - Control-word traffic is missing from the Ethernet budget.
      - medium
      - Control-word flows are dropped and counted when the line or their
-       staging is full, never IQ.
-     - ``cw_design_review`` in ``dv/top/cw/tests.txt``. Every drop is
-       counted and no IQ message is dropped or late, but the uplink latency
-       reaches 4.75 us against the 3 us target, so the test is a known
-       failure.
+       staging is full, never IQ. A control-word message is picked only when
+       no IQ message is due and the line is almost idle (see the tunnel
+       review below).
+     - ``cw_design_review`` in ``dv/top/cw/tests.txt``: no IQ message dropped
+       or late, uplink latency at most 2,268.7 ns, 60 of 64 control-word
+       messages dropped and every drop counted
    * - A 1,500-byte frame can hold 93 messages of 16 bytes, beyond the commit
        list and one header per cycle.
      - medium
@@ -142,3 +143,65 @@ Second review
      - Sequence state changes only at commit. Four consecutive messages from
        good frames that fail only the window restart it.
      - ``dl_seq_gap``, parser unit tests
+
+Control-word tunnel review
+--------------------------
+
+The tunnel's plan and specification were reviewed by a reader who had no part
+in them and did not read the RTL. The review worked cases through the plan
+and recomputed its budgets. These findings held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With every subchannel tunneled on four option-9 ports, control-word
+       messages picked whenever no IQ message is due pile up ahead of every
+       IQ burst, because picks run up to 2.5 us ahead of the wire. The
+       line needs about 64 control-word bytes per BF where IQ leaves 39, and
+       the uplink latency settles near 4.5 us.
+     - high
+     - A control-word pick also needs the demapper empty and fewer than 32
+       beats waiting in the packetizer, so a control-word message enters an
+       almost idle line and delays IQ by at most its own length. The rest
+       are dropped and counted.
+     - ``cw_design_review``, scheduler ``cw_gated``, demapper ``idle_flag``,
+       packetizer ``room``
+   * - A due control-word message is dropped when the port's next selected
+       quarter begins, which can be one cycle after it became due, so with
+       every quarter selected every message would be dropped.
+     - medium
+     - A beginning quarter takes a free staging place. The older message
+       gives way only when none is free, so a due message waits until the
+       second selected quarter after its own.
+     - tunnel uplink ``late_pick``, ``races``, ``random``
+   * - Stored downlink words survive a port disable or a renumbering and are
+       sent in a later hyperframe, while the correct message counts as a
+       duplicate.
+     - high
+     - The slots of a port are empty while its tunnel is inactive, and a
+       renumbering empties them.
+     - tunnel downlink ``port_off``, ``renumber``, ``renumber_mid``
+   * - At the opening of the early window a message for quarter q is no
+       longer early while quarter q-4 still holds its last word in the same
+       slot, so it would count as a duplicate or overwrite a word to be sent.
+     - medium
+     - The slot is emptied in the step that moves the position C past its
+       quarter's last BF, and the early limit is measured from C.
+     - tunnel downlink ``boundary``, ``bf_edges``
+   * - A commit in the cycle the tunnel begins the quarter's first BF can
+       count both ``ACCEPTED`` and ``LOST``.
+     - medium
+     - The begin is served first and commits pause in every cycle a port
+       begins a BF, so such a commit is late.
+     - tunnel downlink ``bf_edges``, ``boundary``
+   * - The specification gave the acceptance window as 192 to 256 BFs ahead
+       and the architecture named four option-8 ports for 96 units.
+     - low
+     - The window is stated from the start of BF a-194 to the start of BF
+       a-1, and the budget names four option-9 ports.
+     - not a test, text only
