@@ -31,10 +31,11 @@ module hfh_playout_expand
     logic [BLOCK_POS_W-1:0] block_pos;
     logic                   need_exponent;
     logic [CARRY_CNT_W-1:0] carry_bits;
-    logic [BFP_CARRY_W-1:0] carry;
+    logic [BFP_CARRY_W-1:0] tail;           // newest stream bits, newest on top
     logic [BFP_EXP_W-1:0]   exponent;
     logic [BLOCK_POS_W-1:0] skip;
     logic [BF_BIT_W-1:0]    out_bit;
+    logic [4:0]             advance;        // samples not yet added to out_bit
   } link_state_t;
 
   typedef struct packed {
@@ -65,11 +66,18 @@ module hfh_playout_expand
   // Samples and exponent bytes can straddle pieces, and the pieces of one
   // container alternate between the lanes, so the stream position is
   // carried here in piece order, two pieces per cycle.
+  //
+  // Two links in series miss the clock if each ends in the carry shift and
+  // the output position's multiply-add. So the state keeps the newest stream
+  // bits, which depend on piece lengths only, and the position still to be
+  // advanced, and the next link finishes both. That link's piece is of the
+  // same container and width unless it is a first piece.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic link_result_t link(input link_state_t state_in, input hfh_pl_placed_t piece);
     link_result_t                                    result;
     link_state_t                                     state;
     logic         [     BFP_WINDOW_W-1:0]            window;
+    logic         [      BFP_CARRY_W-1:0]            carry;
     logic         [           FILL_W-1:0]            fill;
     logic         [            END_W-1:0]            lead;
     logic         [            END_W-1:0]            twice;  // 2M
@@ -89,14 +97,17 @@ module hfh_playout_expand
       state.block_pos     = piece.bfp.block_pos;
       state.need_exponent = (piece.bfp.block_pos == '0);
       state.carry_bits    = '0;
-      state.carry         = '0;
       state.exponent      = piece.bfp.exponent;
       state.skip          = piece.bfp.skip;
       state.out_bit       = piece.dst_bit;
+      state.advance       = '0;
     end
 
-    window = BFP_WINDOW_W'(state.carry) |
-        (BFP_WINDOW_W'(piece.data[ROW_W-1:0]) << state.carry_bits);
+    // Unfinished item and output position left by the previous piece
+    carry = state.tail >> (CARRY_CNT_W'(BFP_CARRY_W) - state.carry_bits);
+    state.out_bit = state.out_bit + BF_BIT_W'(state.advance) * (BF_BIT_W'(piece.bfp.width) << 1);
+
+    window = BFP_WINDOW_W'(carry) | (BFP_WINDOW_W'(piece.data[ROW_W-1:0]) << state.carry_bits);
     fill = FILL_W'(state.carry_bits) + FILL_W'(piece.len);
     lead = state.need_exponent ? END_W'(4'd8) : '0;
     twice = END_W'(piece.bfp.mantissa) << 1;
@@ -155,7 +166,7 @@ module hfh_playout_expand
     result.state.need_exponent = next_exponent && !exponent_done;
     result.left = END_W'(fill) - consumed;
     result.state.carry_bits = CARRY_CNT_W'(result.left);
-    result.state.carry = BFP_CARRY_W'(window >> consumed);
+    result.state.tail = BFP_CARRY_W'({piece.data[ROW_W-1:0], state_in.tail} >> piece.len);
     if (second_boundary + END_W'(4'd8) <= END_W'(fill)) begin
       result.state.exponent = BFP_EXP_W'(window >> second_boundary);
     end else if (first_boundary + END_W'(4'd8) <= END_W'(fill)) begin
@@ -164,8 +175,7 @@ module hfh_playout_expand
       result.state.exponent = window[BFP_EXP_W-1:0];
     end
     result.state.skip = state.skip - skipped;
-    result.state.out_bit = state.out_bit +
-        BF_BIT_W'(5'(count) - 5'(skipped)) * (BF_BIT_W'(piece.bfp.width) << 1);
+    result.state.advance = 5'(count) - 5'(skipped);
     result.table_write = piece.bfp.closing;
 
     if (piece.last || !piece.bfp.compressed) begin
