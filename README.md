@@ -10,16 +10,21 @@ reordered messages back into its exact basic frame.
 
 ```
  CPRI RX x4 -> rx_framer x4 --------------------------------------------+ (IQ rows)
-                                                                        v
- MAC TX <- ul_packetizer <- [bfp_compress] <- ul_demapper (2 lanes) <- page_buffer
-                 ^  tx_scheduler                                   ^    |  (32 SRAM macros)
+                  | (word 0)                                            v
+                  +--> [cw_tunnel uplink] ---+                     page_buffer
+                                             v                          |  (32 SRAM macros)
+ MAC TX <- ul_packetizer <- [bfp_compress] <- ul_demapper (2 lanes) <---+
+                 ^  tx_scheduler                                   ^    |
  MAC RX -> rx_parser ---------------------------------(DL rows)----+    |
-                                                                        v
- CPRI TX x4 <- tx_mapper x4 <- dl_frame_buffer <- playout (2 lanes, [decompress x2])
+              | (control-word messages)                                 v
+              +--> [cw_tunnel downlink]    dl_frame_buffer <- playout (2 lanes, [decompress x2])
+                          | (words)               |
+ CPRI TX x4 <------- tx_mapper x4 <----------------+
  APB <-> regs (formats, tables, counters)                timing <- radio frame pulse
 ```
 
-The parts in brackets are the compression option (`HFH_COMPRESSION`).
+The parts in brackets are the options of the default build: compression
+(`HFH_COMPRESSION`) and the control-word tunnel (`HFH_CW_TUNNEL`).
 
 ## Contents
 
@@ -54,6 +59,12 @@ The parts in brackets are the compression option (`HFH_COMPRESSION`).
   4-bit exponent and 8- to 16-bit mantissas, compressed on the uplink at one
   256-bit beat per cycle and stored compressed and expanded in the playout on
   the downlink, per flow by register.
+- Control-word tunnel in the default build: per port, the subchannels
+  selected by Ns and Xs (never the sync byte, HFN or BFN) travel uplink in one
+  control-word message per hyperframe quarter, sent only where the line has
+  room and otherwise dropped and counted, and downlink messages are checked
+  like IQ messages and their words inserted into the right BFs, with zero
+  and a count for every lost quarter.
 - Per-flow and global counters, sticky errors with an interrupt, uplink and
   downlink resets that keep the configuration, and hardware refusal of port
   settings that would overlap the downlink pool or exceed 96 units.
@@ -102,9 +113,9 @@ build's 23.9 ps of slack in the decompression stage is a thin margin.
 The checks run with the tools of the rtl-flow machine (Verilator 5.052, slang,
 Yosys with `read_slang`, SymbiYosys, OpenROAD and OpenSTA, rumur and tshark
 from Debian). Two builds are shipped: the default build (`rtl/hfh_default.f`,
-`syn/params_default.txt`) with compression and the minimal build
-(`rtl/hfh_minimal.f`, `syn/params_minimal.txt`) without. The control-word
-tunnel is not built yet, so the default build sets `HFH_CW_TUNNEL` to 0.
+`syn/params_default.txt`) with compression and the control-word tunnel, and
+the minimal build (`rtl/hfh_minimal.f`, `syn/params_minimal.txt`) with
+neither.
 
 ```
 make lint      # Verilator -Wall and slang on both builds
@@ -135,7 +146,6 @@ the netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
 
-- The control-word tunnel is not built. A build with `HFH_CW_TUNNEL` set stops at elaboration, so the default build sets it to 0 (`syn/params_default.txt`) and lacks the tunnel it should contain.
 - No place and route, no hold figure and no gate-level simulation of the netlist. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
 - The minimal build misses both area budgets of `make synth`: 74,314 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. The default build meets setup at the slow corner before placement by only 23.9 ps, on paths inside the decompression stage (`hfh_playout_expand`, from its lane order flop to its carried state); a run of the tree before the last fix to the playout lanes' FIFO failed in the same stage by 308.6 ps, so this stage is the first candidate for another pipeline stage.
 - Flow formats (about 7,700 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,792 flops) are still held in flops in the register block and read by flow ID in several units. The demapper, compressor and packetizer now take the format with the pick.
@@ -149,5 +159,11 @@ the netlist before placement, with ideal clocks and data pins only.
 - Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, and no top-level test writes `COMPRESSED` on the minimal build (the register unit testbench does).
 - `make coverage` fails on five test-plan cover points that no test hits (`doc/testplan.rst`): `cp_ul_rfn_wrap` (`ul_wrap` starts its ports after the BFN byte of the last hyperframe, so the framers never hold radio frame 4,095), `cp_dl_jumbo_frame` (no downlink test sets `MAX_DATA_FIELD` above 1,500), and `cp_port2_sync_loss`, `cp_port3_sync_loss` and `cp_port3_discontinuity` (only `ul_random` could reach them, and its seeds do not).
 - The specification does not yet say whether `DEADLINE` is judged at the pick or at the first beat, or whether releasing `CTRL.UL_RESET` inside a received BF counts `PORTn_SEQUENCE`. The tests accept either.
-- The redesigned page buffer, scheduler, demapper, playout and the compression datapath were not put through a design review of the kind recorded in `doc/design_review.rst`.
+- The redesigned page buffer, scheduler, demapper, playout and the compression datapath were not put through a design review of the kind recorded in `doc/design_review.rst`. The control-word tunnel was (section "Control-word tunnel review").
+- At the full 96 units with every subchannel tunneled on four option-9 ports, 60 of 64 control-word messages are dropped (`cw_design_review`), because a control-word message is picked only where the line is almost idle. That is the intended rule, and every drop is counted, but little control-word traffic gets through at full IQ load.
+- The uplink tunnel reads one staged word per cycle, so a message takes up to 64 cycles to hand over (63 words at t = 1, about 0.19 us) while the uplink stream waits behind it. Packing faster would cost about 500 flops.
+- The downlink tunnel writes one word per cycle and holds the parser meanwhile, so a long burst of control-word messages at line rate slows the receive stream through `hfh_mac_rx_tready`. This is not tested at the top level.
+- Beats waiting inside the compressor count for neither of the flags that gate control-word picks, so in the default build a few more beats than the 32 of the rule can wait ahead of a control-word message.
+- Test gaps of the tunnel: the top-level tests keep `SEQ_WINDOW` at 0 (the window and its restart are tested in the downlink tunnel's unit tests), and no top-level test renumbers a port while the tunnel runs or drops a frame with `tuser` that carries control-word messages. The uplink unit's random tests do not turn ports off around picks; only `held_toggle` does.
+- A renumbering empties a port's stored control words without counting them, while stored IQ messages discarded by a renumbering count `LOST`.
 - The two waived mutants (M24, M36) rest on written arguments, not on eqy or mcy proofs.
