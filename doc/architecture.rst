@@ -351,11 +351,34 @@ In ``make synth`` of the minimal build the page buffer takes 15,275 um2 of
 standard cells and the four framers 7,063 um2.
 
 Three groups of configuration remain in flops in the register block and are
-read by flow ID in several units: the flow formats (about 7,700 of the
-block's 15,447 flops), the resolved downlink table (2,432 flops, read one
-entry per cycle by the playout walker) and the uplink flow offsets (1,792
-flops, read by the demapper). The scheduler now hands the flow format to the
-demapper, compressor and packetizer with each pick, and the parser and the
-playout read the fields they need once per pipeline. Moving the rest behind
-1R1W RAMs needs a read port per consumer and is not done yet, so the minimal
-build misses its standard-cell budget (figures in the README, ``make synth``).
+read by flow ID in several units: the flow formats (about 7,550 of the
+block's 15,262 flops), the resolved downlink table (2,432 flops) and the
+uplink flow offsets (1,664 flops, with 128 mapped bits). The scheduler hands
+the flow format to the demapper, compressor and packetizer with each pick,
+and the parser and the playout read the fields they need once per pipeline.
+What the remaining readers need decides how far each group can move into
+register-file macros:
+
+- The downlink table is read one entry per cycle by the playout walker. One
+  128-entry register file would hold both copies if the walker issued its
+  index a cycle earlier, and the table check writes only the inactive copy.
+- The uplink offsets are read once per pick by the demapper, which one
+  128-entry register file serves.
+- Of the uplink formats, the scheduler needs enable, port and log2 N of all
+  64 flows every cycle (384 flops stay). The other 27 bits per flow are read
+  at most twice a cycle.
+- Of the downlink formats, enable and port of every flow are read in
+  parallel (192 flops stay) and the page buffer reads ``MAP_BASE`` up to
+  three times a cycle. The rest is one read per cycle per reader, which about
+  four 64 x 64 register files could serve in place of about 4,000 flops.
+
+Each of these needs a read port and a cycle of latency in another unit, so
+they are not done, and the minimal build misses its standard-cell budget
+(figures in the README, ``make synth``).
+
+The smaller cuts of this release are in the parser (a 12-beat writer queue
+and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side
+(two prefetched rows per mapper, no decompression fields in the minimal
+build's playout FIFOs, a two-entry walker queue and no second merger write
+register, 8,954 to 6,281 flops), the page buffer and framers (above), and the
+register block's event inputs (205 flops).
