@@ -296,6 +296,12 @@ uniform 180-bit containers.
    * - Uplink Ethernet
      - 12,708 bytes per 2.083 us = 48.8 Gb/s
      - 50 Gb/s
+   * - Uplink control words, every subchannel of four option-9 ports
+     - 4 x 1,020 bytes per 64 BFs, about 64 bytes per BF
+     - about 39 bytes per BF left by IQ, so most are dropped and counted
+   * - Tunnel staging and storage
+     - uplink 4 x 2 x 64 words, downlink 4 x 256 words, 128 bits each
+     - 64 kbit and 128 kbit of macros
    * - Downlink pages
      - 13 pages per flow, 832
      - 1,024 - U
