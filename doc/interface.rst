@@ -561,8 +561,8 @@ and bit Xs of ``XS`` are both set. Bit 0 of ``CW_NS`` is always zero, so the
 synchronization byte (X = 0), HFN (X = 64) and BFN (X = 128, 192) are never
 tunneled and never overwritten. The tunnel of a port is active while the
 port is enabled with an ``OPTION`` from 1 to 11 and at least one bit of
-``CW_NS`` and of ``XS`` is set. The
-selection can only change while the port is disabled.
+``CW_NS`` and of ``XS`` is set. The selection can only change while the port
+is disabled.
 
 A tunneled control word carries all its Tcw bits, t = Tcw/8 bytes (1 to 16,
 from the option table). Byte j of the word is BF byte j.
@@ -605,20 +605,23 @@ Uplink
 An active port yields one message for every selected quarter whose 64 BFs
 are received directly one after another, starting with the first selected
 quarter whose first BF arrives after the tunnel becomes active or after an
-uplink reset ends. A quarter cut
-by a discontinuity yields no message and counts nothing. A quarter with a BF
-that is not good (see `CPRI receive`_) is dropped.
+uplink reset ends. A quarter cut by a discontinuity yields no message and
+counts nothing. A quarter with a BF that is not good (see `CPRI receive`_)
+is dropped. The BF after a discontinuity is not good, so a selected quarter
+that begins on it is dropped.
 
 A message is due when its last BF has been received. The scheduler picks a
 control-word message only in a cycle where no IQ message is due, no picked
 message is still waiting in the demapper, and the packetizer holds fewer
 than 32 beats (1,024 bytes) not yet sent, bytes not yet packed into beats
-rounded up to whole beats. A control-word message therefore
-enters an almost idle line and delays the IQ messages that become due after
-it by at most its own length. At the full 96 units most control-word
-messages are dropped. Due messages of different ports are picked in turn. Control-word messages are concatenated with IQ messages like any
-other, and they count neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0 when the tunnel becomes
-active and after an uplink reset, and advance by one for every message sent.
+rounded up to whole beats. A control-word message therefore enters an
+almost idle line and delays the IQ messages that become due after it by at
+most its own length. At the full 96 units most control-word messages are
+dropped. Due messages of different ports are picked in turn. Control-word
+messages are concatenated with IQ messages like any other, and they count
+neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0
+when the tunnel becomes active and after an uplink reset, and advance by one
+for every message sent.
 A picked message is always sent with the length and words of its pick. If
 the port's tunnel becomes inactive before its data has been read out, the
 message keeps its place until the read ends, also when the tunnel becomes
@@ -677,6 +680,8 @@ held.
      - ``CWn_DUPLICATE``
 
 The sequence window works as for IQ flows, with W from ``CW_CTRL.SEQ_WINDOW``.
+The sequence state of a port's control-word flow is cleared by a downlink
+reset and while its tunnel is not active.
 Messages that pass are committed at the end of a good frame and count
 ``CWn_ACCEPTED``. Late and duplicate are checked again at commit. As for IQ
 messages, nothing is counted for the messages of a frame that is dropped.
@@ -699,18 +704,18 @@ message is accepted from the start of BF a-194, when C reaches a-192, until
 the start of BF a-1. Until a port has begun a BF after ``rst_n``, after the
 tunnel becomes active or after a renumbering, its messages count early. A
 downlink reset does not stop C. The tunnel beginning BF a is served before a
-commit in the same cycle, so such a commit is late.
-
-The sequence state of a port's control-word flow is also cleared by a
-downlink reset.
+commit in the same cycle, so such a commit is late. A message whose frame's
+``tlast`` arrives more than 150 cycles before the start of BF a-1 is never
+late while the ingress FIFO is empty when its frame arrives, and one whose
+``tlast`` arrives after that start is always late.
 
 In every BF the tunnel hands the mapper the word for each tunneled
 subchannel, which replaces all Tcw bits of the control word. When the
 quarter's slot holds no committed message, every tunneled word of the
 quarter is zero and ``CWn_LOST`` counts once, when the tunnel begins the
 quarter's first BF. While the tunnel of a port is not active, its slots are
-empty and its sequence window has no A, and messages of a frame still being
-committed for it are dropped without a count. A renumbering of the port
+empty, and messages of a frame still being committed for it are dropped
+without a count. A renumbering of the port
 empties its slots without a count. The first BF after it may carry its
 control word without the tunneled bytes, the rest of the quarter under way
 carries zero words, and nothing is counted for either. From the first
