@@ -73,40 +73,40 @@ The parts in brackets are the options of the default build: compression
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | 242 unit tests and 99 top-level tests pass (50 uplink, 27 downlink and 7 in both directions on the minimal build, 15 on the default build), with one listed known failure (`compressed_budget`) | `make test` |
-| Uplink latency, last sample in to first beat out | 3 us | 2,262.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC draining at 50 Gb/s, test `ul_latency`), 2,349.5 ns with the downlink at full load at the same time (`duplex_full_load`) | `make test` |
+| Self-checking tests | all pass | 346 unit tests and 123 top-level tests pass (50 uplink, 27 downlink and 7 in both directions on the minimal build, 15 compression and 24 control-word tests on the default build), with one listed known failure (`compressed_budget`) | `make test` |
+| Uplink latency, last sample in to first beat out | 3 us | 2,259.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC draining at 50 Gb/s, test `ul_latency`), 2,349.5 ns with the downlink at full load at the same time (`duplex_full_load`), 2,268.7 ns with the tunnel also on every port selecting every free subchannel (`cw_design_review`, where 60 of 64 control-word messages are dropped and counted, no IQ message is dropped or late) | `make test` |
 | Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 680 of the 888 pool pages at peak with both directions at full load, all 2,560 messages accepted, no sample misplaced, no uplink sequence skip (`duplex_full_load`); 656 pages with the downlink alone (`dl_buffer`) | `make test` |
-| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15), 0.374% (w = 16), 0.374% (w = 20), NumPy OFDM-like IQ through the whole block: CPRI receive, uplink, looped into the MAC receive port, CPRI transmit | `make bfp-evm` |
+| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15), 0.374% (w = 16), 0.374% (w = 20), NumPy OFDM-like IQ through the whole block: CPRI receive, uplink, looped into the MAC receive port, CPRI transmit (not rerun in this release) | `make bfp-evm` |
 | Compressor rate | one 256-bit beat per cycle | 1.000 input beats per cycle for every w from 8 to 20 with M below w; 0.955 to 0.983 with M = w, where the output stream is the limit (unit tests `rate_sweep`, `rate_equal`) | `make test` |
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at M = w = 9 (`compressed_budget_matched`); falls behind at M = 16 on w = 9 (`compressed_budget`, known failure) | `make test` |
-| Counter read after an event | 100 cycles | 68 cycles at most with every source at its worst rate and back-to-back counter reads (`counters_worst`) | `make test` |
-| Area, minimal build | standard cells at most 65,000 um2, macro bits outside the pool at most 350 kbit | 74,314 um2 of standard cells (181,293 um2 with macros), 2,585,728 SRAM bits of which 488,576 outside the pool (32 `fakeram7_256x256`, 46 `fakeregfile_128x64`, 62 `fakeregfile_32x46`, 5 `fakeregfile_64x64`); both budgets missed. The previous release gave 99,680 um2 (flattened synthesis) and 771,968 bits | `make synth` |
-| Area, default build | reported | 94,753 um2 of standard cells (201,727 um2 with macros), the same macros as the minimal build | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path at 334.08 MHz | minimal build: worst slack +592.1 ps, no failing endpoint; default build: worst slack +23.9 ps, no failing endpoint, the worst paths in the playout's decompression stage | `make synth` |
+| Control-word tunnel | every option class, both directions, drops counted | Tcw of 8, 16 and 128 bits uplink (options 1, 2, 8, 7A) with every message compared and decoded by tshark; downlink words in the right subchannels and BFs with reordering, late, early, duplicate and format faults; sync, HFN and BFN bytes checked in every BF; each reset alone in mid-traffic (`dv/top/cw`) | `make test` |
+| Counter read after an event | 100 cycles | 74 cycles at most for per-flow counters and 73 for global and control-word counters, with every source at its worst rate, all 12 event channels of the tunnel build firing and back-to-back counter reads (`counters_worst`, two seeds) | `make test` |
+| Area, minimal build | standard cells at most 65,000 um2, macro bits outside the pool at most 350 kbit | 71,454 um2 of standard cells (178,416 um2 with macros), 2,585,728 SRAM bits of which 488,576 outside the pool (32 `fakeram7_256x256`, 46 `fakeregfile_128x64`, 62 `fakeregfile_32x46`, 5 `fakeregfile_64x64`); both budgets missed. The previous release gave 74,314 um2 | `make synth` |
+| Area, default build | reported | 95,744 um2 of standard cells (210,651 um2 with macros), 2,786,752 SRAM bits of which 689,600 outside the pool: the macros of the minimal build plus the tunnel's 16 `fakeram7_256x32`, 8 `fakeregfile_128x64` and 2 `fakeregfile_32x46`, and one `fakeregfile_32x46` more for the control-word counters | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path at 334.08 MHz | minimal build: worst slack +521.1 ps, no failing endpoint; default build: worst slack +232.9 ps, no failing endpoint (a run before the last change to the decompression stage failed by 31.4 ps on 27 endpoints there) | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, every point hit | 99.7% of lines and 99.1% of branch arms over 341 of 342 test runs (the known failure `compressed_budget` writes no coverage data); 35 of 40 cover points hit, so the target fails (unhit points in the known issues) | `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction at 6 pages and 4 map entries, and by BMC to depth 20, on the packed page map and free list | `make formal` |
 | Downlink ring protocol | model-checked | 605,124 states without error, and the two rejected rules each give a counterexample (not rerun in this release; the ring protocol did not change) | `make model` |
-| Mutants | 30, at most two waived | 35 rows (30 from the first draw less one whose line is gone, and 6 for the compressor and decompressor): 33 killed, 2 waived with written reasons (M24, M36) | `make mutants` |
+| Mutants | 30, at most two waived | 34 rows (24 left of the first draw of 30, six of whose lines later rewrites removed, 6 for the compressor and decompressor, 4 for the control-word tunnel): 32 killed, 2 waived with written reasons (M24, M36) | `make mutants` |
 
 Area per unit from `make synth` (unit boundaries kept, standard cells and
 macros in um2):
 
-| Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops |
-|---|---|---|---|---|---|
-| `hfh_regs` | 12,879 | 15,447 | 2,062 | 12,911 | 15,447 |
-| `hfh_timing` | 682 | 648 | 0 | 682 | 648 |
-| `hfh_cpri_rx_framer` (4) | 7,246 | 8,658 | 0 | 7,246 | 8,658 |
-| `hfh_tx_scheduler` | 5,703 | 4,039 | 1,053 | 5,618 | 4,039 |
-| `hfh_ul_demapper` | 7,736 | 5,620 | 1,320 | 7,761 | 5,620 |
-| `hfh_bfp_compress` | | | | 10,203 | 5,575 |
-| `hfh_ul_packetizer` | 2,850 | 2,630 | 3,382 | 2,859 | 2,630 |
-| `hfh_page_buffer` | 15,682 | 8,233 | 92,212 | 15,697 | 8,233 |
-| `hfh_rx_parser` | 11,634 | 11,883 | 1,595 | 11,653 | 11,883 |
-| `hfh_dl_transmit` | 9,901 | 8,770 | 5,389 | 20,121 | 11,500 |
+| Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops | Default: macros |
+|---|---|---|---|---|---|---|
+| `hfh_regs` | 12,852 | 15,262 | 2,062 | 13,973 | 16,148 | 2,144 |
+| `hfh_timing` | 682 | 648 | 0 | 682 | 648 | 0 |
+| `hfh_cpri_rx_framer` (4) | 7,063 | 7,934 | 0 | 7,045 | 7,934 | 0 |
+| `hfh_tx_scheduler` | 5,695 | 4,045 | 1,053 | 5,725 | 4,045 | 1,053 |
+| `hfh_ul_demapper` | 7,768 | 5,706 | 1,320 | 7,838 | 5,706 | 1,320 |
+| `hfh_bfp_compress` | | | | 9,901 | 5,575 | 0 |
+| `hfh_cw_tunnel` | | | | 2,807 | 2,021 | 7,869 |
+| `hfh_ul_packetizer` | 2,797 | 2,632 | 3,382 | 2,835 | 2,632 | 3,382 |
+| `hfh_page_buffer` | 15,287 | 7,433 | 92,212 | 15,307 | 7,433 | 92,212 |
+| `hfh_rx_parser` | 10,262 | 10,339 | 1,595 | 10,409 | 10,501 | 1,595 |
+| `hfh_dl_transmit` | 9,045 | 7,097 | 5,389 | 19,222 | 9,768 | 5,389 |
 
-The default build has the same macros as the minimal build. The timing
-figures are before placement, with ideal clocks and no wires, so the default
-build's 23.9 ps of slack in the decompression stage is a thin margin.
+The timing figures are before placement, with ideal clocks and no wires.
 
 ## Use
 
@@ -146,10 +146,10 @@ the netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
 
-- No place and route, no hold figure and no gate-level simulation of the netlist. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
-- The minimal build misses both area budgets of `make synth`: 74,314 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. The default build meets setup at the slow corner before placement by only 23.9 ps, on paths inside the decompression stage (`hfh_playout_expand`, from its lane order flop to its carried state); a run of the tree before the last fix to the playout lanes' FIFO failed in the same stage by 308.6 ps, so this stage is the first candidate for another pipeline stage.
-- Flow formats (about 7,700 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,792 flops) are still held in flops in the register block and read by flow ID in several units. The demapper, compressor and packetizer now take the format with the pick.
-- The compression option is large: the compressor (10,203 um2, two block lanes and a 768-bit buffer for one beat per cycle at w = 8) and the playout's decompression stage (about 10,100 um2 more in `hfh_dl_transmit`, one 16-sample decompressor per lane and a per-flow exponent table in flops) add about 20,000 um2 of standard cells to the default build.
+- No place and route, no hold figure and no gate-level simulation of the netlist; no layout was started in this release either. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
+- The minimal build misses both area budgets of `make synth`: 71,454 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. This release was the second attempt at them (from 74,314 um2; the macro bits did not change), so they stay listed as missed with these best figures. The default build meets setup at the slow corner before placement by 232.9 ps, with its worst path still in the decompression stage (`hfh_playout_expand`).
+- Flow formats (about 7,550 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,664 flops) are still held in flops in the register block and read by flow ID in several units. `doc/architecture.rst` ("Area") gives which reader needs which field at which rate and what would move them into register files.
+- The compression option is large: the compressor (9,901 um2, two block lanes and a 768-bit buffer for one beat per cycle at w = 8) and the playout's decompression stage (about 10,200 um2 more in `hfh_dl_transmit`, one 16-sample decompressor per lane and a per-flow exponent table in flops) add about 20,000 um2 of standard cells to the default build. The tunnel adds 2,807 um2 of standard cells and 7,869 um2 of macros (195 kbit).
 - With M above w the compressed data can reach twice the uncompressed size. At M = 16 on w = 9 flows at the full 96 units the playout falls a BF behind (unit test `compressed_budget`, listed in `dv/known_failures.txt`). With M at most w it keeps up (`compressed_budget_matched`). The compressor takes one input beat per cycle while M < w, and with M ≥ w its one output beat per cycle is the limit (0.955 input beats per cycle at w = M = 8, unit test `rate_equal`).
 - The scheduler drops a message whose first BF is more than R - 4 BFs old (R - 5 at option 1) when it is picked, up to two BFs before the framer would overwrite it, because picks that wait in the scheduler's queue are not protected. In `ul_overrun` picks left that queue up to 79 BFs after their first BF with R of 20 and 24 after a sync loss. The test's data checks pass, but whether those ring slots had been rewritten was not established.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These stay software rules, and a checker asserts that enabled rings do not overlap.
