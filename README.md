@@ -135,9 +135,10 @@ make synth     # OpenROAD flow synthesis on ASAP7 and slow-corner timing of the 
 ```
 
 The CI command is `bash .ci/run`. It installs tshark and runs `make lint`,
-`make elab`, `make test` and `make mutants`. Formal and coverage are run as
-make targets and recorded here until every unit runs at the top level in
-both builds. The test command is `make test`.
+`make elab`, `make test`, `make formal` and `make mutants`. Every unit now
+runs at the top level in both builds, but `make coverage` stays outside CI
+while its target fails on the unhit cover points listed below; it is run as a
+make target and recorded here. The test command is `make test`.
 
 `make pnr` does not exist yet. The synthesized design is far beyond what the
 OpenROAD flow places and routes within the time available here, so no layout,
