@@ -84,7 +84,7 @@ The parts in brackets are the options of the default build: compression
 | Area, minimal build | standard cells at most 65,000 um2, macro bits outside the pool at most 350 kbit | 71,454 um2 of standard cells (178,416 um2 with macros), 2,585,728 SRAM bits of which 488,576 outside the pool (32 `fakeram7_256x256`, 46 `fakeregfile_128x64`, 62 `fakeregfile_32x46`, 5 `fakeregfile_64x64`); both budgets missed. The previous release gave 74,314 um2 | `make synth` |
 | Area, default build | reported | 95,744 um2 of standard cells (210,651 um2 with macros), 2,786,752 SRAM bits of which 689,600 outside the pool: the macros of the minimal build plus the tunnel's 16 `fakeram7_256x32`, 8 `fakeregfile_128x64` and 2 `fakeregfile_32x46`, and one `fakeregfile_32x46` more for the control-word counters | `make synth` |
 | Setup timing at the slow corner, synthesized netlist | no failing path at 334.08 MHz | minimal build: worst slack +521.1 ps, no failing endpoint; default build: worst slack +232.9 ps, no failing endpoint (a run before the last change to the decompression stage failed by 31.4 ps on 27 endpoints there) | `make synth` |
-| Line and branch coverage, test-plan cover points | 90%, every point hit | 99.7% of lines and 99.1% of branch arms over 341 of 342 test runs (the known failure `compressed_budget` writes no coverage data); 35 of 40 cover points hit, so the target fails (unhit points in the known issues) | `make coverage` |
+| Line and branch coverage, test-plan cover points | 90%, every point hit | 99.5% of lines and 99.0% of branch arms over 469 of 470 test runs (the known failure `compressed_budget` writes no coverage data, and `rtl/hfh_pkg.sv` has none of its own); 43 of 49 cover points hit, so the target fails (unhit points in the known issues) | `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction at 6 pages and 4 map entries, and by BMC to depth 20, on the packed page map and free list | `make formal` |
 | Downlink ring protocol | model-checked | 605,124 states without error, and the two rejected rules each give a counterexample (not rerun in this release; the ring protocol did not change) | `make model` |
 | Mutants | 30, at most two waived | 34 rows (24 left of the first draw of 30, six of whose lines later rewrites removed, 6 for the compressor and decompressor, 4 for the control-word tunnel): 32 killed, 2 waived with written reasons (M24, M36) | `make mutants` |
@@ -158,7 +158,7 @@ the netlist before placement, with ideal clocks and data pins only.
 - The scheduler's bound on how far a flow can fall behind in its break RAM relies on the counter block taking drop events at up to one per flow per BF. The scheduler's unit testbench holds the counter queue always ready, so throttling there is not tested.
 - `dv/unit/playout/port_toggle` with seed 19 (not in the list) counts one `LOST` fewer than its model, because the playout cancels a job of a port that is switched off after the model has counted it.
 - Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, and no top-level test writes `COMPRESSED` on the minimal build (the register unit testbench does).
-- `make coverage` fails on five test-plan cover points that no test hits (`doc/testplan.rst`): `cp_ul_rfn_wrap` (`ul_wrap` starts its ports after the BFN byte of the last hyperframe, so the framers never hold radio frame 4,095), `cp_dl_jumbo_frame` (no downlink test sets `MAX_DATA_FIELD` above 1,500), and `cp_port2_sync_loss`, `cp_port3_sync_loss` and `cp_port3_discontinuity` (only `ul_random` could reach them, and its seeds do not).
+- `make coverage` fails on six test-plan cover points that no test hits (`doc/testplan.rst`): `cp_ul_rfn_wrap` (`ul_wrap` starts its ports after the BFN byte of the last hyperframe, so the framers never hold radio frame 4,095), `cp_dl_jumbo_frame` (no downlink test sets `MAX_DATA_FIELD` above 1,500), `cp_port2_sync_loss`, `cp_port3_sync_loss` and `cp_port3_discontinuity` (only `ul_random` could reach them, and its seeds do not), and `cp_cw_ul_concat` (since a control-word message is picked only when the line is almost idle, no test sends one behind an IQ message in the same frame). Coverage therefore stays out of CI.
 - The specification does not yet say whether `DEADLINE` is judged at the pick or at the first beat, or whether releasing `CTRL.UL_RESET` inside a received BF counts `PORTn_SEQUENCE`. The tests accept either.
 - The redesigned page buffer, scheduler, demapper, playout and the compression datapath were not put through a design review of the kind recorded in `doc/design_review.rst`. The control-word tunnel was (section "Control-word tunnel review").
 - At the full 96 units with every subchannel tunneled on four option-9 ports, 60 of 64 control-word messages are dropped (`cw_design_review`), because a control-word message is picked only where the line is almost idle. That is the intended rule, and every drop is counted, but little control-word traffic gets through at full IQ load.
