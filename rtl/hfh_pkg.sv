@@ -303,6 +303,63 @@ package hfh_pkg;
     logic [SEQ_W-1:0]       seq_window;
   } hfh_dl_flow_cfg_t;
 
+  // FLOW CONFIGURATION READ PORTS
+  // Fields that a unit needs for every flow in one cycle stay in flops and are
+  // broadcast. The rest sit in register files, read by flow ID with the data one
+  // cycle after the request. A flow's file entries are written only while its
+  // broadcast enable is clear, and the enable rises at least two cycles after
+  // the last such write, so a read requested while the enable is set returns
+  // the flow's format.
+  typedef struct packed {
+    logic              enable;
+    logic [PORT_W-1:0] port;
+    logic [NLOG_W-1:0] n_log2;
+  } hfh_ul_flow_ctl_t;
+
+  typedef struct packed {
+    logic [WIDTH_W-1:0]   width;
+    logic [SAMPLES_W-1:0] samples;
+    logic                 compressed;
+    logic [WIDTH_W-1:0]   mantissa;
+    logic [BUDGET_W-1:0]  budget;
+  } hfh_ul_flow_fmt_t;
+
+  // Uplink offset of a flow in one table copy
+  typedef struct packed {
+    logic                mapped;
+    logic [IQ_BIT_W-1:0] offset;
+  } hfh_ul_flow_offset_t;
+
+  typedef struct packed {
+    logic              enable;
+    logic [PORT_W-1:0] port;
+    logic [NLOG_W-1:0] n_log2;
+  } hfh_dl_flow_ctl_t;
+
+  typedef struct packed {
+    logic [WIDTH_W-1:0]    width;
+    logic [SAMPLES_W-1:0]  samples;
+    logic                  compressed;
+    logic [WIDTH_W-1:0]    mantissa;
+    logic [MSG_BYTE_W-1:0] slot_bytes;
+    logic [MAP_W-1:0]      map_base;
+    logic [MAP_W-1:0]      map_size;
+    logic [SEQ_W-1:0]      seq_window;
+  } hfh_dl_flow_fmt_t;
+
+  // Uplink format readers, both in the scheduler
+  localparam int unsigned UL_FMT_WALK = 0;  // event walk, BUDGET
+  localparam int unsigned UL_FMT_PICK = 1;  // format carried by the pick
+  localparam int unsigned UL_FMT_READERS = 2;
+
+  // Downlink format readers
+  localparam int unsigned DL_FMT_SWEEP = 0;    // page buffer release sweep
+  localparam int unsigned DL_FMT_FLUSH = 1;    // page buffer flow flush
+  localparam int unsigned DL_FMT_CHECK = 2;    // parser message checks
+  localparam int unsigned DL_FMT_COMMIT = 3;   // parser commit, SEQ_WINDOW
+  localparam int unsigned DL_FMT_PLAYOUT = 4;  // playout walker
+  localparam int unsigned DL_FMT_READERS = 5;
+
   // Resolved table entry, offsets are absolute bit offsets in the IQ data block
   typedef struct packed {
     logic [FLOW_W-1:0]   flow;
@@ -350,6 +407,8 @@ package hfh_pkg;
     logic [WIDTH_W-1:0]    mantissa;
     logic [SAMPLES_W-1:0]  samples;
     logic [NLOG_W-1:0]     n_log2;
+    // Offset in the table copy of the first BF, read at the pick
+    logic [IQ_BIT_W-1:0]   offset;
   } hfh_ul_pick_t;
 
   // Message data stream, bytes 0 to nbytes-1 valid from bit 0
