@@ -36,6 +36,27 @@ module hfh_regs
   output hfh_table_range_t [1:0][NUM_PORTS-1:0]              regs_dl_range,
   output hfh_table_sel_t   [NUM_PORTS-1:0]                   regs_dl_table_sel,
 
+  // UPLINK FLOW READ PORTS
+  output hfh_ul_flow_ctl_t [NUM_FLOWS-1:0]                   regs_ul_flow_ctl,
+  input  logic             [UL_FMT_READERS-1:0]              sch_regs_ul_fmt_req,
+  input  logic             [UL_FMT_READERS-1:0][FLOW_W-1:0]  sch_regs_ul_fmt_flow,
+  output hfh_ul_flow_fmt_t [UL_FMT_READERS-1:0]              regs_sch_ul_fmt,
+  input  logic                                               sch_regs_ul_offset_req,
+  input  logic                                               sch_regs_ul_offset_copy,
+  input  logic             [FLOW_W-1:0]                      sch_regs_ul_offset_flow,
+  output hfh_ul_flow_offset_t                                regs_sch_ul_offset,
+
+  // DOWNLINK FLOW READ PORTS
+  output hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]                   regs_dl_flow_ctl,
+  input  logic             [DL_FMT_READERS-1:0]              dl_regs_fmt_req,
+  input  logic             [DL_FMT_READERS-1:0][FLOW_W-1:0]  dl_regs_fmt_flow,
+  output hfh_dl_flow_fmt_t [DL_FMT_READERS-1:0]              regs_dl_fmt,
+  output logic             [NUM_FLOWS-1:0][MAP_W-1:0]        regs_dl_map_base,
+  input  logic                                               pl_regs_table_req,
+  input  logic                                               pl_regs_table_copy,
+  input  logic             [TABLE_IDX_W-1:0]                 pl_regs_table_index,
+  output hfh_table_entry_t                                   regs_pl_table_entry,
+
   // DATAPATH RESETS
   output logic                                               regs_ul_stop,
   output logic                                               regs_ul_clear,
@@ -447,6 +468,94 @@ module hfh_regs
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dl_range
       assign regs_dl_range[copy][port].first = dl_range_first[copy][port];
       assign regs_dl_range[copy][port].count = dl_range_count[copy][port];
+    end
+  end
+
+  // FLOW CONTROL BROADCAST
+  // The broadcast enable rises one cycle after the register's, so that a write
+  // that sets ENABLE together with the format lands before any reader sees it.
+  logic [NUM_FLOWS-1:0] ul_enable_seen_q;
+  logic [NUM_FLOWS-1:0] dl_enable_seen_q;
+
+  for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow_ctl
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ul_enable_seen_q[f] <= 1'b0;
+        dl_enable_seen_q[f] <= 1'b0;
+      end else begin
+        ul_enable_seen_q[f] <= regs_ul_flow_cfg[f].enable;
+        dl_enable_seen_q[f] <= regs_dl_flow_cfg[f].enable;
+      end
+    end
+
+    assign regs_ul_flow_ctl[f].enable = regs_ul_flow_cfg[f].enable && ul_enable_seen_q[f];
+    assign regs_ul_flow_ctl[f].port   = regs_ul_flow_cfg[f].port;
+    assign regs_ul_flow_ctl[f].n_log2 = regs_ul_flow_cfg[f].n_log2;
+    assign regs_dl_flow_ctl[f].enable = regs_dl_flow_cfg[f].enable && dl_enable_seen_q[f];
+    assign regs_dl_flow_ctl[f].port   = regs_dl_flow_cfg[f].port;
+    assign regs_dl_flow_ctl[f].n_log2 = regs_dl_flow_cfg[f].n_log2;
+    assign regs_dl_map_base[f]        = regs_dl_flow_cfg[f].map_base;
+  end
+
+  // UPLINK FORMAT READS
+  for (genvar reader = 0; reader < UL_FMT_READERS; reader++) begin : g_ul_fmt
+    logic [FLOW_W-1:0] flow;
+
+    assign flow = sch_regs_ul_fmt_flow[reader];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_sch_ul_fmt[reader] <= '0;
+      end else if (sch_regs_ul_fmt_req[reader]) begin
+        regs_sch_ul_fmt[reader].width      <= regs_ul_flow_cfg[flow].width;
+        regs_sch_ul_fmt[reader].samples    <= regs_ul_flow_cfg[flow].samples;
+        regs_sch_ul_fmt[reader].compressed <= regs_ul_flow_cfg[flow].compressed;
+        regs_sch_ul_fmt[reader].mantissa   <= regs_ul_flow_cfg[flow].mantissa;
+        regs_sch_ul_fmt[reader].budget     <= regs_ul_flow_cfg[flow].budget;
+      end
+    end
+  end
+
+  // UPLINK OFFSET READ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_sch_ul_offset <= '0;
+    end else if (sch_regs_ul_offset_req) begin
+      regs_sch_ul_offset.mapped <=
+          regs_ul_flow_mapped[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow];
+      regs_sch_ul_offset.offset <=
+          regs_ul_flow_offset[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow];
+    end
+  end
+
+  // DOWNLINK FORMAT READS
+  for (genvar reader = 0; reader < DL_FMT_READERS; reader++) begin : g_dl_fmt
+    logic [FLOW_W-1:0] flow;
+
+    assign flow = dl_regs_fmt_flow[reader];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_dl_fmt[reader] <= '0;
+      end else if (dl_regs_fmt_req[reader]) begin
+        regs_dl_fmt[reader].width      <= regs_dl_flow_cfg[flow].width;
+        regs_dl_fmt[reader].samples    <= regs_dl_flow_cfg[flow].samples;
+        regs_dl_fmt[reader].compressed <= regs_dl_flow_cfg[flow].compressed;
+        regs_dl_fmt[reader].mantissa   <= regs_dl_flow_cfg[flow].mantissa;
+        regs_dl_fmt[reader].slot_bytes <= regs_dl_flow_cfg[flow].slot_bytes;
+        regs_dl_fmt[reader].map_base   <= regs_dl_flow_cfg[flow].map_base;
+        regs_dl_fmt[reader].map_size   <= regs_dl_flow_cfg[flow].map_size;
+        regs_dl_fmt[reader].seq_window <= regs_dl_flow_cfg[flow].seq_window;
+      end
+    end
+  end
+
+  // DOWNLINK TABLE READ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_pl_table_entry <= '0;
+    end else if (pl_regs_table_req) begin
+      regs_pl_table_entry <= regs_dl_table[pl_regs_table_copy][pl_regs_table_index];
     end
   end
 

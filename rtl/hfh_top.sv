@@ -191,6 +191,41 @@ module hfh_top
   logic             [PAGE_W:0]                   pb_regs_free_pages;
 
   // REGISTERS
+  // Flow read ports, unused until the readers move over from the flow configuration arrays
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  hfh_ul_flow_ctl_t    [NUM_FLOWS-1:0]                   regs_ul_flow_ctl;
+  hfh_ul_flow_fmt_t    [UL_FMT_READERS-1:0]              regs_sch_ul_fmt;
+  hfh_ul_flow_offset_t                                   regs_sch_ul_offset;
+  hfh_dl_flow_ctl_t    [NUM_FLOWS-1:0]                   regs_dl_flow_ctl;
+  hfh_dl_flow_fmt_t    [DL_FMT_READERS-1:0]              regs_dl_fmt;
+  logic                [NUM_FLOWS-1:0][MAP_W-1:0]        regs_dl_map_base;
+  hfh_table_entry_t                                      regs_pl_table_entry;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [UL_FMT_READERS-1:0]              sch_regs_ul_fmt_req;
+  logic                [UL_FMT_READERS-1:0][FLOW_W-1:0]  sch_regs_ul_fmt_flow;
+  logic                                                  sch_regs_ul_offset_req;
+  logic                                                  sch_regs_ul_offset_copy;
+  logic                [FLOW_W-1:0]                      sch_regs_ul_offset_flow;
+  logic                [DL_FMT_READERS-1:0]              dl_regs_fmt_req;
+  logic                [DL_FMT_READERS-1:0][FLOW_W-1:0]  dl_regs_fmt_flow;
+  logic                                                  pl_regs_table_req;
+  logic                                                  pl_regs_table_copy;
+  logic                [TABLE_IDX_W-1:0]                 pl_regs_table_index;
+
+  assign sch_regs_ul_fmt_req     = '0;
+  assign sch_regs_ul_fmt_flow    = '0;
+  assign sch_regs_ul_offset_req  = 1'b0;
+  assign sch_regs_ul_offset_copy = 1'b0;
+  assign sch_regs_ul_offset_flow = '0;
+  assign dl_regs_fmt_req         = '0;
+  assign dl_regs_fmt_flow        = '0;
+  assign pl_regs_table_req       = 1'b0;
+  assign pl_regs_table_copy      = 1'b0;
+  assign pl_regs_table_index     = '0;
+
   hfh_regs #(
     .COMPRESSION (HFH_COMPRESSION),
     .CW_TUNNEL   (HFH_CW_TUNNEL)
@@ -217,6 +252,23 @@ module hfh_top
     .regs_dl_table       (regs_dl_table),
     .regs_dl_range       (regs_dl_range),
     .regs_dl_table_sel   (regs_dl_table_sel),
+    .regs_ul_flow_ctl        (regs_ul_flow_ctl),
+    .sch_regs_ul_fmt_req     (sch_regs_ul_fmt_req),
+    .sch_regs_ul_fmt_flow    (sch_regs_ul_fmt_flow),
+    .regs_sch_ul_fmt         (regs_sch_ul_fmt),
+    .sch_regs_ul_offset_req  (sch_regs_ul_offset_req),
+    .sch_regs_ul_offset_copy (sch_regs_ul_offset_copy),
+    .sch_regs_ul_offset_flow (sch_regs_ul_offset_flow),
+    .regs_sch_ul_offset      (regs_sch_ul_offset),
+    .regs_dl_flow_ctl        (regs_dl_flow_ctl),
+    .dl_regs_fmt_req         (dl_regs_fmt_req),
+    .dl_regs_fmt_flow        (dl_regs_fmt_flow),
+    .regs_dl_fmt             (regs_dl_fmt),
+    .regs_dl_map_base        (regs_dl_map_base),
+    .pl_regs_table_req       (pl_regs_table_req),
+    .pl_regs_table_copy      (pl_regs_table_copy),
+    .pl_regs_table_index     (pl_regs_table_index),
+    .regs_pl_table_entry     (regs_pl_table_entry),
     .regs_ul_stop        (regs_ul_stop),
     .regs_ul_clear       (regs_ul_clear),
     .regs_dl_clear       (regs_dl_clear),

@@ -52,6 +52,25 @@ module tb;
   logic             [NUM_FLOW_EVT-1:0]          flow_evt_ready;
   hfh_global_evt_t  [NUM_GLOBAL_EVT-1:0]        global_evt = '0;
 
+  // FLOW READ PORTS
+  hfh_ul_flow_ctl_t    [NUM_FLOWS-1:0]                  ul_flow_ctl;
+  logic                [UL_FMT_READERS-1:0]             ul_fmt_req = '0;
+  logic                [UL_FMT_READERS-1:0][FLOW_W-1:0] ul_fmt_flow = '0;
+  hfh_ul_flow_fmt_t    [UL_FMT_READERS-1:0]             ul_fmt;
+  logic                                                 ul_offset_req = 1'b0;
+  logic                                                 ul_offset_copy = 1'b0;
+  logic                [FLOW_W-1:0]                     ul_offset_flow = '0;
+  hfh_ul_flow_offset_t                                  ul_offset;
+  hfh_dl_flow_ctl_t    [NUM_FLOWS-1:0]                  dl_flow_ctl;
+  logic                [DL_FMT_READERS-1:0]             dl_fmt_req = '0;
+  logic                [DL_FMT_READERS-1:0][FLOW_W-1:0] dl_fmt_flow = '0;
+  hfh_dl_flow_fmt_t    [DL_FMT_READERS-1:0]             dl_fmt;
+  logic                [NUM_FLOWS-1:0][MAP_W-1:0]       dl_map_base;
+  logic                                                 pl_table_req = 1'b0;
+  logic                                                 pl_table_copy = 1'b0;
+  logic                [TABLE_IDX_W-1:0]                pl_table_index = '0;
+  hfh_table_entry_t                                     pl_table_entry;
+
   logic [APB_DATA_W-1:0]                        full_prdata;
   logic                                         full_pready;
   logic                                         full_pslverr;
@@ -89,6 +108,23 @@ module tb;
     .regs_dl_table       (dl_table),
     .regs_dl_range       (dl_range),
     .regs_dl_table_sel   (dl_table_sel),
+    .regs_ul_flow_ctl        (ul_flow_ctl),
+    .sch_regs_ul_fmt_req     (ul_fmt_req),
+    .sch_regs_ul_fmt_flow    (ul_fmt_flow),
+    .regs_sch_ul_fmt         (ul_fmt),
+    .sch_regs_ul_offset_req  (ul_offset_req),
+    .sch_regs_ul_offset_copy (ul_offset_copy),
+    .sch_regs_ul_offset_flow (ul_offset_flow),
+    .regs_sch_ul_offset      (ul_offset),
+    .regs_dl_flow_ctl        (dl_flow_ctl),
+    .dl_regs_fmt_req         (dl_fmt_req),
+    .dl_regs_fmt_flow        (dl_fmt_flow),
+    .regs_dl_fmt             (dl_fmt),
+    .regs_dl_map_base        (dl_map_base),
+    .pl_regs_table_req       (pl_table_req),
+    .pl_regs_table_copy      (pl_table_copy),
+    .pl_regs_table_index     (pl_table_index),
+    .regs_pl_table_entry     (pl_table_entry),
     .regs_ul_stop        (ul_stop),
     .regs_ul_clear       (ul_clear),
     .regs_dl_clear       (dl_clear),
@@ -133,6 +169,23 @@ module tb;
     .regs_dl_table       (),
     .regs_dl_range       (),
     .regs_dl_table_sel   (),
+    .regs_ul_flow_ctl        (),
+    .sch_regs_ul_fmt_req     ('0),
+    .sch_regs_ul_fmt_flow    ('0),
+    .regs_sch_ul_fmt         (),
+    .sch_regs_ul_offset_req  (1'b0),
+    .sch_regs_ul_offset_copy (1'b0),
+    .sch_regs_ul_offset_flow ('0),
+    .regs_sch_ul_offset      (),
+    .regs_dl_flow_ctl        (),
+    .dl_regs_fmt_req         ('0),
+    .dl_regs_fmt_flow        ('0),
+    .regs_dl_fmt             (),
+    .regs_dl_map_base        (),
+    .pl_regs_table_req       (1'b0),
+    .pl_regs_table_copy      (1'b0),
+    .pl_regs_table_index     ('0),
+    .regs_pl_table_entry     (),
     .regs_ul_stop        (),
     .regs_ul_clear       (),
     .regs_dl_clear       (),
@@ -2149,6 +2202,199 @@ module tb;
     switch_and_check(1'b0);
   endtask
 
+  // FLOW READ PORTS
+  // Requests are driven at the falling edge and the data is taken one clock later.
+  task automatic read_ul_fmt(input int reader, input int flow, output hfh_ul_flow_fmt_t data);
+    ul_fmt_req[reader]  = 1'b1;
+    ul_fmt_flow[reader] = FLOW_W'(flow);
+    @(negedge clk);
+    ul_fmt_req[reader]  = 1'b0;
+    ul_fmt_flow[reader] = FLOW_W'($urandom);
+    data = ul_fmt[reader];
+  endtask
+
+  task automatic read_dl_fmt(input int reader, input int flow, output hfh_dl_flow_fmt_t data);
+    dl_fmt_req[reader]  = 1'b1;
+    dl_fmt_flow[reader] = FLOW_W'(flow);
+    @(negedge clk);
+    dl_fmt_req[reader]  = 1'b0;
+    dl_fmt_flow[reader] = FLOW_W'($urandom);
+    data = dl_fmt[reader];
+  endtask
+
+  task automatic read_ul_offset(input int copy, input int flow, output hfh_ul_flow_offset_t data);
+    ul_offset_req  = 1'b1;
+    ul_offset_copy = 1'(copy);
+    ul_offset_flow = FLOW_W'(flow);
+    @(negedge clk);
+    ul_offset_req = 1'b0;
+    data = ul_offset;
+  endtask
+
+  task automatic read_table_entry(input int copy, input int index, output hfh_table_entry_t data);
+    pl_table_req   = 1'b1;
+    pl_table_copy  = 1'(copy);
+    pl_table_index = TABLE_IDX_W'(index);
+    @(negedge clk);
+    pl_table_req = 1'b0;
+    data = pl_table_entry;
+  endtask
+
+  typedef struct {
+    bit          enable;
+    int unsigned port;
+    int unsigned width;
+    int unsigned samples;
+    int unsigned n_log2;
+    bit          compressed;
+    int unsigned mantissa;
+    int unsigned budget;
+    int unsigned slot_bytes;
+    int unsigned map_base;
+    int unsigned map_size;
+    int unsigned seq_window;
+  } full_flow_t;
+
+  function automatic logic [31:0] format_word(input full_flow_t f);
+    return place(f.enable, "HFH_FLOW_ENABLE") | place(f.compressed, "HFH_FLOW_COMPRESSED")
+         | place(f.port, "HFH_FLOW_PORT") | place(f.width, "HFH_FLOW_WIDTH")
+         | place(f.samples, "HFH_FLOW_SAMPLES") | place(f.n_log2, "HFH_FLOW_N_LOG2")
+         | place(f.mantissa, "HFH_FLOW_MANTISSA");
+  endfunction
+
+  // Uncompressed formats with every other field random, written disabled first
+  function automatic full_flow_t random_full_flow();
+    full_flow_t f;
+    f.enable     = 1'b1;
+    f.port       = $urandom_range(3);
+    f.width      = $urandom_range(20, 8);
+    f.samples    = $urandom_range(511, 1);
+    f.n_log2     = $urandom_range(4);
+    f.compressed = 1'b0;
+    f.mantissa   = $urandom_range(31);
+    f.budget     = $urandom_range(255);
+    f.slot_bytes = $urandom_range(16383);
+    f.map_base   = $urandom_range(2047);
+    f.map_size   = $urandom_range(2047);
+    f.seq_window = $urandom_range(65535);
+    return f;
+  endfunction
+
+  task automatic write_full_flow(input bit downlink, input int flow, input full_flow_t f);
+    if (downlink) begin
+      write_reg(flow_reg(1, flow, "HFH_DL_SLOT_OFFSET"), place(f.slot_bytes, "HFH_DL_SLOT_BYTES"));
+      write_reg(flow_reg(1, flow, "HFH_DL_MAP_OFFSET"), place(f.map_base, "HFH_DL_MAP_BASE")
+                                                        | place(f.map_size, "HFH_DL_MAP_SIZE"));
+      write_reg(flow_reg(1, flow, "HFH_DL_SEQ_OFFSET"), place(f.seq_window, "HFH_DL_SEQ_WINDOW"));
+    end else begin
+      write_reg(flow_reg(0, flow, "HFH_UL_BUDGET_OFFSET"), place(f.budget, "HFH_UL_BUDGET_VALUE"));
+    end
+    write_reg(flow_reg(downlink, flow, "HFH_FLOW_FORMAT_OFFSET"), format_word(f));
+  endtask
+
+  task automatic check_ul_ports(input int flow, input full_flow_t f);
+    hfh_ul_flow_fmt_t data;
+    for (int reader = 0; reader < UL_FMT_READERS; reader++) begin
+      string name;
+      name = $sformatf("UL flow %0d reader %0d", flow, reader);
+      read_ul_fmt(reader, flow, data);
+      expect_eq({name, " width"}, data.width, f.width);
+      expect_eq({name, " samples"}, data.samples, f.samples);
+      expect_eq({name, " compressed"}, data.compressed, f.compressed);
+      if (f.compressed) expect_eq({name, " mantissa"}, data.mantissa, f.mantissa);
+      expect_eq({name, " budget"}, data.budget, f.budget);
+    end
+    expect_eq($sformatf("UL flow %0d enable", flow), ul_flow_ctl[flow].enable, f.enable);
+    expect_eq($sformatf("UL flow %0d port", flow), ul_flow_ctl[flow].port, f.port);
+    expect_eq($sformatf("UL flow %0d n_log2", flow), ul_flow_ctl[flow].n_log2, f.n_log2);
+  endtask
+
+  task automatic check_dl_ports(input int flow, input full_flow_t f);
+    hfh_dl_flow_fmt_t data;
+    for (int reader = 0; reader < DL_FMT_READERS; reader++) begin
+      string name;
+      name = $sformatf("DL flow %0d reader %0d", flow, reader);
+      read_dl_fmt(reader, flow, data);
+      expect_eq({name, " width"}, data.width, f.width);
+      expect_eq({name, " samples"}, data.samples, f.samples);
+      expect_eq({name, " compressed"}, data.compressed, f.compressed);
+      if (f.compressed) expect_eq({name, " mantissa"}, data.mantissa, f.mantissa);
+      expect_eq({name, " slot bytes"}, data.slot_bytes, f.slot_bytes);
+      expect_eq({name, " map base"}, data.map_base, f.map_base);
+      expect_eq({name, " map size"}, data.map_size, f.map_size);
+      expect_eq({name, " sequence window"}, data.seq_window, f.seq_window);
+    end
+    expect_eq($sformatf("DL flow %0d enable", flow), dl_flow_ctl[flow].enable, f.enable);
+    expect_eq($sformatf("DL flow %0d port", flow), dl_flow_ctl[flow].port, f.port);
+    expect_eq($sformatf("DL flow %0d n_log2", flow), dl_flow_ctl[flow].n_log2, f.n_log2);
+    expect_eq($sformatf("DL flow %0d map base out", flow), dl_map_base[flow], f.map_base);
+  endtask
+
+  task automatic test_read_ports();
+    full_flow_t          model [2][NUM_FLOWS];
+    hfh_table_entry_t    entry;
+    hfh_ul_flow_offset_t offset;
+
+    // every flow of both directions, then read back on every reader
+    for (int downlink = 0; downlink < 2; downlink++) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+        model[downlink][flow] = random_full_flow();
+        model[downlink][flow].enable = flow % 3 != 0;
+        write_full_flow(downlink, flow, model[downlink][flow]);
+      end
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      check_ul_ports(flow, model[0][flow]);
+      check_dl_ports(flow, model[1][flow]);
+    end
+
+    // The broadcast enable follows a write that sets it with the format one cycle late.
+    write_reg(flow_reg(0, 3, "HFH_FLOW_FORMAT_OFFSET"), format_word(model[0][3]) | 1);
+    expect_eq("UL enable after the write", ul_flow_ctl[3].enable, 1);
+    write_reg(flow_reg(0, 3, "HFH_FLOW_FORMAT_OFFSET"), format_word(model[0][3]) & ~32'd1);
+    expect_eq("UL enable after clearing", ul_flow_ctl[3].enable, 0);
+    model[0][3].enable = 1'b0;
+
+    // offsets and table entries of a checked table
+    foreach (flows[d, f]) flows[d][f] = '{default: 0};
+    for (int downlink = 0; downlink < 2; downlink++) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+        write_reg(flow_reg(downlink, flow, "HFH_FLOW_FORMAT_OFFSET"),
+                  format_word(model[downlink][flow]) & ~32'd1);
+        write_reg(flow_reg(downlink, flow, "HFH_FLOW_FORMAT_OFFSET"), 0);
+      end
+      base_setup(downlink);
+      base_table();
+      switch_and_check(downlink);
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      bit          mapped = 1'b0;
+      int unsigned at = 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int step = 0; step < table_ranges[port].count; step++) begin
+          int unsigned i = table_ranges[port].first + step;
+          if (table_entries[i].flow == flow) begin
+            mapped = 1'b1;
+            at = resolved[i];
+          end
+        end
+      end
+      read_ul_offset(1, flow, offset);
+      expect_eq($sformatf("UL flow %0d mapped port", flow), offset.mapped, mapped);
+      if (mapped) expect_eq($sformatf("UL flow %0d offset port", flow), offset.offset, at);
+      read_ul_offset(0, flow, offset);
+      expect_eq($sformatf("UL flow %0d mapped in the old copy", flow), offset.mapped, 0);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int step = 0; step < table_ranges[port].count; step++) begin
+        int unsigned i = table_ranges[port].first + step;
+        read_table_entry(1, i, entry);
+        expect_eq($sformatf("DL entry %0d flow port", i), entry.flow, table_entries[i].flow);
+        expect_eq($sformatf("DL entry %0d offset port", i), entry.offset, resolved[i]);
+      end
+    end
+  endtask
+
   task automatic run_test(input string name);
     unique case (name)
       "reset_values":        test_reset_values();
@@ -2156,6 +2402,7 @@ module tb;
       "unmapped":            test_unmapped();
       "locks":               test_locks();
       "compression":         test_compression();
+      "read_ports":          test_read_ports();
       "port_rules":          test_port_rules();
       "port_random":         test_port_random();
       "table_rules":         test_table_rules();
