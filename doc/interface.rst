@@ -326,6 +326,12 @@ the uplink concatenation limits all count the compressed bytes. A build
 without ``HFH_COMPRESSION`` refuses a flow register write that sets
 ``COMPRESSED``.
 
+The registers also refuse a compressed format whose message data would be
+longer than the uncompressed data, which for full blocks means M of at most
+w - 1. The line budget of 96 units and the playout budget hold only while
+compression never lengthens a message, because the exponent byte of each
+block is added on top of the mantissas.
+
 Ethernet frames
 ---------------
 

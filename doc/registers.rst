@@ -15,6 +15,14 @@ the same direction's table check takes one cycle more. A write takes effect at t
 first cycle of its access phase. While ``rst_n`` is low ``hfh_apb_pready``
 is low.
 
+The flow registers (``UL_FLOW`` to ``DL_SEQ``) are kept in register files, so
+every access to them first reads the flow's entry. A read returns
+``hfh_apb_pready`` in the third cycle of the access phase. A write is checked
+against that entry and the size rule below, takes effect at the end of the
+third cycle and returns ``hfh_apb_pready`` in the fourth. An access whose
+first cycle meets a format read of the same direction's table check takes
+one cycle more.
+
 ``hfh_apb_pslverr`` is set with ``hfh_apb_pready`` when a transfer is refused.
 A refused write changes nothing, including the other fields of the same
 register. A transfer is refused when:
@@ -172,6 +180,27 @@ Global registers
      - RO
      - 0
      - port of that write
+   * -
+     -
+     - ``FLOW_RULE``
+     - 13:12
+     - RO
+     - 0
+     - result of the last ``UL_FLOW`` or ``DL_FLOW`` write, see `Locks`_
+   * -
+     -
+     - ``FLOW``
+     - 21:16
+     - RO
+     - 0
+     - flow of that write
+   * -
+     -
+     - ``FLOW_DL``
+     - 23
+     - RO
+     - 0
+     - that write went to ``DL_FLOW``
    * - 0x000C
      - ``FREE_PAGES``
      - ``COUNT``
@@ -767,7 +796,9 @@ or when its value is out of range. The cases are:
      - the flow is enabled and the write changes a field other than
        ``ENABLE``, or (downlink) ``FLOW_BUSY`` is set, or the write sets
        ``COMPRESSED`` in a build without compression, or sets ``COMPRESSED``
-       with ``MANTISSA`` outside 8 to 16
+       with ``MANTISSA`` outside 8 to 16, or sets ``COMPRESSED`` with a format
+       whose compressed message would be longer than the uncompressed one
+       (see below)
    * - ``UL_BUDGET``, ``DL_SLOT``, ``DL_MAP``, ``DL_SEQ``
      - the flow is enabled, or (downlink) ``FLOW_BUSY`` is set
    * - ``ENTRY``, ``RANGE``
@@ -778,6 +809,40 @@ or when its value is out of range. The cases are:
 
 A write with ``COMPRESSED`` clear stores any ``MANTISSA`` value, which the
 datapath then ignores.
+
+A compressed format must never lengthen a message. With S = k·2^N_LOG2
+samples per message, S = 12B + r and r below 12, a ``UL_FLOW`` or
+``DL_FLOW`` write that leaves ``COMPRESSED`` set is refused when
+
+  B·(1 + 3M) + (1 + ceil(2rM / 8) if r > 0) > ceil(2wS / 8),
+
+that is, when the compressed message data is longer than the uncompressed
+data. Every field of the rule is in the written value, so the outcome does
+not depend on what the flow held before. For full blocks the rule allows M
+up to w - 1, so a flow with w = 8 is never compressed. A short last block
+can refuse M = w - 1 as well (w = 10, k = 2, N = 1 and M = 9 give 6 bytes
+against 5).
+
+Every ``UL_FLOW`` and ``DL_FLOW`` write, accepted or not, loads
+``STATUS.FLOW_RULE``, ``STATUS.FLOW`` and ``STATUS.FLOW_DL``. When several
+rules fail, the lowest number is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``FLOW_RULE``
+     - Meaning
+   * - 0
+     - the write was accepted
+   * - 1
+     - refused because the flow is enabled or (downlink) ``FLOW_BUSY`` is
+       set
+   * - 2
+     - refused for ``COMPRESSED`` in a build without compression or for
+       ``MANTISSA`` outside 8 to 16
+   * - 3
+     - refused because the compressed message would be longer than the
+       uncompressed one
 
 Two port rules protect the page buffer and the line budget. With m the
 multiplier of the option that the write sets, R the port's ``UL_RING_BFS``

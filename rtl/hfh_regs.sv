@@ -145,6 +145,33 @@ module hfh_regs
   logic [COUNTER_W-1:0]  cnt_read_data;
   logic                  ul_switch_blocked;
   logic                  dl_switch_blocked;
+  logic                  flow_slow;
+  logic                  flow_done;
+  logic                  flow_error;
+  logic [APB_DATA_W-1:0] flow_rdata;
+  logic [1:0]            flow_rule;
+  logic [FLOW_W-1:0]     flow_rule_index;
+  logic                  flow_rule_dl;
+
+  // FLOW FORMAT PORTS
+  logic                             ul_format_read;
+  logic [FLOW_W-1:0]                ul_format_flow;
+  logic                             dl_format_read;
+  logic [FLOW_W-1:0]                dl_format_flow;
+  logic                             cfg_ul_service_req;
+  logic [FLOW_W-1:0]                cfg_ul_service_flow;
+  logic                             cfg_dl_service_req;
+  logic [FLOW_W-1:0]                cfg_dl_service_flow;
+  hfh_ul_flow_fmt_t                 ul_service_fmt;
+  hfh_dl_flow_fmt_t                 dl_service_fmt;
+  logic                             ul_file_write;
+  logic [FLOW_W-1:0]                ul_file_flow;
+  hfh_ul_flow_fmt_t                 ul_file_fmt;
+  logic                             dl_file_write;
+  logic [FLOW_W-1:0]                dl_file_flow;
+  hfh_dl_flow_fmt_t                 dl_file_fmt;
+  hfh_ul_flow_ctl_t [NUM_FLOWS-1:0] ul_flow_ctl;
+  hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] dl_flow_ctl;
 
   // GLOBAL WRITE CHECK
   logic global_error;
@@ -217,6 +244,7 @@ module hfh_regs
     .clk               (clk),
     .rst_n             (rst_n),
     .bus_write         (bus_write),
+    .bus_read          (bus_read),
     .bus_addr          (apb_hfh_paddr),
     .bus_wdata         (apb_hfh_pwdata),
     .cfg_hit           (cfg_hit),
@@ -224,39 +252,93 @@ module hfh_regs
     .cfg_rdata         (cfg_rdata),
     .port_rule         (port_rule),
     .port_rule_index   (port_rule_index),
+    .flow_slow         (flow_slow),
+    .flow_done         (flow_done),
+    .flow_error        (flow_error),
+    .flow_rdata        (flow_rdata),
+    .flow_rule         (flow_rule),
+    .flow_rule_index   (flow_rule_index),
+    .flow_rule_dl      (flow_rule_dl),
+    .ul_service_busy   (ul_format_read),
+    .ul_service_req    (cfg_ul_service_req),
+    .ul_service_flow   (cfg_ul_service_flow),
+    .ul_service_fmt    (ul_service_fmt),
+    .dl_service_busy   (dl_format_read),
+    .dl_service_req    (cfg_dl_service_req),
+    .dl_service_flow   (cfg_dl_service_flow),
+    .dl_service_fmt    (dl_service_fmt),
+    .ul_file_write     (ul_file_write),
+    .ul_file_flow      (ul_file_flow),
+    .ul_file_fmt       (ul_file_fmt),
+    .dl_file_write     (dl_file_write),
+    .dl_file_flow      (dl_file_flow),
+    .dl_file_fmt       (dl_file_fmt),
     .pb_regs_flow_busy (pb_regs_flow_busy),
     .regs_eth_cfg      (regs_eth_cfg),
     .regs_port_cfg     (regs_port_cfg),
     .regs_ul_flow_cfg  (regs_ul_flow_cfg),
     .regs_dl_flow_cfg  (regs_dl_flow_cfg),
+    .ul_flow_ctl       (ul_flow_ctl),
+    .dl_flow_ctl       (dl_flow_ctl),
+    .regs_ul_flow_ctl  (regs_ul_flow_ctl),
+    .regs_dl_flow_ctl  (regs_dl_flow_ctl),
+    .regs_dl_map_base  (regs_dl_map_base),
     .regs_cw_cfg       (regs_cw_cfg)
   );
 
+  // FORMAT FILES
+  // The table check reads a format at most every fourth cycle and goes first.
+  logic                ul_service_req;
+  logic [FLOW_W-1:0]   ul_service_flow;
+  logic                dl_service_req;
+  logic [FLOW_W-1:0]   dl_service_flow;
+
+  assign ul_service_req  = ul_format_read || cfg_ul_service_req;
+  assign ul_service_flow = ul_format_read ? ul_format_flow : cfg_ul_service_flow;
+  assign dl_service_req  = dl_format_read || cfg_dl_service_req;
+  assign dl_service_flow = dl_format_read ? dl_format_flow : cfg_dl_service_flow;
+
+  hfh_regs_flow_files u_files (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ul_write             (ul_file_write),
+    .ul_write_flow        (ul_file_flow),
+    .ul_write_fmt         (ul_file_fmt),
+    .dl_write             (dl_file_write),
+    .dl_write_flow        (dl_file_flow),
+    .dl_write_fmt         (dl_file_fmt),
+    .ul_service_req       (ul_service_req),
+    .ul_service_flow      (ul_service_flow),
+    .ul_service_fmt       (ul_service_fmt),
+    .dl_service_req       (dl_service_req),
+    .dl_service_flow      (dl_service_flow),
+    .dl_service_fmt       (dl_service_fmt),
+    .sch_regs_ul_fmt_req  (sch_regs_ul_fmt_req),
+    .sch_regs_ul_fmt_flow (sch_regs_ul_fmt_flow),
+    .regs_sch_ul_fmt      (regs_sch_ul_fmt),
+    .dl_regs_fmt_req      (dl_regs_fmt_req),
+    .dl_regs_fmt_flow     (dl_regs_fmt_flow),
+    .regs_dl_fmt          (regs_dl_fmt),
+    .dl_map_base          (regs_dl_map_base)
+  );
+
   // FORMATS SEEN BY THE TABLE CHECKS
-  logic [NUM_FLOWS-1:0]                ul_flow_enable;
-  logic [NUM_FLOWS-1:0][PORT_W-1:0]    ul_flow_port;
-  logic [NUM_FLOWS-1:0][WIDTH_W-1:0]   ul_flow_width;
-  logic [NUM_FLOWS-1:0][SAMPLES_W-1:0] ul_flow_samples;
-  logic [NUM_FLOWS-1:0][NLOG_W-1:0]    ul_flow_n_log2;
-  logic [NUM_FLOWS-1:0]                dl_flow_enable;
-  logic [NUM_FLOWS-1:0][PORT_W-1:0]    dl_flow_port;
-  logic [NUM_FLOWS-1:0][WIDTH_W-1:0]   dl_flow_width;
-  logic [NUM_FLOWS-1:0][SAMPLES_W-1:0] dl_flow_samples;
-  logic [NUM_FLOWS-1:0][NLOG_W-1:0]    dl_flow_n_log2;
-  logic [NUM_PORTS-1:0][OPTION_W-1:0]  port_option;
+  logic [NUM_FLOWS-1:0]               ul_flow_enable;
+  logic [NUM_FLOWS-1:0][PORT_W-1:0]   ul_flow_port;
+  logic [NUM_FLOWS-1:0][NLOG_W-1:0]   ul_flow_n_log2;
+  logic [NUM_FLOWS-1:0]               dl_flow_enable;
+  logic [NUM_FLOWS-1:0][PORT_W-1:0]   dl_flow_port;
+  logic [NUM_FLOWS-1:0][NLOG_W-1:0]   dl_flow_n_log2;
+  logic [NUM_PORTS-1:0][OPTION_W-1:0] port_option;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
-      ul_flow_enable[f]  = regs_ul_flow_cfg[f].enable;
-      ul_flow_port[f]    = regs_ul_flow_cfg[f].port;
-      ul_flow_width[f]   = regs_ul_flow_cfg[f].width;
-      ul_flow_samples[f] = regs_ul_flow_cfg[f].samples;
-      ul_flow_n_log2[f]  = regs_ul_flow_cfg[f].n_log2;
-      dl_flow_enable[f]  = regs_dl_flow_cfg[f].enable;
-      dl_flow_port[f]    = regs_dl_flow_cfg[f].port;
-      dl_flow_width[f]   = regs_dl_flow_cfg[f].width;
-      dl_flow_samples[f] = regs_dl_flow_cfg[f].samples;
-      dl_flow_n_log2[f]  = regs_dl_flow_cfg[f].n_log2;
+      ul_flow_enable[f] = ul_flow_ctl[f].enable;
+      ul_flow_port[f]   = ul_flow_ctl[f].port;
+      ul_flow_n_log2[f] = ul_flow_ctl[f].n_log2;
+      dl_flow_enable[f] = dl_flow_ctl[f].enable;
+      dl_flow_port[f]   = dl_flow_ctl[f].port;
+      dl_flow_n_log2[f] = dl_flow_ctl[f].n_log2;
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_option[port] = regs_port_cfg[port].option;
@@ -337,9 +419,11 @@ module hfh_regs
     .switch_blocked    (ul_switch_blocked),
     .flow_enable       (ul_flow_enable),
     .flow_port         (ul_flow_port),
-    .flow_width        (ul_flow_width),
-    .flow_samples      (ul_flow_samples),
     .flow_n_log2       (ul_flow_n_log2),
+    .format_read       (ul_format_read),
+    .format_flow       (ul_format_flow),
+    .format_width      (ul_service_fmt.width),
+    .format_samples    (ul_service_fmt.samples),
     .port_option       (port_option),
     .port_boundary     (ul_boundary),
     .port_boundary_rfn (ul_boundary_rfn),
@@ -364,7 +448,56 @@ module hfh_regs
     .resolve_begin     (ul_resolve_begin)
   );
 
-  // Offsets by flow for the demapper
+  // UPLINK OFFSET FILE
+  // Offsets of both copies by copy and flow, read by the scheduler at the
+  // pick. The check writes only the copy that no port uses, so a read never
+  // meets a write on one entry. The mapped flags stay in flops because a new
+  // check clears them all at once.
+  logic [1:0][NUM_FLOWS-1:0] ul_mapped_q;
+  logic                      ul_offset_mapped_q;
+  logic [IQ_BIT_W-1:0]       ul_offset_data;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_ul_mapped
+    for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ul_mapped_q[copy][f] <= 1'b0;
+        end else if (ul_resolve_begin && (ul_resolve_copy == 1'(unsigned'(copy)))) begin
+          ul_mapped_q[copy][f] <= 1'b0;
+        end else if (ul_resolve_valid && (ul_resolve_copy == 1'(unsigned'(copy)))
+                     && (ul_resolve_flow == FLOW_W'(unsigned'(f)))) begin
+          ul_mapped_q[copy][f] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  hfh_ram_1r1w #(
+    .WIDTH (IQ_BIT_W),
+    .DEPTH (2 * NUM_FLOWS),
+    .MACRO (1'b1)
+  ) u_ul_offsets (
+    .clk     (clk),
+    .rd_req  (sch_regs_ul_offset_req),
+    .rd_addr ({sch_regs_ul_offset_copy, sch_regs_ul_offset_flow}),
+    .rd_data (ul_offset_data),
+    .wr_req  (ul_resolve_valid),
+    .wr_addr ({ul_resolve_copy, ul_resolve_flow}),
+    .wr_data (ul_resolve_offset)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_offset_mapped_q <= 1'b0;
+    end else if (sch_regs_ul_offset_req) begin
+      ul_offset_mapped_q <= ul_mapped_q[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow];
+    end
+  end
+
+  assign regs_sch_ul_offset.mapped = ul_offset_mapped_q;
+  assign regs_sch_ul_offset.offset = ul_offset_mapped_q ? ul_offset_data : '0;
+
+  // Legacy offsets by flow for the demapper, dropped by synthesis once unread
   for (genvar copy = 0; copy < 2; copy++) begin : g_ul_copy
     for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_ul_flow
       logic resolve_hit;
@@ -422,9 +555,11 @@ module hfh_regs
     .switch_blocked    (dl_switch_blocked),
     .flow_enable       (dl_flow_enable),
     .flow_port         (dl_flow_port),
-    .flow_width        (dl_flow_width),
-    .flow_samples      (dl_flow_samples),
     .flow_n_log2       (dl_flow_n_log2),
+    .format_read       (dl_format_read),
+    .format_flow       (dl_format_flow),
+    .format_width      (dl_service_fmt.width),
+    .format_samples    (dl_service_fmt.samples),
     .port_option       (port_option),
     .port_boundary     (dl_boundary),
     .port_boundary_rfn (dl_boundary_rfn),
@@ -449,7 +584,24 @@ module hfh_regs
     .resolve_begin     (dl_resolve_begin)
   );
 
-  // Checked entries for the playout, zero outside the port ranges
+  // DOWNLINK ENTRY FILE
+  // Checked entries of both copies, read by the playout walker. Entries outside
+  // the port ranges hold whatever an earlier check left there.
+  hfh_ram_1r1w #(
+    .WIDTH ($bits(hfh_table_entry_t)),
+    .DEPTH (2 * TABLE_ENTRIES),
+    .MACRO (1'b1)
+  ) u_dl_entries (
+    .clk     (clk),
+    .rd_req  (pl_regs_table_req),
+    .rd_addr ({pl_regs_table_copy, pl_regs_table_index}),
+    .rd_data (regs_pl_table_entry),
+    .wr_req  (dl_resolve_valid),
+    .wr_addr ({dl_resolve_copy, resolve_index[1]}),
+    .wr_data ({dl_resolve_flow, dl_resolve_offset})
+  );
+
+  // Legacy entries for the playout, zero outside the port ranges
   for (genvar copy = 0; copy < 2; copy++) begin : g_dl_copy
     for (genvar index = 0; index < TABLE_ENTRIES; index++) begin : g_dl_entry
       always_ff @(posedge clk or negedge rst_n) begin
@@ -468,94 +620,6 @@ module hfh_regs
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dl_range
       assign regs_dl_range[copy][port].first = dl_range_first[copy][port];
       assign regs_dl_range[copy][port].count = dl_range_count[copy][port];
-    end
-  end
-
-  // FLOW CONTROL BROADCAST
-  // The broadcast enable rises one cycle after the register's, so that a write
-  // that sets ENABLE together with the format lands before any reader sees it.
-  logic [NUM_FLOWS-1:0] ul_enable_seen_q;
-  logic [NUM_FLOWS-1:0] dl_enable_seen_q;
-
-  for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_flow_ctl
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ul_enable_seen_q[f] <= 1'b0;
-        dl_enable_seen_q[f] <= 1'b0;
-      end else begin
-        ul_enable_seen_q[f] <= regs_ul_flow_cfg[f].enable;
-        dl_enable_seen_q[f] <= regs_dl_flow_cfg[f].enable;
-      end
-    end
-
-    assign regs_ul_flow_ctl[f].enable = regs_ul_flow_cfg[f].enable && ul_enable_seen_q[f];
-    assign regs_ul_flow_ctl[f].port   = regs_ul_flow_cfg[f].port;
-    assign regs_ul_flow_ctl[f].n_log2 = regs_ul_flow_cfg[f].n_log2;
-    assign regs_dl_flow_ctl[f].enable = regs_dl_flow_cfg[f].enable && dl_enable_seen_q[f];
-    assign regs_dl_flow_ctl[f].port   = regs_dl_flow_cfg[f].port;
-    assign regs_dl_flow_ctl[f].n_log2 = regs_dl_flow_cfg[f].n_log2;
-    assign regs_dl_map_base[f]        = regs_dl_flow_cfg[f].map_base;
-  end
-
-  // UPLINK FORMAT READS
-  for (genvar reader = 0; reader < UL_FMT_READERS; reader++) begin : g_ul_fmt
-    logic [FLOW_W-1:0] flow;
-
-    assign flow = sch_regs_ul_fmt_flow[reader];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        regs_sch_ul_fmt[reader] <= '0;
-      end else if (sch_regs_ul_fmt_req[reader]) begin
-        regs_sch_ul_fmt[reader].width      <= regs_ul_flow_cfg[flow].width;
-        regs_sch_ul_fmt[reader].samples    <= regs_ul_flow_cfg[flow].samples;
-        regs_sch_ul_fmt[reader].compressed <= regs_ul_flow_cfg[flow].compressed;
-        regs_sch_ul_fmt[reader].mantissa   <= regs_ul_flow_cfg[flow].mantissa;
-        regs_sch_ul_fmt[reader].budget     <= regs_ul_flow_cfg[flow].budget;
-      end
-    end
-  end
-
-  // UPLINK OFFSET READ
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_sch_ul_offset <= '0;
-    end else if (sch_regs_ul_offset_req) begin
-      regs_sch_ul_offset.mapped <=
-          regs_ul_flow_mapped[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow];
-      regs_sch_ul_offset.offset <=
-          regs_ul_flow_offset[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow];
-    end
-  end
-
-  // DOWNLINK FORMAT READS
-  for (genvar reader = 0; reader < DL_FMT_READERS; reader++) begin : g_dl_fmt
-    logic [FLOW_W-1:0] flow;
-
-    assign flow = dl_regs_fmt_flow[reader];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        regs_dl_fmt[reader] <= '0;
-      end else if (dl_regs_fmt_req[reader]) begin
-        regs_dl_fmt[reader].width      <= regs_dl_flow_cfg[flow].width;
-        regs_dl_fmt[reader].samples    <= regs_dl_flow_cfg[flow].samples;
-        regs_dl_fmt[reader].compressed <= regs_dl_flow_cfg[flow].compressed;
-        regs_dl_fmt[reader].mantissa   <= regs_dl_flow_cfg[flow].mantissa;
-        regs_dl_fmt[reader].slot_bytes <= regs_dl_flow_cfg[flow].slot_bytes;
-        regs_dl_fmt[reader].map_base   <= regs_dl_flow_cfg[flow].map_base;
-        regs_dl_fmt[reader].map_size   <= regs_dl_flow_cfg[flow].map_size;
-        regs_dl_fmt[reader].seq_window <= regs_dl_flow_cfg[flow].seq_window;
-      end
-    end
-  end
-
-  // DOWNLINK TABLE READ
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_pl_table_entry <= '0;
-    end else if (pl_regs_table_req) begin
-      regs_pl_table_entry <= regs_dl_table[pl_regs_table_copy][pl_regs_table_index];
     end
   end
 
@@ -654,6 +718,9 @@ module hfh_regs
         global_rdata[1] = regs_ul_clear;
         global_rdata[5:4] = port_rule;
         global_rdata[8+:PORT_W] = port_rule_index;
+        global_rdata[13:12] = flow_rule;
+        global_rdata[16+:FLOW_W] = flow_rule_index;
+        global_rdata[23] = flow_rule_dl;
       end
       REG_FREE_PAGES:   global_rdata[PAGE_W:0] = pb_regs_free_pages;
       REG_ERR_STATUS:   global_rdata[NUM_ERR-1:0] = err_status_q;
@@ -697,10 +764,11 @@ module hfh_regs
   logic [APB_DATA_W-1:0] slow_data;
 
   assign slow_read  = cnt_hit || ul_entry_slow || dl_entry_slow;
-  assign slow_valid = cnt_read_valid || ul_entry_valid || dl_entry_valid;
+  assign slow_valid = cnt_read_valid || ul_entry_valid || dl_entry_valid || flow_done;
   assign slow_data  = (cnt_read_valid ? cnt_read_data : '0)
                     | (ul_entry_valid ? ul_entry_rdata : '0)
-                    | (dl_entry_valid ? dl_entry_rdata : '0);
+                    | (dl_entry_valid ? dl_entry_rdata : '0)
+                    | (flow_done ? flow_rdata : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -714,10 +782,10 @@ module hfh_regs
         if (slow_valid) begin
           slow_wait_q <= 1'b0;
           pready_q    <= 1'b1;
-          pslverr_q   <= 1'b0;
+          pslverr_q   <= flow_error;
           prdata_q    <= slow_data;
         end
-      end else if (bus_read && slow_read) begin
+      end else if ((bus_read && slow_read) || (access && flow_slow)) begin
         slow_wait_q <= 1'b1;
       end else if (access) begin
         pready_q  <= 1'b1;

@@ -27,9 +27,11 @@ module hfh_regs_table
   // FORMATS FOR THE CHECK
   input  logic [NUM_FLOWS-1:0]                          flow_enable,
   input  logic [NUM_FLOWS-1:0][PORT_W-1:0]              flow_port,
-  input  logic [NUM_FLOWS-1:0][WIDTH_W-1:0]             flow_width,
-  input  logic [NUM_FLOWS-1:0][SAMPLES_W-1:0]           flow_samples,
   input  logic [NUM_FLOWS-1:0][NLOG_W-1:0]              flow_n_log2,
+  output logic                                          format_read,
+  output logic [FLOW_W-1:0]                             format_flow,
+  input  logic [WIDTH_W-1:0]                            format_width,
+  input  logic [SAMPLES_W-1:0]                          format_samples,
   input  logic [NUM_PORTS-1:0][OPTION_W-1:0]            port_option,
 
   // PORT BOUNDARIES
@@ -217,9 +219,11 @@ module hfh_regs_table
     .range_flexible (range_flexible),
     .flow_enable    (flow_enable),
     .flow_port      (flow_port),
-    .flow_width     (flow_width),
-    .flow_samples   (flow_samples),
     .flow_n_log2    (flow_n_log2),
+    .format_read    (format_read),
+    .format_flow    (format_flow),
+    .format_width   (format_width),
+    .format_samples (format_samples),
     .port_option    (port_option),
     .check_done     (check_done),
     .check_pass     (check_pass),

@@ -19,9 +19,11 @@ module hfh_regs_table_check
   input  logic [1:0][NUM_PORTS-1:0]                        range_flexible,
   input  logic [NUM_FLOWS-1:0]                             flow_enable,
   input  logic [NUM_FLOWS-1:0][PORT_W-1:0]                 flow_port,
-  input  logic [NUM_FLOWS-1:0][WIDTH_W-1:0]                flow_width,
-  input  logic [NUM_FLOWS-1:0][SAMPLES_W-1:0]              flow_samples,
   input  logic [NUM_FLOWS-1:0][NLOG_W-1:0]                 flow_n_log2,
+  output logic                                             format_read,
+  output logic [FLOW_W-1:0]                                format_flow,
+  input  logic [WIDTH_W-1:0]                               format_width,    // cycle after the read
+  input  logic [SAMPLES_W-1:0]                             format_samples,
   input  logic [NUM_PORTS-1:0][OPTION_W-1:0]               port_option,
 
   // RESULT
@@ -60,7 +62,7 @@ module hfh_regs_table_check
     CHECK_PORT,
     CHECK_ENTRY,
     CHECK_FLOW,
-    CHECK_SIZE,
+    CHECK_FORMAT,
     CHECK_RULES
   } check_state_e;
 
@@ -77,8 +79,6 @@ module hfh_regs_table_check
   logic [FLOW_W-1:0]            entry_flow_q;
   logic [IQ_BIT_W-1:0]          entry_offset_q;
   logic                         flow_ok_q;
-  logic [WIDTH_W-1:0]           width_q;
-  logic [SAMPLES_W-1:0]         samples_q;
   logic [SIZE_W-1:0]            size_q;
   logic [IQ_BIT_W-1:0]          start_q;
   logic [IQ_BIT_W-1:0]          capacity_q;
@@ -143,13 +143,15 @@ module hfh_regs_table_check
   end
 
   // FLOW LOOKUP
-  logic [FLOW_W-1:0] lookup_flow;
-  logic              lookup_ok;
+  // The entry's flow addresses the format file straight from the entry RAM.
+  logic lookup_ok;
 
-  assign lookup_flow = entry_flow;
-  assign lookup_ok = flow_enable[lookup_flow] && (flow_port[lookup_flow] == port_q)
-                  && (flow_width[lookup_flow] >= WIDTH_MIN) && (flow_width[lookup_flow] <= WIDTH_MAX)
-                  && (flow_n_log2[lookup_flow] <= NLOG_MAX) && (flow_samples[lookup_flow] != '0);
+  assign lookup_ok = flow_enable[entry_flow_q] && (flow_port[entry_flow_q] == port_q)
+                  && (format_width >= WIDTH_MIN) && (format_width <= WIDTH_MAX)
+                  && (flow_n_log2[entry_flow_q] <= NLOG_MAX) && (format_samples != '0);
+
+  assign format_read = (state == CHECK_FLOW);
+  assign format_flow = entry_flow;
 
   // ENTRY READ
   assign entry_read = (state == CHECK_ENTRY);
@@ -177,8 +179,6 @@ module hfh_regs_table_check
       entry_flow_q    <= '0;
       entry_offset_q  <= '0;
       flow_ok_q       <= 1'b0;
-      width_q         <= '0;
-      samples_q       <= '0;
       size_q          <= '0;
       start_q         <= '0;
       capacity_q      <= '0;
@@ -242,16 +242,14 @@ module hfh_regs_table_check
         CHECK_FLOW: begin
           entry_flow_q   <= entry_flow;
           entry_offset_q <= entry_offset;
-          flow_ok_q      <= lookup_ok;
-          width_q        <= flow_width[lookup_flow];
-          samples_q      <= flow_samples[lookup_flow];
-          state          <= CHECK_SIZE;
+          state          <= CHECK_FORMAT;
         end
 
-        CHECK_SIZE: begin
-          size_q  <= (SIZE_W'(width_q) * SIZE_W'(samples_q)) << 1;
-          start_q <= flexible ? entry_offset_q : packed_offset_q;
-          state   <= CHECK_RULES;
+        CHECK_FORMAT: begin
+          flow_ok_q <= lookup_ok;
+          size_q    <= (SIZE_W'(format_width) * SIZE_W'(format_samples)) << 1;
+          start_q   <= flexible ? entry_offset_q : packed_offset_q;
+          state     <= CHECK_RULES;
         end
 
         CHECK_RULES: begin

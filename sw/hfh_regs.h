@@ -32,12 +32,24 @@
 #define HFH_STATUS_PORT_RULE_MASK       0x00000030u
 #define HFH_STATUS_PORT_SHIFT           8u
 #define HFH_STATUS_PORT_MASK            0x00000300u
+#define HFH_STATUS_FLOW_RULE_SHIFT      12u
+#define HFH_STATUS_FLOW_RULE_MASK       0x00003000u
+#define HFH_STATUS_FLOW_SHIFT           16u
+#define HFH_STATUS_FLOW_MASK            0x003F0000u
+#define HFH_STATUS_FLOW_DL_SHIFT        23u
+#define HFH_STATUS_FLOW_DL_MASK         0x00800000u
 
 /* PORT_CTRL write results in STATUS.PORT_RULE */
 #define HFH_PORT_RULE_NONE              0u
 #define HFH_PORT_RULE_OPTION            1u
 #define HFH_PORT_RULE_RING              2u
 #define HFH_PORT_RULE_UNITS             3u
+
+/* UL_FLOW and DL_FLOW write results in STATUS.FLOW_RULE */
+#define HFH_FLOW_RULE_NONE              0u
+#define HFH_FLOW_RULE_LOCKED            1u
+#define HFH_FLOW_RULE_COMPRESSION       2u
+#define HFH_FLOW_RULE_EXPANDS           3u
 
 #define HFH_FREE_PAGES                  0x000Cu
 #define HFH_FREE_PAGES_COUNT_SHIFT      0u

@@ -45,7 +45,25 @@ module hfh_regs_assert
   input logic                                  ul_switch_request,
   input logic                                  ul_switch_blocked,
   input logic                                  dl_switch_request,
-  input logic                                  dl_switch_blocked
+  input logic                                  dl_switch_blocked,
+  input hfh_ul_flow_ctl_t [NUM_FLOWS-1:0]      regs_ul_flow_ctl,
+  input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]      regs_dl_flow_ctl,
+  input logic                                  ul_file_write,
+  input logic            [FLOW_W-1:0]          ul_file_flow,
+  input logic                                  dl_file_write,
+  input logic            [FLOW_W-1:0]          dl_file_flow,
+  input logic                                  ul_format_read,
+  input logic                                  cfg_ul_service_req,
+  input logic                                  dl_format_read,
+  input logic                                  cfg_dl_service_req,
+  input logic            [TABLE_IDX_W-1:0]     dl_resolve_index,
+  input logic            [FLOW_W-1:0]          ul_resolve_flow,
+  input logic                                  sch_regs_ul_offset_req,
+  input logic                                  sch_regs_ul_offset_copy,
+  input logic            [FLOW_W-1:0]          sch_regs_ul_offset_flow,
+  input logic                                  pl_regs_table_req,
+  input logic                                  pl_regs_table_copy,
+  input logic            [TABLE_IDX_W-1:0]     pl_regs_table_index
 );
 
   function automatic logic copy_in_use(input hfh_table_sel_t [NUM_PORTS-1:0] sel, input logic copy);
@@ -253,6 +271,40 @@ module hfh_regs_assert
     else $error("downlink port %0d changed copy outside a switch", port);
   end
 
+  // FORMAT FILES
+  // A flow's broadcast enable is clear in the cycle of a write to its file
+  // entries and in the cycle after, so readers never see a format change.
+  a_ul_file_write_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ul_file_write |-> !regs_ul_flow_ctl[ul_file_flow].enable
+                      ##1 !regs_ul_flow_ctl[$past(ul_file_flow)].enable)
+  else $error("uplink flow %0d file written while readers may use it", ul_file_flow);
+
+  a_dl_file_write_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dl_file_write |-> !regs_dl_flow_ctl[dl_file_flow].enable
+                      ##1 !regs_dl_flow_ctl[$past(dl_file_flow)].enable)
+  else $error("downlink flow %0d file written while readers may use it", dl_file_flow);
+
+  a_ul_service_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ul_format_read && cfg_ul_service_req));
+
+  a_dl_service_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dl_format_read && cfg_dl_service_req));
+
+  // Readers use the active or pending copy and the check writes the other one.
+  a_ul_offset_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ul_resolve_valid && sch_regs_ul_offset_req
+    |-> {ul_resolve_copy, ul_resolve_flow} != {sch_regs_ul_offset_copy, sch_regs_ul_offset_flow})
+  else $error("uplink offset read met the check's write of flow %0d", ul_resolve_flow);
+
+  a_dl_entry_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dl_resolve_valid && pl_regs_table_req
+    |-> {dl_resolve_copy, dl_resolve_index} != {pl_regs_table_copy, pl_regs_table_index})
+  else $error("downlink entry read met the check's write of entry %0d", dl_resolve_index);
+
 endmodule
 
 bind hfh_regs hfh_regs_assert #(
@@ -291,5 +343,23 @@ bind hfh_regs hfh_regs_assert #(
   .ul_switch_request (ul_switch_request),
   .ul_switch_blocked (ul_switch_blocked),
   .dl_switch_request (dl_switch_request),
-  .dl_switch_blocked (dl_switch_blocked)
+  .dl_switch_blocked (dl_switch_blocked),
+  .regs_ul_flow_ctl        (regs_ul_flow_ctl),
+  .regs_dl_flow_ctl        (regs_dl_flow_ctl),
+  .ul_file_write           (ul_file_write),
+  .ul_file_flow            (ul_file_flow),
+  .dl_file_write           (dl_file_write),
+  .dl_file_flow            (dl_file_flow),
+  .ul_format_read          (ul_format_read),
+  .cfg_ul_service_req      (cfg_ul_service_req),
+  .dl_format_read          (dl_format_read),
+  .cfg_dl_service_req      (cfg_dl_service_req),
+  .dl_resolve_index        (resolve_index[1]),
+  .ul_resolve_flow         (ul_resolve_flow),
+  .sch_regs_ul_offset_req  (sch_regs_ul_offset_req),
+  .sch_regs_ul_offset_copy (sch_regs_ul_offset_copy),
+  .sch_regs_ul_offset_flow (sch_regs_ul_offset_flow),
+  .pl_regs_table_req       (pl_regs_table_req),
+  .pl_regs_table_copy      (pl_regs_table_copy),
+  .pl_regs_table_index     (pl_regs_table_index)
 );

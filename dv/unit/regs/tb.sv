@@ -860,6 +860,10 @@ module tb;
     expect_eq("access cycles of a table entry", response_waits, 3);
     read_reg(range_reg(1'b1, 0, 2), data);
     expect_eq("access cycles of a table range", response_waits, 2);
+    read_reg(flow_reg(1'b0, 4, "HFH_FLOW_FORMAT_OFFSET"), data);
+    expect_eq("access cycles of a flow read", response_waits, 3);
+    write_reg(flow_reg(1'b1, 4, "HFH_DL_SEQ_OFFSET"), 0);
+    expect_eq("access cycles of a flow write", response_waits, 4);
 
     // WO bits read as zero
     write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_CNT_CLEAR_MASK"));
@@ -980,7 +984,8 @@ module tb;
       logic [31:0] value;
       int unsigned mantissa;
       format = flow_reg(downlink, 12, "HFH_FLOW_FORMAT_OFFSET");
-      base = place(1, "HFH_FLOW_PORT") | place(16, "HFH_FLOW_WIDTH") | place(2, "HFH_FLOW_SAMPLES")
+      // w = 20 keeps every legal M from lengthening the message
+      base = place(1, "HFH_FLOW_PORT") | place(20, "HFH_FLOW_WIDTH") | place(2, "HFH_FLOW_SAMPLES")
            | place(1, "HFH_FLOW_N_LOG2");
 
       // M from 0 to 31 with COMPRESSED set, 8 to 16 accepted
@@ -2395,6 +2400,114 @@ module tb;
     end
   endtask
 
+  // COMPRESSED MESSAGE SIZE
+  // Message data bytes by the size formulas, compressed against uncompressed
+  function automatic bit expands(input int unsigned width, input int unsigned samples,
+                                 input int unsigned n_log2, input int unsigned mantissa);
+    int unsigned total;
+    int unsigned blocks;
+    int unsigned rest;
+    int unsigned compressed_bytes;
+    int unsigned plain_bytes;
+    total = samples << n_log2;
+    blocks = total / 12;
+    rest = total % 12;
+    compressed_bytes = blocks * (1 + 3 * mantissa) + (rest != 0 ? 1 + (2 * rest * mantissa + 7) / 8
+                                                                : 0);
+    plain_bytes = (2 * width * total + 7) / 8;
+    return compressed_bytes > plain_bytes;
+  endfunction
+
+  function automatic logic [31:0] compressed_format(input int unsigned port, input int unsigned width,
+                                                    input int unsigned samples,
+                                                    input int unsigned n_log2,
+                                                    input int unsigned mantissa);
+    return place(1, "HFH_FLOW_COMPRESSED") | place(port, "HFH_FLOW_PORT")
+         | place(width, "HFH_FLOW_WIDTH") | place(samples, "HFH_FLOW_SAMPLES")
+         | place(n_log2, "HFH_FLOW_N_LOG2") | place(mantissa, "HFH_FLOW_MANTISSA");
+  endfunction
+
+  // Writes a format to a disabled flow and checks PSLVERR, STATUS and the stored value.
+  task automatic size_case(input bit downlink, input int flow, input logic [31:0] value,
+                           input bit refused, inout logic [31:0] stored);
+    logic [31:0] status;
+    logic [15:0] format;
+    format = flow_reg(downlink, flow, "HFH_FLOW_FORMAT_OFFSET");
+    write_reg(format, value, refused);
+    read_reg(16'(h("HFH_STATUS")), status);
+    expect_eq($sformatf("flow rule of 0x%08h", value), field(status, "HFH_STATUS_FLOW_RULE"),
+              refused ? h("HFH_FLOW_RULE_EXPANDS") : h("HFH_FLOW_RULE_NONE"));
+    expect_eq("flow of the rule", field(status, "HFH_STATUS_FLOW"), flow);
+    expect_eq("direction of the rule", field(status, "HFH_STATUS_FLOW_DL"), downlink);
+    if (!refused) stored = value;
+    check_reg($sformatf("format after 0x%08h", value), format, stored);
+  endtask
+
+  task automatic test_compression_size();
+    for (int downlink = 0; downlink < 2; downlink++) begin
+      logic [31:0] stored = '0;
+      int          flow = 20 + downlink;
+
+      // full blocks, M from w - 1 up
+      size_case(downlink, flow, compressed_format(0, 12, 12, 0, 11), 1'b0, stored);
+      size_case(downlink, flow, compressed_format(0, 12, 12, 0, 12), 1'b1, stored);
+      size_case(downlink, flow, compressed_format(0, 12, 12, 0, 13), 1'b1, stored);
+      size_case(downlink, flow, compressed_format(0, 12, 12, 0, 16), 1'b1, stored);
+      size_case(downlink, flow, compressed_format(0, 16, 6, 2, 15), 1'b0, stored);
+      size_case(downlink, flow, compressed_format(0, 16, 6, 2, 16), 1'b1, stored);
+      size_case(downlink, flow, compressed_format(0, 9, 24, 4, 8), 1'b0, stored);
+      size_case(downlink, flow, compressed_format(0, 9, 24, 4, 9), 1'b1, stored);
+
+      // w = 8 is never compressed
+      size_case(downlink, flow, compressed_format(0, 8, 12, 0, 8), 1'b1, stored);
+
+      // short last block, equal sizes accepted and one byte more refused
+      size_case(downlink, flow, compressed_format(1, 9, 3, 0, 8), 1'b0, stored);
+      size_case(downlink, flow, compressed_format(1, 10, 2, 0, 9), 1'b1, stored);
+      size_case(downlink, flow, compressed_format(1, 11, 1, 0, 10), 1'b1, stored);
+      size_case(downlink, flow, compressed_format(1, 9, 1, 2, 8), 1'b0, stored);
+      size_case(downlink, flow, compressed_format(1, 10, 1, 1, 9), 1'b1, stored);
+
+      // random formats against the formulas
+      repeat (60) begin
+        int unsigned width    = $urandom_range(20, 8);
+        int unsigned samples  = $urandom_range(511, 1);
+        int unsigned n_log2   = $urandom_range(4);
+        int unsigned mantissa = $urandom_range(16, 8);
+        size_case(downlink, flow, compressed_format($urandom_range(3), width, samples, n_log2,
+                                                    mantissa),
+                  expands(width, samples, n_log2, mantissa), stored);
+      end
+
+      // The outcome depends only on the written format, whatever came before it.
+      repeat (30) begin
+        int unsigned width    = $urandom_range(20, 9);
+        int unsigned samples  = $urandom_range(40, 1);
+        int unsigned n_log2   = $urandom_range(4);
+        int unsigned mantissa = $urandom_range(16, 8);
+        logic [31:0] target;
+        bit          refused;
+        target  = compressed_format(2, width, samples, n_log2, mantissa);
+        refused = expands(width, samples, n_log2, mantissa);
+        for (int order = 0; order < 3; order++) begin
+          logic [31:0] previous;
+          unique case (order)
+            0: previous = target & ~h("HFH_FLOW_COMPRESSED_MASK");
+            1: previous = compressed_format(2, 20, samples, n_log2, mantissa);
+            default: previous = compressed_format(2, width, 1, 0, 8) & ~h("HFH_FLOW_COMPRESSED_MASK");
+          endcase
+          size_case(downlink, flow, previous, 1'b0, stored);
+          size_case(downlink, flow, target, refused, stored);
+        end
+      end
+
+      // an enabled compressed flow is disabled without a refusal
+      size_case(downlink, flow, compressed_format(3, 14, 12, 1, 12) | 1, 1'b0, stored);
+      size_case(downlink, flow, compressed_format(3, 14, 12, 1, 12), 1'b0, stored);
+      write_reg(flow_reg(downlink, flow, "HFH_FLOW_FORMAT_OFFSET"), 0);
+    end
+  endtask
+
   task automatic run_test(input string name);
     unique case (name)
       "reset_values":        test_reset_values();
@@ -2403,6 +2516,7 @@ module tb;
       "locks":               test_locks();
       "compression":         test_compression();
       "read_ports":          test_read_ports();
+      "compression_size":    test_compression_size();
       "port_rules":          test_port_rules();
       "port_random":         test_port_random();
       "table_rules":         test_table_rules();
