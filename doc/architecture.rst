@@ -356,31 +356,91 @@ into its row in the cycle it tracks it, so it keeps no second copy of the beat.
 In ``make synth`` of the minimal build the page buffer takes 15,275 um2 of
 standard cells and the four framers 7,063 um2.
 
-Three groups of configuration remain in flops in the register block and are
-read by flow ID in several units: the flow formats (about 7,550 of the
-block's 15,262 flops), the resolved downlink table (2,432 flops) and the
-uplink flow offsets (1,664 flops, with 128 mapped bits). The scheduler hands
-the flow format to the demapper, compressor and packetizer with each pick,
-and the parser and the playout read the fields they need once per pipeline.
-What the remaining readers need decides how far each group can move into
-register-file macros:
+The register block keeps the flow configuration in register files wherever a
+reader can wait a cycle for it. Only the fields that a unit needs for every
+flow in one cycle stay in flops and are broadcast: enable, port and log2 N of
+each direction (768 flops) and the downlink ``MAP_BASE`` (704 flops), which
+the page buffer looks up up to three times a cycle. Each read port of a file
+is its own copy, and every copy takes the same write.
 
-- The downlink table is read one entry per cycle by the playout walker. One
-  128-entry register file would hold both copies if the walker issued its
-  index a cycle earlier, and the table check writes only the inactive copy.
-- The uplink offsets are read once per pick by the demapper, which one
-  128-entry register file serves.
-- Of the uplink formats, the scheduler needs enable, port and log2 N of all
-  64 flows every cycle (384 flops stay). The other 27 bits per flow are read
-  at most twice a cycle.
-- Of the downlink formats, enable and port of every flow are read in
-  parallel (192 flops stay) and the page buffer reads ``MAP_BASE`` up to
-  three times a cycle. The rest is one read per cycle per reader, which about
-  four 64 x 64 register files could serve in place of about 4,000 flops.
+.. list-table:: Register files of the register block
+   :header-rows: 1
 
-Each of these needs a read port and a cycle of latency in another unit, so
-they are not done, and the minimal build misses its standard-cell budget
-(figures in the README, ``make synth``).
+   * - File
+     - Entries x bits
+     - Copies (readers)
+     - Macros
+     - Area (um2)
+   * - Uplink formats
+     - 64 x 28
+     - 3 (scheduler walk and pick, APB and table check)
+     - 2 ``fakeregfile_32x46`` each
+     - 498
+   * - Downlink formats
+     - 64 x 61
+     - 6 (sweep, flush, parser check and commit, playout, APB and table check)
+     - 1 ``fakeregfile_64x64`` each
+     - 1,380
+   * - Uplink offsets
+     - 128 x 13
+     - 1 (scheduler at the pick)
+     - 1 ``fakeregfile_128x64``
+     - 276
+   * - Downlink table entries
+     - 128 x 19
+     - 1 (playout walker)
+     - 1 ``fakeregfile_128x64``
+     - 276
+
+We costed every file at its macro area before moving it. The downlink
+formats alone took 3,904 flops with a 64-way multiplexer per reader, against
+1,380 um2 for six macros, and the uplink formats, offsets and table entries
+come out the same way. ``MAP_BASE`` is left out of the downlink file because
+it must be broadcast anyway, which also lets a copy fit one 64 x 64 macro.
+The offsets' mapped bits (128 flops) stay in flops because a new check clears
+them all at once.
+
+A read request is answered in the next cycle and the data is valid only in
+that cycle. A flow's file entries are written only while its broadcast enable
+is clear, and the enable rises at least two cycles after that write, so a
+reader that requests a flow while its enable is set always gets the flow's
+format. A write that only clears ``ENABLE`` leaves the files alone. The table
+check writes only the copy that no port uses, and the readers read the active
+or pending copy, so a table read never meets a table write on one entry. Both
+rules carry concurrent assertions. APB accesses to the flow registers read the
+file through the copy that the table check also uses, with the check first.
+
+The full flow arrays (``regs_ul_flow_cfg``, ``regs_dl_flow_cfg``,
+``regs_ul_flow_offset``, ``regs_ul_flow_mapped``, ``regs_dl_table``) are still
+driven from flops of their own for the readers that have not moved to the
+read ports. Nothing inside the block reads them, so synthesis drops them once
+the top leaves them open.
+
+We measured the block alone with Yosys (minimal build parameters, the macros
+as black boxes, the full flow arrays left open as they will be once every
+reader uses the ports). The last ``make synth`` of the minimal build, before
+this change, is given for comparison.
+
+.. list-table:: Register block, minimal build
+   :header-rows: 1
+
+   * - Run
+     - Flops
+     - Macros (um2)
+   * - ``make synth``, flow configuration in flops
+     - 15,262
+     - 2,062
+   * - Yosys on ``hfh_regs`` alone, flow configuration in register files
+     - 6,037
+     - 4,487
+
+Until the readers move to the ports, the full flow arrays add their 11,392
+flops back, so ``make synth`` of the whole design shows the saving only after
+that.
+
+The standard-cell area of the new block was not measured. ABC failed on the
+quick Yosys run of the block, and ``make synth`` was not run to the end for
+this change.
 
 The smaller cuts of this release are in the parser (a 12-beat writer queue
 and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side

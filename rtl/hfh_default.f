@@ -26,6 +26,7 @@ rtl/hfh_ram_1r1w.sv
 rtl/hfh_ram_sp.sv
 rtl/hfh_regs.sv
 rtl/hfh_regs_config.sv
+rtl/hfh_regs_flow.sv
 rtl/hfh_regs_flow_files.sv
 rtl/hfh_regs_counters.sv
 rtl/hfh_regs_event_fifo.sv

@@ -145,7 +145,7 @@ module hfh_regs
   logic [COUNTER_W-1:0]  cnt_read_data;
   logic                  ul_switch_blocked;
   logic                  dl_switch_blocked;
-  logic                  flow_slow;
+  logic                  flow_hit;
   logic                  flow_done;
   logic                  flow_error;
   logic [APB_DATA_W-1:0] flow_rdata;
@@ -191,7 +191,7 @@ module hfh_regs
   logic write_error;
   logic global_write;
 
-  assign hit = global_sel || cfg_hit || ul_table_hit || dl_table_hit || cnt_hit;
+  assign hit = global_sel || cfg_hit || flow_hit || ul_table_hit || dl_table_hit || cnt_hit;
   assign write_error = (global_sel && global_error) || cfg_error
                     || (ul_table_hit && ul_table_error) || (dl_table_hit && dl_table_error)
                     || cnt_hit;
@@ -238,13 +238,11 @@ module hfh_regs
 
   // CONFIGURATION
   hfh_regs_config #(
-    .COMPRESSION (COMPRESSION),
-    .CW_TUNNEL   (CW_TUNNEL)
+    .CW_TUNNEL (CW_TUNNEL)
   ) u_config (
     .clk               (clk),
     .rst_n             (rst_n),
     .bus_write         (bus_write),
-    .bus_read          (bus_read),
     .bus_addr          (apb_hfh_paddr),
     .bus_wdata         (apb_hfh_pwdata),
     .cfg_hit           (cfg_hit),
@@ -252,7 +250,22 @@ module hfh_regs
     .cfg_rdata         (cfg_rdata),
     .port_rule         (port_rule),
     .port_rule_index   (port_rule_index),
-    .flow_slow         (flow_slow),
+    .regs_eth_cfg      (regs_eth_cfg),
+    .regs_port_cfg     (regs_port_cfg),
+    .regs_cw_cfg       (regs_cw_cfg)
+  );
+
+  // FLOW REGISTERS
+  hfh_regs_flow #(
+    .COMPRESSION (COMPRESSION)
+  ) u_flow (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bus_write         (bus_write),
+    .bus_read          (bus_read),
+    .bus_addr          (apb_hfh_paddr),
+    .bus_wdata         (apb_hfh_pwdata),
+    .flow_hit          (flow_hit),
     .flow_done         (flow_done),
     .flow_error        (flow_error),
     .flow_rdata        (flow_rdata),
@@ -274,16 +287,13 @@ module hfh_regs
     .dl_file_flow      (dl_file_flow),
     .dl_file_fmt       (dl_file_fmt),
     .pb_regs_flow_busy (pb_regs_flow_busy),
-    .regs_eth_cfg      (regs_eth_cfg),
-    .regs_port_cfg     (regs_port_cfg),
     .regs_ul_flow_cfg  (regs_ul_flow_cfg),
     .regs_dl_flow_cfg  (regs_dl_flow_cfg),
     .ul_flow_ctl       (ul_flow_ctl),
     .dl_flow_ctl       (dl_flow_ctl),
     .regs_ul_flow_ctl  (regs_ul_flow_ctl),
     .regs_dl_flow_ctl  (regs_dl_flow_ctl),
-    .regs_dl_map_base  (regs_dl_map_base),
-    .regs_cw_cfg       (regs_cw_cfg)
+    .regs_dl_map_base  (regs_dl_map_base)
   );
 
   // FORMAT FILES
@@ -785,7 +795,7 @@ module hfh_regs
           pslverr_q   <= flow_error;
           prdata_q    <= slow_data;
         end
-      end else if ((bus_read && slow_read) || (access && flow_slow)) begin
+      end else if ((bus_read && slow_read) || (access && flow_hit)) begin
         slow_wait_q <= 1'b1;
       end else if (access) begin
         pready_q  <= 1'b1;

@@ -6,6 +6,7 @@ rtl/hfh_regs_counters.sv
 rtl/hfh_regs_table_check.sv
 rtl/hfh_regs_table.sv
 rtl/hfh_regs_config.sv
+rtl/hfh_regs_flow.sv
 rtl/hfh_regs_flow_files.sv
 rtl/hfh_regs.sv
 rtl/assert/hfh_regs_assert.sv
