@@ -177,7 +177,18 @@ Playout and decompression
 
 The playout walks each port's table entries and cuts every container into
 row pieces for its two lanes. The lanes keep their read data in register-file
-macros rather than flops. The frame buffer gives each port three fixed slots
+macros rather than flops.
+
+The walker holds no flow configuration of its own. It issues one table index
+per cycle to the register block's table read port and gets the entry back the
+next cycle. The entry's flow then selects the broadcast enable, port and log2 N,
+which decide whether the container plays and which message slot it reads, and
+the flow's format is read from the downlink format file in the same cycle, for
+the cycle after. A table entry therefore takes two cycles more to become a
+descriptor than with the configuration in flops, which the walker's credit
+covers, and the rate stays one entry per cycle. A flow whose enable is clear
+in the cycle of its format read does not play, so a format that the register
+block may be rewriting is never used. The frame buffer gives each port three fixed slots
 of 25 rows (300 rows in two banks of 150), so a port's option change never
 moves another port's BFs. A BF starts in either bank, chosen when the BF two
 before it starts, so that each row's bank comes up in the mapper's read turn

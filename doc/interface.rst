@@ -522,6 +522,13 @@ check is served first, so it sees the bit clear and the commit is late.
 Messages discarded by a downlink reset or a flow disable count nothing, and a
 flow counts ``LOST`` only while it is enabled and the downlink is out of
 reset.
+
+A port that is disabled begins no more BFs. The preparation of the BFs it
+has already begun (BF T+1 and T+2 when BF T was the last to start) goes on
+and is never sent, so a message of those BFs whose valid bit is clear still
+counts ``LOST`` once. The same holds when the port's option changes. A lost
+message that the port begins again after it is enabled, or after the option
+change, counts ``LOST`` again, as after a renumbering.
 A compressed flow's message is stored compressed and decompressed as it
 plays, so lost messages and zero fill give exact zero samples for compressed
 flows too. Bits of the IQ block that no container of the port's table covers are zero.
@@ -540,9 +547,16 @@ tunneled control word fills BF bytes 0 to t-1 instead (see
 `Control-word tunnel`_), and bytes t to m-1 of word 0 stay zero. Words 1 to 15 carry the IQ
 block that the playout prepared.
 
-A port's option can only change while the port is disabled. Re-enabling it
-with another option affects that port only, and its first two BFs after the
-change may carry IQ prepared for the old option.
+The playout begins preparing a BF two BFs before it is sent, so the first
+two BFs after a port is enabled carry zero IQ. A port that is disabled stops
+sending after the beat of that cycle, and a BF under way is cut short.
+
+A port's option can only change while the port is disabled, and the change
+affects that port only. A BF is sent only with IQ prepared under the option
+it is sent with. The BFs whose preparation began under the old option are
+never sent, so the first two BFs after the change carry zero IQ, as after
+any enable. Their messages are counted as described in `Commit and
+playout`_, and nothing else is counted for the IQ they would have carried.
 
 Control-word tunnel
 -------------------

@@ -73,19 +73,22 @@ module hfh_cpri_tx_mapper
   logic [PREFETCH_ROWS-1:0][ROW_W-1:0] fifo_q;
 
   // An option change restarts the port as if it had been switched off for
-  // a cycle, because rows fetched for the old BF size no longer fit.
-  logic [       MULT_W-1:0]            mult_q;
+  // a cycle, because rows fetched for the old option no longer fit. The
+  // playout drops its prepared BFs in the same cycle.
+  logic [     OPTION_W-1:0]            option_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mult_q <= '0;
+      option_q <= '0;
     end else begin
-      mult_q <= mult;
+      option_q <= regs_port_cfg.option;
     end
   end
 
   assign mult = option_mult(regs_port_cfg.option);
-  assign port_on = regs_port_cfg.enable && option_valid(regs_port_cfg.option) && (mult == mult_q);
+  assign port_on = regs_port_cfg.enable && option_valid(
+      regs_port_cfg.option
+  ) && (regs_port_cfg.option == option_q);
   assign bf_begin = port_on && tim_tx_port_time.bf_start;
   assign threshold = (fb_rows < FB_ROW_IDX_W'(PREFETCH_ROWS)) ? PREFETCH_W'(fb_rows)
                                                               : PREFETCH_W'(PREFETCH_ROWS);

@@ -9,14 +9,22 @@ module hfh_playout
     input logic rst_n,
 
     // CONFIGURATION
-    input hfh_port_cfg_t    [NUM_PORTS-1:0]                    regs_port_cfg,
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                    regs_dl_flow_cfg,
-    input hfh_table_entry_t [          1:0][TABLE_ENTRIES-1:0] regs_dl_table,
-    input hfh_table_range_t [          1:0][    NUM_PORTS-1:0] regs_dl_range,
-    input hfh_table_sel_t   [NUM_PORTS-1:0]                    regs_dl_table_sel,
-    input logic                                                regs_dl_clear,
-    input hfh_port_time_t   [NUM_PORTS-1:0]                    tim_tx_port_time,
-    input logic             [NUM_PORTS-1:0]                    tim_tx_renumber,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0]                regs_port_cfg,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]                regs_dl_flow_ctl,
+    input hfh_table_range_t [          1:0][NUM_PORTS-1:0] regs_dl_range,
+    input hfh_table_sel_t   [NUM_PORTS-1:0]                regs_dl_table_sel,
+    input logic                                            regs_dl_clear,
+    input hfh_port_time_t   [NUM_PORTS-1:0]                tim_tx_port_time,
+    input logic             [NUM_PORTS-1:0]                tim_tx_renumber,
+
+    // FORMAT AND TABLE READS
+    output logic                               pl_regs_fmt_req,
+    output logic             [     FLOW_W-1:0] pl_regs_fmt_flow,
+    input  hfh_dl_flow_fmt_t                   regs_pl_fmt,
+    output logic                               pl_regs_table_req,
+    output logic                               pl_regs_table_copy,
+    output logic             [TABLE_IDX_W-1:0] pl_regs_table_index,
+    input  hfh_table_entry_t                   regs_pl_table_entry,
 
     // PAGE BUFFER
     output logic                                       pl_pb_vchk_valid,
@@ -62,9 +70,11 @@ module hfh_playout
   hfh_bf_pos_t [NUM_PORTS-1:0] busy_pos_q;
   logic [NUM_PORTS-1:0] jump;
   logic [NUM_PORTS-1:0] renumbered_q;  // no BF begun since a renumbering
-  logic [NUM_PORTS-1:0] stale_q;  // job in flight was begun before a jump
-  logic [NUM_PORTS-1:0] pending_stale_q;  // the waiting job was begun before a renumbering
-  logic [NUM_PORTS-1:0] renumber_busy_q;  // job in flight was begun before a renumbering
+  logic [NUM_PORTS-1:0] stale_q;  // job in flight was begun before a restart
+  logic [NUM_PORTS-1:0] restart;  // renumbering, port off or option change
+  logic [NUM_PORTS-1:0] pending_stale_q;  // the waiting job was begun before a restart
+  logic [NUM_PORTS-1:0] restart_busy_q;  // job in flight was begun before a restart
+  logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
   logic [NUM_PORTS-1:0] flow_reset;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] older_q;  // [i][j]: port i waits longer than j
 
@@ -77,12 +87,14 @@ module hfh_playout
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      port_on[port] = regs_port_cfg[port].enable && option_valid(regs_port_cfg[port].option);
+      port_on[port] = regs_port_cfg[port].enable && option_valid(regs_port_cfg[port].option) &&
+          (regs_port_cfg[port].option == option_q[port]);
       bf_begin[port] = port_on[port] && tim_tx_port_time[port].bf_start;
       bf_now[port].rfn = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0];
       bf_now[port].z = tim_tx_port_time[port].z;
       bf_now[port].x = tim_tx_port_time[port].x;
       jump[port] = port_on[port] && tim_tx_renumber[port];
+      restart[port] = jump[port] || !port_on[port];
       pl_tx_discard[port] = bf_begin[port] && (jump[port] || renumbered_q[port]);
     end
   end
@@ -138,15 +150,27 @@ module hfh_playout
     end
   end
 
-  // Flow state is dropped at a renumbering, or when the last job begun
-  // before it ends, so that no job sees a message's state twice
+  // Flow state is dropped at a restart, or when the last job begun before
+  // it ends, so that no job sees a message's state twice
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       logic waits;
       waits = (busy_q[port] && !done_now[port]) || take_now[port] ||
           (pending_q[port] && !bf_begin[port]);
-      flow_reset[port] = (jump[port] && !waits) ||
-          (done_now[port] && renumber_busy_q[port] && !pending_stale_q[port]);
+      flow_reset[port] = (restart[port] && !waits) ||
+          (done_now[port] && restart_busy_q[port] && !pending_stale_q[port]);
+    end
+  end
+
+  // An option change counts as one cycle switched off, so that no BF laid
+  // out for the old option is sent under the new one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      option_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        option_q[port] <= regs_port_cfg[port].option;
+      end
     end
   end
 
@@ -159,7 +183,7 @@ module hfh_playout
       busy_pos_q       <= '0;
       stale_q          <= '0;
       pending_stale_q  <= '0;
-      renumber_busy_q  <= '0;
+      restart_busy_q   <= '0;
       renumbered_q     <= '0;
       pl_play_pos      <= '0;
       pl_tx_next_slot  <= '0;
@@ -169,7 +193,7 @@ module hfh_playout
         if (done_now[port]) begin
           busy_q[port]                            <= 1'b0;
           stale_q[port]                           <= 1'b0;
-          renumber_busy_q[port]                   <= 1'b0;
+          restart_busy_q[port]                    <= 1'b0;
           pl_tx_slot_ready[port][mg_pl_done_slot] <= !stale_q[port];
         end
         if (take_now[port]) begin
@@ -178,7 +202,7 @@ module hfh_playout
           busy_pos_q[port]      <= job_pos_q[port];
           stale_q[port]         <= pending_stale_q[port];
           pending_stale_q[port] <= 1'b0;
-          renumber_busy_q[port] <= pending_stale_q[port];
+          restart_busy_q[port]  <= pending_stale_q[port];
         end
 
         // BF T starts, preparation of BF T+2 begins in the slot T-1 used
@@ -200,25 +224,21 @@ module hfh_playout
           pl_tx_slot_ready[port] <= '0;
         end
 
-        // Jobs begun under the old numbering still run, so that their lost
-        // messages count, but their BFs are dropped
-        if (jump[port]) begin
+        // Jobs begun before a restart still run, so that their lost
+        // messages count, but their BFs are never sent
+        if (restart[port]) begin
           if ((busy_q[port] && !done_now[port]) || take_now[port]) begin
-            stale_q[port]         <= 1'b1;
-            renumber_busy_q[port] <= 1'b1;
+            stale_q[port]        <= 1'b1;
+            restart_busy_q[port] <= 1'b1;
           end
           if (pending_q[port] && !take_now[port] && !bf_begin[port]) begin
             pending_stale_q[port] <= 1'b1;
           end
-          if (!bf_begin[port]) begin
-            renumbered_q[port] <= 1'b1;
-          end
         end
-
+        if (jump[port] && !bf_begin[port]) begin
+          renumbered_q[port] <= 1'b1;
+        end
         if (!port_on[port]) begin
-          stale_q[port]          <= (busy_q[port] && !done_now[port]) || take_now[port];
-          pending_q[port]        <= 1'b0;
-          pending_stale_q[port]  <= 1'b0;
           pl_tx_slot_ready[port] <= '0;
           renumbered_q[port]     <= 1'b0;
         end
@@ -258,11 +278,17 @@ module hfh_playout
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_port_cfg       (regs_port_cfg),
-      .regs_dl_flow_cfg    (regs_dl_flow_cfg),
-      .regs_dl_table       (regs_dl_table),
+      .regs_dl_flow_ctl    (regs_dl_flow_ctl),
       .regs_dl_range       (regs_dl_range),
       .regs_dl_table_sel   (regs_dl_table_sel),
       .regs_dl_clear       (regs_dl_clear),
+      .pl_regs_fmt_req     (pl_regs_fmt_req),
+      .pl_regs_fmt_flow    (pl_regs_fmt_flow),
+      .regs_pl_fmt         (regs_pl_fmt),
+      .pl_regs_table_req   (pl_regs_table_req),
+      .pl_regs_table_copy  (pl_regs_table_copy),
+      .pl_regs_table_index (pl_regs_table_index),
+      .regs_pl_table_entry (regs_pl_table_entry),
       .wk_idle             (wk_idle),
       .job_take            (job_take),
       .job_port            (job_port),

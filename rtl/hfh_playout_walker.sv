@@ -15,13 +15,24 @@ module hfh_playout_walker
     // CONFIGURATION
     // Only the port fields that size the IQ block are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_port_cfg_t    [NUM_PORTS-1:0]                    regs_port_cfg,
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                    regs_dl_flow_cfg,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0]                regs_port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input hfh_table_entry_t [          1:0][TABLE_ENTRIES-1:0] regs_dl_table,
-    input hfh_table_range_t [          1:0][    NUM_PORTS-1:0] regs_dl_range,
-    input hfh_table_sel_t   [NUM_PORTS-1:0]                    regs_dl_table_sel,
-    input logic                                                regs_dl_clear,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]                regs_dl_flow_ctl,
+    input hfh_table_range_t [          1:0][NUM_PORTS-1:0] regs_dl_range,
+    input hfh_table_sel_t   [NUM_PORTS-1:0]                regs_dl_table_sel,
+    input logic                                            regs_dl_clear,
+
+    // FORMAT AND TABLE READS
+    output logic                               pl_regs_fmt_req,
+    output logic             [     FLOW_W-1:0] pl_regs_fmt_flow,
+    // Ring map and window fields belong to the page buffer and parser.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hfh_dl_flow_fmt_t                   regs_pl_fmt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                               pl_regs_table_req,
+    output logic                               pl_regs_table_copy,
+    output logic             [TABLE_IDX_W-1:0] pl_regs_table_index,
+    input  hfh_table_entry_t                   regs_pl_table_entry,
 
     // JOBS
     output logic                 wk_idle,
@@ -88,8 +99,16 @@ module hfh_playout_walker
   logic         [       PORT_W-1:0]                 s1_port_q;
   logic         [    FB_SLOT_W-1:0]                 s1_slot_q;
   logic         [          X_W-1:0]                 s1_x_q;
-  logic         [       FLOW_W-1:0]                 s1_flow_q;
-  logic         [     BF_BIT_W-1:0]                 s1_dst_q;
+
+  logic                                             sf_valid_q;
+  logic                                             sf_last_q;
+  logic                                             sf_play_q;
+  logic         [       PORT_W-1:0]                 sf_port_q;
+  logic         [    FB_SLOT_W-1:0]                 sf_slot_q;
+  logic         [       FLOW_W-1:0]                 sf_flow_q;
+  logic         [     BF_BIT_W-1:0]                 sf_dst_q;
+  logic         [   MSG_SLOT_W-1:0]                 sf_msg_slot_q;
+  logic         [     MAX_NLOG-1:0]                 sf_bf_index_q;
 
   logic                                             s2_valid_q;
   logic                                             s2_last_q;
@@ -99,6 +118,7 @@ module hfh_playout_walker
   logic         [       FLOW_W-1:0]                 s2_flow_q;
   logic         [     BF_BIT_W-1:0]                 s2_dst_q;
   logic         [   MSG_SLOT_W-1:0]                 s2_msg_slot_q;
+  logic                                             s2_check_q;
   logic         [     MAX_NLOG-1:0]                 s2_bf_index_q;
   logic         [   CONT_BIT_W-1:0]                 s2_bits_q;
   logic         [   MSG_BYTE_W-1:0]                 s2_slot_bytes_q;
@@ -160,15 +180,15 @@ module hfh_playout_walker
   logic         [    NUM_FLOWS-1:0]                 visited_q;  // flows met in the current job
 
   // WALK
-  logic         [              1:0]                 in_flight;
+  logic         [              2:0]                 in_flight;
   logic                                             credit;
   logic                                             issue;
 
-  assign in_flight = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
+  assign in_flight = 3'(s1_valid_q) + 3'(sf_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q);
   assign credit    = ((DESC_CNT_W + 1)'(desc_count) + (DESC_CNT_W + 1)'(in_flight) <
                       (DESC_CNT_W + 1)'(DESC_DEPTH)) &&
-                     ((VCHK_CNT_W + 1)'(vreq_count) + (VCHK_CNT_W + 1)'(in_flight) <
-                      (VCHK_CNT_W + 1)'(VCHK_DEPTH));
+                     ((VCHK_CNT_W + 1)'(vreq_count) + (VCHK_CNT_W + 1)'(s1_valid_q) +
+                      (VCHK_CNT_W + 1)'(sf_valid_q) < (VCHK_CNT_W + 1)'(VCHK_DEPTH));
   assign issue = (state_q == WALK_ENTRIES) && credit;
   assign wk_idle = (state_q == WALK_IDLE);
 
@@ -229,7 +249,13 @@ module hfh_playout_walker
     end
   end
 
-  // STAGE 1 ENTRY
+  // STAGE 1 TABLE ENTRY
+  // The entry comes back the cycle after the index is issued. The flow's
+  // broadcast control decides whether it plays, and its format is asked for.
+  assign pl_regs_table_req   = issue;
+  assign pl_regs_table_copy  = copy_q;
+  assign pl_regs_table_index = index_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
@@ -245,52 +271,64 @@ module hfh_playout_walker
       s1_port_q <= port_q;
       s1_slot_q <= slot_q;
       s1_x_q    <= x_q;
-      s1_flow_q <= regs_dl_table[copy_q][index_q].flow;
-      s1_dst_q  <= iq_base_q + regs_dl_table[copy_q][index_q].offset;
     end
   end
 
-  // STAGE 2 FLOW FORMAT
-  // The flow registers are read here only, for the fields the walker needs
-  typedef struct packed {
-    logic                  enable;
-    logic [PORT_W-1:0]     port;
-    logic [WIDTH_W-1:0]    width;
-    logic [SAMPLES_W-1:0]  samples;
-    logic [NLOG_W-1:0]     n_log2;
-    logic                  compressed;
-    logic [WIDTH_W-1:0]    mantissa;
-    logic [MSG_BYTE_W-1:0] slot_bytes;
-  } flow_format_t;
+  hfh_dl_flow_ctl_t                s1_ctl;
+  logic             [  NLOG_W-1:0] s1_nlog;
+  logic             [MAX_NLOG-1:0] s1_index_mask;
 
-  flow_format_t                s1_cfg;
-  logic         [  NLOG_W-1:0] s1_nlog;
-  logic         [MAX_NLOG-1:0] s1_index_mask;
-  logic         [MAX_NLOG-1:0] s1_bf_index;
+  assign s1_ctl           = regs_dl_flow_ctl[regs_pl_table_entry.flow];
+  assign s1_nlog          = (s1_ctl.n_log2 > NLOG_W'(MAX_NLOG)) ? NLOG_W'(MAX_NLOG) : s1_ctl.n_log2;
+  assign s1_index_mask    = MAX_NLOG'((5'd1 << s1_nlog) - 1'b1);
+  assign pl_regs_fmt_req  = s1_valid_q && !s1_last_q;
+  assign pl_regs_fmt_flow = regs_pl_table_entry.flow;
 
-  always_comb begin
-    // Ring map and window fields belong to the page buffer and parser.
-    /* verilator lint_off UNUSEDSIGNAL */
-    hfh_dl_flow_cfg_t cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    cfg               = regs_dl_flow_cfg[s1_flow_q];
-    s1_cfg.enable     = cfg.enable;
-    s1_cfg.port       = cfg.port;
-    s1_cfg.width      = cfg.width;
-    s1_cfg.samples    = cfg.samples;
-    s1_cfg.n_log2     = cfg.n_log2;
-    s1_cfg.compressed = COMPRESSION && cfg.compressed;
-    s1_cfg.mantissa   = cfg.mantissa;
-    s1_cfg.slot_bytes = cfg.slot_bytes;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_valid_q <= 1'b0;
+      sf_last_q  <= 1'b0;
+      sf_play_q  <= 1'b0;
+    end else begin
+      sf_valid_q <= s1_valid_q;
+      sf_last_q <= s1_last_q;
+      sf_play_q  <= s1_valid_q && !s1_last_q && s1_ctl.enable && (s1_ctl.port == s1_port_q) &&
+                    !regs_dl_clear;
+    end
   end
 
-  assign s1_nlog       = (s1_cfg.n_log2 > NLOG_W'(MAX_NLOG)) ? NLOG_W'(MAX_NLOG) : s1_cfg.n_log2;
-  assign s1_index_mask = MAX_NLOG'((5'd1 << s1_nlog) - 1'b1);
-  assign s1_bf_index   = s1_x_q[MAX_NLOG-1:0] & s1_index_mask;
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      sf_port_q     <= s1_port_q;
+      sf_slot_q     <= s1_slot_q;
+      sf_flow_q     <= regs_pl_table_entry.flow;
+      sf_dst_q      <= iq_base_q + regs_pl_table_entry.offset;
+      sf_msg_slot_q <= s1_x_q >> s1_nlog;
+      sf_bf_index_q <= s1_x_q[MAX_NLOG-1:0] & s1_index_mask;
+    end
+  end
+
+  // STAGE 2 FLOW FORMAT AND CHECK
+  // The format read returns garbage for a flow that does not play, which
+  // is harmless because its descriptor is never pushed. The valid bit is
+  // asked for at the first BF of a message, and again when the flow state
+  // belongs to another message, as after a table switch. The request
+  // leaves two stages ahead of its descriptor.
+  logic sf_play;
+  logic sf_compressed;
+  logic sf_check;
+
+  assign sf_play = sf_play_q && !regs_dl_clear;
+  assign sf_compressed = COMPRESSION && regs_pl_fmt.compressed;
+  assign sf_check = (sf_bf_index_q == '0) || !flow_checked_q[sf_flow_q] ||
+                    (flow_tag_q[sf_flow_q] != sf_msg_slot_q);
+  assign vreq_push = sf_valid_q && !sf_last_q && sf_play && (regs_pl_fmt.width != '0) &&
+                     (regs_pl_fmt.samples != '0) && sf_check;
+  assign vreq_in = {sf_flow_q, sf_msg_slot_q};
 
   // The exponent left by the flow's previous BF is read while the format is
-  assign wk_tb_rd_req  = s1_valid_q && s1_cfg.compressed;
-  assign wk_tb_rd_flow = s1_flow_q;
+  assign wk_tb_rd_req = sf_valid_q && sf_play && sf_compressed;
+  assign wk_tb_rd_flow = sf_flow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,41 +336,33 @@ module hfh_playout_walker
       s2_last_q  <= 1'b0;
       s2_play_q  <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_last_q  <= s1_last_q;
-      s2_play_q  <= s1_cfg.enable && (s1_cfg.port == s1_port_q) && !regs_dl_clear;
+      s2_valid_q <= sf_valid_q;
+      s2_last_q  <= sf_last_q;
+      s2_play_q  <= sf_play;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_port_q <= s1_port_q;
-      s2_slot_q <= s1_slot_q;
-      s2_flow_q <= s1_flow_q;
-      s2_dst_q <= s1_dst_q;
-      s2_msg_slot_q <= s1_x_q >> s1_nlog;
-      s2_bf_index_q <= s1_bf_index;
-      s2_bits_q <= (CONT_BIT_W'(s1_cfg.width) * CONT_BIT_W'(s1_cfg.samples)) << 1;
-      s2_slot_bytes_q <= s1_cfg.slot_bytes;
-      s2_compressed_q <= s1_cfg.compressed;
-      s2_mantissa_q <= s1_cfg.mantissa;
-      s2_width_q <= s1_cfg.width;
-      s2_first_sample_q <= MSG_SAMPLES_W'(s1_cfg.samples) * MSG_SAMPLES_W'(s1_bf_index);
-      s2_end_sample_q   <= MSG_SAMPLES_W'(s1_cfg.samples) * MSG_SAMPLES_W'(s1_bf_index) +
-                           MSG_SAMPLES_W'(s1_cfg.samples);
+    if (sf_valid_q) begin
+      s2_port_q <= sf_port_q;
+      s2_slot_q <= sf_slot_q;
+      s2_flow_q <= sf_flow_q;
+      s2_dst_q <= sf_dst_q;
+      s2_msg_slot_q <= sf_msg_slot_q;
+      s2_bf_index_q <= sf_bf_index_q;
+      s2_check_q <= sf_check;
+      s2_bits_q <= (CONT_BIT_W'(regs_pl_fmt.width) * CONT_BIT_W'(regs_pl_fmt.samples)) << 1;
+      s2_slot_bytes_q <= regs_pl_fmt.slot_bytes;
+      s2_compressed_q <= sf_compressed;
+      s2_mantissa_q <= regs_pl_fmt.mantissa;
+      s2_width_q <= regs_pl_fmt.width;
+      s2_first_sample_q <= MSG_SAMPLES_W'(regs_pl_fmt.samples) * MSG_SAMPLES_W'(sf_bf_index_q);
+      s2_end_sample_q   <= MSG_SAMPLES_W'(regs_pl_fmt.samples) * MSG_SAMPLES_W'(sf_bf_index_q) +
+                           MSG_SAMPLES_W'(regs_pl_fmt.samples);
     end
   end
 
-  // STAGE 3 MESSAGE POSITION AND CHECK
-  // The valid bit is asked for at the first BF of a message, and again when
-  // the flow state belongs to another message, as after a table switch. The
-  // request leaves a stage ahead of its descriptor.
-  logic s2_check;
-
-  assign s2_check  = (s2_bf_index_q == '0) || !flow_checked_q[s2_flow_q] ||
-                     (flow_tag_q[s2_flow_q] != s2_msg_slot_q);
-  assign vreq_push = s2_valid_q && !s2_last_q && s2_play_q && (s2_bits_q != '0) && s2_check;
-  assign vreq_in = {s2_flow_q, s2_msg_slot_q};
+  // STAGE 3 MESSAGE POSITION
 
   // Block numbers are sample numbers over 12, taken as a multiply by
   // 5,462 / 2^16, which is exact below 8,192 samples.
@@ -372,7 +402,7 @@ module hfh_playout_walker
       s3_flow_q        <= s2_flow_q;
       s3_dst_q         <= s2_dst_q;
       s3_msg_slot_q    <= s2_msg_slot_q;
-      s3_check_q       <= s2_check;
+      s3_check_q       <= s2_check_q;
       s3_bits_q        <= s2_bits_q;
       s3_msg_bit_q     <= (RING_BIT_W'(s2_msg_slot_q) * RING_BIT_W'(s2_slot_bytes_q)) << 3;
       s3_bf_bit_q      <= RING_BIT_W'(s2_bf_index_q) * RING_BIT_W'(s2_bits_q);
@@ -564,10 +594,10 @@ module hfh_playout_walker
       // A flow missing from its port's BF loses its state, so that it asks
       // for the valid bit again when it comes back in the middle of a message.
       for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
-        if (!regs_dl_flow_cfg[flow].enable || regs_dl_clear ||
-            job_jump[regs_dl_flow_cfg[flow].port] ||
+        if (!regs_dl_flow_ctl[flow].enable || regs_dl_clear ||
+            job_jump[regs_dl_flow_ctl[flow].port] ||
             (s2_valid_q && s2_last_q && !visited_q[flow] &&
-             (regs_dl_flow_cfg[flow].port == s2_port_q))) begin
+             (regs_dl_flow_ctl[flow].port == s2_port_q))) begin
           flow_checked_q[flow] <= 1'b0;
         end
       end

@@ -185,6 +185,14 @@ module hfh_top
   logic             [NUM_DL_LANES-1:0][ROW_W-1:0] pb_pl_rd_rsp_data;
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pl_play_pos;
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pl_pb_release_pos;
+  hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]              regs_dl_flow_ctl;
+  logic                                          pl_regs_fmt_req;
+  logic             [FLOW_W-1:0]                 pl_regs_fmt_flow;
+  hfh_dl_flow_fmt_t                              regs_pl_fmt;
+  logic                                          pl_regs_table_req;
+  logic                                          pl_regs_table_copy;
+  logic             [TABLE_IDX_W-1:0]            pl_regs_table_index;
+  hfh_table_entry_t                              regs_pl_table_entry;
   logic                                          pb_busy;
   logic                                          pb_init_busy;
   logic             [NUM_FLOWS-1:0]              pb_regs_flow_busy;
@@ -489,6 +497,31 @@ module hfh_top
     .rp_regs_global_evt      (global_evt[7:6])
   );
 
+  // Playout reads served from the register block's configuration flops
+  always_comb begin
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      regs_dl_flow_ctl[flow].enable = regs_dl_flow_cfg[flow].enable;
+      regs_dl_flow_ctl[flow].port   = regs_dl_flow_cfg[flow].port;
+      regs_dl_flow_ctl[flow].n_log2 = regs_dl_flow_cfg[flow].n_log2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pl_regs_fmt_req) begin
+      regs_pl_fmt.width      <= regs_dl_flow_cfg[pl_regs_fmt_flow].width;
+      regs_pl_fmt.samples    <= regs_dl_flow_cfg[pl_regs_fmt_flow].samples;
+      regs_pl_fmt.compressed <= regs_dl_flow_cfg[pl_regs_fmt_flow].compressed;
+      regs_pl_fmt.mantissa   <= regs_dl_flow_cfg[pl_regs_fmt_flow].mantissa;
+      regs_pl_fmt.slot_bytes <= regs_dl_flow_cfg[pl_regs_fmt_flow].slot_bytes;
+      regs_pl_fmt.map_base   <= regs_dl_flow_cfg[pl_regs_fmt_flow].map_base;
+      regs_pl_fmt.map_size   <= regs_dl_flow_cfg[pl_regs_fmt_flow].map_size;
+      regs_pl_fmt.seq_window <= regs_dl_flow_cfg[pl_regs_fmt_flow].seq_window;
+    end
+    if (pl_regs_table_req) begin
+      regs_pl_table_entry <= regs_dl_table[pl_regs_table_copy][pl_regs_table_index];
+    end
+  end
+
   // Playout, downlink frame buffer and the four transmit mappers
   hfh_dl_transmit #(
     .COMPRESSION          (HFH_COMPRESSION)
@@ -496,13 +529,19 @@ module hfh_top
     .clk                  (clk),
     .rst_n                (rst_n_sync),
     .regs_port_cfg        (regs_port_cfg),
-    .regs_dl_flow_cfg     (regs_dl_flow_cfg),
-    .regs_dl_table        (regs_dl_table),
+    .regs_dl_flow_ctl     (regs_dl_flow_ctl),
     .regs_dl_range        (regs_dl_range),
     .regs_dl_table_sel    (regs_dl_table_sel),
     .regs_dl_clear        (regs_dl_clear),
     .tim_tx_port_time     (tim_tx_port_time),
     .tim_tx_renumber      (tim_tx_renumber),
+    .pl_regs_fmt_req      (pl_regs_fmt_req),
+    .pl_regs_fmt_flow     (pl_regs_fmt_flow),
+    .regs_pl_fmt          (regs_pl_fmt),
+    .pl_regs_table_req    (pl_regs_table_req),
+    .pl_regs_table_copy   (pl_regs_table_copy),
+    .pl_regs_table_index  (pl_regs_table_index),
+    .regs_pl_table_entry  (regs_pl_table_entry),
     .pl_pb_vchk_valid     (pl_pb_vchk_valid),
     .pb_pl_vchk_ready     (pb_pl_vchk_ready),
     .pl_pb_vchk_flow      (pl_pb_vchk_flow),

@@ -26,37 +26,48 @@ module tb #(
   always #1 clk = ~clk;
 
   // CONFIGURATION
-  hfh_port_cfg_t    [ NUM_PORTS-1:0]                    port_cfg;
-  hfh_dl_flow_cfg_t [ NUM_FLOWS-1:0]                    flow_cfg;
-  hfh_table_entry_t [           1:0][TABLE_ENTRIES-1:0] table_entry;
-  hfh_table_range_t [           1:0][    NUM_PORTS-1:0] table_range;
-  hfh_table_sel_t   [ NUM_PORTS-1:0]                    table_sel;
-  logic                                                 dl_clear;
-  hfh_port_time_t   [ NUM_PORTS-1:0]                    port_time;
-  logic             [ NUM_PORTS-1:0]                    renumber;
+  hfh_port_cfg_t    [  NUM_PORTS-1:0]                    port_cfg;
+  hfh_dl_flow_cfg_t [  NUM_FLOWS-1:0]                    flow_cfg;
+  hfh_table_entry_t [            1:0][TABLE_ENTRIES-1:0] table_entry;
+  hfh_table_range_t [            1:0][    NUM_PORTS-1:0] table_range;
+  hfh_table_sel_t   [  NUM_PORTS-1:0]                    table_sel;
+  logic                                                  dl_clear;
+  hfh_port_time_t   [  NUM_PORTS-1:0]                    port_time;
+  logic             [  NUM_PORTS-1:0]                    renumber;
+
+  // REGISTER READ PORTS
+  hfh_dl_flow_ctl_t [  NUM_FLOWS-1:0]                    flow_ctl;
+  logic                                                  fmt_req;
+  logic             [     FLOW_W-1:0]                    fmt_flow;
+  hfh_dl_flow_fmt_t                                      fmt_data;
+  logic                                                  entry_req;
+  logic                                                  entry_copy;
+  logic             [TABLE_IDX_W-1:0]                    entry_index;
+  hfh_table_entry_t                                      entry_data;
 
   // PAGE BUFFER SIDE
-  logic                                                 vchk_valid;
-  logic                                                 vchk_ready;
-  logic             [    FLOW_W-1:0]                    vchk_flow;
-  logic             [MSG_SLOT_W-1:0]                    vchk_slot;
-  logic                                                 vrsp_valid;
-  logic                                                 vrsp_set;
-  logic             [  PL_LANES-1:0]                    rd_valid;
-  logic             [  PL_LANES-1:0]                    rd_ready;
-  hfh_ring_addr_t   [  PL_LANES-1:0]                    rd_addr;
-  logic             [  PL_LANES-1:0]                    rsp_valid;
-  logic             [  PL_LANES-1:0][        ROW_W-1:0] rsp_data;
-  hfh_bf_pos_t      [ NUM_PORTS-1:0]                    play_pos;
-  hfh_bf_pos_t      [ NUM_PORTS-1:0]                    release_pos;
-  hfh_flow_evt_t                                        flow_evt;
+  logic                                                  vchk_valid;
+  logic                                                  vchk_ready;
+  logic             [     FLOW_W-1:0]                    vchk_flow;
+  logic             [ MSG_SLOT_W-1:0]                    vchk_slot;
+  logic                                                  vrsp_valid;
+  logic                                                  vrsp_set;
+  logic             [   PL_LANES-1:0]                    rd_valid;
+  logic             [   PL_LANES-1:0]                    rd_ready;
+  hfh_ring_addr_t   [   PL_LANES-1:0]                    rd_addr;
+  logic             [   PL_LANES-1:0]                    rsp_valid;
+  logic             [   PL_LANES-1:0][        ROW_W-1:0] rsp_data;
+  hfh_bf_pos_t      [  NUM_PORTS-1:0]                    play_pos;
+  hfh_bf_pos_t      [  NUM_PORTS-1:0]                    release_pos;
+  hfh_flow_evt_t                                         flow_evt;
 
   // CPRI SIDE
-  logic             [ NUM_PORTS-1:0]                    tx_valid;
-  logic             [ NUM_PORTS-1:0][       BEAT_W-1:0] tx_data;
-  logic             [ NUM_PORTS-1:0]                    tx_bf_start;
-  logic             [ NUM_PORTS-1:0][          Z_W-1:0] tx_z;
-  logic             [ NUM_PORTS-1:0][          X_W-1:0] tx_x;
+  hfh_cw_tx_t       [  NUM_PORTS-1:0]                    tunnel_word;
+  logic             [  NUM_PORTS-1:0]                    tx_valid;
+  logic             [  NUM_PORTS-1:0][       BEAT_W-1:0] tx_data;
+  logic             [  NUM_PORTS-1:0]                    tx_bf_start;
+  logic             [  NUM_PORTS-1:0][          Z_W-1:0] tx_z;
+  logic             [  NUM_PORTS-1:0][          X_W-1:0] tx_x;
 
   hfh_dl_transmit #(
       .COMPRESSION(COMPRESSION)
@@ -64,13 +75,19 @@ module tb #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_port_cfg       (port_cfg),
-      .regs_dl_flow_cfg    (flow_cfg),
-      .regs_dl_table       (table_entry),
+      .regs_dl_flow_ctl    (flow_ctl),
       .regs_dl_range       (table_range),
       .regs_dl_table_sel   (table_sel),
       .regs_dl_clear       (dl_clear),
       .tim_tx_port_time    (port_time),
       .tim_tx_renumber     (renumber),
+      .pl_regs_fmt_req     (fmt_req),
+      .pl_regs_fmt_flow    (fmt_flow),
+      .regs_pl_fmt         (fmt_data),
+      .pl_regs_table_req   (entry_req),
+      .pl_regs_table_copy  (entry_copy),
+      .pl_regs_table_index (entry_index),
+      .regs_pl_table_entry (entry_data),
       .pl_pb_vchk_valid    (vchk_valid),
       .pb_pl_vchk_ready    (vchk_ready),
       .pl_pb_vchk_flow     (vchk_flow),
@@ -89,8 +106,40 @@ module tb #(
       .hfh_pcs_tx_bf_start (tx_bf_start),
       .hfh_pcs_tx_z        (tx_z),
       .hfh_pcs_tx_x        (tx_x),
+      .tn_tm_cw            (tunnel_word),
       .pl_regs_evt         (flow_evt)
   );
+
+  // The control-word tunnel has its own tests
+  assign tunnel_word = '0;
+
+  // REGISTER FILE MODEL
+  // Read data is valid only in the cycle after the request and random in
+  // every other cycle.
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      flow_ctl[flow].enable = flow_cfg[flow].enable;
+      flow_ctl[flow].port   = flow_cfg[flow].port;
+      flow_ctl[flow].n_log2 = flow_cfg[flow].n_log2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fmt_req) begin
+      fmt_data.width      <= flow_cfg[fmt_flow].width;
+      fmt_data.samples    <= flow_cfg[fmt_flow].samples;
+      fmt_data.compressed <= flow_cfg[fmt_flow].compressed;
+      fmt_data.mantissa   <= flow_cfg[fmt_flow].mantissa;
+      fmt_data.slot_bytes <= flow_cfg[fmt_flow].slot_bytes;
+      fmt_data.map_base   <= flow_cfg[fmt_flow].map_base;
+      fmt_data.map_size   <= flow_cfg[fmt_flow].map_size;
+      fmt_data.seq_window <= flow_cfg[fmt_flow].seq_window;
+    end else begin
+      fmt_data <= {$urandom, $urandom, $urandom};
+    end
+    if (entry_req) entry_data <= table_entry[entry_copy][entry_index];
+    else entry_data <= hfh_table_entry_t'($urandom);
+  end
 
   // TEST STATE
   int unsigned cycle;
@@ -110,6 +159,8 @@ module tb #(
   bit jumped[NUM_PORTS];
   int unsigned jump_count[NUM_PORTS];  // BF count at the last renumbering
   int unsigned unchecked_until[NUM_PORTS];  // BFs before this count are not compared
+  int unsigned zero_from[NUM_PORTS];  // BF count at the last option change
+  int unsigned zero_compared[NUM_PORTS];  // BFs compared with zero IQ after an option change
   int unsigned last_clear;
   bit clear_seen;
 
@@ -356,14 +407,18 @@ module tb #(
             jumped[port]     = 1'b0;
             jump_count[port] = bf_count[port];
           end
+          // So were the two BFs after an option change, which go out with zero IQ
           prepared = (bf_count[port] >= LEAD) &&
-              !(bf_count[port] >= jump_count[port] && bf_count[port] < jump_count[port] + LEAD);
+              !(bf_count[port] >= jump_count[port] && bf_count[port] < jump_count[port] + LEAD) &&
+              !(bf_count[port] >= zero_from[port] && bf_count[port] < zero_from[port] + LEAD);
           if (sending[port]) report($sformatf("port %0d BF cut short", port));
           clean                = (!clear_seen || (last_clear + (LEAD + 1) * BF_CYCLES < cycle)) &&
                                  (bf_count[port] >= unchecked_until[port]);
           expect_bf[port] = prepared ? model_bf(port, frame, hyper, basic, 1'b0) : '0;
           expect_bf[port][7:0] = control_byte(port, frame, hyper, basic);
           expect_exact[port] = clean;
+          if (clean && bf_count[port] >= zero_from[port] && bf_count[port] < zero_from[port] + LEAD)
+            zero_compared[port]++;
           sending[port] = 1'b1;
           beat_index[port] = 0;
           got_bf[port] = '0;
@@ -414,6 +469,12 @@ module tb #(
                          i,
                          got_bf[port][i]
                          ));
+                  if (trace) begin
+                    for (int unsigned b = 0; b < m; b++) begin
+                      $display("  beat %0d got %h expected %h", b, got_bf[port][BEAT_W*b+:BEAT_W],
+                               expect_bf[port][BEAT_W*b+:BEAT_W]);
+                    end
+                  end
                   break;
                 end
               end
@@ -627,13 +688,18 @@ module tb #(
     end
   endtask
 
-  // The timing unit's renumbering event, in the cycle the new numbering
-  // applies. Messages of the port are judged anew under the new numbering,
-  // so a lost one counts again when it is begun again.
-  task automatic pulse_renumber(int unsigned port);
+  // After a renumbering, a port switched off or an option change, a lost
+  // message counts again when the port begins it again
+  function automatic void forget_lost(int unsigned port);
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       if (flow_cfg[flow].enable && flow_cfg[flow].port == PORT_W'(port)) lost_seen[flow].delete();
     end
+  endfunction
+
+  // The timing unit's renumbering event, in the cycle the new numbering
+  // applies
+  task automatic pulse_renumber(int unsigned port);
+    forget_lost(port);
     renumber[port] = 1'b1;
     @(negedge clk);
     renumber[port] = 1'b0;
@@ -651,6 +717,18 @@ module tb #(
     @(negedge clk);
   endtask
 
+  // Waits for a cycle after the port's last beat and at least six cycles
+  // before its next start
+  task automatic wait_after_bf(int unsigned port);
+    int unsigned distance;
+    forever begin
+      @(posedge clk);
+      distance = (cycle + BF_CYCLES - phase[port]) % BF_CYCLES;
+      if (!sending[port] && distance > mult_of(port) + 1 && distance < BF_CYCLES - 6) break;
+    end
+    @(negedge clk);
+  endtask
+
   // RUN CONTROL
   task automatic start_traffic();
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -660,6 +738,8 @@ module tb #(
       jumped[port]          = 1'b0;
       jump_count[port]      = 1 << 30;
       unchecked_until[port] = 0;
+      zero_from[port]       = 1 << 30;
+      zero_compared[port]   = 0;
       compared[port]        = 0;
     end
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
@@ -945,10 +1025,65 @@ module tb #(
           repeat ($urandom_range(700, 200)) @(posedge clk);
           wait_between_bfs(0);
           port_cfg[0].option = (port_cfg[0].option == 4'd3) ? 4'd8 : 4'd3;
+          forget_lost(0);
           unchecked_until[0] = bf_count[0] + LEAD + 1;
         end
         run_bfs(12);
         expect_compared(12);
+      end
+      "option_reenable": begin
+        // Every port in turn changes its option, either while enabled or
+        // switched off for a few cycles. Its two BFs prepared for the old
+        // option carry zero IQ, and every BF of the other ports is exact.
+        int unsigned options[NUM_PORTS][2] = '{'{3, 8}, '{5, 7}, '{2, 8}, '{6, 5}};
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          set_port(port, options[port][0], 11 + 19 * port);
+          if (option_mult(4'(options[port][1])) < option_mult(4'(options[port][0]))) begin
+            port_cfg[port].option = OPTION_W'(options[port][1]);
+          end
+          fill_port(port, $urandom_range(6, 2), 0, $urandom_range(1), 70);
+          port_cfg[port].option = OPTION_W'(options[port][0]);
+        end
+        start_traffic();
+        run_bfs(4);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int change = 0; change < 4; change++) begin
+            int unsigned next_option;
+            repeat ($urandom_range(5 * BF_CYCLES, 3 * BF_CYCLES)) @(posedge clk);
+            wait_after_bf(port);
+            next_option = (port_cfg[port].option == OPTION_W'(options[port][0])) ?
+                options[port][1] : options[port][0];
+            forget_lost(port);
+            if (trace)
+              $display(
+                  "%0d change port %0d to option %0d, %s",
+                  cycle,
+                  port,
+                  next_option,
+                  (change % 2 == 0) ? "enabled" : "switched off"
+              );
+            if (change % 2 == 0) begin
+              port_cfg[port].option = OPTION_W'(next_option);
+              zero_from[port] = bf_count[port];
+            end else begin
+              port_cfg[port].enable = 1'b0;
+              repeat ($urandom_range(4, 1)) @(negedge clk);
+              port_cfg[port].option = OPTION_W'(next_option);
+              @(negedge clk);
+              port_cfg[port].enable = 1'b1;
+              bf_count[port] = 0;
+              zero_from[port] = 1 << 30;
+            end
+          end
+        end
+        run_bfs(6);
+        expect_compared(40);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (zero_compared[port] < 2 * LEAD) begin
+            report($sformatf(
+                   "port %0d compared %0d BFs after option changes", port, zero_compared[port]));
+          end
+        end
       end
       "valid_changes": begin
         // Valid bits set and cleared at any time, the answer at a message's
@@ -978,6 +1113,7 @@ module tb #(
           do port = $urandom_range(NUM_PORTS - 1); while (!port_cfg[port].enable);
           wait_between_bfs(port);
           port_cfg[port].enable = 1'b0;
+          forget_lost(port);
           repeat ($urandom_range(400, 20)) @(posedge clk);
           @(negedge clk);
           bf_count[port] = 0;
