@@ -76,7 +76,13 @@ module hfh_top
   logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped;
   logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset;
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel;
+  // No unit reads the table array since the playout uses the table read port
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
   hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]     regs_dl_table;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
   hfh_table_range_t [1:0][NUM_PORTS-1:0]         regs_dl_range;
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_dl_table_sel;
   logic                                          regs_ul_stop;
@@ -185,14 +191,6 @@ module hfh_top
   logic             [NUM_DL_LANES-1:0][ROW_W-1:0] pb_pl_rd_rsp_data;
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pl_play_pos;
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pl_pb_release_pos;
-  hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]              regs_dl_flow_ctl;
-  logic                                          pl_regs_fmt_req;
-  logic             [FLOW_W-1:0]                 pl_regs_fmt_flow;
-  hfh_dl_flow_fmt_t                              regs_pl_fmt;
-  logic                                          pl_regs_table_req;
-  logic                                          pl_regs_table_copy;
-  logic             [TABLE_IDX_W-1:0]            pl_regs_table_index;
-  hfh_table_entry_t                              regs_pl_table_entry;
   logic                                          pb_busy;
   logic                                          pb_init_busy;
   logic             [NUM_FLOWS-1:0]              pb_regs_flow_busy;
@@ -228,11 +226,14 @@ module hfh_top
   assign sch_regs_ul_offset_req  = 1'b0;
   assign sch_regs_ul_offset_copy = 1'b0;
   assign sch_regs_ul_offset_flow = '0;
-  assign dl_regs_fmt_req         = '0;
-  assign dl_regs_fmt_flow        = '0;
-  assign pl_regs_table_req       = 1'b0;
-  assign pl_regs_table_copy      = 1'b0;
-  assign pl_regs_table_index     = '0;
+  assign dl_regs_fmt_req[DL_FMT_SWEEP]   = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_SWEEP]  = '0;
+  assign dl_regs_fmt_req[DL_FMT_FLUSH]   = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_FLUSH]  = '0;
+  assign dl_regs_fmt_req[DL_FMT_CHECK]   = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_CHECK]  = '0;
+  assign dl_regs_fmt_req[DL_FMT_COMMIT]  = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_COMMIT] = '0;
 
   hfh_regs #(
     .COMPRESSION (HFH_COMPRESSION),
@@ -549,31 +550,6 @@ module hfh_top
     .rp_regs_global_evt      (global_evt[7:6])
   );
 
-  // Playout reads served from the register block's configuration flops
-  always_comb begin
-    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
-      regs_dl_flow_ctl[flow].enable = regs_dl_flow_cfg[flow].enable;
-      regs_dl_flow_ctl[flow].port   = regs_dl_flow_cfg[flow].port;
-      regs_dl_flow_ctl[flow].n_log2 = regs_dl_flow_cfg[flow].n_log2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pl_regs_fmt_req) begin
-      regs_pl_fmt.width      <= regs_dl_flow_cfg[pl_regs_fmt_flow].width;
-      regs_pl_fmt.samples    <= regs_dl_flow_cfg[pl_regs_fmt_flow].samples;
-      regs_pl_fmt.compressed <= regs_dl_flow_cfg[pl_regs_fmt_flow].compressed;
-      regs_pl_fmt.mantissa   <= regs_dl_flow_cfg[pl_regs_fmt_flow].mantissa;
-      regs_pl_fmt.slot_bytes <= regs_dl_flow_cfg[pl_regs_fmt_flow].slot_bytes;
-      regs_pl_fmt.map_base   <= regs_dl_flow_cfg[pl_regs_fmt_flow].map_base;
-      regs_pl_fmt.map_size   <= regs_dl_flow_cfg[pl_regs_fmt_flow].map_size;
-      regs_pl_fmt.seq_window <= regs_dl_flow_cfg[pl_regs_fmt_flow].seq_window;
-    end
-    if (pl_regs_table_req) begin
-      regs_pl_table_entry <= regs_dl_table[pl_regs_table_copy][pl_regs_table_index];
-    end
-  end
-
   // Playout, downlink frame buffer and the four transmit mappers
   hfh_dl_transmit #(
     .COMPRESSION          (HFH_COMPRESSION)
@@ -587,9 +563,9 @@ module hfh_top
     .regs_dl_clear        (regs_dl_clear),
     .tim_tx_port_time     (tim_tx_port_time),
     .tim_tx_renumber      (tim_tx_renumber),
-    .pl_regs_fmt_req      (pl_regs_fmt_req),
-    .pl_regs_fmt_flow     (pl_regs_fmt_flow),
-    .regs_pl_fmt          (regs_pl_fmt),
+    .pl_regs_fmt_req      (dl_regs_fmt_req[DL_FMT_PLAYOUT]),
+    .pl_regs_fmt_flow     (dl_regs_fmt_flow[DL_FMT_PLAYOUT]),
+    .regs_pl_fmt          (regs_dl_fmt[DL_FMT_PLAYOUT]),
     .pl_regs_table_req    (pl_regs_table_req),
     .pl_regs_table_copy   (pl_regs_table_copy),
     .pl_regs_table_index  (pl_regs_table_index),
