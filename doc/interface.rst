@@ -529,6 +529,7 @@ and is never sent, so a message of those BFs whose valid bit is clear still
 counts ``LOST`` once. The same holds when the port's option changes. A lost
 message that the port begins again after it is enabled, or after the option
 change, counts ``LOST`` again, as after a renumbering.
+
 A compressed flow's message is stored compressed and decompressed as it
 plays, so lost messages and zero fill give exact zero samples for compressed
 flows too. Bits of the IQ block that no container of the port's table covers are zero.

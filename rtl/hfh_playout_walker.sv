@@ -4,7 +4,7 @@ module hfh_playout_walker
   import hfh_playout_pkg::*;
 #(
     parameter  bit          COMPRESSION = 1'b0,
-    parameter  int unsigned DESC_DEPTH  = 8,
+    parameter  int unsigned DESC_DEPTH  = 16,
     parameter  int unsigned VCHK_DEPTH  = 8,
     parameter  int unsigned OUT_DEPTH   = 4,
     localparam int unsigned OUT_CNT_W   = $clog2(OUT_DEPTH + 1)
@@ -151,12 +151,14 @@ module hfh_playout_walker
 
   // FIFO SIGNALS
   logic                                             desc_push;
-  hfh_pl_desc_t                                     desc_in;
-  logic         [              1:0]                 desc_pop;
-  logic         [   DESC_CNT_W-1:0]                 desc_count;
-  // Only the cutter looks at the second entry of a FIFO.
+  logic                                             desc_pop;
+  logic         [   DESC_CNT_W-1:0]                 desc_count_q;
+  logic                                             desc_head_valid;
+  logic         [DESC_STORED_W-1:0]                 desc_head_stored;
+  // Only the cutter looks at the second entry of a FIFO, and the minimal
+  // build stores no decompression fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [              1:0][    DESC_W-1:0] desc_head_raw;
+  hfh_pl_desc_t                                     desc_in;
   hfh_pl_desc_t                                     desc_head;
   logic                                             vreq_push;
   logic         [       VREQ_W-1:0]                 vreq_in;
@@ -185,7 +187,7 @@ module hfh_playout_walker
   logic                                             issue;
 
   assign in_flight = 3'(s1_valid_q) + 3'(sf_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q);
-  assign credit    = ((DESC_CNT_W + 1)'(desc_count) + (DESC_CNT_W + 1)'(in_flight) <
+  assign credit    = ((DESC_CNT_W + 1)'(desc_count_q) + (DESC_CNT_W + 1)'(in_flight) <
                       (DESC_CNT_W + 1)'(DESC_DEPTH)) &&
                      ((VCHK_CNT_W + 1)'(vreq_count) + (VCHK_CNT_W + 1)'(s1_valid_q) +
                       (VCHK_CNT_W + 1)'(sf_valid_q) < (VCHK_CNT_W + 1)'(VCHK_DEPTH));
@@ -488,19 +490,34 @@ module hfh_playout_walker
 
   assign desc_push = s3_valid_q && (s3_last_q || (s3_play_q && (s3_bits_q != '0)));
 
-  hfh_playout_fifo #(
-      .WIDTH   (DESC_W),
-      .DEPTH   (DESC_DEPTH),
-      .STORED_W(DESC_STORED_W)
+  // Descriptors wait for their valid bits in a register file. The count
+  // includes entries still on their way to the head.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_count_q <= '0;
+    end else begin
+      desc_count_q <= desc_count_q + DESC_CNT_W'(desc_push) - DESC_CNT_W'(desc_pop);
+    end
+  end
+
+  hfh_playout_ram_fifo #(
+      .WIDTH(DESC_STORED_W),
+      .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (desc_push),
-      .push_data(desc_in),
-      .pop      (desc_pop),
-      .count    (desc_count),
-      .head     (desc_head_raw)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (desc_push),
+      .push_data (desc_in[DESC_W-1-:DESC_STORED_W]),
+      .pop       (desc_pop),
+      .head_valid(desc_head_valid),
+      .head      (desc_head_stored)
   );
+
+  if (DESC_STORED_W == DESC_W) begin : g_desc_whole
+    assign desc_head = desc_head_stored;
+  end else begin : g_desc_upper
+    assign desc_head = {desc_head_stored, (DESC_W - DESC_STORED_W)'(0)};
+  end
 
   // VALID CHECK REQUESTS
   // The page buffer cannot stall its answers, so a request goes out only
@@ -564,14 +581,13 @@ module hfh_playout_walker
   logic resolve_set;
   logic resolve_play;
 
-  assign desc_head = desc_head_raw[0];
-  assign resolve      = (desc_count != '0) && (!desc_head.check || (vrsp_count != '0)) &&
+  assign resolve      = desc_head_valid && (!desc_head.check || (vrsp_count != '0)) &&
                         (wk_ct_count < OUT_CNT_W'(OUT_DEPTH));
   assign resolve_set = vrsp_head[0][0];
   assign resolve_play = desc_head.check ? resolve_set :
                         (flow_checked_q[desc_head.flow] && flow_valid_q[desc_head.flow] &&
                          (flow_tag_q[desc_head.flow] == desc_head.msg_slot));
-  assign desc_pop = {1'b0, resolve};
+  assign desc_pop = resolve;
   assign vrsp_pop = {1'b0, resolve && desc_head.check};
   assign out_push = resolve && (desc_head.last || (resolve_play && !regs_dl_clear));
 
