@@ -188,7 +188,39 @@ the cycle after. A table entry therefore takes two cycles more to become a
 descriptor than with the configuration in flops, which the walker's credit
 covers, and the rate stays one entry per cycle. A flow whose enable is clear
 in the cycle of its format read does not play, so a format that the register
-block may be rewriting is never used. The frame buffer gives each port three fixed slots
+block may be rewriting is never used.
+
+Descriptors wait for their valid bits in a 16-entry queue held in two
+``fakeregfile_32x46`` macros (three with compression). It replaced an
+8-entry queue of about 650 flops, and the depth costs no macro area.
+
+.. list-table:: ``hfh_dl_transmit`` of the minimal build (Yosys and ABC on the slow-corner cells, macros not included)
+   :header-rows: 1
+
+   * - Step
+     - Flops
+     - Cells (um2)
+     - Register-file macros
+   * - Configuration read from flops by flow ID
+     - 7,077
+     - 6,829
+     - 16 x 128x64, 12 x 32x46
+   * - Format and table through read ports
+     - 7,105
+     - 6,465
+     - 16 x 128x64, 12 x 32x46
+   * - Descriptor queue in a register file
+     - 6,592
+     - 6,165
+     - 16 x 128x64, 14 x 32x46
+
+The read ports move the flow-ID multiplexers into the register block, which
+registers each read, so the second row is no saving for the chip by itself.
+The queue saves 300 um2 of cells for 166 um2 of macros. The largest groups
+left are the mappers' prefetched rows (2,048 flops, four ports reading in
+every cycle) and the rows in flight in the lanes and the merger (about
+2,700). The walker's per-flow message state (about 700 flops) is read twice
+a cycle and cleared for a whole port at once, so it stays in flops too. The frame buffer gives each port three fixed slots
 of 25 rows (300 rows in two banks of 150), so a port's option change never
 moves another port's BFs. A BF starts in either bank, chosen when the BF two
 before it starts, so that each row's bank comes up in the mapper's read turn
@@ -376,9 +408,10 @@ and the parser and the playout read the fields they need once per pipeline.
 What the remaining readers need decides how far each group can move into
 register-file macros:
 
-- The downlink table is read one entry per cycle by the playout walker. One
-  128-entry register file would hold both copies if the walker issued its
-  index a cycle earlier, and the table check writes only the inactive copy.
+- The downlink table is read one entry per cycle by the playout walker,
+  which issues its index through the table read port a cycle before it needs
+  the entry. One 128-entry register file can therefore hold both copies, and
+  the table check writes only the inactive copy.
 - The uplink offsets are read once per pick by the demapper, which one
   128-entry register file serves.
 - Of the uplink formats, the scheduler needs enable, port and log2 N of all
