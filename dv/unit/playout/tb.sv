@@ -150,6 +150,7 @@ module tb #(
   bit use_answers;  // expect what the valid check answered, for bits that change
   bit answered[NUM_FLOWS][RING_BFS];
   int unsigned ready_percent;
+  int unsigned vchk_ready_percent;  // valid checks alone, when not zero
   int unsigned latency_max;
   int unsigned phase[NUM_PORTS];
   logic [RFN_W-1:0] rfn[NUM_PORTS];
@@ -357,7 +358,9 @@ module tb #(
         vrsp_valid <= 1'b1;
         vrsp_set   <= rsp.set;
       end
-      vchk_ready <= ($urandom_range(99) < ready_percent);
+      vchk_ready <= ($urandom_range(
+          99
+      ) < ((vchk_ready_percent != 0) ? vchk_ready_percent : ready_percent));
 
       for (int lane = 0; lane < PL_LANES; lane++) begin
         if (rd_valid[lane] && rd_ready[lane]) begin
@@ -806,12 +809,13 @@ module tb #(
       bf_count[port] = 0;
       sending[port]  = 1'b0;
     end
-    cycle         = 0;
-    errors        = 0;
-    check_lost    = 1'b1;
-    use_answers   = 1'b0;
-    ready_percent = 80;
-    latency_max   = 6;
+    cycle              = 0;
+    errors             = 0;
+    check_lost         = 1'b1;
+    use_answers        = 1'b0;
+    ready_percent      = 80;
+    vchk_ready_percent = 0;
+    latency_max        = 6;
     for (int port = 0; port < NUM_PORTS; port++) phase[port] = 0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -1084,6 +1088,21 @@ module tb #(
                    "port %0d compared %0d BFs after option changes", port, zero_compared[port]));
           end
         end
+      end
+      "vchk_stall": begin
+        // Slow valid checks for a dozen N=1 flows fill the request queue
+        // within each job, so the walker must hold back at its credit
+        ready_percent = 95;
+        vchk_ready_percent = 30;
+        latency_max = 4;
+        set_port(0, 3, 10);
+        fill_port(0, 12, 36, 1'b0, 90);
+        for (int flow = 0; flow < int'(next_flow); flow ++) begin
+          make_flow(flow, 0, flow_cfg[flow].width, flow_cfg[flow].samples, 0, 90);
+        end
+        start_traffic();
+        run_bfs(60);
+        expect_compared(56);
       end
       "valid_changes": begin
         // Valid bits set and cleared at any time, the answer at a message's
