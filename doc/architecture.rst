@@ -177,7 +177,50 @@ Playout and decompression
 
 The playout walks each port's table entries and cuts every container into
 row pieces for its two lanes. The lanes keep their read data in register-file
-macros rather than flops. The frame buffer gives each port three fixed slots
+macros rather than flops.
+
+The walker holds no flow configuration of its own. It issues one table index
+per cycle to the register block's table read port and gets the entry back the
+next cycle. The entry's flow then selects the broadcast enable, port and log2 N,
+which decide whether the container plays and which message slot it reads, and
+the flow's format is read from the downlink format file in the same cycle, for
+the cycle after. A table entry therefore takes two cycles more to become a
+descriptor than with the configuration in flops, which the walker's credit
+covers, and the rate stays one entry per cycle. A flow whose enable is clear
+in the cycle of its format read does not play, so a format that the register
+block may be rewriting is never used.
+
+Descriptors wait for their valid bits in a 16-entry queue held in two
+``fakeregfile_32x46`` macros (three with compression). It replaced an
+8-entry queue of about 650 flops, and the depth costs no macro area.
+
+.. list-table:: ``hfh_dl_transmit`` of the minimal build (Yosys and ABC on the slow-corner cells, macros not included)
+   :header-rows: 1
+
+   * - Step
+     - Flops
+     - Cells (um2)
+     - Register-file macros
+   * - Configuration read from flops by flow ID
+     - 7,077
+     - 6,829
+     - 16 x 128x64, 12 x 32x46
+   * - Format and table through read ports
+     - 7,105
+     - 6,465
+     - 16 x 128x64, 12 x 32x46
+   * - Descriptor queue in a register file
+     - 6,592
+     - 6,165
+     - 16 x 128x64, 14 x 32x46
+
+The read ports move the flow-ID multiplexers into the register block, which
+registers each read, so the second row is no saving for the chip by itself.
+The queue saves 300 um2 of cells for 166 um2 of macros. The largest groups
+left are the mappers' prefetched rows (2,048 flops, four ports reading in
+every cycle) and the rows in flight in the lanes and the merger (about
+2,700). The walker's per-flow message state (about 700 flops) is read twice
+a cycle and cleared for a whole port at once, so it stays in flops too. The frame buffer gives each port three fixed slots
 of 25 rows (300 rows in two banks of 150), so a port's option change never
 moves another port's BFs. A BF starts in either bank, chosen when the BF two
 before it starts, so that each row's bank comes up in the mapper's read turn

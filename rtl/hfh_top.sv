@@ -76,7 +76,13 @@ module hfh_top
   logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped;
   logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset;
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel;
+  // No unit reads the table array since the playout uses the table read port
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
   hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]     regs_dl_table;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
   hfh_table_range_t [1:0][NUM_PORTS-1:0]         regs_dl_range;
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_dl_table_sel;
   logic                                          regs_ul_stop;
@@ -220,11 +226,14 @@ module hfh_top
   assign sch_regs_ul_offset_req  = 1'b0;
   assign sch_regs_ul_offset_copy = 1'b0;
   assign sch_regs_ul_offset_flow = '0;
-  assign dl_regs_fmt_req         = '0;
-  assign dl_regs_fmt_flow        = '0;
-  assign pl_regs_table_req       = 1'b0;
-  assign pl_regs_table_copy      = 1'b0;
-  assign pl_regs_table_index     = '0;
+  assign dl_regs_fmt_req[DL_FMT_SWEEP]   = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_SWEEP]  = '0;
+  assign dl_regs_fmt_req[DL_FMT_FLUSH]   = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_FLUSH]  = '0;
+  assign dl_regs_fmt_req[DL_FMT_CHECK]   = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_CHECK]  = '0;
+  assign dl_regs_fmt_req[DL_FMT_COMMIT]  = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_COMMIT] = '0;
 
   hfh_regs #(
     .COMPRESSION (HFH_COMPRESSION),
@@ -548,13 +557,19 @@ module hfh_top
     .clk                  (clk),
     .rst_n                (rst_n_sync),
     .regs_port_cfg        (regs_port_cfg),
-    .regs_dl_flow_cfg     (regs_dl_flow_cfg),
-    .regs_dl_table        (regs_dl_table),
+    .regs_dl_flow_ctl     (regs_dl_flow_ctl),
     .regs_dl_range        (regs_dl_range),
     .regs_dl_table_sel    (regs_dl_table_sel),
     .regs_dl_clear        (regs_dl_clear),
     .tim_tx_port_time     (tim_tx_port_time),
     .tim_tx_renumber      (tim_tx_renumber),
+    .pl_regs_fmt_req      (dl_regs_fmt_req[DL_FMT_PLAYOUT]),
+    .pl_regs_fmt_flow     (dl_regs_fmt_flow[DL_FMT_PLAYOUT]),
+    .regs_pl_fmt          (regs_dl_fmt[DL_FMT_PLAYOUT]),
+    .pl_regs_table_req    (pl_regs_table_req),
+    .pl_regs_table_copy   (pl_regs_table_copy),
+    .pl_regs_table_index  (pl_regs_table_index),
+    .regs_pl_table_entry  (regs_pl_table_entry),
     .pl_pb_vchk_valid     (pl_pb_vchk_valid),
     .pb_pl_vchk_ready     (pb_pl_vchk_ready),
     .pl_pb_vchk_flow      (pl_pb_vchk_flow),
