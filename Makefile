@@ -14,7 +14,7 @@ export TMPDIR := /tmp
 SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-useless-cast \
   -Wno-unused-port
 
-.PHONY: all lint test unit-test top-test elab formal model synth clean mutants coverage bfp-evm
+.PHONY: all lint test unit-test top-test elab formal model synth pnr clean mutants coverage bfp-evm
 
 all: lint elab test
 
@@ -56,6 +56,13 @@ synth:
 	  echo "synth: $$build"; \
 	  python3 syn/synth_report.py $$base/reports/asap7/hfh_$$build/base/synth_stat.txt $$base/sta.txt || exit 1; \
 	done
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(UNIT)" || { echo "UNIT is not set, for example UNIT=hfh_tx_scheduler"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk HFH_UNIT=$(UNIT) \
+	  WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(JOBS)
+	python3 syn/pnr/pnr_report.py $(abspath $(BUILD))/pnr/$(UNIT) $(UNIT)
 
 formal:
 	$(MAKE) -C formal

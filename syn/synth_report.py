@@ -6,7 +6,9 @@ import sys
 # Minimal-build budgets from the area requirements
 STD_CELL_BUDGET = 65_000.0
 OUTSIDE_POOL_BITS_BUDGET = 350 * 1024
+PAID_AREA_BUDGET = 78_000.0
 POOL_MACRO = "fakeram7_256x256"
+POOL_UNIT = "u_page_buffer"
 
 CELL = re.compile(r"^\s*(\d+)\s+([\d.Ee+-]+)\s+(\S+)\s*$")
 MACRO = re.compile(r"fake(?:ram7|regfile)_(\d+)x(\d+)$")
@@ -52,16 +54,21 @@ def main(stat_path, sta_path):
     units = {}
     macros = {}
     for module, cells in module_blocks(text).items():
-        unit = units.setdefault(unit_of(module), {"std": 0.0, "flops": 0, "bits": 0, "macro": 0.0})
+        name = unit_of(module)
+        unit = units.setdefault(name, {"std": 0.0, "cells": 0, "flops": 0, "bits": 0, "macro": 0.0, "pool": 0.0})
         for count, cell_area, cell in cells:
             macro = MACRO.search(cell)
             if macro:
                 depth, width = map(int, macro.groups())
                 unit["bits"] += count * depth * width
                 unit["macro"] += cell_area
+                unit["cells"] += count
                 macros[cell] = macros.get(cell, 0) + count
+                if name == POOL_UNIT and cell == POOL_MACRO:
+                    unit["pool"] += cell_area
             elif cell.endswith("_ASAP7_75t_R"):
                 unit["std"] += cell_area
+                unit["cells"] += count
                 if FLOP.match(cell):
                     unit["flops"] += count
     if not macros:
@@ -69,19 +76,23 @@ def main(stat_path, sta_path):
         return 1
 
     std = sum(u["std"] for u in units.values())
+    cells = sum(u["cells"] for u in units.values())
+    outside_pool = sum(u["macro"] - u["pool"] for u in units.values())
     bits = sum(u["bits"] for u in units.values())
     pool_bits = macros.get(POOL_MACRO, 0) * 256 * 256
-    print(f"cell area {float(area[-1]):.0f} um2 (SRAM macros included)")
+    print(f"cell area {float(area[-1]):.0f} um2 (SRAM macros included), {cells} cells")
     print(f"standard-cell area {std:.0f} um2, budget {STD_CELL_BUDGET:.0f} um2 for the minimal build")
+    print(f"standard cells plus macros outside the pool {std + outside_pool:.0f} um2 "
+          f"({std:.0f} + {outside_pool:.0f}), budget {PAID_AREA_BUDGET:.0f} um2 for the minimal build")
     print(f"SRAM bits {bits}, outside the pool {bits - pool_bits} "
           f"(budget {OUTSIDE_POOL_BITS_BUDGET} for the minimal build)")
     for name, count in sorted(macros.items()):
         print(f"  {count} x {name}")
-    print(f"{'unit':<16} {'std um2':>9} {'flops':>7} {'macro um2':>10} {'SRAM bits':>10}")
+    print(f"{'unit':<16} {'std um2':>9} {'cells':>7} {'flops':>7} {'macro um2':>10} {'SRAM bits':>10}")
     for name in UNITS + ["top"]:
         if name in units:
             unit = units[name]
-            print(f"{name:<16} {unit['std']:>9.0f} {unit['flops']:>7} {unit['macro']:>10.0f} "
+            print(f"{name:<16} {unit['std']:>9.0f} {unit['cells']:>7} {unit['flops']:>7} {unit['macro']:>10.0f} "
                   f"{unit['bits']:>10}")
 
     timing = open(sta_path).read()
