@@ -17,5 +17,12 @@ export SYNTH_KEEP_MODULES =
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
 
+# UNIT SETTINGS
+# The dummy clock loads of CTS could not be legalized between the packetizer's
+# macros, so they are left out there.
+ifeq ($(HFH_UNIT),hfh_ul_packetizer)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(HFH_ROOT)/syn/pnr/corner_report.tcl
