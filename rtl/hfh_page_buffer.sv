@@ -11,11 +11,20 @@ module hfh_page_buffer
 
     // The pool starts at the fixed page DL_FIRST_PAGE, so the port rings are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0]            regs_port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
-    input logic                             regs_dl_clear,
-    input logic             [NUM_PORTS-1:0] tim_tx_renumber,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]            regs_dl_flow_ctl,
+    input logic             [NUM_FLOWS-1:0][MAP_W-1:0] regs_dl_map_base,
+    input logic                                        regs_dl_clear,
+    input logic             [NUM_PORTS-1:0]            tim_tx_renumber,
+
+    // FLOW FORMAT READS
+    output logic                          pb_regs_sweep_fmt_req,
+    output logic             [FLOW_W-1:0] pb_regs_sweep_fmt_flow,
+    input  hfh_dl_flow_fmt_t              regs_pb_sweep_fmt,
+    output logic                          pb_regs_flush_fmt_req,
+    output logic             [FLOW_W-1:0] pb_regs_flush_fmt_flow,
+    input  hfh_dl_flow_fmt_t              regs_pb_flush_fmt,
 
     // FRAMER WRITES
     input  logic         [NUM_PORTS-1:0] fr_pb_wr_valid,
@@ -242,7 +251,7 @@ module hfh_page_buffer
     always_ff @(posedge clk) begin
       if (pl_pb_rd_valid[lane] && pb_pl_rd_ready[lane]) begin
         lane_lookup[lane].row <= pl_pb_rd_addr[lane].row;
-        lookup_entry[lane]    <= regs_dl_flow_cfg[pl_pb_rd_addr[lane].flow].map_base +
+        lookup_entry[lane]    <= regs_dl_map_base[pl_pb_rd_addr[lane].flow] +
             pl_pb_rd_addr[lane].page_slot;
       end
       if (lane_lookup_valid[lane]) begin
@@ -283,8 +292,8 @@ module hfh_page_buffer
       map_op_entry = sweep_map_entry;
     end else begin
       map_op_alloc = 1'b1;
-      map_op_drop  = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_cfg[rp_pb_wr.addr.flow].enable;
-      map_op_entry = regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_base + rp_pb_wr.addr.page_slot;
+      map_op_drop  = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;
+      map_op_entry = regs_dl_map_base[rp_pb_wr.addr.flow] + rp_pb_wr.addr.page_slot;
     end
   end
 
@@ -395,7 +404,7 @@ module hfh_page_buffer
       .clear            (regs_dl_clear),
       .hold             (map_busy),
       .busy             (valid_busy),
-      .regs_dl_flow_cfg (regs_dl_flow_cfg),
+      .regs_dl_flow_ctl (regs_dl_flow_ctl),
       .flow_busy        (flow_busy),
       .play_pos         (pl_pb_play_pos),
       .flush_valid      (flush_clear_valid),
@@ -434,7 +443,10 @@ module hfh_page_buffer
       .clk             (clk),
       .rst_n           (rst_n),
       .busy            (busy),
-      .regs_dl_flow_cfg(regs_dl_flow_cfg),
+      .regs_dl_flow_ctl(regs_dl_flow_ctl),
+      .fmt_req         (pb_regs_sweep_fmt_req),
+      .fmt_flow        (pb_regs_sweep_fmt_flow),
+      .fmt             (regs_pb_sweep_fmt),
       .flow_busy       (flow_busy),
       .release_pos     (pl_pb_release_pos),
       .map_valid       (sweep_map_valid),
@@ -454,7 +466,10 @@ module hfh_page_buffer
       .clk             (clk),
       .rst_n           (rst_n),
       .busy            (busy),
-      .regs_dl_flow_cfg(regs_dl_flow_cfg),
+      .regs_dl_flow_ctl(regs_dl_flow_ctl),
+      .fmt_req         (pb_regs_flush_fmt_req),
+      .fmt_flow        (pb_regs_flush_fmt_flow),
+      .fmt             (regs_pb_flush_fmt),
       .tim_tx_renumber (tim_tx_renumber),
       .play_pos        (pl_pb_play_pos),
       .swept_pos       (pb_rp_swept_pos),

@@ -2,10 +2,18 @@
 module hfh_pool_flush
   import hfh_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             busy,
-    input  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             busy,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
+
+    // FORMAT READ, DATA IN THE CYCLE AFTER THE REQUEST
+    output logic                             fmt_req,
+    output logic             [   FLOW_W-1:0] fmt_flow,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the map region is read here
+    input  hfh_dl_flow_fmt_t                 fmt,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic             [NUM_PORTS-1:0] tim_tx_renumber,
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] play_pos,
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] swept_pos,
@@ -30,6 +38,7 @@ module hfh_pool_flush
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_FETCH,
     ST_MAP,
     ST_VALID,
     ST_WAIT,
@@ -37,6 +46,7 @@ module hfh_pool_flush
   } state_e;
 
   state_e                           state;
+  logic                             fetching;  // format data of the picked flow is here
   logic   [ NUM_FLOWS-1:0]          pending;
   logic   [ NUM_FLOWS-1:0]          count_lost;
   logic   [ NUM_FLOWS-1:0]          enabled;
@@ -71,16 +81,16 @@ module hfh_pool_flush
       count_lost <= '0;
     end else begin
       for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
-        enabled[index] <= regs_dl_flow_cfg[index].enable;
+        enabled[index] <= regs_dl_flow_ctl[index].enable;
         if ((state == ST_COUNT) && (lost_bits == '0) && (word == 2'd3) &&
             (flow == FLOW_W'(index))) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
         end
-        if (enabled[index] && !regs_dl_flow_cfg[index].enable) begin
+        if (enabled[index] && !regs_dl_flow_ctl[index].enable) begin
           pending[index] <= 1'b1;
         end
-        if (regs_dl_flow_cfg[index].enable && tim_tx_renumber[regs_dl_flow_cfg[index].port]) begin
+        if (regs_dl_flow_ctl[index].enable && tim_tx_renumber[regs_dl_flow_ctl[index].port]) begin
           pending[index]    <= 1'b1;
           count_lost[index] <= 1'b1;
         end
@@ -105,6 +115,12 @@ module hfh_pool_flush
 
   assign flow_busy  = pending;
 
+  // The format of a pending flow is stable, because its registers stay locked
+  // while the flow is busy.
+  assign fmt_req    = (state == ST_IDLE) && pick_valid;
+  assign fmt_flow   = pick;
+  assign fetching   = (state == ST_FETCH);
+
   // SEQUENCE
   assign last_entry = (entry_index + 1'b1 >= map_size);
 
@@ -117,8 +133,11 @@ module hfh_pool_flush
       case (state)
         ST_IDLE: begin
           if (pick_valid) begin
-            state <= ST_MAP;
+            state <= ST_FETCH;
           end
+        end
+        ST_FETCH: begin
+          state <= ST_MAP;
         end
         ST_MAP: begin
           if ((map_size == '0) || (map_ready && last_entry)) begin
@@ -151,12 +170,14 @@ module hfh_pool_flush
     if ((state == ST_IDLE) && pick_valid) begin
       flow            <= pick;
       flow_count_lost <= count_lost[pick];
-      map_base        <= regs_dl_flow_cfg[pick].map_base;
-      map_size        <= {1'b0, regs_dl_flow_cfg[pick].map_size};
-      n_log2          <= regs_dl_flow_cfg[pick].n_log2;
-      port            <= regs_dl_flow_cfg[pick].port;
+      n_log2          <= regs_dl_flow_ctl[pick].n_log2;
+      port            <= regs_dl_flow_ctl[pick].port;
       entry_index     <= '0;
       word            <= '0;
+    end
+    if (fetching) begin
+      map_base <= fmt.map_base;
+      map_size <= {1'b0, fmt.map_size};
     end
     if ((state == ST_MAP) && map_ready) begin
       entry_index <= entry_index + 1'b1;

@@ -5,9 +5,17 @@ module hfh_pool_sweep
     input logic                             clk,
     input logic                             rst_n,
     input logic                             busy,
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
     input logic             [NUM_FLOWS-1:0] flow_busy,
-    input hfh_bf_pos_t      [NUM_PORTS-1:0] release_pos,
+
+    // FORMAT READ, DATA IN THE CYCLE AFTER THE REQUEST
+    output logic                             fmt_req,
+    output logic             [   FLOW_W-1:0] fmt_flow,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the slot size and map base are read here
+    input  hfh_dl_flow_fmt_t                 fmt,
+    // verilator lint_on UNUSEDSIGNAL
+    input  hfh_bf_pos_t      [NUM_PORTS-1:0] release_pos,
 
     // PAGE SLOT FREE
     output logic             map_valid,
@@ -27,6 +35,7 @@ module hfh_pool_sweep
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
+    logic                    enabled;     // format read while the flow was enabled
     logic [PAGE_SLOT_W-1:0]  page;        // page slot holding the release position
     logic [MSG_SLOT_W-1:0]   slot;        // message slot holding the release position
     logic [PAGE_SLOT_W:0]    ring_pages;
@@ -35,21 +44,25 @@ module hfh_pool_sweep
   } target_t;
 
   logic [FLOW_W-1:0] next_flow;
-  logic [PORT_W-1:0] next_port;
-  logic [NLOG_W-1:0] next_n_log2;
-  logic [MSG_BYTE_W-1:0] next_slot_bytes;
-  logic [X_W-1:0] next_x;
-  logic [MSG_SLOT_W-1:0] next_slot;
+  logic [FLOW_W-1:0] fetch_flow;  // flow whose format is being read
+  logic fetch_valid;
+  logic fetch_enabled;
+  logic fetch_take;
+  logic [PORT_W-1:0] fetch_port;
+  logic [NLOG_W-1:0] fetch_n_log2;
+  logic [X_W-1:0] fetch_x;
+  logic [MSG_SLOT_W-1:0] fetch_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [21:0] next_byte;  // only the page slot bits are used
+  logic [21:0] fetch_byte;  // only the page slot bits are used
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [21:0] next_ring_bytes;
+  logic [21:0] fetch_ring_bytes;
   hfh_bf_pos_t [NUM_PORTS-1:0] snapshot;  // release positions of the pass being computed
   hfh_bf_pos_t [NUM_PORTS-1:0] pass_pos;  // release positions of the pass being swept
   target_t computed;
   target_t sweeping;
   logic computed_valid;
   logic sweeping_valid;
+  logic compute;
   logic take;
   logic done;
 
@@ -76,40 +89,64 @@ module hfh_pool_sweep
   logic page_done;
   logic slot_done;
 
-  // TARGETS
-  // Flow 0 opens a pass and takes a fresh snapshot of the release positions.
-  assign next_port       = regs_dl_flow_cfg[next_flow].port;
-  assign next_n_log2     = regs_dl_flow_cfg[next_flow].n_log2;
-  assign next_slot_bytes = regs_dl_flow_cfg[next_flow].slot_bytes;
-  assign next_x          = (next_flow == '0) ? release_pos[next_port].x : snapshot[next_port].x;
-  assign next_slot       = next_x >> next_n_log2;
-  assign next_byte       = 22'(next_slot) * 22'(next_slot_bytes);
-  assign next_ring_bytes = (22'(next_slot_bytes) << 8) >> next_n_log2;
-
-  assign take            = !sweeping_valid || done;
+  // FORMAT FETCH
+  // The file is read in every cycle for the flow that the fetch stage holds in
+  // the next cycle, because its data lasts one cycle only. A format read while
+  // the flow was disabled may be stale, so that flow is not swept in this pass.
+  assign take       = !sweeping_valid || done;
+  assign compute    = fetch_valid && (!computed_valid || take);
+  assign fetch_take = !fetch_valid || compute;
+  assign fmt_req    = 1'b1;
+  assign fmt_flow   = fetch_take ? next_flow : fetch_flow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_flow      <= '0;
-      computed_valid <= 1'b0;
-      snapshot       <= '0;
-    end else if (!computed_valid || take) begin
-      next_flow      <= next_flow + 1'b1;
-      computed_valid <= 1'b1;
-      if (next_flow == '0) begin
-        snapshot <= release_pos;
+      next_flow     <= '0;
+      fetch_flow    <= '0;
+      fetch_valid   <= 1'b0;
+      fetch_enabled <= 1'b0;
+    end else begin
+      fetch_enabled <= regs_dl_flow_ctl[fmt_flow].enable;
+      if (fetch_take) begin
+        next_flow   <= next_flow + 1'b1;
+        fetch_flow  <= next_flow;
+        fetch_valid <= 1'b1;
       end
     end
   end
 
+  // TARGETS
+  // Flow 0 opens a pass and takes a fresh snapshot of the release positions.
+  assign fetch_port       = regs_dl_flow_ctl[fetch_flow].port;
+  assign fetch_n_log2     = regs_dl_flow_ctl[fetch_flow].n_log2;
+  assign fetch_x          = (fetch_flow == '0) ? release_pos[fetch_port].x : snapshot[fetch_port].x;
+  assign fetch_slot       = fetch_x >> fetch_n_log2;
+  assign fetch_byte       = 22'(fetch_slot) * 22'(fmt.slot_bytes);
+  assign fetch_ring_bytes = (22'(fmt.slot_bytes) << 8) >> fetch_n_log2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      computed_valid <= 1'b0;
+      snapshot       <= '0;
+    end else if (compute) begin
+      computed_valid <= 1'b1;
+      if (fetch_flow == '0) begin
+        snapshot <= release_pos;
+      end
+    end else if (take) begin
+      computed_valid <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!computed_valid || take) begin
-      computed.flow       <= next_flow;
-      computed.slot       <= next_slot;
-      computed.page       <= next_byte[8+:PAGE_SLOT_W];
-      computed.ring_pages <= (PAGE_SLOT_W + 1)'((next_ring_bytes + 22'd255) >> 8);
-      computed.ring_slots <= 9'd256 >> next_n_log2;
-      computed.map_base   <= regs_dl_flow_cfg[next_flow].map_base;
+    if (compute) begin
+      computed.flow       <= fetch_flow;
+      computed.enabled    <= fetch_enabled;
+      computed.slot       <= fetch_slot;
+      computed.page       <= fetch_byte[8+:PAGE_SLOT_W];
+      computed.ring_pages <= (PAGE_SLOT_W + 1)'((fetch_ring_bytes + 22'd255) >> 8);
+      computed.ring_slots <= 9'd256 >> fetch_n_log2;
+      computed.map_base   <= fmt.map_base;
     end
   end
 
@@ -135,6 +172,7 @@ module hfh_pool_sweep
   always_ff @(posedge clk) begin
     if (take) begin
       sweeping.flow       <= computed.flow;
+      sweeping.enabled    <= computed.enabled;
       sweeping.page       <= computed.page;
       sweeping.slot       <= computed.slot;
       sweeping.ring_pages <= computed.ring_pages;
@@ -144,8 +182,8 @@ module hfh_pool_sweep
   end
 
   // SWEEP OF ONE FLOW
-  assign active = sweeping_valid && !busy && regs_dl_flow_cfg[sweeping.flow].enable &&
-      !flow_busy[sweeping.flow];
+  assign active = sweeping_valid && !busy && sweeping.enabled &&
+      regs_dl_flow_ctl[sweeping.flow].enable && !flow_busy[sweeping.flow];
   assign page = cursor_fresh ? cursor_rdata.page : cursor_held.page;
   assign slot = cursor_fresh ? cursor_rdata.slot : cursor_held.slot;
 
@@ -188,7 +226,7 @@ module hfh_pool_sweep
         started[sweeping.flow] <= 1'b1;
       end
       for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
-        if (busy || flow_busy[flow] || !regs_dl_flow_cfg[flow].enable) begin
+        if (busy || flow_busy[flow] || !regs_dl_flow_ctl[flow].enable) begin
           started[flow] <= 1'b0;
         end
       end

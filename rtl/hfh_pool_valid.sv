@@ -7,7 +7,7 @@ module hfh_pool_valid
     input logic clear,
     input logic hold,  // the rest of the pool is still initializing
     output logic busy,
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
     input logic [NUM_FLOWS-1:0] flow_busy,
     input hfh_bf_pos_t [NUM_PORTS-1:0] play_pos,
 
@@ -302,7 +302,7 @@ module hfh_pool_valid
 
     // DECISION
     assign flushed = init_active || flow_busy[op_decide.flow] ||
-        !regs_dl_flow_cfg[op_decide.flow].enable;
+        !regs_dl_flow_ctl[op_decide.flow].enable;
     assign bit_set = current[op_decide.bit_index];
 
     always_comb begin

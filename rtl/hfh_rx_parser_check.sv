@@ -12,9 +12,16 @@ module hfh_rx_parser_check
     // Only the revision and the message types are used here
     input hfh_eth_cfg_t                     regs_eth_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
+
+    output logic                          rp_regs_check_fmt_req,
+    output logic             [FLOW_W-1:0] rp_regs_check_fmt_flow,
+    // verilator lint_off UNUSEDSIGNAL
+    // The ring map and the window are read elsewhere
+    input  hfh_dl_flow_fmt_t              regs_rp_check_fmt,
+    // verilator lint_on UNUSEDSIGNAL
 
     input  logic         wk_ck_valid,
     output logic         ck_wk_ready,
@@ -133,7 +140,6 @@ module hfh_rx_parser_check
   logic signed [8:0] s2_swept_rfn_diff;
   logic signed [9:0] s2_swept_z_diff;
 
-  // Flow fields of the checks, so that one read per message selects only these
   typedef struct packed {
     logic                  enable;
     logic [PORT_W-1:0]     port;
@@ -145,7 +151,6 @@ module hfh_rx_parser_check
     logic [MSG_BYTE_W-1:0] slot_bytes;
   } check_cfg_t;
 
-  check_cfg_t [NUM_FLOWS-1:0] check_cfg;
   check_cfg_t cfg1;
   hfh_bf_pos_t play1;
   hfh_bf_pos_t swept1;
@@ -153,23 +158,27 @@ module hfh_rx_parser_check
   logic [4:0] n1;
   logic [WIDTH_W-1:0] format_width1;  // w, or M when compressed
 
+  // FORMAT READ
+  // The format of the flow in stage 1 is read in every cycle, for the descriptor
+  // entering the stage or for the one held there, because the file returns its
+  // data for one cycle only.
   assign flow1 = s1.header.flow_byte[FLOW_W-1:0];
+  assign rp_regs_check_fmt_req = advance_front ? (in_count != 2'd0) : s1_valid;
+  assign rp_regs_check_fmt_flow = advance_front ? in_head.header.flow_byte[FLOW_W-1:0] : flow1;
+
   always_comb begin
-    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
-      check_cfg[f] = '{
-          enable: regs_dl_flow_cfg[f].enable,
-          port: regs_dl_flow_cfg[f].port,
-          width: regs_dl_flow_cfg[f].width,
-          samples: regs_dl_flow_cfg[f].samples,
-          n_log2: regs_dl_flow_cfg[f].n_log2,
-          compressed: regs_dl_flow_cfg[f].compressed,
-          mantissa: regs_dl_flow_cfg[f].mantissa,
-          slot_bytes: regs_dl_flow_cfg[f].slot_bytes
-      };
-    end
+    cfg1 = '{
+        enable: regs_dl_flow_ctl[flow1].enable,
+        port: regs_dl_flow_ctl[flow1].port,
+        width: regs_rp_check_fmt.width,
+        samples: regs_rp_check_fmt.samples,
+        n_log2: regs_dl_flow_ctl[flow1].n_log2,
+        compressed: regs_rp_check_fmt.compressed,
+        mantissa: regs_rp_check_fmt.mantissa,
+        slot_bytes: regs_rp_check_fmt.slot_bytes
+    };
   end
 
-  assign cfg1 = check_cfg[flow1];
   assign play1 = pl_rp_play_pos[cfg1.port];
   assign swept1 = pb_rp_swept_pos[cfg1.port];
   assign n1 = 5'd1 << cfg1.n_log2;

@@ -8,7 +8,14 @@ module hfh_rx_parser_commit
     input logic                             clk,
     input logic                             rst_n,
     input logic                             regs_dl_clear,
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
+
+    output logic                          rp_regs_commit_fmt_req,
+    output logic             [FLOW_W-1:0] rp_regs_commit_fmt_flow,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only SEQ_WINDOW is read here
+    input  hfh_dl_flow_fmt_t              regs_rp_commit_fmt,
+    // verilator lint_on UNUSEDSIGNAL
 
     input  logic              wr_cm_list_valid,
     input  hfh_rp_tag_t       wr_cm_list_index,
@@ -187,7 +194,10 @@ module hfh_rx_parser_commit
   assign decide_state = decide_hit ? seq_written : decide_read;
   assign start_last = touched[entry.flow] ? decide_state.start : decide_state.last;
 
-  assign window = regs_dl_flow_cfg[entry.flow].seq_window;
+  // The window of the flow decided next is read in every cycle, like the numbers
+  assign rp_regs_commit_fmt_req = 1'b1;
+  assign rp_regs_commit_fmt_flow = decide_flow_next;
+  assign window = regs_rp_commit_fmt.seq_window;
   assign window_ext = signed'((SEQ_W + 2)'(window));
   assign seq_diff = entry.seq - start_last;
   assign seq_diff_ext = signed'((SEQ_W + 2)'(signed'(seq_diff)));
@@ -558,7 +568,7 @@ module hfh_rx_parser_commit
       end
     end else begin
       for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
-        if (regs_dl_clear || !regs_dl_flow_cfg[f].enable) begin
+        if (regs_dl_clear || !regs_dl_flow_ctl[f].enable) begin
           seq_known[f]   <= 1'b0;
           start_known[f] <= 1'b0;
           run_count[f]   <= '0;

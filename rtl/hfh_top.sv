@@ -73,6 +73,11 @@ module hfh_top
   hfh_port_cfg_t    [NUM_PORTS-1:0]              regs_port_cfg;
   hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg;
   hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]              regs_dl_flow_cfg;
+  hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]              regs_dl_flow_ctl;
+  logic             [NUM_FLOWS-1:0][MAP_W-1:0]   regs_dl_map_base;
+  logic             [DL_FMT_READERS-1:0]         dl_regs_fmt_req;
+  logic             [DL_FMT_READERS-1:0][FLOW_W-1:0] dl_regs_fmt_flow;
+  hfh_dl_flow_fmt_t [DL_FMT_READERS-1:0]         regs_dl_fmt;
   logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped;
   logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset;
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel;
@@ -389,13 +394,60 @@ module hfh_top
     .pk_regs_global_evt (global_evt[8])
   );
 
+  // DOWNLINK FLOW CONFIGURATION READ PORTS
+  // Served from the register block's flow formats until it provides the ports
+  // itself. The playout still reads the formats directly.
+  assign dl_regs_fmt_req[DL_FMT_PLAYOUT]  = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_PLAYOUT] = '0;
+
+  always_comb begin
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      regs_dl_flow_ctl[flow] = '{
+          enable: regs_dl_flow_cfg[flow].enable,
+          port: regs_dl_flow_cfg[flow].port,
+          n_log2: regs_dl_flow_cfg[flow].n_log2
+      };
+      regs_dl_map_base[flow] = regs_dl_flow_cfg[flow].map_base;
+    end
+  end
+
+  for (genvar reader = 0; reader < DL_FMT_READERS; reader++) begin : g_dl_fmt
+    /* verilator lint_off UNUSEDSIGNAL */  // enable, port and n_log2 go by the broadcast
+    hfh_dl_flow_cfg_t cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign cfg = regs_dl_flow_cfg[dl_regs_fmt_flow[reader]];
+
+    always_ff @(posedge clk) begin
+      if (dl_regs_fmt_req[reader]) begin
+        regs_dl_fmt[reader] <= '{
+            width: cfg.width,
+            samples: cfg.samples,
+            compressed: cfg.compressed,
+            mantissa: cfg.mantissa,
+            slot_bytes: cfg.slot_bytes,
+            map_base: cfg.map_base,
+            map_size: cfg.map_size,
+            seq_window: cfg.seq_window
+        };
+      end
+    end
+  end
+
   // PAGE BUFFER
   hfh_page_buffer u_page_buffer (
     .clk                     (clk),
     .rst_n                   (rst_n_sync),
     .regs_port_cfg           (regs_port_cfg),
-    .regs_dl_flow_cfg        (regs_dl_flow_cfg),
+    .regs_dl_flow_ctl        (regs_dl_flow_ctl),
+    .regs_dl_map_base        (regs_dl_map_base),
     .regs_dl_clear           (regs_dl_clear),
+    .pb_regs_sweep_fmt_req   (dl_regs_fmt_req[DL_FMT_SWEEP]),
+    .pb_regs_sweep_fmt_flow  (dl_regs_fmt_flow[DL_FMT_SWEEP]),
+    .regs_pb_sweep_fmt       (regs_dl_fmt[DL_FMT_SWEEP]),
+    .pb_regs_flush_fmt_req   (dl_regs_fmt_req[DL_FMT_FLUSH]),
+    .pb_regs_flush_fmt_flow  (dl_regs_fmt_flow[DL_FMT_FLUSH]),
+    .regs_pb_flush_fmt       (regs_dl_fmt[DL_FMT_FLUSH]),
     .tim_tx_renumber         (tim_tx_renumber),
     .fr_pb_wr_valid          (fr_pb_wr_valid),
     .pb_fr_wr_ready          (pb_fr_wr_ready),
@@ -452,9 +504,15 @@ module hfh_top
     .clk                     (clk),
     .rst_n                   (rst_n_sync),
     .regs_eth_cfg            (regs_eth_cfg),
-    .regs_dl_flow_cfg        (regs_dl_flow_cfg),
+    .regs_dl_flow_ctl        (regs_dl_flow_ctl),
     .regs_dl_clear           (regs_dl_clear),
     .pb_busy                 (pb_busy),
+    .rp_regs_check_fmt_req   (dl_regs_fmt_req[DL_FMT_CHECK]),
+    .rp_regs_check_fmt_flow  (dl_regs_fmt_flow[DL_FMT_CHECK]),
+    .regs_rp_check_fmt       (regs_dl_fmt[DL_FMT_CHECK]),
+    .rp_regs_commit_fmt_req  (dl_regs_fmt_req[DL_FMT_COMMIT]),
+    .rp_regs_commit_fmt_flow (dl_regs_fmt_flow[DL_FMT_COMMIT]),
+    .regs_rp_commit_fmt      (regs_dl_fmt[DL_FMT_COMMIT]),
     .mac_hfh_rx_tvalid       (mac_hfh_rx_tvalid),
     .hfh_mac_rx_tready       (hfh_mac_rx_tready),
     .mac_hfh_rx_tdata        (mac_hfh_rx_tdata),

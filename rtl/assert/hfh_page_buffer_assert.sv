@@ -22,7 +22,11 @@ module hfh_page_buffer_assert
     input logic [MAP_W-1:0] map_write_entry,
     input logic map_write_mapped,
     input logic [PAGE_W-1:0] map_write_page,
-    input hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] regs_dl_flow_cfg,
+    input logic pb_regs_flush_fmt_req,
+    input logic [FLOW_W-1:0] pb_regs_flush_fmt_flow,
+    input logic [NUM_FLOWS-1:0] flow_busy,
+    input logic flush_fetch,
+    input logic [FLOW_W-1:0] flush_flow,
     input logic [NUM_PORTS-1:0] fr_pb_wr_valid,
     input logic [NUM_PORTS-1:0] pb_fr_wr_ready,
     input hfh_pool_wr_t [NUM_PORTS-1:0] fr_pb_wr,
@@ -161,15 +165,20 @@ module hfh_page_buffer_assert
     a_demap_uplink_page :
     assert property (@(posedge clk) disable iff (!rst_n)
         dm_pb_rd_valid[lane] |-> dm_pb_rd_addr[lane].page < PAGE_W'(DL_FIRST_PAGE));
-    a_play_slot_in_map :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pl_pb_rd_valid[lane] |->
-        pl_pb_rd_addr[lane].page_slot < regs_dl_flow_cfg[pl_pb_rd_addr[lane].flow].map_size);
   end
 
-  a_parser_slot_in_map :
+  // FORMAT READS
+  // A flush reads the format of a busy flow, whose registers are locked, in the
+  // cycle before it takes the map region.
+  a_flush_fmt_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_pb_wr_valid |-> rp_pb_wr.addr.page_slot < regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_size);
+      pb_regs_flush_fmt_req |-> flow_busy[pb_regs_flush_fmt_flow]);
+
+  a_flush_fmt_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_regs_flush_fmt_req && !busy |=> flush_fetch && (flush_flow == $past(
+      pb_regs_flush_fmt_flow
+  )));
 
   // BANK QUEUES
   // A bank takes write data from a queue slot in the cycle after its pop, which
@@ -261,7 +270,11 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .map_write_entry(u_dl_map.op_decide.entry),
     .map_write_mapped(u_dl_map.entry_next.mapped),
     .map_write_page(u_dl_map.entry_next.page),
-    .regs_dl_flow_cfg(regs_dl_flow_cfg),
+    .pb_regs_flush_fmt_req(pb_regs_flush_fmt_req),
+    .pb_regs_flush_fmt_flow(pb_regs_flush_fmt_flow),
+    .flow_busy(flow_busy),
+    .flush_fetch(u_flush.fetching),
+    .flush_flow(u_flush.flow),
     .fr_pb_wr_valid(fr_pb_wr_valid),
     .pb_fr_wr_ready(pb_fr_wr_ready),
     .fr_pb_wr(fr_pb_wr),

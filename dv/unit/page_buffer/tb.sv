@@ -66,12 +66,63 @@ module tb;
   hfh_flow_evt_t                                  pb_regs_flow_evt;
   hfh_global_evt_t                                pb_regs_global_evt;
 
+  // FLOW CONFIGURATION READ PORTS
+  // The broadcast and the sweep and flush format files follow regs_dl_flow_cfg. A
+  // file answers only in the cycle after a request and returns junk otherwise.
+  hfh_dl_flow_ctl_t   [ NUM_FLOWS-1:0]            regs_dl_flow_ctl;
+  logic               [ NUM_FLOWS-1:0][MAP_W-1:0] regs_dl_map_base;
+  hfh_dl_flow_fmt_t   [           1:0]            fmt_data;
+  logic               [           1:0]            fmt_req;
+  logic               [           1:0][FLOW_W-1:0] fmt_flow;
+
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      regs_dl_flow_ctl[flow] = '{enable: regs_dl_flow_cfg[flow].enable,
+                                 port: regs_dl_flow_cfg[flow].port,
+                                 n_log2: regs_dl_flow_cfg[flow].n_log2};
+      regs_dl_map_base[flow] = regs_dl_flow_cfg[flow].map_base;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int reader = 0; reader < 2; reader++) begin
+      hfh_dl_flow_cfg_t cfg;
+      cfg = regs_dl_flow_cfg[fmt_flow[reader]];
+      fmt_data[reader] <= fmt_req[reader]
+          ? '{width: cfg.width, samples: cfg.samples, compressed: cfg.compressed,
+              mantissa: cfg.mantissa, slot_bytes: cfg.slot_bytes, map_base: cfg.map_base,
+              map_size: cfg.map_size, seq_window: cfg.seq_window}
+          : hfh_dl_flow_fmt_t'({$urandom, $urandom, $urandom});
+    end
+  end
+
+  // Rows addressed inside the flow's map region
+  always @(posedge clk) begin
+    if (rst_n && rp_pb_wr_valid &&
+        (rp_pb_wr.addr.page_slot >= regs_dl_flow_cfg[rp_pb_wr.addr.flow].map_size)) begin
+      fail("parser write outside the flow's map region");
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && pl_pb_rd_valid[lane] &&
+          (pl_pb_rd_addr[lane].page_slot >= regs_dl_flow_cfg[pl_pb_rd_addr[lane].flow].map_size)) begin
+        fail("playout read outside the flow's map region");
+      end
+    end
+  end
+
   hfh_page_buffer u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .regs_port_cfg          (regs_port_cfg),
-      .regs_dl_flow_cfg       (regs_dl_flow_cfg),
+      .regs_dl_flow_ctl       (regs_dl_flow_ctl),
+      .regs_dl_map_base       (regs_dl_map_base),
       .regs_dl_clear          (regs_dl_clear),
+      .pb_regs_sweep_fmt_req  (fmt_req[0]),
+      .pb_regs_sweep_fmt_flow (fmt_flow[0]),
+      .regs_pb_sweep_fmt      (fmt_data[0]),
+      .pb_regs_flush_fmt_req  (fmt_req[1]),
+      .pb_regs_flush_fmt_flow (fmt_flow[1]),
+      .regs_pb_flush_fmt      (fmt_data[1]),
       .tim_tx_renumber        (tim_tx_renumber),
       .fr_pb_wr_valid         (fr_pb_wr_valid),
       .pb_fr_wr_ready         (pb_fr_wr_ready),
@@ -636,13 +687,16 @@ module tb;
 
   task automatic configure_flow(int flow, int port, int n_log2, int slot_bytes, int map_base,
                                 int map_size);
+    // The format is written while the flow is disabled and the enable rises two
+    // cycles later, as the register block does.
     regs_dl_flow_cfg[flow]            <= '0;
-    regs_dl_flow_cfg[flow].enable     <= 1'b1;
     regs_dl_flow_cfg[flow].port       <= PORT_W'(port);
     regs_dl_flow_cfg[flow].n_log2     <= NLOG_W'(n_log2);
     regs_dl_flow_cfg[flow].slot_bytes <= MSG_BYTE_W'(slot_bytes);
     regs_dl_flow_cfg[flow].map_base   <= MAP_W'(map_base);
     regs_dl_flow_cfg[flow].map_size   <= MAP_W'(map_size);
+    repeat (2) @(posedge clk);
+    regs_dl_flow_cfg[flow].enable <= 1'b1;
     @(posedge clk);
   endtask
 

@@ -57,6 +57,36 @@ module tb;
   hfh_global_evt_t [1:0]            global_evt;
   logic [1:0]                       evt_ready;
 
+  // FLOW CONFIGURATION READ PORTS
+  // The broadcast and the two format files follow flow_cfg. A file answers only in
+  // the cycle after a request and returns junk otherwise, as the macro does.
+  hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] flow_ctl;
+  hfh_dl_flow_fmt_t [1:0][1:0]      fmt_data;  // [DUT][check, commit]
+  logic             [1:0][1:0]      fmt_req;
+  logic             [1:0][1:0][FLOW_W-1:0] fmt_flow;
+
+  function automatic hfh_dl_flow_fmt_t fmt_of(hfh_dl_flow_cfg_t cfg);
+    return '{width: cfg.width, samples: cfg.samples, compressed: cfg.compressed,
+             mantissa: cfg.mantissa, slot_bytes: cfg.slot_bytes, map_base: cfg.map_base,
+             map_size: cfg.map_size, seq_window: cfg.seq_window};
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      flow_ctl[f] = '{enable: flow_cfg[f].enable, port: flow_cfg[f].port,
+                      n_log2: flow_cfg[f].n_log2};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      for (int r = 0; r < 2; r++) begin
+        fmt_data[d][r] <= fmt_req[d][r] ? fmt_of(flow_cfg[fmt_flow[d][r]])
+                                        : hfh_dl_flow_fmt_t'({$urandom, $urandom, $urandom});
+      end
+    end
+  end
+
   // Both builds of the parser see the same inputs. The one in use drives the models,
   // and in lockstep the other must answer exactly alike, otherwise it is held in reset.
   bit             use_base = 1'b0;  // the build without the tunnel drives the models
@@ -114,9 +144,15 @@ module tb;
     .clk                     (clk),
     .rst_n                   (rst_tunnel_n),
     .regs_eth_cfg            (eth_cfg),
-    .regs_dl_flow_cfg        (flow_cfg),
+    .regs_dl_flow_ctl        (flow_ctl),
     .regs_dl_clear           (dl_clear),
     .pb_busy                 (pb_busy),
+    .rp_regs_check_fmt_req   (fmt_req[0][0]),
+    .rp_regs_check_fmt_flow  (fmt_flow[0][0]),
+    .regs_rp_check_fmt       (fmt_data[0][0]),
+    .rp_regs_commit_fmt_req  (fmt_req[0][1]),
+    .rp_regs_commit_fmt_flow (fmt_flow[0][1]),
+    .regs_rp_commit_fmt      (fmt_data[0][1]),
     .mac_hfh_rx_tvalid       (tvalid),
     .hfh_mac_rx_tready       (out_tunnel.tready),
     .mac_hfh_rx_tdata        (tdata),
@@ -155,9 +191,15 @@ module tb;
     .clk                     (clk),
     .rst_n                   (rst_base_n),
     .regs_eth_cfg            (eth_cfg),
-    .regs_dl_flow_cfg        (flow_cfg),
+    .regs_dl_flow_ctl        (flow_ctl),
     .regs_dl_clear           (dl_clear),
     .pb_busy                 (pb_busy),
+    .rp_regs_check_fmt_req   (fmt_req[1][0]),
+    .rp_regs_check_fmt_flow  (fmt_flow[1][0]),
+    .regs_rp_check_fmt       (fmt_data[1][0]),
+    .rp_regs_commit_fmt_req  (fmt_req[1][1]),
+    .rp_regs_commit_fmt_flow (fmt_flow[1][1]),
+    .regs_rp_commit_fmt      (fmt_data[1][1]),
     .mac_hfh_rx_tvalid       (tvalid),
     .hfh_mac_rx_tready       (out_base.tready),
     .mac_hfh_rx_tdata        (tdata),
@@ -202,30 +244,39 @@ module tb;
   endfunction
 
   // LOCKSTEP
-  function automatic bit outputs_differ(tb_outputs_t a, tb_outputs_t b);
-    if ((a.tready != b.tready) || (a.wr_valid != b.wr_valid) || (a.vq_valid != b.vq_valid)
-        || (a.commit_valid != b.commit_valid)) begin
-      return 1'b1;
+  function automatic string outputs_differ(tb_outputs_t a, tb_outputs_t b);
+    if (a.tready != b.tready) return "tready";
+    if (a.wr_valid != b.wr_valid) return "write valid";
+    if (a.vq_valid != b.vq_valid) return "valid-bit query";
+    if (a.commit_valid != b.commit_valid) return "commit valid";
+    if (a.wr_valid && ((a.wr.addr != b.wr.addr) || (a.wr.byte_enable != b.wr.byte_enable))) begin
+      return "write address";
     end
-    if (a.wr_valid && (a.wr != b.wr)) return 1'b1;
-    if (a.vq_valid && ({a.vq_flow, a.vq_slot} != {b.vq_flow, b.vq_slot})) return 1'b1;
-    if (a.commit_valid && (a.commit != b.commit)) return 1'b1;
+    // Bytes without their enable carry whatever the row assembly held
+    for (int j = 0; j < ROW_BYTES; j++) begin
+      if (a.wr_valid && a.wr.byte_enable[j] && (a.wr.data[8*j+:8] != b.wr.data[8*j+:8])) begin
+        return "write data";
+      end
+    end
+    if (a.vq_valid && ({a.vq_flow, a.vq_slot} != {b.vq_flow, b.vq_slot})) return "query slot";
+    if (a.commit_valid && (a.commit != b.commit)) return "commit";
     for (int i = 0; i < 2; i++) begin
       if ((a.flow_evt[i].valid != b.flow_evt[i].valid)
           || (a.flow_evt[i].valid && (a.flow_evt[i] != b.flow_evt[i]))) begin
-        return 1'b1;
+        return $sformatf("flow event %0d", i);
       end
       if ((a.global_evt[i].valid != b.global_evt[i].valid)
           || (a.global_evt[i].valid && (a.global_evt[i] != b.global_evt[i]))) begin
-        return 1'b1;
+        return $sformatf("global event %0d", i);
       end
     end
-    return 1'b0;
+    return "";
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && lockstep && outputs_differ(out_tunnel, out_base)) begin
-      fail("the builds with and without the tunnel answer differently");
+    if (rst_n && lockstep && (outputs_differ(out_tunnel, out_base) != "")) begin
+      fail($sformatf("the builds with and without the tunnel answer differently (%s)",
+                     outputs_differ(out_tunnel, out_base)));
     end
     if (rst_n && (out_base.tn_valid || out_base.tn_frame_valid)) begin
       fail("tunnel output raised in the build without the tunnel");
