@@ -73,11 +73,6 @@ module hfh_top
   hfh_port_cfg_t    [NUM_PORTS-1:0]              regs_port_cfg;
   hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg;
   hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]              regs_dl_flow_cfg;
-  hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]              regs_dl_flow_ctl;
-  logic             [NUM_FLOWS-1:0][MAP_W-1:0]   regs_dl_map_base;
-  logic             [DL_FMT_READERS-1:0]         dl_regs_fmt_req;
-  logic             [DL_FMT_READERS-1:0][FLOW_W-1:0] dl_regs_fmt_flow;
-  hfh_dl_flow_fmt_t [DL_FMT_READERS-1:0]         regs_dl_fmt;
   logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped;
   logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset;
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel;
@@ -225,8 +220,8 @@ module hfh_top
   assign sch_regs_ul_offset_req  = 1'b0;
   assign sch_regs_ul_offset_copy = 1'b0;
   assign sch_regs_ul_offset_flow = '0;
-  assign dl_regs_fmt_req         = '0;
-  assign dl_regs_fmt_flow        = '0;
+  assign dl_regs_fmt_req[DL_FMT_PLAYOUT]  = 1'b0;
+  assign dl_regs_fmt_flow[DL_FMT_PLAYOUT] = '0;
   assign pl_regs_table_req       = 1'b0;
   assign pl_regs_table_copy      = 1'b0;
   assign pl_regs_table_index     = '0;
@@ -445,46 +440,6 @@ module hfh_top
     .pk_regs_evt        (flow_evt[2]),
     .pk_regs_global_evt (global_evt[8])
   );
-
-  // DOWNLINK FLOW CONFIGURATION READ PORTS
-  // Served from the register block's flow formats until it provides the ports
-  // itself. The playout still reads the formats directly.
-  assign dl_regs_fmt_req[DL_FMT_PLAYOUT]  = 1'b0;
-  assign dl_regs_fmt_flow[DL_FMT_PLAYOUT] = '0;
-
-  always_comb begin
-    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
-      regs_dl_flow_ctl[flow] = '{
-          enable: regs_dl_flow_cfg[flow].enable,
-          port: regs_dl_flow_cfg[flow].port,
-          n_log2: regs_dl_flow_cfg[flow].n_log2
-      };
-      regs_dl_map_base[flow] = regs_dl_flow_cfg[flow].map_base;
-    end
-  end
-
-  for (genvar reader = 0; reader < DL_FMT_READERS; reader++) begin : g_dl_fmt
-    /* verilator lint_off UNUSEDSIGNAL */  // enable, port and n_log2 go by the broadcast
-    hfh_dl_flow_cfg_t cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign cfg = regs_dl_flow_cfg[dl_regs_fmt_flow[reader]];
-
-    always_ff @(posedge clk) begin
-      if (dl_regs_fmt_req[reader]) begin
-        regs_dl_fmt[reader] <= '{
-            width: cfg.width,
-            samples: cfg.samples,
-            compressed: cfg.compressed,
-            mantissa: cfg.mantissa,
-            slot_bytes: cfg.slot_bytes,
-            map_base: cfg.map_base,
-            map_size: cfg.map_size,
-            seq_window: cfg.seq_window
-        };
-      end
-    end
-  end
 
   // PAGE BUFFER
   hfh_page_buffer u_page_buffer (
