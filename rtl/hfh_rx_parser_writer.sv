@@ -41,10 +41,20 @@ module hfh_rx_parser_writer
     output logic            rp_tn_frame_good
 );
 
+  typedef struct packed {
+    logic [AXIS_W-1:0] data;
+    logic              last;
+  } near_beat_t;
+
   // Deep enough to cover the check latency at the line rate with 32-byte messages,
-  // which eight beats are not, and small enough to stay in flops.
+  // which eight beats are not. Only the four oldest beats sit in flops, where rows
+  // are cut from them, and the rest wait in a register file.
   localparam int unsigned BEAT_DEPTH = 12;
-  localparam int unsigned BEAT_PTR_W = 4;
+  localparam int unsigned WINDOW_DEPTH = 4;
+  localparam int unsigned RAM_DEPTH = BEAT_DEPTH - WINDOW_DEPTH;
+  localparam int unsigned RAM_PTR_W = 3;
+  localparam int unsigned BEAT_CNT_W = 4;
+  localparam int unsigned NEAR_BEAT_W = $bits(near_beat_t);
 
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -52,39 +62,60 @@ module hfh_rx_parser_writer
     WR_END
   } wr_state_e;
 
-  typedef struct packed {
-    logic [AXIS_W-1:0] data;
-    logic              last;
-  } near_beat_t;
-
   // BEAT QUEUE
-  logic [AXIS_W-1:0] beat_data[BEAT_DEPTH];
-  logic [BEAT_DEPTH-1:0] beat_last;
-  logic [BEAT_PTR_W-1:0] beat_wr;
-  logic [BEAT_PTR_W-1:0] beat_rd;
-  logic [BEAT_PTR_W:0] beat_count;
+  near_beat_t window[WINDOW_DEPTH];
+  logic [1:0] window_wr;
+  logic [1:0] window_rd;
+  logic [2:0] window_count;
+  logic [RAM_PTR_W-1:0] ram_wr;
+  logic [RAM_PTR_W-1:0] ram_rd;
+  logic [RAM_PTR_W:0] ram_count;
+  logic ram_read;
+  logic ram_pending;  // read issued, beat on the RAM output in this cycle
+  logic [NEAR_BEAT_W-1:0] ram_data;
+  logic [BEAT_CNT_W-1:0] beat_count;
+  logic push;
+  logic push_window;
+  near_beat_t push_beat;
   logic [BEAT_IDX_W-1:0] front_index;  // data field beat number of the oldest beat
   near_beat_t near[3];  // the three oldest beats
   logic pop;
 
-  assign wr_wk_beat_ready = (beat_count < (BEAT_PTR_W + 1)'(BEAT_DEPTH));
+  assign beat_count = BEAT_CNT_W'(window_count) + BEAT_CNT_W'(ram_pending) + BEAT_CNT_W'(ram_count);
+  // A full RAM takes no beat, because the write would meet the read of the same
+  // entry.
+  assign wr_wk_beat_ready = (beat_count < BEAT_CNT_W'(BEAT_DEPTH))
+                            && (ram_count != (RAM_PTR_W + 1)'(RAM_DEPTH));
+  assign push = wk_wr_beat_valid && wr_wk_beat_ready;
+  assign push_beat = '{data: wk_wr_beat_data, last: wk_wr_beat_last};
 
-  function automatic logic [BEAT_PTR_W-1:0] beat_step(input logic [BEAT_PTR_W-1:0] pointer,
-                                                      input logic [1:0] step);
-    logic [BEAT_PTR_W:0] sum;
-    sum = (BEAT_PTR_W + 1)'(pointer) + (BEAT_PTR_W + 1)'(step);
-    if (sum >= (BEAT_PTR_W + 1)'(BEAT_DEPTH)) begin
-      sum = sum - (BEAT_PTR_W + 1)'(BEAT_DEPTH);
-    end
-    beat_step = BEAT_PTR_W'(sum);
-  endfunction
+  // A beat goes straight to the window while nothing older waits in the RAM. The
+  // RAM is read ahead, so that a pop is refilled one cycle later and the three
+  // oldest beats stay in the window.
+  assign push_window = push && (ram_count == '0) && !ram_pending
+                       && ((window_count != 3'(WINDOW_DEPTH)) || pop);
+  assign ram_read = (ram_count != '0)
+                    && ((4'(window_count) + 4'(ram_pending)) < (4'(WINDOW_DEPTH) + 4'(pop)));
 
   always_comb begin
     for (int unsigned i = 0; i < 3; i++) begin
-      near[i].data = beat_data[beat_step(beat_rd, 2'(i))];
-      near[i].last = beat_last[beat_step(beat_rd, 2'(i))];
+      near[i] = window[2'(window_rd+2'(i))];
     end
   end
+
+  hfh_ram_1r1w #(
+      .WIDTH(NEAR_BEAT_W),
+      .DEPTH(RAM_DEPTH),
+      .MACRO(1'b1)
+  ) u_beats (
+      .clk    (clk),
+      .rd_req (ram_read),
+      .rd_addr(ram_rd),
+      .rd_data(ram_data),
+      .wr_req (push && !push_window),
+      .wr_addr(ram_wr),
+      .wr_data(push_beat)
+  );
 
   // MESSAGE STATE
   wr_state_e state;
@@ -139,20 +170,20 @@ module hfh_rx_parser_writer
   assign rel_first = first_beat - front_index;
   assign rel_last = last_beat - front_index;
   assign low_pick = 2'(low_beat_plus - front_index);
-  assign available = ((BEAT_IDX_W + 1)'(beat_count) > (BEAT_IDX_W + 1)'(rel_last));
+  assign available = ((BEAT_IDX_W + 1)'(window_count) > (BEAT_IDX_W + 1)'(rel_last));
 
   // A message whose bytes run past the last beat of the frame is cut here, and
   // the end of frame drops it as a chain overrun.
-  assign abandon = ((beat_count >= 1) && near[0].last && (rel_last > 0))
-                   || ((beat_count >= 2) && near[1].last && (rel_last > 1));
+  assign abandon = ((window_count >= 3'd1) && near[0].last && (rel_last > 0))
+                   || ((window_count >= 3'd2) && near[1].last && (rel_last > 1));
   assign row_ready = (rel_first <= 1) && available && !abandon;
 
   // The last row of a control-word message that reaches the last beat of the frame
   // waits for the next checked item. Only the end of frame can follow it, and that
   // tells whether the message ran past the frame end.
-  assign tail_row = ((beat_count >= 1) && near[0].last && (rel_last == 0))
-                    || ((beat_count >= 2) && near[1].last && (rel_last == 1))
-                    || ((beat_count >= 3) && near[2].last && (rel_last == 2));
+  assign tail_row = ((window_count >= 3'd1) && near[0].last && (rel_last == 0))
+                    || ((window_count >= 3'd2) && near[1].last && (rel_last == 1))
+                    || ((window_count >= 3'd3) && near[2].last && (rel_last == 2));
   assign tunnel_ready = msg_empty || abandon
                         || (row_ready && (!(last_row && tail_row) || ck_wr_valid));
   assign fire = (state == WR_ROWS) && w1_free
@@ -172,9 +203,9 @@ module hfh_rx_parser_writer
 
   assign tunnel_busy = (w1_valid && w1_tunnel) || tunnel_valid;
   assign end_clear = !(frame_tunnel && tunnel_busy);
-  assign wr_cm_end_valid = (state == WR_END) && (beat_count != '0) && near[0].last && end_clear;
+  assign wr_cm_end_valid = (state == WR_END) && (window_count != '0) && near[0].last && end_clear;
   assign wr_cm_end = frame_end;
-  assign pop = (beat_count != '0)
+  assign pop = (window_count != '0)
                && ((state == WR_END) ? (!near[0].last || (cm_wr_end_ready && end_clear))
                                      : (!near[0].last && (front_index < consume)));
 
@@ -229,34 +260,49 @@ module hfh_rx_parser_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_wr     <= '0;
-      beat_rd     <= '0;
-      beat_count  <= '0;
-      front_index <= '0;
-      state       <= WR_IDLE;
-      frame       <= 1'b0;
-      consume     <= '0;
-      frame_end   <= '0;
-      msg_tunnel  <= 1'b0;
+      window_wr    <= '0;
+      window_rd    <= '0;
+      window_count <= '0;
+      ram_wr       <= '0;
+      ram_rd       <= '0;
+      ram_count    <= '0;
+      ram_pending  <= 1'b0;
+      front_index  <= '0;
+      state        <= WR_IDLE;
+      frame        <= 1'b0;
+      consume      <= '0;
+      frame_end    <= '0;
+      msg_tunnel   <= 1'b0;
     end else if (regs_dl_clear) begin
-      beat_wr     <= '0;
-      beat_rd     <= '0;
-      beat_count  <= '0;
-      front_index <= '0;
-      state       <= WR_IDLE;
-      frame       <= 1'b0;
-      consume     <= '0;
-      frame_end   <= '0;
-      msg_tunnel  <= 1'b0;
+      window_wr    <= '0;
+      window_rd    <= '0;
+      window_count <= '0;
+      ram_wr       <= '0;
+      ram_rd       <= '0;
+      ram_count    <= '0;
+      ram_pending  <= 1'b0;
+      front_index  <= '0;
+      state        <= WR_IDLE;
+      frame        <= 1'b0;
+      consume      <= '0;
+      frame_end    <= '0;
+      msg_tunnel   <= 1'b0;
     end else begin
-      if (wk_wr_beat_valid && wr_wk_beat_ready) begin
-        beat_wr <= beat_step(beat_wr, 2'd1);
+      if (push_window || ram_pending) begin
+        window_wr <= window_wr + 1'b1;
       end
       if (pop) begin
-        beat_rd <= beat_step(beat_rd, 2'd1);
+        window_rd <= window_rd + 1'b1;
       end
-      beat_count <= beat_count + (BEAT_PTR_W + 1)'(wk_wr_beat_valid && wr_wk_beat_ready)
-                    - (BEAT_PTR_W + 1)'(pop);
+      window_count <= window_count + 3'(push_window || ram_pending) - 3'(pop);
+      if (push && !push_window) begin
+        ram_wr <= ram_wr + 1'b1;
+      end
+      if (ram_read) begin
+        ram_rd <= ram_rd + 1'b1;
+      end
+      ram_count <= ram_count + (RAM_PTR_W + 1)'(push && !push_window) - (RAM_PTR_W + 1)'(ram_read);
+      ram_pending <= ram_read;
       if (pop && near[0].last) begin
         front_index <= '0;
       end else if (pop) begin
@@ -292,9 +338,10 @@ module hfh_rx_parser_writer
   end
 
   always_ff @(posedge clk) begin
-    if (wk_wr_beat_valid && wr_wk_beat_ready) begin
-      beat_data[beat_wr] <= wk_wr_beat_data;
-      beat_last[beat_wr] <= wk_wr_beat_last;
+    if (ram_pending) begin
+      window[window_wr] <= near_beat_t'(ram_data);
+    end else if (push_window) begin
+      window[window_wr] <= push_beat;
     end
     if (load && !ck_wr_msg.end_marker) begin
       msg_flow <= ck_wr_msg.entry.flow;
