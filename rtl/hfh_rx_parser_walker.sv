@@ -41,6 +41,9 @@ module hfh_rx_parser_walker
   logic [OFFSET_W-1:0] message_end;
   logic [MSG_CNT_W-1:0] message_count;
   logic last_listed;  // last walked message is in the commit list
+  logic [OFFSET_W-1:0] listed_end;  // end of the data of the last listed message
+  logic chain_closed;  // no listed message can follow in this frame
+  logic unneeded;  // current beat holds no data of a listed message
   logic excess;
 
   // HEADER EXTRACTION
@@ -102,10 +105,17 @@ module hfh_rx_parser_walker
   // The current beat moves on when no header is left in it. A last beat waits for a
   // cycle without a parse so that the end of frame has the descriptor port alone.
   assign end_frame = cur_last && !(header_here && !header_cut) && !parse;
-  assign advance   = cur_valid && wr_wk_beat_ready
+  assign advance   = cur_valid && (wr_wk_beat_ready || unneeded)
                      && (parse ? (!cur_last && !next_here)
                                : (!(header_here && !header_cut)
                                   && (!cur_last || ck_wk_ready)));
+
+  // Once no listed message can follow, the beats past the last listed data are
+  // not passed on, because the writer holds every beat until the end of frame
+  // and padding or excess messages can be longer than its queue. The last beat
+  // always goes, as it ends the frame in the writer.
+  assign chain_closed = !header_pending || (message_count == MSG_CNT_W'(MAX_MSGS_PER_FRAME));
+  assign unneeded = chain_closed && !cur_last && ({beat_index, 5'd0} >= listed_end);
 
   assign message_over = (message_end > data_length);
 
@@ -114,7 +124,7 @@ module hfh_rx_parser_walker
   assign past_limit = (message_count == MSG_CNT_W'(MAX_MSGS_PER_FRAME)) && !last_listed;
 
   // OUTPUTS
-  assign wk_wr_beat_valid = advance;
+  assign wk_wr_beat_valid = advance && !unneeded;
   assign wk_wr_beat_data = current.data;
   assign wk_wr_beat_last = current.last;
 
@@ -143,6 +153,7 @@ module hfh_rx_parser_walker
       header_pending <= 1'b1;
       header_offset  <= '0;
       message_end    <= '0;
+      listed_end     <= '0;
       message_count  <= '0;
       last_listed    <= 1'b0;
       excess         <= 1'b0;
@@ -152,6 +163,7 @@ module hfh_rx_parser_walker
       header_pending <= 1'b1;
       header_offset  <= '0;
       message_end    <= '0;
+      listed_end     <= '0;
       message_count  <= '0;
       last_listed    <= 1'b0;
       excess         <= 1'b0;
@@ -165,6 +177,7 @@ module hfh_rx_parser_walker
         last_listed    <= listed;
         if (listed) begin
           message_count <= message_count + 1'b1;
+          listed_end    <= next_end;
         end
         if (past_limit) begin
           excess <= 1'b1;
@@ -176,6 +189,7 @@ module hfh_rx_parser_walker
         header_pending <= 1'b1;
         header_offset  <= '0;
         message_end    <= '0;
+        listed_end     <= '0;
         message_count  <= '0;
         last_listed    <= 1'b0;
         excess         <= 1'b0;

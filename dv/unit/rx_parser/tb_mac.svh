@@ -8,6 +8,65 @@ int frames_sent = 0;
 int beats_accepted = 0;  // of the frame being sent
 bit mac_abort = 1'b0;
 
+// LINE-RATE MAC
+// With line_rate set, every frame arrives on a 50 Gb/s wire with 24 bytes of
+// preamble, FCS and gap, and no earlier than its wire_start. A beat is offered
+// once its last byte has arrived. The backlog is the bytes that have arrived and
+// have not been taken.
+bit line_rate = 1'b0;
+real wire_free = 0.0;  // cycle at which the wire can begin the next frame
+real wire_start[$];  // per frame in mac_frames, then of mac_current
+real current_start;
+real arrived_starts[$];  // frames on the wire, for the backlog
+int arrived_sizes[$];
+longint arrived_done = 0;  // bytes of frames that have fully arrived
+longint bytes_taken = 0;
+longint backlog_max = 0;
+localparam real LINE_BYTES_PER_CYCLE = 50.0e9 / 8.0 / 334.08e6;
+localparam int WIRE_PREAMBLE = 8;
+localparam int WIRE_OVERHEAD = 24;
+
+function automatic real wire_bytes_at(real start, int size, longint at);
+  real bytes = (real'(at) - start) * LINE_BYTES_PER_CYCLE - real'(WIRE_PREAMBLE);
+  if (bytes < 0.0) return 0.0;
+  if (bytes > real'(size)) return real'(size);
+  return bytes;
+endfunction
+
+function automatic bit beat_arrived();
+  int size = mac_current.bytes.size();
+  int need = (32 * (mac_beat + 1) < size) ? 32 * (mac_beat + 1) : size;
+  return !line_rate || (wire_bytes_at(current_start, size, cycle) >= real'(need));
+endfunction
+
+function automatic void schedule_wire(tb_frame fr, real earliest);
+  real start = (earliest > wire_free) ? earliest : wire_free;
+  wire_start.push_back(start);
+  arrived_starts.push_back(start);
+  arrived_sizes.push_back(fr.bytes.size());
+  wire_free = start + real'(fr.bytes.size() + WIRE_OVERHEAD) / LINE_BYTES_PER_CYCLE;
+endfunction
+
+always @(posedge clk) begin
+  if (line_rate) begin
+    longint arrived = arrived_done;
+    longint backlog;
+    while (arrived_starts.size() != 0
+           && wire_bytes_at(arrived_starts[0], arrived_sizes[0], cycle) >= real'(arrived_sizes[0])) begin
+      arrived_done += arrived_sizes[0];
+      void'(arrived_starts.pop_front());
+      void'(arrived_sizes.pop_front());
+    end
+    arrived = arrived_done;
+    foreach (arrived_starts[i]) begin
+      if (real'(cycle) <= arrived_starts[i]) break;
+      arrived += longint'(wire_bytes_at(arrived_starts[i], arrived_sizes[i], cycle));
+    end
+    backlog = arrived - bytes_taken;
+    if (backlog > backlog_max) backlog_max = backlog;
+  end
+end
+
 function automatic void drive_beat();
   int size = mac_current.bytes.size();
   bit last = (32 * (mac_beat + 1) >= size);
@@ -28,6 +87,7 @@ always @(posedge clk) begin
   end else begin
     if (tvalid && tready) begin
       last_activity = cycle;
+      bytes_taken += $countones(tkeep);
       mac_beat++;
       beats_accepted++;
       if (tlast) begin
@@ -38,10 +98,11 @@ always @(posedge clk) begin
     if (!(tvalid && !tready)) begin
       if (mac_current == null && mac_frames.size() != 0) begin
         mac_current = mac_frames.pop_front();
+        if (line_rate) current_start = wire_start.pop_front();
         mac_beat = 0;
         beats_accepted = 0;
       end
-      if (mac_current != null && !chance(gap_pct)) begin
+      if (mac_current != null && !chance(gap_pct) && beat_arrived()) begin
         drive_beat();
       end else begin
         tvalid <= 1'b0;
@@ -66,6 +127,7 @@ task automatic send(tb_frame fr, bit judge = 1'b1);
                   m.data.size());
     end
   end
+  if (line_rate) schedule_wire(fr, real'(cycle));
   mac_frames.push_back(fr);
 endtask
 

@@ -8,7 +8,9 @@ localparam int FLOW_E = 40;  // port 0, w 20, k 16, N 16, M 1280
 localparam int SMALL_FLOWS[5] = '{63, 50, 51, 52, 53};
 localparam int RATE_FLOWS[4] = '{30, 31, 32, 33};  // 32-byte messages
 localparam int PACKED_FLOWS[3] = '{44, 45, 46};  // compressed, M 8, 16 and 9
-localparam real LINE_BYTES_PER_CYCLE = 50.0e9 / 8.0 / 334.08e6;
+localparam longint NOMINAL_BACKLOG_LIMIT = 4096;
+localparam longint RATE_MIN_FRAME_LIMIT = 1_000_000;
+localparam longint RATE_SHORT_MSG_LIMIT = 1_000_000;
 
 int next_seq[NUM_FLOWS];
 bit slot_used[int];
@@ -972,6 +974,155 @@ task automatic test_cw_base();
 endtask
 
 // The counts seen so far are dropped with the frame in flight
+// Padding or excess messages after the last listed message, longer than the
+// writer's beat queue
+task automatic test_tail_padding();
+  tb_frame fr;
+  eth_cfg.max_data_field = 14'd9000;
+  slot_used.delete();
+
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_A));
+  fr.extra_pad = 1400;
+  send(fr);
+
+  fr = new();
+  fr.msgs.push_back(fresh(FLOW_B));
+  fr.msgs.push_back(fresh(FLOW_C));
+  fr.extra_pad = 8000;
+  send(fr);
+
+  fr = new();
+  for (int i = 0; i < 64; i++) fr.msgs.push_back(fresh(SMALL_FLOWS[i % 5]));
+  fr.msgs.push_back(fresh(FLOW_E));
+  fr.msgs.push_back(fresh(FLOW_E));
+  send(fr);
+
+  random_frames(10, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 6);
+endtask
+
+// LINE-RATE BACKLOG
+// Frames arrive as from a 50 Gb/s wire. Each test prints the sustained rate and
+// the largest backlog that the MAC holds, and checks it against the figure that
+// the specification gives for the case.
+longint rate_start;
+longint rate_bytes;
+int rate_frames;
+int rate_messages;
+
+task automatic rate_begin();
+  line_rate = 1'b1;
+  wire_free = real'(cycle) + 4.0;
+  backlog_max = 0;
+  rate_start = cycle;
+  rate_bytes = 0;
+  rate_frames = 0;
+  rate_messages = 0;
+endtask
+
+task automatic rate_send(tb_frame fr);
+  send(fr);
+  rate_bytes += fr.bytes.size();
+  rate_frames++;
+  rate_messages += fr.msgs.size();
+endtask
+
+task automatic rate_end(string what, longint limit);
+  longint took;
+  wait_idle();
+  took = last_activity - rate_start;
+  $display("%s: %0d frames, %0d messages, %0d bytes in %0d cycles", what, rate_frames,
+           rate_messages, rate_bytes, took);
+  $display("%s: %.3f frames, %.3f messages and %.2f bytes per cycle, largest MAC backlog %0d bytes",
+           what, real'(rate_frames) / real'(took), real'(rate_messages) / real'(took),
+           real'(rate_bytes) / real'(took), backlog_max);
+  if (backlog_max > limit) begin
+    fail($sformatf("%s: backlog of %0d bytes, above %0d", what, backlog_max, limit));
+  end
+  line_rate = 1'b0;
+endtask
+
+// Every flow a 14-byte message: w 8, k 1, N 1
+function automatic void small_flows_everywhere();
+  for (int f = 0; f < NUM_FLOWS; f++) set_flow(f, f % 4, 8, 1, 0, 4, 0);
+  slot_used.delete();
+endfunction
+
+function automatic tb_frame small_frame(int messages, int data_field);
+  tb_frame fr = new();
+  int used;
+  repeat (messages) fr.msgs.push_back(fresh($urandom_range(NUM_FLOWS - 1)));
+  used = 16 * messages - 2;
+  fr.extra_pad = (data_field > used) ? data_field - used : 0;
+  return fr;
+endfunction
+
+task automatic test_rate_min_frames();
+  small_flows_everywhere();
+  rate_begin();
+  repeat (400) rate_send(small_frame(1, 0));
+  rate_end("minimum frames of one message", RATE_MIN_FRAME_LIMIT);
+  rate_begin();
+  repeat (400) rate_send(small_frame(3, 0));
+  rate_end("minimum frames of three messages", RATE_MIN_FRAME_LIMIT);
+endtask
+
+task automatic test_rate_short_messages();
+  small_flows_everywhere();
+  rate_begin();
+  repeat (40) rate_send(small_frame(64, 1500));
+  rate_end("1,500-byte frames of 64 shortest messages", RATE_SHORT_MSG_LIMIT);
+endtask
+
+// Every subchannel of four option-9 ports, t 16, one message a port, back to back
+task automatic test_rate_cw();
+  tunnel_alone();
+  tn_pace = 1'b1;
+  tn_word_bytes = 16;
+  rate_begin();
+  repeat (2) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      tb_frame fr = new();
+      fr.msgs.push_back(cw_msg(port, 16, 63));
+      rate_send(fr);
+    end
+  end
+  rate_end("control-word messages of four ports", NOMINAL_BACKLOG_LIMIT);
+  tn_pace = 1'b0;
+endtask
+
+// 64 flows of 180-bit containers and N 8 at 96 units, sent as 7 messages a frame
+// from the start of every 8 BFs. Every 64 BFs each port also sends a control-word
+// message of 32 subchannels at t 16 right behind the IQ frames.
+task automatic test_rate_full_load();
+  tunnel_alone();
+  tn_pace = 1'b1;
+  tn_word_bytes = 16;
+  for (int f = 0; f < NUM_FLOWS; f++) set_flow(f, f / 16, 15, 6, 3, 180, 0);
+  slot_used.delete();
+  rate_begin();
+  for (int period = 0; period < 16; period++) begin
+    int order[$];
+    while (cycle < rate_start + longint'(period) * 8 * BF_CYCLES) @(posedge clk);
+    for (int f = 0; f < NUM_FLOWS; f++) order.push_back(f);
+    order.shuffle();
+    while (order.size() != 0) begin
+      tb_frame fr = new();
+      while (order.size() != 0 && fr.msgs.size() < 7) fr.msgs.push_back(fresh(order.pop_front()));
+      rate_send(fr);
+    end
+    if (period % 8 == 0) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        tb_frame fr = new();
+        fr.msgs.push_back(cw_msg(port, 16, 32));
+        rate_send(fr);
+      end
+    end
+  end
+  rate_end("full IQ load with the tunnel", NOMINAL_BACKLOG_LIMIT);
+  tn_pace = 1'b0;
+endtask
+
 function automatic void clear_counts();
   for (int id = 0; id < NUM_FLOW_CNT; id++) begin
     for (int f = 0; f < NUM_FLOWS; f++) begin
@@ -1011,6 +1162,11 @@ task automatic run_test(string name);
     "cw_stress": test_cw_stress();
     "cw_clear": test_cw_clear();
     "cw_base": test_cw_base();
+    "tail_padding": test_tail_padding();
+    "rate_min_frames": test_rate_min_frames();
+    "rate_short_messages": test_rate_short_messages();
+    "rate_cw": test_rate_cw();
+    "rate_full_load": test_rate_full_load();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -19,8 +19,41 @@ int tn_stall_pct = 0;
 int tn_beats_seen = 0;
 int tn_stalls_seen = 0;
 
+// With tn_pace set, the sink takes beats at the pace of the downlink tunnel: one
+// word of tn_word_bytes per cycle, three cycles more for a message header, and
+// after an end of frame three cycles plus one per message to commit.
+bit tn_pace = 1'b0;
+int tn_word_bytes = 16;
+int tn_presented = 0;  // cycles the current beat has been offered
+int tn_commit_wait = 0;
+int tn_frame_msgs = 0;
+
+always @(negedge clk) begin
+  if (tn_pace) begin
+    int need;
+    need = (int'(tn_beat.nbytes) + tn_word_bytes - 1) / tn_word_bytes;
+    if (need == 0) need = 1;
+    if (tn_beat.first) need += 3;
+    tn_ready = tn_valid && (tn_commit_wait == 0 || !tn_beat.first) && (tn_presented + 1 >= need);
+  end
+end
+
 always @(posedge clk) begin
-  tn_ready <= !chance(tn_stall_pct);
+  if (!tn_pace) begin
+    tn_ready <= !chance(tn_stall_pct);
+  end else begin
+    if (tn_commit_wait > 0) tn_commit_wait--;
+    if (tn_valid && tn_ready) begin
+      tn_presented = 0;
+      if (tn_beat.last) tn_frame_msgs++;
+    end else if (tn_valid && (tn_commit_wait == 0 || !tn_beat.first)) begin
+      tn_presented++;
+    end
+    if (tn_frame_valid) begin
+      tn_commit_wait = 3 + tn_frame_msgs;
+      tn_frame_msgs = 0;
+    end
+  end
 end
 
 always @(posedge clk) begin
