@@ -144,6 +144,17 @@ sweep passes the valid banks a bit range rather than a 64-bit mask. A flush
 clears the whole word anyway, so it gets the old word back and picks the lost
 messages out of it itself.
 
+The page buffer takes a flow's enable, port and log2 N and its ``MAP_BASE``
+from broadcasts of the register block, because the two playout lanes and the
+parser translate up to three rows a cycle. The release sweep and the flush read
+the rest of a flow's format from their own read ports of the register block's
+format file, with the data in the cycle after the request. The sweep reads the
+format of the flow it computes next in every cycle. A format read while the
+flow was disabled may be stale, so that flow is skipped for the pass, and its
+cursor starts when the next pass finds it enabled. A flush reads the format of
+a busy flow only, whose format registers are locked, and spends one cycle more
+per flow on the read.
+
 The page map holds 16 entries per word, three ``fakeregfile_128x64`` per copy.
 Each playout lane keeps its own copy because the lanes translate up to one row
 each per cycle (up to 174 in a BF), against one read per cycle from a copy.
@@ -151,6 +162,43 @@ The master copy serves parser writes, sweep frees and flushes. The free list
 holds four pages per word in two macros, and every push writes a whole word,
 so no write mask is needed. The release sweep keeps its cursors in a 64-word
 RAM. The pool initializes in 222 cycles.
+
+Receive parser
+--------------
+
+The parser is a chain of short pipelines with a handshake between each:
+
+- The ingress FIFO holds 64 beats (2,048 bytes) in register files and drives
+  ``hfh_mac_rx_tready`` from its fill level.
+- The frame checks filter the Ethernet header and shift the data field to lane
+  0 of the beat.
+- The walker finds the message headers of the concatenation chain at one per
+  cycle and hands the beats on to the writer unchanged.
+- The message checks run in five stages and ask the page buffer for the valid
+  bit of every message that passes them.
+- The writer cuts ring rows out of the beats, one row per cycle, and streams
+  control-word messages to the tunnel.
+- The commit list keeps the outcome of each message of a frame and commits
+  them once the frame's rows are written.
+
+The message checks read the flow's format from their own port of the
+register block's format file as the descriptor enters stage 1, and again in
+every cycle that the descriptor waits there, since the file returns data for
+one cycle only. Enable, port and log2 N come from the broadcast. The commit
+stage reads ``SEQ_WINDOW`` in the same way for the entry it decides next.
+
+The writer keeps 12 beats, enough to cover the check latency when 32-byte
+messages arrive at line rate. It releases a beat only once the checked
+messages show that no row needs it. Once no further message of the frame can
+enter the commit list (the chain has ended or 64 messages are listed), the
+walker passes on no beat after the data of the last listed message except the
+frame's last beat. Padding and excess messages of any length therefore never
+fill the writer's queue, which would otherwise wait for an end of frame that
+the walker could not reach. Rows are cut from the three oldest beats only,
+so four beats sit in flops and the other eight wait in a register file that is
+read one beat ahead of the pops. The rates of these steps and the backlog that
+they leave in the MAC are given in ``interface.rst`` (section "Receive
+rate").
 
 Compressor
 ----------
@@ -381,6 +429,53 @@ register-file macros:
 Each of these needs a read port and a cycle of latency in another unit, so
 they are not done, and the minimal build misses its standard-cell budget
 (figures in the README, ``make synth``).
+
+The receive parser held 10,364 flops in a Yosys count by module (generic
+gates, default build) before its beat queue moved into a register file. The
+table gives what holds them, with the widths from the RTL.
+
+.. list-table:: Flops of the receive parser
+   :header-rows: 1
+
+   * - Part
+     - Before
+     - After
+   * - Writer in all
+     - 3,874
+     - 1,823
+   * - Writer beat queue, 12 beats of 257 bits
+     - 3,084
+     - 1,028 (four beats, eight in six ``fakeregfile_32x46``)
+   * - Message checks in all
+     - 4,213
+     - 4,213
+   * - Duplicate filter, 2 x 64 entries of valid, flow and slot
+     - 1,920
+     - 1,920
+   * - Checked messages waiting for their valid bit, 8 x 134 bits
+     - 1,072
+     - 1,072
+   * - Input queue and five stages, 131-bit descriptors
+     - about 1,200
+     - about 1,200
+   * - Commit list control, tags, in-flight commits, window runs
+     - 954
+     - 954
+   * - Frame checks, walker and ingress output, beat registers
+     - 1,320
+     - 1,338 (the walker's end of listed data)
+
+The beat queue is read at its three oldest beats only, so the rest moved into
+a register file that is read one beat ahead. The duplicate filter is searched
+by every message in one cycle and stays in flops. The queue of checked
+messages is written and read once per cycle at most, so it can move into a
+register file with a two-entry head (about 800 flops for three
+``fakeregfile_32x46``), which is not done yet. The stage and beat registers
+are pipeline state. The read ports also remove the 64-way format multiplexers
+of the checks and the commit stage, and of the sweep and the flush in the page
+buffer. In the same count the parser went from 55,492 to 37,174 cells and the
+page buffer from 159,175 to 152,319, with the multiplexers now in the register
+block's read ports.
 
 The smaller cuts of this release are in the parser (a 12-beat writer queue
 and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side

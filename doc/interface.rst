@@ -344,6 +344,10 @@ data field never exceeds ``MAX_DATA_FIELD`` (default 1,500, legal 46 to 9,000),
 and a frame holds at most 64 messages. Every flow's message, its 12 header
 bytes and its data, must fit in ``MAX_DATA_FIELD``.
 
+On receive the MAC may offer frames back to back and hold ``tvalid`` low
+between any two beats. When ``hfh_mac_rx_tready`` is low and how much the MAC
+must hold meanwhile is given in `Receive rate`_.
+
 Uplink operation
 ----------------
 
@@ -527,6 +531,101 @@ plays, so lost messages and zero fill give exact zero samples for compressed
 flows too. Bits of the IQ block that no container of the port's table covers are zero.
 The table copy for a BF is the copy that applies at that BF's radio frame on
 the port.
+
+Receive rate
+~~~~~~~~~~~~
+
+``hfh_mac_rx_tready`` is low while ``rst_n`` is low, from the cycle
+``CTRL.DL_RESET`` is set until it is cleared, while the page buffer builds its
+free list after either reset, and while the parser's ingress FIFO of 64 beats
+(2,048 bytes) is full. Otherwise it is high. The FIFO is emptied at the rate
+of the slowest of the steps below.
+
+.. list-table:: Receive steps
+   :header-rows: 1
+
+   * - Step
+     - Rate
+   * - Ethernet header
+     - one beat per cycle, and one cycle more for a frame whose last beat
+       holds more bytes than the Ethernet header (14, or 18 with a VLAN tag)
+   * - chain walk
+     - one message header per cycle. A beat in which h message headers start
+       takes h cycles and at least one, and the last beat of a frame takes one
+       cycle more when a header starts in it
+   * - message checks
+     - one message or end of frame per cycle. At most two frames are between
+       the checks and the end of their commits, so the first message of a
+       third frame waits until the oldest frame has committed
+   * - ring writes
+     - one row per cycle. A message of D data bytes at ring byte b takes
+       ceil(((b mod 32) + D) / 32) rows
+   * - control-word messages (``HFH_CW_TUNNEL``)
+     - the tunnel takes one word of t bytes per cycle and about three cycles
+       per message header, and the rows of later messages wait behind it
+   * - commits
+     - one message per cycle once every row of the frame is written, and the
+       frame ends when the page buffer has answered its last commit
+
+Messages of 32 bytes or more start at most one header per beat and pass at one
+beat per cycle, more than the 18.7 bytes per cycle of a 50 Gb/s line. Shorter
+messages, small frames and control-word messages at Tcw = 128 are slower than
+the line, and the MAC must hold what the ingress FIFO cannot.
+
+The figures below give the largest backlog of a MAC at 50 Gb/s for these
+kinds of traffic. The MAC receives each frame at 18.71 bytes per cycle with
+24 bytes of preamble, FCS and gap between frames, offers a beat to the block
+once its last byte has arrived, and holds every byte that has arrived and has
+not been taken. The backlog counts frame bytes only. The figures were measured
+at the parser's unit level, where the page buffer takes every row write and
+commit when it is offered and a model of the tunnel takes words at its rate.
+For the two cases at the flows' nominal rates, the control-word messages and
+the full load, the backlog must stay at or below 4,096 bytes, and a top-level
+test with the same MAC checks this.
+
+.. list-table:: Largest backlog of a 50 Gb/s MAC
+   :header-rows: 1
+
+   * - Traffic
+     - Rate through the block
+     - Largest backlog
+   * - minimum frames back to back, each a 60-byte frame with one 14-byte
+       message (w = 8, k = 1, N = 1), 400 frames
+     - one frame per 12.1 cycles (0.082 frames per cycle), against one per
+       4.5 cycles on the line
+     - 12,960 bytes after 400 frames. It grows by about 38 bytes per frame
+       once the ingress FIFO holds 32 frames, so a longer burst has no bound
+   * - the same with three messages per frame (16, 16 and 14 bytes)
+     - one frame per 15.0 cycles (0.20 messages per cycle)
+     - 14,720 bytes after 400 frames, about 42 bytes more per frame
+   * - frames with a 1,500-byte data field of 64 messages of 14 bytes each
+       (16 with their padding) followed by zero padding, 40 frames back to
+       back
+     - one frame per 86.1 cycles (0.74 messages per cycle), against one per
+       82.2 cycles on the line
+     - 69 bytes
+   * - control-word messages of four ports with every subchannel at
+       Tcw = 128 (1,020-byte messages, one per frame), two rounds of four
+       frames back to back
+     - one frame per 73.5 cycles, against one per 56.6 cycles on the line
+     - 69 bytes
+   * - the full IQ load with the tunnel on every port, described below, for
+       16 groups of 8 BFs
+     - the line rate (1,032 messages in 168 frames)
+     - 69 bytes
+
+The full load is 64 flows on four ports of 16 flows, each with w = 15,
+k = 6 and N = 8 (180 data bytes and a 192-byte message), so 96 units in all.
+From the start of every group of 8 BFs (696 cycles) the sender puts all 64
+messages, in random order, into nine frames of seven messages and one frame
+of one, and sends them back to back. At the start of every eighth group it sends right
+behind them one control-word message per port with 32 subchannels at t = 16
+(524 bytes, one per frame). This uses 5,537 of every 5,568 cycles of the line.
+The control-word messages at Tcw = 128 with every subchannel need about 70
+cycles each in the tunnel against 57 on the line, so the ingress FIFO takes up
+the difference. Back-to-back minimum frames arrive every 4.5 cycles but each
+frame waits for the commit of the frame two before it, so the backlog grows
+with the length of the burst.
 
 CPRI transmit
 -------------
