@@ -226,14 +226,6 @@ module hfh_top
   assign sch_regs_ul_offset_req  = 1'b0;
   assign sch_regs_ul_offset_copy = 1'b0;
   assign sch_regs_ul_offset_flow = '0;
-  assign dl_regs_fmt_req[DL_FMT_SWEEP]   = 1'b0;
-  assign dl_regs_fmt_flow[DL_FMT_SWEEP]  = '0;
-  assign dl_regs_fmt_req[DL_FMT_FLUSH]   = 1'b0;
-  assign dl_regs_fmt_flow[DL_FMT_FLUSH]  = '0;
-  assign dl_regs_fmt_req[DL_FMT_CHECK]   = 1'b0;
-  assign dl_regs_fmt_flow[DL_FMT_CHECK]  = '0;
-  assign dl_regs_fmt_req[DL_FMT_COMMIT]  = 1'b0;
-  assign dl_regs_fmt_flow[DL_FMT_COMMIT] = '0;
 
   hfh_regs #(
     .COMPRESSION (HFH_COMPRESSION),
@@ -455,8 +447,15 @@ module hfh_top
     .clk                     (clk),
     .rst_n                   (rst_n_sync),
     .regs_port_cfg           (regs_port_cfg),
-    .regs_dl_flow_cfg        (regs_dl_flow_cfg),
+    .regs_dl_flow_ctl        (regs_dl_flow_ctl),
+    .regs_dl_map_base        (regs_dl_map_base),
     .regs_dl_clear           (regs_dl_clear),
+    .pb_regs_sweep_fmt_req   (dl_regs_fmt_req[DL_FMT_SWEEP]),
+    .pb_regs_sweep_fmt_flow  (dl_regs_fmt_flow[DL_FMT_SWEEP]),
+    .regs_pb_sweep_fmt       (regs_dl_fmt[DL_FMT_SWEEP]),
+    .pb_regs_flush_fmt_req   (dl_regs_fmt_req[DL_FMT_FLUSH]),
+    .pb_regs_flush_fmt_flow  (dl_regs_fmt_flow[DL_FMT_FLUSH]),
+    .regs_pb_flush_fmt       (regs_dl_fmt[DL_FMT_FLUSH]),
     .tim_tx_renumber         (tim_tx_renumber),
     .fr_pb_wr_valid          (fr_pb_wr_valid),
     .pb_fr_wr_ready          (pb_fr_wr_ready),
@@ -513,9 +512,15 @@ module hfh_top
     .clk                     (clk),
     .rst_n                   (rst_n_sync),
     .regs_eth_cfg            (regs_eth_cfg),
-    .regs_dl_flow_cfg        (regs_dl_flow_cfg),
+    .regs_dl_flow_ctl        (regs_dl_flow_ctl),
     .regs_dl_clear           (regs_dl_clear),
     .pb_busy                 (pb_busy),
+    .rp_regs_check_fmt_req   (dl_regs_fmt_req[DL_FMT_CHECK]),
+    .rp_regs_check_fmt_flow  (dl_regs_fmt_flow[DL_FMT_CHECK]),
+    .regs_rp_check_fmt       (regs_dl_fmt[DL_FMT_CHECK]),
+    .rp_regs_commit_fmt_req  (dl_regs_fmt_req[DL_FMT_COMMIT]),
+    .rp_regs_commit_fmt_flow (dl_regs_fmt_flow[DL_FMT_COMMIT]),
+    .regs_rp_commit_fmt      (regs_dl_fmt[DL_FMT_COMMIT]),
     .mac_hfh_rx_tvalid       (mac_hfh_rx_tvalid),
     .hfh_mac_rx_tready       (hfh_mac_rx_tready),
     .mac_hfh_rx_tdata        (mac_hfh_rx_tdata),
