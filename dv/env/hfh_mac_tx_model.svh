@@ -36,6 +36,7 @@ class hfh_mac_tx_model extends hfh_component;
   int unsigned       burst_max = 400;
   int unsigned       burst_gap = 2_000;
   bit                hold;  // stalled by the test
+  longint unsigned   hold_until;  // stalled before this cycle
   int unsigned       stall_left;
   int unsigned       run_left;
 
@@ -89,7 +90,7 @@ class hfh_mac_tx_model extends hfh_component;
 
   virtual function void drive(longint unsigned cycle);
     if (credit < int'(AXIS_BYTES) * 1000) credit += credit_per_cycle;
-    ready = !stall_now() && (!line_rate || credit >= 0);
+    ready = cycle >= hold_until && !stall_now() && (!line_rate || credit >= 0);
     vif.mac_hfh_tx_tready = ready;
   endfunction
 

@@ -23,6 +23,7 @@ class hfh_ul_message;
   hfh_ul_fate_e    fate;
   bit              drop_counted;  // a drop of this message must be counted
   string           reason;
+  longint unsigned first_index;  // PCS model index of the first BF
   longint unsigned first_cycle;  // first beat of the first BF
   longint unsigned last_sample_cycle;  // beat holding the last container bit
   longint unsigned due_cycle;  // last beat of the last BF
@@ -69,6 +70,7 @@ class hfh_ul_model extends hfh_bf_listener;
   // RELAXED SPAN
   longint unsigned relax_from;
   longint unsigned relax_to;
+  bit              relax_counted;  // a message of the span that is not sent must count DROPPED
 
   // DROPS THAT MAY GO UNCOUNTED
   int unsigned     drop_slack[NUM_FLOWS];
@@ -315,6 +317,7 @@ class hfh_ul_model extends hfh_bf_listener;
     message.rfn = records[0].bf.rfn;
     message.z = records[0].bf.z;
     message.x = records[0].bf.x;
+    message.first_index = records[0].bf.index;
     message.first_cycle = records[0].bf.beat_cycle[0];
     message.rfn_known = rfn_known[port] && records[0].bf.index >= rfn_known_from[port];
 
@@ -348,7 +351,7 @@ class hfh_ul_model extends hfh_bf_listener;
     if (message.fate == UL_SEND && message.first_cycle >= relax_from &&
         message.first_cycle <= relax_to) begin
       message.fate = UL_EITHER;
-      message.drop_counted = 1'b0;
+      message.drop_counted = relax_counted;
       message.reason = "ring may be overwritten";
     end
 

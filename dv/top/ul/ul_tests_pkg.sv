@@ -7,6 +7,9 @@ package ul_tests_pkg;
   `include "ul_option_test.svh"
   `include "ul_traffic_tests.svh"
   `include "ul_fault_tests.svh"
+  `include "ul_protect_tests.svh"
+  `include "ul_option_change_test.svh"
+  `include "reg_refusal_tests.svh"
 
   function automatic hfh_base_test ul_create_test(string name, hfh_env env);
     ul_option_test option_test;
@@ -122,6 +125,38 @@ package ul_tests_pkg;
       end
       "ul_flow_toggle": begin
         ul_flow_toggle_test test = new(env, name);
+        return test;
+      end
+      "ul_ring_protect_opt1": begin
+        ul_ring_protect_test test = new(env, name, '{1, 1, 1, 1}, 20);
+        return test;
+      end
+      "ul_ring_protect_opt10": begin
+        ul_ring_protect_test test = new(env, name, '{10, 10, 0, 0}, 20);
+        return test;
+      end
+      "ul_ring_protect_opt10_max": begin
+        ul_ring_protect_test test = new(env, name, '{10, 0, 0, 0}, 48);
+        return test;
+      end
+      "ul_deadline_first_beat": begin
+        ul_deadline_first_beat_test test = new(env, name);
+        return test;
+      end
+      "ul_reset_in_bf": begin
+        ul_reset_in_bf_test test = new(env, name);
+        return test;
+      end
+      "ul_option_change": begin
+        ul_option_change_test test = new(env, name, 1'b0);
+        return test;
+      end
+      "ul_option_change_flows_on": begin
+        ul_option_change_test test = new(env, name, 1'b1);
+        return test;
+      end
+      "reg_compressed_minimal": begin
+        reg_compressed_refusal_test test = new(env, name, 1'b0);
         return test;
       end
       "ul_table_switch": begin
