@@ -24,6 +24,7 @@ package hfh_env_pkg;
   // CONTROL-WORD TUNNEL
   `include "hfh_cw_ul.svh"
   `include "hfh_cw_dl.svh"
+  `include "hfh_mac_rx_wire.svh"
 
   // ENVIRONMENT
   `include "hfh_reg_helper.svh"

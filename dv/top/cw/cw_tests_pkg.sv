@@ -9,6 +9,7 @@ package cw_tests_pkg;
   // TUNNEL TESTS
   `include "cw_base_test.svh"
   `include "cw_tests.svh"
+  `include "cw_rate_tests.svh"
 
   function automatic hfh_base_test cw_create_test(string name, hfh_env env);
     case (name)
@@ -25,6 +26,11 @@ package cw_tests_pkg;
       "cw_rst_n": begin cw_reset_test test = new(env, name, CW_RST_N); return test; end
       "cw_ul_reset": begin cw_reset_test test = new(env, name, CW_UL_RESET); return test; end
       "cw_dl_reset": begin cw_reset_test test = new(env, name, CW_DL_RESET); return test; end
+      "cw_renumber_lost": begin cw_renumber_lost_test test = new(env, name); return test; end
+      "rx_rate_min_frames": begin rx_rate_test test = new(env, name, RX_MIN_FRAMES); return test; end
+      "rx_rate_short_messages": begin rx_rate_test test = new(env, name, RX_SHORT_MESSAGES); return test; end
+      "rx_rate_cw": begin rx_rate_test test = new(env, name, RX_CW_BURST); return test; end
+      "rx_rate_full_load": begin rx_rate_test test = new(env, name, RX_FULL_LOAD); return test; end
       default: return null;
     endcase
   endfunction

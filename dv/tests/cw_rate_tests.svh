@@ -1,0 +1,360 @@
+// RENUMBERING WITH STORED CONTROL WORDS
+// Port 0 holds committed control-word messages for the quarters ahead when
+// its TX_OFFSET is rewritten. The renumbering empties them, and each one
+// must count CW0_LOST as a stored IQ message would count LOST. The quarter
+// under way may count or not. No quarter begins around the write on either
+// numbering, so nothing else can move the counter.
+class cw_renumber_lost_test extends cw_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+    check_iq = 1'b0;
+  endfunction
+
+  virtual task body();
+    longint current_quarter;
+    int unsigned ahead;
+    bit under_way;
+    bit [31:0] lost_before;
+    bit [31:0] lost_after;
+    longint written;
+    int unsigned new_offset;
+
+    setup_eth();
+    env.cfg.port[0].tx_offset = TX_OFFSET_W'(30 * BF_CYCLES);
+    setup_cw_port(0, 2, random_ns(50), 4'hF);
+    setup_cw_port(1, 5, random_ns(50), 4'b0110);
+    start_timing();
+    supply_quarters(6);
+
+    // Committed messages ahead of the quarter being sent
+    wait_quarter_phase(30);
+    check_dl_counters();
+    dl_ended = 1'b1;
+    current_quarter = cw_dl.port_bf_at(0, now()) / CW_MSG_BFS;
+    ahead = 0;
+    foreach (cw_dl.slot_sure[0][q]) if (q > current_quarter) ahead++;
+    under_way = cw_dl.slot_sure[0].exists(current_quarter);
+    if (ahead == 0) hfh_log::error("no control-word message stored ahead of the renumbering");
+
+    // The old numbering is no longer followed by the word checks
+    cw_monitors[0].check_from = 64'h7fff_ffff_ffff_ffff;
+    read_cw_counter(0, CW_CNT_LOST, lost_before);
+
+    // 20 BFs and 40 cycles later, so the port is 10 BFs into the quarter again
+    new_offset = 30 * BF_CYCLES + 20 * BF_CYCLES + 40;
+    written = now();
+    env.regs.write(HFH_TX_OFFSET(0), new_offset);
+    env.cfg.port[0].tx_offset = TX_OFFSET_W'(new_offset);
+    env.wait_cycles(400);
+    read_cw_counter(0, CW_CNT_LOST, lost_after);
+    hfh_log::info($sformatf("renumbering in cycle %0d: %0d messages stored ahead, quarter under way %s, CW0_LOST %0d to %0d",
+                            written, ahead, under_way ? "stored" : "empty", lost_before, lost_after));
+    if (lost_after - lost_before < ahead || lost_after - lost_before > ahead + under_way)
+      hfh_log::error($sformatf("CW0_LOST rose by %0d at the renumbering, expected %0d%s", lost_after -
+                               lost_before, ahead, under_way ? " or one more" : ""));
+    run_bfs(8);
+  endtask
+endclass
+
+// RECEIVE RATE
+// The MAC receive model sends at 50 Gb/s and measures how many bytes wait
+// for hfh_mac_rx_tready. Each case prints one RX_BACKLOG line. The two
+// cases at the flows' nominal rates must stay within 4 KB.
+typedef enum {
+  RX_MIN_FRAMES,      // one 14-byte message per minimum frame
+  RX_SHORT_MESSAGES,  // 62 messages of 24 bytes per 1,500-octet frame
+  RX_CW_BURST,        // control-word messages of four ports at Tcw = 128
+  RX_FULL_LOAD        // 64 flows at 96 units with the tunnel on every port
+} rx_rate_case_e;
+
+class rx_rate_test extends cw_base_test;
+  rx_rate_case_e   rate_case;
+  hfh_mac_rx_wire  line;
+  int              backlog_limit = -1;  // bytes, -1 leaves the backlog unchecked
+  int unsigned     next_map;
+  bit              flow_on[NUM_FLOWS];
+  int unsigned     flow_seq[NUM_FLOWS];
+  int unsigned     flow_sent[NUM_FLOWS];
+  int unsigned     iq_frames;
+  int unsigned     cw_frames;
+  bit              cw_started;
+  int unsigned     lead_bfs;  // IQ messages leave this many BFs ahead of their first BF
+
+  function new(hfh_env env, string name, rx_rate_case_e rate_case);
+    super.new(env, name);
+    this.rate_case = rate_case;
+    check_iq = 1'b0;
+
+    // Bursts leave room for the backpressure, so no message is late
+    case (rate_case)
+      RX_MIN_FRAMES: lead_bfs = 40;
+      RX_SHORT_MESSAGES: lead_bfs = 60;
+      default: lead_bfs = 24;
+    endcase
+    void'($value$plusargs("RX_LEAD=%d", lead_bfs));
+    line = new(env.vif);
+    line.cw_model = cw_dl;
+
+    // The line model takes the receive stream over from the tunnel driver
+    foreach (env.components[i])
+      if (env.components[i] == cw_driver) begin
+        env.components.delete(i);
+        break;
+      end
+    env.add(line);
+    foreach (cw_monitors[p]) cw_monitors[p].iq_zero = 1'b0;
+    if (rate_case == RX_CW_BURST || rate_case == RX_FULL_LOAD) backlog_limit = 4096;
+  endfunction
+
+  // DOWNLINK FLOWS
+  task automatic setup_dl_flow(int unsigned flow, int unsigned port, int unsigned width,
+                               int unsigned samples, int unsigned n_log2);
+    hfh_dl_flow_cfg_t value;
+    int unsigned n;
+    int unsigned data_bytes;
+    int unsigned ring_bytes;
+    n = 1 << n_log2;
+    data_bytes = (2 * width * samples * n + 7) / 8;
+    value = '0;
+    value.enable = 1'b1;
+    value.port = PORT_W'(port);
+    value.width = WIDTH_W'(width);
+    value.samples = SAMPLES_W'(samples);
+    value.n_log2 = NLOG_W'(n_log2);
+    value.slot_bytes = MSG_BYTE_W'(data_bytes > 4 * n ? data_bytes : 4 * n);
+    ring_bytes = (256 / n) * int'(value.slot_bytes);
+    value.map_base = MAP_W'(next_map);
+    value.map_size = MAP_W'((ring_bytes + 255) / 256);
+    next_map += (ring_bytes + 255) / 256;
+    if (next_map > MAP_ENTRIES) hfh_log::error("more page map entries than exist");
+    env.cfg.dl_flow[flow] = value;
+    env.regs.write(HFH_DL_FLOW(flow), dl_format(value, 1'b0));
+    env.regs.write(HFH_DL_SLOT(flow), 32'(value.slot_bytes) << HFH_DL_SLOT_BYTES_SHIFT);
+    env.regs.write(HFH_DL_MAP(flow), (32'(value.map_base) << HFH_DL_MAP_BASE_SHIFT) |
+                                     (32'(value.map_size) << HFH_DL_MAP_SIZE_SHIFT));
+    env.regs.write(HFH_DL_SEQ(flow), 0);
+    env.regs.write(HFH_DL_FLOW(flow), dl_format(value, 1'b1));
+    env.cfg.dl_table[1].add(port, flow);
+    env.cfg.dl_table[1].packed_port[port] = 1'b1;
+    flow_on[flow] = 1'b1;
+  endtask
+
+  static function bit [31:0] dl_format(hfh_dl_flow_cfg_t value, bit enable);
+    return (32'(enable) << HFH_FLOW_ENABLE_SHIFT) | (32'(value.port) << HFH_FLOW_PORT_SHIFT) |
+           (32'(value.width) << HFH_FLOW_WIDTH_SHIFT) |
+           (32'(value.n_log2) << HFH_FLOW_N_LOG2_SHIFT) |
+           (32'(value.samples) << HFH_FLOW_SAMPLES_SHIFT);
+  endfunction
+
+  // Copy B of the downlink table, switched in before local time locks
+  task automatic dl_table_initial();
+    bit [31:0] status;
+    env.regs.write_table(1'b1, 1);
+    env.regs.write(HFH_CTRL, env.regs.ctrl | HFH_CTRL_DL_SWITCH_MASK);
+    env.regs.poll(HFH_TABLE_STATUS, HFH_TABLE_STATUS_DL_BUSY_MASK |
+                  HFH_TABLE_STATUS_DL_PORT_PENDING_MASK, 0, "downlink table switch");
+    env.regs.read(HFH_TABLE_STATUS, status);
+    if ((status & HFH_TABLE_STATUS_DL_REFUSED_MASK) != 0 ||
+        (status & HFH_TABLE_STATUS_DL_COPY_MASK) == 0)
+      hfh_log::error($sformatf("downlink table not taken, TABLE_STATUS 0x%08x", status));
+  endtask
+
+  // MESSAGES AND FRAMES
+  function void append_iq(ref byte unsigned field[$], input int unsigned flow, longint abs_bf,
+                          bit more);
+    hfh_dl_flow_cfg_t value;
+    int unsigned bits;
+    int unsigned size;
+    value = env.cfg.dl_flow[flow];
+    bits = 2 * int'(value.width) * int'(value.samples) * (1 << value.n_log2);
+    size = 8 + (bits + 7) / 8;
+    while (field.size() % 4 != 0) field.push_back(8'h00);
+    field.push_back({env.cfg.eth.revision, 3'b000, more});
+    field.push_back(env.cfg.eth.type_iq);
+    field.push_back(8'(size >> 8));
+    field.push_back(8'(size));
+    field.push_back(8'(flow));
+    field.push_back(8'(flow_seq[flow] >> 8));
+    field.push_back(8'(flow_seq[flow]));
+    field.push_back(8'((abs_bf / CW_BF_PER_RF) % 4096));
+    field.push_back(8'((abs_bf % CW_BF_PER_RF) / 256));
+    field.push_back(8'(abs_bf % 256));
+    field.push_back({3'b000, 5'(value.width)});
+    field.push_back(8'(value.n_log2));
+    for (int unsigned i = 0; i < (bits + 7) / 8; i++) begin
+      byte unsigned data;
+      data = 8'(env.rng.next());
+      if (8 * i + 8 > bits) data &= 8'((1 << (bits - 8 * i)) - 1);
+      field.push_back(data);
+    end
+    flow_seq[flow] = (flow_seq[flow] + 1) & 'hffff;
+    flow_sent[flow]++;
+  endfunction
+
+  function hfh_wire_frame eth_frame(byte unsigned field[$]);
+    hfh_wire_frame frame;
+    frame = new();
+    for (int i = 5; i >= 0; i--) frame.bytes.push_back(env.cfg.eth.local_mac[8*i+:8]);
+    for (int i = 5; i >= 0; i--) frame.bytes.push_back(env.cfg.eth.src_mac[8*i+:8]);
+    frame.bytes.push_back(env.cfg.eth.ethertype[15:8]);
+    frame.bytes.push_back(env.cfg.eth.ethertype[7:0]);
+    while (field.size() < MIN_DATA_FIELD) field.push_back(8'h00);
+    foreach (field[i]) frame.bytes.push_back(field[i]);
+    frame.due_cycle = now();
+    return frame;
+  endfunction
+
+  // Frames of the given flows for one target group, at most per_frame messages each
+  function void send_group(int unsigned flows[$], longint abs_bf, int unsigned per_frame);
+    byte unsigned field[$];
+    int unsigned count;
+    count = 0;
+    foreach (flows[i]) begin
+      append_iq(field, flows[i], abs_bf, count + 1 < per_frame && i + 1 < flows.size());
+      count++;
+      if (count == per_frame || i + 1 == flows.size()) begin
+        line.push(eth_frame(field));
+        iq_frames++;
+        field.delete();
+        count = 0;
+      end
+    end
+  endfunction
+
+  // One control-word message per frame for the quarter q of every active port
+  function void send_quarter(longint q);
+    foreach (cw_cfg.ns[p]) begin
+      hfh_cw_dl_frame frame;
+      hfh_wire_frame carrier;
+      if (!cw_cfg.active(p) || !cw_cfg.xs[p][int'(q % 4)]) continue;
+      frame = cw_dl.new_frame(now());
+      frame.messages.push_back(message_for(p, q * CW_MSG_BFS));
+      frame.build();
+      carrier = new();
+      carrier.bytes = frame.bytes;
+      carrier.due_cycle = now();
+      carrier.cw = frame;
+      line.push(carrier);
+      cw_frames++;
+    end
+  endfunction
+
+  // Two cycles into the next BF of port 0
+  task automatic wait_next_bf();
+    longint bf;
+    bf = cw_dl.port_bf_at(0, now());
+    while (cw_dl.port_bf_at(0, now()) == bf || now() - cw_dl.port_start(0, cw_dl.port_bf_at(0, now())) < 2)
+      env.wait_cycles(1);
+  endtask
+
+  // SETUP
+  task automatic configure();
+    int unsigned flow;
+    setup_eth();
+    case (rate_case)
+      RX_MIN_FRAMES: begin
+        setup_port(0, 3);
+        for (flow = 0; flow < 16; flow++) setup_dl_flow(flow, 0, 8, 1, 0);
+      end
+      RX_SHORT_MESSAGES: begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) setup_port(port, 7);
+        for (flow = 0; flow < 62; flow++) setup_dl_flow(flow, flow * NUM_PORTS / 62, 12, 4, 0);
+      end
+      RX_CW_BURST: begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++)
+          setup_cw_port(port, 8, {63'h7fff_ffff_ffff_ffff, 1'b0}, 4'hF);
+      end
+      default: begin
+        bit [63:0] ns;
+        ns = 0;
+        for (int unsigned i = 1; i <= 24; i++) ns[i] = 1'b1;
+        for (int unsigned port = 0; port < NUM_PORTS; port++) setup_cw_port(port, 9, ns, 4'hF);
+        for (flow = 0; flow < NUM_FLOWS; flow++) setup_dl_flow(flow, flow / 16, 15, 6, 3);
+      end
+    endcase
+    if (rate_case != RX_CW_BURST) dl_table_initial();
+  endtask
+
+  virtual task body();
+    int unsigned enabled[$];
+    int unsigned bfs;
+    configure();
+    foreach (flow_on[f]) if (flow_on[f]) enabled.push_back(f);
+    start_timing();
+    while (!env.timing.locked) env.wait_cycles(1);
+    env.wait_cycles(3 * BF_CYCLES);
+    bfs = (rate_case == RX_MIN_FRAMES || rate_case == RX_SHORT_MESSAGES) ? 120 : 6 * CW_MSG_BFS;
+
+    for (int unsigned i = 0; i < bfs; i++) begin
+      longint bf;
+      wait_next_bf();
+      bf = cw_dl.port_bf_at(0, now());
+      case (rate_case)
+        RX_MIN_FRAMES:
+          if (bf % 40 == 0)
+            for (longint a = bf + lead_bfs; a < bf + lead_bfs + 20; a++)
+              foreach (enabled[j]) begin
+                int unsigned single[$];
+                single.push_back(enabled[j]);
+                send_group(single, a, 1);
+              end
+        RX_SHORT_MESSAGES:
+          if (bf % 40 == 0)
+            for (longint a = bf + lead_bfs; a < bf + lead_bfs + 20; a++) send_group(enabled, a, 62);
+        default: begin
+          if (rate_case == RX_FULL_LOAD && bf % 8 == 0) send_group(enabled, bf + lead_bfs, 7);
+          if (bf % CW_MSG_BFS == 16) begin
+            if (!cw_started)
+              for (int unsigned q = 1; q < 3; q++) send_quarter(bf / CW_MSG_BFS + q);
+            send_quarter(bf / CW_MSG_BFS + 3);
+            cw_started = 1'b1;
+          end
+        end
+      endcase
+    end
+    while (!line.idle()) env.wait_cycles(1);
+    run_bfs(5 * CW_MSG_BFS / 4);
+  endtask
+
+  virtual task final_checks();
+    bit [31:0] value;
+    int unsigned names[$] = '{HFH_GCNT_RX_BAD_FRAME, HFH_GCNT_RX_FILTERED, HFH_GCNT_RX_OVERSIZE,
+                              HFH_GCNT_RX_RUNT, HFH_GCNT_RX_CHAIN_OVERRUN,
+                              HFH_GCNT_RX_EXCESS_MSG, HFH_GCNT_RX_REVISION,
+                              HFH_GCNT_POOL_EXHAUSTED, HFH_GCNT_RX_FIFO_OVERFLOW};
+    string label;
+    case (rate_case)
+      RX_MIN_FRAMES: label = "min_frames";
+      RX_SHORT_MESSAGES: label = "short_messages_1500";
+      RX_CW_BURST: label = "cw_tcw128";
+      default: label = "full_load_tunnel";
+    endcase
+    $display("RX_BACKLOG %s %0d", label, line.backlog_max);
+    hfh_log::metric($sformatf("rx_backlog_%s", label), $sformatf("%0d", line.backlog_max));
+    hfh_log::info($sformatf("%0d IQ frames and %0d control-word frames, line busy %0d of %0d cycles",
+                            iq_frames, cw_frames, line.wire_busy_cycles, env.cycle));
+    if (backlog_limit >= 0 && line.backlog_max > backlog_limit)
+      hfh_log::error($sformatf("receive backlog of %0d bytes over the %0d-byte limit",
+                               line.backlog_max, backlog_limit));
+
+    // Every IQ message accepted and nothing else counted
+    foreach (flow_on[f]) begin
+      if (!flow_on[f]) continue;
+      env.regs.read_flow_counter(f, HFH_CNT_DL_ACCEPTED, value);
+      if (value != flow_sent[f])
+        hfh_log::error($sformatf("flow %0d ACCEPTED %0d of %0d messages sent", f, value,
+                                 flow_sent[f]));
+      for (int unsigned n = HFH_CNT_DL_LATE; n <= HFH_CNT_DL_FORMAT; n++) begin
+        env.regs.read_flow_counter(f, n, value);
+        if (value != 0) hfh_log::error($sformatf("flow %0d counter %0d is %0d", f, n, value));
+      end
+    end
+    foreach (names[i]) begin
+      env.regs.read_global_counter(names[i], value);
+      if (value != 0)
+        hfh_log::error($sformatf("global counter %0d is %0d after legal traffic", names[i],
+                                 value));
+    end
+    super.final_checks();
+  endtask
+endclass
