@@ -88,13 +88,19 @@ class ul_ring_protect_test extends ul_base_test;
     run_bfs(ring_max + 10);
     relax_back = longint'(ring_max + 18) * BF_CYCLES;
     env.ul_model.relax(env.cycle > relax_back ? env.cycle - relax_back : 0,
-                       env.cycle + longint'(5 * ring_max + 60) * BF_CYCLES);
+                       64'h7fff_ffff_ffff_ffff);
 
-    // Just past one ring, then three rings
+    // Just past one ring, three rings, then stalls and gaps of random length
     stall(ring_max + 4);
     run_bfs(ring_max);
     stall(3 * ring_max);
-    run_bfs(ring_max + 20);
+    run_bfs(ring_max);
+    repeat (4) begin
+      stall(ring_max + env.rng.range(1, 2 * ring_max));
+      run_bfs(env.rng.range(ring_max / 2, ring_max + 10));
+    end
+    env.ul_model.relax_to = env.cycle + longint'(ring_max + 20) * BF_CYCLES;
+    run_bfs(2 * ring_max + 40);
     stop_and_drain();
     check_overrun();
   endtask

@@ -27,6 +27,7 @@ package comp_tests_pkg;
   `include "comp_base_test.svh"
   `include "comp_tests.svh"
   `include "comp_evm_test.svh"
+  `include "reg_refusal_tests.svh"
 
   function automatic hfh_base_test comp_create_test(string name, hfh_env env);
     case (name)
@@ -39,6 +40,10 @@ package comp_tests_pkg;
       "comp_dl_reset": begin comp_dl_reset_test test = new(env, name); return test; end
       "comp_rst_n": begin comp_rst_n_test test = new(env, name); return test; end
       "comp_dl_switch": begin comp_dl_switch_test test = new(env, name); return test; end
+      "reg_compressed_refusal": begin
+        reg_compressed_refusal_test test = new(env, name, 1'b1);
+        return test;
+      end
       "comp_evm": begin comp_evm_test test = new(env, name); return test; end
       "ul_option3": begin ul_option_test test = new(env, name, 3); return test; end
       "ul_random": begin ul_random_test test = new(env, name); return test; end
