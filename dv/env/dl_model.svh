@@ -58,6 +58,8 @@ class dl_model;
   longint blackout_from[hfh_pkg::NUM_PORTS][$];
   longint blackout_until[hfh_pkg::NUM_PORTS][$];
   bit blackout_zero[hfh_pkg::NUM_PORTS][$];  // IQ must be zero instead
+  longint zero_ok_from[hfh_pkg::NUM_PORTS] = '{-1, -1, -1, -1};  // a container may play zeros
+  longint zero_ok_until[hfh_pkg::NUM_PORTS];
   int next_message_id;
   int next_frame_id;
 
@@ -673,6 +675,10 @@ class dl_model;
           !blackout_zero[port][i]) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function bit zero_allowed(int port, longint cycle);
+    return zero_ok_from[port] >= 0 && cycle >= zero_ok_from[port] && cycle <= zero_ok_until[port];
   endfunction
 
   function bit in_zero_window(int port, longint cycle);

@@ -151,7 +151,7 @@ class dl_pcs_monitor extends hfh_component;
           error("IQ not zero during a downlink reset");
           break;
         end
-      end else begin
+      end else if (!(model.zero_allowed(port, start_cycle) && bits_zero(bits))) begin
         model.observe(flow, abs_bf, bits);
       end
     end
@@ -161,6 +161,11 @@ class dl_pcs_monitor extends hfh_component;
         break;
       end
     end
+  endfunction
+
+  static function bit bits_zero(bit bits[]);
+    foreach (bits[i]) if (bits[i]) return 1'b0;
+    return 1'b1;
   endfunction
 
   function bit iq_bit(int index);

@@ -3,16 +3,20 @@
 // enabled again, while ports 2 and 3 keep playing and are checked in every
 // BF. Every BF that a changed port sends after the enable is checked at the
 // new option: each container holds the samples of its accepted message or
-// zeros. No message targets the changed port from two BFs before the disable
-// to eight BFs after the enable, and LOST may count there or not.
+// zeros. The BFs prepared before the disable carry data, and no message
+// that begins after it targets the changed port until ten BFs after the
+// enable, so IQ prepared for the old option shows. A message begun before
+// the disable may play zeros in its BFs after the enable, and LOST may count
+// around the change.
 class dl_option_change_test extends dl_base_test;
   int unsigned first_option[NUM_PORTS] = '{3, 5, 2, 7};
   int unsigned second_option[2] = '{5, 2};
   longint change_at[2];
-  longint off_bfs = 5;
+  longint off_bfs;
 
-  function new(hfh_env env, string name);
+  function new(hfh_env env, string name, int off_bfs);
     super.new(env, name);
+    this.off_bfs = off_bfs;
     bfs = 260;
   endfunction
 
@@ -43,10 +47,10 @@ class dl_option_change_test extends dl_base_test;
     to_cycle = from_cycle + longint'(bfs) * BF_CYCLES;
     change_at[0] = from_cycle + 60 * BF_CYCLES;
     change_at[1] = from_cycle + 150 * BF_CYCLES;
-    make_span(from_cycle, change_at[0] - 2 * BF_CYCLES, -1);
-    make_span(change_at[0] - 2 * BF_CYCLES, change_at[0] + (off_bfs + 10) * BF_CYCLES, 0);
-    make_span(change_at[0] + (off_bfs + 10) * BF_CYCLES, change_at[1] - 2 * BF_CYCLES, -1);
-    make_span(change_at[1] - 2 * BF_CYCLES, change_at[1] + (off_bfs + 10) * BF_CYCLES, 1);
+    make_span(from_cycle, change_at[0] - 4, -1);
+    make_span(change_at[0] - 4, change_at[0] + (off_bfs + 10) * BF_CYCLES, 0);
+    make_span(change_at[0] + (off_bfs + 10) * BF_CYCLES, change_at[1] - 4, -1);
+    make_span(change_at[1] - 4, change_at[1] + (off_bfs + 10) * BF_CYCLES, 1);
     make_span(change_at[1] + (off_bfs + 10) * BF_CYCLES, to_cycle, -1);
 
     for (int i = 0; i < 2; i++) begin
@@ -104,6 +108,8 @@ class dl_option_change_test extends dl_base_test;
     // Every BF that starts after the enable is checked at the new option
     foreach (dl.model.blackout_from[port][i])
       if (dl.model.blackout_from[port][i] == off_at - BF_CYCLES) dl.model.blackout_until[port][i] = on_at;
+    dl.model.zero_ok_from[port] = on_at;
+    dl.model.zero_ok_until[port] = on_at + 6 * BF_CYCLES;
     dl.monitors[port].previous_bf = -1;
     dl.monitors[port].active = 1'b0;
     hfh_log::info($sformatf("port %0d off in cycle %0d, on at option %0d in cycle %0d", port,

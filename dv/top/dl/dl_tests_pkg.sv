@@ -78,7 +78,9 @@ package dl_tests_pkg;
       "dl_switch_one": begin switch_test = new(env, name, 1'b0); return switch_test; end
       "dl_switch_all": begin switch_test = new(env, name, 1'b1); return switch_test; end
       "dl_switch_move": begin switch_test = new(env, name, 1'b0, 1'b1); return switch_test; end
-      "dl_option_change": begin option_change = new(env, name); return option_change; end
+      "dl_option_change": begin option_change = new(env, name, 2); return option_change; end
+      "dl_option_change_quick": begin option_change = new(env, name, 0); return option_change; end
+      "dl_option_change_long": begin option_change = new(env, name, 20); return option_change; end
       default: return null;
     endcase
   endfunction
