@@ -41,13 +41,13 @@ that port within the last 16 BFs.
      - ``ul_backpressure_random``, ``ul_backpressure_bursts``
    * - ``cp_ul_deadline``
      - a message sent after its deadline counts ``DEADLINE``
-     - ``ul_overrun``
+     - ``ul_overrun``, ``ul_deadline_first_beat``
    * - ``cp_ul_dropped``
      - a due message dropped and counted ``DROPPED``
-     - ``ul_discontinuity``, ``ul_overrun``
+     - ``ul_discontinuity``, ``ul_overrun``, ``ul_ring_protect_opt10``
    * - ``cp_ul_ring_overrun``
      - a BF discarded because its ring slot is protected, ``PORTn_UL_OVERRUN``
-     - ``ul_overrun``
+     - ``ul_overrun``, ``ul_ring_protect_opt10``, ``ul_ring_protect_opt10_max``
    * - ``cp_ul_table_switch_traffic``
      - a port flips to the new uplink table copy while its flows are picked
      - ``ul_table_switch``
@@ -181,4 +181,213 @@ that port within the last 16 BFs.
      - ``cw_dl_checks``
    * - ``cp_cw_dl_lost``
      - a ``CWn_LOST`` event on any port
-     - ``cw_dl_insert``, ``cw_dl_checks``
+     - ``cw_dl_insert``, ``cw_dl_checks``, ``cw_renumber_lost``
+
+Directed top-level tests
+========================
+
+These tests each pin one rule of the specification that random traffic
+reaches only by chance. They run on fixed seeds from the folder's
+``tests.txt``, and every expected value comes from the reference model or
+from a count that the stimulus fixes. The IQ of every received BF is random,
+so a ring slot that was rewritten before it was read cannot pass the data
+comparison by accident.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Folder
+     - Stimulus
+     - Pass condition
+   * - ``ul_ring_protect_opt1``
+     - ``ul``
+     - four ports at option 1 with rings of 32 BFs, three flows each with N
+       of 1, 4 and 8, and ``mac_hfh_tx_tready`` low for R + 4 BFs, for 3R
+       BFs and four times for a random R + 1 to 3R BFs
+     - every message sent matches the model bit for bit, sequence numbers
+       never skip, ``DROPPED`` equals the groups owed less the messages
+       sent, and ``PORTn_UL_OVERRUN`` counts only BFs that no sent message
+       carries and that arrived while an earlier message of the port was
+       due and not yet sent
+   * - ``ul_ring_protect_opt10``
+     - ``ul``
+     - as above with two ports at option 10 and rings of 20 BFs
+     - as above
+   * - ``ul_ring_protect_opt10_max``
+     - ``ul``
+     - as above with one port at option 10 and a ring of 48 BFs, the
+       largest the port rule allows, and flows up to N = 16
+     - as above
+   * - ``ul_deadline_first_beat``
+     - ``ul``
+     - one flow with N = 16 and a budget of 2 BFs. The MAC holds
+       ``tready`` low from the message's last BF and releases it in a chosen
+       cycle. A message can become due up to one BF after its last beat, so
+       its deadline lies between the last beat plus the budget and one BF
+       later. Releases alternate between the earliest deadline and one cycle
+       after the latest
+     - every first beat leaves in its chosen cycle, and ``DEADLINE`` counts
+       exactly the releases after the latest deadline
+   * - ``ul_reset_in_bf``
+     - ``ul``
+     - ``CTRL.UL_RESET`` cleared 5, 9 and 13 cycles into a received BF of
+       an option-10 and an option-7 port whose beats come back to back
+     - no ``PORTn_SEQUENCE`` count, and every group that starts at the
+       next BF is sent
+   * - ``ul_option_change``
+     - ``ul``
+     - each port in turn disabled with its flows, given another option and
+       ring, and enabled again under traffic on the other ports
+     - every message matches the model bit for bit, and groups not received
+       whole at the new option are not sent
+   * - ``ul_option_change_flows_on``
+     - ``ul``
+     - as above with the flows left enabled
+     - as above, and the flows' sequence numbers run on without a restart
+   * - ``dl_option_change``
+     - ``dl``
+     - ports 0 and 1 disabled under traffic for 2 BFs and enabled again at
+       another option, ports 2 and 3 playing throughout. The BFs prepared
+       before the disable carry data, and no message targets the changed
+       port from there to ten BFs after the enable
+     - every BF of every port after the enable holds the samples of its
+       accepted message or zeros at the new option, and the counters match
+       the model
+   * - ``dl_option_change_quick``
+     - ``dl``
+     - as above with each port enabled again by the APB write that follows
+       the disable
+     - as above
+   * - ``dl_option_change_long``
+     - ``dl``
+     - as above with the ports disabled for 20 BFs
+     - as above
+   * - ``cw_renumber_lost``
+     - ``cw``
+     - ``TX_OFFSET`` of port 0 rewritten while the tunnel stores committed
+       control-word messages for the next three quarters
+     - ``CW0_LOST`` rises by the number of stored messages, or one more for
+       the quarter under way
+   * - ``reg_compressed_refusal``
+     - ``comp``
+     - ``UL_FLOW`` and ``DL_FLOW`` writes with ``COMPRESSED`` set and M = w,
+       w = 8, M above w, M = w - 1 and short blocks
+     - ``PSLVERR`` exactly where the compressed data would be longer than
+       the uncompressed data, and a refused write leaves the register
+       unchanged
+   * - ``reg_compressed_minimal``
+     - ``ul``
+     - the same writes on the minimal build
+     - every write with ``COMPRESSED`` set is refused
+
+Receive backlog
+---------------
+
+The ``rx_rate`` tests replace the receive driver with a line model. Frames
+arrive at 50 Gb/s (18.708 bytes per cycle) with 24 bytes of preamble, FCS
+and gap each, whether or not the block takes them, and a beat is offered
+once its 32 bytes have arrived. The backlog is the bytes of whole beats that
+have arrived and wait because ``hfh_mac_rx_tready`` is low. Each test prints
+its maximum as ``RX_BACKLOG <case> <bytes>``. Every IQ message must be
+accepted, with no late, early, duplicate, sequence or format count and no
+frame-level error. The two cases at the flows' nominal rates fail above
+4 KB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Limit
+   * - ``rx_rate_min_frames``
+     - three bursts of 320 minimum frames back to back, each holding one
+       message of 2 data bytes, 60 BFs apart
+     - none
+   * - ``rx_rate_short_messages``
+     - three bursts of 20 frames of 1,488 data bytes back to back, each
+       holding 62 messages of 24 bytes (the shortest messages that fill a
+       1,500-octet frame within the 64-message limit), 40 BFs apart
+     - none
+   * - ``rx_rate_cw``
+     - four option-8 ports with every subchannel tunneled (Tcw = 128,
+       1,008 data bytes), one message per frame, the four ports' messages
+       for each quarter back to back
+     - 4 KB
+   * - ``rx_rate_full_load``
+     - 64 flows at 96 units (four option-9 ports, 180-bit containers,
+       N = 8) in frames of 7 messages, with the tunnel on every port at 24
+       subchannels, which fills 98.9% of the line
+     - 4 KB
+
+Results on the current RTL
+--------------------------
+
+We ran each new test on its listed seed, and the ring-protection tests also
+on seeds 2 to 5. The tests that fail stay in the lists and in
+``dv/known_failures.txt`` until the RTL is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - What was seen
+   * - ``ul_ring_protect_opt1``
+     - fails (seed 1)
+     - a message of flow 2 (N = 8) sent after the stall with data byte 0 of
+       0xB4 where its own BF held 0x3D. Seeds 2 and 3 pass
+   * - ``ul_ring_protect_opt10``, ``ul_ring_protect_opt10_max``
+     - pass
+     -
+   * - ``ul_deadline_first_beat``
+     - fails
+     - every first beat left in its chosen cycle, but ``DEADLINE`` reads 0
+       where 4 releases came after the latest deadline
+   * - ``ul_reset_in_bf``
+     - fails
+     - ``PORT0_SEQUENCE`` and ``PORT1_SEQUENCE`` read 3 after three
+       releases. Every group starting at the next BF was sent
+   * - ``ul_option_change``
+     - passes
+     -
+   * - ``ul_option_change_flows_on``
+     - fails
+     - the first message of every flow of a re-enabled port carries
+       sequence number 0
+   * - ``dl_option_change``, ``dl_option_change_quick``,
+       ``dl_option_change_long``
+     - pass
+     - no IQ laid out for the old option was seen after an enable
+   * - ``cw_renumber_lost``
+     - fails
+     - three messages stored ahead and one under way, ``CW0_LOST``
+       unchanged
+   * - ``reg_compressed_refusal``
+     - fails
+     - every write that must be refused is taken without ``PSLVERR``
+       (M = w, w = 8, M above w, and w = 16 with M = 15 and one sample)
+   * - ``reg_compressed_minimal``
+     - passes
+     -
+
+.. list-table:: Receive backlog
+   :header-rows: 1
+
+   * - Case
+     - Maximum backlog
+     - Notes
+   * - ``min_frames``
+     - 18,992 bytes
+     - the block took 960 minimum frames in 12,000 cycles, about 12.5
+       cycles a frame against 4.5 on the line, so a burst waits almost
+       whole (measured with bursts 40 BFs apart)
+   * - ``short_messages_1500``
+     - 4,506 bytes
+     -
+   * - ``cw_tcw128``
+     - 266 bytes
+     - within 4 KB
+   * - ``full_load_tunnel``
+     - 64 bytes
+     - within 4 KB, line busy for 99.5% of the run

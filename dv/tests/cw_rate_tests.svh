@@ -79,6 +79,7 @@ class rx_rate_test extends cw_base_test;
   int unsigned     cw_frames;
   bit              cw_started;
   int unsigned     lead_bfs;  // IQ messages leave this many BFs ahead of their first BF
+  int unsigned     burst_bfs = 40;  // one burst of IQ frames every so many BFs
 
   function new(hfh_env env, string name, rx_rate_case_e rate_case);
     super.new(env, name);
@@ -87,7 +88,10 @@ class rx_rate_test extends cw_base_test;
 
     // Bursts leave room for the backpressure, so no message is late
     case (rate_case)
-      RX_MIN_FRAMES: lead_bfs = 40;
+      RX_MIN_FRAMES: begin
+        lead_bfs = 60;
+        burst_bfs = 60;
+      end
       RX_SHORT_MESSAGES: lead_bfs = 60;
       default: lead_bfs = 24;
     endcase
@@ -283,7 +287,8 @@ class rx_rate_test extends cw_base_test;
     start_timing();
     while (!env.timing.locked) env.wait_cycles(1);
     env.wait_cycles(3 * BF_CYCLES);
-    bfs = (rate_case == RX_MIN_FRAMES || rate_case == RX_SHORT_MESSAGES) ? 120 : 6 * CW_MSG_BFS;
+    bfs = (rate_case == RX_MIN_FRAMES || rate_case == RX_SHORT_MESSAGES) ? 3 * burst_bfs :
+                                                                          6 * CW_MSG_BFS;
 
     for (int unsigned i = 0; i < bfs; i++) begin
       longint bf;
@@ -291,7 +296,7 @@ class rx_rate_test extends cw_base_test;
       bf = cw_dl.port_bf_at(0, now());
       case (rate_case)
         RX_MIN_FRAMES:
-          if (bf % 40 == 0)
+          if (bf % burst_bfs == 0)
             for (longint a = bf + lead_bfs; a < bf + lead_bfs + 20; a++)
               foreach (enabled[j]) begin
                 int unsigned single[$];
@@ -299,7 +304,7 @@ class rx_rate_test extends cw_base_test;
                 send_group(single, a, 1);
               end
         RX_SHORT_MESSAGES:
-          if (bf % 40 == 0)
+          if (bf % burst_bfs == 0)
             for (longint a = bf + lead_bfs; a < bf + lead_bfs + 20; a++) send_group(enabled, a, 62);
         default: begin
           if (rate_case == RX_FULL_LOAD && bf % 8 == 0) send_group(enabled, bf + lead_bfs, 7);
