@@ -323,8 +323,8 @@ frame-level error. The two cases at the flows' nominal rates fail above
 Results on the current RTL
 --------------------------
 
-We ran each new test on its listed seed, and the ring-protection tests also
-on seeds 2 to 5. The tests that fail stay in the lists and in
+We ran each new test on its listed seed, and ``ul_ring_protect_opt1`` also
+on seeds 2 and 3. The tests that fail stay in the lists and in
 ``dv/known_failures.txt`` until the RTL is fixed.
 
 .. list-table::
@@ -334,9 +334,10 @@ on seeds 2 to 5. The tests that fail stay in the lists and in
      - Result
      - What was seen
    * - ``ul_ring_protect_opt1``
-     - fails (seed 1)
-     - a message of flow 2 (N = 8) sent after the stall with data byte 0 of
-       0xB4 where its own BF held 0x3D. Seeds 2 and 3 pass
+     - fails (seeds 1, 2 and 3)
+     - messages of the N = 8 flows sent after a stall carry data of later
+       BFs (seed 1: flow 2, Z 10, X 120, data byte 0 of 0xB4 where its own
+       BF held 0x3D)
    * - ``ul_ring_protect_opt10``, ``ul_ring_protect_opt10_max``
      - pass
      -
