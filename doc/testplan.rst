@@ -379,10 +379,11 @@ on seeds 2 and 3. The tests that fail stay in the lists and in
      - Maximum backlog
      - Notes
    * - ``min_frames``
-     - 18,992 bytes
-     - the block took 960 minimum frames in 12,000 cycles, about 12.5
-       cycles a frame against 4.5 on the line, so a burst waits almost
-       whole (measured with bursts 40 BFs apart)
+     - 11,072 bytes
+     - 185 of a burst's 320 frames still wait when its last frame has
+       arrived, so the block takes a minimum frame in about 10.6 cycles
+       against 4.5 on the line. With bursts 40 BFs apart the backlog grew
+       to 18,992 bytes and messages went late
    * - ``short_messages_1500``
      - 4,506 bytes
      -
