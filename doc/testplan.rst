@@ -324,7 +324,10 @@ Results on the current RTL
 --------------------------
 
 We ran each new test on its listed seed, and ``ul_ring_protect_opt1`` also
-on seeds 2 and 3. The tests that fail stay in the lists and in
+on seeds 2 and 3. The full lists of ``ul``, ``dl`` and ``cw`` were run after
+the testbench changes, and every earlier test in them still passes. Of
+``comp`` only ``reg_compressed_refusal`` was run, and ``duplex`` was not
+rebuilt. The tests that fail stay in the lists and in
 ``dv/known_failures.txt`` until the RTL is fixed.
 
 .. list-table::
