@@ -21,8 +21,14 @@ module hfh_top_cover
     input logic                                            mac_hfh_rx_tlast,
     input logic                                            mac_hfh_rx_tuser,
     input logic                                            apb_hfh_psel,
+    input logic                                            apb_hfh_penable,
+    input logic                                            apb_hfh_pwrite,
+    input logic               [ APB_ADDR_W-1:0]            apb_hfh_paddr,
+    input logic               [ APB_DATA_W-1:0]            apb_hfh_pwdata,
+    input logic                                            hfh_apb_pready,
+    input logic                                            hfh_apb_pslverr,
     input hfh_eth_cfg_t                                    regs_eth_cfg,
-    input hfh_dl_flow_cfg_t   [  NUM_FLOWS-1:0]            regs_dl_flow_cfg,
+    input hfh_dl_flow_ctl_t   [  NUM_FLOWS-1:0]            regs_dl_flow_ctl,
     input hfh_table_sel_t     [  NUM_PORTS-1:0]            regs_ul_table_sel,
     input hfh_table_sel_t     [  NUM_PORTS-1:0]            regs_dl_table_sel,
     input logic                                            regs_ul_stop,
@@ -56,6 +62,37 @@ module hfh_top_cover
   localparam logic [POS_W-1:0] ETH_HDR = POS_W'(14);
   localparam logic [POS_W-1:0] ETH_VLAN_HDR = POS_W'(18);
   localparam logic [FRAME_LEN_W-1:0] STANDARD_DATA_FIELD = FRAME_LEN_W'(1500);
+
+  // DOWNLINK FLOW VIEW
+  // The slot size lives in the register block's files, so the checker keeps its
+  // own copy from the accepted DL_SLOT writes.
+  localparam logic [APB_ADDR_W-1:0] DL_FLOW_BASE = APB_ADDR_W'('h2000);
+
+  logic             [NUM_FLOWS-1:0][MSG_BYTE_W-1:0] slot_bytes_q;
+  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                 regs_dl_flow_cfg;
+  logic                                             slot_write;
+
+  assign slot_write = apb_hfh_psel && apb_hfh_penable && apb_hfh_pwrite && hfh_apb_pready
+      && !hfh_apb_pslverr && (apb_hfh_paddr[APB_ADDR_W-1:10] == DL_FLOW_BASE[APB_ADDR_W-1:10])
+      && (apb_hfh_paddr[3:0] == 4'h4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_bytes_q <= '0;
+    end else if (slot_write) begin
+      slot_bytes_q[apb_hfh_paddr[4+:FLOW_W]] <= apb_hfh_pwdata[MSG_BYTE_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      regs_dl_flow_cfg[flow]            = '0;
+      regs_dl_flow_cfg[flow].enable     = regs_dl_flow_ctl[flow].enable;
+      regs_dl_flow_cfg[flow].port       = regs_dl_flow_ctl[flow].port;
+      regs_dl_flow_cfg[flow].n_log2     = regs_dl_flow_ctl[flow].n_log2;
+      regs_dl_flow_cfg[flow].slot_bytes = slot_bytes_q[flow];
+    end
+  end
 
   // POSITIONS
   function automatic hfh_bf_pos_t next_bf(input hfh_bf_pos_t pos);
@@ -741,8 +778,14 @@ bind hfh_top hfh_top_cover u_top_cover (
     .mac_hfh_rx_tlast       (mac_hfh_rx_tlast),
     .mac_hfh_rx_tuser       (mac_hfh_rx_tuser),
     .apb_hfh_psel           (apb_hfh_psel),
+    .apb_hfh_penable        (apb_hfh_penable),
+    .apb_hfh_pwrite         (apb_hfh_pwrite),
+    .apb_hfh_paddr          (apb_hfh_paddr),
+    .apb_hfh_pwdata         (apb_hfh_pwdata),
+    .hfh_apb_pready         (hfh_apb_pready),
+    .hfh_apb_pslverr        (hfh_apb_pslverr),
     .regs_eth_cfg           (regs_eth_cfg),
-    .regs_dl_flow_cfg       (regs_dl_flow_cfg),
+    .regs_dl_flow_ctl       (regs_dl_flow_ctl),
     .regs_ul_table_sel      (regs_ul_table_sel),
     .regs_dl_table_sel      (regs_dl_table_sel),
     .regs_ul_stop           (regs_ul_stop),
