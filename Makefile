@@ -3,8 +3,13 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS ?= default minimal
+COVERAGE ?= 0
 UNIT_TESTS := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
 TOP_TESTS := $(sort $(dir $(wildcard dv/top/*/tests.txt)))
+
+# COVERAGE=1 builds the test run with line and user coverage and keeps a .dat
+# per test for make coverage
+TEST_FLAGS := --build $(BUILD)/test --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 export TMPDIR := /tmp
 
@@ -34,13 +39,15 @@ elab:
 	  BUILD_NAME=$$build yosys -q -c syn/elab.tcl -l $(BUILD)/elab/$$build.log || exit 1; \
 	done
 
-test: unit-test top-test
+# One run over both lists, so that unit and top-level builds and tests share the jobs
+test:
+	python3 dv/run_tests.py $(UNIT_TESTS) $(TOP_TESTS) $(TEST_FLAGS)
 
 unit-test:
-	python3 dv/run_tests.py $(UNIT_TESTS) --build $(BUILD)/test --jobs $(JOBS)
+	python3 dv/run_tests.py $(UNIT_TESTS) $(TEST_FLAGS)
 
 top-test:
-	python3 dv/run_tests.py $(TOP_TESTS) --build $(BUILD)/test --jobs $(JOBS)
+	python3 dv/run_tests.py $(TOP_TESTS) $(TEST_FLAGS)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -69,13 +76,9 @@ clean:
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
+# Reports on the data of the last make test COVERAGE=1
 coverage:
-	rm -rf $(BUILD)/coverage
-	@HFH_VERILATOR_ARGS="--coverage-line --coverage-user" HFH_COVERAGE_DAT=1 \
-	  python3 dv/run_tests.py $(UNIT_TESTS) $(TOP_TESTS) --build $(BUILD)/coverage --jobs $(JOBS); \
-	  status=$$?; \
-	  python3 scripts/coverage.py $(UNIT_TESTS) $(TOP_TESTS) --build $(BUILD)/coverage || exit 1; \
-	  exit $$status
+	python3 scripts/coverage.py $(UNIT_TESTS) $(TOP_TESTS) --build $(BUILD)/test
 
 bfp-evm:
 	python3 scripts/bfp_evm.py --build $(BUILD)/bfp-evm --jobs 2

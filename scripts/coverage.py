@@ -63,8 +63,12 @@ def parse(path, points, errors):
         points[key] += int(match.group(2))
         sources.add(key[0])
 
-    # A source edited after its simulator was built no longer matches the line numbers
-    built = (path.parent / "obj" / "sim").stat().st_mtime
+    # A source edited after its simulator was built no longer matches the line numbers.
+    # Folders that share a build reach its simulator through the link named sim.
+    simulator = path.parent / "sim"
+    if not simulator.exists():
+        simulator = path.parent / "obj" / "sim"
+    built = simulator.stat().st_mtime
     for name in sorted(sources):
         if is_rtl(name) and (ROOT / name).stat().st_mtime > built:
             errors.append(f"{path.parent.relative_to(ROOT)}: {name} changed after the build")
@@ -139,7 +143,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folders", nargs="+")
-    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--build", default="build/test")
     opts = parser.parse_args()
     build = (ROOT / opts.build).resolve()
     errors = []
@@ -150,7 +154,7 @@ def main():
         if path.exists():
             parse(path, points, errors)
         else:
-            errors.append(f"missing coverage data {path.relative_to(ROOT)}")
+            errors.append(f"missing coverage data {path.relative_to(ROOT)} (run make test COVERAGE=1)")
     ranges = read_exclusions(errors)
     names = plan_points(errors)
 

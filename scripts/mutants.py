@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into the mutant table and run each on a copy of the RTL."""
 import argparse
-import concurrent.futures
 import hashlib
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
@@ -237,6 +238,10 @@ def place(row, work):
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
+
+    # The testbench sources are reached through a link, so that every copy builds
+    # from the same relative paths and the object cache can match the unchanged files.
+    (work / "dv").symlink_to(ROOT / "dv")
     if row is None:
         return None
     target = work / row["file"]
@@ -251,49 +256,57 @@ def place(row, work):
     return None
 
 
-def test_folder(folder, work):
-    """Write a copy of the unit's tb.f that takes the RTL from work."""
-    source = ROOT / folder
-    target = work / "unit"
-    target.mkdir(parents=True, exist_ok=True)
-    entries = []
-    for entry in run_tests.read_list(source / "tb.f"):
-        prefix = "+incdir+" if entry.startswith("+incdir+") else ""
-        path = entry[len(prefix):]
-        base = work if path.startswith("rtl/") else ROOT
-        entries.append(prefix + str(base / path))
-    (target / "tb.f").write_text("\n".join(entries) + "\n")
-
-    # Compile the model's C++ unoptimized, which builds about three times faster and
-    # leaves the simulation semantics unchanged.
-    extra = []
-    if (source / "verilator.args").exists():
-        extra = run_tests.read_list(source / "verilator.args")
-    extra += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-    (target / "verilator.args").write_text("\n".join(extra) + "\n")
-    return target
+def judge(ok, text):
+    if ok:
+        return "survived", ""
+    if "wall-clock time-out" in text:
+        return "time-out", "wall-clock time-out is no kill"
+    if "TEST FAILED" in text or "Assertion failed" in text:
+        return "killed", ""
+    return "crashed", "ended without TEST FAILED or an assertion"
 
 
-def execute(row, folder, tests, work, opts):
-    """Build one copy and run its tests; return a status per test."""
-    error = place(row, work)
-    if error:
-        return {test: ("gone", error) for test in tests}
-    unit = test_folder(folder, work)
-    if not run_tests.build(unit, work / "sim", 1):
-        return {test: ("no-build", str(work / "sim" / "build.log")) for test in tests}
-    results = {}
-    for test in tests:
-        ok, text = run_tests.run(unit, work / "sim", test, opts.timeout)
-        if ok:
-            results[test] = ("survived", "")
-        elif "wall-clock time-out" in text:
-            results[test] = ("time-out", "wall-clock time-out is no kill")
-        elif "TEST FAILED" in text or "Assertion failed" in text:
-            results[test] = ("killed", "")
-        else:
-            results[test] = ("crashed", "ended without TEST FAILED or an assertion")
-    return results
+class Mutants:
+    """Builds every copy once on the shared job pool and runs its tests after it."""
+
+    def __init__(self, opts, cache_dir):
+        self.opts = opts
+        self.cache_dir = cache_dir
+        self.lock = threading.Lock()
+        self.results = {}
+
+    def record(self, name, folder, test, status, detail):
+        with self.lock:
+            self.results[(name, folder, test)] = status
+            shown = {"survived": "passed", "killed": "failed"}.get(status, status)
+            shown = shown if name == "base" else status
+            print(f"{name}\t{folder}/{test}\t{shown}\t{detail}", flush=True)
+
+    def build_task(self, name, row, folder, tests, work, rank):
+        def task(scheduler):
+            error = place(row, work)
+            if error:
+                for test in tests:
+                    self.record(name, folder, test, "gone", error)
+                return []
+            unit = pathlib.Path(folder)
+            build = run_tests.Build([unit], work / "sim", run_tests.read_list(ROOT / unit / "tb.f"),
+                                    run_tests.folder_args(unit), run_tests.folder_kind(unit))
+            if not run_tests.compile_build(build, scheduler.server, cache_dir=self.cache_dir,
+                                           cwd=work):
+                for test in tests:
+                    self.record(name, folder, test, "no-build", str(work / "sim" / "build.log"))
+                return []
+            return [((0, rank), self.test_task(name, folder, test, build)) for test in tests]
+        return task
+
+    def test_task(self, name, folder, test, build):
+        def task(scheduler):
+            ok, text = run_tests.run(build.binary, build.out, test, self.opts.timeout)
+            status, detail = judge(ok, text)
+            self.record(name, folder, test, status, detail)
+            return []
+        return task
 
 
 def run(opts):
@@ -312,18 +325,21 @@ def run(opts):
             jobs.append(("base", None, folder, tests, build / "base" / pathlib.Path(folder).name))
     jobs += [(row["id"], row, row["folder"], [row["test"]], build / row["id"]) for row in rows]
 
-    # Baselines first, so that a failing unit shows before its mutants finish
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {pool.submit(execute, row, folder, tests, work, opts): (name, folder)
-                   for name, row, folder, tests, work in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            name, folder = futures[future]
-            for test, (status, detail) in future.result().items():
-                results[(name, folder, test)] = status
-                shown = {"survived": "passed", "killed": "failed"}.get(status, status)
-                shown = shown if name == "base" else status
-                print(f"{name}\t{folder}/{test}\t{shown}\t{detail}", flush=True)
+    # Baselines first, so that a failing unit shows before its mutants finish and
+    # its objects are in the cache before the copies that share them build
+    start = time.time()
+    cache_dir = run_tests.default_cache(pathlib.Path(opts.build))
+    before = run_tests.ccache_counts(cache_dir)
+    mutants = Mutants(opts, cache_dir)
+    scheduler = run_tests.Scheduler(opts.jobs)
+    for rank, (name, row, folder, tests, work) in enumerate(jobs):
+        priority = (1 if name == "base" else 2, rank)
+        scheduler.add(priority, mutants.build_task(name, row, folder, tests, work, rank))
+    scheduler.run()
+    results = mutants.results
+    for name, row, folder, tests, work in jobs:
+        for test in tests:
+            results.setdefault((name, folder, test), "crashed")
 
     # Summary
     passed = failed = 0
@@ -343,8 +359,10 @@ def run(opts):
                      f"{row['folder']}/{row['test']}\t{status}")
     (build / "results.tsv").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
+    print(f"{len(jobs)} builds, {time.time() - start:.0f} s on {opts.jobs} jobs")
+    print(run_tests.ccache_summary(before, run_tests.ccache_counts(cache_dir)))
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return 1 if failed or scheduler.errors else 0
 
 
 def main():

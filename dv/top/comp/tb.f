@@ -17,4 +17,4 @@ rtl/assert/hfh_top_cover.sv
 -f dv/env/hfh_env.f
 +incdir+dv/tests
 dv/top/comp/comp_tests_pkg.sv
-dv/top/comp/tb.sv
+dv/top/tb.sv

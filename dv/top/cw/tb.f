@@ -17,4 +17,4 @@ rtl/assert/hfh_top_cover.sv
 -f dv/env/hfh_env.f
 +incdir+dv/tests
 dv/top/cw/cw_tests_pkg.sv
-dv/top/cw/tb.sv
+dv/top/tb.sv

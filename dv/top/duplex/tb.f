@@ -13,4 +13,4 @@ rtl/assert/hfh_top_cover.sv
 -f dv/env/hfh_env.f
 +incdir+dv/tests
 dv/top/duplex/duplex_tests_pkg.sv
-dv/top/duplex/tb.sv
+dv/top/tb.sv

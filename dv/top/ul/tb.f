@@ -13,4 +13,4 @@ rtl/assert/hfh_top_cover.sv
 -f dv/env/hfh_env.f
 +incdir+dv/tests
 dv/top/ul/ul_tests_pkg.sv
-dv/top/ul/tb.sv
+dv/top/tb.sv

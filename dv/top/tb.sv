@@ -1,7 +1,9 @@
-module tb;
+module tb #(
+    parameter bit HFH_COMPRESSION = 1'b1,
+    parameter bit HFH_CW_TUNNEL   = 1'b1
+);
   import hfh_pkg::*;
   import hfh_env_pkg::*;
-  import dl_tests_pkg::*;
 
   logic clk;
 
@@ -17,8 +19,8 @@ module tb;
   end
 
   hfh_top #(
-    .HFH_COMPRESSION(1'b0),
-    .HFH_CW_TUNNEL  (1'b0)
+    .HFH_COMPRESSION(HFH_COMPRESSION),
+    .HFH_CW_TUNNEL  (HFH_CW_TUNNEL)
   ) dut (
     .clk                (clk),
     .rst_n              (top_if.rst_n),
@@ -57,16 +59,21 @@ module tb;
     .hfh_irq            (top_if.hfh_irq)
   );
 
+  // The folders of one build share this binary, and +SUITE names the folder whose
+  // test factory gets +TEST. The test is built before the inputs go idle because
+  // a test may hold rst_n low from time 0.
   initial begin
+    string        suite;
     string        test_name;
     int unsigned  seed;
     hfh_env       env;
     hfh_base_test test;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "dl_one_flow";
+    if (!$value$plusargs("SUITE=%s", suite)) suite = "";
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     env = new(top_if, seed);
+    test = tb_suites_pkg::create_test(suite, test_name, env);
     env.idle_inputs();
-    test = dl_create_test(test_name, env);
     if (test == null) begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");
