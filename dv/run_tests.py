@@ -21,13 +21,10 @@ VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O
              "--top-module", "tb"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
-# Output split and C++ optimization by testbench kind. A unit testbench runs its
-# tests in one initial block, which becomes a single coroutine of up to 80,000
-# lines that gcc takes minutes to optimize, so unit models are compiled at -O0;
-# their tests run for seconds. Small unit files let a mutant build recompile
-# only what its fault changed. Top-level tests run for minutes, so their model
-# is optimized and grouped into a few large files, because each file costs
-# about a second of header parsing.
+# Unit models are compiled at -O0. Each unit testbench runs its tests from one
+# initial block, a coroutine of up to 80,000 lines that gcc takes minutes to
+# optimize, and unit tests run for seconds. Top-level models are optimized and
+# grouped into few files, because every file costs about a second of headers.
 SPLIT = {"top": ["--output-split", "20000", "--output-split-cfuncs", "20000",
                  "--output-groups", "8"],
          "unit": ["--output-split", "4000", "--output-split-cfuncs", "4000"]}
