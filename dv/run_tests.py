@@ -23,7 +23,8 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 # Unit models are compiled at -O0. Each unit testbench runs its tests from one
 # initial block, a coroutine of up to 80,000 lines that gcc takes minutes to
-# optimize, and unit tests run for seconds. Top-level models are optimized and
+# optimize, and most unit tests run for seconds (a folder with long tests sets
+# -CFLAGS -O1 in its verilator.args). Top-level models are optimized and
 # grouped into few files, because every file costs about a second of headers.
 SPLIT = {"top": ["--output-split", "20000", "--output-split-cfuncs", "20000",
                  "--output-groups", "8"],
