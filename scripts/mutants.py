@@ -282,7 +282,7 @@ class Mutants:
             shown = shown if name == "base" else status
             print(f"{name}\t{folder}/{test}\t{shown}\t{detail}", flush=True)
 
-    def build_task(self, name, row, folder, tests, work, rank):
+    def build_task(self, name, row, folder, tests, work, rank, after=()):
         def task(scheduler):
             error = place(row, work)
             if error:
@@ -297,7 +297,8 @@ class Mutants:
                 for test in tests:
                     self.record(name, folder, test, "no-build", str(work / "sim" / "build.log"))
                 return []
-            return [((0, rank), self.test_task(name, folder, test, build)) for test in tests]
+            follow = [((0, rank), self.test_task(name, folder, test, build)) for test in tests]
+            return follow + list(after)
         return task
 
     def test_task(self, name, folder, test, build):
@@ -332,9 +333,19 @@ def run(opts):
     before = run_tests.ccache_counts(cache_dir)
     mutants = Mutants(opts, cache_dir)
     scheduler = run_tests.Scheduler(opts.jobs)
+    # A copy builds after its unit's baseline, whose objects it mostly reuses
+    copies = {}
     for rank, (name, row, folder, tests, work) in enumerate(jobs):
-        priority = (1 if name == "base" else 2, rank)
-        scheduler.add(priority, mutants.build_task(name, row, folder, tests, work, rank))
+        if name != "base":
+            task = mutants.build_task(name, row, folder, tests, work, rank)
+            copies.setdefault(folder, []).append(((2, rank), task))
+    for rank, (name, row, folder, tests, work) in enumerate(jobs):
+        if name == "base":
+            after = copies.pop(folder, [])
+            scheduler.add((1, rank), mutants.build_task(name, row, folder, tests, work, rank, after))
+    for tasks in copies.values():
+        for priority, task in tasks:
+            scheduler.add(priority, task)
     scheduler.run()
     results = mutants.results
     for name, row, folder, tests, work in jobs:
