@@ -716,7 +716,14 @@ quarter is zero and ``CWn_LOST`` counts once, when the tunnel begins the
 quarter's first BF. While the tunnel of a port is not active, its slots are
 empty, and messages of a frame still being committed for it are dropped
 without a count. A renumbering of the port
-empties its slots without a count. The first BF after it may carry its
+empties its slots, and each slot that holds a committed message counts
+``CWn_LOST`` once, as a discarded IQ message counts ``LOST``. These are the
+committed quarters whose first BF the tunnel has not begun. The quarter under
+way left its slot when it began, so it is not counted again. A quarter that
+the tunnel later begins under the new numbering with an empty slot counts
+``CWn_LOST`` again. The events follow the renumbering within 24 cycles. A
+commit waits in the cycle of a renumbering and is judged against the new
+numbering. The first BF after a renumbering may carry its
 control word without the tunneled bytes, the rest of the quarter under way
 carries zero words, and nothing is counted for either. From the first
 cycle of a downlink reset, tunneled words are zero and nothing is counted.

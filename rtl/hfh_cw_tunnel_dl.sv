@@ -43,6 +43,7 @@ module hfh_cw_tunnel_dl
   localparam int unsigned CARRY_DATA_W = 8 * CARRY_BYTES;
   localparam int unsigned CARRY_W = 4;
   localparam int unsigned SIZE_W = 16;
+  localparam int unsigned LOST_CNT_W = 3;  // LOST events waiting per port, up to 6
   localparam logic [1:0] RESTART_RUN = 2'd3;  // the fourth window failure restarts
   localparam logic signed [DIST_W-1:0] HALF_SPAN = DIST_W'(QUARTER_COUNT / 2);
   localparam logic signed [DIST_W-1:0] FULL_SPAN = DIST_W'(QUARTER_COUNT);
@@ -120,7 +121,10 @@ module hfh_cw_tunnel_dl
   logic            [    NUM_PORTS-1:0]                  playing_q;  // quarter in play was committed
   logic            [    NUM_PORTS-1:0][CW_XS_COUNT-1:0] committed_q;
   logic            [    NUM_PORTS-1:0][CW_XS_COUNT-1:0] claimed_q;  // passed in this frame
-  logic            [    NUM_PORTS-1:0]                  lost_q;
+  logic            [    NUM_PORTS-1:0][ LOST_CNT_W-1:0] lost_count_q;  // LOST events waiting
+  logic            [    NUM_PORTS-1:0]                  lost_pending;
+  logic            [    NUM_PORTS-1:0]                  renumber_loss;
+  logic                                                 renumber_any;
   logic            [    NUM_PORTS-1:0]                  read_pending_q;
   hfh_cw_tx_t      [    NUM_PORTS-1:0]                  word_q;
 
@@ -176,6 +180,7 @@ module hfh_cw_tunnel_dl
   end
 
   assign begin_any = |begin_bf;
+  assign renumber_any = |(tim_tx_renumber & port_active);
 
   // Lowest port with a LOST event waiting
   logic [NUM_PORTS-1:0]           lost_first;
@@ -183,12 +188,12 @@ module hfh_cw_tunnel_dl
   logic [NUM_PORTS-1:0][XS_W-1:0] next_xs_all;
   logic [   PORT_W-1:0]           lost_port;
 
-  assign lost_first = lost_q & (~lost_q + 1'b1);
+  assign lost_first = lost_pending & (~lost_pending + 1'b1);
 
   always_comb begin
     lost_port = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (lost_q[port]) begin
+      if (lost_pending[port]) begin
         lost_port = PORT_W'(unsigned'(port));
       end
     end
@@ -200,20 +205,22 @@ module hfh_cw_tunnel_dl
   // its quarter begins, which nothing outside can tell from emptying it after the
   // quarter, because a message for that slot is late or early until then.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_play
-    logic [RFN_LOW_W-1:0] now_rfn;
-    logic [      Z_W-1:0] now_z;
-    logic [      X_W-1:0] now_x;
-    logic [      X_W-1:0] next_x;
-    logic [      Z_W-1:0] next_z;
-    logic [     NS_W-1:0] next_ns;
-    logic [     XS_W-1:0] next_xs;
-    logic                 next_tunneled;
-    logic                 quarter_start;
-    logic                 slot_selected;
-    logic [      X_W-1:0] after_x;
-    logic [     HF_W-1:0] now_hf;
-    logic [     HF_W-1:0] after_hf;
-    logic                 lost_emit;
+    logic [ RFN_LOW_W-1:0] now_rfn;
+    logic [       Z_W-1:0] now_z;
+    logic [       X_W-1:0] now_x;
+    logic [       X_W-1:0] next_x;
+    logic [       Z_W-1:0] next_z;
+    logic [      NS_W-1:0] next_ns;
+    logic [      XS_W-1:0] next_xs;
+    logic                  next_tunneled;
+    logic                  quarter_start;
+    logic                  slot_selected;
+    logic [       X_W-1:0] after_x;
+    logic [      HF_W-1:0] now_hf;
+    logic [      HF_W-1:0] after_hf;
+    logic                  lost_emit;
+    logic                  quarter_lost;
+    logic [LOST_CNT_W-1:0] discarded;
 
     assign now_rfn = tim_tx_port_time[port].rfn[RFN_LOW_W-1:0];
     assign now_z = tim_tx_port_time[port].z;
@@ -230,6 +237,26 @@ module hfh_cw_tunnel_dl
     assign after_hf = (now_x < X_W'(8'd254)) ? now_hf
                     : (now_hf == HF_W'(HF_COUNT - 1)) ? '0 : now_hf + HF_W'(1'b1);
     assign lost_emit = lost_first[port];
+    assign lost_pending[port] = lost_count_q[port] != '0;
+    assign quarter_lost = begin_bf[port] && quarter_start && slot_selected
+                        && !committed_q[port][next_xs] && !regs_dl_clear;
+
+    // A renumbering discards the committed slots of quarters not yet begun, each counting
+    // LOST once. A commit of the same cycle is held back by renumber_any, so none is missed.
+    assign renumber_loss[port] = tim_tx_renumber[port] && port_active[port] && !regs_dl_clear;
+    assign discarded = LOST_CNT_W'(unsigned'($countones(committed_q[port])));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lost_count_q[port] <= '0;
+      end else if (!port_active[port] || regs_dl_clear) begin
+        lost_count_q[port] <= '0;
+      end else begin
+        lost_count_q[port] <= lost_count_q[port] - LOST_CNT_W'(lost_emit)
+                            + LOST_CNT_W'(quarter_lost)
+                            + (renumber_loss[port] ? discarded : '0);
+      end
+    end
     assign quarter_start_all[port] = quarter_start;
     assign next_xs_all[port] = next_xs;
 
@@ -239,19 +266,14 @@ module hfh_cw_tunnel_dl
         position_q[port]     <= '0;
         boundary_q[port]     <= 1'b0;
         playing_q[port]      <= 1'b0;
-        lost_q[port]         <= 1'b0;
         read_pending_q[port] <= 1'b0;
         word_q[port]         <= '0;
       end else if (port_reset[port]) begin
         known_q[port]        <= 1'b0;
         playing_q[port]      <= 1'b0;
-        lost_q[port]         <= 1'b0;
         read_pending_q[port] <= 1'b0;
         word_q[port]         <= '0;
       end else begin
-        if (lost_emit || regs_dl_clear) begin
-          lost_q[port] <= 1'b0;
-        end
         if (read_issue && (read_port == PORT_W'(unsigned'(port)))) begin
           read_pending_q[port] <= 1'b0;
         end
@@ -271,9 +293,6 @@ module hfh_cw_tunnel_dl
           word_q[port]     <= '{valid: next_tunneled, z: next_z, x: next_x, word: '0};
           if (quarter_start) begin
             playing_q[port] <= slot_selected && committed_q[port][next_xs] && !regs_dl_clear;
-            if (slot_selected && !committed_q[port][next_xs] && !regs_dl_clear) begin
-              lost_q[port] <= 1'b1;
-            end
           end else begin
             read_pending_q[port] <= next_tunneled && playing_q[port] && !regs_dl_clear;
           end
@@ -596,7 +615,8 @@ module hfh_cw_tunnel_dl
   // Entries are read one per cycle in message order. The list is read again in
   // every cycle that an entry waits, because its macro holds read data for one
   // cycle only. An entry waits while a LOST event is out and in any cycle where a
-  // port begins a BF, so that a commit racing the begin of its quarter is late.
+  // port begins a BF or is renumbered, so that a commit racing the begin of its
+  // quarter is late and one racing a renumbering is judged against the new numbering.
   logic signed [DIST_W-1:0] commit_distance;
   logic                     commit_late;
   logic        [ SEQ_W-1:0] commit_seq_diff;
@@ -605,8 +625,8 @@ module hfh_cw_tunnel_dl
   assign list_read = (state_q == RX_COMMIT);
   assign list_read_index = commit_fire ? commit_index_q + 1'b1 : commit_index_q;
   assign commit_entry = list_data;
-  assign commit_fire = (state_q == RX_COMMIT) && fetched_q && !(|lost_q) && !begin_any
-                    && !regs_dl_clear;
+  assign commit_fire = (state_q == RX_COMMIT) && fetched_q && !(|lost_pending) && !begin_any
+                    && !renumber_any && !regs_dl_clear;
   assign commit_xs = commit_entry.quarter[XS_W-1:0];
   assign commit_distance = quarter_distance(commit_entry.quarter, position_q[commit_entry.port]);
   assign commit_late = !known_q[commit_entry.port] || (commit_distance < 0)
@@ -706,7 +726,7 @@ module hfh_cw_tunnel_dl
     end else begin
       tn_regs_dl_evt <= '0;
       if (!regs_dl_clear) begin
-        if (|lost_q) begin
+        if (|lost_pending) begin
           tn_regs_dl_evt.valid <= 1'b1;
           tn_regs_dl_evt.id    <= gcnt_cw(lost_port, CW_CNT_LOST);
         end else if (commit_fire) begin

@@ -3,7 +3,8 @@ module hfh_cw_tunnel_dl_assert
   import hfh_pkg::*;
 #(
     parameter int unsigned WORD_ADDR_W = PORT_W + X_W,
-    parameter int unsigned LIST_CNT_W  = 7
+    parameter int unsigned LIST_CNT_W  = 7,
+    parameter int unsigned LOST_CNT_W  = 3
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
@@ -23,7 +24,8 @@ module hfh_cw_tunnel_dl_assert
     input logic            [WORD_ADDR_W-1:0]                  write_addr,
     input logic                                               decide,
     input logic            [ LIST_CNT_W-1:0]                  list_count_q,
-    input logic            [            3:0]                  carry_count_q
+    input logic            [            3:0]                  carry_count_q,
+    input logic            [  NUM_PORTS-1:0][ LOST_CNT_W-1:0] lost_count_q
 );
 
   // RECEIVE HANDSHAKE
@@ -89,6 +91,11 @@ module hfh_cw_tunnel_dl_assert
                                && regs_cw_cfg[port].ns_select[ns] && regs_cw_cfg[port].xs_select[xs])
     else $error("control word offered for an X that is not tunneled");
 
+    // Four discarded slots, an empty quarter waiting and one more begun while they drain
+    a_lost_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) lost_count_q[port] <= LOST_CNT_W'(6))
+    else $error("port %0d holds %0d LOST events", port, lost_count_q[port]);
+
     a_zero_in_reset :
     assert property (@(posedge clk) disable iff (!rst_n) regs_dl_clear && $past(
         regs_dl_clear
@@ -100,7 +107,8 @@ endmodule
 
 bind hfh_cw_tunnel_dl hfh_cw_tunnel_dl_assert #(
     .WORD_ADDR_W(WORD_ADDR_W),
-    .LIST_CNT_W (LIST_CNT_W)
+    .LIST_CNT_W (LIST_CNT_W),
+    .LOST_CNT_W (LOST_CNT_W)
 ) u_assert (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -120,5 +128,6 @@ bind hfh_cw_tunnel_dl hfh_cw_tunnel_dl_assert #(
     .write_addr       (write_addr),
     .decide           (decide),
     .list_count_q     (list_count_q),
-    .carry_count_q    (carry_count_q)
+    .carry_count_q    (carry_count_q),
+    .lost_count_q     (lost_count_q)
 );

@@ -6,9 +6,11 @@ module tb;
   localparam int EDGE_BEFORE = 6;  // header offsets around a BF start, in cycles
   localparam int EDGE_AFTER = 8;
   localparam int unsigned LOST_DELAY = 12;  // cycles from a quarter's begin to its LOST event
+  localparam int unsigned DISCARD_DELAY = 12;  // extra cycles for the LOST events of a renumbering
   localparam int unsigned STRAY_LIMIT = 20;  // cycles a stray beat may wait to be taken
   localparam longint BF_PER_HF = 256;
   localparam longint BF_PER_QUARTER = 64;
+  localparam real LINE_BYTES = 50.0e9 / 8.0 / 334.08e6;  // a 50 Gb/s MAC per cycle
 
   typedef enum int {
     S_OK,
@@ -221,6 +223,10 @@ module tb;
   int unsigned played_words = 0;
   int unsigned accepted = 0;
   int unsigned restarts = 0;
+  int unsigned discarded_slots = 0;
+  real worst_backlog = 0.0;
+  int unsigned accepted_start = 0;
+  longint used_quarter[NUM_PORTS];
 
   function automatic void fail(string text);
     errors++;
@@ -566,7 +572,7 @@ module tb;
         end
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (lost_expect[port].size() != 0 && cycle - lost_expect[port][0] > LOST_DELAY) begin
+        if (lost_expect[port].size() != 0 && cycle - lost_expect[port][0] > longint'(LOST_DELAY)) begin
           fail($sformatf("LOST of port %0d missing", port));
           void'(lost_expect[port].pop_front());
         end
@@ -618,6 +624,15 @@ module tb;
           seq_known[port] = 0;
           run[port] = 0;
           drop_silent(port);
+        end
+        // Slots committed before a renumbering each count LOST once
+        if (active(port) && renumber[port] && !dl_clear) begin
+          for (int xs = 0; xs < 4; xs++) begin
+            if (committed[port][xs]) begin
+              lost_expect[port].push_back(cycle + DISCARD_DELAY);
+              discarded_slots++;
+            end
+          end
         end
         if (!active(port) || renumber[port]) begin
           port_reset(port);
@@ -1241,6 +1256,96 @@ module tb;
         end
         traffic(30, 300);
       end
+      "renumber_lost": begin
+        // Slots committed for the next quarters of a port, then the port renumbered
+        all_selected();
+        for (int i = 0; i < 12; i++) begin
+          int unsigned port;
+          tb_frame fr;
+          longint quarter;
+          port = i % NUM_PORTS;
+          wait_idle();
+          while (!known[port] || c_pos[port] % BF_PER_QUARTER > 40) @(posedge clk);
+          quarter = c_pos[port] / BF_PER_QUARTER;
+          fr = new;
+          fr.good = 1;
+          for (int ahead = 1; ahead <= 1 + i % 3; ahead++) begin
+            fr.msgs.push_back(make_msg(port, quarter_start(quarter + ahead)));
+          end
+          frames.push_back(fr);
+          wait_idle();
+          if (i % 4 == 3) begin
+            for (int other = 0; other < NUM_PORTS; other++) jump(other);
+          end else begin
+            jump(port);
+          end
+          repeat ($urandom_range(300, 100)) @(posedge clk);
+        end
+        traffic(20, 300);
+      end
+      "burst_rate": begin
+        // One frame with a full message of every port at Tcw = 128 (63 words of 16 bytes),
+        // offered back to back. The backlog is what a 50 Gb/s MAC delivers while the tunnel
+        // holds the parser beyond the frame's own wire time.
+        anywhere = 1;
+        gap_pct  = 0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          set_enable[port] = 0;
+          apply_cfg(port);
+        end
+        repeat (2) @(posedge clk);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          set_port(port, 7, 1'b1);
+          set_ns[port] = ~64'd1;
+          set_xs[port] = 4'hF;
+          set_window[port] = 0;
+          apply_cfg(port);
+        end
+        accepted_start = accepted;
+        for (int round = 0; round < 6; round++) begin
+          tb_frame fr;
+          longint first_cycle;
+          longint wire_bytes;
+          int unsigned beat_count;
+          real line_cycles;
+          real backlog;
+          wait_idle();
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            while (!known[port] || c_pos[port] % BF_PER_QUARTER > 40
+                   || c_pos[port] / BF_PER_QUARTER < used_quarter[port]) begin
+              @(posedge clk);
+            end
+          end
+          fr = new;
+          fr.good = 1;
+          wire_bytes = 14 + 24;
+          beat_count = 0;
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            used_quarter[port] = c_pos[port] / BF_PER_QUARTER + 1;
+            fr.msgs.push_back(make_msg(port, quarter_start(used_quarter[port] + 1)));
+            wire_bytes += 4 + fr.msgs[port].size;
+            beat_count += (fr.msgs[port].data.size() + 31) / 32;
+          end
+          frames.push_back(fr);
+          while (!frame_open) @(posedge clk);
+          first_cycle = cycle;
+          while (!frame_sent && frame_open) @(posedge clk);
+          line_cycles = real'(wire_bytes) / LINE_BYTES;
+          backlog = (real'(cycle - first_cycle) - line_cycles) * LINE_BYTES;
+          if (backlog > worst_backlog) worst_backlog = backlog;
+          $display(
+              "burst: %0d beats of four messages taken in %0d cycles (%.2f per beat), %0.f cycles on the wire, backlog %0.f bytes",
+              beat_count, cycle - first_cycle, real'(cycle - first_cycle) / real'(beat_count),
+              line_cycles, backlog);
+        end
+        wait_idle();
+        if (accepted - accepted_start != 24) begin
+          fail($sformatf("%0d of 24 burst messages accepted", accepted - accepted_start));
+        end
+        $display("METRIC cw_dl_burst_backlog_bytes=%0.f", worst_backlog);
+        if (worst_backlog > 4096.0)
+          fail($sformatf("backlog of %0.f bytes, above 4 KB", worst_backlog));
+      end
       "bf_edges": begin
         // The first header of a frame is offered at each offset around the BF start of each
         // port that moves C into a new quarter. Its message lies four quarters ahead of C
@@ -1457,6 +1562,9 @@ module tb;
     if (name == "dl_reset_edge" && edge_clears == 0) fail("no reset began with tunneled bytes");
     if (name == "port_off" && silent_drops == 0) fail("no message committed for a port turned off");
     if (name == "renumber_mid" && playing_jumps == 0) fail("no renumbering while words play");
+    if (name == "renumber_lost" && discarded_slots < 12) begin
+      fail($sformatf("only %0d committed slots discarded by renumberings", discarded_slots));
+    end
     if (name == "stray_beat") begin
       string line;
       line = "";
@@ -1477,6 +1585,7 @@ module tb;
              edge_clears, off_events, mid_jumps);
     $display("%0d renumberings while words played, %0d messages of ports turned off",
              playing_jumps, silent_drops);
+    $display("%0d committed slots discarded by renumberings", discarded_slots);
     $display("%0d messages accepted, %0d window restarts, %0d tunneled words played", accepted,
              restarts, played_words);
     if (accepted == 0 && name != "errors") fail("no message accepted");
