@@ -17,31 +17,29 @@ module hfh_bfp_compress
     input  hfh_msg_beat_t dm_cp_data,
 
     // PACKETIZER
-    output logic          cp_pk_desc_valid,
-    input  logic          pk_cp_desc_ready,
-    output hfh_ul_pick_t  cp_pk_desc,
-    output logic          cp_pk_data_valid,
-    input  logic          pk_cp_data_ready,
-    output hfh_msg_beat_t cp_pk_data
+    output logic                cp_pk_desc_valid,
+    input  logic                pk_cp_desc_ready,
+    output hfh_ul_pick_t        cp_pk_desc,
+    output logic                cp_pk_data_valid,
+    input  logic                pk_cp_data_ready,
+    output hfh_msg_beat_t       cp_pk_data,
+    output logic          [5:0] cp_pk_held_beats
 );
 
   localparam int unsigned FMT_PTR_W = unsigned'($clog2(FORMAT_DEPTH)) + 1;
   localparam int unsigned FMT_IDX_W = FMT_PTR_W - 1;
   localparam int unsigned COUNT_W = 4;  // samples in a block, 1 to 12
-  localparam int unsigned BLOCK_LEN_W = 9;  // bits of one input block, up to 480
-  localparam int unsigned SPAN_W = 10;  // bits taken from the input buffer in one cycle
-  localparam int unsigned BUF_W = 3 * ROW_W;
-  localparam int unsigned BUF_FILL_W = 10;
-  localparam int unsigned BUF_ROOM = BUF_W - ROW_W;
+  localparam int unsigned BLOCK_LEN_W = 6;  // bytes of one input block, up to 60
   localparam int unsigned WIDE_SAMPLE_W = 20;
   localparam int unsigned WIDE_MANT_W = 16;
-  localparam int unsigned DUAL_W = 10;  // widest w and M of the second lane
   localparam int unsigned WIDE_BLOCK_W = 2 * BFP_BLOCK * WIDE_SAMPLE_W;
-  localparam int unsigned DUAL_BLOCK_W = 2 * BFP_BLOCK * DUAL_W;
   localparam int unsigned WIDE_PACKED_W = 8 + 2 * BFP_BLOCK * WIDE_MANT_W;
-  localparam int unsigned DUAL_PACKED_W = 8 + 2 * BFP_BLOCK * DUAL_W;
-  localparam int unsigned APPEND_W = 2 * DUAL_PACKED_W;
-  localparam int unsigned APPEND_BYTE_W = 7;
+  // One block of w = 20 waiting and a whole beat beside it, so a beat is taken every cycle
+  localparam int unsigned BUF_W = WIDE_BLOCK_W + ROW_W;
+  localparam int unsigned BUF_FILL_W = 7;  // bytes
+  localparam int unsigned BUF_ROOM = BUF_W - ROW_W;
+  localparam int unsigned APPEND_W = WIDE_PACKED_W;
+  localparam int unsigned APPEND_BYTE_W = 6;
   localparam int unsigned PACK_LEN_W = 9;
   localparam int unsigned ACC_SLOTS = 3;
   localparam int unsigned ACC_W = ACC_SLOTS * ROW_W;
@@ -49,25 +47,26 @@ module hfh_bfp_compress
   localparam int unsigned ACC_BYTES = ACC_SLOTS * ROW_BYTES;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned NBYTES_W = 6;
+  localparam int unsigned HELD_BYTE_W = 10;
+  localparam int unsigned HELD_W = 6;
+  localparam int unsigned HELD_MAX = 63;
 
   typedef struct packed {
     logic                     compressed;
     logic [WIDTH_W-1:0]       width;
     logic [WIDTH_W-1:0]       mantissa;
     logic [MSG_SAMPLES_W-1:0] samples;      // N * k
-    logic [BLOCK_LEN_W-1:0]   full_bits;    // 24w
-    logic [BLOCK_LEN_W-1:0]   final_bits;   // last block and the padding of the last byte
+    logic [BLOCK_LEN_W-1:0]   full_bytes;   // 3w
+    logic [BLOCK_LEN_W-1:0]   final_bytes;  // last block up to its last byte
     logic [COUNT_W-1:0]       final_count;
-    logic                     dual;         // two blocks per cycle
   } format_t;
 
   typedef struct packed {
     logic [WIDTH_W-1:0]     width;
     logic [WIDTH_W-1:0]     mantissa;
-    logic [BLOCK_LEN_W-1:0] full_bits;
-    logic [BLOCK_LEN_W-1:0] final_bits;
+    logic [BLOCK_LEN_W-1:0] full_bytes;
+    logic [BLOCK_LEN_W-1:0] final_bytes;
     logic [COUNT_W-1:0]     final_count;
-    logic                   dual;
   } block_format_t;
 
   // N * k modulo 12, from its remainders modulo 4 and modulo 3. Base-4 digits sum to the same
@@ -122,17 +121,17 @@ module hfh_bfp_compress
   always_comb begin
     logic [COUNT_W-1:0] rest;
     logic [        1:0] odd_pairs;  // 2w * N * k modulo 8, in bit pairs
+    logic [        8:0] final_bits;
     rest = block_rest(dm_cp_desc.samples, dm_cp_desc.n_log2);
     odd_pairs = 2'(dm_cp_desc.width[1:0] * (dm_cp_desc.samples[1:0] << dm_cp_desc.n_log2));
     fmt_in.compressed = dm_cp_desc.compressed && !dm_cp_desc.cw;
     fmt_in.width = dm_cp_desc.width;
     fmt_in.mantissa = dm_cp_desc.mantissa;
     fmt_in.samples = MSG_SAMPLES_W'(dm_cp_desc.samples) << dm_cp_desc.n_log2;
-    fmt_in.full_bits = BLOCK_LEN_W'(BFP_BLOCK * 2) * BLOCK_LEN_W'(dm_cp_desc.width);
+    fmt_in.full_bytes = BLOCK_LEN_W'(2'd3) * BLOCK_LEN_W'(dm_cp_desc.width);
     fmt_in.final_count = (rest == '0) ? COUNT_W'(BFP_BLOCK) : rest;
-    fmt_in.final_bits = BLOCK_LEN_W'(fmt_in.final_count) * BLOCK_LEN_W'({dm_cp_desc.width, 1'b0})
-                        + BLOCK_LEN_W'({2'(-odd_pairs), 1'b0});
-    fmt_in.dual = (dm_cp_desc.width <= WIDTH_W'(DUAL_W)) && (dm_cp_desc.mantissa <= WIDTH_W'(DUAL_W));
+    final_bits = 9'(fmt_in.final_count) * 9'({dm_cp_desc.width, 1'b0}) + 9'({2'(-odd_pairs), 1'b0});
+    fmt_in.final_bytes = BLOCK_LEN_W'(final_bits >> 3);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,17 +160,17 @@ module hfh_bfp_compress
   logic                  lanes_busy;
   logic                  advance;
   logic [     ROW_W-1:0] beat_bits;
-  logic [BUF_FILL_W-1:0] beat_len;
+  logic [BUF_FILL_W-1:0] beat_len;  // bytes
   logic [     BUF_W-1:0] buf_bits;
-  logic [BUF_FILL_W-1:0] buf_fill;
-  logic [    SPAN_W-1:0] consume;
+  logic [BUF_FILL_W-1:0] buf_fill;  // bytes
+  logic [BUF_FILL_W-1:0] consume;
   logic [BUF_FILL_W-1:0] buf_kept;
   logic                  buf_open;
 
   assign app_compressed = fmt_mem[fmt_app_ptr[FMT_IDX_W-1:0]].compressed;
   assign app_known = fmt_app_ptr != fmt_wr_ptr;
-  assign buf_kept = buf_fill - BUF_FILL_W'(consume);
-  assign buf_open = buf_kept <= BUF_FILL_W'(BUF_ROOM);
+  assign buf_kept = buf_fill - consume;
+  assign buf_open = buf_kept <= BUF_FILL_W'(BUF_ROOM / 8);
   assign bypass_open = advance && !lanes_busy && (fmt_ext_ptr == fmt_app_ptr);
   assign cp_dm_data_ready = !clear && app_known && (app_compressed ? buf_open : bypass_open);
   assign comp_take = dm_cp_data_valid && cp_dm_data_ready && app_compressed;
@@ -184,7 +183,7 @@ module hfh_bfp_compress
     end
   end
 
-  assign beat_len = dm_cp_data.last ? BUF_FILL_W'({dm_cp_data.nbytes, 3'b000}) : BUF_FILL_W'(ROW_W);
+  assign beat_len = dm_cp_data.last ? BUF_FILL_W'(dm_cp_data.nbytes) : BUF_FILL_W'(ROW_BYTES);
 
   // Bits above the fill are kept at zero, so a beat is merged with an OR.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +194,8 @@ module hfh_bfp_compress
       buf_bits <= '0;
       buf_fill <= '0;
     end else if (take_one || comp_take) begin
-      buf_bits <= (buf_bits >> consume) | (comp_take ? BUF_W'(beat_bits) << buf_kept : '0);
+      buf_bits <= (buf_bits >> {consume, 3'b000})
+                  | (comp_take ? BUF_W'(beat_bits) << {buf_kept, 3'b000} : '0);
       buf_fill <= buf_kept + (comp_take ? beat_len : '0);
     end
   end
@@ -204,26 +204,18 @@ module hfh_bfp_compress
   logic                              ext_loaded;
   logic          [MSG_SAMPLES_W-1:0] ext_left;  // samples of the message not yet taken
   block_format_t                     ext_fmt;
-  logic          [       SPAN_W-1:0] ext_pair_final;  // a full block and the final one
-  logic                              ext_final0;
-  logic                              ext_final1;
-  logic          [       SPAN_W-1:0] need_one;
-  logic          [       SPAN_W-1:0] need_two;
-  logic                              take_two;
+  logic                              ext_final;
+  logic          [   BUF_FILL_W-1:0] need_one;
   logic                              ext_finish;
   logic          [    FMT_PTR_W-1:0] load_ptr;
   format_t                           load_fmt;
   logic                              load;
-  logic          [ DUAL_BLOCK_W-1:0] second_bits;
 
-  assign ext_final0 = ext_left <= MSG_SAMPLES_W'(BFP_BLOCK);
-  assign ext_final1 = ext_left <= MSG_SAMPLES_W'(2 * BFP_BLOCK);
-  assign need_one = ext_final0 ? SPAN_W'(ext_fmt.final_bits) : SPAN_W'(ext_fmt.full_bits);
-  assign need_two = ext_final1 ? ext_pair_final : SPAN_W'({ext_fmt.full_bits, 1'b0});
+  assign ext_final = ext_left <= MSG_SAMPLES_W'(BFP_BLOCK);
+  assign need_one = ext_final ? BUF_FILL_W'(ext_fmt.final_bytes) : BUF_FILL_W'(ext_fmt.full_bytes);
   assign take_one = ext_loaded && advance && (buf_fill >= need_one);
-  assign take_two = take_one && ext_fmt.dual && !ext_final0 && (buf_fill >= need_two);
-  assign ext_finish = take_two ? ext_final1 : (take_one && ext_final0);
-  assign consume = take_two ? need_two : (take_one ? need_one : '0);
+  assign ext_finish = take_one && ext_final;
+  assign consume = take_one ? need_one : '0;
 
   // The next message is loaded in the cycle the current one finishes, to avoid a bubble.
   assign load_ptr = ext_finish ? fmt_ext_ptr + 1'b1 : fmt_ext_ptr;
@@ -252,8 +244,6 @@ module hfh_bfp_compress
         ext_left   <= load_fmt.samples;
       end else if (ext_finish) begin
         ext_loaded <= 1'b0;
-      end else if (take_two) begin
-        ext_left <= ext_left - MSG_SAMPLES_W'(2 * BFP_BLOCK);
       end else if (take_one) begin
         ext_left <= ext_left - MSG_SAMPLES_W'(BFP_BLOCK);
       end
@@ -264,39 +254,25 @@ module hfh_bfp_compress
     if (load) begin
       ext_fmt.width       <= load_fmt.width;
       ext_fmt.mantissa    <= load_fmt.mantissa;
-      ext_fmt.full_bits   <= load_fmt.full_bits;
-      ext_fmt.final_bits  <= load_fmt.final_bits;
+      ext_fmt.full_bytes  <= load_fmt.full_bytes;
+      ext_fmt.final_bytes <= load_fmt.final_bytes;
       ext_fmt.final_count <= load_fmt.final_count;
-      ext_fmt.dual        <= load_fmt.dual;
-      ext_pair_final      <= SPAN_W'(load_fmt.full_bits) + SPAN_W'(load_fmt.final_bits);
     end
   end
 
-  // The second block starts right after a full first one, at 24w for w of 8 to 10.
-  always_comb begin
-    second_bits = buf_bits[2*BFP_BLOCK*DUAL_W+:DUAL_BLOCK_W];
-    for (int unsigned width = 8; width < DUAL_W; width++) begin
-      if (ext_fmt.width == WIDTH_W'(width)) second_bits = buf_bits[2*BFP_BLOCK*width+:DUAL_BLOCK_W];
-    end
-  end
-
-  // LANES
-  logic                     lane0_valid;
-  logic [WIDE_PACKED_W-1:0] lane0_bits;
-  logic [   PACK_LEN_W-1:0] lane0_len;
-  logic                     lane0_end;
-  logic                     lane0_busy;
-  logic                     lane1_valid;
-  logic [DUAL_PACKED_W-1:0] lane1_bits;
-  logic [   PACK_LEN_W-1:0] lane1_len;
-  logic                     lane1_end;
-  logic                     lane1_busy;
+  // LANE
+  logic                     lane_valid;
+  logic [WIDE_PACKED_W-1:0] lane_bits;
+  logic [   PACK_LEN_W-1:0] lane_len;
+  logic                     lane_end;
+  logic                     lane_busy;
+  logic [  HELD_BYTE_W-1:0] lane_held_bytes;
 
   hfh_bfp_compress_lane #(
       .SAMPLE_W(WIDE_SAMPLE_W),
       .MANT_W  (WIDE_MANT_W),
       .TAG_W   (1)
-  ) u_lane0 (
+  ) u_lane (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (clear),
@@ -305,55 +281,23 @@ module hfh_bfp_compress
       .ext_lane_bits    (buf_bits[WIDE_BLOCK_W-1:0]),
       .ext_lane_width   (ext_fmt.width),
       .ext_lane_mantissa(ext_fmt.mantissa),
-      .ext_lane_count   (ext_final0 ? ext_fmt.final_count : COUNT_W'(BFP_BLOCK)),
-      .ext_lane_tag     (ext_final0),
-      .lane_acc_valid   (lane0_valid),
-      .lane_acc_bits    (lane0_bits),
-      .lane_acc_len     (lane0_len),
-      .lane_acc_tag     (lane0_end),
-      .lane_busy        (lane0_busy)
+      .ext_lane_count   (ext_final ? ext_fmt.final_count : COUNT_W'(BFP_BLOCK)),
+      .ext_lane_tag     (ext_final),
+      .lane_acc_valid   (lane_valid),
+      .lane_acc_bits    (lane_bits),
+      .lane_acc_len     (lane_len),
+      .lane_acc_tag     (lane_end),
+      .lane_busy        (lane_busy),
+      .lane_held_bytes  (lane_held_bytes)
   );
 
-  hfh_bfp_compress_lane #(
-      .SAMPLE_W(DUAL_W),
-      .MANT_W  (DUAL_W),
-      .TAG_W   (1)
-  ) u_lane1 (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .clear            (clear),
-      .advance          (advance),
-      .ext_lane_valid   (take_two),
-      .ext_lane_bits    (second_bits),
-      .ext_lane_width   (ext_fmt.width),
-      .ext_lane_mantissa(ext_fmt.mantissa),
-      .ext_lane_count   (ext_final1 ? ext_fmt.final_count : COUNT_W'(BFP_BLOCK)),
-      .ext_lane_tag     (ext_final1),
-      .lane_acc_valid   (lane1_valid),
-      .lane_acc_bits    (lane1_bits),
-      .lane_acc_len     (lane1_len),
-      .lane_acc_tag     (lane1_end),
-      .lane_busy        (lane1_busy)
-  );
-
-  assign lanes_busy = lane0_busy || lane1_busy;
+  assign lanes_busy = lane_busy;
 
   // APPEND
-  // Two blocks come only for M of 8 to 10, and the first is then full, 8 + 24M bits.
   logic                     app_valid;
   logic [     APPEND_W-1:0] app_bits;
   logic [APPEND_BYTE_W-1:0] app_bytes;
   logic                     app_end;
-  logic [     APPEND_W-1:0] pair_bits;
-
-  always_comb begin
-    pair_bits = APPEND_W'(lane0_bits);
-    for (int unsigned mantissa = 8; mantissa <= DUAL_W; mantissa++) begin
-      if (lane0_len == PACK_LEN_W'(8 + 2 * BFP_BLOCK * mantissa)) begin
-        pair_bits = pair_bits | (APPEND_W'(lane1_bits) << (8 + 2 * BFP_BLOCK * mantissa));
-      end
-    end
-  end
 
   always_comb begin
     app_valid = 1'b0;
@@ -365,11 +309,11 @@ module hfh_bfp_compress
       app_bits  = APPEND_W'(beat_bits);
       app_bytes = dm_cp_data.last ? APPEND_BYTE_W'(dm_cp_data.nbytes) : APPEND_BYTE_W'(ROW_BYTES);
       app_end   = dm_cp_data.last;
-    end else if (advance && lane0_valid) begin
+    end else if (advance && lane_valid) begin
       app_valid = 1'b1;
-      app_bits = lane1_valid ? pair_bits : APPEND_W'(lane0_bits);
-      app_bytes = APPEND_BYTE_W'(lane0_len >> 3) + (lane1_valid ? APPEND_BYTE_W'(lane1_len >> 3) : '0);
-      app_end = lane1_valid ? lane1_end : lane0_end;
+      app_bits  = lane_bits;
+      app_bytes = APPEND_BYTE_W'(lane_len >> 3);
+      app_end   = lane_end;
     end
   end
 
@@ -393,9 +337,7 @@ module hfh_bfp_compress
   assign acc_base = acc_fill - (emit ? ACC_BYTE_W'(ROW_BYTES) : '0);
   // The lanes move when the blocks leaving them fit. An uncompressed beat is taken as a whole
   // beat here, so that the input port does not reach the lane enables.
-  assign stage_bytes = lane0_valid ? APPEND_BYTE_W'(lane0_len >> 3)
-                                     + (lane1_valid ? APPEND_BYTE_W'(lane1_len >> 3) : '0)
-                                   : APPEND_BYTE_W'(ROW_BYTES);
+  assign stage_bytes = lane_valid ? APPEND_BYTE_W'(lane_len >> 3) : APPEND_BYTE_W'(ROW_BYTES);
   assign advance = acc_base + ACC_BYTE_W'(stage_bytes) <= ACC_BYTE_W'(ACC_BYTES);
   assign acc_end = acc_base + ACC_BYTE_W'(app_bytes);
   assign end_byte = acc_end - 1'b1;
@@ -478,6 +420,31 @@ module hfh_bfp_compress
       if (out_pop) out_rd_ptr <= !out_rd_ptr;
       out_count <= out_count + 2'(emit) - 2'(out_pop);
     end
+  end
+
+  // HELD BEATS
+  // Input bits are counted at their own size, which is no less than they compress to in a
+  // legal format, and every message that ends inside adds a beat for its partial last beat.
+  // The accumulator already rounds a message end up to a beat. The count is registered, so a
+  // beat taken in is seen one cycle later.
+  logic [HELD_BYTE_W-1:0] held_bytes;
+  logic [HELD_BYTE_W-1:0] held_total;
+  logic [  FMT_PTR_W-1:0] buf_ends;  // messages whose last beat waits in the input buffer
+
+  assign buf_ends = fmt_app_ptr - fmt_ext_ptr;
+  assign held_bytes = HELD_BYTE_W'(acc_fill) + lane_held_bytes
+                    + HELD_BYTE_W'(buf_fill)
+                    + HELD_BYTE_W'(buf_ends) * HELD_BYTE_W'(ROW_BYTES - 1);
+  assign held_total = HELD_BYTE_W'(out_count)
+                    + ((held_bytes + HELD_BYTE_W'(ROW_BYTES - 1)) >> $clog2(
+      ROW_BYTES
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cp_pk_held_beats <= '0;
+    else if (clear) cp_pk_held_beats <= '0;
+    else if (held_total > HELD_BYTE_W'(HELD_MAX)) cp_pk_held_beats <= HELD_W'(HELD_MAX);
+    else cp_pk_held_beats <= HELD_W'(held_total);
   end
 
 endmodule

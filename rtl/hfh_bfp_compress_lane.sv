@@ -2,13 +2,14 @@
 module hfh_bfp_compress_lane
   import hfh_pkg::*;
 #(
-    parameter  int unsigned SAMPLE_W   = 20,                          // widest w taken
-    parameter  int unsigned MANT_W     = 16,                          // widest M taken
-    parameter  int unsigned TAG_W      = 1,
-    localparam int unsigned BLOCK_W    = 2 * BFP_BLOCK * SAMPLE_W,
-    localparam int unsigned PACKED_W   = 8 + 2 * BFP_BLOCK * MANT_W,
-    localparam int unsigned COUNT_W    = 4,
-    localparam int unsigned PACK_LEN_W = 9
+    parameter  int unsigned SAMPLE_W    = 20,                          // widest w taken
+    parameter  int unsigned MANT_W      = 16,                          // widest M taken
+    parameter  int unsigned TAG_W       = 1,
+    localparam int unsigned BLOCK_W     = 2 * BFP_BLOCK * SAMPLE_W,
+    localparam int unsigned PACKED_W    = 8 + 2 * BFP_BLOCK * MANT_W,
+    localparam int unsigned COUNT_W     = 4,
+    localparam int unsigned PACK_LEN_W  = 9,
+    localparam int unsigned HELD_BYTE_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,11 +25,12 @@ module hfh_bfp_compress_lane
     input logic [  TAG_W-1:0] ext_lane_tag,
 
     // PACKED BLOCK OUT, EXPONENT BYTE FIRST
-    output logic                  lane_acc_valid,
-    output logic [  PACKED_W-1:0] lane_acc_bits,
-    output logic [PACK_LEN_W-1:0] lane_acc_len,    // bits, a whole number of bytes
-    output logic [     TAG_W-1:0] lane_acc_tag,
-    output logic                  lane_busy
+    output logic                   lane_acc_valid,
+    output logic [   PACKED_W-1:0] lane_acc_bits,
+    output logic [ PACK_LEN_W-1:0] lane_acc_len,    // bits, a whole number of bytes
+    output logic [      TAG_W-1:0] lane_acc_tag,
+    output logic                   lane_busy,
+    output logic [HELD_BYTE_W-1:0] lane_held_bytes  // packed bytes in the stages, rounded
 );
 
   localparam int unsigned MIN_W = 8;
@@ -254,5 +256,23 @@ module hfh_bfp_compress_lane
   end
 
   assign lane_busy = a_valid || b_valid || c_valid || lane_acc_valid;
+
+  // A block that ends a message may leave a partly filled beat, so it counts a beat more.
+  function automatic logic [HELD_BYTE_W-1:0] stage_bytes(
+      input logic valid, input logic [PACK_LEN_W-1:0] len, input logic last);
+    logic [HELD_BYTE_W-1:0] bytes;
+    bytes = HELD_BYTE_W'(len >> 3) + (last ? HELD_BYTE_W'(ROW_BYTES - 1) : '0);
+    stage_bytes = valid ? bytes : '0;
+  endfunction
+
+  assign lane_held_bytes = stage_bytes(
+      a_valid, a_len, a_tag[0]
+  ) + stage_bytes(
+      b_valid, b_len, b_tag[0]
+  ) + stage_bytes(
+      c_valid, c_len, c_tag[0]
+  ) + stage_bytes(
+      lane_acc_valid, lane_acc_len, lane_acc_tag[0]
+  );
 
 endmodule

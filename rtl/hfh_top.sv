@@ -133,6 +133,7 @@ module hfh_top
   logic                                          dm_pk_data_valid;
   logic                                          pk_dm_data_ready;
   hfh_msg_beat_t                                 dm_pk_data;
+  logic                 [                   5:0] cp_pk_held_beats;  // beats still inside the compressor
   logic                                          pk_regs_idle;
 
   // CONTROL-WORD TUNNEL
@@ -356,7 +357,8 @@ module hfh_top
       .cp_pk_desc       (dm_pk_desc),
       .cp_pk_data_valid (dm_pk_data_valid),
       .pk_cp_data_ready (pk_dm_data_ready),
-      .cp_pk_data       (dm_pk_data)
+      .cp_pk_data       (dm_pk_data),
+      .cp_pk_held_beats (cp_pk_held_beats)
     );
   end else begin : g_no_compress
     assign dm_pk_desc_valid = dm_cp_desc_valid;
@@ -365,6 +367,7 @@ module hfh_top
     assign dm_pk_data_valid = dm_cp_data_valid;
     assign cp_dm_data_ready = pk_dm_data_ready;
     assign dm_pk_data       = dm_cp_data;
+    assign cp_pk_held_beats = '0;
   end
 
   hfh_ul_packetizer u_ul_packetizer (

@@ -22,7 +22,7 @@ module hfh_bfp_assert
     input logic                      pk_cp_data_ready,
     input hfh_msg_beat_t             cp_pk_data,
     input logic          [BUF_W-1:0] buf_bits,
-    input logic          [      9:0] buf_fill,
+    input logic          [      6:0] buf_fill,          // bytes
     input logic          [ACC_W-1:0] acc_bits,
     input logic          [      7:0] acc_fill
 );
@@ -83,7 +83,7 @@ module hfh_bfp_assert
 
   // ZERO ABOVE FILL
   a_buf_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) (buf_bits >> buf_fill) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (buf_bits >> {buf_fill, 3'b000}) == '0)
   else $error("input buffer bits set above its fill of %0d", buf_fill);
 
   a_acc_clean :
@@ -142,8 +142,8 @@ module hfh_bfp_assert
 endmodule
 
 bind hfh_bfp_compress hfh_bfp_assert #(
-    .BUF_W(768),
-    .ACC_W(768)
+    .BUF_W(BUF_W),
+    .ACC_W(ACC_W)
 ) u_assert (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -7,19 +7,20 @@ module tb;
   always #1 clk = !clk;
 
   // DUT SIGNALS
-  logic          regs_ul_clear;
-  logic          dm_cp_desc_valid;
-  logic          cp_dm_desc_ready;
-  hfh_ul_pick_t  dm_cp_desc;
-  logic          dm_cp_data_valid;
-  logic          cp_dm_data_ready;
-  hfh_msg_beat_t dm_cp_data;
-  logic          cp_pk_desc_valid;
-  logic          pk_cp_desc_ready;
-  hfh_ul_pick_t  cp_pk_desc;
-  logic          cp_pk_data_valid;
-  logic          pk_cp_data_ready;
-  hfh_msg_beat_t cp_pk_data;
+  logic                regs_ul_clear;
+  logic                dm_cp_desc_valid;
+  logic                cp_dm_desc_ready;
+  hfh_ul_pick_t        dm_cp_desc;
+  logic                dm_cp_data_valid;
+  logic                cp_dm_data_ready;
+  hfh_msg_beat_t       dm_cp_data;
+  logic                cp_pk_desc_valid;
+  logic                pk_cp_desc_ready;
+  hfh_ul_pick_t        cp_pk_desc;
+  logic                cp_pk_data_valid;
+  logic                pk_cp_data_ready;
+  hfh_msg_beat_t       cp_pk_data;
+  logic          [5:0] cp_pk_held_beats;
 
   hfh_bfp_compress u_dut (
       .clk             (clk),
@@ -36,7 +37,8 @@ module tb;
       .cp_pk_desc      (cp_pk_desc),
       .cp_pk_data_valid(cp_pk_data_valid),
       .pk_cp_data_ready(pk_cp_data_ready),
-      .cp_pk_data      (cp_pk_data)
+      .cp_pk_data      (cp_pk_data),
+      .cp_pk_held_beats(cp_pk_held_beats)
   );
 
   // MESSAGES
@@ -70,10 +72,12 @@ module tb;
   int unsigned seq = 0;
 
   // RATE
-  longint      in_first = -1;
-  longint      in_last = 0;
-  longint      in_beats = 0;
-  longint      out_beats = 0;
+  // The MAC drains at most 50 Gb/s, 18.7 bytes per cycle at 334.08 MHz
+  localparam real LINE_BYTES = 50.0e9 / 8.0 / 334.08e6;
+  longint in_first = -1;
+  longint in_last = 0;
+  longint in_beats = 0;
+  longint out_beats = 0;
 
   always @(posedge clk) cycle++;
 
@@ -473,33 +477,78 @@ module tb;
     end
   endtask
 
-  // Throughput with the sources always valid and the sink always ready. The input may only
-  // wait where the output beats outnumber the input beats.
+  // Throughput with the sources always valid and the sink always ready. The input must keep
+  // up with the line, the input beats that 18.7 output bytes per cycle take, or with one beat
+  // per cycle where the line would need more than the demapper gives.
   task automatic run_rate(int width, int mantissa);
     longint cycles;
     longint bound;
-    longint in_expected;
-    longint out_expected;
-    in_expected  = 0;
-    out_expected = 0;
+    longint in_bytes;
+    longint out_bytes;
+    real    need;
+    in_bytes  = 0;
+    out_bytes = 0;
     for (int m = 0; m < 24; m++) begin
       add_message(1'b1, width, mantissa, 60, 4);
-      in_expected += (desc_feed_q[m].in_bytes.size() + ROW_BYTES - 1) / ROW_BYTES;
-      out_expected += (desc_feed_q[m].out_bytes.size() + ROW_BYTES - 1) / ROW_BYTES;
+      in_bytes += desc_feed_q[m].in_bytes.size();
+      out_bytes += desc_feed_q[m].out_bytes.size();
     end
+    need = LINE_BYTES * real'(in_bytes) / real'(out_bytes) / real'(ROW_BYTES);
+    if (need > 1.0) need = 1.0;
     in_first  = -1;
     in_beats  = 0;
     out_beats = 0;
     wait_drained(100_000);
     cycles = in_last - in_first + 1;
-    bound  = ((in_expected > out_expected) ? in_expected : out_expected) + 8;
-    $display("rate: w %0d, M %0d: %0d input beats in %0d cycles (%.3f per cycle), %0d output beats",
-             width, mantissa, in_beats, cycles, real'(in_beats) / real'(cycles), out_beats);
+    bound  = longint'($ceil(real'(in_beats) / need)) + 8;
+    $display(
+        "rate: w %0d, M %0d: %0d input beats in %0d cycles (%.3f per cycle, line needs %.3f), %0d output beats",
+        width, mantissa, in_beats, cycles, real'(in_beats) / real'(cycles), need, out_beats);
     $display("METRIC bfp_rate_w%0d_m%0d=%.4f", width, mantissa, real'(in_beats) / real'(cycles));
     if (cycles > bound) begin
       $display("rate: %0d cycles, at most %0d allowed", cycles, bound);
       errors++;
     end
+  endtask
+
+  // HELD BEATS
+  // After the input stops, often inside a message, the beats that still come out never
+  // exceed the count the compressor gave in the cycle after its last input beat. The count
+  // is zero once drained.
+  int unsigned held_checks = 0;
+  int unsigned held_slack_max = 0;
+
+  task automatic check_held(int unsigned rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned held;
+      longint      out_before;
+      for (int m = 0; m < 4; m++) add_random(75, 40);
+      repeat ($urandom_range(10, 200)) @(posedge clk);
+      data_valid_pct = 0;
+      @(posedge clk);
+      while (dm_cp_data_valid) @(posedge clk);
+      @(posedge clk);
+      held = cp_pk_held_beats;
+      out_before = out_beats;
+      repeat (300) @(posedge clk);
+      if (out_beats - out_before > held) begin
+        $display("held: %0d beats out after the input stopped, the compressor gave %0d",
+                 out_beats - out_before, held);
+        errors++;
+      end
+      if (held - (out_beats - out_before) > held_slack_max)
+        held_slack_max = held - (out_beats - out_before);
+      held_checks++;
+      data_valid_pct = 100;
+      wait_drained(100_000);
+      repeat (3) @(posedge clk);
+      if (cp_pk_held_beats != 0) begin
+        $display("held: %0d beats given once drained", cp_pk_held_beats);
+        errors++;
+      end
+    end
+    $display("held: %0d checks, the count exceeded the beats out by at most %0d", held_checks,
+             held_slack_max);
   endtask
 
   initial begin
@@ -578,7 +627,7 @@ module tb;
         data_ready_pct = 70;
         run_mid_message_break(1'b0, 12);
       end
-      // Every w and M with M < w, where the output is narrower than the input
+      // Every legal w and M: w of 9 to 20, M of 8 to w - 1
       "rate_sweep": begin
         for (int width = 9; width <= 20; width++) begin
           for (int mantissa = 8; mantissa < width && mantissa <= 16; mantissa++) begin
@@ -586,13 +635,17 @@ module tb;
           end
         end
       end
-      // M = w, where the exponent byte makes the output the limit
-      "rate_equal": begin
-        for (int width = 8; width <= 16; width++) run_rate(width, width);
+      // M = w - 1, the largest output for each w
+      "rate_top": begin
+        for (int width = 9; width <= 17; width++) run_rate(width, width - 1);
       end
-      "rate_w8m8":   run_rate(8, 8);
       "rate_w9m8":   run_rate(9, 8);
+      "rate_w20m8":  run_rate(20, 8);
       "rate_w20m16": run_rate(20, 16);
+      "held": begin
+        data_ready_pct = 70;
+        check_held(40);
+      end
       default: begin
         $display("unknown test %s", test_name);
         errors++;
