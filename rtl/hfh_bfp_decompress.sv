@@ -17,7 +17,6 @@ module hfh_bfp_decompress
   localparam int unsigned LANES = BFP_PIECE_SAMPLES;
   localparam int unsigned POS_W = 10;
   localparam int unsigned INDEX_W = $clog2(BFP_WINDOW_W);
-  localparam int unsigned VALUE_W = 32;
   localparam int unsigned SAMPLE_W = 20;
   localparam int unsigned MIN_WIDTH = 8;
   localparam int unsigned WIDTHS = 13;
@@ -62,30 +61,45 @@ module hfh_bfp_decompress
   end
 
   // SAMPLE VALUES
-  // Masks shared by every sample: the mantissa's bits and the bits a
-  // w-bit sample leaves above its sign
-  logic [       15:0] mantissa_mask;
-  logic [       15:0] sign_mask;
-  logic [VALUE_W-1:0] above_mask;
+  // A value saturates when a bit of its mantissa at or above w - 1 - e differs from the sign,
+  // or, when e is above w - 1, whenever it is not zero. The mask bit 16 marks that case. The
+  // mask depends on the exponent only, so it is made once for each of the three exponents a
+  // piece can use, and each value needs a 20-bit shift rather than a 32-bit one.
+  logic [15:0] mantissa_mask;
+  logic [15:0] sign_mask;
+  logic [16:0] start_high;
+  logic [16:0] first_high;
+  logic [16:0] second_high;
+  logic [SAMPLE_W-1:0] low_limit;  // most negative w-bit value
 
   assign mantissa_mask = 16'hFFFF >> (5'd16 - mantissa);
   assign sign_mask     = 16'h0001 << (mantissa - 1'b1);
-  assign above_mask    = {VALUE_W{1'b1}} << (width - 1'b1);
+  assign low_limit     = {SAMPLE_W{1'b1}} << (width - 1'b1);
 
-  function automatic logic [SAMPLE_W-1:0] expand(input logic [15:0] bits,
-                                                 input logic [BFP_EXP_W-1:0] shift);
-    logic                      sign;
-    logic        [       15:0] extended;
-    logic signed [VALUE_W-1:0] value;
-    logic        [VALUE_W-1:0] above;
+  function automatic logic [16:0] high_mask(input logic [BFP_EXP_W-1:0] shift);
+    logic signed [6:0] keep;  // w - 1 - e, bits below it are free
+    keep = signed'(7'(width)) - 7'sd1 - signed'(7'(shift));
+    if (keep < 0) high_mask = 17'h1FFFF;
+    else if (keep > 7'sd15) high_mask = '0;
+    else high_mask = {1'b0, 16'hFFFF << keep[3:0]};
+  endfunction
+
+  assign start_high  = high_mask(exponent);
+  assign first_high  = high_mask(first_exponent);
+  assign second_high = high_mask(second_exponent);
+
+  function automatic logic [SAMPLE_W-1:0] expand(
+      input logic [15:0] bits, input logic [BFP_EXP_W-1:0] shift, input logic [16:0] high);
+    logic                       sign;
+    logic        [        15:0] extended;
+    logic signed [SAMPLE_W-1:0] value;
     sign     = |(bits & sign_mask);
     extended = (bits & mantissa_mask) | (sign ? ~mantissa_mask : '0);
-    value    = $signed({{(VALUE_W - 16) {extended[15]}}, extended}) <<< shift;
-    above    = $unsigned(value) & above_mask;
-    if ((above != '0) && (above != above_mask)) begin
-      value = sign ? $signed(above_mask) : $signed(~above_mask);
+    value    = $signed({{(SAMPLE_W - 16) {extended[15]}}, extended}) <<< shift;
+    if (((extended ^ {16{sign && !high[16]}}) & high[15:0]) != '0) begin
+      value = sign ? $signed(low_limit) : $signed(~low_limit);
     end
-    expand = SAMPLE_W'($unsigned(value));
+    expand = $unsigned(value);
   endfunction
 
   logic [LANES-1:0][2*SAMPLE_W-1:0] pairs;  // I and Q bits interleaved
@@ -97,6 +111,7 @@ module hfh_bfp_decompress
       logic [         15:0] q_bits;
       logic [BLOCK_POS_W:0] position;
       logic [BFP_EXP_W-1:0] shift;
+      logic [         16:0] high;
       logic [ SAMPLE_W-1:0] i_value;
       logic [ SAMPLE_W-1:0] q_value;
 
@@ -114,14 +129,17 @@ module hfh_bfp_decompress
       position = first_pos + (BLOCK_POS_W + 1)'(index);
       if (position >= (BLOCK_POS_W + 1)'(5'd24)) begin
         shift = second_exponent;
+        high  = second_high;
       end else if (position >= (BLOCK_POS_W + 1)'(4'd12)) begin
         shift = first_exponent;
+        high  = first_high;
       end else begin
         shift = exponent;
+        high  = start_high;
       end
 
-      i_value = expand(i_bits, shift);
-      q_value = expand(q_bits, shift);
+      i_value = expand(i_bits, shift, high);
+      q_value = expand(q_bits, shift, high);
       for (int unsigned bit_index = 0; bit_index < SAMPLE_W; bit_index++) begin
         pairs[index][2*bit_index]   = i_value[bit_index];
         pairs[index][2*bit_index+1] = q_value[bit_index];

@@ -191,11 +191,11 @@ module hfh_playout_expand
   // IN-ORDER INTAKE
   logic                        order_q;  // lane holding the next piece
   link_state_t                 state_q;
-  logic         [PL_LANES-1:0] entry_valid_q;
-  entry_t       [PL_LANES-1:0] entry_q;
+  logic         [PL_LANES-1:0] link_valid_q;
+  entry_t       [PL_LANES-1:0] link_q;
   logic         [PL_LANES-1:0] out_valid_q;
-  logic         [PL_LANES-1:0] entry_move;
-  logic         [PL_LANES-1:0] entry_free;
+  logic         [PL_LANES-1:0] link_move;
+  logic         [PL_LANES-1:0] link_free;
   // The unfinished bit counts go to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   link_result_t                first_result;
@@ -204,26 +204,19 @@ module hfh_playout_expand
   logic                        first_take;
   logic                        second_take;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < PL_LANES; lane++) begin
-      entry_move[lane] = entry_valid_q[lane] && (!out_valid_q[lane] || mg_ex_pop[lane]);
-      entry_free[lane] = !entry_valid_q[lane] || entry_move[lane];
-    end
-  end
-
   assign first_result  = link(state_q, ln_ex_piece[order_q]);
   assign second_result = link(first_result.state, ln_ex_piece[!order_q]);
-  assign first_take    = ln_ex_valid[order_q] && entry_free[order_q];
-  assign second_take   = first_take && ln_ex_valid[!order_q] && entry_free[!order_q];
+  assign first_take    = ln_ex_valid[order_q] && link_free[order_q];
+  assign second_take   = first_take && ln_ex_valid[!order_q] && link_free[!order_q];
 
   assign ex_ln_pop[0]  = order_q ? second_take : first_take;
   assign ex_ln_pop[1]  = order_q ? first_take : second_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      order_q       <= 1'b0;
-      state_q       <= '0;
-      entry_valid_q <= '0;
+      order_q      <= 1'b0;
+      state_q      <= '0;
+      link_valid_q <= '0;
     end else begin
       if (first_take && !second_take) begin
         order_q <= !order_q;
@@ -235,9 +228,9 @@ module hfh_playout_expand
       end
       for (int unsigned lane = 0; lane < PL_LANES; lane++) begin
         if ((first_take && (order_q == 1'(lane))) || (second_take && (order_q != 1'(lane)))) begin
-          entry_valid_q[lane] <= 1'b1;
-        end else if (entry_move[lane]) begin
-          entry_valid_q[lane] <= 1'b0;
+          link_valid_q[lane] <= 1'b1;
+        end else if (link_move[lane]) begin
+          link_valid_q[lane] <= 1'b0;
         end
       end
     end
@@ -245,10 +238,10 @@ module hfh_playout_expand
 
   always_ff @(posedge clk) begin
     if (first_take) begin
-      entry_q[order_q] <= first_result.entry;
+      link_q[order_q] <= first_result.entry;
     end
     if (second_take) begin
-      entry_q[!order_q] <= second_result.entry;
+      link_q[!order_q] <= second_result.entry;
     end
   end
 
@@ -270,38 +263,89 @@ module hfh_playout_expand
     end
   end
 
-  // DECOMPRESS AND PLACE
-  hfh_pl_placed_t [PL_LANES-1:0] out_q;
+  // DECOMPRESS
+  // The decompressed piece is registered before it is placed, because the window shift, the
+  // sample fields and the placing shift in one cycle missed the clock margin.
+  typedef struct packed {
+    logic                   last;
+    logic [PORT_W-1:0]      port;
+    logic [FB_SLOT_W-1:0]   slot;
+    logic [BF_BIT_W-1:0]    dst_bit;
+    logic [PIECE_LEN_W-1:0] length;
+    logic [ROW_W-1:0]       bits;
+  } decoded_t;
 
-  for (genvar lane = 0; lane < PL_LANES; lane++) begin : g_lane
-    logic           [      ROW_W-1:0] samples;
-    logic           [      ROW_W-1:0] bits;
-    logic           [PIECE_LEN_W-1:0] length;
-    logic           [    ROW_BIT_W:0] end_bit;
-    hfh_pl_placed_t                   placed;
+  logic     [PL_LANES-1:0] entry_valid_q;
+  decoded_t [PL_LANES-1:0] entry_q;
+  logic     [PL_LANES-1:0] entry_move;
+  logic     [PL_LANES-1:0] entry_free;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < PL_LANES; lane++) begin
+      entry_move[lane] = entry_valid_q[lane] && (!out_valid_q[lane] || mg_ex_pop[lane]);
+      entry_free[lane] = !entry_valid_q[lane] || entry_move[lane];
+      link_move[lane]  = link_valid_q[lane] && entry_free[lane];
+      link_free[lane]  = !link_valid_q[lane] || link_move[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < PL_LANES; lane++) begin : g_decode
+    logic     [ROW_W-1:0] samples;
+    decoded_t             decoded;
 
     hfh_bfp_decompress u_decompress (
-        .window       (entry_q[lane].window),
-        .block_pos    (entry_q[lane].block_pos),
-        .lead_exponent(entry_q[lane].lead_exponent),
-        .exponent     (entry_q[lane].exponent),
-        .samples      (entry_q[lane].samples),
-        .skip         (entry_q[lane].skip),
-        .mantissa     (entry_q[lane].mantissa),
-        .width        (entry_q[lane].width),
+        .window       (link_q[lane].window),
+        .block_pos    (link_q[lane].block_pos),
+        .lead_exponent(link_q[lane].lead_exponent),
+        .exponent     (link_q[lane].exponent),
+        .samples      (link_q[lane].samples),
+        .skip         (link_q[lane].skip),
+        .mantissa     (link_q[lane].mantissa),
+        .width        (link_q[lane].width),
         .iq           (samples)
     );
 
     always_comb begin
-      if (entry_q[lane].compressed) begin
-        bits = samples;
-        length = PIECE_LEN_W'(5'(entry_q[lane].samples) - 5'(entry_q[lane].skip)) *
-                 (PIECE_LEN_W'(entry_q[lane].width) << 1);
+      decoded.last    = link_q[lane].last;
+      decoded.port    = link_q[lane].port;
+      decoded.slot    = link_q[lane].slot;
+      decoded.dst_bit = link_q[lane].dst_bit;
+      if (link_q[lane].compressed) begin
+        decoded.bits = samples;
+        decoded.length = PIECE_LEN_W'(5'(link_q[lane].samples) - 5'(link_q[lane].skip)) *
+                         (PIECE_LEN_W'(link_q[lane].width) << 1);
       end else begin
-        bits   = entry_q[lane].window[ROW_W-1:0];
-        length = entry_q[lane].len;
+        decoded.bits   = link_q[lane].window[ROW_W-1:0];
+        decoded.length = link_q[lane].len;
       end
-      end_bit     = (ROW_BIT_W + 1)'(entry_q[lane].dst_bit[ROW_BIT_W-1:0]) + length;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_valid_q[lane] <= 1'b0;
+      end else if (link_move[lane]) begin
+        entry_valid_q[lane] <= 1'b1;
+      end else if (entry_move[lane]) begin
+        entry_valid_q[lane] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (link_move[lane]) begin
+        entry_q[lane] <= decoded;
+      end
+    end
+  end
+
+  // PLACE
+  hfh_pl_placed_t [PL_LANES-1:0] out_q;
+
+  for (genvar lane = 0; lane < PL_LANES; lane++) begin : g_lane
+    logic           [ROW_BIT_W:0] end_bit;
+    hfh_pl_placed_t               placed;
+
+    always_comb begin
+      end_bit     = (ROW_BIT_W + 1)'(entry_q[lane].dst_bit[ROW_BIT_W-1:0]) + entry_q[lane].length;
       placed      = '0;
       placed.last = entry_q[lane].last;
       placed.port = entry_q[lane].port;
@@ -309,7 +353,7 @@ module hfh_playout_expand
       if (!entry_q[lane].last) begin
         placed.row  = entry_q[lane].dst_bit[BF_BIT_W-1:ROW_BIT_W];
         placed.span = (end_bit > (ROW_BIT_W + 1)'(ROW_W));
-        placed.data = {{ROW_W{1'b0}}, bits} << entry_q[lane].dst_bit[ROW_BIT_W-1:0];
+        placed.data = {{ROW_W{1'b0}}, entry_q[lane].bits} << entry_q[lane].dst_bit[ROW_BIT_W-1:0];
       end
     end
 

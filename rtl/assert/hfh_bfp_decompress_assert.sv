@@ -87,9 +87,9 @@ bind hfh_playout_expand hfh_bfp_decompress_assert u_assert (
     .second_take      (second_take),
     .second_compressed(ln_ex_piece[!order_q].bfp.compressed && !ln_ex_piece[!order_q].last),
     .second_left      (second_result.left),
-    .entry_valid      (entry_valid_q),
-    .entry_compressed ({entry_q[1].compressed, entry_q[0].compressed}),
-    .entry_samples    ({entry_q[1].samples, entry_q[0].samples}),
-    .entry_skip       ({entry_q[1].skip, entry_q[0].skip}),
-    .entry_width      ({entry_q[1].width, entry_q[0].width})
+    .entry_valid      (link_valid_q),
+    .entry_compressed ({link_q[1].compressed, link_q[0].compressed}),
+    .entry_samples    ({link_q[1].samples, link_q[0].samples}),
+    .entry_skip       ({link_q[1].skip, link_q[0].skip}),
+    .entry_width      ({link_q[1].width, link_q[0].width})
 );

@@ -841,6 +841,28 @@ module tb #(
         run_bfs(40);
         expect_compared(36);
       end
+      "compressed_budget_w17", "compressed_budget_w17_n1": begin
+        // The largest legal compressed load: all 64 flows at 96 units with w = 17 and M = 16,
+        // five samples per BF in 170-bit containers. The data is 0.965 of the uncompressed
+        // size at N = 8 and 0.955 at N = 1, where every BF asks for a valid bit.
+        ready_percent = 95;
+        latency_max   = 4;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          set_port(port, 9, 20);
+          table_range[0][port].first = TABLE_IDX_W'(next_entry);
+          for (int unsigned i = 0; i < 16 && next_flow < NUM_FLOWS; i++) begin
+            make_flow(next_flow, port, 17, 5, (name == "compressed_budget_w17") ? 3 : 0, 95, 16);
+            table_entry[0][next_entry].flow   = FLOW_W'(next_flow);
+            table_entry[0][next_entry].offset = IQ_BIT_W'(180 * i);
+            next_flow++;
+            next_entry++;
+            table_range[0][port].count = table_range[0][port].count + 1'b1;
+          end
+        end
+        start_traffic();
+        run_bfs(40);
+        expect_compared(36);
+      end
       "aligned_option10": begin
         ready_percent = 95;
         latency_max   = 4;
