@@ -157,20 +157,43 @@ Compressor
 
 The compressor sits on the demapper's message stream. Descriptors pass
 through one register unchanged, and a four-entry queue keeps each message's
-format for the data path. Beats of compressed messages join a 768-bit buffer.
-From it one block of 24w bits goes to a lane per cycle, or two when w and M
-are both at most 10, because only then can a beat carry more than one block.
-A lane unpacks the block, finds each value's exponent, takes the maximum and
-adds the rounding bias, then shifts and packs the mantissas, one stage each.
+format for the data path. Beats of compressed messages join a 736-bit buffer,
+which holds one block of w = 20 (480 bits) beside a whole beat, so a beat can
+be taken in every cycle at any w. From it one block of 24w bits goes to the
+single lane per cycle. The lane unpacks the block, finds each value's
+exponent, takes the maximum and adds the rounding bias, then shifts and packs
+the mantissas, one stage each.
 
 Packed blocks join a three-beat accumulator. Every message ends on a beat
 boundary there, and each 256-bit slot keeps the byte count of a final beat. A
 two-entry output FIFO keeps the packetizer's ready away from the lane enables.
-Uncompressed beats enter the accumulator once the lanes are empty. The
-compressor takes one input beat per cycle whenever M < w. With M ≥ w the
-compressed stream is longer than its input, so the one output beat per cycle
-is the limit (0.955 input beats per cycle at w = M = 8, unit test
-``rate_equal``).
+Uncompressed beats enter the accumulator once the lane is empty.
+
+We sized the compressor to the line rather than to its input. The MAC drains
+at most 50 Gb/s, 18.7 bytes per cycle. One block per cycle emits 1 + 3M bytes
+(25 to 49) and takes 3w bytes, so for the legal formats (w from 9 to 20, M
+from 8 to w - 1) the lane alone would keep the line full. The input is the
+limit instead:
+
+- For w of 9 and 10 a block is less than a beat, and the compressor emits at
+  least 25 bytes per cycle.
+- From w = 11 it takes one input beat per cycle, which is all the demapper
+  gives. The line would need more only where (1 + 3M)/(3w) is below 0.585
+  (M up to 11 at w = 20, 1.40 beats at w = 20 with M = 8). These formats
+  produce less than half the uncompressed bytes, so the load of such flows
+  never approaches the line.
+
+The rate tests (``rate_sweep`` over every legal w and M, ``rate_top`` at
+M = w - 1, and ``rate_w20m8``) require the input to keep up with the lower of
+one beat per cycle and the beats that 18.7 output bytes per cycle take, with
+eight cycles for the pipeline.
+
+The compressor reports ``cp_pk_held_beats``, the output beats that the data
+inside it can still make, rounded up and saturating at 63. Input bits count
+at their own size, which is no less than their compressed size in a legal
+format, and each message that ends inside adds one beat for its partial last
+beat. The count is registered, so it is an upper bound that lags the input by
+one cycle (unit test ``held``).
 
 Playout and decompression
 -------------------------
@@ -187,19 +210,30 @@ In builds with compression the walker finds the block, the sample position
 and the exponent of each compressed container, and the cutter caps a piece so
 that it never expands to more than 256 bits. An in-order stage after the
 lanes (``hfh_playout_expand``) carries split samples, exponent bytes and the
-current exponent from piece to piece, with one decompressor per lane of up to
-16 samples a cycle. A BF that starts inside a block takes the exponent that
-the flow's previous BF left in a per-flow table. This table stays in flops
-because two pieces can write it in one cycle. Without a previous BF, the BF
-starts at the block's exponent byte and skips the samples before its own.
+current exponent from piece to piece, two pieces per cycle, because the
+playout's limit is pieces (up to 109 per BF) rather than samples. One
+decompressor per lane expands up to 16 samples a cycle into a register, and
+the next stage shifts the piece to its place in the BF rows. The extra
+register keeps the window shift, the sample fields and the placing shift out
+of one cycle.
+
+A BF that starts inside a block takes the exponent that the flow's previous
+BF left in a per-flow table (64 x 4 bits). The table stays in flops. Two
+containers can end in one cycle, so it needs two write ports and one read
+port. A 1R1W register file would need a second copy and a per-flow bit
+naming the newer one, and at 64 words two macros cost more than the 256
+flops. Without a previous BF, the BF starts at the block's exponent byte and
+skips the samples before its own.
 
 Rows read per BF grow with 2M per sample while the block count does not depend
-on M, so the playout's worst case is the largest M. With M at most w a
-compressed flow reads at most a little more than an uncompressed one (about
-115 row reads per BF at 96 units, w = M = 9, unit test
-``compressed_budget_matched``). With M above w the data can reach twice the
-uncompressed size, and at M = 16 on w = 9 flows the playout falls behind
-(unit test ``compressed_budget``, a known failure).
+on M, so the playout's worst case is the largest M. A compressed format is
+legal only when its data is no longer than the uncompressed data, so the
+largest load is w = 17 with M = 16, 0.965 of the uncompressed bytes at N = 8.
+The unit tests ``compressed_budget_w17`` (N = 8) and
+``compressed_budget_w17_n1`` (N = 1, a valid bit in every BF) run all 64
+flows at 96 units at that format and require every BF in time.
+``compressed_budget_matched`` runs the same load at w = M = 9, which the
+register block now refuses but the playout still handles.
 
 Control-word tunnel
 -------------------
@@ -217,9 +251,9 @@ the scheduler, which picks it only when no IQ message is due and the line is
 almost idle, so control-word traffic fills the line only where IQ leaves
 room. The demapper raises ``dm_sch_idle`` while no accepted pick is still to
 leave it, and the packetizer raises ``pk_sch_room`` while it holds fewer than
-32 beats not yet taken by the MAC. Data inside the compressor counts for
-neither flag, which lets at most a few beats more wait ahead of a
-control-word message in the default build. The pick goes down the
+32 beats not yet taken by the MAC. In the default build the beats that the
+data inside the compressor can still make (``cp_pk_held_beats``) count
+against the same 32 beats. The pick goes down the
 normal message path, and the demapper fetches its data from the tunnel
 instead of the pool, so IQ and control-word messages keep one order and
 concatenate in one frame. Staging holds two messages per port (4 x 2 x 64
@@ -236,6 +270,19 @@ hyperframe per port (4 x 256 words of 128 bits, 128 kbit), so the mapper's
 word for a BF is one read, and a quarter's slot is free again once the
 quarter has been prepared. A window of one hyperframe accepts a message from
 192 to 256 BFs ahead of its quarter, more than the IQ window of 150 BFs.
+
+The downlink tunnel writes one word per cycle and holds the parser
+meanwhile. A message takes about three cycles for its header and one cycle
+per word, so at Tcw = 128 (16-byte words) it holds the parser two cycles per
+32-byte beat, while a 50 Gb/s MAC delivers a beat every 1.71 cycles. Four
+full messages (63 words each) back to back in one frame take about 264
+cycles against 220 on the wire, which leaves a receive backlog of about
+0.8 KB, well inside the 4 KB of the receive path (unit test ``burst_rate``).
+The hold per message hardly depends on t, so short words are the harder
+case: four messages of 63 one-byte words hold the parser about 264 cycles
+for 4 cycles of wire time. With IQ traffic filling the line behind them the
+backlog reaches about 4.7 KB. We keep one word per cycle because a wider
+write needs the word store rebuilt around whole beats.
 
 Downlink ring protocol
 ----------------------
