@@ -35,6 +35,9 @@ module hfh_cpri_rx_framer
     output logic                              fr_sch_bf_done_valid,
     output hfh_ul_bf_done_t                   fr_sch_bf_done,
     output logic            [UL_RING_MAX-1:0] fr_sch_ring_good,
+    output logic            [ UL_BFCNT_W-1:0] fr_sch_next_count,
+    input  logic                              sch_fr_protect_valid,
+    input  logic            [ UL_BFCNT_W-1:0] sch_fr_protect_count,
     input  logic                              dm_fr_protect_valid,
     input  logic            [ UL_BFCNT_W-1:0] dm_fr_protect_count,
 
@@ -113,8 +116,22 @@ module hfh_cpri_rx_framer
     end
   end
 
+  // A port enabled again waits until no pick made before its disable is still held. Those picks
+  // count BFs of the old numbering, so the new one could not be checked against them.
+  logic held_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_wait_q <= 1'b1;
+    end else if (!cfg_enable_q) begin
+      held_wait_q <= 1'b1;
+    end else if (!sch_fr_protect_valid && !dm_fr_protect_valid) begin
+      held_wait_q <= 1'b0;
+    end
+  end
+
   // Tracking restarts whenever the port is off or the uplink is cleared
-  assign port_active = cfg_enable_q && !regs_ul_clear;
+  assign port_active = cfg_enable_q && !held_wait_q && !regs_ul_clear;
 
   // INPUT REGISTERS
   logic              in_valid_q;
@@ -155,6 +172,7 @@ module hfh_cpri_rx_framer
   logic                        bf_write_q;
   bf_stamp_t                   bf_info_q;
   logic                        stray_seen_q;
+  logic                        start_wait_q;  // no BF start since the port became active
   logic                        have_prev_q;
   logic      [        Z_W-1:0] expect_z_q;
   logic      [        X_W-1:0] expect_x_q;
@@ -176,9 +194,12 @@ module hfh_cpri_rx_framer
   logic                        sync_fall;
   logic                        continuity_ok;
   logic                        protect_ok;
+  logic                        pick_protect_ok;
+  logic                        read_protect_ok;
   logic                        intake_ok;
   logic                        start_write;
-  logic      [ UL_BFCNT_W-1:0] protect_distance;
+  logic      [ UL_BFCNT_W-1:0] pick_distance;
+  logic      [ UL_BFCNT_W-1:0] read_distance;
   logic      [        Z_W-1:0] succ_z;
   logic      [        X_W-1:0] succ_x;
   logic      [      RFN_W-1:0] start_rfn;
@@ -201,7 +222,7 @@ module hfh_cpri_rx_framer
   assign fr_tn_cw_valid = beat_start;
   assign fr_tn_cw       = '{z: in_z_q, x: in_x_q, word: in_data_q[CW_WORD_W-1:0]};
   assign beat_cont = in_valid_q && !in_start_q && port_active && bf_open_q;
-  assign beat_stray = in_valid_q && !in_start_q && port_active && !bf_open_q;
+  assign beat_stray = in_valid_q && !in_start_q && port_active && !bf_open_q && !start_wait_q;
   assign short_close = beat_start && bf_open_q;
   assign timeout_close = bf_open_q && !beat_start && !beat_cont
                          && (bf_age_q == CYCLE_W'(BF_CYCLES - 1));
@@ -223,8 +244,12 @@ module hfh_cpri_rx_framer
   end
 
   assign continuity_ok = !have_prev_q || ((in_z_q == expect_z_q) && (in_x_q == expect_x_q));
-  assign protect_distance = next_count_q - dm_fr_protect_count;
-  assign protect_ok = !dm_fr_protect_valid || (protect_distance <= cfg_overrun_limit_q);
+  // Picks still queued in the scheduler and messages in the demapper both hold their BFs
+  assign pick_distance = next_count_q - sch_fr_protect_count;
+  assign read_distance = next_count_q - dm_fr_protect_count;
+  assign pick_protect_ok = !sch_fr_protect_valid || (pick_distance <= cfg_overrun_limit_q);
+  assign read_protect_ok = !dm_fr_protect_valid || (read_distance <= cfg_overrun_limit_q);
+  assign protect_ok = pick_protect_ok && read_protect_ok;
   assign intake_ok = !regs_ul_stop && !pb_busy;
   assign start_write = intake_ok && protect_ok;
 
@@ -266,6 +291,7 @@ module hfh_cpri_rx_framer
       bf_write_q   <= 1'b0;
       bf_info_q    <= '0;
       stray_seen_q <= 1'b0;
+      start_wait_q <= 1'b1;
       have_prev_q  <= 1'b0;
       expect_z_q   <= '0;
       expect_x_q   <= '0;
@@ -280,6 +306,7 @@ module hfh_cpri_rx_framer
       bf_good_q    <= 1'b0;
       bf_write_q   <= 1'b0;
       stray_seen_q <= 1'b0;
+      start_wait_q <= 1'b1;
       have_prev_q  <= 1'b0;
       next_count_q <= '0;
       next_slot_q  <= '0;
@@ -296,6 +323,7 @@ module hfh_cpri_rx_framer
         bf_info_q.z   <= in_z_q;
         bf_info_q.x   <= in_x_q;
         stray_seen_q  <= 1'b0;
+        start_wait_q  <= 1'b0;
         have_prev_q   <= 1'b1;
         expect_z_q    <= succ_z;
         expect_x_q    <= succ_x;
@@ -664,6 +692,8 @@ module hfh_cpri_rx_framer
   end
 
   // SCHEDULER OUTPUTS
+  assign fr_sch_next_count = next_count_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fr_sch_bf_done_valid <= 1'b0;

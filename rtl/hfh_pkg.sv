@@ -66,6 +66,7 @@ package hfh_pkg;
   localparam int unsigned UL_RING_MAX = 64;  // R, BFs per uplink ring
   localparam int unsigned UL_RING_W = 6;
   localparam int unsigned UL_BFCNT_W = 16;  // running BF count per port
+  localparam int unsigned UL_TICK_W = 16;  // uplink deadlines in local BF ticks
 
   // TABLES
   localparam int unsigned TABLE_ENTRIES = 64;
@@ -409,6 +410,11 @@ package hfh_pkg;
     logic [NLOG_W-1:0]     n_log2;
     // Offset in the table copy of the first BF, read at the pick
     logic [IQ_BIT_W-1:0]   offset;
+    // Ring layout of the port at the pick, which a disabled port can change
+    logic [OPTION_W-1:0]   option;
+    logic [PAGE_W-1:0]     ring_base;
+    logic [UL_RING_W-1:0]  ring_bfs;
+    logic [UL_TICK_W-1:0]  deadline;  // judged when the MAC takes the message's first byte
   } hfh_ul_pick_t;
 
   // Message data stream, bytes 0 to nbytes-1 valid from bit 0

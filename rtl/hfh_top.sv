@@ -101,6 +101,9 @@ module hfh_top
   logic             [NUM_PORTS-1:0]              fr_sch_bf_done_valid;
   hfh_ul_bf_done_t  [NUM_PORTS-1:0]              fr_sch_bf_done;
   logic             [NUM_PORTS-1:0][UL_RING_MAX-1:0] fr_sch_ring_good;
+  logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] fr_sch_next_count;
+  logic             [NUM_PORTS-1:0]              sch_fr_protect_valid;
+  logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] sch_fr_protect_count;
   logic             [NUM_PORTS-1:0]              fr_regs_rf_start;
   logic             [NUM_PORTS-1:0][RFN_W-1:0]   fr_regs_rfn;
   logic             [NUM_PORTS-1:0]              fr_regs_in_sync;
@@ -109,11 +112,20 @@ module hfh_top
   logic             [NUM_PORTS-1:0]              fr_tn_cw_valid;
   hfh_cw_word_t     [NUM_PORTS-1:0]              fr_tn_cw;
 
+  hfh_ul_flow_ctl_t [NUM_FLOWS-1:0]              regs_ul_flow_ctl;
+  logic             [UL_FMT_READERS-1:0]         sch_regs_ul_fmt_req;
+  logic             [UL_FMT_READERS-1:0][FLOW_W-1:0] sch_regs_ul_fmt_flow;
+  hfh_ul_flow_fmt_t [UL_FMT_READERS-1:0]         regs_sch_ul_fmt;
+  logic                                          sch_regs_ul_offset_req;
+  logic                                          sch_regs_ul_offset_copy;
+  logic             [FLOW_W-1:0]                 sch_regs_ul_offset_flow;
+  hfh_ul_flow_offset_t                           regs_sch_ul_offset;
   logic                                          sch_dm_pick_valid;
   logic                                          dm_sch_pick_ready;
   hfh_ul_pick_t                                  sch_dm_pick;
   logic                                          dm_sch_idle;
   logic                                          pk_sch_room;
+  logic             [UL_TICK_W-1:0]              sch_pk_tick;
 
   logic             [NUM_UL_LANES-1:0]           dm_pb_rd_valid;
   logic             [NUM_UL_LANES-1:0]           pb_dm_rd_ready;
@@ -128,6 +140,7 @@ module hfh_top
   logic                                          cp_dm_data_ready;
   hfh_msg_beat_t                                 dm_cp_data;
   logic                                          dm_pk_desc_valid;
+  logic             [5:0]                        cp_pk_held_beats;
   logic                                          pk_dm_desc_ready;
   hfh_ul_pick_t                                  dm_pk_desc;
   logic                                          dm_pk_data_valid;
@@ -270,6 +283,9 @@ module hfh_top
       .fr_sch_bf_done_valid (fr_sch_bf_done_valid[port]),
       .fr_sch_bf_done       (fr_sch_bf_done[port]),
       .fr_sch_ring_good     (fr_sch_ring_good[port]),
+      .fr_sch_next_count    (fr_sch_next_count[port]),
+      .sch_fr_protect_valid (sch_fr_protect_valid[port]),
+      .sch_fr_protect_count (sch_fr_protect_count[port]),
       .dm_fr_protect_valid  (dm_fr_protect_valid[port]),
       .dm_fr_protect_count  (dm_fr_protect_count[port]),
       .fr_tn_cw_valid       (fr_tn_cw_valid[port]),
@@ -281,19 +297,60 @@ module hfh_top
     );
   end
 
+  // The register block still holds the uplink formats and offsets in flops, so its read ports
+  // are formed here with the same one-cycle latency.
+  always_comb begin
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      regs_ul_flow_ctl[flow] = '{
+          enable: regs_ul_flow_cfg[flow].enable,
+          port: regs_ul_flow_cfg[flow].port,
+          n_log2: regs_ul_flow_cfg[flow].n_log2
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned reader = 0; reader < UL_FMT_READERS; reader++) begin
+      if (sch_regs_ul_fmt_req[reader]) begin
+        regs_sch_ul_fmt[reader] <= '{
+            width: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].width,
+            samples: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].samples,
+            compressed: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].compressed,
+            mantissa: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].mantissa,
+            budget: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].budget
+        };
+      end
+    end
+    if (sch_regs_ul_offset_req) begin
+      regs_sch_ul_offset <= '{
+          mapped: regs_ul_flow_mapped[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow],
+          offset: regs_ul_flow_offset[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow]
+      };
+    end
+  end
+
   hfh_tx_scheduler u_tx_scheduler (
     .clk                  (clk),
     .rst_n                (rst_n_sync),
     .regs_port_cfg        (regs_port_cfg),
-    .regs_ul_flow_cfg     (regs_ul_flow_cfg),
-    .regs_ul_flow_mapped  (regs_ul_flow_mapped),
+    .regs_ul_flow_ctl     (regs_ul_flow_ctl),
     .regs_ul_table_sel    (regs_ul_table_sel),
+    .sch_regs_ul_fmt_req  (sch_regs_ul_fmt_req),
+    .sch_regs_ul_fmt_flow (sch_regs_ul_fmt_flow),
+    .regs_sch_ul_fmt      (regs_sch_ul_fmt),
+    .sch_regs_ul_offset_req  (sch_regs_ul_offset_req),
+    .sch_regs_ul_offset_copy (sch_regs_ul_offset_copy),
+    .sch_regs_ul_offset_flow (sch_regs_ul_offset_flow),
+    .regs_sch_ul_offset      (regs_sch_ul_offset),
     .regs_ul_stop         (regs_ul_stop),
     .regs_ul_clear        (regs_ul_clear),
     .tim_local_time       (tim_local_time),
     .fr_sch_bf_done_valid (fr_sch_bf_done_valid),
     .fr_sch_bf_done       (fr_sch_bf_done),
     .fr_sch_ring_good     (fr_sch_ring_good),
+    .fr_sch_next_count    (fr_sch_next_count),
+    .sch_fr_protect_valid (sch_fr_protect_valid),
+    .sch_fr_protect_count (sch_fr_protect_count),
     .sch_dm_pick_valid    (sch_dm_pick_valid),
     .dm_sch_pick_ready    (dm_sch_pick_ready),
     .sch_dm_pick          (sch_dm_pick),
@@ -303,15 +360,13 @@ module hfh_top
     .tn_sch_cw_pick       (tn_sch_cw_pick),
     .sch_tn_cw_taken      (sch_tn_cw_taken),
     .sch_regs_evt         (flow_evt[0]),
+    .sch_pk_tick          (sch_pk_tick),
     .regs_sch_evt_ready   (regs_flow_evt_ready[0])
   );
 
   hfh_ul_demapper u_ul_demapper (
     .clk                 (clk),
     .rst_n               (rst_n_sync),
-    .regs_port_cfg       (regs_port_cfg),
-    .regs_ul_flow_offset (regs_ul_flow_offset),
-    .regs_ul_table_sel   (regs_ul_table_sel),
     .regs_ul_clear       (regs_ul_clear),
     .sch_dm_pick_valid   (sch_dm_pick_valid),
     .dm_sch_pick_ready   (dm_sch_pick_ready),
@@ -335,12 +390,13 @@ module hfh_top
     .dm_pk_desc          (dm_cp_desc),
     .dm_pk_data_valid    (dm_cp_data_valid),
     .pk_dm_data_ready    (cp_dm_data_ready),
-    .dm_pk_data          (dm_cp_data),
-    .dm_regs_evt         (flow_evt[1])
+    .dm_pk_data          (dm_cp_data)
   );
 
   // The packetizer's dm_pk_* inputs come from the compressor when it is built.
   if (HFH_COMPRESSION) begin : g_compress
+    assign cp_pk_held_beats = '0;
+
     hfh_bfp_compress u_bfp_compress (
       .clk              (clk),
       .rst_n            (rst_n_sync),
@@ -359,6 +415,7 @@ module hfh_top
       .cp_pk_data       (dm_pk_data)
     );
   end else begin : g_no_compress
+    assign cp_pk_held_beats = '0;
     assign dm_pk_desc_valid = dm_cp_desc_valid;
     assign cp_dm_desc_ready = pk_dm_desc_ready;
     assign dm_pk_desc       = dm_cp_desc;
@@ -372,12 +429,14 @@ module hfh_top
     .rst_n             (rst_n_sync),
     .regs_eth_cfg      (regs_eth_cfg),
     .regs_ul_clear     (regs_ul_clear),
+    .sch_pk_tick       (sch_pk_tick),
     .dm_pk_desc_valid  (dm_pk_desc_valid),
     .pk_dm_desc_ready  (pk_dm_desc_ready),
     .dm_pk_desc        (dm_pk_desc),
     .dm_pk_data_valid  (dm_pk_data_valid),
     .pk_dm_data_ready  (pk_dm_data_ready),
     .dm_pk_data        (dm_pk_data),
+    .cp_pk_held_beats  (cp_pk_held_beats),
     .hfh_mac_tx_tvalid (hfh_mac_tx_tvalid),
     .mac_hfh_tx_tready (mac_hfh_tx_tready),
     .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
@@ -386,6 +445,7 @@ module hfh_top
     .pk_sch_room        (pk_sch_room),
     .pk_regs_idle       (pk_regs_idle),
     .pk_regs_evt        (flow_evt[2]),
+    .pk_regs_deadline_evt (flow_evt[1]),
     .pk_regs_global_evt (global_evt[8])
   );
 

@@ -8,20 +8,31 @@ module hfh_tx_scheduler
     input logic rst_n,
 
     // CONFIGURATION
-    input hfh_port_cfg_t    [NUM_PORTS-1:0]                regs_port_cfg,
-    input hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                regs_ul_flow_cfg,
-    input logic             [          1:0][NUM_FLOWS-1:0] regs_ul_flow_mapped,
-    input hfh_table_sel_t   [NUM_PORTS-1:0]                regs_ul_table_sel,
-    input logic                                            regs_ul_stop,
-    input logic                                            regs_ul_clear,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
+    input hfh_ul_flow_ctl_t [NUM_FLOWS-1:0] regs_ul_flow_ctl,
+    input hfh_table_sel_t   [NUM_PORTS-1:0] regs_ul_table_sel,
+    input logic                             regs_ul_stop,
+    input logic                             regs_ul_clear,
     /* verilator lint_off UNUSEDSIGNAL */  // only the cycle within the BF is needed
-    input hfh_time_t                                       tim_local_time,
+    input hfh_time_t                        tim_local_time,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // FLOW FORMAT AND OFFSET READS
+    output logic                [UL_FMT_READERS-1:0]             sch_regs_ul_fmt_req,
+    output logic                [UL_FMT_READERS-1:0][FLOW_W-1:0] sch_regs_ul_fmt_flow,
+    input  hfh_ul_flow_fmt_t    [UL_FMT_READERS-1:0]             regs_sch_ul_fmt,
+    output logic                                                 sch_regs_ul_offset_req,
+    output logic                                                 sch_regs_ul_offset_copy,
+    output logic                [        FLOW_W-1:0]             sch_regs_ul_offset_flow,
+    input  hfh_ul_flow_offset_t                                  regs_sch_ul_offset,
+
     // FRAMERS
-    input logic            [NUM_PORTS-1:0]                  fr_sch_bf_done_valid,
-    input hfh_ul_bf_done_t [NUM_PORTS-1:0]                  fr_sch_bf_done,
-    input logic            [NUM_PORTS-1:0][UL_RING_MAX-1:0] fr_sch_ring_good,
+    input  logic            [NUM_PORTS-1:0]                  fr_sch_bf_done_valid,
+    input  hfh_ul_bf_done_t [NUM_PORTS-1:0]                  fr_sch_bf_done,
+    input  logic            [NUM_PORTS-1:0][UL_RING_MAX-1:0] fr_sch_ring_good,
+    input  logic            [NUM_PORTS-1:0][ UL_BFCNT_W-1:0] fr_sch_next_count,
+    output logic            [NUM_PORTS-1:0]                  sch_fr_protect_valid,
+    output logic            [NUM_PORTS-1:0][ UL_BFCNT_W-1:0] sch_fr_protect_count,
 
     // CONTROL-WORD TUNNEL
     input  logic         [NUM_PORTS-1:0] tn_sch_cw_due,
@@ -36,8 +47,9 @@ module hfh_tx_scheduler
     input  logic         pk_sch_room,
 
     // EVENTS
-    output hfh_flow_evt_t sch_regs_evt,
-    input  logic          regs_sch_evt_ready
+    output hfh_flow_evt_t                 sch_regs_evt,
+    output logic          [UL_TICK_W-1:0] sch_pk_tick,
+    input  logic                          regs_sch_evt_ready
 );
 
   localparam int unsigned KEY_W = 9;  // deadlines and BF ticks
@@ -49,8 +61,9 @@ module hfh_tx_scheduler
   localparam int unsigned BREAK_DEPTH = UL_RING_MAX;  // break positions kept per port
   localparam int unsigned BREAK_ADDR_W = UL_RING_W;
   localparam int unsigned EVENT_DEPTH = 2;
-  localparam int unsigned OVERWRITE_MARGIN = 4;
-  localparam int unsigned OVERWRITE_MARGIN_M1 = 5;
+  localparam int unsigned OVERRUN_MARGIN = 2;
+  localparam int unsigned OVERRUN_MARGIN_M1 = 4;
+  localparam int unsigned PROTECT_CMP_W = UL_RING_W + 1;  // protected BFs lie within R of each other
   localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1;
   localparam int unsigned BFP_BLOCKS_W = 10;  // up to 681 blocks of 12 samples
   localparam int unsigned BFP_RECIPROCAL = 5462;  // 2^16 / 12, as in bfp_msg_bytes
@@ -107,19 +120,20 @@ module hfh_tx_scheduler
     return next;
   endfunction
 
-  // The framer pads the last row of a BF, and at m = 1 that row reaches three slots ahead. One
-  // more BF of margin keeps a BF written before the demapper protects a message off its slot.
+  // Largest distance from a protected BF to a BF that the framer may still write, as the framer
+  // has it. Its padded last row reaches three slots ahead at m = 1.
   function automatic logic [UL_RING_W-1:0] overwrite_limit(input logic [OPTION_W-1:0] option,
                                                            input logic [UL_RING_W-1:0] ring_bfs);
     logic mult_one;
     mult_one = (option_mult(option) == MULT_W'('d1));
-    return ring_bfs - (mult_one ? UL_RING_W'(OVERWRITE_MARGIN_M1) : UL_RING_W'(OVERWRITE_MARGIN));
+    return ring_bfs - (mult_one ? UL_RING_W'(OVERRUN_MARGIN_M1) : UL_RING_W'(OVERRUN_MARGIN));
   endfunction
 
   // BF TICKS
   // The tick counts local BF starts, so no deadline passes while local time is unlocked.
-  logic [  KEY_W-1:0] tick_q;
-  logic [CYCLE_W-1:0] cycle_prev_q;
+  logic [UL_TICK_W-1:0] tick_q;  // the low KEY_W bits order the deadlines
+  logic [    KEY_W-1:0] tick_key;
+  logic [  CYCLE_W-1:0] cycle_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,10 +142,13 @@ module hfh_tx_scheduler
     end else begin
       cycle_prev_q <= tim_local_time.cycle;
       if ((tim_local_time.cycle == '0) && (cycle_prev_q != '0)) begin
-        tick_q <= tick_q + KEY_W'('d1);
+        tick_q <= tick_q + UL_TICK_W'('d1);
       end
     end
   end
+
+  assign tick_key = tick_q[KEY_W-1:0];
+  assign sch_pk_tick = tick_q;
 
   // PORT TRACKING
   logic      [NUM_PORTS-1:0]                 port_valid;
@@ -186,7 +203,7 @@ module hfh_tx_scheduler
       port_event[p].pos = port_pos[p];
       port_event[p].run = port_run[p];
       port_event[p].gen = port_gen[p];
-      port_event[p].tick = tick_q;
+      port_event[p].tick = tick_key;
       port_event_bits[p] = port_event[p];
       port_newest[p] = port_valid[p] ? fr_sch_bf_done[p].bf_count : port_newest_q[p];
     end
@@ -236,16 +253,20 @@ module hfh_tx_scheduler
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
-      flow_active[f] = regs_ul_flow_cfg[f].enable && regs_port_cfg[regs_ul_flow_cfg[f].port].enable
+      flow_active[f] = regs_ul_flow_ctl[f].enable && regs_port_cfg[regs_ul_flow_ctl[f].port].enable
                        && !regs_ul_clear;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        port_flows[p][f] = flow_active[f] && (regs_ul_flow_cfg[f].port == PORT_W'(p));
+        port_flows[p][f] = flow_active[f] && (regs_ul_flow_ctl[f].port == PORT_W'(p));
       end
     end
   end
 
   // EVENT WALK
   logic      [NUM_PORTS-1:0] event_push;
+  logic                      visit_valid;
+  logic      [   FLOW_W-1:0] visit_flow;
+  logic      [   PORT_W-1:0] visit_port;
+  logic      [  EVENT_W-1:0] visit_event_bits;
   logic                      walk_valid;
   logic      [   FLOW_W-1:0] walk_flow;
   logic      [   PORT_W-1:0] walk_port;
@@ -264,58 +285,78 @@ module hfh_tx_scheduler
       .port_flows(port_flows),
       .event_push(event_push),
       .event_data(port_event_bits),
-      .walk_valid(walk_valid),
-      .walk_flow (walk_flow),
-      .walk_port (walk_port),
-      .walk_event(walk_event_bits)
+      .walk_valid(visit_valid),
+      .walk_flow (visit_flow),
+      .walk_port (visit_port),
+      .walk_event(visit_event_bits)
   );
+
+  // The step waits a cycle for the flow's BUDGET from the format file
+  assign sch_regs_ul_fmt_req[UL_FMT_WALK]  = visit_valid;
+  assign sch_regs_ul_fmt_flow[UL_FMT_WALK] = visit_flow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid <= 1'b0;
+    end else begin
+      walk_valid <= visit_valid && !regs_ul_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (visit_valid) begin
+      walk_flow       <= visit_flow;
+      walk_port       <= visit_port;
+      walk_event_bits <= visit_event_bits;
+    end
+  end
 
   assign walk_event = bf_event_t'(walk_event_bits);
 
   // FLOW FLAGS
-  logic             [NUM_FLOWS-1:0]            flow_due_q;  // head complete and not yet picked
-  logic             [NUM_FLOWS-1:0]            flow_busy_q;  // picked and not yet advanced
-  logic             [NUM_FLOWS-1:0]            flow_have_q;  // head position known
-  logic             [NUM_FLOWS-1:0]            flow_armed_q;  // a group start arrived while active
-  logic             [NUM_FLOWS-1:0]            flow_mailbox_q;  // head position in the mailbox
-  logic             [NUM_FLOWS-1:0]            flow_started_q;  // sequence number in the head RAM
-  logic             [NUM_FLOWS-1:0]            flow_stale_q;  // due head past the overwrite limit
-  logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_deadline_q;
-  logic             [NUM_FLOWS-1:0][GEN_W-1:0] flow_gen_q;  // port breaks the head accounts for
-  logic             [NUM_FLOWS-1:0][END_W-1:0] flow_end_q;  // low bits of the head's last BF
-  logic             [NUM_FLOWS-1:0]            flow_eligible;
-  logic             [NUM_FLOWS-1:0][KEY_W-1:0] flow_key;
+  logic    [NUM_FLOWS-1:0]            flow_due_q;  // head complete and not yet picked
+  logic    [NUM_FLOWS-1:0]            flow_busy_q;  // picked and not yet advanced
+  logic    [NUM_FLOWS-1:0]            flow_have_q;  // head position known
+  logic    [NUM_FLOWS-1:0]            flow_armed_q;  // a group start arrived while active
+  logic    [NUM_FLOWS-1:0]            flow_mailbox_q;  // head position in the mailbox
+  logic    [NUM_FLOWS-1:0]            flow_started_q;  // sequence number in the head RAM
+  logic    [NUM_FLOWS-1:0]            flow_stale_q;  // due head past the overwrite limit
+  logic    [NUM_FLOWS-1:0][KEY_W-1:0] flow_deadline_q;
+  logic    [NUM_FLOWS-1:0][GEN_W-1:0] flow_gen_q;  // port breaks the head accounts for
+  logic    [NUM_FLOWS-1:0][END_W-1:0] flow_end_q;  // low bits of the head's last BF
+  logic    [NUM_FLOWS-1:0]            flow_eligible;
+  logic    [NUM_FLOWS-1:0][KEY_W-1:0] flow_key;
 
   // WALK STEP
-  /* verilator lint_off UNUSEDSIGNAL */  // format fields are read at pick time
-  hfh_ul_flow_cfg_t                            walk_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             [      X_W-1:0]            walk_n_mask;
-  logic             [    RUN_W-1:0]            walk_n;
-  logic                                        walk_end;
-  logic                                        walk_complete;
-  logic                                        walk_idle;
-  logic                                        walk_update;
-  logic                                        walk_set_due;
-  logic                                        walk_install;
-  logic                                        walk_lose_head;
-  logic                                        walk_stale;
-  logic             [    END_W-1:0]            walk_end_age;
-  logic             [    END_W-1:0]            walk_stale_limit;
-  logic             [    GEN_W-1:0]            walk_gen_diff;
-  logic                                        walk_newer;
-  logic                                        walk_current;
-  logic                                        walk_head_end;
-  logic                                        walk_head_due;
-  logic             [    KEY_W-1:0]            walk_deadline;
-  logic             [UL_RING_W-1:0]            walk_ring_bfs;
-  logic             [  UL_RING_W:0]            walk_slot_diff;
-  logic             [UL_RING_W-1:0]            walk_slot_wrap;
-  bf_pos_t                                     walk_head;
+  logic    [   NLOG_W-1:0]            walk_nlog;
+  logic    [ BUDGET_W-1:0]            walk_budget;
+  logic    [      X_W-1:0]            walk_n_mask;
+  logic    [    RUN_W-1:0]            walk_n;
+  logic                               walk_end;
+  logic                               walk_complete;
+  logic                               walk_idle;
+  logic                               walk_update;
+  logic                               walk_set_due;
+  logic                               walk_install;
+  logic                               walk_lose_head;
+  logic                               walk_stale;
+  logic    [    END_W-1:0]            walk_end_age;
+  logic    [    END_W-1:0]            walk_stale_limit;
+  logic    [    GEN_W-1:0]            walk_gen_diff;
+  logic                               walk_newer;
+  logic                               walk_current;
+  logic                               walk_head_end;
+  logic                               walk_head_due;
+  logic    [    KEY_W-1:0]            walk_deadline;
+  logic    [UL_RING_W-1:0]            walk_ring_bfs;
+  logic    [  UL_RING_W:0]            walk_slot_diff;
+  logic    [UL_RING_W-1:0]            walk_slot_wrap;
+  bf_pos_t                            walk_head;
 
-  assign walk_cfg = regs_ul_flow_cfg[walk_flow];
-  assign walk_n_mask = ~(X_W'('1) << walk_cfg.n_log2);
-  assign walk_n = RUN_W'('d1) << walk_cfg.n_log2;
+  assign walk_nlog = regs_ul_flow_ctl[walk_flow].n_log2;
+  assign walk_budget = regs_sch_ul_fmt[UL_FMT_WALK].budget;
+  assign walk_n_mask = ~(X_W'('1) << walk_nlog);
+  assign walk_n = RUN_W'('d1) << walk_nlog;
   assign walk_end = (walk_event.pos.x & walk_n_mask) == walk_n_mask;
   assign walk_complete = walk_end && flow_armed_q[walk_flow] && (walk_event.run >= walk_n);
   assign walk_idle = !flow_due_q[walk_flow] && !flow_busy_q[walk_flow];
@@ -334,7 +375,7 @@ module hfh_tx_scheduler
   assign walk_head_due = walk_update && walk_idle && walk_complete && walk_current && walk_head_end;
   assign walk_set_due = walk_install || walk_head_due;
   assign walk_lose_head = walk_update && walk_idle && !walk_complete && walk_newer;
-  assign walk_deadline = walk_event.tick + KEY_W'(walk_cfg.budget);
+  assign walk_deadline = walk_event.tick + KEY_W'(walk_budget);
 
   // A due head past the overwrite limit is marked, so it can be dropped while the pick queue
   // is full. Any later pick would drop it as well, so the early drop changes no outcome. The
@@ -398,10 +439,13 @@ module hfh_tx_scheduler
   logic s3_skip_q;  // head cut by a break, nothing to decide
   logic [PORT_W-1:0] s3_port_q;
   logic [NLOG_W-1:0] s3_nlog_q;
-  logic s3_mapped_q;
-  logic s3_late_q;
+  logic s3_mapped;
+  logic [KEY_W-1:0] s3_deadline_q;
   logic [MAX_N-1:0][UL_RING_W-1:0] s3_slot_idx_q;
   logic [UL_BFCNT_W-1:0] s3_overwrite_limit_q;
+  logic [OPTION_W-1:0] s3_option_q;
+  logic [PAGE_W-1:0] s3_ring_base_q;
+  logic [UL_RING_W-1:0] s3_ring_bfs_q;
   logic [17:0] s3_bits_q;  // w*k*N, half the container bits
   logic s3_compressed_q;
   logic [WIDTH_W-1:0] s3_width_q;
@@ -424,7 +468,7 @@ module hfh_tx_scheduler
   logic s3_all_good;
   logic s3_overwritten;
   logic s3_pass;
-  logic [UL_BFCNT_W-1:0] s3_age;
+  logic [UL_BFCNT_W-1:0] s3_age;  // from the next BF the framer begins
   logic [UL_BFCNT_W-1:0] s3_next_age;
   logic s3_enabled;
   hfh_ul_pick_t s3_pick;
@@ -459,7 +503,7 @@ module hfh_tx_scheduler
           flow_gen_q[f]      <= '0;
           flow_end_q[f]      <= '0;
         end else begin
-          if (port_group_start[regs_ul_flow_cfg[f].port][regs_ul_flow_cfg[f].n_log2]) begin
+          if (port_group_start[regs_ul_flow_ctl[f].port][regs_ul_flow_ctl[f].n_log2]) begin
             flow_armed_q[f] <= 1'b1;
           end
           if (walk_update && (walk_flow == FLOW_W'(f))) begin
@@ -509,7 +553,7 @@ module hfh_tx_scheduler
   for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_key
     assign flow_eligible[f] = flow_active[f] && flow_due_q[f] && !flow_busy_q[f]
                               && (flow_stale_q[f] || pick_room_q);
-    assign flow_key[f] = (flow_deadline_q[f] - tick_q) ^ {1'b1, {(KEY_W - 1) {1'b0}}};
+    assign flow_key[f] = (flow_deadline_q[f] - tick_key) ^ {1'b1, {(KEY_W - 1) {1'b0}}};
   end
 
   // SELECTION
@@ -553,11 +597,16 @@ module hfh_tx_scheduler
   );
 
   // STAGE 1
-  /* verilator lint_off UNUSEDSIGNAL */  // enable and budget are used elsewhere
-  hfh_ul_flow_cfg_t s1_cfg;
+  // The format read is requested with the selection and arrives with the head
+  /* verilator lint_off UNUSEDSIGNAL */  // enable and budget matter elsewhere
+  hfh_ul_flow_ctl_t s1_ctl;
+  hfh_ul_flow_fmt_t s1_fmt;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s1_cfg = regs_ul_flow_cfg[s1_flow_q];
+  assign sch_regs_ul_fmt_req[UL_FMT_PICK] = select_valid;
+  assign sch_regs_ul_fmt_flow[UL_FMT_PICK] = select_flow;
+  assign s1_ctl = regs_ul_flow_ctl[s1_flow_q];
+  assign s1_fmt = regs_sch_ul_fmt[UL_FMT_PICK];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -644,17 +693,17 @@ module hfh_tx_scheduler
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
       s2_flow_q       <= s1_flow_q;
-      s2_port_q       <= s1_cfg.port;
-      s2_nlog_q       <= s1_cfg.n_log2;
-      s2_width_q      <= s1_cfg.width;
-      s2_samples_q    <= s1_cfg.samples;
-      s2_compressed_q <= s1_cfg.compressed;
-      s2_mantissa_q   <= s1_cfg.mantissa;
+      s2_port_q       <= s1_ctl.port;
+      s2_nlog_q       <= s1_ctl.n_log2;
+      s2_width_q      <= s1_fmt.width;
+      s2_samples_q    <= s1_fmt.samples;
+      s2_compressed_q <= s1_fmt.compressed;
+      s2_mantissa_q   <= s1_fmt.mantissa;
       s2_mailbox_q    <= flow_mailbox_q[s1_flow_q];
       s2_started_q    <= flow_started_q[s1_flow_q];
       s2_deadline_q   <= flow_deadline_q[s1_flow_q];
       s2_gen_q        <= flow_gen_q[s1_flow_q];
-      s2_port_gen_q   <= port_gen_q[s1_cfg.port];
+      s2_port_gen_q   <= port_gen_q[s1_ctl.port];
     end
   end
 
@@ -664,7 +713,6 @@ module hfh_tx_scheduler
   logic           [         SEQ_W-1:0] s2_seq;
   logic           [     UL_RING_W-1:0] s2_ring_bfs;
   logic           [    UL_BFCNT_W-1:0] s2_n;
-  logic           [         KEY_W-1:0] s2_late_by;
   hfh_table_sel_t                      s2_sel;
   logic           [     RFN_LOW_W-1:0] s2_rfn_diff;
   logic                                s2_copy;
@@ -693,7 +741,6 @@ module hfh_tx_scheduler
   assign s2_ring_bfs = regs_port_cfg[s2_port_q].ul_ring_bfs;
 
   assign s2_n = UL_BFCNT_W'('d1) << s2_nlog_q;
-  assign s2_late_by = tick_q - s2_deadline_q;
 
   // The previous copy still applies to a message that starts before the flip frame
   assign s2_sel = regs_ul_table_sel[s2_port_q];
@@ -754,8 +801,10 @@ module hfh_tx_scheduler
       s3_skip_q <= s2_cut_head;
       s3_port_q <= s2_port_q;
       s3_nlog_q <= s2_nlog_q;
-      s3_mapped_q <= regs_ul_flow_mapped[s2_copy][s2_flow_q];
-      s3_late_q <= (s2_late_by != '0) && !s2_late_by[KEY_W-1];
+      s3_deadline_q <= s2_deadline_q;
+      s3_option_q <= regs_port_cfg[s2_port_q].option;
+      s3_ring_base_q <= regs_port_cfg[s2_port_q].ul_ring_base;
+      s3_ring_bfs_q <= s2_ring_bfs;
       s3_overwrite_limit_q <= UL_BFCNT_W'(overwrite_limit(
           regs_port_cfg[s2_port_q].option, s2_ring_bfs
       ));
@@ -788,7 +837,14 @@ module hfh_tx_scheduler
   assign s3_n = UL_BFCNT_W'('d1) << s3_nlog_q;
 
   // A flow disabled while its pick is in flight loses the pick
-  assign s3_enabled = regs_ul_flow_cfg[s3_flow_q].enable && regs_port_cfg[s3_port_q].enable;
+  assign s3_enabled = regs_ul_flow_ctl[s3_flow_q].enable && regs_port_cfg[s3_port_q].enable;
+
+  // Offset and mapping in the copy of the head's radio frame, read at stage 2. The pick keeps
+  // them, so a table check that rewrites that copy later cannot change the message.
+  assign sch_regs_ul_offset_req = s2_valid_q;
+  assign sch_regs_ul_offset_copy = s2_copy;
+  assign sch_regs_ul_offset_flow = s2_flow_q;
+  assign s3_mapped = regs_sch_ul_offset.mapped;
 
   always_comb begin
     s3_all_good = 1'b1;
@@ -799,9 +855,11 @@ module hfh_tx_scheduler
     end
   end
 
-  assign s3_age = port_newest[s3_port_q] - s3_head_q.count;
-  assign s3_overwritten = (s3_age > s3_overwrite_limit_q);
-  assign s3_pass = s3_all_good && !s3_overwritten && s3_mapped_q;
+  // The head is lost once the framer has begun a BF past the limit. A BF that begins in the
+  // cycle of the pick already sees the pick's protection and is discarded instead.
+  assign s3_age = fr_sch_next_count[s3_port_q] - s3_head_q.count;
+  assign s3_overwritten = (s3_age > s3_overwrite_limit_q + UL_BFCNT_W'('d1));
+  assign s3_pass = s3_all_good && !s3_overwritten && s3_mapped;
 
   // The next message is complete once the port has reached its last BF
   assign s3_next_age = port_newest[s3_port_q] - s3_next_q.count;
@@ -820,6 +878,14 @@ module hfh_tx_scheduler
     s3_entry.head = s3_next_q;
     s3_entry.seq  = resolve_sent ? s3_seq_q + SEQ_W'('d1) : s3_seq_q;
   end
+
+  // The deadline leaves as a wide tick, because the message can wait for the MAC far longer
+  // than the 256 BFs that nine bits order.
+  logic [    KEY_W-1:0] s3_slack;
+  logic [UL_TICK_W-1:0] s3_deadline_wide;
+
+  assign s3_slack = s3_deadline_q - tick_key;
+  assign s3_deadline_wide = tick_q + UL_TICK_W'(signed'(s3_slack));
 
   logic [MSG_BYTE_W-1:0] s3_block_bytes;
   logic [MSG_BYTE_W-1:0] s3_rest_bits;
@@ -853,14 +919,19 @@ module hfh_tx_scheduler
     s3_pick.mantissa   = s3_mantissa_q;
     s3_pick.samples    = s3_samples_q;
     s3_pick.n_log2     = s3_nlog_q;
+    s3_pick.offset     = regs_sch_ul_offset.offset;
+    s3_pick.option     = s3_option_q;
+    s3_pick.ring_base  = s3_ring_base_q;
+    s3_pick.ring_bfs   = s3_ring_bfs_q;
+    s3_pick.deadline   = s3_deadline_wide;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_regs_evt <= '0;
     end else begin
-      sch_regs_evt.valid <= resolve_decided && (!s3_pass || s3_late_q);
-      sch_regs_evt.id    <= s3_pass ? CNT_UL_DEADLINE : CNT_UL_DROPPED;
+      sch_regs_evt.valid <= resolve_decided && !s3_pass;
+      sch_regs_evt.id    <= CNT_UL_DROPPED;
       sch_regs_evt.flow  <= s3_flow_q;
     end
   end
@@ -947,5 +1018,94 @@ module hfh_tx_scheduler
 
   assign sch_dm_pick_valid = (pick_fifo_count != '0);
   assign sch_dm_pick = pick_fifo_q[pick_rd_ptr_q];
+
+  // RING PROTECTION
+  // A message is protected from the cycle of its pick. The demapper's own protection shows a
+  // taken pick two cycles late, so the last two taken picks stay covered here.
+  localparam int unsigned PROTECT_TAIL = 2;
+  localparam int unsigned PROTECT_HELD = PICK_FIFO_DEPTH + PROTECT_TAIL;
+
+  if (PROTECT_HELD != 6) begin : g_held_check
+    $error("the protection tree takes four queue places and two taken picks");
+  end
+
+  typedef struct packed {
+    logic                  valid;
+    logic [PORT_W-1:0]     port;
+    logic [UL_BFCNT_W-1:0] count;
+  } protect_t;
+
+  function automatic protect_t protect_older(input protect_t a, input protect_t b);
+    logic [PROTECT_CMP_W-1:0] diff;
+    diff = PROTECT_CMP_W'(b.count) - PROTECT_CMP_W'(a.count);
+    if (!a.valid) begin
+      return b;
+    end
+    if (!b.valid) begin
+      return a;
+    end
+    return diff[PROTECT_CMP_W-1] ? b : a;
+  endfunction
+
+  protect_t [   PROTECT_TAIL-1:0] protect_tail_q;
+  protect_t [   PROTECT_HELD-1:0] protect_held;
+  protect_t [      NUM_PORTS-1:0] protect_port;
+  protect_t                       protect_pick;
+  logic     [PICK_FIFO_DEPTH-1:0] pick_fifo_used;
+
+  always_comb begin
+    for (int unsigned i = 0; i < PICK_FIFO_DEPTH; i++) begin
+      logic [PICK_PTR_W-1:0] age;
+      age = PICK_PTR_W'(i) - pick_rd_ptr_q;
+      pick_fifo_used[i] = (PICK_CNT_W'(age) < pick_fifo_count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      protect_tail_q <= '0;
+    end else if (regs_ul_clear) begin
+      protect_tail_q <= '0;
+    end else begin
+      protect_tail_q[0].valid <= pick_pop && !sch_dm_pick.cw;
+      protect_tail_q[0].port  <= sch_dm_pick.port;
+      protect_tail_q[0].count <= sch_dm_pick.bf_count;
+      protect_tail_q[1]       <= protect_tail_q[0];
+    end
+  end
+
+  assign protect_pick = '{valid: resolve_sent, port: s3_port_q, count: s3_head_q.count};
+
+  // Queue and tail come from flops, and the pick of this cycle joins last
+  always_comb begin
+    for (int unsigned i = 0; i < PICK_FIFO_DEPTH; i++) begin
+      protect_held[i].valid = pick_fifo_used[i] && !pick_fifo_q[i].cw;
+      protect_held[i].port  = pick_fifo_q[i].port;
+      protect_held[i].count = pick_fifo_q[i].bf_count;
+    end
+    for (int unsigned i = 0; i < PROTECT_TAIL; i++) begin
+      protect_held[PICK_FIFO_DEPTH+i] = protect_tail_q[i];
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      protect_t [PROTECT_HELD-1:0] candidate;
+      protect_t                    port_pick;
+      for (int unsigned i = 0; i < PROTECT_HELD; i++) begin
+        candidate[i] = protect_held[i];
+        candidate[i].valid = protect_held[i].valid && (protect_held[i].port == PORT_W'(p));
+      end
+      port_pick = protect_pick;
+      port_pick.valid = protect_pick.valid && (protect_pick.port == PORT_W'(p));
+      protect_port[p] = protect_older(
+        protect_older(
+          protect_older(candidate[0], candidate[1]), protect_older(candidate[2], candidate[3])
+        ),
+        protect_older(
+          candidate[4], candidate[5])
+      );
+      protect_port[p] = protect_older(protect_port[p], port_pick);
+      sch_fr_protect_valid[p] = protect_port[p].valid;
+      sch_fr_protect_count[p] = protect_port[p].count;
+    end
+  end
 
 endmodule

@@ -11,10 +11,7 @@ module hfh_ul_demapper
     input logic rst_n,
 
     // CONFIGURATION
-    input hfh_port_cfg_t  [NUM_PORTS-1:0]                              regs_port_cfg,
-    input logic           [          1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
-    input hfh_table_sel_t [NUM_PORTS-1:0]                              regs_ul_table_sel,
-    input logic                                                        regs_ul_clear,
+    input logic regs_ul_clear,
 
     // PICKS
     input  logic         sch_dm_pick_valid,
@@ -48,9 +45,7 @@ module hfh_ul_demapper
     output hfh_ul_pick_t  dm_pk_desc,
     output logic          dm_pk_data_valid,
     input  logic          pk_dm_data_ready,
-    output hfh_msg_beat_t dm_pk_data,
-
-    output hfh_flow_evt_t dm_regs_evt
+    output hfh_msg_beat_t dm_pk_data
 );
 
   localparam int unsigned ENTRY_W = unsigned'($clog2(MSG_ENTRIES));
@@ -92,14 +87,15 @@ module hfh_ul_demapper
   } protect_t;
 
   typedef struct packed {
-    logic [FLOW_W-1:0] flow;
-    logic                    cw;
-    logic [PORT_W-1:0]       port;
-    logic [UL_RING_W-1:0]    ring_idx;
-    logic [RFN_LOW_W-1:0]    rfn;
-    logic [WIDTH_W-1:0]      width;
-    logic [SAMPLES_W-1:0]    samples;
-    logic [NLOG_W-1:0]       n_log2;
+    logic                 cw;
+    logic [UL_RING_W-1:0] ring_idx;
+    logic [WIDTH_W-1:0]   width;
+    logic [SAMPLES_W-1:0] samples;
+    logic [NLOG_W-1:0]    n_log2;
+    logic [IQ_BIT_W-1:0]  offset;
+    logic [OPTION_W-1:0]  option;
+    logic [PAGE_W-1:0]    ring_base;
+    logic [UL_RING_W-1:0] ring_bfs;
   } setup_pick_t;
 
   function automatic logic count_before(input logic [UL_BFCNT_W-1:0] a,
@@ -122,7 +118,6 @@ module hfh_ul_demapper
   logic clear;
 
   assign clear = regs_ul_clear;
-  assign dm_regs_evt = '0;
 
   // MESSAGE TABLE
   logic [     PORT_W-1:0]                  entry_port     [MSG_ENTRIES];
@@ -248,33 +243,30 @@ module hfh_ul_demapper
   end
 
   // SETUP, FIELD READ AND CONFIGURATION LOOKUP
-  logic                           ctx_push;
-  logic                           ctx_pop;
-  logic           [CTX_CNT_W-1:0] ctx_count;
-  logic                           setup1_valid;
-  logic                           setup2_valid;
-  logic           [CTX_CNT_W-1:0] ctx_claimed;
-  setup_pick_t                    setup_write;
-  setup_pick_t                    setup1_pick;
-  hfh_table_sel_t                 setup_sel;
-  logic                           setup_copy;
-  logic           [RFN_LOW_W-1:0] setup_rfn_diff;
-  logic           [  ENTRY_W-1:0] setup1_entry;
-  logic           [IQ_BYTE_W-1:0] setup1_iq_bytes;
-  logic           [ IQ_BIT_W-1:0] setup1_offset;
+  logic                        ctx_push;
+  logic                        ctx_pop;
+  logic        [CTX_CNT_W-1:0] ctx_count;
+  logic                        setup1_valid;
+  logic                        setup2_valid;
+  logic        [CTX_CNT_W-1:0] ctx_claimed;
+  setup_pick_t                 setup_write;
+  setup_pick_t                 setup1_pick;
+  logic        [  ENTRY_W-1:0] setup1_entry;
+  logic        [IQ_BYTE_W-1:0] setup1_iq_bytes;
 
   assign ctx_claimed = ctx_count + CTX_CNT_W'(setup1_valid) + CTX_CNT_W'(setup2_valid);
   assign setup_issue = !clear && (setup_ptr != alloc_ptr) && (ctx_claimed < CTX_CNT_W'(CTX_DEPTH));
 
   assign setup_write = '{
-          flow : sch_dm_pick.flow,
           cw: sch_dm_pick.cw,
-          port: sch_dm_pick.port,
           ring_idx: sch_dm_pick.ring_idx,
-          rfn: sch_dm_pick.rfn,
           width: sch_dm_pick.width,
           samples: sch_dm_pick.samples,
-          n_log2: sch_dm_pick.n_log2
+          n_log2: sch_dm_pick.n_log2,
+          offset: sch_dm_pick.offset,
+          option: sch_dm_pick.option,
+          ring_base: sch_dm_pick.ring_base,
+          ring_bfs: sch_dm_pick.ring_bfs
       };
 
   hfh_ram_1r1w #(
@@ -307,13 +299,7 @@ module hfh_ul_demapper
     end
   end
 
-  // A pending switch keeps the previous copy for messages of radio frames before flip_rfn.
-  assign setup_sel = regs_ul_table_sel[setup1_pick.port];
-  assign setup_rfn_diff = setup1_pick.rfn - setup_sel.flip_rfn;
-  assign setup_copy = (setup_sel.pending && setup_rfn_diff[RFN_LOW_W-1]) ? !setup_sel.active
-                                                                         : setup_sel.active;
-  assign setup1_iq_bytes = option_iq_bytes(regs_port_cfg[setup1_pick.port].option);
-  assign setup1_offset = regs_ul_flow_offset[setup_copy][setup1_pick.flow];
+  assign setup1_iq_bytes = option_iq_bytes(setup1_pick.option);
 
   // SETUP, CONTAINER SIZE AND FIRST SLOT
   msg_ctx_t                 setup2_ctx;
@@ -335,10 +321,10 @@ module hfh_ul_demapper
       setup2_ctx.cw        <= setup1_pick.cw;
       setup2_ctx.cont_bits <= CONT_W'({setup1_pick.width, 1'b0}) * CONT_W'(setup1_pick.samples);
       setup2_ctx.bfs       <= BF_LEFT_W'(1'b1) << setup1_pick.n_log2;
-      setup2_ctx.ring_page <= regs_port_cfg[setup1_pick.port].ul_ring_base;
-      setup2_ctx.ring_bfs  <= regs_port_cfg[setup1_pick.port].ul_ring_bfs;
+      setup2_ctx.ring_page <= setup1_pick.ring_base;
+      setup2_ctx.ring_bfs  <= setup1_pick.ring_bfs;
       setup2_ctx.iq_bytes  <= setup1_iq_bytes;
-      setup2_ctx.offset    <= setup1_offset;
+      setup2_ctx.offset    <= setup1_pick.offset;
       setup2_slot          <= setup1_pick.ring_idx;
       setup2_ctx.base_a    <= RING_BYTE_W'(setup1_pick.ring_idx) * RING_BYTE_W'(setup1_iq_bytes);
       setup2_ctx.slot_b    <= '0;

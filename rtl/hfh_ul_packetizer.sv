@@ -5,7 +5,8 @@ module hfh_ul_packetizer
     parameter int unsigned FRAME_FIFO_DEPTH = 384,  // beats, holds the largest frame
     parameter int unsigned FRAME_QUEUE_DEPTH = 32,  // whole frames waiting
     parameter int unsigned DESC_DEPTH = 4,
-    parameter int unsigned ROOM_BEATS = 32  // line room for a control-word pick
+    parameter int unsigned ROOM_BEATS = 32,  // line room for a control-word pick
+    parameter int unsigned TAG_DEPTH = 128  // IQ messages between header and MAC
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,21 +14,23 @@ module hfh_ul_packetizer
     // CONFIGURATION
     // The downlink filter fields (local_mac, rx_vlan_check) are not used on transmit.
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_eth_cfg_t regs_eth_cfg,
+    input hfh_eth_cfg_t                 regs_eth_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         regs_ul_clear,
+    input logic                         regs_ul_clear,
+    input logic         [UL_TICK_W-1:0] sch_pk_tick,
 
     // DEMAPPER
     // One descriptor per message in pick order, then its data beats, last on the final one.
-    input  logic          dm_pk_desc_valid,
-    output logic          pk_dm_desc_ready,
+    input  logic                dm_pk_desc_valid,
+    output logic                pk_dm_desc_ready,
     // The ring position, BF count, port and container size of a pick are not sent.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hfh_ul_pick_t  dm_pk_desc,
+    input  hfh_ul_pick_t        dm_pk_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          dm_pk_data_valid,
-    output logic          pk_dm_data_ready,
-    input  hfh_msg_beat_t dm_pk_data,
+    input  logic                dm_pk_data_valid,
+    output logic                pk_dm_data_ready,
+    input  hfh_msg_beat_t       dm_pk_data,
+    input  logic          [5:0] cp_pk_held_beats,  // beats still inside the compressor, held at 63
 
     // MAC TRANSMIT
     output logic                   hfh_mac_tx_tvalid,
@@ -36,9 +39,10 @@ module hfh_ul_packetizer
     output logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
     output logic                   hfh_mac_tx_tlast,
 
-    output logic            pk_sch_room,        // fewer than ROOM_BEATS beats not yet sent
+    output logic            pk_sch_room,           // fewer than ROOM_BEATS beats not yet sent
     output logic            pk_regs_idle,
     output hfh_flow_evt_t   pk_regs_evt,
+    output hfh_flow_evt_t   pk_regs_deadline_evt,
     output hfh_global_evt_t pk_regs_global_evt
 );
 
@@ -76,6 +80,7 @@ module hfh_ul_packetizer
     logic [NLOG_W-1:0]       n_log2;
     logic [LEN_W-1:0]        len;          // headers and data
     logic [LEN_W-1:0]        len_aligned;  // rounded up to 4 bytes
+    logic [UL_TICK_W-1:0]    deadline;
   } desc_t;
 
   typedef struct packed {
@@ -123,6 +128,7 @@ module hfh_ul_packetizer
     desc_in.n_log2 = dm_pk_desc.n_log2;
     desc_in.len = desc_len;
     desc_in.len_aligned = (desc_len + LEN_W'(2'd3)) & ~LEN_W'(2'd3);
+    desc_in.deadline = dm_pk_desc.deadline;
   end
 
   assign desc_head = desc_mem[desc_rd_ptr];
@@ -176,6 +182,7 @@ module hfh_ul_packetizer
   logic                           chunk_end;
   logic                           bld_step;
   logic                           header_step;
+  logic                           tag_room;
   logic                           data_step;
 
   // CONCATENATION DECISION
@@ -313,7 +320,7 @@ module hfh_ul_packetizer
 
   assign chunk_take = !chunk_valid || chunk_accept;
   assign header_step = !clear && chunk_take && ((bld_state == BLD_IDLE) || (bld_state == BLD_NEXT))
-                       && (desc_count != '0) && dm_pk_data_valid;
+                       && (desc_count != '0) && dm_pk_data_valid && tag_room;
   assign data_step = !clear && chunk_take && (bld_state == BLD_DATA) && dm_pk_data_valid;
   assign bld_step = header_step || data_step || (!clear && chunk_take && (bld_state == BLD_PAD));
   assign pk_dm_data_ready = header_step || data_step;
@@ -650,16 +657,179 @@ module hfh_ul_packetizer
 
   // LINE ROOM
   // Beats not yet taken by the MAC, with the bytes still in the chunk and the realigner rounded
-  // up to whole beats. It is not registered, so the last beat of a message is counted in the
-  // cycle after the demapper hands it over.
+  // up to whole beats, and those the compressor can still make. It is not registered, so the
+  // last beat of a message is counted in the cycle after the demapper hands it over.
   logic [ASSEMBLY_W-1:0] assembly_bytes;
   logic [    HELD_W-1:0] held_beats;
 
   assign assembly_bytes = ASSEMBLY_W'(chunk_valid ? chunk_count : '0) + ASSEMBLY_W'(realign_fill)
                           + ASSEMBLY_W'(AXIS_BYTES - 1);
   assign held_beats = HELD_W'(fifo_count) + HELD_W'(read_pending) + HELD_W'(out_count)
-                      + HELD_W'(assembly_bytes >> BEAT_SHIFT);
+                      + HELD_W'(assembly_bytes >> BEAT_SHIFT) + HELD_W'(cp_pk_held_beats);
   assign pk_sch_room = (held_beats < HELD_W'(ROOM_BEATS));
+
+  // DEADLINE CHECK
+  // Every IQ message leaves a tag with its flow, its deadline and the stream beat that carries
+  // its first byte, and the tag is judged once the MAC has taken that beat. Frames start on a
+  // new beat, so the builder knows each header's beat from the frames before it.
+  localparam int unsigned STREAM_W = FIFO_CNT_W;  // beats ahead of the MAC stay below 512
+  localparam int unsigned TAG_PTR_W = unsigned'($clog2(TAG_DEPTH));
+  localparam int unsigned TAG_CNT_W = TAG_PTR_W + 1;
+
+  typedef struct packed {
+    logic [FLOW_W-1:0]    flow;
+    logic [UL_TICK_W-1:0] deadline;
+    logic [STREAM_W-1:0]  beat;
+  } tag_t;
+
+  logic [ STREAM_W-1:0] frame_base;  // stream beat of the open frame's first byte
+  logic [ STREAM_W-1:0] sent_beats;  // beats taken by the MAC
+  logic [    LEN_W-1:0] eth_bytes;
+  logic [    LEN_W-1:0] header_offset;
+  logic [    LEN_W-1:0] close_bytes;
+  logic                 frame_close;
+  logic                 tag_write;
+  tag_t                 tag_in;
+  logic [TAG_PTR_W-1:0] tag_wr_ptr;
+  logic [TAG_PTR_W-1:0] tag_rd_ptr;
+  logic [TAG_CNT_W-1:0] tag_count;  // written and not yet judged
+  logic [TAG_CNT_W-1:0] tag_stored;  // written and not yet read
+  logic                 tag_read;
+  logic                 tag_read_q;
+  tag_t                 tag_rd_data;
+  tag_t                 tag_buf_q                                                 [2];
+  logic [          1:0] tag_buf_count;
+  logic                 tag_due;
+  logic                 tag_pop;
+  logic [ STREAM_W-1:0] tag_age;
+
+  assign tag_room = (tag_count < TAG_CNT_W'(TAG_DEPTH));
+  assign eth_bytes = regs_eth_cfg.vlan_enable ? LEN_W'(ETH_BYTES + VLAN_BYTES) : LEN_W'(ETH_BYTES);
+  assign header_offset = eth_bytes + msg_start;
+  assign frame_close = bld_step && chunk_end_in;
+  assign close_bytes = eth_bytes + ((bld_state == BLD_PAD) ? LEN_W'(MIN_DATA_FIELD) : end_len);
+  assign tag_write = header_step && !desc_head.cw;
+  assign tag_in = '{
+          flow : desc_head.flow,
+          deadline: desc_head.deadline,
+          beat: frame_base + STREAM_W'(header_offset >> BEAT_SHIFT)
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_base <= '0;
+      sent_beats <= '0;
+    end else if (clear) begin
+      frame_base <= '0;
+      sent_beats <= '0;
+    end else begin
+      if (frame_close) begin
+        frame_base <= frame_base + STREAM_W'((close_bytes + LEN_W'(AXIS_BYTES - 1)) >> BEAT_SHIFT);
+      end
+      if (out_pop) begin
+        sent_beats <= sent_beats + 1'b1;
+      end
+    end
+  end
+
+  hfh_ram_1r1w #(
+      .WIDTH($bits(tag_t)),
+      .DEPTH(TAG_DEPTH),
+      .MACRO(1'b1)
+  ) u_tag_ram (
+      .clk    (clk),
+      .rd_req (tag_read),
+      .rd_addr(tag_rd_ptr),
+      .rd_data(tag_rd_data),
+      .wr_req (tag_write),
+      .wr_addr(tag_wr_ptr),
+      .wr_data(tag_in)
+  );
+
+  // Two tags wait in flops ahead of the RAM, so one can be judged in every cycle
+  assign tag_read = !clear && (tag_stored != '0)
+                    && ((3'(tag_buf_count) + 3'(tag_read_q) - 3'(tag_pop)) < 3'd2);
+  assign tag_age = sent_beats - tag_buf_q[0].beat;
+  assign tag_due = (tag_buf_count != '0) && (tag_age != '0) && !tag_age[STREAM_W-1];
+  assign tag_pop = !clear && tag_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wr_ptr    <= '0;
+      tag_rd_ptr    <= '0;
+      tag_count     <= '0;
+      tag_stored    <= '0;
+      tag_read_q    <= 1'b0;
+      tag_buf_count <= '0;
+    end else if (clear) begin
+      tag_wr_ptr    <= '0;
+      tag_rd_ptr    <= '0;
+      tag_count     <= '0;
+      tag_stored    <= '0;
+      tag_read_q    <= 1'b0;
+      tag_buf_count <= '0;
+    end else begin
+      tag_wr_ptr    <= tag_wr_ptr + TAG_PTR_W'(tag_write);
+      tag_rd_ptr    <= tag_rd_ptr + TAG_PTR_W'(tag_read);
+      tag_count     <= tag_count + TAG_CNT_W'(tag_write) - TAG_CNT_W'(tag_pop);
+      tag_stored    <= tag_stored + TAG_CNT_W'(tag_write) - TAG_CNT_W'(tag_read);
+      tag_read_q    <= tag_read;
+      tag_buf_count <= tag_buf_count + 2'(tag_read_q) - 2'(tag_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_pop) begin
+      tag_buf_q[0] <= (tag_buf_count == 2'd2) ? tag_buf_q[1] : tag_rd_data;
+    end else if (tag_read_q && (tag_buf_count == '0)) begin
+      tag_buf_q[0] <= tag_rd_data;
+    end
+    if (tag_read_q && (tag_buf_count == (tag_pop ? 2'd2 : 2'd1))) begin
+      tag_buf_q[1] <= tag_rd_data;
+    end
+  end
+
+  // Tick of the beat's handover. Tags are judged at most one per cycle and a beat carries at
+  // most two first bytes, so a tag waits fewer cycles than a BF and the tick before the last
+  // change is the only older one needed.
+  logic [UL_TICK_W-1:0] tick_now_q;
+  logic [UL_TICK_W-1:0] tick_before_q;
+  logic [ STREAM_W-1:0] tick_first_beat_q;  // first beat taken under tick_now_q
+  logic [ STREAM_W-1:0] tag_tick_pos;
+  logic [UL_TICK_W-1:0] tag_tick;
+  logic [UL_TICK_W-1:0] tag_late_by;
+  logic                 tag_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_now_q        <= '0;
+      tick_before_q     <= '0;
+      tick_first_beat_q <= '0;
+    end else if (clear) begin
+      tick_now_q        <= sch_pk_tick;
+      tick_before_q     <= sch_pk_tick;
+      tick_first_beat_q <= '0;
+    end else if (sch_pk_tick != tick_now_q) begin
+      tick_now_q        <= sch_pk_tick;
+      tick_before_q     <= tick_now_q;
+      tick_first_beat_q <= sent_beats;
+    end
+  end
+
+  assign tag_tick_pos = tag_buf_q[0].beat - tick_first_beat_q;
+  assign tag_tick = tag_tick_pos[STREAM_W-1] ? tick_before_q : tick_now_q;
+  assign tag_late_by = tag_tick - tag_buf_q[0].deadline;
+  assign tag_late = (tag_late_by != '0) && !tag_late_by[UL_TICK_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_regs_deadline_evt <= '0;
+    end else begin
+      pk_regs_deadline_evt.valid <= tag_pop && tag_late;
+      pk_regs_deadline_evt.id    <= CNT_UL_DEADLINE;
+      pk_regs_deadline_evt.flow  <= tag_buf_q[0].flow;
+    end
+  end
 
   // IDLE
   assign pk_regs_idle = (bld_state == BLD_IDLE) && (desc_count == '0) && !chunk_valid

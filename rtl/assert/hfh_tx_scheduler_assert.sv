@@ -9,46 +9,53 @@ module hfh_tx_scheduler_assert
     localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1,
     localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1)
 ) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input hfh_port_cfg_t    [ NUM_PORTS-1:0]                    regs_port_cfg,
-    input hfh_ul_flow_cfg_t [ NUM_FLOWS-1:0]                    regs_ul_flow_cfg,
-    input logic                                                 regs_ul_clear,
-    input logic                                                 regs_ul_stop,
-    input logic                                                 sch_dm_pick_valid,
-    input logic                                                 dm_sch_pick_ready,
-    input hfh_ul_pick_t                                         sch_dm_pick,
-    input logic                                                 dm_sch_idle,
-    input logic                                                 pk_sch_room,
-    input logic             [ NUM_FLOWS-1:0]                    flow_eligible,
-    input logic                                                 select_valid,
-    input logic             [    FLOW_W-1:0]                    select_flow,
-    input logic                                                 resolve_valid,
-    input logic             [    FLOW_W-1:0]                    s3_flow_q,
-    input logic                                                 pick_push,
-    input logic                                                 cw_push,
-    input logic             [ NUM_PORTS-1:0]                    tn_sch_cw_due,
-    input logic             [ NUM_PORTS-1:0]                    sch_tn_cw_taken,
-    input logic                                                 s3_stale_q,
-    input logic                                                 s2_valid_q,
-    input logic             [     GEN_W-1:0]                    s2_gen_diff,
+    input logic clk,
+    input logic rst_n,
+    input hfh_port_cfg_t [NUM_PORTS-1:0] regs_port_cfg,
+    input hfh_ul_flow_ctl_t [NUM_FLOWS-1:0] regs_ul_flow_ctl,
+    input logic regs_ul_clear,
+    input logic regs_ul_stop,
+    input logic sch_dm_pick_valid,
+    input logic dm_sch_pick_ready,
+    input hfh_ul_pick_t sch_dm_pick,
+    input logic dm_sch_idle,
+    input logic pk_sch_room,
+    input logic [NUM_FLOWS-1:0] flow_eligible,
+    input logic select_valid,
+    input logic [FLOW_W-1:0] select_flow,
+    input logic resolve_valid,
+    input logic [FLOW_W-1:0] s3_flow_q,
+    input logic pick_push,
+    input logic cw_push,
+    input logic [NUM_PORTS-1:0] tn_sch_cw_due,
+    input logic [NUM_PORTS-1:0] sch_tn_cw_taken,
+    input logic s3_stale_q,
+    input logic s2_valid_q,
+    input logic [GEN_W-1:0] s2_gen_diff,
     /* verilator lint_off UNUSEDSIGNAL */  // flow and sequence number only
-    input hfh_ul_pick_t                                         s3_pick,
+    input hfh_ul_pick_t s3_pick,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                 pick_pop,
-    input logic             [PICK_CNT_W-1:0]                    pick_fifo_count,
-    input logic             [PICK_CNT_W-1:0]                    pick_inflight,
-    input logic             [ NUM_FLOWS-1:0]                    flow_due_q,
-    input logic             [ NUM_FLOWS-1:0]                    flow_busy_q,
-    input logic             [ NUM_FLOWS-1:0]                    flow_have_q,
-    input logic                                                 walk_valid,
-    input logic             [    FLOW_W-1:0]                    walk_flow,
-    input logic                                                 walk_set_due,
-    input logic                                                 walk_update,
-    input logic             [     GEN_W-1:0]                    walk_gen_diff,
-    input logic                                                 walk_lose_head,
-    input logic             [ NUM_PORTS-1:0]                    event_push,
-    input logic             [ NUM_PORTS-1:0][EVENT_COUNT_W-1:0] event_count
+    input logic pick_pop,
+    input logic [PICK_CNT_W-1:0] pick_fifo_count,
+    input logic [PICK_CNT_W-1:0] pick_inflight,
+    input logic [NUM_FLOWS-1:0] flow_due_q,
+    input logic [NUM_FLOWS-1:0] flow_busy_q,
+    input logic [NUM_FLOWS-1:0] flow_have_q,
+    input logic walk_valid,
+    input logic [FLOW_W-1:0] walk_flow,
+    input logic walk_set_due,
+    input logic walk_update,
+    input logic [GEN_W-1:0] walk_gen_diff,
+    input logic walk_lose_head,
+    input logic [NUM_PORTS-1:0] event_push,
+    input logic [NUM_PORTS-1:0][EVENT_COUNT_W-1:0] event_count,
+    input logic resolve_decided,
+    input logic resolve_sent,
+    input logic s3_pass,
+    input logic [PICK_FIFO_DEPTH-1:0] pick_fifo_used,
+    input hfh_ul_pick_t pick_fifo_q[PICK_FIFO_DEPTH],
+    input logic [NUM_PORTS-1:0] sch_fr_protect_valid,
+    input logic [NUM_PORTS-1:0][UL_BFCNT_W-1:0] sch_fr_protect_count
 );
 
   // Flows with a pick between selection and resolution
@@ -61,7 +68,7 @@ module hfh_tx_scheduler_assert
       in_flight_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FLOWS; f++) begin
-        if (!regs_ul_flow_cfg[f].enable || !regs_port_cfg[regs_ul_flow_cfg[f].port].enable) begin
+        if (!regs_ul_flow_ctl[f].enable || !regs_port_cfg[regs_ul_flow_ctl[f].port].enable) begin
           in_flight_q[f] <= 1'b0;
         end
       end
@@ -84,8 +91,8 @@ module hfh_tx_scheduler_assert
       next_seq_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FLOWS; f++) begin
-        if (regs_ul_clear || !regs_ul_flow_cfg[f].enable
-            || !regs_port_cfg[regs_ul_flow_cfg[f].port].enable) begin
+        if (regs_ul_clear || !regs_ul_flow_ctl[f].enable
+            || !regs_port_cfg[regs_ul_flow_ctl[f].port].enable) begin
           next_seq_q[f] <= '0;
         end
       end
@@ -227,6 +234,38 @@ module hfh_tx_scheduler_assert
     (sch_tn_cw_taken != '0) |=> (sch_tn_cw_taken == '0))
   else $error("control-word picks in consecutive cycles");
 
+  // RING PROTECTION
+  // Every IQ pick in the queue, and the one being queued, is covered by its port's protection
+  logic pick_covered;
+
+  always_comb begin
+    logic [UL_BFCNT_W-1:0] ahead;
+    pick_covered = 1'b1;
+    for (int unsigned i = 0; i < PICK_FIFO_DEPTH; i++) begin
+      ahead = pick_fifo_q[i].bf_count - sch_fr_protect_count[pick_fifo_q[i].port];
+      if (pick_fifo_used[i] && !pick_fifo_q[i].cw
+          && (!sch_fr_protect_valid[pick_fifo_q[i].port] || ahead[UL_BFCNT_W-1])) begin
+        pick_covered = 1'b0;
+      end
+    end
+    ahead = s3_pick.bf_count - sch_fr_protect_count[s3_pick.port];
+    if (resolve_sent) begin
+      if (!sch_fr_protect_valid[s3_pick.port] || ahead[UL_BFCNT_W-1]) begin
+        pick_covered = 1'b0;
+      end
+    end
+  end
+
+  a_pick_protected :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear) pick_covered)
+  else $error("a queued pick is not protected in its ring");
+
+  // A pick made without queue room is stale, so it is never sent
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    resolve_decided && s3_stale_q |-> !s3_pass)
+  else $error("a stale pick passed its checks");
+
   a_cw_pick_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_dm_pick_valid && sch_dm_pick.cw |-> (sch_dm_pick.flow == FLOW_W'(sch_dm_pick.port))
@@ -241,42 +280,49 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .GEN_W          (GEN_W),
     .BREAK_DEPTH    (BREAK_DEPTH)
 ) u_assert (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .regs_port_cfg    (regs_port_cfg),
-    .regs_ul_flow_cfg (regs_ul_flow_cfg),
-    .regs_ul_clear    (regs_ul_clear),
-    .regs_ul_stop     (regs_ul_stop),
-    .sch_dm_pick_valid(sch_dm_pick_valid),
-    .dm_sch_pick_ready(dm_sch_pick_ready),
-    .sch_dm_pick      (sch_dm_pick),
-    .dm_sch_idle      (dm_sch_idle),
-    .pk_sch_room      (pk_sch_room),
-    .flow_eligible    (flow_eligible),
-    .select_valid     (select_valid),
-    .select_flow      (select_flow),
-    .resolve_valid    (resolve_valid),
-    .s3_flow_q        (s3_flow_q),
-    .pick_push        (pick_push),
-    .cw_push          (cw_push),
-    .tn_sch_cw_due    (tn_sch_cw_due),
-    .sch_tn_cw_taken  (sch_tn_cw_taken),
-    .s3_stale_q       (s3_stale_q),
-    .s2_valid_q       (s2_valid_q),
-    .s2_gen_diff      (s2_gen_diff),
-    .s3_pick          (s3_pick),
-    .pick_pop         (pick_pop),
-    .pick_fifo_count  (pick_fifo_count),
-    .pick_inflight    (pick_inflight),
-    .flow_due_q       (flow_due_q),
-    .flow_busy_q      (flow_busy_q),
-    .flow_have_q      (flow_have_q),
-    .walk_valid       (walk_valid),
-    .walk_flow        (walk_flow),
-    .walk_set_due     (walk_set_due),
-    .walk_update      (walk_update),
-    .walk_gen_diff    (walk_gen_diff),
-    .walk_lose_head   (walk_lose_head),
-    .event_push       (port_valid),
-    .event_count      (u_walker.queue_count_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_port_cfg       (regs_port_cfg),
+    .regs_ul_flow_ctl    (regs_ul_flow_ctl),
+    .regs_ul_clear       (regs_ul_clear),
+    .regs_ul_stop        (regs_ul_stop),
+    .sch_dm_pick_valid   (sch_dm_pick_valid),
+    .dm_sch_pick_ready   (dm_sch_pick_ready),
+    .sch_dm_pick         (sch_dm_pick),
+    .dm_sch_idle         (dm_sch_idle),
+    .pk_sch_room         (pk_sch_room),
+    .flow_eligible       (flow_eligible),
+    .select_valid        (select_valid),
+    .select_flow         (select_flow),
+    .resolve_valid       (resolve_valid),
+    .s3_flow_q           (s3_flow_q),
+    .pick_push           (pick_push),
+    .cw_push             (cw_push),
+    .tn_sch_cw_due       (tn_sch_cw_due),
+    .sch_tn_cw_taken     (sch_tn_cw_taken),
+    .s3_stale_q          (s3_stale_q),
+    .s2_valid_q          (s2_valid_q),
+    .s2_gen_diff         (s2_gen_diff),
+    .s3_pick             (s3_pick),
+    .pick_pop            (pick_pop),
+    .pick_fifo_count     (pick_fifo_count),
+    .pick_inflight       (pick_inflight),
+    .flow_due_q          (flow_due_q),
+    .flow_busy_q         (flow_busy_q),
+    .flow_have_q         (flow_have_q),
+    .walk_valid          (walk_valid),
+    .walk_flow           (walk_flow),
+    .walk_set_due        (walk_set_due),
+    .walk_update         (walk_update),
+    .walk_gen_diff       (walk_gen_diff),
+    .walk_lose_head      (walk_lose_head),
+    .event_push          (port_valid),
+    .event_count         (u_walker.queue_count_q),
+    .resolve_decided     (resolve_decided),
+    .resolve_sent        (resolve_sent),
+    .s3_pass             (s3_pass),
+    .pick_fifo_used      (pick_fifo_used),
+    .pick_fifo_q         (pick_fifo_q),
+    .sch_fr_protect_valid(sch_fr_protect_valid),
+    .sch_fr_protect_count(sch_fr_protect_count)
 );

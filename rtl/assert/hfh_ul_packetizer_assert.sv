@@ -5,6 +5,8 @@ module hfh_ul_packetizer_assert
     parameter int unsigned FRAME_FIFO_DEPTH = 384,
     parameter int unsigned FRAME_QUEUE_DEPTH = 32,
     parameter int unsigned DESC_DEPTH = 4,
+    parameter int unsigned TAG_DEPTH = 128,
+    localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH) + 1,
     localparam int unsigned FIFO_CNT_W = $clog2(FRAME_FIFO_DEPTH) + 1,
     localparam int unsigned QUEUE_CNT_W = $clog2(FRAME_QUEUE_DEPTH) + 1,
     localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1,
@@ -35,8 +37,41 @@ module hfh_ul_packetizer_assert
     input logic [            1:0] bld_state,
     input logic [            6:0] realign_fill,
     input logic                   flow_sent_valid,
-    input logic                   global_sent_valid
+    input logic                   global_sent_valid,
+    input logic [  TAG_CNT_W-1:0] tag_count,
+    input logic [  TAG_CNT_W-1:0] tag_stored,
+    input logic [            1:0] tag_buf_count,
+    input logic                   tag_read_q,
+    input logic                   tag_due,
+    input logic [ FIFO_CNT_W-1:0] tag_beat,
+    input logic [ FIFO_CNT_W-1:0] tick_first_beat_q,
+    input logic                   tick_change
 );
+
+  // DEADLINE TAGS
+  // Every tag is in the RAM, on its way out of it, or in the two flops ahead of it
+  a_tag_count :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    (tag_count <= TAG_CNT_W'(TAG_DEPTH)) && (tag_buf_count <= 2'd2)
+    && (tag_count == tag_stored + TAG_CNT_W'(tag_buf_count) + TAG_CNT_W'(tag_read_q)))
+  else $error("deadline tag count out of step");
+
+  // A due tag's beat was taken under the current tick or the one before
+  logic [FIFO_CNT_W-1:0] before_first_beat_q;
+  logic [FIFO_CNT_W-1:0] tag_from_before;
+
+  always_ff @(posedge clk) begin
+    if (tick_change) begin
+      before_first_beat_q <= tick_first_beat_q;
+    end
+  end
+
+  assign tag_from_before = tag_beat - before_first_beat_q;
+
+  a_tag_within_tick :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    tag_due |-> !tag_from_before[FIFO_CNT_W-1])
+  else $error("deadline tag judged more than one tick after its beat");
 
   // AXI4-STREAM
   a_tx_hold :
@@ -141,7 +176,8 @@ endmodule
 bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
     .FRAME_FIFO_DEPTH (FRAME_FIFO_DEPTH),
     .FRAME_QUEUE_DEPTH(FRAME_QUEUE_DEPTH),
-    .DESC_DEPTH       (DESC_DEPTH)
+    .DESC_DEPTH       (DESC_DEPTH),
+    .TAG_DEPTH        (TAG_DEPTH)
 ) u_assert (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -168,5 +204,13 @@ bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
     .bld_state        (bld_state),
     .realign_fill     (u_realign.fill),
     .flow_sent_valid  (pk_regs_evt.valid),
-    .global_sent_valid(pk_regs_global_evt.valid)
+    .global_sent_valid(pk_regs_global_evt.valid),
+    .tag_count        (tag_count),
+    .tag_stored       (tag_stored),
+    .tag_buf_count    (tag_buf_count),
+    .tag_read_q       (tag_read_q),
+    .tag_due          (tag_due),
+    .tag_beat         (tag_buf_q[0].beat),
+    .tick_first_beat_q(tick_first_beat_q),
+    .tick_change      (sch_pk_tick != tick_now_q)
 );

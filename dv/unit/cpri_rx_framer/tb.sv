@@ -29,6 +29,8 @@ module tb;
   logic            [UL_RING_MAX-1:0] ring_good;
   logic                              protect_valid;
   logic            [ UL_BFCNT_W-1:0] protect_count;
+  bit                                protect_by_pick = 0;  // the scheduler's input, not the demapper's
+  logic            [ UL_BFCNT_W-1:0] next_count;
   logic                              rf_start;
   logic            [      RFN_W-1:0] rfn;
   logic                              in_sync;
@@ -56,7 +58,10 @@ module tb;
       .fr_sch_bf_done_valid(done_valid),
       .fr_sch_bf_done      (done),
       .fr_sch_ring_good    (ring_good),
-      .dm_fr_protect_valid (protect_valid),
+      .fr_sch_next_count   (next_count),
+      .sch_fr_protect_valid(protect_valid && protect_by_pick),
+      .sch_fr_protect_count(protect_count),
+      .dm_fr_protect_valid (protect_valid && !protect_by_pick),
       .dm_fr_protect_count (protect_count),
       .fr_regs_rf_start    (rf_start),
       .fr_regs_rfn         (rfn),
@@ -494,7 +499,7 @@ module tb;
     end
   endtask
 
-  task automatic test_protect(input int unsigned option);
+  task automatic test_protect(input int unsigned option, input bit by_pick);
     int unsigned z = 0;
     int unsigned x = 40;
     int unsigned rfn_tx = 9;
@@ -503,6 +508,7 @@ module tb;
     bf_send_t bf;
     configure(option, 64);
     limit = ring_bfs - ((mult == 1) ? 4 : 2);
+    protect_by_pick = by_pick;
     repeat (4) @(posedge clk);
     protect_valid <= 1'b1;
     protect_count <= '0;
@@ -524,6 +530,9 @@ module tb;
     end
     settle();
     check_slot(0);
+    if (next_count != UL_BFCNT_W'(model_count)) begin
+      fail($sformatf("next BF count %0d, expected %0d", next_count, model_count));
+    end
 
     // At m = 1 a BF in slot 14 mod 32 pads into the third slot ahead, so protect slot 17
     protect_valid <= 1'b0;
@@ -550,6 +559,72 @@ module tb;
     check_slot(protected_count);
     protect_valid <= 1'b0;
     send_stream(z, x, rfn_tx, ring_bfs);
+  endtask
+
+  // Beats of one BF outside the model, back to back from the BF start
+  task automatic send_raw_bf(input int unsigned z, input int unsigned x, input int unsigned clear_off_at);
+    for (int unsigned c = 0; c < BF_CYCLES; c++) begin
+      @(posedge clk);
+      pcs_valid <= 1'b0;
+      pcs_bf_start <= 1'b0;
+      if (c == clear_off_at) ul_clear <= 1'b0;
+      if (c < mult) begin
+        pcs_valid <= 1'b1;
+        pcs_bf_start <= (c == 0);
+        pcs_z <= Z_W'(z);
+        pcs_x <= X_W'(x);
+        pcs_data <= {$urandom, $urandom, $urandom, $urandom};
+      end
+    end
+  endtask
+
+  // The uplink reset ends inside a received BF. Its remaining beats are ignored without a
+  // count, and the framer starts at the next BF.
+  task automatic test_clear_mid_bf(input int unsigned option);
+    int unsigned z = 20;
+    int unsigned x = 30;
+    int unsigned rfn_tx = 100;
+    configure(option, 300);
+    repeat (4) @(posedge clk);
+    send_stream(z, x, rfn_tx, 6);
+    wait (expect_q.size() == 0);
+    for (int round = 0; round < 3; round++) begin
+      ul_clear <= 1'b1;
+      repeat (BF_CYCLES) @(posedge clk);
+      send_raw_bf(z, x, 2 + $urandom % (mult - 1));
+      x++;
+      model_count  = 0;
+      model_prev_z = -1;
+      send_stream(z, x, rfn_tx, 5);
+      wait (expect_q.size() == 0);
+    end
+  endtask
+
+  // The port is disabled with a pick still held, changes its option and is enabled again. Its
+  // BFs are ignored until the pick is released, then the new numbering starts at 0.
+  task automatic test_reenable(input bit by_pick);
+    int unsigned z = 40;
+    int unsigned x = 10;
+    int unsigned rfn_tx = 12;
+    configure(5, 100);
+    protect_by_pick = by_pick;
+    repeat (4) @(posedge clk);
+    send_stream(z, x, rfn_tx, 8);
+    protect_valid <= 1'b1;
+    protect_count <= UL_BFCNT_W'(model_count - 3);
+    wait (expect_q.size() == 0);
+    port_cfg.enable = 1'b0;
+    repeat (2 * BF_CYCLES) @(posedge clk);
+    configure(9, 100);
+    for (int n = 0; n < 4; n++) begin
+      send_raw_bf(z, x, BF_CYCLES);
+      x++;
+    end
+    protect_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    model_count  = 0;
+    model_prev_z = -1;
+    send_stream(z, x, rfn_tx, ring_bfs + 2);
   endtask
 
   task automatic test_stop_clear();
@@ -697,11 +772,17 @@ module tb;
       "rfn_wrap": test_rfn_wrap();
       "faults_1": test_faults(1);
       "faults_9": test_faults(9);
-      "protect": test_protect(5);
-      "protect_1": test_protect(1);
-      "protect_2": test_protect(2);
-      "protect_10": test_protect(10);
+      "protect": test_protect(5, 0);
+      "protect_1": test_protect(1, 0);
+      "protect_2": test_protect(2, 0);
+      "protect_10": test_protect(10, 0);
+      "protect_pick": test_protect(5, 1);
+      "protect_pick_1": test_protect(1, 1);
       "stop_clear": test_stop_clear();
+      "clear_mid_bf": test_clear_mid_bf(8);
+      "reenable": test_reenable(0);
+      "reenable_pick": test_reenable(1);
+      "clear_mid_bf_2": test_clear_mid_bf(2);
       "backpressure": test_backpressure();
       "busy_gap": test_busy_gap();
       default: fail($sformatf("unknown test %s", test_name));

@@ -12,6 +12,15 @@ module tb;
   hfh_port_cfg_t    [NUM_PORTS-1:0]                  port_cfg;
   hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                  flow_cfg;
   logic             [          1:0][  NUM_FLOWS-1:0] flow_mapped;
+  logic [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] flow_offset;
+  hfh_ul_flow_ctl_t    [     NUM_FLOWS-1:0]             flow_ctl;
+  logic                [UL_FMT_READERS-1:0]             fmt_req;
+  logic                [UL_FMT_READERS-1:0][FLOW_W-1:0] fmt_flow;
+  hfh_ul_flow_fmt_t    [UL_FMT_READERS-1:0]             fmt_data;
+  logic                                                 offset_req;
+  logic                                                 offset_copy;
+  logic                [        FLOW_W-1:0]             offset_flow;
+  hfh_ul_flow_offset_t                                  offset_data;
   hfh_table_sel_t   [NUM_PORTS-1:0]                  table_sel;
   logic                                              ul_stop;
   logic                                              ul_clear;
@@ -19,6 +28,9 @@ module tb;
   logic             [NUM_PORTS-1:0]                  done_valid;
   hfh_ul_bf_done_t  [NUM_PORTS-1:0]                  done;
   logic             [NUM_PORTS-1:0][UL_RING_MAX-1:0] ring_good;
+  logic             [NUM_PORTS-1:0][ UL_BFCNT_W-1:0] next_count;
+  logic             [NUM_PORTS-1:0]                  protect_valid;
+  logic             [NUM_PORTS-1:0][ UL_BFCNT_W-1:0] protect_count;
   logic                                              pick_valid;
   logic                                              pick_ready;
   hfh_ul_pick_t                                      pick;
@@ -28,13 +40,20 @@ module tb;
   logic             [NUM_PORTS-1:0]                  cw_taken;
   logic                                              dm_idle;
   logic                                              pk_room;
+  logic [UL_TICK_W-1:0]                              sch_tick;
 
   hfh_tx_scheduler dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_port_cfg       (port_cfg),
-      .regs_ul_flow_cfg    (flow_cfg),
-      .regs_ul_flow_mapped (flow_mapped),
+      .regs_ul_flow_ctl    (flow_ctl),
+      .sch_regs_ul_fmt_req (fmt_req),
+      .sch_regs_ul_fmt_flow(fmt_flow),
+      .regs_sch_ul_fmt     (fmt_data),
+      .sch_regs_ul_offset_req (offset_req),
+      .sch_regs_ul_offset_copy(offset_copy),
+      .sch_regs_ul_offset_flow(offset_flow),
+      .regs_sch_ul_offset     (offset_data),
       .regs_ul_table_sel   (table_sel),
       .regs_ul_stop        (ul_stop),
       .regs_ul_clear       (ul_clear),
@@ -42,6 +61,9 @@ module tb;
       .fr_sch_bf_done_valid(done_valid),
       .fr_sch_bf_done      (done),
       .fr_sch_ring_good    (ring_good),
+      .fr_sch_next_count   (next_count),
+      .sch_fr_protect_valid(protect_valid),
+      .sch_fr_protect_count(protect_count),
       .tn_sch_cw_due       (cw_due),
       .tn_sch_cw_pick      (cw_pick),
       .sch_tn_cw_taken     (cw_taken),
@@ -51,8 +73,62 @@ module tb;
       .dm_sch_idle         (dm_idle),
       .pk_sch_room         (pk_room),
       .sch_regs_evt        (evt),
-      .regs_sch_evt_ready  (1'b1)
+      .regs_sch_evt_ready  (evt_ready),
+      .sch_pk_tick         (sch_tick)
   );
+
+  // FLOW CONFIGURATION FILES
+  // Read data is valid only in the cycle after the request and garbage otherwise
+  always_comb begin
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      flow_ctl[f] = '{enable: flow_cfg[f].enable, port: flow_cfg[f].port, n_log2: flow_cfg[f].n_log2};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int r = 0; r < UL_FMT_READERS; r++) begin
+      if (fmt_req[r]) begin
+        fmt_data[r] <= '{
+            width: flow_cfg[fmt_flow[r]].width,
+            samples: flow_cfg[fmt_flow[r]].samples,
+            compressed: flow_cfg[fmt_flow[r]].compressed,
+            mantissa: flow_cfg[fmt_flow[r]].mantissa,
+            budget: flow_cfg[fmt_flow[r]].budget
+        };
+      end else begin
+        fmt_data[r] <= hfh_ul_flow_fmt_t'($urandom);
+      end
+    end
+    if (offset_req) begin
+      offset_data <= '{mapped: flow_mapped[offset_copy][offset_flow],
+                       offset: flow_offset[offset_copy][offset_flow]};
+    end else begin
+      offset_data <= hfh_ul_flow_offset_t'($urandom);
+    end
+  end
+
+  // COUNTER QUEUE
+  // Always ready, ready at random, or, as the worst case the counter block allows, busy for
+  // the 19 cycles of every BF that 68 events per BF leave over
+  typedef enum {
+    EVT_ALWAYS,
+    EVT_RANDOM,
+    EVT_WORST
+  } evt_mode_e;
+
+  logic        evt_ready = 1'b1;
+  evt_mode_e   evt_mode = EVT_ALWAYS;
+  int unsigned evt_ready_percent = 100;
+  int unsigned evt_busy_cycles = 0;
+
+  always @(posedge clk) begin
+    case (evt_mode)
+      EVT_RANDOM: evt_ready <= (($urandom % 100) < evt_ready_percent);
+      EVT_WORST:  evt_ready <= (local_time.cycle >= CYCLE_W'(19));
+      default:    evt_ready <= 1'b1;
+    endcase
+    if (!evt_ready) evt_busy_cycles++;
+  end
 
   // TEST STATE
   string       test_name;
@@ -93,6 +169,12 @@ module tb;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && (sch_tick != UL_TICK_W'(tick))) begin
+      fail($sformatf("BF tick %0d, expected %0d", sch_tick, UL_TICK_W'(tick)));
+    end
+  end
+
   // PORT MODEL
   // Each port reports one BF every 87 cycles at its own phase, like a framer.
   typedef struct {
@@ -124,6 +206,11 @@ module tb;
 
   function automatic int unsigned ring_of(input int unsigned p);
     return port_cfg[p].ul_ring_bfs;
+  endfunction
+
+  // Distance from a protected BF to the last BF the framer may write, R - 2 and R - 4 at m = 1
+  function automatic int unsigned overrun_limit(input int unsigned p);
+    return ring_of(p) - ((port_cfg[p].option == 4'd1) ? 4 : 2);
   endfunction
 
   always @(posedge clk) begin
@@ -161,6 +248,8 @@ module tb;
         done_valid[p] <= 1'b1;
         ring_good[p][slot] <= r.good;
         port_count[p]++;
+        // The framer has begun the next BF by now, and sometimes the one after
+        next_count[p] <= UL_BFCNT_W'(port_count[p] + (($urandom % 2) ? 1 : 0));
         port_x[p] = (port_x[p] + 1) % 256;
         if (port_x[p] == 0) begin
           port_z[p] = (port_z[p] + 1) % 150;
@@ -261,22 +350,65 @@ module tb;
   endfunction
 
   // Decision check at the DUT's resolution point
-  function automatic bit mapped_for(input int unsigned f, input int unsigned rfn);
+  function automatic int unsigned copy_for(input int unsigned f, input int unsigned rfn);
     hfh_table_sel_t sel;
-    int unsigned copy;
     logic [7:0] diff;
     sel  = table_sel[flow_cfg[f].port];
     diff = 8'(rfn) - sel.flip_rfn;
-    copy = (sel.pending && diff[7]) ? !sel.active : sel.active;
-    return flow_mapped[copy][f];
+    return (sel.pending && diff[7]) ? !sel.active : sel.active;
+  endfunction
+
+  function automatic bit mapped_for(input int unsigned f, input int unsigned rfn);
+    return flow_mapped[copy_for(f, rfn)][f];
+  endfunction
+
+  // RING PROTECTION MODEL
+  // Every IQ pick is protected from its decision until the demapper's own protection shows it,
+  // two cycles after it was taken. The oldest is the one farthest behind the framer.
+  int unsigned taken_count[2][$];  // ports and first BFs taken one and two cycles ago
+  int unsigned protect_checks = 0;
+  int unsigned protect_far_max = 0;
+
+  function automatic void protect_add(inout bit valid[NUM_PORTS], inout int unsigned far[NUM_PORTS],
+                                      inout int unsigned first[NUM_PORTS], input int unsigned p,
+                                      input int unsigned count);
+    int unsigned behind;
+    behind = 16'(next_count[p] - UL_BFCNT_W'(count));
+    if (!valid[p] || (behind > far[p])) begin
+      valid[p] = 1;
+      far[p]   = behind;
+      first[p] = count;
+    end
   endfunction
 
   always @(posedge clk) begin
     if (rst_n && ul_clear) begin
       expect_out.delete();
       expect_evt_valid = 0;
+      taken_count[0].delete();
+      taken_count[1].delete();
       track_groups();
     end else if (rst_n) begin
+      bit          protect_on   [NUM_PORTS];
+      int unsigned protect_far  [NUM_PORTS];
+      int unsigned protect_first[NUM_PORTS];
+
+      foreach (protect_on[p]) protect_on[p] = 0;
+      foreach (expect_out[i]) begin
+        if (!expect_out[i].cw) begin
+          protect_add(protect_on, protect_far, protect_first, expect_out[i].port,
+                      expect_out[i].bf_count);
+        end
+      end
+      for (int age = 0; age < 2; age++) begin
+        for (int i = 0; i + 1 < taken_count[age].size(); i += 2) begin
+          protect_add(protect_on, protect_far, protect_first, taken_count[age][i],
+                      taken_count[age][i+1]);
+        end
+      end
+      taken_count[1] = taken_count[0];
+      taken_count[0].delete();
+
       // Event one cycle after the decision
       if (expect_evt_valid != 0) begin
         if (!evt.valid || (evt.id != expect_evt.id) || (evt.flow != expect_evt.flow)) begin
@@ -324,9 +456,8 @@ module tb;
           end
           all_good = 1;
           for (int i = 0; i < n; i++) all_good &= ring_good[p][(m.slot+i)%r];
-          newest = done_valid[p] ? done[p].bf_count : UL_BFCNT_W'(port_newest[p]);
-          overwritten = ((newest - UL_BFCNT_W'(m.first))
-                         > UL_BFCNT_W'(r - ((port_cfg[p].option == 4'd1) ? 5 : 4)));
+          newest = next_count[p] - UL_BFCNT_W'(1);
+          overwritten = ((newest - UL_BFCNT_W'(m.first)) > UL_BFCNT_W'(overrun_limit(p)));
           pass = all_good && !overwritten && mapped_for(f, m.rfn);
           late_by = 16'(tick_prev - m.deadline);
           late = (late_by != 0) && !late_by[15];
@@ -358,17 +489,21 @@ module tb;
             e.mantissa = flow_cfg[f].mantissa;
             e.samples = flow_cfg[f].samples;
             e.n_log2 = flow_cfg[f].n_log2;
+            e.offset = flow_offset[copy_for(f, m.rfn)][f];
+            e.option = port_cfg[p].option;
+            e.ring_base = port_cfg[p].ul_ring_base;
+            e.ring_bfs = port_cfg[p].ul_ring_bfs;
+            e.deadline = UL_TICK_W'(m.deadline);
             expect_out.push_back(e);
+            protect_add(protect_on, protect_far, protect_first, p, m.first);
             flow_seq[f]++;
             flow_sent[f]++;
             if ((port_jump_at[p] >= 0) && (m.first >= port_jump_at[p])) flow_sent_after_jump[f]++;
             if ((port_jump2_at[p] >= 0) && (m.first >= port_jump2_at[p])) flow_sent_after_jump2[f]++;
             if ((m.first >= window_from) && (m.first < window_to)) flow_sent_window[f]++;
             total_sent++;
+            // Lateness is judged downstream, so a late pick only counts here
             if (late) begin
-              expect_evt_valid = 1;
-              expect_evt.id = CNT_UL_DEADLINE;
-              expect_evt.flow = FLOW_W'(f);
               flow_late[f]++;
               total_late++;
             end
@@ -389,6 +524,10 @@ module tb;
         end else begin
           hfh_ul_pick_t e;
           e = expect_out.pop_front();
+          if (!e.cw) begin
+            taken_count[0].push_back(e.port);
+            taken_count[0].push_back(e.bf_count);
+          end
           if (pick !== e) begin
             fail($sformatf(
                  "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h",
@@ -412,6 +551,17 @@ module tb;
                  {e.compressed, e.width, e.mantissa, e.samples, e.n_log2}
                  ));
           end
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if ((protect_valid[p] != protect_on[p])
+            || (protect_on[p] && (protect_count[p] != UL_BFCNT_W'(protect_first[p])))) begin
+          fail($sformatf("port %0d protection %0d/%0d, expected %0d/%0d", p, protect_valid[p],
+                         protect_count[p], protect_on[p], protect_first[p]));
+        end
+        if (protect_on[p]) begin
+          protect_checks++;
+          if (protect_far[p] > protect_far_max) protect_far_max = protect_far[p];
         end
       end
       pick_ready <= (($urandom % 100) < ready_percent);
@@ -627,6 +777,7 @@ module tb;
       port_x[p] = (p * 61) % 256;
       port_rfn[p] = 4000 + p;
       port_newest[p] = -1;
+      next_count[p] <= '0;
       port_jump_at[p] = -1;
       port_jump_x[p] = -1;
       port_jump2_at[p] = -1;
@@ -648,6 +799,8 @@ module tb;
     flow_cfg[f].budget = BUDGET_W'(budget);
     flow_mapped[0][f] = 1'b1;
     flow_mapped[1][f] = 1'b1;
+    flow_offset[0][f] = IQ_BIT_W'($urandom);
+    flow_offset[1][f] = IQ_BIT_W'($urandom);
   endtask
 
   task automatic start_ports();
@@ -780,6 +933,29 @@ module tb;
     drain();
     final_checks(1);
     if (total_dropped < 40) fail("overwritten messages were not dropped");
+  endtask
+
+  // Picks wait in the queue far longer than a ring while the demapper takes nothing. Each
+  // must be reported to its framer from its decision on, oldest first.
+  task automatic test_queue_protect();
+    setup_ports(2, 0);
+    port_cfg[0].ul_ring_bfs = UL_RING_W'(20);
+    port_cfg[1].option = 4'd1;
+    port_cfg[1].ul_ring_bfs = UL_RING_W'(32);
+    for (int f = 0; f < 12; f++) setup_flow(f, f % 2, f % 3, 1 + $urandom % 4);
+    start_ports();
+    repeat (4) begin
+      ready_percent = 0;
+      run_bfs(30 + $urandom % 20);
+      ready_percent = 100;
+      run_bfs(5 + $urandom % 10);
+    end
+    drain();
+    final_checks(1);
+    $display("%0d protected port cycles, oldest %0d BFs behind the framer", protect_checks,
+             protect_far_max);
+    if (protect_far_max < 40) fail("no pick waited longer than a ring");
+    if (total_dropped == 0) fail("no message was lost behind the waiting picks");
   endtask
 
   // X jumps on three ports, one of them while messages wait under a stop
@@ -962,7 +1138,9 @@ module tb;
 
   // The same on four ports with 64 flows of every N, so the drops of stale heads must keep
   // pace with a full load of one-BF messages
-  task automatic test_jump_long_full();
+  task automatic test_jump_long_full(input evt_mode_e mode);
+    evt_mode = mode;
+    evt_ready_percent = 70;
     setup_ports(4, 0);
     for (int f = 0; f < NUM_FLOWS; f++) setup_flow(f, f % 4, (f / 4) % 5, 2 + $urandom % 10);
     jump_gap = 2;
@@ -978,6 +1156,28 @@ module tb;
     drain();
     final_checks(1);
     if (total_dropped < 2000) fail("too few drops after the long wait");
+    if ((mode != EVT_ALWAYS) && (evt_busy_cycles == 0)) fail("the counter queue never pushed back");
+  endtask
+
+  // Drops of bad BFs on three ports while the counter queue pushes back
+  task automatic test_drops_throttled(input evt_mode_e mode);
+    evt_mode = mode;
+    evt_ready_percent = 50;
+    setup_ports(3, 0);
+    bad_percent = 20;
+    for (int f = 0; f < 48; f++) setup_flow(f, f % 3, $urandom % 3, 2 + $urandom % 8);
+    jump_gap = 6;
+    for (int p = 0; p < 3; p++) port_jump_at[p] = 10 + p;
+    start_ports();
+    run_bfs(150);
+    jump_gap = 0;
+    for (int p = 0; p < 3; p++) port_jump_at[p] = -1;
+    drain();
+    final_checks(1);
+    if (total_dropped < 500) fail("too few drops");
+    for (int f = 0; f < 48; f++) begin
+      if (flow_seq[f] != flow_sent[f]) fail($sformatf("flow %0d sequence skipped", f));
+    end
   endtask
 
   // Random jumps under traffic with bad BFs, short stops and backpressure
@@ -1286,6 +1486,7 @@ module tb;
       "deadline": test_deadline();
       "rate64": test_rate64();
       "overwrite": test_overwrite();
+      "queue_protect": test_queue_protect();
       "stop_clear": test_stop_clear();
       "jump": test_jump();
       "jump_wait": test_jump_wait();
@@ -1295,7 +1496,11 @@ module tb;
       "jump_many": test_jump_many();
       "jump_dense": test_jump_dense();
       "jump_long": test_jump_long();
-      "jump_long_full": test_jump_long_full();
+      "jump_long_full": test_jump_long_full(EVT_ALWAYS);
+      "evt_random": test_jump_long_full(EVT_RANDOM);
+      "evt_worst": test_jump_long_full(EVT_WORST);
+      "drops_evt_random": test_drops_throttled(EVT_RANDOM);
+      "drops_evt_worst": test_drops_throttled(EVT_WORST);
       "enable": test_enable();
       "table_switch": test_table_switch();
       "backpressure": test_backpressure();

@@ -34,7 +34,6 @@ module tb;
   logic                                             dm_pk_data_valid;
   logic                                             pk_dm_data_ready;
   hfh_msg_beat_t                                    dm_pk_data;
-  hfh_flow_evt_t                                    dm_regs_evt;
   logic                                             dm_tn_rd_valid;
   logic                                             tn_dm_rd_ready;
   logic             [PORT_W-1:0]                    dm_tn_rd_port;
@@ -45,9 +44,6 @@ module tb;
   hfh_ul_demapper u_dut (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .regs_port_cfg       (regs_port_cfg),
-    .regs_ul_flow_offset (regs_ul_flow_offset),
-    .regs_ul_table_sel   (regs_ul_table_sel),
     .regs_ul_clear       (regs_ul_clear),
     .sch_dm_pick_valid   (sch_dm_pick_valid),
     .dm_sch_pick_ready   (dm_sch_pick_ready),
@@ -71,8 +67,7 @@ module tb;
     .dm_pk_desc          (dm_pk_desc),
     .dm_pk_data_valid    (dm_pk_data_valid),
     .pk_dm_data_ready    (pk_dm_data_ready),
-    .dm_pk_data          (dm_pk_data),
-    .dm_regs_evt         (dm_regs_evt)
+    .dm_pk_data          (dm_pk_data)
   );
 
   // TEST STATE
@@ -119,12 +114,12 @@ module tb;
     return int'(option_mult(regs_port_cfg[port].option));
   endfunction
 
-  function automatic bit ring_bit(input int unsigned port, input int unsigned bit_addr);
+  function automatic bit ring_bit(input int unsigned ring_base, input int unsigned bit_addr);
     int unsigned byte_addr;
     int unsigned page;
     int unsigned row;
     byte_addr = bit_addr / 8;
-    page = int'(regs_port_cfg[port].ul_ring_base) + byte_addr / PAGE_BYTES;
+    page = ring_base + byte_addr / PAGE_BYTES;
     row = (byte_addr / ROW_BYTES) % ROWS_PER_PAGE;
     return pool[page * ROWS_PER_PAGE + row][bit_addr % ROW_W];
   endfunction
@@ -157,9 +152,9 @@ module tb;
     byte unsigned value;
     bits = cont_bits(pick.flow);
     nbf = 1 << regs_ul_flow_cfg[pick.flow].n_log2;
-    ring_bfs = regs_port_cfg[pick.port].ul_ring_bfs;
-    iq_bytes = 15 * port_mult(pick.port);
-    offset = regs_ul_flow_offset[table_copy(pick)][pick.flow];
+    ring_bfs = pick.ring_bfs;
+    iq_bytes = 15 * int'(option_mult(pick.option));
+    offset = pick.offset;
     total = bits * nbf;
     value = 0;
     for (int unsigned i = 0; i < total; i++) begin
@@ -167,7 +162,7 @@ module tb;
       int unsigned slot;
       bf = i / bits;
       slot = (pick.ring_idx + bf) % ring_bfs;
-      value[i % 8] = ring_bit(pick.port, slot * iq_bytes * 8 + offset + (i % bits));
+      value[i % 8] = ring_bit(pick.ring_base, slot * iq_bytes * 8 + offset + (i % bits));
       if ((i % 8 == 7) || (i == total - 1)) begin
         result.push_back(value);
         value = 0;
@@ -294,6 +289,10 @@ module tb;
     pick.width = regs_ul_flow_cfg[flow].width;
     pick.samples = regs_ul_flow_cfg[flow].samples;
     pick.n_log2 = regs_ul_flow_cfg[flow].n_log2;
+    pick.offset = regs_ul_flow_offset[table_copy(pick)][flow];
+    pick.option = regs_port_cfg[port].option;
+    pick.ring_base = regs_port_cfg[port].ul_ring_base;
+    pick.ring_bfs = regs_port_cfg[port].ul_ring_bfs;
     return pick;
   endfunction
 
@@ -459,17 +458,17 @@ module tb;
     int unsigned iq_bytes;
     int unsigned offset;
     bits = cont_bits(pick.flow);
-    iq_bytes = 15 * port_mult(pick.port);
-    offset = regs_ul_flow_offset[table_copy(pick)][pick.flow];
+    iq_bytes = 15 * int'(option_mult(pick.option));
+    offset = pick.offset;
     for (int unsigned bf = 0; bf < (1 << regs_ul_flow_cfg[pick.flow].n_log2); bf++) begin
       int unsigned slot;
       int unsigned first;
       int unsigned last;
-      slot = (pick.ring_idx + bf) % regs_port_cfg[pick.port].ul_ring_bfs;
+      slot = (pick.ring_idx + bf) % pick.ring_bfs;
       first = (slot * iq_bytes * 8 + offset) / ROW_W;
       last = (slot * iq_bytes * 8 + offset + bits - 1) / ROW_W;
       for (int unsigned row = first; row <= last; row++) begin
-        rows.push_back(int'(regs_port_cfg[pick.port].ul_ring_base) * ROWS_PER_PAGE + row);
+        rows.push_back(int'(pick.ring_base) * ROWS_PER_PAGE + row);
       end
     end
     return rows;
@@ -799,6 +798,37 @@ module tb;
     case (test_name)
       "packed": begin
         queue_random_picks(300, 1'b0);
+        wait_drained(100_000);
+      end
+      "offset_at_pick": begin
+        // The table copies swap while picks wait, as when a check rewrites the inactive copy.
+        // Every message keeps the layout of its pick.
+        rd_ready_pct = 50;
+        pick_valid_pct = 100;
+        for (int round = 0; round < 6; round++) begin
+          queue_random_picks(40, 1'b0);
+          repeat ($urandom_range(60, 10)) @(posedge clk);
+          for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+            logic [IQ_BIT_W-1:0] held;
+            held = regs_ul_flow_offset[0][flow];
+            regs_ul_flow_offset[0][flow] = regs_ul_flow_offset[1][flow];
+            regs_ul_flow_offset[1][flow] = held;
+          end
+        end
+        wait_drained(100_000);
+      end
+      "port_change": begin
+        // Ports are reconfigured while picks wait, as when a port is disabled and enabled
+        // again with another option. Every message keeps the ring layout of its pick.
+        rd_ready_pct = 50;
+        for (int round = 0; round < 6; round++) begin
+          queue_random_picks(40, 1'b0);
+          repeat ($urandom_range(60, 10)) @(posedge clk);
+          for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+            regs_port_cfg[(port + 1) % NUM_PORTS].option = regs_port_cfg[port].option;
+            regs_port_cfg[port].ul_ring_base = PAGE_W'($urandom_range(NUM_PORTS - 1) * PORT_PAGES);
+          end
+        end
         wait_drained(100_000);
       end
       "flexible": begin

@@ -22,21 +22,26 @@ module tb;
   logic [AXIS_KEEP_W-1:0]           hfh_mac_tx_tkeep;
   logic                             hfh_mac_tx_tlast;
   logic                             pk_sch_room;
+  logic [5:0]                       cp_held_beats = '0;  // beats the compressor model holds
   logic                             pk_regs_idle;
   hfh_flow_evt_t                    pk_regs_evt;
   hfh_global_evt_t                  pk_regs_global_evt;
+  hfh_flow_evt_t                    pk_regs_deadline_evt;
+  logic [UL_TICK_W-1:0]             tick;
 
   hfh_ul_packetizer u_dut (
     .clk               (clk),
     .rst_n             (rst_n),
     .regs_eth_cfg      (regs_eth_cfg),
     .regs_ul_clear     (regs_ul_clear),
+    .sch_pk_tick       (tick),
     .dm_pk_desc_valid  (dm_pk_desc_valid),
     .pk_dm_desc_ready  (pk_dm_desc_ready),
     .dm_pk_desc        (dm_pk_desc),
     .dm_pk_data_valid  (dm_pk_data_valid),
     .pk_dm_data_ready  (pk_dm_data_ready),
     .dm_pk_data        (dm_pk_data),
+    .cp_pk_held_beats  (cp_held_beats),
     .hfh_mac_tx_tvalid (hfh_mac_tx_tvalid),
     .mac_hfh_tx_tready (mac_hfh_tx_tready),
     .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
@@ -45,7 +50,8 @@ module tb;
     .pk_sch_room       (pk_sch_room),
     .pk_regs_idle      (pk_regs_idle),
     .pk_regs_evt       (pk_regs_evt),
-    .pk_regs_global_evt(pk_regs_global_evt)
+    .pk_regs_global_evt(pk_regs_global_evt),
+    .pk_regs_deadline_evt(pk_regs_deadline_evt)
   );
 
   // TEST STATE
@@ -92,6 +98,27 @@ module tb;
   int unsigned cw_chained_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // BF TICKS
+  // One tick per 87 cycles, from a random start so the count wraps in some seeds
+  int unsigned tick_phase = 0;
+
+  initial tick = UL_TICK_W'($urandom);
+
+  always @(posedge clk) begin
+    if (tick_phase == BF_CYCLES - 1) begin
+      tick_phase <= 0;
+      tick <= tick + 1'b1;
+    end else begin
+      tick_phase <= tick_phase + 1;
+    end
+  end
+
+  // A descriptor's deadline lies a few ticks either side of its handover
+  int unsigned deadline_ahead_max = 6;
+  int unsigned deadline_expected[NUM_FLOWS];
+  int unsigned deadline_events[NUM_FLOWS];
+  int unsigned deadline_total = 0;
 
   always @(posedge clk) begin
     if (cycle > watchdog_limit) begin
@@ -219,6 +246,8 @@ module tb;
           desc_hold--;
         end else if ($urandom_range(99) < desc_valid_pct) begin
           dm_pk_desc_valid <= 1'b1;
+          feed_q[0].desc.deadline = tick + UL_TICK_W'($urandom_range(deadline_ahead_max))
+                                    - UL_TICK_W'(2);
           dm_pk_desc <= feed_q[0].desc;
           desc_hold = $urandom_range(desc_lead_max);
         end
@@ -288,6 +317,7 @@ module tb;
   end
 
   byte_q_t frame_bytes;
+  logic [UL_TICK_W-1:0] beat_ticks[$];  // tick at the handover of each beat of the frame
   bit      in_frame = 1'b0;
   longint  frame_start = 0;
   longint  latency_max = 0;  // last data beat in to the first beat of its frame out
@@ -331,10 +361,12 @@ module tb;
         for (int unsigned b = 0; b < nbytes; b++) begin
           frame_bytes.push_back(hfh_mac_tx_tdata[8*b+:8]);
         end
+        beat_ticks.push_back(tick);
         in_frame = !hfh_mac_tx_tlast;
         if (hfh_mac_tx_tlast) begin
           check_frame();
           frame_bytes.delete();
+          beat_ticks.delete();
         end
       end
       if (pk_regs_evt.valid) begin
@@ -342,6 +374,12 @@ module tb;
           fail($sformatf("event id %0d", pk_regs_evt.id));
         end
         sent_events[pk_regs_evt.flow]++;
+      end
+      if (pk_regs_deadline_evt.valid) begin
+        if (pk_regs_deadline_evt.id != CNT_UL_DEADLINE) begin
+          fail($sformatf("deadline event id %0d", pk_regs_deadline_evt.id));
+        end
+        deadline_events[pk_regs_deadline_evt.flow]++;
       end
       if (pk_regs_global_evt.valid) begin
         int unsigned id;
@@ -406,6 +444,15 @@ module tb;
         return;
       end
       want = sent_q.pop_front();
+      // Late when the MAC takes the beat with the message's first byte after its deadline
+      if (!want.desc.cw) begin
+        logic [UL_TICK_W-1:0] late_by;
+        late_by = beat_ticks[pos/AXIS_BYTES] - want.desc.deadline;
+        if ((late_by != 0) && !late_by[UL_TICK_W-1]) begin
+          deadline_expected[want.desc.flow]++;
+          deadline_total++;
+        end
+      end
       if (frame_start - want.last_cycle > latency_max) begin
         latency_max = frame_start - want.last_cycle;
       end
@@ -578,6 +625,7 @@ module tb;
     data_q.delete();
     sent_q.delete();
     frame_bytes.delete();
+    beat_ticks.delete();
     in_frame = 1'b0;
     prev_stall = 1'b0;
     data_pos = 0;
@@ -586,6 +634,8 @@ module tb;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       seq_next[flow] = 0;
       sent_events[flow] = 0;
+      deadline_expected[flow] = 0;
+      deadline_events[flow] = 0;
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       cw_seq_next[port] = 0;
@@ -611,7 +661,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && room_drain_check) begin
-      if (pk_sch_room !== ((room_held - room_popped) < ROOM_BEATS)) begin
+      if (pk_sch_room !== ((room_held - room_popped + cp_held_beats) < ROOM_BEATS)) begin
         fail($sformatf("line room %b with %0d beats held", pk_sch_room, room_held - room_popped));
       end
       if (hfh_mac_tx_tvalid && mac_hfh_tx_tready) room_popped++;
@@ -625,11 +675,15 @@ module tb;
     return (ETH_HDR_BYTES + field + AXIS_BYTES - 1) / AXIS_BYTES;
   endfunction
 
-  task automatic test_room();
+  // With the compressor, the beats it can still make count as held
+  task automatic test_room(input bit compressor);
     configure(1'b0);
     cw_pct = 0;
     for (int round = 0; round < 8; round++) begin
       tready_pct = 0;
+      if (compressor) begin
+        cp_held_beats = (round == 7) ? 6'd63 : 6'($urandom_range(round * 4));
+      end
       room_held = 0;
       room_popped = 0;
       while (room_held < ROOM_BEATS + 12) begin
@@ -639,8 +693,9 @@ module tb;
         feed_q.push_back(msg);
         while (feed_q.size() > 0 || data_q.size() > 0) @(posedge clk);
         repeat (20) @(posedge clk);
-        if (pk_sch_room !== (room_held < ROOM_BEATS)) begin
-          fail($sformatf("line room %b with %0d beats held", pk_sch_room, room_held));
+        if (pk_sch_room !== ((room_held + cp_held_beats) < ROOM_BEATS)) begin
+          fail($sformatf("line room %b with %0d beats held and %0d in the compressor", pk_sch_room,
+                         room_held, cp_held_beats));
         end
         if (pk_sch_room) room_high_seen++;
         else room_low_seen++;
@@ -672,6 +727,8 @@ module tb;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       sent_events[flow] = 0;
       seq_next[flow] = 0;
+      deadline_expected[flow] = 0;
+      deadline_events[flow] = 0;
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       cw_seq_next[port] = 0;
@@ -911,16 +968,36 @@ module tb;
         end
         wait_drained(200_000);
       end
-      "room": test_room();
+      "deadline": begin
+        // Short messages, two first bytes in many beats, the MAC stalling for ticks at a time
+        cw_pct = 5;
+        deadline_ahead_max = 3;
+        for (int round = 0; round < 6; round++) begin
+          tready_pct = (round % 2) ? 100 : 0;
+          queue_msgs(120, 2, 8);
+          repeat ((round % 2) ? 400 : 300) @(posedge clk);
+          tready_pct = 60;
+        end
+        wait_drained(200_000);
+        if (deadline_total == 0) fail("no message was late at the MAC");
+      end
+      "room": test_room(1'b0);
+      "room_compressor": test_room(1'b1);
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
 
+    repeat (200) @(posedge clk);
     messages_total = 0;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       messages_total += sent_events[flow];
+      if (deadline_events[flow] != deadline_expected[flow]) begin
+        fail($sformatf("flow %0d: %0d deadline events, expected %0d", flow,
+                       deadline_events[flow], deadline_expected[flow]));
+      end
     end
+    $display("%0d messages late at the MAC", deadline_total);
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       messages_total += cw_events[port];
       if (cw_events[port] != cw_seen[port]) begin
