@@ -103,11 +103,36 @@ either decides the head or passes over a head that the break cuts, then goes
 on at the first aligned group after the break. A flow thus steps through any
 number of breaks, one pick each, and decides every complete group in BF order.
 
+The walker's step waits one cycle for ``BUDGET`` from the walk port of the
+format file. A pick requests the flow's format with its selection and gets it
+with the head at stage 1, and requests the offset and mapped bit of the
+head's table copy at stage 2 and gets them at stage 3. The pick carries them
+with the port's option and ring, so nothing downstream reads the flow or port
+registers again.
+
+A pick protects its BFs from the cycle it is resolved. The framer checks
+every BF it begins against the oldest first BF per port of the scheduler and
+of the demapper. The scheduler's is taken over its four queue places, the
+last two picks taken by the demapper (whose own output shows a taken pick two
+cycles late) and the pick resolved in the cycle, which joins last because it
+is the latest signal. Protected BFs of one port lie within the protection
+limit L of each other (R - 2, R - 4 at option 1), so 7-bit differences order
+them. The resolve judges a head overwritten when the framer has begun a BF
+more than L after it, from the framer's registered next BF count. The
+decision and the framer's check therefore agree in every cycle, and a pick
+that passes is never overwritten.
+
 To keep every waiting flow within the 64 entries, a due head is marked stale
-once its first BF is older than the overwrite limit (R - 4 BFs, R - 5 at
-option 1). While the pick queue is full only stale heads are eligible. Their
-picks are counted ``DROPPED`` and take no queue place, so a waiting head stays
-within about R BFs, and so within 64 breaks, of the port's newest BF.
+once its first BF lies more than L behind the port's newest BF. The framer
+has then begun a BF past the limit, so the pick would drop the head anyway.
+While the pick queue is full only stale heads are eligible. Their picks are
+counted ``DROPPED`` and take no queue place, so a waiting head stays within
+about R BFs, and so within 64 breaks, of the port's newest BF.
+
+A framer whose port is enabled again waits until neither the scheduler nor
+the demapper protects a BF of the port, because those picks count BFs of the
+numbering before the disable. The picks carry the port's option and ring, so
+the demapper reads them with the layout they were received in.
 
 Page buffer
 -----------
@@ -217,9 +242,8 @@ the scheduler, which picks it only when no IQ message is due and the line is
 almost idle, so control-word traffic fills the line only where IQ leaves
 room. The demapper raises ``dm_sch_idle`` while no accepted pick is still to
 leave it, and the packetizer raises ``pk_sch_room`` while it holds fewer than
-32 beats not yet taken by the MAC. Data inside the compressor counts for
-neither flag, which lets at most a few beats more wait ahead of a
-control-word message in the default build. The pick goes down the
+32 beats not yet taken by the MAC, counting the beats that the data inside
+the compressor can still make (``cp_pk_held_beats``). The pick goes down the
 normal message path, and the demapper fetches its data from the tunnel
 instead of the pool, so IQ and control-word messages keep one order and
 concatenate in one frame. Staging holds two messages per port (4 x 2 x 64
@@ -368,8 +392,8 @@ register-file macros:
 - The downlink table is read one entry per cycle by the playout walker. One
   128-entry register file would hold both copies if the walker issued its
   index a cycle earlier, and the table check writes only the inactive copy.
-- The uplink offsets are read once per pick by the demapper, which one
-  128-entry register file serves.
+- The uplink offsets are read once per pick by the scheduler's offset read
+  port, which one 128-entry register file serves.
 - Of the uplink formats, the scheduler needs enable, port and log2 N of all
   64 flows every cycle (384 flops stay). The other 27 bits per flow are read
   at most twice a cycle.

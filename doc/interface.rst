@@ -236,6 +236,12 @@ tracking resumes from the new values. A fall of sync counts
 continuity, so it counts no discontinuity and is good when it is otherwise
 good. A disabled port ignores its input.
 
+A port starts at the first BF start after it is enabled (see
+`Uplink operation`_ for a port enabled again) or after ``CTRL.UL_RESET`` is
+cleared. When either happens inside a BF, the rest of that BF is ignored and
+counts nothing. At other times, beats that arrive outside a BF count
+``PORTn_SEQUENCE`` once per run.
+
 Containers
 ----------
 
@@ -352,9 +358,11 @@ of N BFs, starting with the first group whose first BF arrives after the flow
 is enabled. A group whose first BF starts less than one BF before the enable
 takes effect may or may not be sent. The message carries the group's
 containers, taken at the flow's offset in the table copy that applies at the
-group's radio frame. Sequence numbers start at 0 when the flow is enabled and
-after an uplink reset, and advance by one for every message sent, so they
-never skip. The uplink reset keeps the counters.
+group's radio frame. The offset, the flow's format and the port's option and
+ring are read when the message is picked, so a later table check or port
+reconfiguration does not change it. Sequence numbers start at 0 when the
+flow is enabled and after an uplink reset, and advance by one for every
+message sent, so they never skip. The uplink reset keeps the counters.
 
 A group is N BFs from an X that is a multiple of N, each received directly
 after the one before. A discontinuity ends the group it falls in, which
@@ -368,17 +376,39 @@ there.
 A message is due when its last BF has been received. Because the last row of
 a BF can wait for the next BF's bytes, a message can become due up to one BF
 after its last beat. Its deadline is the due time plus the flow's ``BUDGET``
-in BFs. Due messages are sent in order of
-deadline, ties going to the lower flow ID. A message sent after its deadline
-counts ``DEADLINE`` and is still sent.
+in BFs. Due messages are picked in order of deadline, ties going to the lower
+flow ID. The deadline is judged when the MAC takes the beat that carries the
+message's first byte (byte 0 of its common header). A message counts
+``DEADLINE`` when that beat is taken in a later local BF than its deadline,
+and it is still sent. Local BFs begin at cycle 0 of local time, and the
+deadline is a local BF.
 
-A due message is dropped, counted ``DROPPED`` and not sent when one of its
-BFs was not good or was overwritten before the message was picked, or when
-its flow has no entry in the table copy that applies. A dropped message does
-not advance the sequence number. Once picked, a message is always sent: its
-BFs are protected until they have been read, and a BF that would have to
-overwrite a protected ring slot is discarded as not good and counted
-``PORTn_UL_OVERRUN``.
+Ring protection
+~~~~~~~~~~~~~~~
+
+Each port numbers its BFs in the order they begin (the beat with
+``bf_start``), from 0 after the port is enabled or the uplink reset ends.
+Good BFs, BFs that are not good and discarded BFs all take a number, and a
+discontinuity does not restart it. Let a be the number of a message's first
+BF and L the port's protection limit, R - 2 BFs, or R - 4 BFs at option 1
+because a 15-byte BF shares its rows with up to three neighbours.
+
+A message is picked in one cycle. At its pick, and only there, a due message
+is dropped, counted ``DROPPED`` and not sent when:
+
+- one of its N BFs was not good,
+- the port began a BF numbered above a + L before the cycle of the pick, or
+- its flow has no entry in the table copy that applies.
+
+A dropped message does not advance the sequence number. Once picked, a
+message is always sent with the sequence number it was given. From the cycle
+of its pick until its data has been read out of the ring, it protects its
+BFs. A BF that begins while a message of the same port with first BF a is
+protected, and whose own number is above a + L, is discarded: none of its
+bytes is written, it is not good, and it counts ``PORTn_UL_OVERRUN``. A BF
+that begins in the cycle of a pick is already checked against that pick.
+Protected messages are those waiting in the scheduler's pick queue (up to
+four) and those held in the demapper.
 
 Each port's IQ blocks are kept in a ring of R BFs (``UL_RING_BFS``) in the
 page buffer, starting at page ``UL_RING_BASE``. BFs lie back to back at 15m
@@ -389,10 +419,19 @@ The rings of the enabled ports must not overlap
 and must lie in pages 0 to 135. Pages 136 to 1,023 (888 pages) form the
 downlink pool.
 
-While ``tready`` is low, picked messages wait with their data already read:
-up to 16 messages in the demapper and, in the packetizer, finished frames of
-up to 384 beats in all and at most 32 frames. They are sent when ``tready``
-returns, however late, and their ring slots are free for new BFs meanwhile.
+While ``tready`` is low, picked messages wait: up to four not yet read in the
+scheduler, with their BFs protected, and with their data already read up to
+16 messages in the demapper and, in the packetizer, finished frames of up to
+384 beats in all, at most 32 frames and at most 128 IQ messages. They are
+sent when ``tready`` returns, however late. The ring slots of messages already read are free for
+new BFs meanwhile.
+
+Messages picked before a port is disabled are still read and sent, with the
+option and ring the port had at the pick. When the port is enabled again,
+also with another option, its framer waits until none of those messages is
+still to be read, and it starts at the first BF that begins after that. BFs
+before it are ignored as on a disabled port. No BF received under one option
+is therefore read with the layout of another.
 
 How messages are grouped into frames depends on timing. The uplink appends
 the next message to a frame when that message is known before the current
@@ -614,7 +653,8 @@ A message is due when its last BF has been received. The scheduler picks a
 control-word message only in a cycle where no IQ message is due, no picked
 message is still waiting in the demapper, and the packetizer holds fewer
 than 32 beats (1,024 bytes) not yet sent, bytes not yet packed into beats
-rounded up to whole beats. A control-word message therefore enters an
+rounded up to whole beats. In ``HFH_COMPRESSION`` builds the beats that the
+data held in the compressor can still make count as held. A control-word message therefore enters an
 almost idle line and delays the IQ messages that become due after it by at
 most its own length. At the full 96 units most control-word messages are
 dropped. Due messages of different ports are picked in turn. Control-word
@@ -739,7 +779,8 @@ Resets
        stream is finished up to ``tlast``. Then every uplink state is cleared
        (rings invalid, staged control words dropped without being counted,
        sequence numbers 0) and held clear while the bit is set.
-       Configuration is kept.
+       After the bit is cleared, each port starts at its next BF start, and
+       the rest of a BF under way counts nothing. Configuration is kept.
    * - ``CTRL.DL_RESET``
      - ``hfh_mac_rx_tready`` falls at once. Every mapped downlink page is
        freed, valid bits, stored control words and sequence state are

@@ -152,19 +152,17 @@ the netlist before placement, with ideal clocks and data pins only.
 - Flow formats (about 7,550 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,664 flops) are still held in flops in the register block and read by flow ID in several units. `doc/architecture.rst` ("Area") gives which reader needs which field at which rate and what would move them into register files.
 - The compression option is large: the compressor (9,901 um2, two block lanes and a 768-bit buffer for one beat per cycle at w = 8) and the playout's decompression stage (about 10,200 um2 more in `hfh_dl_transmit`, one 16-sample decompressor per lane and a per-flow exponent table in flops) add about 20,000 um2 of standard cells to the default build. The tunnel adds 2,807 um2 of standard cells and 7,869 um2 of macros (195 kbit).
 - With M above w the compressed data can reach twice the uncompressed size. At M = 16 on w = 9 flows at the full 96 units the playout falls a BF behind (unit test `compressed_budget`, listed in `dv/known_failures.txt`). With M at most w it keeps up (`compressed_budget_matched`). The compressor takes one input beat per cycle while M < w, and with M ≥ w its one output beat per cycle is the limit (0.955 input beats per cycle at w = M = 8, unit test `rate_equal`).
-- The scheduler drops a message whose first BF is more than R - 4 BFs old (R - 5 at option 1) when it is picked, up to two BFs before the framer would overwrite it, because picks that wait in the scheduler's queue are not protected. In `ul_overrun` picks left that queue up to 79 BFs after their first BF with R of 20 and 24 after a sync loss. The test's data checks pass, but whether those ring slots had been rewritten was not established.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These stay software rules, and a checker asserts that enabled rings do not overlap.
-- After a port is re-enabled with another option, its first two BFs may carry IQ prepared for the old option (other ports are not affected).
-- The scheduler's bound on how far a flow can fall behind in its break RAM relies on the counter block taking drop events at up to one per flow per BF. The scheduler's unit testbench holds the counter queue always ready, so throttling there is not tested.
+- After a port is re-enabled with another option, its first two transmitted BFs may carry IQ prepared for the old option (other ports are not affected). The uplink cannot do this: messages picked before the disable keep the option and ring of their pick, and the framer starts only once they have been read.
+- In the default build the packetizer's `cp_pk_held_beats` input is tied to zero in `hfh_top` until the compressor drives it, so beats waiting in the compressor still do not count for the control-word line room there.
+- The scheduler's bound on how far a flow can fall behind in its break RAM relies on the counter block taking drop events at up to one per flow per BF. The scheduler's unit tests throttle the counter queue at random and in a worst case of 19 busy cycles per BF (`evt_random`, `evt_worst`, `drops_evt_random`, `drops_evt_worst`); the top level does not.
 - `dv/unit/playout/port_toggle` with seed 19 (not in the list) counts one `LOST` fewer than its model, because the playout cancels a job of a port that is switched off after the model has counted it.
 - Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, and no top-level test writes `COMPRESSED` on the minimal build (the register unit testbench does).
 - `make coverage` fails on six test-plan cover points that no test hits (`doc/testplan.rst`): `cp_ul_rfn_wrap` (`ul_wrap` starts its ports after the BFN byte of the last hyperframe, so the framers never hold radio frame 4,095), `cp_dl_jumbo_frame` (no downlink test sets `MAX_DATA_FIELD` above 1,500), `cp_port2_sync_loss`, `cp_port3_sync_loss` and `cp_port3_discontinuity` (only `ul_random` could reach them, and its seeds do not), and `cp_cw_ul_concat` (since a control-word message is picked only when the line is almost idle, no test sends one behind an IQ message in the same frame). Coverage therefore stays out of CI.
-- The specification does not yet say whether `DEADLINE` is judged at the pick or at the first beat, or whether releasing `CTRL.UL_RESET` inside a received BF counts `PORTn_SEQUENCE`. The tests accept either.
 - The redesigned page buffer, scheduler, demapper, playout and the compression datapath were not put through a design review of the kind recorded in `doc/design_review.rst`. The control-word tunnel was (section "Control-word tunnel review").
 - At the full 96 units with every subchannel tunneled on four option-9 ports, 60 of 64 control-word messages are dropped (`cw_design_review`), because a control-word message is picked only where the line is almost idle. That is the intended rule, and every drop is counted, but little control-word traffic gets through at full IQ load.
 - The uplink tunnel reads one staged word per cycle, so a message takes up to 64 cycles to hand over (63 words at t = 1, about 0.19 us) while the uplink stream waits behind it. Packing faster would cost about 500 flops.
 - The downlink tunnel writes one word per cycle and holds the parser meanwhile, so a long burst of control-word messages at line rate slows the receive stream through `hfh_mac_rx_tready`. This is not tested at the top level.
-- Beats waiting inside the compressor count for neither of the flags that gate control-word picks, so in the default build a few more beats than the 32 of the rule can wait ahead of a control-word message.
 - Test gaps of the tunnel: the top-level tests keep `SEQ_WINDOW` at 0 (the window and its restart are tested in the downlink tunnel's unit tests), and no top-level test renumbers a port while the tunnel runs or drops a frame with `tuser` that carries control-word messages. The uplink unit's random tests do not turn ports off around picks; only `held_toggle` does.
 - A renumbering empties a port's stored control words without counting them, while stored IQ messages discarded by a renumbering count `LOST`.
 - The two waived mutants (M24, M36) rest on written arguments, not on eqy or mcy proofs.
