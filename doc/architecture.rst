@@ -63,7 +63,8 @@ Units
      - ``hfh_ul_packetizer``
      - Ethernet, eCPRI and message headers, C-bit concatenation,
        4-byte alignment and 46-octet padding, byte realignment onto the
-       256-bit stream
+       256-bit stream, ``DEADLINE`` as the MAC takes each message's first
+       byte
    * - Page buffer
      - ``hfh_page_buffer``
      - 32 SRAM macros in 16 banks with per-client queues, the downlink page
@@ -128,6 +129,16 @@ has then begun a BF past the limit, so the pick would drop the head anyway.
 While the pick queue is full only stale heads are eligible. Their picks are
 counted ``DROPPED`` and take no queue place, so a waiting head stays within
 about R BFs, and so within 64 breaks, of the port's newest BF.
+
+The packetizer judges ``DEADLINE``. Each IQ message leaves a tag (flow, wide
+deadline and the stream beat of its first byte) in a 128-entry RAM, and the
+tag is judged once the MAC has taken that beat, against the scheduler's BF
+tick of the cycle the beat was taken. Frames start on a beat, so the builder
+knows each header's beat from the lengths of the frames before it. A beat
+carries at most two first bytes and tags are judged one per cycle, so a tag
+is at most 64 cycles late and only the tick before the last change needs
+keeping. The 128 tags cap the IQ messages between header and MAC, which is
+twice the 64 of a frame, so a whole frame can always be sent.
 
 A framer whose port is enabled again waits until neither the scheduler nor
 the demapper protects a BF of the port, because those picks count BFs of the

@@ -880,12 +880,17 @@ module hfh_tx_scheduler
   end
 
   // The deadline leaves as a wide tick, because the message can wait for the MAC far longer
-  // than the 256 BFs that nine bits order.
+  // than nine bits order. A deadline can lie 256 ticks ahead at the pick (BUDGET 255 on a
+  // head made due early), so the slack counts as ahead up to 256 and as overdue from 257.
+  localparam int unsigned SLACK_AHEAD_MAX = 256;
+
   logic [    KEY_W-1:0] s3_slack;
+  logic                 s3_overdue;
   logic [UL_TICK_W-1:0] s3_deadline_wide;
 
   assign s3_slack = s3_deadline_q - tick_key;
-  assign s3_deadline_wide = tick_q + UL_TICK_W'(signed'(s3_slack));
+  assign s3_overdue = (s3_slack > KEY_W'(SLACK_AHEAD_MAX));
+  assign s3_deadline_wide = tick_q + {{(UL_TICK_W - KEY_W) {s3_overdue}}, s3_slack};
 
   logic [MSG_BYTE_W-1:0] s3_block_bytes;
   logic [MSG_BYTE_W-1:0] s3_rest_bits;

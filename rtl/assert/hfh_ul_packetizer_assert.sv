@@ -61,7 +61,9 @@ module hfh_ul_packetizer_assert
   logic [FIFO_CNT_W-1:0] tag_from_before;
 
   always_ff @(posedge clk) begin
-    if (tick_change) begin
+    if (regs_ul_clear) begin
+      before_first_beat_q <= '0;
+    end else if (tick_change) begin
       before_first_beat_q <= tick_first_beat_q;
     end
   end
