@@ -60,8 +60,10 @@ module hfh_ul_packetizer_assert
   logic [FIFO_CNT_W-1:0] before_first_beat_q;
   logic [FIFO_CNT_W-1:0] tag_from_before;
 
-  always_ff @(posedge clk) begin
-    if (regs_ul_clear) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_first_beat_q <= '0;
+    end else if (regs_ul_clear) begin
       before_first_beat_q <= '0;
     end else if (tick_change) begin
       before_first_beat_q <= tick_first_beat_q;
