@@ -135,9 +135,11 @@ deadline and the stream beat of its first byte) in a 128-entry RAM, and the
 tag is judged once the MAC has taken that beat, against the scheduler's BF
 tick of the cycle the beat was taken. Frames start on a beat, so the builder
 knows each header's beat from the lengths of the frames before it. A beat
-carries at most two first bytes and tags are judged one per cycle, so a tag
-is at most 64 cycles late and only the tick before the last change needs
-keeping. The 128 tags cap the IQ messages between header and MAC, which is
+carries at most two first bytes and tags are judged one per cycle, so with at
+most 128 tags a tag waits about 64 cycles, less than a BF, and only the tick
+before the last change needs keeping (a checker asserts it). The scheduler
+widens the 9-bit deadline to 16 bits at the pick, taking a slack of up to 256
+ticks as ahead and more as overdue. The 128 tags cap the IQ messages between header and MAC, which is
 twice the 64 of a frame, so a whole frame can always be sent.
 
 A framer whose port is enabled again waits until neither the scheduler nor
