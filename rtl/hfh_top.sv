@@ -71,10 +71,16 @@ module hfh_top
   // CONFIGURATION AND STATUS
   hfh_eth_cfg_t                                  regs_eth_cfg;
   hfh_port_cfg_t    [NUM_PORTS-1:0]              regs_port_cfg;
-  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg;
   hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]              regs_dl_flow_cfg;
+  // The uplink reads its formats and offsets through the read ports
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg;
   logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped;
   logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel;
   hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]     regs_dl_table;
   hfh_table_range_t [1:0][NUM_PORTS-1:0]         regs_dl_range;
@@ -112,14 +118,6 @@ module hfh_top
   logic             [NUM_PORTS-1:0]              fr_tn_cw_valid;
   hfh_cw_word_t     [NUM_PORTS-1:0]              fr_tn_cw;
 
-  hfh_ul_flow_ctl_t [NUM_FLOWS-1:0]              regs_ul_flow_ctl;
-  logic             [UL_FMT_READERS-1:0]         sch_regs_ul_fmt_req;
-  logic             [UL_FMT_READERS-1:0][FLOW_W-1:0] sch_regs_ul_fmt_flow;
-  hfh_ul_flow_fmt_t [UL_FMT_READERS-1:0]         regs_sch_ul_fmt;
-  logic                                          sch_regs_ul_offset_req;
-  logic                                          sch_regs_ul_offset_copy;
-  logic             [FLOW_W-1:0]                 sch_regs_ul_offset_flow;
-  hfh_ul_flow_offset_t                           regs_sch_ul_offset;
   logic                                          sch_dm_pick_valid;
   logic                                          dm_sch_pick_ready;
   hfh_ul_pick_t                                  sch_dm_pick;
@@ -204,6 +202,36 @@ module hfh_top
   logic             [PAGE_W:0]                   pb_regs_free_pages;
 
   // REGISTERS
+  // Flow read ports, the downlink ones unused until their readers move over
+  hfh_ul_flow_ctl_t    [NUM_FLOWS-1:0]                   regs_ul_flow_ctl;
+  hfh_ul_flow_fmt_t    [UL_FMT_READERS-1:0]              regs_sch_ul_fmt;
+  hfh_ul_flow_offset_t                                   regs_sch_ul_offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  hfh_dl_flow_ctl_t    [NUM_FLOWS-1:0]                   regs_dl_flow_ctl;
+  hfh_dl_flow_fmt_t    [DL_FMT_READERS-1:0]              regs_dl_fmt;
+  logic                [NUM_FLOWS-1:0][MAP_W-1:0]        regs_dl_map_base;
+  hfh_table_entry_t                                      regs_pl_table_entry;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [UL_FMT_READERS-1:0]              sch_regs_ul_fmt_req;
+  logic                [UL_FMT_READERS-1:0][FLOW_W-1:0]  sch_regs_ul_fmt_flow;
+  logic                                                  sch_regs_ul_offset_req;
+  logic                                                  sch_regs_ul_offset_copy;
+  logic                [FLOW_W-1:0]                      sch_regs_ul_offset_flow;
+  logic                [DL_FMT_READERS-1:0]              dl_regs_fmt_req;
+  logic                [DL_FMT_READERS-1:0][FLOW_W-1:0]  dl_regs_fmt_flow;
+  logic                                                  pl_regs_table_req;
+  logic                                                  pl_regs_table_copy;
+  logic                [TABLE_IDX_W-1:0]                 pl_regs_table_index;
+
+  assign dl_regs_fmt_req         = '0;
+  assign dl_regs_fmt_flow        = '0;
+  assign pl_regs_table_req       = 1'b0;
+  assign pl_regs_table_copy      = 1'b0;
+  assign pl_regs_table_index     = '0;
+
   hfh_regs #(
     .COMPRESSION (HFH_COMPRESSION),
     .CW_TUNNEL   (HFH_CW_TUNNEL)
@@ -230,6 +258,23 @@ module hfh_top
     .regs_dl_table       (regs_dl_table),
     .regs_dl_range       (regs_dl_range),
     .regs_dl_table_sel   (regs_dl_table_sel),
+    .regs_ul_flow_ctl        (regs_ul_flow_ctl),
+    .sch_regs_ul_fmt_req     (sch_regs_ul_fmt_req),
+    .sch_regs_ul_fmt_flow    (sch_regs_ul_fmt_flow),
+    .regs_sch_ul_fmt         (regs_sch_ul_fmt),
+    .sch_regs_ul_offset_req  (sch_regs_ul_offset_req),
+    .sch_regs_ul_offset_copy (sch_regs_ul_offset_copy),
+    .sch_regs_ul_offset_flow (sch_regs_ul_offset_flow),
+    .regs_sch_ul_offset      (regs_sch_ul_offset),
+    .regs_dl_flow_ctl        (regs_dl_flow_ctl),
+    .dl_regs_fmt_req         (dl_regs_fmt_req),
+    .dl_regs_fmt_flow        (dl_regs_fmt_flow),
+    .regs_dl_fmt             (regs_dl_fmt),
+    .regs_dl_map_base        (regs_dl_map_base),
+    .pl_regs_table_req       (pl_regs_table_req),
+    .pl_regs_table_copy      (pl_regs_table_copy),
+    .pl_regs_table_index     (pl_regs_table_index),
+    .regs_pl_table_entry     (regs_pl_table_entry),
     .regs_ul_stop        (regs_ul_stop),
     .regs_ul_clear       (regs_ul_clear),
     .regs_dl_clear       (regs_dl_clear),
@@ -295,38 +340,6 @@ module hfh_top
       .fr_regs_in_sync      (fr_regs_in_sync[port]),
       .fr_regs_evt          (global_evt[port])
     );
-  end
-
-  // The register block still holds the uplink formats and offsets in flops, so its read ports
-  // are formed here with the same one-cycle latency.
-  always_comb begin
-    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
-      regs_ul_flow_ctl[flow] = '{
-          enable: regs_ul_flow_cfg[flow].enable,
-          port: regs_ul_flow_cfg[flow].port,
-          n_log2: regs_ul_flow_cfg[flow].n_log2
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned reader = 0; reader < UL_FMT_READERS; reader++) begin
-      if (sch_regs_ul_fmt_req[reader]) begin
-        regs_sch_ul_fmt[reader] <= '{
-            width: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].width,
-            samples: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].samples,
-            compressed: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].compressed,
-            mantissa: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].mantissa,
-            budget: regs_ul_flow_cfg[sch_regs_ul_fmt_flow[reader]].budget
-        };
-      end
-    end
-    if (sch_regs_ul_offset_req) begin
-      regs_sch_ul_offset <= '{
-          mapped: regs_ul_flow_mapped[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow],
-          offset: regs_ul_flow_offset[sch_regs_ul_offset_copy][sch_regs_ul_offset_flow]
-      };
-    end
   end
 
   hfh_tx_scheduler u_tx_scheduler (
