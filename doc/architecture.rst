@@ -63,7 +63,8 @@ Units
      - ``hfh_ul_packetizer``
      - Ethernet, eCPRI and message headers, C-bit concatenation,
        4-byte alignment and 46-octet padding, byte realignment onto the
-       256-bit stream
+       256-bit stream, ``DEADLINE`` as the MAC takes each message's first
+       byte
    * - Page buffer
      - ``hfh_page_buffer``
      - 32 SRAM macros in 16 banks with per-client queues, the downlink page
@@ -103,11 +104,48 @@ either decides the head or passes over a head that the break cuts, then goes
 on at the first aligned group after the break. A flow thus steps through any
 number of breaks, one pick each, and decides every complete group in BF order.
 
+The walker's step waits one cycle for ``BUDGET`` from the walk port of the
+format file. A pick requests the flow's format with its selection and gets it
+with the head at stage 1, and requests the offset and mapped bit of the
+head's table copy at stage 2 and gets them at stage 3. The pick carries them
+with the port's option and ring, so nothing downstream reads the flow or port
+registers again.
+
+A pick protects its BFs from the cycle it is resolved. The framer checks
+every BF it begins against the oldest first BF per port of the scheduler and
+of the demapper. The scheduler's is taken over its four queue places, the
+last two picks taken by the demapper (whose own output shows a taken pick two
+cycles late) and the pick resolved in the cycle, which joins last because it
+is the latest signal. Protected BFs of one port lie within the protection
+limit L of each other (R - 2, R - 4 at option 1), so 7-bit differences order
+them. The resolve judges a head overwritten when the framer has begun a BF
+more than L after it, from the framer's registered next BF count. The
+decision and the framer's check therefore agree in every cycle, and a pick
+that passes is never overwritten.
+
 To keep every waiting flow within the 64 entries, a due head is marked stale
-once its first BF is older than the overwrite limit (R - 4 BFs, R - 5 at
-option 1). While the pick queue is full only stale heads are eligible. Their
-picks are counted ``DROPPED`` and take no queue place, so a waiting head stays
-within about R BFs, and so within 64 breaks, of the port's newest BF.
+once its first BF lies more than L behind the port's newest BF. The framer
+has then begun a BF past the limit, so the pick would drop the head anyway.
+While the pick queue is full only stale heads are eligible. Their picks are
+counted ``DROPPED`` and take no queue place, so a waiting head stays within
+about R BFs, and so within 64 breaks, of the port's newest BF.
+
+The packetizer judges ``DEADLINE``. Each IQ message leaves a tag (flow, wide
+deadline and the stream beat of its first byte) in a 128-entry RAM, and the
+tag is judged once the MAC has taken that beat, against the scheduler's BF
+tick of the cycle the beat was taken. Frames start on a beat, so the builder
+knows each header's beat from the lengths of the frames before it. A beat
+carries at most two first bytes and tags are judged one per cycle, so with at
+most 128 tags a tag waits about 64 cycles, less than a BF, and only the tick
+before the last change needs keeping (a checker asserts it). The scheduler
+widens the 9-bit deadline to 16 bits at the pick, taking a slack of up to 256
+ticks as ahead and more as overdue. The 128 tags cap the IQ messages between header and MAC, which is
+twice the 64 of a frame, so a whole frame can always be sent.
+
+A framer whose port is enabled again waits until neither the scheduler nor
+the demapper protects a BF of the port, because those picks count BFs of the
+numbering before the disable. The picks carry the port's option and ring, so
+the demapper reads them with the layout they were received in.
 
 Page buffer
 -----------

@@ -71,10 +71,16 @@ module hfh_top
   // CONFIGURATION AND STATUS
   hfh_eth_cfg_t                                  regs_eth_cfg;
   hfh_port_cfg_t    [NUM_PORTS-1:0]              regs_port_cfg;
-  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg;
   hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]              regs_dl_flow_cfg;
+  // The uplink reads its formats and offsets through the read ports
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg;
   logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped;
   logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel;
   // No unit reads the table array since the playout uses the table read port
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,6 +113,9 @@ module hfh_top
   logic             [NUM_PORTS-1:0]              fr_sch_bf_done_valid;
   hfh_ul_bf_done_t  [NUM_PORTS-1:0]              fr_sch_bf_done;
   logic             [NUM_PORTS-1:0][UL_RING_MAX-1:0] fr_sch_ring_good;
+  logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] fr_sch_next_count;
+  logic             [NUM_PORTS-1:0]              sch_fr_protect_valid;
+  logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] sch_fr_protect_count;
   logic             [NUM_PORTS-1:0]              fr_regs_rf_start;
   logic             [NUM_PORTS-1:0][RFN_W-1:0]   fr_regs_rfn;
   logic             [NUM_PORTS-1:0]              fr_regs_in_sync;
@@ -120,6 +129,7 @@ module hfh_top
   hfh_ul_pick_t                                  sch_dm_pick;
   logic                                          dm_sch_idle;
   logic                                          pk_sch_room;
+  logic             [UL_TICK_W-1:0]              sch_pk_tick;
 
   logic             [NUM_UL_LANES-1:0]           dm_pb_rd_valid;
   logic             [NUM_UL_LANES-1:0]           pb_dm_rd_ready;
@@ -198,13 +208,13 @@ module hfh_top
   logic             [PAGE_W:0]                   pb_regs_free_pages;
 
   // REGISTERS
-  // Flow read ports, unused until the readers move over from the flow configuration arrays
-  /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
+  // Flow read ports, the downlink ones unused until their readers move over
   hfh_ul_flow_ctl_t    [NUM_FLOWS-1:0]                   regs_ul_flow_ctl;
   hfh_ul_flow_fmt_t    [UL_FMT_READERS-1:0]              regs_sch_ul_fmt;
   hfh_ul_flow_offset_t                                   regs_sch_ul_offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
   hfh_dl_flow_ctl_t    [NUM_FLOWS-1:0]                   regs_dl_flow_ctl;
   hfh_dl_flow_fmt_t    [DL_FMT_READERS-1:0]              regs_dl_fmt;
   logic                [NUM_FLOWS-1:0][MAP_W-1:0]        regs_dl_map_base;
@@ -222,11 +232,6 @@ module hfh_top
   logic                                                  pl_regs_table_copy;
   logic                [TABLE_IDX_W-1:0]                 pl_regs_table_index;
 
-  assign sch_regs_ul_fmt_req     = '0;
-  assign sch_regs_ul_fmt_flow    = '0;
-  assign sch_regs_ul_offset_req  = 1'b0;
-  assign sch_regs_ul_offset_copy = 1'b0;
-  assign sch_regs_ul_offset_flow = '0;
 
   hfh_regs #(
     .COMPRESSION (HFH_COMPRESSION),
@@ -324,6 +329,9 @@ module hfh_top
       .fr_sch_bf_done_valid (fr_sch_bf_done_valid[port]),
       .fr_sch_bf_done       (fr_sch_bf_done[port]),
       .fr_sch_ring_good     (fr_sch_ring_good[port]),
+      .fr_sch_next_count    (fr_sch_next_count[port]),
+      .sch_fr_protect_valid (sch_fr_protect_valid[port]),
+      .sch_fr_protect_count (sch_fr_protect_count[port]),
       .dm_fr_protect_valid  (dm_fr_protect_valid[port]),
       .dm_fr_protect_count  (dm_fr_protect_count[port]),
       .fr_tn_cw_valid       (fr_tn_cw_valid[port]),
@@ -339,15 +347,24 @@ module hfh_top
     .clk                  (clk),
     .rst_n                (rst_n_sync),
     .regs_port_cfg        (regs_port_cfg),
-    .regs_ul_flow_cfg     (regs_ul_flow_cfg),
-    .regs_ul_flow_mapped  (regs_ul_flow_mapped),
+    .regs_ul_flow_ctl     (regs_ul_flow_ctl),
     .regs_ul_table_sel    (regs_ul_table_sel),
+    .sch_regs_ul_fmt_req  (sch_regs_ul_fmt_req),
+    .sch_regs_ul_fmt_flow (sch_regs_ul_fmt_flow),
+    .regs_sch_ul_fmt      (regs_sch_ul_fmt),
+    .sch_regs_ul_offset_req  (sch_regs_ul_offset_req),
+    .sch_regs_ul_offset_copy (sch_regs_ul_offset_copy),
+    .sch_regs_ul_offset_flow (sch_regs_ul_offset_flow),
+    .regs_sch_ul_offset      (regs_sch_ul_offset),
     .regs_ul_stop         (regs_ul_stop),
     .regs_ul_clear        (regs_ul_clear),
     .tim_local_time       (tim_local_time),
     .fr_sch_bf_done_valid (fr_sch_bf_done_valid),
     .fr_sch_bf_done       (fr_sch_bf_done),
     .fr_sch_ring_good     (fr_sch_ring_good),
+    .fr_sch_next_count    (fr_sch_next_count),
+    .sch_fr_protect_valid (sch_fr_protect_valid),
+    .sch_fr_protect_count (sch_fr_protect_count),
     .sch_dm_pick_valid    (sch_dm_pick_valid),
     .dm_sch_pick_ready    (dm_sch_pick_ready),
     .sch_dm_pick          (sch_dm_pick),
@@ -357,15 +374,13 @@ module hfh_top
     .tn_sch_cw_pick       (tn_sch_cw_pick),
     .sch_tn_cw_taken      (sch_tn_cw_taken),
     .sch_regs_evt         (flow_evt[0]),
+    .sch_pk_tick          (sch_pk_tick),
     .regs_sch_evt_ready   (regs_flow_evt_ready[0])
   );
 
   hfh_ul_demapper u_ul_demapper (
     .clk                 (clk),
     .rst_n               (rst_n_sync),
-    .regs_port_cfg       (regs_port_cfg),
-    .regs_ul_flow_offset (regs_ul_flow_offset),
-    .regs_ul_table_sel   (regs_ul_table_sel),
     .regs_ul_clear       (regs_ul_clear),
     .sch_dm_pick_valid   (sch_dm_pick_valid),
     .dm_sch_pick_ready   (dm_sch_pick_ready),
@@ -389,8 +404,7 @@ module hfh_top
     .dm_pk_desc          (dm_cp_desc),
     .dm_pk_data_valid    (dm_cp_data_valid),
     .pk_dm_data_ready    (cp_dm_data_ready),
-    .dm_pk_data          (dm_cp_data),
-    .dm_regs_evt         (flow_evt[1])
+    .dm_pk_data          (dm_cp_data)
   );
 
   // The packetizer's dm_pk_* inputs come from the compressor when it is built.
@@ -428,12 +442,14 @@ module hfh_top
     .rst_n             (rst_n_sync),
     .regs_eth_cfg      (regs_eth_cfg),
     .regs_ul_clear     (regs_ul_clear),
+    .sch_pk_tick       (sch_pk_tick),
     .dm_pk_desc_valid  (dm_pk_desc_valid),
     .pk_dm_desc_ready  (pk_dm_desc_ready),
     .dm_pk_desc        (dm_pk_desc),
     .dm_pk_data_valid  (dm_pk_data_valid),
     .pk_dm_data_ready  (pk_dm_data_ready),
     .dm_pk_data        (dm_pk_data),
+    .cp_pk_held_beats  (cp_pk_held_beats),
     .hfh_mac_tx_tvalid (hfh_mac_tx_tvalid),
     .mac_hfh_tx_tready (mac_hfh_tx_tready),
     .hfh_mac_tx_tdata  (hfh_mac_tx_tdata),
@@ -442,6 +458,7 @@ module hfh_top
     .pk_sch_room        (pk_sch_room),
     .pk_regs_idle       (pk_regs_idle),
     .pk_regs_evt        (flow_evt[2]),
+    .pk_regs_deadline_evt (flow_evt[1]),
     .pk_regs_global_evt (global_evt[8])
   );
 

@@ -564,7 +564,7 @@ module hfh_top_cover
 
   cp_ul_deadline :
   cover property (@(posedge clk) disable iff (!rst_n_sync)
-    flow_evt[0].valid && (flow_evt[0].id == CNT_UL_DEADLINE));
+    flow_evt[1].valid && (flow_evt[1].id == CNT_UL_DEADLINE));
 
   cp_ul_dropped :
   cover property (@(posedge clk) disable iff (!rst_n_sync)
