@@ -205,3 +205,94 @@ and recomputed its budgets. These findings held.
      - The window is stated from the start of BF a-194 to the start of BF
        a-1, and the budget names four option-9 ports.
      - not a test, text only
+
+Review of the first release
+---------------------------
+
+A reading of the released RTL against the known issues and the rate budgets
+found the cases below. Each fix has a directed test that fails on the RTL
+before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``mac_hfh_tx_tready`` low for many BFs with R = 20: picks wait in the
+       scheduler's queue up to 79 BFs after their first BF, the framer
+       rewrites their ring slots, and another BF's IQ is sent under a good
+       sequence number.
+     - high
+     - A message is protected from the cycle of its pick, and the framer's
+       overwrite check sees the scheduler's oldest protected BF per port in
+       that cycle. A message is dropped only before its pick. The pick
+       carries the offset, format, option and ring of its moment.
+     - ``ul_ring_protect_opt1``, ``ul_ring_protect_opt10``,
+       ``ul_ring_protect_opt10_max``, framer ``protect_pick``, scheduler
+       ``queue_protect``, demapper ``offset_at_pick``, checker
+       ``hfh_ul_ring_assert``
+   * - A port enabled again with another option sends, in its first two
+       BFs, IQ prepared under the old option.
+     - high
+     - A change of option counts as a switch-off for the playout, so the
+       prepared BFs are never sent and their messages count ``LOST``.
+       Uplink, a port enabled again waits until the messages picked before
+       its disable have been read.
+     - playout ``option_reenable``, ``dl_option_change``,
+       ``dl_option_change_quick``, ``dl_option_change_long``,
+       ``ul_option_change``, framer ``reenable``, ``reenable_pick``, demapper
+       ``port_change``
+   * - A compressed format with M = w lengthens every message by 1/(3M), so
+       64 flows at 96 units with w = M = 9 need about 50.7 Gb/s, and M above
+       w can double the data and the playout's reads.
+     - high
+     - ``UL_FLOW`` and ``DL_FLOW`` refuse a compressed format whose message
+       data is longer than the uncompressed data.
+     - registers ``compression_size``, ``reg_compressed_refusal``,
+       ``reg_compressed_minimal``, ``compressed_budget_w17``
+   * - A renumbering empties a port's stored control words without counting
+       them, while discarded IQ messages count ``LOST``.
+     - medium
+     - Every discarded control-word quarter not yet begun counts
+       ``CWn_LOST`` once.
+     - tunnel downlink ``renumber_lost``, ``cw_renumber_lost``
+   * - A port switched off cancels a playout job that the model has already
+       counted, so one ``LOST`` is missing (``port_toggle`` seed 19).
+     - medium
+     - Jobs already begun run to their end and count as usual. They are
+       never sent.
+     - playout ``port_toggle:19``
+   * - ``DEADLINE`` was judged at the pick, so a message picked in time
+       whose first beat leaves late counts nothing.
+     - medium
+     - ``DEADLINE`` is judged when the MAC takes the beat with the message's
+       first byte.
+     - ``ul_deadline_first_beat``, packetizer ``deadline``
+   * - Releasing ``CTRL.UL_RESET`` inside a received BF counts
+       ``PORTn_SEQUENCE``.
+     - low
+     - The framer ignores the rest of that BF and starts at the next BF
+       start.
+     - ``ul_reset_in_bf``, framer ``clear_mid_bf``
+   * - Beats held in the compressor are not counted by the control-word pick
+       gate, so more than 32 beats can wait ahead of a control-word message.
+     - low
+     - The compressor reports the beats its data can still make
+       (``cp_pk_held_beats``), and the packetizer counts them.
+     - compressor ``held``, packetizer ``room_compressor``
+   * - The time ``hfh_mac_rx_tready`` may stay low was not specified.
+     - medium
+     - "Receive rate" in ``interface.rst`` gives each rate and the backlog a
+       50 Gb/s MAC must hold.
+     - ``rx_rate_min_frames``, ``rx_rate_short_messages``, ``rx_rate_cw``,
+       ``rx_rate_full_load``, parser ``rate_*``
+   * - More than 12 beats of padding or excess messages after a frame's last
+       listed message stop the parser for good (a 1,500-byte frame with one
+       short message).
+     - high
+     - Once no further message can be listed, the walker drops the beats
+       after the last listed message and passes only the last beat.
+     - parser ``tail_padding``
