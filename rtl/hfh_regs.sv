@@ -24,15 +24,10 @@ module hfh_regs
   // CONFIGURATION
   output hfh_eth_cfg_t                                       regs_eth_cfg,
   output hfh_port_cfg_t    [NUM_PORTS-1:0]                   regs_port_cfg,
-  output hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]                   regs_ul_flow_cfg,
-  output hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                   regs_dl_flow_cfg,
   output hfh_cw_cfg_t      [NUM_PORTS-1:0]                   regs_cw_cfg,
 
   // CONTAINER TABLES
-  output logic             [1:0][NUM_FLOWS-1:0]              regs_ul_flow_mapped,
-  output logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset,
   output hfh_table_sel_t   [NUM_PORTS-1:0]                   regs_ul_table_sel,
-  output hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]          regs_dl_table,
   output hfh_table_range_t [1:0][NUM_PORTS-1:0]              regs_dl_range,
   output hfh_table_sel_t   [NUM_PORTS-1:0]                   regs_dl_table_sel,
 
@@ -287,8 +282,6 @@ module hfh_regs
     .dl_file_flow      (dl_file_flow),
     .dl_file_fmt       (dl_file_fmt),
     .pb_regs_flow_busy (pb_regs_flow_busy),
-    .regs_ul_flow_cfg  (regs_ul_flow_cfg),
-    .regs_dl_flow_cfg  (regs_dl_flow_cfg),
     .ul_flow_ctl       (ul_flow_ctl),
     .dl_flow_ctl       (dl_flow_ctl),
     .regs_ul_flow_ctl  (regs_ul_flow_ctl),
@@ -388,9 +381,11 @@ module hfh_regs
     end
   end
 
-  // Checked entry index per direction, the uplink keeps its offsets by flow instead
+  // Check results per direction. The uplink keeps its offsets by flow instead
+  // of by entry, and the downlink entries need no clearing before a check.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0][TABLE_IDX_W-1:0] resolve_index;  // uplink, downlink
+  logic [1:0]                  resolve_begin;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // UPLINK TABLE
@@ -409,7 +404,6 @@ module hfh_regs
   logic                                           ul_resolve_copy;
   logic [FLOW_W-1:0]                              ul_resolve_flow;
   logic [IQ_BIT_W-1:0]                            ul_resolve_offset;
-  logic                                           ul_resolve_begin;
 
   hfh_regs_table #(
     .BASE (16'h4000)
@@ -455,7 +449,7 @@ module hfh_regs
     .resolve_index     (resolve_index[0]),
     .resolve_flow      (ul_resolve_flow),
     .resolve_offset    (ul_resolve_offset),
-    .resolve_begin     (ul_resolve_begin)
+    .resolve_begin     (resolve_begin[0])
   );
 
   // UPLINK OFFSET FILE
@@ -472,7 +466,7 @@ module hfh_regs
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ul_mapped_q[copy][f] <= 1'b0;
-        end else if (ul_resolve_begin && (ul_resolve_copy == 1'(unsigned'(copy)))) begin
+        end else if (resolve_begin[0] && (ul_resolve_copy == 1'(unsigned'(copy)))) begin
           ul_mapped_q[copy][f] <= 1'b0;
         end else if (ul_resolve_valid && (ul_resolve_copy == 1'(unsigned'(copy)))
                      && (ul_resolve_flow == FLOW_W'(unsigned'(f)))) begin
@@ -507,28 +501,6 @@ module hfh_regs
   assign regs_sch_ul_offset.mapped = ul_offset_mapped_q;
   assign regs_sch_ul_offset.offset = ul_offset_mapped_q ? ul_offset_data : '0;
 
-  // Legacy offsets by flow for the demapper, dropped by synthesis once unread
-  for (genvar copy = 0; copy < 2; copy++) begin : g_ul_copy
-    for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_ul_flow
-      logic resolve_hit;
-
-      assign resolve_hit = ul_resolve_valid && (ul_resolve_copy == 1'(unsigned'(copy)))
-                        && (ul_resolve_flow == FLOW_W'(unsigned'(f)));
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          regs_ul_flow_mapped[copy][f] <= 1'b0;
-          regs_ul_flow_offset[copy][f] <= '0;
-        end else if (ul_resolve_begin && (ul_resolve_copy == 1'(unsigned'(copy)))) begin
-          regs_ul_flow_mapped[copy][f] <= 1'b0;
-        end else if (resolve_hit) begin
-          regs_ul_flow_mapped[copy][f] <= 1'b1;
-          regs_ul_flow_offset[copy][f] <= ul_resolve_offset;
-        end
-      end
-    end
-  end
-
   // DOWNLINK TABLE
   logic                                           dl_copy;
   logic                                           dl_busy;
@@ -545,7 +517,6 @@ module hfh_regs
   logic                                           dl_resolve_copy;
   logic [FLOW_W-1:0]                              dl_resolve_flow;
   logic [IQ_BIT_W-1:0]                            dl_resolve_offset;
-  logic                                           dl_resolve_begin;
 
   hfh_regs_table #(
     .BASE (16'h4800)
@@ -591,7 +562,7 @@ module hfh_regs
     .resolve_index     (resolve_index[1]),
     .resolve_flow      (dl_resolve_flow),
     .resolve_offset    (dl_resolve_offset),
-    .resolve_begin     (dl_resolve_begin)
+    .resolve_begin     (resolve_begin[1])
   );
 
   // DOWNLINK ENTRY FILE
@@ -611,22 +582,7 @@ module hfh_regs
     .wr_data ({dl_resolve_flow, dl_resolve_offset})
   );
 
-  // Legacy entries for the playout, zero outside the port ranges
   for (genvar copy = 0; copy < 2; copy++) begin : g_dl_copy
-    for (genvar index = 0; index < TABLE_ENTRIES; index++) begin : g_dl_entry
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          regs_dl_table[copy][index] <= '0;
-        end else if (dl_resolve_begin && (dl_resolve_copy == 1'(unsigned'(copy)))) begin
-          regs_dl_table[copy][index] <= '0;
-        end else if (dl_resolve_valid && (dl_resolve_copy == 1'(unsigned'(copy)))
-                     && (resolve_index[1] == TABLE_IDX_W'(unsigned'(index)))) begin
-          regs_dl_table[copy][index].flow   <= dl_resolve_flow;
-          regs_dl_table[copy][index].offset <= dl_resolve_offset;
-        end
-      end
-    end
-
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dl_range
       assign regs_dl_range[copy][port].first = dl_range_first[copy][port];
       assign regs_dl_range[copy][port].count = dl_range_count[copy][port];

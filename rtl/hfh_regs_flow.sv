@@ -38,8 +38,6 @@ module hfh_regs_flow
 
   // FLOW CONFIGURATION
   input  logic             [NUM_FLOWS-1:0]              pb_regs_flow_busy,
-  output hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg,
-  output hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]              regs_dl_flow_cfg,
   output hfh_ul_flow_ctl_t [NUM_FLOWS-1:0]              ul_flow_ctl,  // register values, not delayed
   output hfh_dl_flow_ctl_t [NUM_FLOWS-1:0]              dl_flow_ctl,
   output hfh_ul_flow_ctl_t [NUM_FLOWS-1:0]              regs_ul_flow_ctl,
@@ -463,52 +461,5 @@ module hfh_regs_flow
   assign ul_flow_ctl      = ul_ctl_q;
   assign dl_flow_ctl      = dl_ctl_q;
   assign regs_dl_map_base = map_base_q;
-
-  // LEGACY FLOW ARRAYS
-  // Full copies for readers that still index every flow at once. Synthesis
-  // drops them once nothing reads them.
-  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0] ul_legacy_q;
-  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] dl_legacy_q;
-
-  for (genvar f = 0; f < NUM_FLOWS; f++) begin : g_legacy
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ul_legacy_q[f] <= '0;
-        dl_legacy_q[f] <= '0;
-      end else if (commit && (flow_q == FLOW_W'(unsigned'(f)))) begin
-        if (flow_dl_q) begin
-          dl_legacy_q[f].enable     <= (flow_reg_q == FLOW_FORMAT) ? new_format.enable
-                                                                   : dl_legacy_q[f].enable;
-          dl_legacy_q[f].port       <= (flow_reg_q == FLOW_FORMAT) ? new_format.port
-                                                                   : dl_legacy_q[f].port;
-          dl_legacy_q[f].n_log2     <= (flow_reg_q == FLOW_FORMAT) ? new_format.n_log2
-                                                                   : dl_legacy_q[f].n_log2;
-          dl_legacy_q[f].width      <= dl_merged_q.width;
-          dl_legacy_q[f].samples    <= dl_merged_q.samples;
-          dl_legacy_q[f].compressed <= dl_file_fmt.compressed;
-          dl_legacy_q[f].mantissa   <= dl_merged_q.mantissa;
-          dl_legacy_q[f].slot_bytes <= dl_merged_q.slot_bytes;
-          dl_legacy_q[f].map_base   <= dl_merged_q.map_base;
-          dl_legacy_q[f].map_size   <= dl_merged_q.map_size;
-          dl_legacy_q[f].seq_window <= dl_merged_q.seq_window;
-        end else begin
-          ul_legacy_q[f].enable     <= (flow_reg_q == FLOW_FORMAT) ? new_format.enable
-                                                                   : ul_legacy_q[f].enable;
-          ul_legacy_q[f].port       <= (flow_reg_q == FLOW_FORMAT) ? new_format.port
-                                                                   : ul_legacy_q[f].port;
-          ul_legacy_q[f].n_log2     <= (flow_reg_q == FLOW_FORMAT) ? new_format.n_log2
-                                                                   : ul_legacy_q[f].n_log2;
-          ul_legacy_q[f].width      <= ul_merged_q.width;
-          ul_legacy_q[f].samples    <= ul_merged_q.samples;
-          ul_legacy_q[f].compressed <= ul_file_data.compressed;
-          ul_legacy_q[f].mantissa   <= ul_merged_q.mantissa;
-          ul_legacy_q[f].budget     <= ul_merged_q.budget;
-        end
-      end
-    end
-  end
-
-  assign regs_ul_flow_cfg = ul_legacy_q;
-  assign regs_dl_flow_cfg = dl_legacy_q;
 
 endmodule

@@ -71,24 +71,7 @@ module hfh_top
   // CONFIGURATION AND STATUS
   hfh_eth_cfg_t                                  regs_eth_cfg;
   hfh_port_cfg_t    [NUM_PORTS-1:0]              regs_port_cfg;
-  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]              regs_dl_flow_cfg;
-  // The uplink reads its formats and offsets through the read ports
-  /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
-  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]              regs_ul_flow_cfg;
-  logic             [1:0][NUM_FLOWS-1:0]         regs_ul_flow_mapped;
-  logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] regs_ul_flow_offset;
-`pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_ul_table_sel;
-  // No unit reads the table array since the playout uses the table read port
-  /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
-  hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]     regs_dl_table;
-`pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
   hfh_table_range_t [1:0][NUM_PORTS-1:0]         regs_dl_range;
   hfh_table_sel_t   [NUM_PORTS-1:0]              regs_dl_table_sel;
   logic                                          regs_ul_stop;
@@ -251,12 +234,7 @@ module hfh_top
     .regs_eth_cfg        (regs_eth_cfg),
     .regs_port_cfg       (regs_port_cfg),
     .regs_cw_cfg         (regs_cw_cfg),
-    .regs_ul_flow_cfg    (regs_ul_flow_cfg),
-    .regs_dl_flow_cfg    (regs_dl_flow_cfg),
-    .regs_ul_flow_mapped (regs_ul_flow_mapped),
-    .regs_ul_flow_offset (regs_ul_flow_offset),
     .regs_ul_table_sel   (regs_ul_table_sel),
-    .regs_dl_table       (regs_dl_table),
     .regs_dl_range       (regs_dl_range),
     .regs_dl_table_sel   (regs_dl_table_sel),
     .regs_ul_flow_ctl        (regs_ul_flow_ctl),

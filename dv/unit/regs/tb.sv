@@ -27,14 +27,9 @@ module tb;
   logic                                         irq;
   hfh_eth_cfg_t                                 eth_cfg;
   hfh_port_cfg_t    [NUM_PORTS-1:0]             port_cfg;
-  hfh_ul_flow_cfg_t [NUM_FLOWS-1:0]             ul_flow_cfg;
-  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]             dl_flow_cfg;
   hfh_cw_cfg_t      [NUM_PORTS-1:0]             cw_cfg;
   hfh_cw_cfg_t      [NUM_PORTS-1:0]             minimal_cw_cfg;
-  logic             [1:0][NUM_FLOWS-1:0]        ul_flow_mapped;
-  logic             [1:0][NUM_FLOWS-1:0][IQ_BIT_W-1:0] ul_flow_offset;
   hfh_table_sel_t   [NUM_PORTS-1:0]             ul_table_sel;
-  hfh_table_entry_t [1:0][TABLE_ENTRIES-1:0]    dl_table;
   hfh_table_range_t [1:0][NUM_PORTS-1:0]        dl_range;
   hfh_table_sel_t   [NUM_PORTS-1:0]             dl_table_sel;
   logic                                         ul_stop;
@@ -99,13 +94,8 @@ module tb;
     .hfh_irq             (irq),
     .regs_eth_cfg        (eth_cfg),
     .regs_port_cfg       (port_cfg),
-    .regs_ul_flow_cfg    (ul_flow_cfg),
-    .regs_dl_flow_cfg    (dl_flow_cfg),
     .regs_cw_cfg         (cw_cfg),
-    .regs_ul_flow_mapped (ul_flow_mapped),
-    .regs_ul_flow_offset (ul_flow_offset),
     .regs_ul_table_sel   (ul_table_sel),
-    .regs_dl_table       (dl_table),
     .regs_dl_range       (dl_range),
     .regs_dl_table_sel   (dl_table_sel),
     .regs_ul_flow_ctl        (ul_flow_ctl),
@@ -160,13 +150,8 @@ module tb;
     .hfh_irq             (),
     .regs_eth_cfg        (),
     .regs_port_cfg       (),
-    .regs_ul_flow_cfg    (),
-    .regs_dl_flow_cfg    (),
     .regs_cw_cfg         (minimal_cw_cfg),
-    .regs_ul_flow_mapped (),
-    .regs_ul_flow_offset (),
     .regs_ul_table_sel   (),
-    .regs_dl_table       (),
     .regs_dl_range       (),
     .regs_dl_table_sel   (),
     .regs_ul_flow_ctl        (),
@@ -956,8 +941,16 @@ module tb;
       write_reg(flow_reg(downlink, 5, downlink ? "HFH_DL_SEQ_OFFSET" : "HFH_UL_BUDGET_OFFSET"), 7);
       check_reg("flow format after disable", format, value);
     end
-    expect_eq("ul flow out", ul_flow_cfg[5].budget, 7);
-    expect_eq("dl flow out", dl_flow_cfg[5].seq_window, 7);
+    for (int reader = 0; reader < UL_FMT_READERS; reader++) begin
+      hfh_ul_flow_fmt_t ul_format;
+      read_ul_fmt(reader, 5, ul_format);
+      expect_eq($sformatf("ul flow out, reader %0d", reader), ul_format.budget, 7);
+    end
+    for (int reader = 0; reader < DL_FMT_READERS; reader++) begin
+      hfh_dl_flow_fmt_t dl_format;
+      read_dl_fmt(reader, 5, dl_format);
+      expect_eq($sformatf("dl flow out, reader %0d", reader), dl_format.seq_window, 7);
+    end
 
     // Downlink flow still being released
     pb_flow_busy[9] = 1'b1;
@@ -998,11 +991,19 @@ module tb;
                                                     | place(16, "HFH_FLOW_MANTISSA"));
       write_reg(format, base | 1 | place(1, "HFH_FLOW_COMPRESSED") | place(9, "HFH_FLOW_MANTISSA"));
       if (downlink) begin
-        expect_eq("DL compressed out", dl_flow_cfg[12].compressed, 1);
-        expect_eq("DL mantissa out", dl_flow_cfg[12].mantissa, 9);
+        for (int reader = 0; reader < DL_FMT_READERS; reader++) begin
+          hfh_dl_flow_fmt_t dl_format;
+          read_dl_fmt(reader, 12, dl_format);
+          expect_eq("DL compressed out", dl_format.compressed, 1);
+          expect_eq("DL mantissa out", dl_format.mantissa, 9);
+        end
       end else begin
-        expect_eq("UL compressed out", ul_flow_cfg[12].compressed, 1);
-        expect_eq("UL mantissa out", ul_flow_cfg[12].mantissa, 9);
+        for (int reader = 0; reader < UL_FMT_READERS; reader++) begin
+          hfh_ul_flow_fmt_t ul_format;
+          read_ul_fmt(reader, 12, ul_format);
+          expect_eq("UL compressed out", ul_format.compressed, 1);
+          expect_eq("UL mantissa out", ul_format.mantissa, 9);
+        end
       end
 
       // M is part of the format, so it is locked while the flow is enabled
@@ -1351,15 +1352,17 @@ module tb;
               target ? 4'hF : 4'h0);
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int step = 0; step < table_ranges[port].count; step++) begin
-        int unsigned i = table_ranges[port].first + step;
+        int unsigned         i = table_ranges[port].first + step;
+        hfh_table_entry_t    entry;
+        hfh_ul_flow_offset_t offset;
         if (downlink) begin
-          expect_eq($sformatf("DL entry %0d flow", i), dl_table[target][i].flow,
-                    table_entries[i].flow);
-          expect_eq($sformatf("DL entry %0d offset", i), dl_table[target][i].offset,
-                    resolved[i]);
+          read_table_entry(target, i, entry);
+          expect_eq($sformatf("DL entry %0d flow", i), entry.flow, table_entries[i].flow);
+          expect_eq($sformatf("DL entry %0d offset", i), entry.offset, resolved[i]);
         end else begin
-          expect_eq($sformatf("UL flow %0d offset", table_entries[i].flow),
-                    ul_flow_offset[target][table_entries[i].flow], resolved[i]);
+          read_ul_offset(target, table_entries[i].flow, offset);
+          expect_eq($sformatf("UL flow %0d offset", table_entries[i].flow), offset.offset,
+                    resolved[i]);
         end
       end
       if (downlink) begin
@@ -1371,13 +1374,15 @@ module tb;
     end
     if (!downlink) begin
       for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-        bit mapped = 1'b0;
+        bit                  mapped = 1'b0;
+        hfh_ul_flow_offset_t offset;
         for (int port = 0; port < NUM_PORTS; port++) begin
           for (int step = 0; step < table_ranges[port].count; step++) begin
             if (table_entries[table_ranges[port].first + step].flow == flow) mapped = 1'b1;
           end
         end
-        expect_eq($sformatf("UL flow %0d mapped", flow), ul_flow_mapped[target][flow], mapped);
+        read_ul_offset(target, flow, offset);
+        expect_eq($sformatf("UL flow %0d mapped", flow), offset.mapped, mapped);
       end
     end
   endtask
@@ -1525,12 +1530,13 @@ module tb;
     expect_eq("full table accepted", field(status, "HFH_TABLE_STATUS_UL_REFUSED"), 0);
     copy_in_use[0] = 1 - copy_in_use[0];
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
-      int unsigned expected = 0;
+      int unsigned         expected = 0;
+      hfh_ul_flow_offset_t offset;
       for (int prior = 0; prior < i; prior++) begin
         expected += 2 * flows[0][63 - prior].width * flows[0][63 - prior].samples;
       end
-      expect_eq($sformatf("packed offset of entry %0d", i),
-                ul_flow_offset[copy_in_use[0]][63 - i], expected);
+      read_ul_offset(copy_in_use[0], 63 - i, offset);
+      expect_eq($sformatf("packed offset of entry %0d", i), offset.offset, expected);
     end
   endtask
 
