@@ -3,6 +3,7 @@ package hfh_env_pkg;
   timeprecision 1ps;
 
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
   import hfh_regs_pkg::*;
 
   // CORE

@@ -64,12 +64,19 @@ module hfh_top_cover
   localparam logic [FRAME_LEN_W-1:0] STANDARD_DATA_FIELD = FRAME_LEN_W'(1500);
 
   // DOWNLINK FLOW VIEW
+  typedef struct packed {
+    logic                  enable;
+    logic [PORT_W-1:0]     port;
+    logic [NLOG_W-1:0]     n_log2;
+    logic [MSG_BYTE_W-1:0] slot_bytes;
+  } cover_flow_t;
+
   // The slot size lives in the register block's files, so the checker keeps its
   // own copy from the accepted DL_SLOT writes.
   localparam logic [APB_ADDR_W-1:0] DL_FLOW_BASE = APB_ADDR_W'('h2000);
 
   logic             [NUM_FLOWS-1:0][MSG_BYTE_W-1:0] slot_bytes_q;
-  hfh_dl_flow_cfg_t [NUM_FLOWS-1:0]                 regs_dl_flow_cfg;
+  cover_flow_t [NUM_FLOWS-1:0]                 regs_dl_flow_cfg;
   logic                                             slot_write;
 
   assign slot_write = apb_hfh_psel && apb_hfh_penable && apb_hfh_pwrite && hfh_apb_pready
@@ -86,7 +93,6 @@ module hfh_top_cover
 
   always_comb begin
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
-      regs_dl_flow_cfg[flow]            = '0;
       regs_dl_flow_cfg[flow].enable     = regs_dl_flow_ctl[flow].enable;
       regs_dl_flow_cfg[flow].port       = regs_dl_flow_ctl[flow].port;
       regs_dl_flow_cfg[flow].n_log2     = regs_dl_flow_ctl[flow].n_log2;
@@ -118,18 +124,18 @@ module hfh_top_cover
   endfunction
 
   // Ring bytes of one lap, 256 BFs
-  function automatic longint ring_bytes(input hfh_dl_flow_cfg_t cfg);
+  function automatic longint ring_bytes(input cover_flow_t cfg);
     ring_bytes = longint'(RING_BFS >> cfg.n_log2) * longint'(cfg.slot_bytes);
   endfunction
 
   // Absolute ring byte of a BF's message slot, over 256 radio frames
-  function automatic longint ring_byte(input hfh_bf_pos_t pos, input hfh_dl_flow_cfg_t cfg);
+  function automatic longint ring_byte(input hfh_bf_pos_t pos, input cover_flow_t cfg);
     ring_byte = (longint'(pos.rfn) * Z_COUNT + longint'(pos.z)) * ring_bytes(cfg) +
         longint'(pos.x >> cfg.n_log2) * longint'(cfg.slot_bytes);
   endfunction
 
   // Start of the page slot holding a position, plus one lap
-  function automatic longint early_limit(input hfh_bf_pos_t pos, input hfh_dl_flow_cfg_t cfg);
+  function automatic longint early_limit(input hfh_bf_pos_t pos, input cover_flow_t cfg);
     longint slot;
     slot = longint'(pos.x >> cfg.n_log2) * longint'(cfg.slot_bytes);
     early_limit = ring_byte(pos, cfg) - slot + ((slot >> 8) << 8) + ring_bytes(cfg);
@@ -138,7 +144,7 @@ module hfh_top_cover
   // Signed distance from b to a, modulo 256 radio frames. Both lie within the
   // span plus a few laps, so two folds each way are enough.
   function automatic longint ring_distance(input longint a, input longint b,
-                                           input hfh_dl_flow_cfg_t cfg);
+                                           input cover_flow_t cfg);
     longint total;
     total = longint'(Z_COUNT) * longint'(1 << RFN_LOW_W) * ring_bytes(cfg);
     ring_distance = a - b;
@@ -216,7 +222,7 @@ module hfh_top_cover
       logic [15:0] size;
       logic [POS_W-1:0] position;
       logic [POS_W-1:0] offset;
-      hfh_dl_flow_cfg_t cfg;
+      cover_flow_t cfg;
       hfh_bf_pos_t first;
       hfh_bf_pos_t play;
       hfh_bf_pos_t trail;

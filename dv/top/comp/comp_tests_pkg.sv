@@ -1,5 +1,6 @@
 package comp_tests_pkg;
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
   import hfh_regs_pkg::*;
   import hfh_env_pkg::*;
 

@@ -1,6 +1,7 @@
 // Unit testbench of the page buffer.
 module tb;
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
 
   localparam int unsigned UL_PAGES = 136;
   localparam int unsigned POOL_PAGES = NUM_PAGES - UL_PAGES;

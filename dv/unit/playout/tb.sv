@@ -2,6 +2,7 @@ module tb #(
     parameter bit COMPRESSION = 1'b0
 );
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
   import hfh_playout_pkg::*;
 
   localparam int unsigned BF_BITS_MAX = BEAT_W * MAX_MULT;

@@ -1,5 +1,6 @@
 module tb;
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
 
   timeunit 1ns; timeprecision 1ps;
 

@@ -1,5 +1,6 @@
 module tb;
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 300_000;
 

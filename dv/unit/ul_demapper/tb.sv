@@ -1,5 +1,6 @@
 module tb;
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
 
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned POOL_ROWS = NUM_PAGES * ROWS_PER_PAGE;

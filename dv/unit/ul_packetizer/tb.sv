@@ -1,5 +1,6 @@
 module tb;
   import hfh_pkg::*;
+  import hfh_flow_cfg_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
