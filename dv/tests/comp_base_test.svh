@@ -67,6 +67,9 @@ class comp_base_test extends hfh_base_test;
                                int unsigned samples, int unsigned n_log2, int unsigned mantissa,
                                int unsigned budget = 255);
     if (uncompressed) mantissa = 0;
+    if (!compressed_fits(width, samples, n_log2, mantissa))
+      hfh_log::error($sformatf("uplink flow %0d: w %0d M %0d is longer compressed", flow, width,
+                               mantissa));
     env.regs.set_ul_flow(flow, port, width, samples, n_log2, budget);
     env.cfg.ul_flow[flow].compressed = mantissa != 0;
     env.cfg.ul_flow[flow].mantissa = WIDTH_W'(mantissa);
@@ -88,6 +91,14 @@ class comp_base_test extends hfh_base_test;
     env.regs.ul_flow_on[flow] = value.enable;
   endtask
 
+  // The register block refuses a compressed format whose data is longer than
+  // the same message uncompressed
+  static function bit compressed_fits(int unsigned width, int unsigned samples,
+                                      int unsigned n_log2, int unsigned mantissa);
+    return mantissa == 0 || ul_message_bytes(width, samples, n_log2, mantissa) <=
+                            ul_message_bytes(width, samples, n_log2, 0);
+  endfunction
+
   static function int unsigned ul_message_bytes(int unsigned width, int unsigned samples,
                                                 int unsigned n_log2, int unsigned mantissa);
     if (mantissa != 0) return hfh_bfp_model::message_bytes(samples << n_log2, mantissa);
@@ -104,6 +115,9 @@ class comp_base_test extends hfh_base_test;
     int slot_bytes;
     int ring_bytes;
     if (uncompressed) mantissa = 0;
+    if (!compressed_fits(width, samples, n_log2, mantissa))
+      hfh_log::error($sformatf("downlink flow %0d: w %0d M %0d is longer compressed", flow, width,
+                               mantissa));
     data_bytes = int'(ul_message_bytes(width, samples, n_log2, mantissa));
     slot_bytes = data_bytes > 4 * n ? data_bytes : 4 * n;
     ring_bytes = (256 / n) * slot_bytes;

@@ -48,9 +48,9 @@ class comp_ul_flows_test extends comp_base_test;
     setup_ul_flow(0, 0, 16, 2, 1, 9);  // one short block
     setup_ul_flow(1, 0, 12, 3, 2, 8);  // one whole block
     setup_ul_flow(2, 0, 20, 5, 3, 16);  // three blocks and 4 samples
-    setup_ul_flow(3, 0, 8, 4, 0, 12);  // M above w
+    setup_ul_flow(3, 0, 17, 4, 0, 16);  // short block as long as uncompressed
     setup_ul_flow(4, 1, 15, 7, 4, 10);  // nine blocks and 4 samples
-    setup_ul_flow(5, 1, 9, 2, 3, 9);  // M equal to w
+    setup_ul_flow(5, 1, 9, 2, 3, 8);  // M one below w
     setup_ul_flow(6, 1, 10, 3, 1, 0);
     ul.setup_table(4'b0010);
     start(1'b0);
@@ -76,9 +76,9 @@ class comp_dl_flows_test extends comp_base_test;
     set_dl_flow(0, 0, 16, 2, 0, 9);
     set_dl_flow(1, 0, 12, 3, 2, 8);
     set_dl_flow(2, 0, 20, 5, 3, 16);
-    set_dl_flow(3, 0, 8, 4, 1, 12);
+    set_dl_flow(3, 0, 17, 4, 1, 16);
     set_dl_flow(4, 1, 15, 2, 4, 10);
-    set_dl_flow(5, 1, 9, 3, 1, 9);
+    set_dl_flow(5, 1, 9, 3, 1, 8);
     for (int flow = 0; flow < 4; flow++) down.add_entry(0, flow);
     down.place_flexible(1, '{4, 5});
     dl.model.compressed_dirty = 1'b1;
@@ -110,13 +110,13 @@ class comp_mixed_test extends comp_base_test;
     setup_ul_flow(1, 0, 12, 3, 2, 0);
     setup_ul_flow(2, 0, 14, 6, 3, 13);
     setup_ul_flow(3, 0, 20, 1, 0, 0);
-    setup_ul_flow(4, 0, 8, 12, 0, 8);
+    setup_ul_flow(4, 0, 9, 12, 0, 8);
     ul.setup_table(4'b0001);
     set_dl_flow(0, 0, 16, 4, 1, 9, 64);
     set_dl_flow(1, 0, 12, 3, 2, 0, 64);
     set_dl_flow(2, 0, 14, 6, 3, 13, 64);
     set_dl_flow(3, 0, 20, 1, 0, 0, 64);
-    set_dl_flow(4, 0, 8, 12, 0, 8, 64);
+    set_dl_flow(4, 0, 9, 12, 0, 8, 64);
     down.place_flexible(0, '{0, 1, 2, 3, 4});
     lost_percent = 5;
     start();
@@ -152,7 +152,7 @@ class comp_format_switch_test extends comp_base_test;
     setup_port(0, 4, 87 * 20);
     setup_ul_flow(0, 0, 16, 2, 1, 9);
     setup_ul_flow(1, 0, 12, 4, 0, 0);
-    setup_ul_flow(2, 0, 10, 3, 2, 10);
+    setup_ul_flow(2, 0, 10, 3, 2, 9);
     ul.setup_table(4'b0000);
     set_dl_flow(0, 0, 16, 2, 1, 9);
     set_dl_flow(1, 0, 12, 4, 0, 0);
@@ -262,7 +262,7 @@ class comp_ul_reset_test extends comp_base_test;
     setup_ul_flow(1, 0, 12, 10, 1, 10);
     setup_ul_flow(2, 0, 18, 5, 3, 0);
     setup_ul_flow(3, 1, 15, 9, 4, 12);
-    setup_ul_flow(4, 1, 8, 6, 0, 8);
+    setup_ul_flow(4, 1, 9, 6, 0, 8);
     ul.setup_table(4'b0010);
     start(1'b0);
     start_shaped_port(0, 8'd60, 8'd40);
@@ -314,7 +314,7 @@ class comp_dl_reset_test extends comp_base_test;
     set_dl_flow(0, 0, 16, 2, 0, 9);
     set_dl_flow(1, 0, 10, 4, 2, 0, 32);
     set_dl_flow(2, 1, 12, 3, 1, 8);
-    set_dl_flow(3, 1, 8, 2, 3, 11);
+    set_dl_flow(3, 1, 12, 2, 3, 11);
     down.add_entry(0, 0);
     down.add_entry(0, 1);
     down.add_entry(1, 2);
@@ -474,7 +474,7 @@ class comp_dl_switch_test extends comp_base_test;
     write_dl_flow(0);
     model_flow(0);
     dl.model.flow_enabled(0, at);
-    set_dl_flow(2, 0, 10, 3, 2, 11);
+    set_dl_flow(2, 0, 12, 3, 2, 11);
     write_dl_flow(2);
     model_flow(2);
     dl.model.flows[2].enable = 1'b1;
