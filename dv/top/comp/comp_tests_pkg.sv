@@ -27,6 +27,7 @@ package comp_tests_pkg;
   `include "comp_base_test.svh"
   `include "comp_tests.svh"
   `include "comp_evm_test.svh"
+  `include "comp_load_tests.svh"
 
   function automatic hfh_base_test comp_create_test(string name, hfh_env env);
     case (name)
@@ -40,6 +41,14 @@ package comp_tests_pkg;
       "comp_rst_n": begin comp_rst_n_test test = new(env, name); return test; end
       "comp_dl_switch": begin comp_dl_switch_test test = new(env, name); return test; end
       "comp_evm": begin comp_evm_test test = new(env, name); return test; end
+      "comp_ul_latency_w17m16": begin
+        comp_ul_latency_test test = new(env, name, 17, 5, 16);
+        return test;
+      end
+      "comp_ul_latency_w20m8": begin
+        comp_ul_latency_test test = new(env, name, 20, 4, 8);
+        return test;
+      end
       "ul_option3": begin ul_option_test test = new(env, name, 3); return test; end
       "ul_random": begin ul_random_test test = new(env, name); return test; end
       "dl_one_flow": begin dl_one_flow_test test = new(env, name); return test; end
