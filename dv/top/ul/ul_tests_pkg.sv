@@ -7,6 +7,7 @@ package ul_tests_pkg;
   `include "ul_option_test.svh"
   `include "ul_traffic_tests.svh"
   `include "ul_fault_tests.svh"
+  `include "ul_cover_tests.svh"
 
   function automatic hfh_base_test ul_create_test(string name, hfh_env env);
     ul_option_test option_test;
@@ -20,6 +21,22 @@ package ul_tests_pkg;
       return option_test;
     end
     case (name)
+      "ul_rfn_wrap": begin
+        ul_rfn_wrap_test test = new(env, name);
+        return test;
+      end
+      "ul_rfn_wrap_frame": begin
+        ul_rfn_wrap_test test = new(env, name, 1'b1);
+        return test;
+      end
+      "ul_port2_faults": begin
+        ul_port_faults_test test = new(env, name, 2);
+        return test;
+      end
+      "ul_port3_faults": begin
+        ul_port_faults_test test = new(env, name, 3);
+        return test;
+      end
       "ul_no_timing": begin
         option_test = new(env, name, 6, 1'b0);
         return option_test;
