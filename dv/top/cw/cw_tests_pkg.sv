@@ -9,6 +9,7 @@ package cw_tests_pkg;
   // TUNNEL TESTS
   `include "cw_base_test.svh"
   `include "cw_tests.svh"
+  `include "cw_comp_tests.svh"
 
   function automatic hfh_base_test cw_create_test(string name, hfh_env env);
     case (name)
@@ -25,6 +26,15 @@ package cw_tests_pkg;
       "cw_rst_n": begin cw_reset_test test = new(env, name, CW_RST_N); return test; end
       "cw_ul_reset": begin cw_reset_test test = new(env, name, CW_UL_RESET); return test; end
       "cw_dl_reset": begin cw_reset_test test = new(env, name, CW_DL_RESET); return test; end
+      "comp_cw_design_review_w17m16": begin
+        cw_comp_design_review_test test = new(env, name, 17, 5, 16);
+        return test;
+      end
+      "comp_cw_design_review_w20m8": begin
+        cw_comp_design_review_test test = new(env, name, 20, 4, 8);
+        return test;
+      end
+      "cw_ul_concat": begin cw_ul_concat_test test = new(env, name); return test; end
       default: return null;
     endcase
   endfunction

@@ -23,6 +23,7 @@ package dl_tests_pkg;
   `include "dl_port_tests.svh"
   `include "dl_reset_tests.svh"
   `include "dl_switch_tests.svh"
+  `include "dl_jumbo_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -48,6 +49,7 @@ package dl_tests_pkg;
     dl_flow_reenable_test flow_reenable;
     dl_seq_run_test seq_run;
     dl_switch_test switch_test;
+    dl_jumbo_test jumbo;
     case (name)
       "dl_one_flow": begin one_flow = new(env, name); return one_flow; end
       "dl_many_flows": begin many_flows = new(env, name); return many_flows; end
@@ -76,6 +78,7 @@ package dl_tests_pkg;
       "dl_switch_one": begin switch_test = new(env, name, 1'b0); return switch_test; end
       "dl_switch_all": begin switch_test = new(env, name, 1'b1); return switch_test; end
       "dl_switch_move": begin switch_test = new(env, name, 1'b0, 1'b1); return switch_test; end
+      "dl_jumbo": begin jumbo = new(env, name); return jumbo; end
       default: return null;
     endcase
   endfunction
