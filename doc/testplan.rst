@@ -54,7 +54,7 @@ that port within the last 16 BFs.
    * - ``cp_ul_rfn_wrap``
      - a receive port that has decoded radio frame 4,095 wraps Z from 149 to 0
        and predicts radio frame 0 while its flows are picked
-     - ``ul_wrap``
+     - ``ul_rfn_wrap_frame``
    * - ``cp_dl_chain_overrun_mid``
      - a kept frame whose payload sizes run past its end at the second
        message or later
@@ -67,7 +67,7 @@ that port within the last 16 BFs.
      - ``dl_excess``
    * - ``cp_dl_jumbo_frame``
      - a kept downlink data field over 1,500 octets
-     - none yet
+     - ``dl_jumbo``
    * - ``cp_dl_late_by_one``
      - a message whose first BF is P - 1
      - ``dl_late_early``, ``dl_tlast_sweep``
@@ -118,10 +118,10 @@ that port within the last 16 BFs.
      - ``ul_overrun``, ``ul_random``
    * - ``cp_port2_sync_loss``
      - as above, port 2
-     - ``ul_random``
+     - ``ul_port2_faults``, ``ul_random``
    * - ``cp_port3_sync_loss``
      - as above, port 3
-     - ``ul_random``
+     - ``ul_port3_faults``, ``ul_random``
    * - ``cp_port0_discontinuity``
      - an X or Z jump on port 0 counts ``PORT0_SEQUENCE``
      - ``ul_discontinuity``, ``ul_random``
@@ -130,10 +130,10 @@ that port within the last 16 BFs.
      - ``ul_random``
    * - ``cp_port2_discontinuity``
      - as above, port 2
-     - ``ul_rst_n``, ``ul_random``
+     - ``ul_port2_faults``, ``ul_rst_n``, ``ul_random``
    * - ``cp_port3_discontinuity``
      - as above, port 3
-     - ``ul_random``
+     - ``ul_port3_faults``, ``ul_random``
    * - ``cp_rst_n_traffic``
      - ``rst_n`` falls while a CPRI or Ethernet input carries data
      - ``ul_rst_n``, ``dl_rst_n``
@@ -156,7 +156,7 @@ that port within the last 16 BFs.
      - ``dl_dl_reset``
    * - ``cp_cw_ul_concat``
      - an uplink frame with a control-word message behind an IQ message
-     - ``cw_ul_option1``, ``cw_design_review``
+     - ``cw_ul_concat``
    * - ``cp_cw_ul_full_word``
      - an uplink control-word message of 1,008 data bytes (every subchannel
        at Tcw = 128)
