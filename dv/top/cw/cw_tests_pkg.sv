@@ -11,6 +11,7 @@ package cw_tests_pkg;
   `include "cw_base_test.svh"
   `include "cw_tests.svh"
   `include "cw_rate_tests.svh"
+  `include "cw_comp_tests.svh"
 
   function automatic hfh_base_test cw_create_test(string name, hfh_env env);
     case (name)
@@ -32,6 +33,15 @@ package cw_tests_pkg;
       "rx_rate_short_messages": begin rx_rate_test test = new(env, name, RX_SHORT_MESSAGES); return test; end
       "rx_rate_cw": begin rx_rate_test test = new(env, name, RX_CW_BURST); return test; end
       "rx_rate_full_load": begin rx_rate_test test = new(env, name, RX_FULL_LOAD); return test; end
+      "comp_cw_design_review_w17m16": begin
+        cw_comp_design_review_test test = new(env, name, 17, 5, 16);
+        return test;
+      end
+      "comp_cw_design_review_w20m8": begin
+        cw_comp_design_review_test test = new(env, name, 20, 4, 8);
+        return test;
+      end
+      "cw_ul_concat": begin cw_ul_concat_test test = new(env, name); return test; end
       default: return null;
     endcase
   endfunction

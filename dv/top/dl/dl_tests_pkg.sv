@@ -25,6 +25,7 @@ package dl_tests_pkg;
   `include "dl_reset_tests.svh"
   `include "dl_switch_tests.svh"
   `include "dl_option_change_test.svh"
+  `include "dl_jumbo_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -51,6 +52,7 @@ package dl_tests_pkg;
     dl_seq_run_test seq_run;
     dl_switch_test switch_test;
     dl_option_change_test option_change;
+    dl_jumbo_test jumbo;
     case (name)
       "dl_one_flow": begin one_flow = new(env, name); return one_flow; end
       "dl_many_flows": begin many_flows = new(env, name); return many_flows; end
@@ -82,6 +84,7 @@ package dl_tests_pkg;
       "dl_option_change": begin option_change = new(env, name, 2); return option_change; end
       "dl_option_change_quick": begin option_change = new(env, name, 0); return option_change; end
       "dl_option_change_long": begin option_change = new(env, name, 20); return option_change; end
+      "dl_jumbo": begin jumbo = new(env, name); return jumbo; end
       default: return null;
     endcase
   endfunction
