@@ -1,4 +1,5 @@
 rtl/hfh_pkg.sv
+dv/env/hfh_flow_cfg_pkg.sv
 rtl/hfh_playout_pkg.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_playout_fifo.sv
