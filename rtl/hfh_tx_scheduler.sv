@@ -491,13 +491,16 @@ module hfh_tx_scheduler
       flow_end_q      <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+        // The sequence number runs on while only the port is off
+        if (!regs_ul_flow_ctl[f].enable || regs_ul_clear) begin
+          flow_started_q[f] <= 1'b0;
+        end
         if (!flow_active[f]) begin
           flow_due_q[f]      <= 1'b0;
           flow_busy_q[f]     <= 1'b0;
           flow_have_q[f]     <= 1'b0;
           flow_armed_q[f]    <= 1'b0;
           flow_mailbox_q[f]  <= 1'b0;
-          flow_started_q[f]  <= 1'b0;
           flow_stale_q[f]    <= 1'b0;
           flow_deadline_q[f] <= '0;
           flow_gen_q[f]      <= '0;
