@@ -586,16 +586,13 @@ or pending copy, so a table read never meets a table write on one entry. Both
 rules carry concurrent assertions. APB accesses to the flow registers read the
 file through the copy that the table check also uses, with the check first.
 
-The full flow arrays (``regs_ul_flow_cfg``, ``regs_dl_flow_cfg``,
-``regs_ul_flow_offset``, ``regs_ul_flow_mapped``, ``regs_dl_table``) are still
-driven from flops of their own for the readers that have not moved to the
-read ports. Nothing inside the block reads them, so synthesis drops them once
-the top leaves them open.
+Every reader uses the read ports and broadcasts, so the block no longer
+drives the full flow arrays. Only the testbenches keep whole formats, in a
+package of their own.
 
 We measured the block alone with Yosys (minimal build parameters, the macros
-as black boxes, the full flow arrays left open as they will be once every
-reader uses the ports). The last ``make synth`` of the minimal build, before
-this change, is given for comparison.
+as black boxes, no full flow arrays). The last ``make synth`` of the minimal
+build before this change is given for comparison.
 
 .. list-table:: Register block, minimal build
    :header-rows: 1
@@ -610,13 +607,9 @@ this change, is given for comparison.
      - 6,037
      - 4,487
 
-Until the readers move to the ports, the full flow arrays add their 11,392
-flops back, so ``make synth`` of the whole design shows the saving only after
-that.
-
-The standard-cell area of the new block was not measured. ABC failed on the
-quick Yosys run of the block, and ``make synth`` was not run to the end for
-this change.
+The standard-cell area of the block alone was not measured, because ABC
+failed on the quick Yosys run. The README gives the block's figure from
+``make synth`` of the whole design.
 
 The receive parser held 10,364 flops in a Yosys count by module (generic
 gates, default build) before its beat queue moved into a register file. The
