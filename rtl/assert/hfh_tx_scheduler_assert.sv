@@ -82,7 +82,8 @@ module hfh_tx_scheduler_assert
   end
 
   // SEQUENCE NUMBERS
-  // Every message queued for sending carries the flow's next number, 0 after enable or clear.
+  // Every message queued for sending carries the flow's next number, 0 after the flow's
+  // enable or a clear. A port switched off and on again does not restart it.
   logic [NUM_FLOWS-1:0][SEQ_W-1:0] next_seq_q;
   logic                            seq_in_order;
 
@@ -91,8 +92,7 @@ module hfh_tx_scheduler_assert
       next_seq_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FLOWS; f++) begin
-        if (regs_ul_clear || !regs_ul_flow_ctl[f].enable
-            || !regs_port_cfg[regs_ul_flow_ctl[f].port].enable) begin
+        if (regs_ul_clear || !regs_ul_flow_ctl[f].enable) begin
           next_seq_q[f] <= '0;
         end
       end

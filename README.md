@@ -38,7 +38,7 @@ The parts in brackets are the options of the default build: compression
 | `dv/` | unit testbenches (`dv/unit`), top-level class-based testbench (`dv/env`, `dv/top`, `dv/tests`), test runner, mutation table |
 | `model/` | Murphi model of the downlink ring protocol |
 | `formal/` | SymbiYosys proof of page conservation |
-| `syn/` | build parameters, lint waivers, elaboration checks, OpenROAD flow configuration, SDC and the timing script |
+| `syn/` | build parameters, lint waivers, elaboration checks, OpenROAD flow configuration, SDC and the timing script, and per-unit layout configuration in `syn/pnr/` |
 | `scripts/` | tshark comparison, coverage, mutants, round-trip EVM |
 
 ## Features
@@ -51,14 +51,18 @@ The parts in brackets are the options of the default build: compression
   copies checked in hardware and switched per port at radio frame boundaries.
 - Uplink messages of 1 to 16 BFs, sent earliest deadline first, concatenated
   with the C bit, padded to 46 octets, with sequence numbers that never skip.
+  A picked message protects its ring BFs from the cycle of its pick and
+  carries the offset and format of that moment, and its deadline is judged
+  when the MAC takes its first byte.
 - Downlink messages checked for frame errors, chain overruns, format,
   sequence window, lateness, earliness and duplicates, stored byte-packed by
   target BF, committed atomically and played two BFs ahead, with zeros and a
   count for every lost message.
 - Block floating point in the default build: 12-sample blocks with a shared
-  4-bit exponent and 8- to 16-bit mantissas, compressed on the uplink at one
-  256-bit beat per cycle and stored compressed and expanded in the playout on
-  the downlink, per flow by register.
+  4-bit exponent and 8- to 16-bit mantissas, compressed on the uplink by one
+  block lane sized to the 50 Gb/s line and stored compressed and expanded in
+  the playout on the downlink, per flow by register. The registers refuse a
+  compressed format whose messages would be longer than uncompressed ones.
 - Control-word tunnel in the default build: per port, the subchannels
   selected by Ns and Xs (never the sync byte, HFN or BFN) travel uplink in one
   control-word message per hyperframe quarter, sent only where the line has
@@ -68,6 +72,10 @@ The parts in brackets are the options of the default build: compression
 - Per-flow and global counters, sticky errors with an interrupt, uplink and
   downlink resets that keep the configuration, and hardware refusal of port
   settings that would overlap the downlink pool or exceed 96 units.
+- Flow configuration in register files read through per-unit read ports,
+  with only enable, port, log2 N and the downlink map base broadcast in flops.
+- A stated receive rate, with the backlog that a 50 Gb/s MAC must hold for
+  each kind of traffic (`doc/interface.rst`, "Receive rate").
 
 ## Measured results
 
