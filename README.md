@@ -79,26 +79,35 @@ The parts in brackets are the options of the default build: compression
 
 ## Measured results
 
+Figures come from the run of this release's tree named in each row; `make
+synth`, `make coverage`, `make model` and `make bfp-evm` were not rerun to
+the end for this release unless a row says so.
+
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | 346 unit tests and 123 top-level tests pass (50 uplink, 27 downlink and 7 in both directions on the minimal build, 15 compression and 24 control-word tests on the default build), with one listed known failure (`compressed_budget`) | `make test` |
-| Uplink latency, last sample in to first beat out | 3 us | 2,259.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC draining at 50 Gb/s, test `ul_latency`), 2,349.5 ns with the downlink at full load at the same time (`duplex_full_load`), 2,268.7 ns with the tunnel also on every port selecting every free subchannel (`cw_design_review`, where 60 of 64 control-word messages are dropped and counted, no IQ message is dropped or late) | `make test` |
-| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 680 of the 888 pool pages at peak with both directions at full load, all 2,560 messages accepted, no sample misplaced, no uplink sequence skip (`duplex_full_load`); 656 pages with the downlink alone (`dl_buffer`) | `make test` |
-| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15), 0.374% (w = 16), 0.374% (w = 20), NumPy OFDM-like IQ through the whole block: CPRI receive, uplink, looped into the MAC receive port, CPRI transmit (not rerun in this release) | `make bfp-evm` |
-| Compressor rate | one 256-bit beat per cycle | 1.000 input beats per cycle for every w from 8 to 20 with M below w; 0.955 to 0.983 with M = w, where the output stream is the limit (unit tests `rate_sweep`, `rate_equal`) | `make test` |
-| Playout with 64 compressed flows at 96 units | every BF in time | in time at M = w = 9 (`compressed_budget_matched`); falls behind at M = 16 on w = 9 (`compressed_budget`, known failure) | `make test` |
-| Control-word tunnel | every option class, both directions, drops counted | Tcw of 8, 16 and 128 bits uplink (options 1, 2, 8, 7A) with every message compared and decoded by tshark; downlink words in the right subchannels and BFs with reordering, late, early, duplicate and format faults; sync, HFN and BFN bytes checked in every BF; each reset alone in mid-traffic (`dv/top/cw`) | `make test` |
-| Counter read after an event | 100 cycles | 74 cycles at most for per-flow counters and 73 for global and control-word counters, with every source at its worst rate, all 12 event channels of the tunnel build firing and back-to-back counter reads (`counters_worst`, two seeds) | `make test` |
-| Area, minimal build | standard cells at most 65,000 um2, macro bits outside the pool at most 350 kbit | 71,454 um2 of standard cells (178,416 um2 with macros), 2,585,728 SRAM bits of which 488,576 outside the pool (32 `fakeram7_256x256`, 46 `fakeregfile_128x64`, 62 `fakeregfile_32x46`, 5 `fakeregfile_64x64`); both budgets missed. The previous release gave 74,314 um2 | `make synth` |
-| Area, default build | reported | 95,744 um2 of standard cells (210,651 um2 with macros), 2,786,752 SRAM bits of which 689,600 outside the pool: the macros of the minimal build plus the tunnel's 16 `fakeram7_256x32`, 8 `fakeregfile_128x64` and 2 `fakeregfile_32x46`, and one `fakeregfile_32x46` more for the control-word counters | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path at 334.08 MHz | minimal build: worst slack +521.1 ps, no failing endpoint; default build: worst slack +232.9 ps, no failing endpoint (a run before the last change to the decompression stage failed by 31.4 ps on 27 endpoints there) | `make synth` |
-| Line and branch coverage, test-plan cover points | 90%, every point hit | 99.5% of lines and 99.0% of branch arms over 469 of 470 test runs (the known failure `compressed_budget` writes no coverage data, and `rtl/hfh_pkg.sv` has none of its own); 43 of 49 cover points hit, so the target fails (unhit points in the known issues) | `make coverage` |
-| Page conservation, no double free, no page mapped twice | proved | proved by k-induction at 6 pages and 4 map entries, and by BMC to depth 20, on the packed page map and free list | `make formal` |
-| Downlink ring protocol | model-checked | 605,124 states without error, and the two rejected rules each give a counterexample (not rerun in this release; the ring protocol did not change) | `make model` |
-| Mutants | 30, at most two waived | 34 rows (24 left of the first draw of 30, six of whose lines later rewrites removed, 6 for the compressor and decompressor, 4 for the control-word tunnel): 32 killed, 2 waived with written reasons (M24, M36) | `make mutants` |
+| Self-checking tests | all pass | 535 tests pass, unit and top level on both builds; two new tests are listed known failures: `cw_ul_concat` (no frame with a control-word message behind an IQ message) and `ul_rfn_wrap_frame`, which hits the runner's 900 s wall-clock limit | `make test` |
+| Uplink latency, last sample in to first beat out | 3 us | 2,259.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,346.5 ns with the downlink at full load (`duplex_full_load`), 2,268.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,140.0 ns at w = 17, M = 16 and 1,532.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,253.7 ns and 1,643.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent) | `make test` |
+| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 678 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load`); 657 pages with the downlink alone (`dl_buffer`) | `make test` |
+| Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates | 266 bytes for the control-word messages of four ports at Tcw = 128 (`rx_rate_cw`), 64 bytes for the full 96-unit IQ load with the tunnel on every port (`rx_rate_full_load`). Not at nominal rates: 11,040 bytes for bursts of minimum frames 60 BFs apart (`rx_rate_min_frames`) and 4,538 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`) | `make test` |
+| Ring protection | no message sent with another BF's IQ | `mac_hfh_tx_tready` low for more than R BFs at options 1 and 10, R from 20 (32 at option 1) to the largest ring, IQ different in every BF: every message compared bit for bit, no sequence skip, every drop counted (`ul_ring_protect_*`); a bound checker ties every ring read to the BF count written there | `make test` |
+| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15, 16 and 20) in the previous release; not rerun | `make bfp-evm` |
+| Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) with M at most w - 1, for example 0.850 input beats per cycle at w = 9, M = 8 where the line needs 0.631, and every offered beat from w = 11 up (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
+| Playout with 64 compressed flows at 96 units | every BF in time | in time at the largest legal load, w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
+| Counter read after an event | 100 cycles | 74 cycles at most for per-flow counters and 73 for global and control-word counters (`counters_worst`, two seeds) | `make test` |
+| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | not measured for this release: `make synth` of the final tree did not finish within the session. The previous release gave 71,454 + 17,562 = 89,016 um2, before the flow configuration moved into register files | `make synth` |
+| Area, default build | reported | 96,275 um2 of standard cells and 26,865 um2 of macros outside the pool, 814,954 cells (tree of the session's start with this release's synthesis report, before the RTL changes below) | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | minimal build not measured for this release (+521.1 ps in the previous one); default build +88.4 ps, no failing endpoint, at the tree of the session's start, so the margin is missed there | `make synth` |
+| Layout per unit, slow-corner setup and fast-corner hold after routing, no DRC | closed | `hfh_cpri_rx_framer` setup +1,006.6 ps, hold +25.9 ps, 1,942.7 um2, 44.6% utilization, 0 DRC; `hfh_cpri_tx_mapper` setup +281.6 ps, hold +8.9 ps, 532.4 um2, 45.8%, 0 DRC (both the RTL of the session's start). Not closed: `hfh_ul_packetizer` stopped at clock-tree synthesis twice, `hfh_tx_scheduler` did not finish, `hfh_playout_expand` and `hfh_page_buffer` were not laid out (see known issues) | `make pnr UNIT=<unit>` |
+| Line and branch coverage, test-plan cover points | 90%, every point hit | not run for this release. Four more cover points are now hit by directed tests (`cp_dl_jumbo_frame`, `cp_port2_sync_loss`, `cp_port3_sync_loss`, `cp_port3_discontinuity`), read from coverage data of single runs; `cp_ul_rfn_wrap` and `cp_cw_ul_concat` are still unhit | `make test COVERAGE=1`, `make coverage` |
+| Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list | `make formal` |
+| Downlink ring protocol | model-checked | 605,124 states without error in an earlier release; not rerun (the ring protocol did not change) | `make model` |
+| Mutants | 30, at most two waived | 33 rows: 32 killed, 1 waived with a written reason (M36). M24 left the table because the walker's rewrite removed its line | `make mutants` |
+| CI time on two cores | 90 minutes | `taskset -c 0,1 bash .ci/run` with an empty HOME: lint 35 s, elab 46 s, tests 31.5 min (33.3 min to the end of the tests), then `make formal` and `make mutants` 12.2 min, about 46 minutes in all. The run was made at an earlier commit of this release whose compression tests still wrote refused formats, so its test step failed and formal and mutants were timed in a second run | `bash .ci/run` |
 
-Area per unit from `make synth` (unit boundaries kept, standard cells and
-macros in um2):
+Area per unit from `make synth` of the previous release (unit boundaries
+kept, standard cells and macros in um2). This release moved the flow
+configuration into register files and cut the compressor to one lane, so the
+register block, the compressor and their readers have changed since:
 
 | Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops | Default: macros |
 |---|---|---|---|---|---|---|
@@ -129,48 +138,52 @@ neither.
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net, both builds
 make test      # unit and top-level tests, the top level on both builds
+make formal    # SymbiYosys proof of the page pool
+make mutants   # the mutation table in dv/mutants/mutants.tsv
 ```
 
 Outside CI:
 
 ```
-make formal    # SymbiYosys proof of the page pool
-make mutants   # the mutation table in dv/mutants/mutants.tsv
-make coverage  # every test with line and branch coverage (90% required) and every test-plan cover point
-make model     # Murphi model of the downlink ring protocol (rumur)
-make bfp-evm   # NumPy OFDM-like IQ through the whole block and back, EVM per sample width
-make synth     # OpenROAD flow synthesis on ASAP7 and slow-corner timing of the netlist, both builds
+make test COVERAGE=1   # the same run built with line and branch coverage
+make coverage          # report from that run: 90% of lines and branches, every test-plan cover point
+make model             # Murphi model of the downlink ring protocol (rumur)
+make bfp-evm           # NumPy OFDM-like IQ through the whole block and back, EVM per sample width
+make synth             # OpenROAD flow synthesis on ASAP7 and slow-corner timing of the netlist, both builds
+make pnr UNIT=hfh_cpri_tx_mapper   # stock OpenROAD flow on one unit, with its report
 ```
 
-The CI command is `bash .ci/run`. It installs tshark and runs `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants`. Every unit now
-runs at the top level in both builds, but `make coverage` stays outside CI
-while its target fails on the unhit cover points listed below; it is run as a
-make target and recorded here. The test command is `make test`.
+The CI command is `bash .ci/run`. It installs tshark and ccache and runs
+`make lint`, `make elab`, `make test`, `make formal` and `make mutants`,
+printing the time of each step. The test runner builds one binary per
+build for the top-level folders and shares compiled objects between
+testbenches and mutant builds through ccache. `make coverage` stays outside CI
+while two cover points are unhit. The test command is `make test`.
 
-`make pnr` does not exist yet. The synthesized design is far beyond what the
-OpenROAD flow places and routes within the time available here, so no layout,
-hold figure or gate-level run of the netlist is reported. `make synth` times
-the netlist before placement, with ideal clocks and data pins only.
+The whole block is not placed and routed, because its synthesized netlist
+(814,954 cells in the default build) is far beyond what the OpenROAD flow
+routes here (about 30,000 cells in an hour, and 60,000 cells take 18 GB).
+`make pnr UNIT=<unit>` lays out one unit from `syn/pnr/config.mk` and the
+unit's SDC in `syn/pnr/`, with input and output delays drawn from how
+`hfh_top` drives the unit's ports, and `syn/pnr/pnr_report.py` prints slow-
+corner setup, fast-corner hold, area, utilization and DRC count. `make synth`
+times the whole netlist before placement, with ideal clocks and data pins
+only.
 
 ## Known issues
 
-- No place and route, no hold figure and no gate-level simulation of the netlist; no layout was started in this release either. Setup timing comes from the synthesized netlist only, with ideal clocks, no wires and data pins only.
-- The minimal build misses both area budgets of `make synth`: 71,454 um2 of standard cells against 65,000, and 488,576 macro bits outside the pool against 358,400. This release was the second attempt at them (from 74,314 um2; the macro bits did not change), so they stay listed as missed with these best figures. The default build meets setup at the slow corner before placement by 232.9 ps, with its worst path still in the decompression stage (`hfh_playout_expand`).
-- Flow formats (about 7,550 flops), the resolved downlink table (2,432 flops) and the uplink flow offsets (1,664 flops) are still held in flops in the register block and read by flow ID in several units. `doc/architecture.rst` ("Area") gives which reader needs which field at which rate and what would move them into register files.
-- The compression option is large: the compressor (9,901 um2, two block lanes and a 768-bit buffer for one beat per cycle at w = 8) and the playout's decompression stage (about 10,200 um2 more in `hfh_dl_transmit`, one 16-sample decompressor per lane and a per-flow exponent table in flops) add about 20,000 um2 of standard cells to the default build. The tunnel adds 2,807 um2 of standard cells and 7,869 um2 of macros (195 kbit).
-- With M above w the compressed data can reach twice the uncompressed size. At M = 16 on w = 9 flows at the full 96 units the playout falls a BF behind (unit test `compressed_budget`, listed in `dv/known_failures.txt`). With M at most w it keeps up (`compressed_budget_matched`). The compressor takes one input beat per cycle while M < w, and with M ≥ w its one output beat per cycle is the limit (0.955 input beats per cycle at w = M = 8, unit test `rate_equal`).
+- Layout: only `hfh_cpri_rx_framer` and `hfh_cpri_tx_mapper` are laid out and closed, both from the RTL of the session's start. `hfh_ul_packetizer` stopped at clock-tree synthesis on both attempts (a dummy clock load that could not be placed between its macros, then `RSZ-0060` at the buffer limit), so it is listed as missed. The `hfh_tx_scheduler` run (49,731 cells) was still routing when the session ended. `hfh_playout_expand` (98,069 cells synthesized alone) and `hfh_page_buffer` (146,217 cells) are beyond what the machine routes. No gate-level simulation of a netlist was run.
+- The default build's synthesized netlist kept +88.4 ps of setup slack at the slow corner (tree of the session's start), below the 449 ps margin that stands in for the wires. The decompression stage got an extra register in this release, but `make synth` of the default build was not run again to the end, so whether the margin is now met is not known.
+- The minimal build's area against the 78,000 um2 budget (standard cells plus macros outside the pool) was not measured for this release, because `make synth` of the final tree did not finish within the session. The previous release gave 89,016 um2.
+- The compression option is still large. The compressor has one block lane now, but the playout's decompression stage was not narrowed and its per-flow exponent table stays in flops, because two containers can end in one cycle and a register file would need a second copy and a newest-copy bit per flow, which costs more than the 256 flops. The option's area after this release's changes was not measured.
+- Receive rate: back-to-back minimum frames (one every 4.5 cycles on the line) pass at one per 10.6 to 12.1 cycles, because each frame waits for the commits of the frame two before it, so a long burst of minimum frames has no bounded backlog (11,040 bytes for bursts 60 BFs apart, `rx_rate_min_frames`). Frames packed with the shortest messages leave 4,538 bytes (`rx_rate_short_messages`). Both are stated in `doc/interface.rst` ("Receive rate"). By calculation, not tested, control-word messages of one-byte words (option 1) hold the parser about 264 cycles for four messages, about 4.7 KB of backlog if IQ fills the line behind them.
+- `cw_ul_concat` (known failure): no test makes a frame with a control-word message behind an IQ message, so `cp_cw_ul_concat` stays unhit. Whether the packetizer can build such a frame at all, given that a control-word pick needs an empty demapper, has not been established.
+- `ul_rfn_wrap_frame` (known failure) runs all of radio frame 4,095 and does not finish within the runner's 900 s wall-clock limit, and `ul_rfn_wrap`, which starts the ports inside that radio frame, does not hit `cp_ul_rfn_wrap`, so that point stays unhit.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These stay software rules, and a checker asserts that enabled rings do not overlap.
-- After a port is re-enabled with another option, its first two transmitted BFs may carry IQ prepared for the old option (other ports are not affected). The uplink cannot do this: messages picked before the disable keep the option and ring of their pick, and the framer starts only once they have been read.
-- In the default build the packetizer's `cp_pk_held_beats` input is tied to zero in `hfh_top` until the compressor drives it, so beats waiting in the compressor still do not count for the control-word line room there.
-- The scheduler's bound on how far a flow can fall behind in its break RAM relies on the counter block taking drop events at up to one per flow per BF. The scheduler's unit tests throttle the counter queue at random and in a worst case of 19 busy cycles per BF (`evt_random`, `evt_worst`, `drops_evt_random`, `drops_evt_worst`); the top level does not.
-- `dv/unit/playout/port_toggle` with seed 19 (not in the list) counts one `LOST` fewer than its model, because the playout cancels a job of a port that is switched off after the model has counted it.
-- Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, and no top-level test writes `COMPRESSED` on the minimal build (the register unit testbench does).
-- `make coverage` fails on six test-plan cover points that no test hits (`doc/testplan.rst`): `cp_ul_rfn_wrap` (`ul_wrap` starts its ports after the BFN byte of the last hyperframe, so the framers never hold radio frame 4,095), `cp_dl_jumbo_frame` (no downlink test sets `MAX_DATA_FIELD` above 1,500), `cp_port2_sync_loss`, `cp_port3_sync_loss` and `cp_port3_discontinuity` (only `ul_random` could reach them, and its seeds do not), and `cp_cw_ul_concat` (since a control-word message is picked only when the line is almost idle, no test sends one behind an IQ message in the same frame). Coverage therefore stays out of CI.
-- The redesigned page buffer, scheduler, demapper, playout and the compression datapath were not put through a design review of the kind recorded in `doc/design_review.rst`. The control-word tunnel was (section "Control-word tunnel review").
-- At the full 96 units with every subchannel tunneled on four option-9 ports, 60 of 64 control-word messages are dropped (`cw_design_review`), because a control-word message is picked only where the line is almost idle. That is the intended rule, and every drop is counted, but little control-word traffic gets through at full IQ load.
-- The uplink tunnel reads one staged word per cycle, so a message takes up to 64 cycles to hand over (63 words at t = 1, about 0.19 us) while the uplink stream waits behind it. Packing faster would cost about 500 flops.
-- The downlink tunnel writes one word per cycle and holds the parser meanwhile, so a long burst of control-word messages at line rate slows the receive stream through `hfh_mac_rx_tready`. This is not tested at the top level.
-- Test gaps of the tunnel: the top-level tests keep `SEQ_WINDOW` at 0 (the window and its restart are tested in the downlink tunnel's unit tests), and no top-level test renumbers a port while the tunnel runs or drops a frame with `tuser` that carries control-word messages. The uplink unit's random tests do not turn ports off around picks; only `held_toggle` does.
-- A renumbering empties a port's stored control words without counting them, while stored IQ messages discarded by a renumbering count `LOST`.
-- The two waived mutants (M24, M36) rest on written arguments, not on eqy or mcy proofs.
+- At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped (`cw_design_review`), because a control-word message is picked only where the line is almost idle. Every drop is counted. With every flow compressed, all 64 are sent.
+- The uplink tunnel reads one staged word per cycle, so a message takes up to 64 cycles to hand over while the uplink stream waits behind it.
+- Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, the tunnel's top-level tests keep `SEQ_WINDOW` at 0 and no top-level test renumbers a port while the tunnel runs or drops a `tuser` frame that carries control-word messages. The scheduler's counter-queue throttling is tested at its unit level only.
+- The page buffer, scheduler, demapper, playout and compression datapath were not put through a unit review of the kind recorded in `doc/design_review.rst`. The review of the first release there covers the faults listed in it.
+- Not every unit has three mutant rows yet (`hfh_tx_scheduler` has none, and the mapper, timing unit and packetizer have one each). M36 stays waived on a written argument, not an eqy or mcy proof.
+- `hfh_tx_scheduler.sv` has about 1,090 lines, past the size at which a module is split.
+- The `rx_parser` and `regs` unit testbenches compile to very large C++ files (the parser's build takes about 18 minutes on a loaded machine even at `-O0`), which dominates the test build time.
