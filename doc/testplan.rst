@@ -320,60 +320,15 @@ frame-level error. The two cases at the flows' nominal rates fail above
        subchannels, which fills 98.9% of the line
      - 4 KB
 
-Results on the current RTL
---------------------------
+Results
+-------
 
-We ran each new test on its listed seed, and ``ul_ring_protect_opt1`` also
-on seeds 2 and 3. The full lists of ``ul``, ``dl`` and ``cw`` were run after
-the testbench changes, and every earlier test in them still passes. Of
-``comp`` only ``reg_compressed_refusal`` was run, and ``duplex`` was not
-rebuilt. The tests that fail stay in the lists and in
-``dv/known_failures.txt`` until the RTL is fixed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - What was seen
-   * - ``ul_ring_protect_opt1``
-     - fails (seeds 1, 2 and 3)
-     - messages of the N = 8 flows sent after a stall carry data of later
-       BFs (seed 1: flow 2, Z 10, X 120, data byte 0 of 0xB4 where its own
-       BF held 0x3D)
-   * - ``ul_ring_protect_opt10``, ``ul_ring_protect_opt10_max``
-     - pass
-     -
-   * - ``ul_deadline_first_beat``
-     - fails
-     - every first beat left in its chosen cycle, but ``DEADLINE`` reads 0
-       where 4 releases came after the latest deadline
-   * - ``ul_reset_in_bf``
-     - fails
-     - ``PORT0_SEQUENCE`` and ``PORT1_SEQUENCE`` read 3 after three
-       releases. Every group starting at the next BF was sent
-   * - ``ul_option_change``
-     - passes
-     -
-   * - ``ul_option_change_flows_on``
-     - fails
-     - the first message of every flow of a re-enabled port carries
-       sequence number 0
-   * - ``dl_option_change``, ``dl_option_change_quick``,
-       ``dl_option_change_long``
-     - pass
-     - no IQ laid out for the old option was seen after an enable
-   * - ``cw_renumber_lost``
-     - fails
-     - three messages stored ahead and one under way, ``CW0_LOST``
-       unchanged
-   * - ``reg_compressed_refusal``
-     - fails
-     - every write that must be refused is taken without ``PSLVERR``
-       (M = w, w = 8, M above w, and w = 16 with M = 15 and one sample)
-   * - ``reg_compressed_minimal``
-     - passes
-     -
+Before the RTL fixes, ``ul_ring_protect_opt1`` (data of later BFs in the N = 8
+flows after a stall), ``ul_deadline_first_beat`` (``DEADLINE`` read 0),
+``ul_reset_in_bf`` (``PORTn_SEQUENCE`` read 3), ``ul_option_change_flows_on``
+(sequence numbers restarted at 0), ``cw_renumber_lost`` (``CW0_LOST``
+unchanged) and ``reg_compressed_refusal`` (no ``PSLVERR``) failed, and the
+others passed. With the fixes every one of them passes in ``make test``.
 
 .. list-table:: Receive backlog
    :header-rows: 1
@@ -382,13 +337,12 @@ rebuilt. The tests that fail stay in the lists and in
      - Maximum backlog
      - Notes
    * - ``min_frames``
-     - 11,072 bytes
-     - 185 of a burst's 320 frames still wait when its last frame has
-       arrived, so the block takes a minimum frame in about 10.6 cycles
-       against 4.5 on the line. With bursts 40 BFs apart the backlog grew
-       to 18,992 bytes and messages went late
+     - 11,040 bytes
+     - the block takes a minimum frame in about 10.6 cycles against 4.5 on
+       the line. With bursts 40 BFs apart the backlog grew to 18,992 bytes
+       and messages went late
    * - ``short_messages_1500``
-     - 4,506 bytes
+     - 4,538 bytes
      -
    * - ``cw_tcw128``
      - 266 bytes
