@@ -102,7 +102,7 @@ the end for this release unless a row says so.
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list | `make formal` |
 | Downlink ring protocol | model-checked | 605,124 states without error in an earlier release; not rerun (the ring protocol did not change) | `make model` |
 | Mutants | 30, at most two waived | 33 rows: 32 killed, 1 waived with a written reason (M36). M24 left the table because the walker's rewrite removed its line | `make mutants` |
-| CI time on two cores | 90 minutes | `taskset -c 0,1 bash .ci/run` with an empty HOME: lint 35 s, elab 46 s, tests 31.5 min (33.3 min to the end of the tests), then `make formal` and `make mutants` 12.2 min, about 46 minutes in all. The run was made at an earlier commit of this release whose compression tests still wrote refused formats, so its test step failed and formal and mutants were timed in a second run | `bash .ci/run` |
+| CI time on two cores | 90 minutes | `taskset -c 0,1 bash .ci/run` with an empty HOME: lint 35 s, elab 46 s, tests 31.5 min (33.3 min to the end of the tests), then `make formal` and `make mutants` 12.2 min, about 46 minutes in all. The run was made at an earlier commit of this release whose compression tests still wrote refused formats, so its test step failed and formal and mutants were timed in a second run. Tests added after that commit are not in the figure, among them `ul_rfn_wrap_frame`, which runs into the 900 s wall-clock limit on one job | `bash .ci/run` |
 
 Area per unit from `make synth` of the previous release (unit boundaries
 kept, standard cells and macros in um2). This release moved the flow
