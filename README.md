@@ -94,9 +94,9 @@ the end for this release unless a row says so.
 | Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) with M at most w - 1, for example 0.850 input beats per cycle at w = 9, M = 8 where the line needs 0.631, and every offered beat from w = 11 up (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at the largest legal load, w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
 | Counter read after an event | 100 cycles | 74 cycles at most for per-flow counters and 73 for global and control-word counters (`counters_worst`, two seeds) | `make test` |
-| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | not measured for this release: `make synth` of the final tree was not run to the end. The previous release gave 71,454 + 17,562 = 89,016 um2, before the flow configuration moved into register files | `make synth` |
+| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | at commit 213b2d2, where the register block still drove the full flow arrays that the final tree removes (its 17,131 flops include them), 68,173 um2 of standard cells plus 22,430 um2 of macros outside the pool, 90,603 um2 in all, so the budget is missed there; 561,656 cells. The final tree was not synthesized. The previous release gave 89,016 um2 | `make synth` |
 | Area, default build | reported | 96,275 um2 of standard cells and 26,865 um2 of macros outside the pool, 814,954 cells (commit 295d5b2, before this release's RTL changes) | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | minimal build not measured for this release (+521.1 ps in the previous one); default build +88.4 ps, no failing endpoint, at commit 295d5b2, so the margin is missed there | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | minimal build +489.4 ps, no failing endpoint, at commit 213b2d2, so the margin is met there; default build +88.4 ps, no failing endpoint, at commit 295d5b2, so the margin is missed there | `make synth` |
 | Layout per unit, slow-corner setup and fast-corner hold after routing, no DRC | closed | `hfh_cpri_rx_framer` setup +1,006.6 ps, hold +25.9 ps, 1,942.7 um2, 44.6% utilization, 0 DRC; `hfh_cpri_tx_mapper` setup +281.6 ps, hold +8.9 ps, 532.4 um2, 45.8%, 0 DRC (both at commit 295d5b2). Not closed: `hfh_ul_packetizer` stopped at clock-tree synthesis twice, `hfh_tx_scheduler` did not finish, `hfh_playout_expand` and `hfh_page_buffer` were not laid out (see known issues) | `make pnr UNIT=<unit>` |
 | Line and branch coverage, test-plan cover points | 90%, every point hit | not run for this release. Four more cover points are now hit by directed tests (`cp_dl_jumbo_frame`, `cp_port2_sync_loss`, `cp_port3_sync_loss`, `cp_port3_discontinuity`), read from coverage data of single runs; `cp_ul_rfn_wrap` and `cp_cw_ul_concat` are still unhit | `make test COVERAGE=1`, `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list | `make formal` |
@@ -174,7 +174,7 @@ only.
 
 - Layout: only `hfh_cpri_rx_framer` and `hfh_cpri_tx_mapper` are laid out and closed, both at commit 295d5b2, before this release's RTL changes. `hfh_ul_packetizer` stopped at clock-tree synthesis on both attempts (a dummy clock load that could not be placed between its macros, then `RSZ-0060` at the buffer limit), so it is listed as missed. The `hfh_tx_scheduler` run (49,731 cells) was still routing when this release was cut. `hfh_playout_expand` (98,069 cells synthesized alone) and `hfh_page_buffer` (146,217 cells) are beyond what the machine routes. No gate-level simulation of a netlist was run.
 - The default build's synthesized netlist kept +88.4 ps of setup slack at the slow corner (commit 295d5b2), below the 449 ps margin that stands in for the wires. The decompression stage got an extra register in this release, but `make synth` of the default build was not run again to the end, so whether the margin is now met is not known.
-- The minimal build's area against the 78,000 um2 budget (standard cells plus macros outside the pool) was not measured for this release, because `make synth` of the final tree was not run to the end. The previous release gave 89,016 um2.
+- The minimal build misses the 78,000 um2 budget (standard cells plus macros outside the pool) at the last synthesized commit, 213b2d2, with 90,603 um2 (68,173 + 22,430). That commit still carried the register block's full flow arrays, which the final tree removes, and the final tree was not synthesized, so its figure is not known. The register files added 4,868 um2 of macros outside the pool.
 - The compression option is still large. The compressor has one block lane now, but the playout's decompression stage was not narrowed and its per-flow exponent table stays in flops, because two containers can end in one cycle and a register file would need a second copy and a newest-copy bit per flow, which costs more than the 256 flops. The option's area after this release's changes was not measured.
 - Receive rate: back-to-back minimum frames (one every 4.5 cycles on the line) pass at one per 10.6 to 12.1 cycles, because each frame waits for the commits of the frame two before it, so a long burst of minimum frames has no bounded backlog (11,040 bytes for bursts 60 BFs apart, `rx_rate_min_frames`). Frames packed with the shortest messages leave 4,538 bytes (`rx_rate_short_messages`). Both are stated in `doc/interface.rst` ("Receive rate"). By calculation, not tested, control-word messages of one-byte words (option 1) hold the parser about 264 cycles for four messages, about 4.7 KB of backlog if IQ fills the line behind them.
 - `cw_ul_concat` (known failure): no test makes a frame with a control-word message behind an IQ message, so `cp_cw_ul_concat` stays unhit. Whether the packetizer can build such a frame at all, given that a control-word pick needs an empty demapper, has not been established.
