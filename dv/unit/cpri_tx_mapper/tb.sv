@@ -514,6 +514,21 @@ module tb;
           repeat (4) @(posedge clk);
         end
       end
+      "disable": begin
+        // Enable alone falls while the option stays, one port at a time
+        random_mix();
+        start_traffic();
+        run_bfs(8);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          repeat ($urandom_range(BF_CYCLES - 1)) @(posedge clk);
+          @(negedge clk);
+          port_cfg[port].enable = 1'b0;
+          run_bfs(3);
+        end
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (checked[port] < 8) report($sformatf("port %0d sent %0d BFs before its disable", port, checked[port]));
+        end
+      end
       "options": begin
         random_mix();
         start_traffic();

@@ -277,6 +277,25 @@ module tb;
     if (bf_starts[3] < 10) fail("port 3 idle after reset");
   endtask
 
+  // A port realigned in the last cycles of a radio frame computes a position one frame
+  // ahead, exactly at the frame length for one of the four ports.
+  task automatic test_offset_frame_end();
+    int unsigned earlier [NUM_PORTS];
+    set_offsets('{100, 200, 300, 400});
+    pulse(12'd4095);
+    wait_cycles(200);
+    for (int round = 0; round < 2; round++) begin
+      wait (model_pos == RF_CYCLES - 20 - 2 * round);
+      @(negedge clk);
+      earlier = renumbers;
+      set_offsets('{10, 11, 12, 13});
+      wait_cycles(3 * BF_CYCLES);
+      foreach (earlier[port]) expect_count("frame end renumbers", renumbers[port] - earlier[port], 1);
+      set_offsets('{100, 200, 300, 400});
+      wait_cycles(3 * BF_CYCLES);
+    end
+  endtask
+
   task automatic run_test(input string name);
     unique case (name)
       "lock":                test_lock();
@@ -284,6 +303,7 @@ module tb;
       "resync":              test_resync();
       "offsets":             test_offsets();
       "reset_mid_operation": test_reset_mid_operation();
+      "offset_frame_end":    test_offset_frame_end();
       default:               fail({"unknown test ", name});
     endcase
   endtask
