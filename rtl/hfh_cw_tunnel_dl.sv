@@ -17,7 +17,9 @@ module hfh_cw_tunnel_dl
     // RECEIVED MESSAGES
     input  logic            rp_tn_cw_valid,
     output logic            tn_rp_cw_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // rows are written whole, so nbytes is not needed
     input  hfh_cw_rx_beat_t rp_tn_cw,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            rp_tn_frame_valid,
     input  logic            rp_tn_frame_good,
 
@@ -33,15 +35,14 @@ module hfh_cw_tunnel_dl
   localparam int unsigned DIST_W = QUARTER_W + 1;
   localparam int unsigned NS_W = 6;
   localparam int unsigned XS_W = 2;
-  localparam int unsigned WORD_ADDR_W = PORT_W + X_W;
+  localparam int unsigned SLOT_ROWS = 32;  // 63 words of 16 bytes fit in 32 rows
+  localparam int unsigned ROW_IDX_W = 5;
+  localparam int unsigned ROW_CNT_W = 6;
+  localparam int unsigned STORE_ADDR_W = PORT_W + XS_W + ROW_IDX_W;
+  localparam int unsigned BYTE_IDX_W = 5;  // byte in a row
+  localparam int unsigned SLOT_OFFSET_W = ROW_IDX_W + BYTE_IDX_W;
   localparam int unsigned LIST_IDX_W = 6;
   localparam int unsigned LIST_CNT_W = 7;
-  localparam int unsigned OFFSET_W = 6;  // byte offset in a beat, 0 to 32
-  // Beats hold 32 bytes, so only words of 5 and 10 bytes straddle two beats and
-  // at most 9 bytes are carried from one beat to the next.
-  localparam int unsigned CARRY_BYTES = 9;
-  localparam int unsigned CARRY_DATA_W = 8 * CARRY_BYTES;
-  localparam int unsigned CARRY_W = 4;
   localparam int unsigned SIZE_W = 16;
   localparam int unsigned LOST_CNT_W = 3;  // LOST events waiting per port, up to 6
   localparam logic [1:0] RESTART_RUN = 2'd3;  // the fourth window failure restarts
@@ -93,20 +94,28 @@ module hfh_cw_tunnel_dl
     quarter_distance = diff;
   endfunction
 
-  // Lowest selected subchannel above ns, bit 0 never counts
-  function automatic logic [NS_W:0] ns_above(input logic [CW_NS_COUNT-1:0] select,
-                                             input logic [NS_W-1:0] ns);
-    ns_above = '0;
-    for (int unsigned i = CW_NS_COUNT - 1; i >= 1; i--) begin
-      if (select[i] && (NS_W'(i) > ns)) begin
-        ns_above = {1'b1, NS_W'(i)};
+  // Row bytes from shift on, wrapping at the row end
+  function automatic logic [CW_WORD_W-1:0] row_rotate(input logic [ROW_W-1:0] row,
+                                                      input logic [BYTE_IDX_W-1:0] shift);
+    logic [ROW_W-1:0] stage;
+    stage = row;
+    for (int level = BYTE_IDX_W - 1; level >= 0; level--) begin
+      if (shift[level]) begin
+        stage = (stage >> (8 << level)) | (stage << (ROW_W - (8 << level)));
       end
     end
+    row_rotate = stage[CW_WORD_W-1:0];
   endfunction
 
-  function automatic logic [CW_WORD_W-1:0] byte_mask(input logic [CW_BYTE_CNT_W-1:0] count);
+  // Word bytes that come from the row read, the first or the second of a word
+  // that crosses a row end
+  function automatic logic [CW_WORD_W-1:0] word_mask(input logic [CW_BYTE_CNT_W-1:0] count,
+                                                     input logic [BYTE_IDX_W-1:0] shift,
+                                                     input logic second);
     for (int unsigned i = 0; i < CW_WORD_BYTES; i++) begin
-      byte_mask[8*i+:8] = (CW_BYTE_CNT_W'(i) < count) ? 8'hFF : 8'h00;
+      logic wrapped;
+      wrapped = ((BYTE_IDX_W + 1)'(i) + (BYTE_IDX_W + 1)'(shift)) >= (BYTE_IDX_W + 1)'(ROW_BYTES);
+      word_mask[8*i+:8] = ((CW_BYTE_CNT_W'(i) < count) && (wrapped == second)) ? 8'hFF : 8'h00;
     end
   endfunction
 
@@ -144,13 +153,27 @@ module hfh_cw_tunnel_dl
 
   // Word store access
   logic                                                 read_issue;
+  logic                                                 read_first;
   logic            [       PORT_W-1:0]                  read_port;
+  logic            [ STORE_ADDR_W-1:0]                  read_addr;
+  logic                                                 read_second_q;  // row after a word's first
+  logic            [ STORE_ADDR_W-1:0]                  read_second_addr_q;
+  logic            [       PORT_W-1:0]                  read_second_port_q;
   logic                                                 return_q;
+  logic                                                 return_second_q;
   logic            [       PORT_W-1:0]                  return_port_q;
+  logic            [   BYTE_IDX_W-1:0]                  return_shift_q;
+  logic            [CW_BYTE_CNT_W-1:0]                  return_bytes_q;
+  logic            [    NUM_PORTS-1:0][SLOT_OFFSET_W-1:0] play_offset_q;  // next word in the slot
+  logic            [SLOT_OFFSET_W-1:0]                  read_offset;
+  logic            [   BYTE_IDX_W-1:0]                  read_shift;
+  logic            [CW_BYTE_CNT_W-1:0]                  read_bytes;
+  logic                                                 read_crosses;
+  logic            [    CW_WORD_W-1:0]                  return_word;
+  logic            [    CW_WORD_W-1:0]                  return_mask;
   logic                                                 write_emit;
-  logic            [  WORD_ADDR_W-1:0]                  write_addr;
-  logic            [    CW_WORD_W-1:0]                  write_word;
-  logic            [    CW_WORD_W-1:0]                  read_word;
+  logic            [ STORE_ADDR_W-1:0]                  write_addr;
+  logic            [        ROW_W-1:0]                  read_row;
 
   // Receive state
   rx_state_e                                            state_q;
@@ -159,14 +182,9 @@ module hfh_cw_tunnel_dl
   logic                                                 check_format_q;
   logic                                                 check_window_q;
   logic            [    QUARTER_W-1:0]                  check_quarter_q;
-  logic            [CW_BYTE_CNT_W-1:0]                  bytes_q;  // t
   logic                                                 decide;
   status_e                                              decide_status;
-  logic            [         NS_W-1:0]                  ns_q;
-  logic                                                 words_done_q;
-  logic            [     OFFSET_W-1:0]                  offset_q;
-  logic            [      CARRY_W-1:0]                  carry_count_q;
-  logic            [ CARRY_DATA_W-1:0]                  carry_q;
+  logic            [    ROW_CNT_W-1:0]                  row_q;  // next row of the message
   logic            [   LIST_CNT_W-1:0]                  list_count_q;
   logic                                                 frame_pending_q;
   logic                                                 frame_good_q;
@@ -267,6 +285,7 @@ module hfh_cw_tunnel_dl
         boundary_q[port]     <= 1'b0;
         playing_q[port]      <= 1'b0;
         read_pending_q[port] <= 1'b0;
+        play_offset_q[port]  <= '0;
         word_q[port]         <= '0;
       end else if (port_reset[port]) begin
         known_q[port]        <= 1'b0;
@@ -274,11 +293,12 @@ module hfh_cw_tunnel_dl
         read_pending_q[port] <= 1'b0;
         word_q[port]         <= '0;
       end else begin
-        if (read_issue && (read_port == PORT_W'(unsigned'(port)))) begin
+        if (read_first && (read_port == PORT_W'(unsigned'(port)))) begin
           read_pending_q[port] <= 1'b0;
+          play_offset_q[port]  <= play_offset_q[port] + SLOT_OFFSET_W'(read_bytes);
         end
         if (return_q && (return_port_q == PORT_W'(unsigned'(port))) && !regs_dl_clear) begin
-          word_q[port].word <= read_word;
+          word_q[port].word <= (word_q[port].word & ~return_mask) | (return_word & return_mask);
         end
         if (regs_dl_clear) begin
           playing_q[port]      <= 1'b0;
@@ -292,7 +312,8 @@ module hfh_cw_tunnel_dl
           boundary_q[port] <= (after_x[NS_W-1:0] == '0);
           word_q[port]     <= '{valid: next_tunneled, z: next_z, x: next_x, word: '0};
           if (quarter_start) begin
-            playing_q[port] <= slot_selected && committed_q[port][next_xs] && !regs_dl_clear;
+            playing_q[port]     <= slot_selected && committed_q[port][next_xs] && !regs_dl_clear;
+            play_offset_q[port] <= '0;
           end else begin
             read_pending_q[port] <= next_tunneled && playing_q[port] && !regs_dl_clear;
           end
@@ -309,7 +330,11 @@ module hfh_cw_tunnel_dl
   end
 
   // WORD STORE
-  // Reads for the play side go first, a data word waits while any is pending.
+  // A slot holds the message data as received, 32 bytes a row, so every beat is one
+  // row write. The play side counts the word's byte offset as X advances through the
+  // quarter. A word that crosses a row end takes a second read in the next cycle.
+  // Reads go first, and beats wait while one is pending, so that a message accepted
+  // for the next lap of a slot never overwrites a word still to be played.
   always_comb begin
     read_port = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
@@ -319,29 +344,65 @@ module hfh_cw_tunnel_dl
     end
   end
 
-  assign read_issue = |read_pending_q;
+  assign read_first = !read_second_q && (|read_pending_q);
+  assign read_issue = read_second_q || (|read_pending_q);
+  assign read_offset = play_offset_q[read_port];
+  assign read_shift = read_offset[BYTE_IDX_W-1:0];
+  assign read_bytes = option_tcw_bytes(regs_port_cfg[read_port].option);
+  assign read_crosses = ((BYTE_IDX_W + 1)'(read_shift) + (BYTE_IDX_W + 1)'(read_bytes))
+                      > (BYTE_IDX_W + 1)'(ROW_BYTES);
+  assign read_addr = read_second_q ? read_second_addr_q
+                   : {read_port, word_q[read_port].x[X_W-1:NS_W], read_offset[SLOT_OFFSET_W-1:BYTE_IDX_W]};
 
   hfh_ram_sp #(
-      .WIDTH(CW_WORD_W),
-      .DEPTH(NUM_PORTS * RING_BFS)
-  ) u_words (
+      .WIDTH(ROW_W),
+      .DEPTH(NUM_PORTS * CW_XS_COUNT * SLOT_ROWS)
+  ) u_rows (
       .clk  (clk),
       .req  (read_issue || write_emit),
       .write(!read_issue),
-      .addr (read_issue ? {read_port, word_q[read_port].x} : write_addr),
-      .wdata(write_word),
-      .rdata(read_word)
+      .addr (read_issue ? read_addr : write_addr),
+      .wdata(rp_tn_cw.data),
+      .rdata(read_row)
   );
 
+  // A read whose port begins a BF or is reset meanwhile is dropped, and so is its second row
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      return_q      <= 1'b0;
-      return_port_q <= '0;
+      read_second_q      <= 1'b0;
+      read_second_addr_q <= '0;
+      read_second_port_q <= '0;
+      return_q           <= 1'b0;
+      return_second_q    <= 1'b0;
+      return_port_q      <= '0;
+      return_shift_q     <= '0;
+      return_bytes_q     <= '0;
     end else begin
-      return_q      <= read_issue && !begin_bf[read_port] && !port_reset[read_port];
-      return_port_q <= read_port;
+      if (read_second_q) begin
+        read_second_q   <= 1'b0;
+        return_q        <= !begin_bf[read_second_port_q] && !port_reset[read_second_port_q]
+                        && !regs_dl_clear;
+        return_second_q <= 1'b1;
+        return_port_q   <= read_second_port_q;
+      end else begin
+        read_second_q      <= read_first && read_crosses && !begin_bf[read_port]
+                           && !port_reset[read_port] && !regs_dl_clear;
+        read_second_addr_q <= read_addr + STORE_ADDR_W'(1'b1);
+        read_second_port_q <= read_port;
+        return_q           <= read_first && !begin_bf[read_port] && !port_reset[read_port]
+                           && !regs_dl_clear;
+        return_second_q    <= 1'b0;
+        return_port_q      <= read_port;
+        if (read_first) begin
+          return_shift_q <= read_shift;
+          return_bytes_q <= read_bytes;
+        end
+      end
     end
   end
+
+  assign return_word = row_rotate(read_row, return_shift_q);
+  assign return_mask = word_mask(return_bytes_q, return_shift_q, return_second_q);
 
   // HEADER CHECKS
   // The first beat stays on the input while its header is judged. The window is
@@ -406,52 +467,33 @@ module hfh_cw_tunnel_dl
 
   assign decide = (state_q == RX_DECIDE) && !begin_any && !regs_dl_clear;
 
-  // DATA WORDS
-  // Words are cut from the beat on the input and any bytes carried from the
-  // beat before, one per cycle. A word is t bytes and goes to (port, Xs, Ns).
-  logic [ OFFSET_W-1:0] beat_avail;
-  logic [ OFFSET_W-1:0] word_need;
-  logic [CW_WORD_W-1:0] beat_tail;
-  logic [CW_WORD_W-1:0] word_joined;
-  logic                 word_fits;
-  logic                 beat_done;
-  logic                 data_take;
-  logic [       NS_W:0] ns_next;
-  logic [       NS_W:0] ns_first;
-  logic                 message_end;
+  // DATA ROWS
+  // Beat i of a stored message is row i of its slot. The first beat is taken in the
+  // cycle of the decision, and every beat waits only for a word read.
+  logic data_take;
+  logic storing;
+  logic message_end;
 
-  assign beat_avail = rp_tn_cw.nbytes - offset_q;
-  assign word_need = OFFSET_W'(bytes_q) - OFFSET_W'(carry_count_q);
-  assign beat_tail = CW_WORD_W'(rp_tn_cw.data >> {offset_q, 3'b000});
-  assign word_joined = CW_WORD_W'(carry_q) | (beat_tail << {carry_count_q, 3'b000});
-  assign word_fits = (beat_avail >= word_need);
-  assign ns_next = ns_above(regs_cw_cfg[check_port_q].ns_select, ns_q);
-  assign ns_first = ns_above(regs_cw_cfg[check_port_q].ns_select, '0);
+  assign storing = (state_q == RX_DATA) || (decide && (decide_status == ST_OK));
 
-  assign write_emit = (state_q == RX_DATA) && rp_tn_cw_valid && !rp_tn_cw.dropped && !words_done_q
-                    && word_fits && !read_issue && !regs_dl_clear;
-  assign write_addr = {check_port_q, check_quarter_q[XS_W-1:0], ns_q};
-  assign write_word = word_joined & byte_mask(bytes_q);
-
-  // The beat is taken once its bytes are used up, or at once when dropped or
-  // when every word of the message has been written.
-  assign beat_done = rp_tn_cw.dropped || words_done_q || !word_fits
-                  || (OFFSET_W'(offset_q + word_need) >= rp_tn_cw.nbytes);
   always_comb begin
     data_take = 1'b0;
     if (rp_tn_cw_valid && !regs_dl_clear) begin
       if (state_q == RX_SKIP) begin
         data_take = 1'b1;
-      end else if (state_q == RX_DATA) begin
-        data_take = beat_done && (write_emit || rp_tn_cw.dropped || words_done_q || !word_fits);
+      end else if ((state_q == RX_DATA) || (state_q == RX_DECIDE)) begin
+        data_take = ((state_q == RX_DATA) || decide) && !read_issue;
       end else if ((state_q == RX_IDLE) && !rp_tn_cw.first && !frame_pending_q) begin
         data_take = 1'b1;
       end
     end
   end
 
+  assign write_emit = data_take && storing && !rp_tn_cw.dropped && (row_q < ROW_CNT_W'(SLOT_ROWS));
+  assign write_addr = {check_port_q, check_quarter_q[XS_W-1:0], row_q[ROW_IDX_W-1:0]};
+
   assign tn_rp_cw_ready = data_take;
-  assign message_end = data_take && rp_tn_cw.last && ((state_q == RX_DATA) || (state_q == RX_SKIP));
+  assign message_end = data_take && rp_tn_cw.last && (state_q != RX_IDLE);
 
   // ENTRY LIST
   entry_t list_write;
@@ -500,12 +542,7 @@ module hfh_cw_tunnel_dl
       check_format_q  <= 1'b0;
       check_window_q  <= 1'b0;
       check_quarter_q <= '0;
-      bytes_q         <= '0;
-      ns_q            <= '0;
-      words_done_q    <= 1'b0;
-      offset_q        <= '0;
-      carry_count_q   <= '0;
-      carry_q         <= '0;
+      row_q           <= '0;
       list_count_q    <= '0;
       frame_pending_q <= 1'b0;
       frame_good_q    <= 1'b0;
@@ -513,10 +550,7 @@ module hfh_cw_tunnel_dl
       fetched_q       <= 1'b0;
     end else if (regs_dl_clear) begin
       state_q         <= RX_IDLE;
-      words_done_q    <= 1'b0;
-      offset_q        <= '0;
-      carry_count_q   <= '0;
-      carry_q         <= '0;
+      row_q           <= '0;
       list_count_q    <= '0;
       frame_pending_q <= 1'b0;
       frame_good_q    <= 1'b0;
@@ -549,34 +583,13 @@ module hfh_cw_tunnel_dl
           check_format_q  <= header_format;
           check_window_q  <= header_window;
           check_quarter_q <= {hyperframe(header.rfn, header.z), header.x[X_W-1:NS_W]};
-          bytes_q         <= header_bytes;
+          row_q           <= '0;
           state_q         <= RX_DECIDE;
         end
         RX_DECIDE: begin
           if (decide) begin
-            ns_q          <= ns_first[NS_W-1:0];
-            words_done_q  <= !ns_first[NS_W];
-            offset_q      <= '0;
-            carry_count_q <= '0;
-            carry_q       <= '0;
-            state_q       <= (decide_status == ST_OK) ? RX_DATA : RX_SKIP;
-          end
-        end
-        RX_DATA: begin
-          if (write_emit) begin
-            ns_q          <= ns_next[NS_W-1:0];
-            words_done_q  <= !ns_next[NS_W];
-            offset_q      <= offset_q + word_need;
-            carry_count_q <= '0;
-            carry_q       <= '0;
-          end else if (data_take && !words_done_q && !word_fits && !rp_tn_cw.dropped) begin
-            carry_q <= CARRY_DATA_W'(word_joined & byte_mask(
-                CW_BYTE_CNT_W'(carry_count_q) + CW_BYTE_CNT_W'(beat_avail)
-            ));
-            carry_count_q <= carry_count_q + CARRY_W'(beat_avail);
-          end
-          if (data_take) begin
-            offset_q <= '0;
+            row_q   <= ROW_CNT_W'(write_emit);
+            state_q <= (decide_status == ST_OK) ? RX_DATA : RX_SKIP;
           end
           if (message_end) begin
             state_q <= RX_IDLE;
@@ -585,7 +598,10 @@ module hfh_cw_tunnel_dl
             end
           end
         end
-        RX_SKIP: begin
+        RX_DATA, RX_SKIP: begin
+          if (write_emit) begin
+            row_q <= row_q + 1'b1;
+          end
           if (message_end) begin
             state_q <= RX_IDLE;
             if (!rp_tn_cw.dropped) begin

@@ -2,9 +2,10 @@
 module hfh_cw_tunnel_dl_assert
   import hfh_pkg::*;
 #(
-    parameter int unsigned WORD_ADDR_W = PORT_W + X_W,
-    parameter int unsigned LIST_CNT_W  = 7,
-    parameter int unsigned LOST_CNT_W  = 3
+    parameter int unsigned STORE_ADDR_W  = PORT_W + 7,
+    parameter int unsigned SLOT_OFFSET_W = 10,
+    parameter int unsigned LIST_CNT_W    = 7,
+    parameter int unsigned LOST_CNT_W    = 3
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
@@ -15,16 +16,18 @@ module hfh_cw_tunnel_dl_assert
     input hfh_cw_rx_beat_t                                    rp_tn_cw,
     input logic                                               rp_tn_frame_valid,
     input logic                                               frame_pending_q,
+    input logic                                               data_state,
+    input logic                                               read_issue,
     input hfh_cw_tx_t      [  NUM_PORTS-1:0]                  tn_tm_cw,
     input logic            [  NUM_PORTS-1:0][CW_XS_COUNT-1:0] committed_q,
     input logic            [  NUM_PORTS-1:0]                  playing_q,
     input logic            [  NUM_PORTS-1:0]                  read_pending_q,
     input hfh_cw_tx_t      [  NUM_PORTS-1:0]                  word_q,
+    input logic            [  NUM_PORTS-1:0][SLOT_OFFSET_W-1:0] play_offset_q,
     input logic                                               write_emit,
-    input logic            [WORD_ADDR_W-1:0]                  write_addr,
+    input logic            [STORE_ADDR_W-1:0]                 write_addr,
     input logic                                               decide,
     input logic            [ LIST_CNT_W-1:0]                  list_count_q,
-    input logic            [            3:0]                  carry_count_q,
     input logic            [  NUM_PORTS-1:0][ LOST_CNT_W-1:0] lost_count_q
 );
 
@@ -52,29 +55,37 @@ module hfh_cw_tunnel_dl_assert
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> (list_count_q < LIST_CNT_W'(MAX_MSGS_PER_FRAME)))
   else $error("more than 64 control-word messages in one frame");
 
-  a_carry_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) carry_count_q <= 4'd9)
-  else $error("more bytes carried over a beat end than a 10-byte word leaves");
+  a_data_at_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_state && rp_tn_cw_valid && !read_issue && !regs_dl_clear |-> tn_rp_cw_ready)
+  else $error("message beat not taken in a cycle without a word read");
 
   // WORD STORE
   logic [PORT_W-1:0] write_port;
   logic [       1:0] write_xs;
-  logic [       5:0] write_ns;
+  logic [       4:0] write_row;
 
-  assign write_port = write_addr[WORD_ADDR_W-1:X_W];
-  assign write_xs   = write_addr[X_W-1:6];
-  assign write_ns   = write_addr[5:0];
+  assign write_port = write_addr[STORE_ADDR_W-1:7];
+  assign write_xs   = write_addr[6:5];
+  assign write_row  = write_addr[4:0];
 
   a_committed_not_written :
   assert property (@(posedge clk) disable iff (!rst_n) write_emit |-> !committed_q[write_port][write_xs])
   else $error("write into a committed control-word slot");
 
-  // A word still to be played in the quarter under way is never overwritten
+  // A word still to be played in the quarter under way is never overwritten. Its
+  // bytes start at the port's play offset, and none remains after the last selected Ns.
+  logic [SLOT_OFFSET_W:0] write_row_end;
+  logic                   words_left;
+
+  assign write_row_end = (SLOT_OFFSET_W + 1)'({write_row, 5'd0}) + (SLOT_OFFSET_W + 1)'(32);
+  assign words_left = |(regs_cw_cfg[write_port].ns_select >> word_q[write_port].x[5:0] >> 1);
+
   a_playing_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_emit && playing_q[write_port] && (word_q[write_port].x[7:6] == write_xs)
-    |-> (write_ns < word_q[write_port].x[5:0])
-        || ((write_ns == word_q[write_port].x[5:0]) && !read_pending_q[write_port]))
+    |-> !read_pending_q[write_port]
+        && (!words_left || (write_row_end <= (SLOT_OFFSET_W + 1)'(play_offset_q[write_port]))))
   else $error("write into the control-word slot being played");
 
   // WORDS TO THE MAPPERS
@@ -106,9 +117,10 @@ module hfh_cw_tunnel_dl_assert
 endmodule
 
 bind hfh_cw_tunnel_dl hfh_cw_tunnel_dl_assert #(
-    .WORD_ADDR_W(WORD_ADDR_W),
-    .LIST_CNT_W (LIST_CNT_W),
-    .LOST_CNT_W (LOST_CNT_W)
+    .STORE_ADDR_W (STORE_ADDR_W),
+    .SLOT_OFFSET_W(SLOT_OFFSET_W),
+    .LIST_CNT_W   (LIST_CNT_W),
+    .LOST_CNT_W   (LOST_CNT_W)
 ) u_assert (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -119,15 +131,17 @@ bind hfh_cw_tunnel_dl hfh_cw_tunnel_dl_assert #(
     .rp_tn_cw         (rp_tn_cw),
     .rp_tn_frame_valid(rp_tn_frame_valid),
     .frame_pending_q  (frame_pending_q),
+    .data_state       (state_q == RX_DATA),
+    .read_issue       (read_issue),
     .tn_tm_cw         (tn_tm_cw),
     .committed_q      (committed_q),
     .playing_q        (playing_q),
     .read_pending_q   (read_pending_q),
     .word_q           (word_q),
+    .play_offset_q    (play_offset_q),
     .write_emit       (write_emit),
     .write_addr       (write_addr),
     .decide           (decide),
     .list_count_q     (list_count_q),
-    .carry_count_q    (carry_count_q),
     .lost_count_q     (lost_count_q)
 );

@@ -228,6 +228,33 @@ module tb;
   int unsigned accepted_start = 0;
   longint used_quarter[NUM_PORTS];
 
+  // RATE WATCH
+  // Cycles in which a message beat is offered and not taken, and the BF starts of
+  // active ports, each of which may cost the header one cycle and the word reads two
+  localparam int unsigned HEADER_STALLS = 2;  // per message
+  localparam int unsigned BEGIN_STALLS = 3;  // per BF start of an active port
+  localparam int unsigned READ_REACH = 8;  // cycles from a BF start to its last word read
+  bit rate_watch = 0;
+  int unsigned rate_stalls = 0;
+  longint begin_cycles[$];
+
+  always @(posedge clk) begin
+    if (rate_watch && cw_valid && !cw_ready) rate_stalls++;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rst_n && port_time[port].bf_start && active(port) && !renumber[port]) begin
+        begin_cycles.push_back(cycle);
+      end
+    end
+    while (begin_cycles.size() != 0 && begin_cycles[0] + 1000 < cycle) void'(begin_cycles.pop_front());
+  end
+
+  function automatic int unsigned begins_between(longint first, longint last);
+    int unsigned count;
+    count = 0;
+    foreach (begin_cycles[i]) count += (begin_cycles[i] >= first && begin_cycles[i] <= last);
+    return count;
+  endfunction
+
   function automatic void fail(string text);
     errors++;
     if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, text);
@@ -1057,6 +1084,80 @@ module tb;
   int unsigned mid_jumps = 0;
   int unsigned playing_jumps = 0;
 
+  // Rounds of one frame holding a full message of every port at the option, back to back.
+  // Every beat must be taken at once except for the stalls the rate watch allows. The
+  // words of each round play while the next is received.
+  task automatic burst(int unsigned opt, int unsigned rounds, output real worst_excess);
+    anywhere = 1;
+    gap_pct = 0;
+    worst_excess = -1.0e9;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      set_enable[port] = 0;
+      apply_cfg(port);
+    end
+    repeat (2) @(posedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      set_port(port, opt, 1'b1);
+      set_ns[port] = ~64'd1;
+      set_xs[port] = 4'hF;
+      set_window[port] = 0;
+      used_quarter[port] = 0;
+      apply_cfg(port);
+    end
+    accepted_start = accepted;
+    for (int round = 0; round < rounds; round++) begin
+      tb_frame fr;
+      longint first_cycle;
+      longint wire_bytes;
+      int unsigned beat_count;
+      int unsigned begins;
+      int unsigned allowed;
+      real line_cycles;
+      real excess;
+      wait_idle();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        while (!known[port] || c_pos[port] % BF_PER_QUARTER > 40
+               || c_pos[port] / BF_PER_QUARTER < used_quarter[port]) begin
+          @(posedge clk);
+        end
+      end
+      fr = new;
+      fr.good = 1;
+      wire_bytes = 14 + 24;
+      beat_count = 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        used_quarter[port] = c_pos[port] / BF_PER_QUARTER + 1;
+        fr.msgs.push_back(make_msg(port, quarter_start(used_quarter[port] + 1)));
+        wire_bytes += 4 + fr.msgs[port].size + ((port < NUM_PORTS - 1) ? (4 - fr.msgs[port].size % 4) % 4 : 0);
+        beat_count += (fr.msgs[port].data.size() + 31) / 32;
+      end
+      frames.push_back(fr);
+      while (!frame_open) @(posedge clk);
+      first_cycle = cycle;
+      rate_stalls = 0;
+      rate_watch = 1;
+      while (!frame_sent && frame_open) @(posedge clk);
+      rate_watch = 0;
+      begins = begins_between(first_cycle - READ_REACH, cycle);
+      allowed = HEADER_STALLS * NUM_PORTS + BEGIN_STALLS * begins;
+      line_cycles = real'(wire_bytes) / LINE_BYTES;
+      excess = real'(cycle - first_cycle) - line_cycles;
+      if (excess > worst_excess) worst_excess = excess;
+      if (excess * LINE_BYTES > worst_backlog) worst_backlog = excess * LINE_BYTES;
+      $display(
+          "option %0d: %0d beats of four messages taken in %0d cycles with %0d stalls (%0d allowed for %0d BF starts), %.1f cycles on the wire",
+          opt, beat_count, cycle - first_cycle, rate_stalls, allowed, begins, line_cycles);
+      if (rate_stalls > allowed) begin
+        fail($sformatf("%0d cycles without a beat taken, %0d allowed", rate_stalls, allowed));
+      end
+    end
+    wait_idle();
+    if (accepted - accepted_start != NUM_PORTS * rounds) begin
+      fail($sformatf("%0d of %0d burst messages accepted", accepted - accepted_start,
+                     NUM_PORTS * rounds));
+    end
+  endtask
+
   // Every quarter of every port selected, so that words play in most BFs
   task automatic all_selected();
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1285,66 +1386,20 @@ module tb;
       end
       "burst_rate": begin
         // One frame with a full message of every port at Tcw = 128 (63 words of 16 bytes),
-        // offered back to back. The backlog is what a 50 Gb/s MAC delivers while the tunnel
-        // holds the parser beyond the frame's own wire time.
-        anywhere = 1;
-        gap_pct  = 0;
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          set_enable[port] = 0;
-          apply_cfg(port);
-        end
-        repeat (2) @(posedge clk);
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          set_port(port, 7, 1'b1);
-          set_ns[port] = ~64'd1;
-          set_xs[port] = 4'hF;
-          set_window[port] = 0;
-          apply_cfg(port);
-        end
-        accepted_start = accepted;
-        for (int round = 0; round < 6; round++) begin
-          tb_frame fr;
-          longint first_cycle;
-          longint wire_bytes;
-          int unsigned beat_count;
-          real line_cycles;
-          real backlog;
-          wait_idle();
-          for (int port = 0; port < NUM_PORTS; port++) begin
-            while (!known[port] || c_pos[port] % BF_PER_QUARTER > 40
-                   || c_pos[port] / BF_PER_QUARTER < used_quarter[port]) begin
-              @(posedge clk);
-            end
-          end
-          fr = new;
-          fr.good = 1;
-          wire_bytes = 14 + 24;
-          beat_count = 0;
-          for (int port = 0; port < NUM_PORTS; port++) begin
-            used_quarter[port] = c_pos[port] / BF_PER_QUARTER + 1;
-            fr.msgs.push_back(make_msg(port, quarter_start(used_quarter[port] + 1)));
-            wire_bytes += 4 + fr.msgs[port].size;
-            beat_count += (fr.msgs[port].data.size() + 31) / 32;
-          end
-          frames.push_back(fr);
-          while (!frame_open) @(posedge clk);
-          first_cycle = cycle;
-          while (!frame_sent && frame_open) @(posedge clk);
-          line_cycles = real'(wire_bytes) / LINE_BYTES;
-          backlog = (real'(cycle - first_cycle) - line_cycles) * LINE_BYTES;
-          if (backlog > worst_backlog) worst_backlog = backlog;
-          $display(
-              "burst: %0d beats of four messages taken in %0d cycles (%.2f per beat), %0.f cycles on the wire, backlog %0.f bytes",
-              beat_count, cycle - first_cycle, real'(cycle - first_cycle) / real'(beat_count),
-              line_cycles, backlog);
-        end
-        wait_idle();
-        if (accepted - accepted_start != 24) begin
-          fail($sformatf("%0d of 24 burst messages accepted", accepted - accepted_start));
-        end
+        // offered back to back. The tunnel must take it within its wire time, so that a
+        // 50 Gb/s MAC holds no backlog for it.
+        real worst_hold;
+        burst(7, 6, worst_hold);
         $display("METRIC cw_dl_burst_backlog_bytes=%0.f", worst_backlog);
-        if (worst_backlog > 4096.0)
-          fail($sformatf("backlog of %0.f bytes, above 4 KB", worst_backlog));
+        if (worst_hold > 0.0) fail($sformatf("frame held %.1f cycles beyond its wire time", worst_hold));
+      end
+      "line_rate": begin
+        // Full messages of four option-1 ports (63 one-byte words), then the same at Tcw = 128
+        real worst_hold;
+        burst(1, 6, worst_hold);
+        $display("METRIC cw_dl_rate_t1_excess_cycles=%.1f", worst_hold);
+        burst(7, 6, worst_hold);
+        $display("METRIC cw_dl_rate_t16_excess_cycles=%.1f", worst_hold);
       end
       "bf_edges": begin
         // The first header of a frame is offered at each offset around the BF start of each
