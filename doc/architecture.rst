@@ -82,7 +82,7 @@ Units
      - ``hfh_cw_tunnel``
      - uplink staging of the selected control words per hyperframe
        quarter, control-word messages through the scheduler and demapper,
-       downlink checks, storage by port and X, and the word for every
+       downlink checks, storage by port and quarter, and the word for every
        transmitted BF
    * - Registers
      - ``hfh_regs``
@@ -394,24 +394,112 @@ review found (row 9 of ``design_review.rst``): at 96 units IQ leaves about
 
 Downlink, the parser forwards control-word messages to the tunnel, which
 checks them like IQ messages against its own per-port position and commits
-them at the end of a good frame. Words are stored by port and X, one
-hyperframe per port (4 x 256 words of 128 bits, 128 kbit), so the mapper's
-word for a BF is one read, and a quarter's slot is free again once the
-quarter has been prepared. A window of one hyperframe accepts a message from
-192 to 256 BFs ahead of its quarter, more than the IQ window of 150 BFs.
+them at the end of a good frame. Each port has one slot per quarter, and a
+slot holds the message data as it arrives, beat i of the message in row i
+(4 ports x 4 slots x 32 rows of 256 bits, 128 kbit). A quarter's slot is free
+again once the quarter has been prepared. A window of one hyperframe accepts
+a message from 192 to 256 BFs ahead of its quarter, more than the IQ window
+of 150 BFs.
 
-The downlink tunnel writes one word per cycle and holds the parser
-meanwhile. A message takes about three cycles for its header and one cycle
-per word, so at Tcw = 128 (16-byte words) it holds the parser two cycles per
-32-byte beat, while a 50 Gb/s MAC delivers a beat every 1.71 cycles. Four
-full messages (63 words each) back to back in one frame take about 264
-cycles against 220 on the wire, which leaves a receive backlog of about
-0.8 KB, well inside the 4 KB of the receive path (unit test ``burst_rate``).
-The hold per message hardly depends on t, so short words are the harder
-case: four messages of 63 one-byte words hold the parser about 264 cycles
-for 4 cycles of wire time. With IQ traffic filling the line behind them the
-backlog reaches about 4.7 KB. We keep one word per cycle because a wider
-write needs the word store rebuilt around whole beats.
+The words of a slot are packed at t bytes in ascending Ns, so the word of
+subchannel Ns starts at t times the number of selected subchannels below Ns.
+The play side keeps that byte offset for each port (10 bits). It clears the
+offset at the quarter's first BF and adds t after every word it reads, so
+neither a count of the selection nor a multiply is needed. A word lies in
+one row unless it crosses a row end, which only words of 5 and 10 bytes do,
+and such a word takes a second read in the next cycle. The row is rotated
+by the byte offset and masked to t bytes.
+
+We weighed three ways of meeting the line rate, with the macro areas of the
+ASAP7 platform:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Macros
+     - Macro area
+     - Rate
+   * - one 128-bit word per BF, 4 x 256 words (the earlier design)
+     - 16 ``fakeram7_256x32``
+     - 5,504 um2
+     - one word per cycle, so an option-1 message holds the parser about
+       66 cycles for 4 cycles of wire time
+   * - the same store behind a buffer of raw beats for four full messages
+       (128 x 256 bits)
+     - 16 ``fakeram7_256x32`` and one ``fakeram7_256x256``
+     - 8,256 um2
+     - one beat per cycle into the buffer, but the words still leave it at
+       one per cycle, so a run of short-word messages fills it
+   * - message rows, 4 x 4 x 32 rows of 256 bits (chosen)
+     - 2 ``fakeram7_256x256``
+     - 5,504 um2
+     - one beat per cycle
+
+The row store costs no macro area beyond the earlier one and places two
+macros instead of sixteen. In logic it drops the word assembly of the write
+side (a 72-bit carry register and two byte shifters) and adds a rotator of
+the 256-bit row, four 10-bit offsets and the second-read state. Synthesized
+alone with Yosys (generic synthesis, then abc onto the ASAP7 RVT cells of
+the slow corner, which is not the flow of ``make synth``), the downlink
+tunnel has 1,178 um2 of standard cells and 910 flops, against 1,346 um2 and
+943 flops for the earlier design.
+
+The tunnel takes one beat per cycle. It takes none in these cycles:
+
+- the cycle in which a message's first beat is offered and the next one,
+  while its header is judged (two per message),
+- a cycle in which a port begins a BF while a header waits for its
+  decision (at most one per BF start),
+- each cycle of a word read, because reads go first so that a message
+  accepted for the next lap of a slot never overwrites a word still to be
+  played (one per tunneled word played, two for a word that crosses a row
+  end),
+- from the end of a frame until its commits are done (two cycles and one
+  per message, longer while a BF start or a ``LOST`` event holds a commit).
+
+Within a frame the tunnel therefore misses at most two cycles per message
+and three per BF start of an active port. The unit test ``line_rate`` sends
+one frame with a full message (63 words) of each of the four ports, six
+times at t = 1 and 16 and three times at t = 5 and 10, and requires that
+bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Beats
+     - Cycles to take the frame
+     - Cycles missed
+     - Frame on a 50 Gb/s line
+   * - 63 of 1 byte (option 1)
+     - 8
+     - 17
+     - 8
+     - 18.2 cycles
+   * - 63 of 5 bytes (option 4)
+     - 40
+     - 49 to 50
+     - 8 to 9
+     - 72.1 cycles
+   * - 63 of 10 bytes (option 6)
+     - 80
+     - 89 to 92
+     - 8 to 11
+     - 139.6 cycles
+   * - 63 of 16 bytes (Tcw = 128)
+     - 128
+     - 137 to 142
+     - 8 to 13
+     - 220.1 cycles
+
+A control-word message thus holds the messages behind it no longer than the
+line takes to carry it, at every t, and no MAC backlog builds up behind a
+burst of them (``burst_rate`` checks this at Tcw = 128). The header and the
+frame end are fixed costs. By count of the states, a frame holding a single
+one-beat control-word message keeps the tunnel busy for at least six cycles
+after its first beat is offered, more than the 4.5 cycles of a minimum frame
+on the line. No test measures that case.
 
 Downlink ring protocol
 ----------------------

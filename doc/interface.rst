@@ -614,8 +614,17 @@ of the slowest of the steps below.
      - one row per cycle. A message of D data bytes at ring byte b takes
        ceil(((b mod 32) + D) / 32) rows
    * - control-word messages (``HFH_CW_TUNNEL``)
-     - the tunnel takes one word of t bytes per cycle and about three cycles
-       per message header, and the rows of later messages wait behind it
+     - one beat per cycle and two cycles more per message header. A beat
+       also waits in a cycle in which a port begins a BF while a header
+       awaits its decision, and in each cycle in which the tunnel reads a
+       word for a transmitted BF (two for a word that crosses a 32-byte
+       boundary of the message data), at most three cycles for each BF
+       start of an active port. After the cycle of ``rp_tn_frame_valid``
+       the next frame waits two cycles and one per message for the
+       commits. Four full
+       messages (63 words) in one frame took 17 cycles at t = 1 and 137 to
+       142 cycles at t = 16, against 18.2 and 220.1 cycles on the line (unit
+       test ``line_rate``)
    * - commits
      - one message per cycle once every row of the frame is written, and the
        frame ends when the page buffer has answered its last commit

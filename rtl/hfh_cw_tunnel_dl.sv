@@ -40,7 +40,7 @@ module hfh_cw_tunnel_dl
   localparam int unsigned ROW_CNT_W = 6;
   localparam int unsigned STORE_ADDR_W = PORT_W + XS_W + ROW_IDX_W;
   localparam int unsigned BYTE_IDX_W = 5;  // byte in a row
-  localparam int unsigned SLOT_OFFSET_W = ROW_IDX_W + BYTE_IDX_W;
+  localparam int unsigned OFFSET_W = ROW_IDX_W + BYTE_IDX_W;
   localparam int unsigned LIST_IDX_W = 6;
   localparam int unsigned LIST_CNT_W = 7;
   localparam int unsigned SIZE_W = 16;
@@ -156,7 +156,7 @@ module hfh_cw_tunnel_dl
   logic                                                 read_first;
   logic            [       PORT_W-1:0]                  read_port;
   logic            [ STORE_ADDR_W-1:0]                  read_addr;
-  logic                                                 read_second_q;  // row after a word's first
+  logic                                                 read_second_q;
   logic            [ STORE_ADDR_W-1:0]                  read_second_addr_q;
   logic            [       PORT_W-1:0]                  read_second_port_q;
   logic                                                 return_q;
@@ -164,8 +164,7 @@ module hfh_cw_tunnel_dl
   logic            [       PORT_W-1:0]                  return_port_q;
   logic            [   BYTE_IDX_W-1:0]                  return_shift_q;
   logic            [CW_BYTE_CNT_W-1:0]                  return_bytes_q;
-  logic            [    NUM_PORTS-1:0][SLOT_OFFSET_W-1:0] play_offset_q;  // next word in the slot
-  logic            [SLOT_OFFSET_W-1:0]                  read_offset;
+  logic            [     OFFSET_W-1:0]                  read_offset;
   logic            [   BYTE_IDX_W-1:0]                  read_shift;
   logic            [CW_BYTE_CNT_W-1:0]                  read_bytes;
   logic                                                 read_crosses;
@@ -174,6 +173,9 @@ module hfh_cw_tunnel_dl
   logic                                                 write_emit;
   logic            [ STORE_ADDR_W-1:0]                  write_addr;
   logic            [        ROW_W-1:0]                  read_row;
+
+  // Byte offset of the next word to play in the slot
+  logic            [    NUM_PORTS-1:0][   OFFSET_W-1:0] play_offset_q;
 
   // Receive state
   rx_state_e                                            state_q;
@@ -295,7 +297,7 @@ module hfh_cw_tunnel_dl
       end else begin
         if (read_first && (read_port == PORT_W'(unsigned'(port)))) begin
           read_pending_q[port] <= 1'b0;
-          play_offset_q[port]  <= play_offset_q[port] + SLOT_OFFSET_W'(read_bytes);
+          play_offset_q[port]  <= play_offset_q[port] + OFFSET_W'(read_bytes);
         end
         if (return_q && (return_port_q == PORT_W'(unsigned'(port))) && !regs_dl_clear) begin
           word_q[port].word <= (word_q[port].word & ~return_mask) | (return_word & return_mask);
@@ -352,7 +354,7 @@ module hfh_cw_tunnel_dl
   assign read_crosses = ((BYTE_IDX_W + 1)'(read_shift) + (BYTE_IDX_W + 1)'(read_bytes))
                       > (BYTE_IDX_W + 1)'(ROW_BYTES);
   assign read_addr = read_second_q ? read_second_addr_q
-                   : {read_port, word_q[read_port].x[X_W-1:NS_W], read_offset[SLOT_OFFSET_W-1:BYTE_IDX_W]};
+                   : {read_port, word_q[read_port].x[X_W-1:NS_W], read_offset[OFFSET_W-1:BYTE_IDX_W]};
 
   hfh_ram_sp #(
       .WIDTH(ROW_W),
@@ -367,6 +369,13 @@ module hfh_cw_tunnel_dl
   );
 
   // A read whose port begins a BF or is reset meanwhile is dropped, and so is its second row
+  logic first_kept;
+  logic second_kept;
+
+  assign first_kept = read_first && !begin_bf[read_port] && !port_reset[read_port] && !regs_dl_clear;
+  assign second_kept = !begin_bf[read_second_port_q] && !port_reset[read_second_port_q]
+                    && !regs_dl_clear;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_second_q      <= 1'b0;
@@ -380,23 +389,20 @@ module hfh_cw_tunnel_dl
     end else begin
       if (read_second_q) begin
         read_second_q   <= 1'b0;
-        return_q        <= !begin_bf[read_second_port_q] && !port_reset[read_second_port_q]
-                        && !regs_dl_clear;
+        return_q        <= second_kept;
         return_second_q <= 1'b1;
         return_port_q   <= read_second_port_q;
       end else begin
-        read_second_q      <= read_first && read_crosses && !begin_bf[read_port]
-                           && !port_reset[read_port] && !regs_dl_clear;
+        read_second_q      <= first_kept && read_crosses;
         read_second_addr_q <= read_addr + STORE_ADDR_W'(1'b1);
         read_second_port_q <= read_port;
-        return_q           <= read_first && !begin_bf[read_port] && !port_reset[read_port]
-                           && !regs_dl_clear;
+        return_q           <= first_kept;
         return_second_q    <= 1'b0;
         return_port_q      <= read_port;
-        if (read_first) begin
-          return_shift_q <= read_shift;
-          return_bytes_q <= read_bytes;
-        end
+      end
+      if (read_first) begin
+        return_shift_q <= read_shift;
+        return_bytes_q <= read_bytes;
       end
     end
   end

@@ -2,33 +2,33 @@
 module hfh_cw_tunnel_dl_assert
   import hfh_pkg::*;
 #(
-    parameter int unsigned STORE_ADDR_W  = PORT_W + 7,
-    parameter int unsigned SLOT_OFFSET_W = 10,
-    parameter int unsigned LIST_CNT_W    = 7,
-    parameter int unsigned LOST_CNT_W    = 3
+    parameter int unsigned STORE_ADDR_W = PORT_W + 7,
+    parameter int unsigned OFFSET_W     = 10,
+    parameter int unsigned LIST_CNT_W   = 7,
+    parameter int unsigned LOST_CNT_W   = 3
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input hfh_cw_cfg_t     [  NUM_PORTS-1:0]                  regs_cw_cfg,
-    input logic                                               regs_dl_clear,
-    input logic                                               rp_tn_cw_valid,
-    input logic                                               tn_rp_cw_ready,
-    input hfh_cw_rx_beat_t                                    rp_tn_cw,
-    input logic                                               rp_tn_frame_valid,
-    input logic                                               frame_pending_q,
-    input logic                                               data_state,
-    input logic                                               read_issue,
-    input hfh_cw_tx_t      [  NUM_PORTS-1:0]                  tn_tm_cw,
-    input logic            [  NUM_PORTS-1:0][CW_XS_COUNT-1:0] committed_q,
-    input logic            [  NUM_PORTS-1:0]                  playing_q,
-    input logic            [  NUM_PORTS-1:0]                  read_pending_q,
-    input hfh_cw_tx_t      [  NUM_PORTS-1:0]                  word_q,
-    input logic            [  NUM_PORTS-1:0][SLOT_OFFSET_W-1:0] play_offset_q,
-    input logic                                               write_emit,
-    input logic            [STORE_ADDR_W-1:0]                 write_addr,
-    input logic                                               decide,
-    input logic            [ LIST_CNT_W-1:0]                  list_count_q,
-    input logic            [  NUM_PORTS-1:0][ LOST_CNT_W-1:0] lost_count_q
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input hfh_cw_cfg_t     [   NUM_PORTS-1:0]                  regs_cw_cfg,
+    input logic                                                regs_dl_clear,
+    input logic                                                rp_tn_cw_valid,
+    input logic                                                tn_rp_cw_ready,
+    input hfh_cw_rx_beat_t                                     rp_tn_cw,
+    input logic                                                rp_tn_frame_valid,
+    input logic                                                frame_pending_q,
+    input logic                                                data_state,
+    input logic                                                read_issue,
+    input hfh_cw_tx_t      [   NUM_PORTS-1:0]                  tn_tm_cw,
+    input logic            [   NUM_PORTS-1:0][CW_XS_COUNT-1:0] committed_q,
+    input logic            [   NUM_PORTS-1:0]                  playing_q,
+    input logic            [   NUM_PORTS-1:0]                  read_pending_q,
+    input hfh_cw_tx_t      [   NUM_PORTS-1:0]                  word_q,
+    input logic            [   NUM_PORTS-1:0][   OFFSET_W-1:0] play_offset_q,
+    input logic                                                write_emit,
+    input logic            [STORE_ADDR_W-1:0]                  write_addr,
+    input logic                                                decide,
+    input logic            [  LIST_CNT_W-1:0]                  list_count_q,
+    input logic            [   NUM_PORTS-1:0][ LOST_CNT_W-1:0] lost_count_q
 );
 
   // RECEIVE HANDSHAKE
@@ -75,17 +75,17 @@ module hfh_cw_tunnel_dl_assert
 
   // A word still to be played in the quarter under way is never overwritten. Its
   // bytes start at the port's play offset, and none remains after the last selected Ns.
-  logic [SLOT_OFFSET_W:0] write_row_end;
-  logic                   words_left;
+  logic [OFFSET_W:0] write_row_end;
+  logic              words_left;
 
-  assign write_row_end = (SLOT_OFFSET_W + 1)'({write_row, 5'd0}) + (SLOT_OFFSET_W + 1)'(32);
+  assign write_row_end = (OFFSET_W + 1)'({write_row, 5'd0}) + (OFFSET_W + 1)'(32);
   assign words_left = |(regs_cw_cfg[write_port].ns_select >> word_q[write_port].x[5:0] >> 1);
 
   a_playing_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_emit && playing_q[write_port] && (word_q[write_port].x[7:6] == write_xs)
     |-> !read_pending_q[write_port]
-        && (!words_left || (write_row_end <= (SLOT_OFFSET_W + 1)'(play_offset_q[write_port]))))
+        && (!words_left || (write_row_end <= (OFFSET_W + 1)'(play_offset_q[write_port]))))
   else $error("write into the control-word slot being played");
 
   // WORDS TO THE MAPPERS
@@ -117,10 +117,10 @@ module hfh_cw_tunnel_dl_assert
 endmodule
 
 bind hfh_cw_tunnel_dl hfh_cw_tunnel_dl_assert #(
-    .STORE_ADDR_W (STORE_ADDR_W),
-    .SLOT_OFFSET_W(SLOT_OFFSET_W),
-    .LIST_CNT_W   (LIST_CNT_W),
-    .LOST_CNT_W   (LOST_CNT_W)
+    .STORE_ADDR_W(STORE_ADDR_W),
+    .OFFSET_W    (OFFSET_W),
+    .LIST_CNT_W  (LIST_CNT_W),
+    .LOST_CNT_W  (LOST_CNT_W)
 ) u_assert (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -1394,12 +1394,15 @@ module tb;
         if (worst_hold > 0.0) fail($sformatf("frame held %.1f cycles beyond its wire time", worst_hold));
       end
       "line_rate": begin
-        // Full messages of four option-1 ports (63 one-byte words), then the same at Tcw = 128
+        // Full messages of four option-1 ports (63 one-byte words), then the same at Tcw = 128,
+        // then at 5 and 10 bytes, where played words cross row ends
         real worst_hold;
         burst(1, 6, worst_hold);
         $display("METRIC cw_dl_rate_t1_excess_cycles=%.1f", worst_hold);
         burst(7, 6, worst_hold);
         $display("METRIC cw_dl_rate_t16_excess_cycles=%.1f", worst_hold);
+        burst(4, 3, worst_hold);
+        burst(6, 3, worst_hold);
       end
       "bf_edges": begin
         // The first header of a frame is offered at each offset around the BF start of each
