@@ -420,7 +420,7 @@ ASAP7 platform:
      - Macros
      - Macro area
      - Rate
-   * - one 128-bit word per BF, 4 x 256 words (the earlier design)
+   * - one 128-bit word per BF, 4 x 256 words, written one per cycle
      - 16 ``fakeram7_256x32``
      - 5,504 um2
      - one word per cycle, so an option-1 message holds the parser about
@@ -436,14 +436,14 @@ ASAP7 platform:
      - 5,504 um2
      - one beat per cycle
 
-The row store costs no macro area beyond the earlier one and places two
+The row store costs no more macro area than the word store and places two
 macros instead of sixteen. In logic it drops the word assembly of the write
 side (a 72-bit carry register and two byte shifters) and adds a rotator of
 the 256-bit row, four 10-bit offsets and the second-read state. Synthesized
 alone with Yosys (generic synthesis, then abc onto the ASAP7 RVT cells of
 the slow corner, which is not the flow of ``make synth``), the downlink
 tunnel has 1,178 um2 of standard cells and 910 flops, against 1,346 um2 and
-943 flops for the earlier design.
+943 flops with the word store.
 
 The tunnel takes one beat per cycle. It takes none in these cycles:
 
