@@ -1,6 +1,7 @@
 rtl/hfh_pkg.sv
 rtl/hfh_playout_pkg.sv
 rtl/hfh_rx_parser_pkg.sv
+rtl/hfh_tx_scheduler_pkg.sv
 rtl/hfh_cpri_rx_framer.sv
 rtl/hfh_cpri_tx_mapper.sv
 rtl/hfh_dl_frame_buffer.sv
@@ -42,6 +43,8 @@ rtl/hfh_rx_parser_walker.sv
 rtl/hfh_rx_parser_writer.sv
 rtl/hfh_timing.sv
 rtl/hfh_tx_scheduler.sv
+rtl/hfh_tx_scheduler_pick.sv
+rtl/hfh_tx_scheduler_queue.sv
 rtl/hfh_tx_scheduler_select.sv
 rtl/hfh_tx_scheduler_walker.sv
 rtl/hfh_ul_demapper.sv

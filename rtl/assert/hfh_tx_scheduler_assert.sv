@@ -277,8 +277,8 @@ endmodule
 bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .PICK_FIFO_DEPTH(PICK_FIFO_DEPTH),
     .EVENT_DEPTH    (EVENT_DEPTH),
-    .GEN_W          (GEN_W),
-    .BREAK_DEPTH    (BREAK_DEPTH)
+    .GEN_W          (hfh_tx_scheduler_pkg::GEN_W),
+    .BREAK_DEPTH    (hfh_tx_scheduler_pkg::BREAK_DEPTH)
 ) u_assert (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -296,13 +296,13 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .select_flow         (select_flow),
     .resolve_valid       (resolve_valid),
     .s3_flow_q           (s3_flow_q),
-    .pick_push           (pick_push),
-    .cw_push             (cw_push),
+    .pick_push           (u_queue.pick_push),
+    .cw_push             (u_queue.cw_push),
     .tn_sch_cw_due       (tn_sch_cw_due),
     .sch_tn_cw_taken     (sch_tn_cw_taken),
-    .s3_stale_q          (s3_stale_q),
-    .s2_valid_q          (s2_valid_q),
-    .s2_gen_diff         (s2_gen_diff),
+    .s3_stale_q          (u_pick.s3_stale_q),
+    .s2_valid_q          (u_pick.s2_valid_q),
+    .s2_gen_diff         (u_pick.s2_gen_diff),
     .s3_pick             (s3_pick),
     .pick_pop            (pick_pop),
     .pick_fifo_count     (pick_fifo_count),
@@ -318,11 +318,11 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .walk_lose_head      (walk_lose_head),
     .event_push          (port_valid),
     .event_count         (u_walker.queue_count_q),
-    .resolve_decided     (resolve_decided),
+    .resolve_decided     (u_pick.resolve_decided),
     .resolve_sent        (resolve_sent),
-    .s3_pass             (s3_pass),
-    .pick_fifo_used      (pick_fifo_used),
-    .pick_fifo_q         (pick_fifo_q),
+    .s3_pass             (u_pick.s3_pass),
+    .pick_fifo_used      (u_queue.pick_fifo_used),
+    .pick_fifo_q         (u_queue.pick_fifo_q),
     .sch_fr_protect_valid(sch_fr_protect_valid),
     .sch_fr_protect_count(sch_fr_protect_count)
 );

@@ -427,7 +427,7 @@ module tb;
       end
       expect_evt_valid = 0;
 
-      if (dut.resolve_decided) begin
+      if (dut.u_pick.resolve_decided) begin
         int unsigned f;
         int unsigned p;
         int unsigned n;
@@ -451,9 +451,9 @@ module tb;
           if (cycle - due_cycle[f][0] > max_wait) max_wait = cycle - due_cycle[f][0];
           void'(due_cycle[f].pop_front());
 
-          if (dut.s3_head_q.count != UL_BFCNT_W'(m.first)) begin
+          if (dut.u_pick.s3_head_q.count != UL_BFCNT_W'(m.first)) begin
             fail($sformatf(
-                 "flow %0d resolved first BF %0d, expected %0d", f, dut.s3_head_q.count, m.first));
+                 "flow %0d resolved first BF %0d, expected %0d", f, dut.u_pick.s3_head_q.count, m.first));
           end
           all_good = 1;
           for (int i = 0; i < n; i++) all_good &= ring_good[p][(m.slot+i)%r];
@@ -462,12 +462,12 @@ module tb;
           pass = all_good && !overwritten && mapped_for(f, m.rfn);
           late_by = 16'(tick_prev - m.deadline);
           late = (late_by != 0) && !late_by[15];
-          if (dut.s3_pass != pass) begin
+          if (dut.u_pick.s3_pass != pass) begin
             fail($sformatf(
                  "flow %0d first %0d pass %0d, expected %0d (good %0d old %0d)",
                  f,
                  m.first,
-                 dut.s3_pass,
+                 dut.u_pick.s3_pass,
                  pass,
                  all_good,
                  overwritten
