@@ -104,6 +104,23 @@ either decides the head or passes over a head that the break cuts, then goes
 on at the first aligned group after the break. A flow thus steps through any
 number of breaks, one pick each, and decides every complete group in BF order.
 
+The scheduler is built from four units around its flow flags. The walker
+(``hfh_tx_scheduler_walker``) steps over the flows of each BF-done event, the
+selection tree (``hfh_tx_scheduler_select``) picks the earliest deadline, the
+pick pipeline (``hfh_tx_scheduler_pick``) holds the head, mailbox and break
+RAMs and the three stages up to the decision, and the queue
+(``hfh_tx_scheduler_queue``) holds the control-word picks, the four-place
+pick queue and the ring protection. The flow flags, the walk step and the
+port tracking stay in ``hfh_tx_scheduler``.
+
+Control-word picks come last. One is made only in a cycle where no IQ flow
+is due, becoming due, selected or in the pick pipeline, so it never meets a
+resolve, and only with line room. It also needs an empty queue and an idle
+demapper, or an IQ pick as the newest queue entry, which it then follows
+into that message's frame (see `Control-word tunnel`_). It never goes
+behind another waiting control-word pick, so at most one joins each IQ
+pick.
+
 The walker's step waits one cycle for ``BUDGET`` from the walk port of the
 format file. A pick requests the flow's format with its selection and gets it
 with the head at stage 1, and requests the offset and mapped bit of the
@@ -376,21 +393,34 @@ Xs and a message per BF would carry a single word.
 Uplink, the framer hands word 0 of every BF to the tunnel, which writes the
 selected words into staging and learns from the framer's BF-done events
 whether the quarter was received whole and good. A due message is offered to
-the scheduler, which picks it only when no IQ message is due and the line is
-almost idle, so control-word traffic fills the line only where IQ leaves
-room. The demapper raises ``dm_sch_idle`` while no accepted pick is still to
-leave it, and the packetizer raises ``pk_sch_room`` while it holds fewer than
-32 beats not yet taken by the MAC. In the default build the beats that the
-data inside the compressor can still make (``cp_pk_held_beats``) count
-against the same 32 beats. The pick goes down the
-normal message path, and the demapper fetches its data from the tunnel
-instead of the pool, so IQ and control-word messages keep one order and
-concatenate in one frame. Staging holds two messages per port (4 x 2 x 64
-words of 128 bits, 64 kbit). A message that is still waiting when its port's
-next quarter begins is dropped and counted, which is exactly the case the
-review found (row 9 of ``design_review.rst``): at 96 units IQ leaves about
-39 bytes per BF, and all subchannels of four option-9 ports need about
-64 bytes per BF.
+the scheduler, which picks it only when no IQ message is due and the line
+has room, so control-word traffic fills the line only where IQ leaves room.
+The packetizer raises ``pk_sch_room`` while it holds fewer than 32 beats not
+yet taken by the MAC. In the default build the beats that the data inside
+the compressor can still make (``cp_pk_held_beats``) count against the same
+32 beats. The pick goes down the normal message path, and the demapper
+fetches its data from the tunnel instead of the pool, so IQ and control-word
+messages keep one order and concatenate in one frame.
+
+Control-word messages share frames with IQ messages through the timing of
+the pick. The packetizer sets C on a message only when the next descriptor
+is already there at the message's header, and an IQ header goes out a few
+cycles after its pick. A control-word pick that waits for an idle demapper
+(``dm_sch_idle``) always finds the frame closed, so the scheduler also picks
+a control-word message while the newest entry of its pick queue is an IQ
+pick. The control-word pick then follows that pick by a cycle or two, its
+descriptor reaches the packetizer before the IQ message's first data beat,
+and the packetizer appends it with C set when the frame has room. With
+nothing queued the pick still waits for an idle demapper, and the message
+starts a frame of its own on an almost idle line. Either way it adds at most
+its own length to the wait of IQ messages that become due after it
+(``cw_ul_concat``, ``cw_design_review``).
+
+Staging holds two messages per port (4 x 2 x 64 words of 128 bits,
+64 kbit). A message that is still waiting when its port's next quarter
+begins is dropped and counted, which is exactly the case the review found
+(row 9 of ``design_review.rst``): at 96 units IQ leaves about 39 bytes per
+BF, and all subchannels of four option-9 ports need about 64 bytes per BF.
 
 Downlink, the parser forwards control-word messages to the tunnel, which
 checks them like IQ messages against its own per-port position and commits

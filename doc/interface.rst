@@ -770,15 +770,24 @@ is dropped. The BF after a discontinuity is not good, so a selected quarter
 that begins on it is dropped.
 
 A message is due when its last BF has been received. The scheduler picks a
-control-word message only in a cycle where no IQ message is due, no picked
-message is still waiting in the demapper, and the packetizer holds fewer
-than 32 beats (1,024 bytes) not yet sent, bytes not yet packed into beats
-rounded up to whole beats. In ``HFH_COMPRESSION`` builds the beats that the
-data held in the compressor can still make count as held. A control-word message therefore enters an
-almost idle line and delays the IQ messages that become due after it by at
-most its own length. At the full 96 units most control-word messages are
-dropped. Due messages of different ports are picked in turn. Control-word
-messages are concatenated with IQ messages like any other, and they count
+control-word message only in a cycle where no IQ message is due and the
+packetizer holds fewer than 32 beats (1,024 bytes) not yet sent, bytes not
+yet packed into beats rounded up to whole beats. In ``HFH_COMPRESSION``
+builds the beats that the data held in the compressor can still make count
+as held. The pick also needs one of these:
+
+- no picked message is waiting in the scheduler's pick queue or in the
+  demapper, or
+- the newest of the picks waiting in the scheduler's pick queue (at most
+  four) is an IQ message.
+
+In the second case the control-word message follows that IQ message into
+the packetizer and joins its frame with the C bit, as an IQ message would,
+under the rule for grouping messages into frames (see `Uplink operation`_).
+A control-word message therefore never passes a due IQ message, and it
+delays the IQ messages that become due after it by at most its own length.
+At the full 96 units most control-word messages are dropped. Due messages of
+different ports are picked in turn. Control-word messages count
 neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0
 when the tunnel becomes active and after an uplink reset, and advance by one
 for every message sent.

@@ -37,19 +37,27 @@ module hfh_tx_scheduler_queue
   localparam int unsigned PROTECT_CMP_W = UL_RING_W + 1;  // protected BFs lie within R of each other
 
   // CONTROL-WORD PICKS
-  // A control-word pick goes into an empty queue, and only while no IQ message is due,
-  // becoming due, selected or in the pick pipeline, so it never meets a resolve. It stays
+  // A control-word pick is made only while no IQ message is due, becoming due, selected or in
+  // the pick pipeline, so it never meets a resolve and never passes a due IQ message. It stays
   // queued for at least one cycle, by which time the tunnel has lowered the port's due.
-  // Picks run far ahead of the wire, so a control-word pick also waits for an empty demapper
-  // and a packetizer with line room. Otherwise it would queue in front of later IQ messages.
+  // Picks run far ahead of the wire, so it also needs line room, and either an empty queue and
+  // demapper or an IQ pick as the newest queue entry. In the second case its descriptor
+  // follows that message's closely enough to join its frame, and it delays no later IQ
+  // message by more than its own length either.
   logic              cw_idle;
+  logic              cw_line_idle;
+  logic              cw_join;
   logic              cw_found;
   logic              cw_push;
   logic [PORT_W-1:0] cw_port;
   logic [PORT_W-1:0] cw_last_q;  // port of the last control-word pick
+  logic              newest_cw_q;  // the newest queue entry is a control-word pick
 
-  assign cw_idle = !regs_ul_stop && !regs_ul_clear && iq_idle && (pick_fifo_count == '0)
-                   && dm_sch_idle && pk_sch_room;
+  assign cw_line_idle = (pick_fifo_count == '0) && dm_sch_idle;
+  assign cw_join = (pick_fifo_count != '0) && !newest_cw_q
+                   && (pick_fifo_count < PICK_CNT_W'(PICK_FIFO_DEPTH));
+  assign cw_idle = !regs_ul_stop && !regs_ul_clear && iq_idle && pk_sch_room
+                   && (cw_line_idle || cw_join);
 
   // Round robin from the port after the last one picked
   always_comb begin
@@ -112,6 +120,16 @@ module hfh_tx_scheduler_queue
       pick_wr_ptr_q   <= pick_wr_ptr_q + PICK_PTR_W'(pick_push);
       pick_rd_ptr_q   <= pick_rd_ptr_q + PICK_PTR_W'(pick_pop);
       pick_fifo_count <= pick_fifo_count + PICK_CNT_W'(pick_push) - PICK_CNT_W'(pick_pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_cw_q <= 1'b0;
+    end else if (regs_ul_clear) begin
+      newest_cw_q <= 1'b0;
+    end else if (pick_push) begin
+      newest_cw_q <= cw_push;
     end
   end
 

@@ -73,12 +73,11 @@ class cw_concat_counter extends hfh_frame_listener;
   endfunction
 endclass
 
-// A control-word message is picked only on an almost idle line, so the frame
-// that carries it behind an IQ message has to start after both picks. Port 0
-// sends one 900-byte IQ message every 8 BFs, and ports 1 to 3 end a short IQ
-// message and a control-word quarter together a little later, while that
-// frame still drains. Their BF phases after port 0 can be set with
-// +CONCAT_PHASE1= and the like.
+// A control-word message that becomes due beside a short IQ message is picked
+// right behind it and joins that message's frame. Port 0 sends one 900-byte IQ
+// message every 8 BFs, and ports 1 to 3 end a short IQ message and a
+// control-word quarter together a little later, while that frame still drains.
+// Their BF phases after port 0 can be set with +CONCAT_PHASE1= and the like.
 class cw_ul_concat_test extends cw_base_test;
   cw_concat_counter concat;
 

@@ -38,6 +38,7 @@ module hfh_tx_scheduler_assert
     input logic pick_pop,
     input logic [PICK_CNT_W-1:0] pick_fifo_count,
     input logic [PICK_CNT_W-1:0] pick_inflight,
+    input logic newest_cw,
     input logic [NUM_FLOWS-1:0] flow_due_q,
     input logic [NUM_FLOWS-1:0] flow_busy_q,
     input logic [NUM_FLOWS-1:0] flow_have_q,
@@ -211,18 +212,19 @@ module hfh_tx_scheduler_assert
   assert property (@(posedge clk) disable iff (!rst_n) (sch_tn_cw_taken & ~tn_sch_cw_due) == '0)
   else $error("control-word pick taken from a port that was not due");
 
-  // Nothing of IQ may be due or waiting, also in the cycle a flow becomes due
+  // Nothing of IQ may be due or in the pipeline, also in the cycle a flow becomes due
   a_cw_after_iq :
   assert property (@(posedge clk) disable iff (!rst_n)
     (sch_tn_cw_taken != '0) |-> (flow_due_q == '0) && !walk_set_due && !select_valid
-                                && (pick_inflight == '0) && (pick_fifo_count == '0)
-                                && !regs_ul_stop && !regs_ul_clear)
+                                && (pick_inflight == '0) && !regs_ul_stop && !regs_ul_clear)
   else $error("control-word pick while an IQ message was due or waiting");
 
+  // Line room, and an idle queue and demapper or an IQ pick to join as the newest entry
   a_cw_line_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sch_tn_cw_taken != '0) |-> dm_sch_idle && pk_sch_room)
-  else $error("control-word pick while the demapper was busy or the line had no room");
+    (sch_tn_cw_taken != '0) |-> pk_sch_room
+        && (((pick_fifo_count == '0) && dm_sch_idle) || ((pick_fifo_count != '0) && !newest_cw)))
+  else $error("control-word pick without line room or an IQ message to join");
 
   a_cw_alone :
   assert property (@(posedge clk) disable iff (!rst_n) cw_push |-> !resolve_valid)
@@ -307,6 +309,7 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .pick_pop            (pick_pop),
     .pick_fifo_count     (pick_fifo_count),
     .pick_inflight       (pick_inflight),
+    .newest_cw           (u_queue.newest_cw_q),
     .flow_due_q          (flow_due_q),
     .flow_busy_q         (flow_busy_q),
     .flow_have_q         (flow_have_q),

@@ -496,6 +496,7 @@ module tb;
             e.ring_bfs = port_cfg[p].ul_ring_bfs;
             e.deadline = UL_TICK_W'(m.deadline);
             expect_out.push_back(e);
+            iq_push_cycle <= cycle;
             protect_add(protect_on, protect_far, protect_first, p, m.first);
             flow_seq[f]++;
             flow_sent[f]++;
@@ -580,6 +581,11 @@ module tb;
   int unsigned cw_port_sent     [NUM_PORTS];
   int unsigned cw_sent = 0;
   int unsigned cw_last_port = NUM_PORTS - 1;
+  longint      iq_push_cycle = -1;  // last IQ pick queued
+  longint      cw_push_cycle = -1;  // last control-word pick queued
+  bit          newest_is_cw;
+
+  assign newest_is_cw = (cw_push_cycle > iq_push_cycle);
   int unsigned iq_due_limit = BF_CYCLES;
 
   function automatic hfh_ul_pick_t make_cw_pick(input int unsigned p);
@@ -618,9 +624,10 @@ module tb;
                            (cw_last_port + step) % NUM_PORTS));
           end
         end
-        if (expect_out.size() != 0) begin
-          fail($sformatf("control-word pick while %0d IQ picks wait", expect_out.size()));
+        if (newest_is_cw && (dut.pick_fifo_count != '0)) begin
+          fail("control-word pick behind a waiting control-word pick");
         end
+        if (dut.pick_fifo_count >= 4) fail("control-word pick into a full queue");
         for (int f = 0; f < NUM_FLOWS; f++) begin
           if (flow_active(f) && (due_cycle[f].size() != 0)
               && (cycle - due_cycle[f][0] > iq_due_limit)) begin
@@ -629,6 +636,7 @@ module tb;
           end
         end
         expect_out.push_back(cw_pick[p]);
+        cw_push_cycle <= cycle;
         cw_sent++;
         cw_port_sent[p]++;
         cw_seq[p]++;
@@ -693,20 +701,29 @@ module tb;
     end
   end
 
-  // Gate checks. A control-word pick needs an idle demapper and line room, and it must come in
-  // every cycle where those and the IQ conditions hold.
+  // Gate checks. A control-word pick needs line room, and either an idle demapper and empty
+  // queue or an IQ pick as the newest queue entry to join. It must come in every cycle where
+  // those and the IQ conditions hold.
+  int unsigned cw_joined = 0;  // control-word picks queued behind an IQ pick
+
   always @(posedge clk) begin
     if (rst_n && !ul_clear) begin
-      if ((cw_taken != '0) && !dm_idle) fail("control-word pick while the demapper is busy");
+      bit line_idle;
+      bit behind_iq;
+      line_idle = (dut.pick_fifo_count == '0) && dm_idle;
+      behind_iq = (dut.pick_fifo_count != '0) && (dut.pick_fifo_count < 4) && !newest_is_cw;
       if ((cw_taken != '0) && !pk_room) fail("control-word pick without line room");
+      if ((cw_taken != '0) && !line_idle && !behind_iq) begin
+        fail("control-word pick with a busy demapper and no IQ pick to join");
+      end
+      if ((cw_taken != '0) && behind_iq) cw_joined++;
       if ((cw_due != '0) && !ul_stop && (dut.flow_due_q == '0) && !dut.walk_set_due
-          && (dut.pick_fifo_count == '0) && !dut.select_valid && !dut.s1_valid_q
-          && !dut.s2_valid_q && !dut.s3_valid_q) begin
-        if (!dm_idle || !pk_room) begin
+          && !dut.select_valid && !dut.s1_valid_q && !dut.s2_valid_q && !dut.s3_valid_q) begin
+        if (!pk_room || (!line_idle && !behind_iq)) begin
           cw_gated_busy++;
         end else if (cw_taken == '0) begin
           cw_missed++;
-          fail("control word due, line idle and nothing of IQ waiting, but no pick");
+          fail("control word due with line room and nothing of IQ due, but no pick");
         end
       end
     end
@@ -1398,6 +1415,38 @@ module tb;
     if (cw_sent - cw_before < 20) fail("control-word picks did not resume after the clear");
   endtask
 
+  // Control words due beside short IQ messages while the demapper stays busy, so a control
+  // word can only be queued directly behind an IQ pick. Every such pick goes there, none
+  // passes a due IQ message, and the picks go on once the demapper is idle again.
+  task automatic test_cw_join();
+    int unsigned cw_before;
+    setup_ports(4, 0);
+    for (int f = 0; f < 8; f++) setup_flow(f, f % 4, 0, 4 + $urandom % 4);
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 1;
+    cw_gap_max = 100;
+    ready_percent = 60;
+    downstream_on = 1;
+    dm_force_busy = 1;
+    start_ports();
+    run_bfs(300);
+    cw_report();
+    $display("%0d control-word picks joined an IQ pick", cw_joined);
+    if (cw_sent < 100) fail("too few control-word picks behind IQ picks");
+    if (cw_joined != cw_sent) fail("control-word pick with a busy demapper and no IQ to join");
+    drain();
+    repeat (300) @(posedge clk);
+    cw_before = cw_sent;
+    repeat (2000) @(posedge clk);
+    if (cw_sent != cw_before) fail("control-word pick with a busy demapper and nothing queued");
+    dm_force_busy = 0;
+    repeat (300) @(posedge clk);
+    if (cw_sent - cw_before < 4) fail("control-word picks did not resume with an idle demapper");
+    for (int p = 0; p < NUM_PORTS; p++) cw_on[p] = 0;
+    repeat (1000) @(posedge clk);
+    final_checks(1);
+    if (total_late != 0) fail("deadline missed with control words");
+  endtask
+
   // IQ traffic and control words behind a busy demapper and a packetizer that comes and goes,
   // then each gate held alone on an otherwise idle line
   task automatic test_cw_gated();
@@ -1511,6 +1560,7 @@ module tb;
       "cw_rate64": test_cw_rate64();
       "cw_stop": test_cw_stop();
       "cw_gated": test_cw_gated();
+      "cw_join": test_cw_join();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
