@@ -79,6 +79,7 @@ module tb;
   int unsigned data_valid_pct = 100;
   int unsigned desc_valid_pct = 100;
   int unsigned desc_lead_max = 0;  // extra cycles a descriptor is held back
+  int unsigned data_lag = 0;  // cycles from a descriptor to its message's first beat
   bit          feed_stop = 1'b0;
 
   msg_t        feed_q[$];   // not yet offered
@@ -275,7 +276,8 @@ module tb;
     if (rst_n && !regs_ul_clear) begin
       if (!dm_pk_data_valid || data_taken) begin
         dm_pk_data_valid <= 1'b0;
-        if (data_q.size() > 0 && ($urandom_range(99) < data_valid_pct)) begin
+        if (data_q.size() > 0 && ($urandom_range(99) < data_valid_pct)
+            && ((data_pos != 0) || (cycle >= data_q[0].desc_cycle + data_lag))) begin
           hfh_msg_beat_t beat;
           int unsigned total;
           total = data_q[0].data.size();
@@ -938,6 +940,25 @@ module tb;
         wait_drained(300_000);
         if (cw_chained_seen == 0) begin
           fail("no control-word message concatenated");
+        end
+      end
+      "cw_join": begin
+        // A short IQ message whose data comes some cycles after its descriptor, and a
+        // control-word descriptor one to three cycles behind, as the scheduler's pick of a
+        // control word behind an IQ pick delivers them. Every pair must share a frame.
+        cw_pct = 0;
+        data_lag = 8;
+        desc_lead_max = 3;
+        tready_pct = 60;
+        for (int unsigned i = 0; i < 100; i++) begin
+          queue_msgs(1, 2, 40);
+          feed_q.push_back(make_cw_msg($urandom_range(NUM_PORTS - 1), random_tcw_bytes(),
+                                       $urandom_range(63, 1)));
+          wait_drained(20_000);
+        end
+        if (cw_chained_seen != 100) begin
+          fail($sformatf("%0d of 100 control-word messages joined the IQ message's frame",
+                         cw_chained_seen));
         end
       end
       "cw_limits": begin
