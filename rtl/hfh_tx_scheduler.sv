@@ -328,7 +328,6 @@ module hfh_tx_scheduler
     walk_head.x = walk_event.pos.x & ~walk_n_mask;
   end
 
-
   // PICK PIPELINE
   logic                          select_valid;
   logic         [    FLOW_W-1:0] select_flow;

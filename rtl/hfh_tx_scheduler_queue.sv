@@ -225,5 +225,4 @@ module hfh_tx_scheduler_queue
     end
   end
 
-
 endmodule
