@@ -38,6 +38,7 @@ module hfh_tx_scheduler_assert
     input logic pick_pop,
     input logic [PICK_CNT_W-1:0] pick_fifo_count,
     input logic [PICK_CNT_W-1:0] pick_inflight,
+    input logic newest_cw,
     input logic [NUM_FLOWS-1:0] flow_due_q,
     input logic [NUM_FLOWS-1:0] flow_busy_q,
     input logic [NUM_FLOWS-1:0] flow_have_q,
@@ -211,18 +212,19 @@ module hfh_tx_scheduler_assert
   assert property (@(posedge clk) disable iff (!rst_n) (sch_tn_cw_taken & ~tn_sch_cw_due) == '0)
   else $error("control-word pick taken from a port that was not due");
 
-  // Nothing of IQ may be due or waiting, also in the cycle a flow becomes due
+  // Nothing of IQ may be due or in the pipeline, also in the cycle a flow becomes due
   a_cw_after_iq :
   assert property (@(posedge clk) disable iff (!rst_n)
     (sch_tn_cw_taken != '0) |-> (flow_due_q == '0) && !walk_set_due && !select_valid
-                                && (pick_inflight == '0) && (pick_fifo_count == '0)
-                                && !regs_ul_stop && !regs_ul_clear)
+                                && (pick_inflight == '0) && !regs_ul_stop && !regs_ul_clear)
   else $error("control-word pick while an IQ message was due or waiting");
 
+  // Line room, and an idle queue and demapper or an IQ pick to join as the newest entry
   a_cw_line_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sch_tn_cw_taken != '0) |-> dm_sch_idle && pk_sch_room)
-  else $error("control-word pick while the demapper was busy or the line had no room");
+    (sch_tn_cw_taken != '0) |-> pk_sch_room
+        && (((pick_fifo_count == '0) && dm_sch_idle) || ((pick_fifo_count != '0) && !newest_cw)))
+  else $error("control-word pick without line room or an IQ message to join");
 
   a_cw_alone :
   assert property (@(posedge clk) disable iff (!rst_n) cw_push |-> !resolve_valid)
@@ -277,8 +279,8 @@ endmodule
 bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .PICK_FIFO_DEPTH(PICK_FIFO_DEPTH),
     .EVENT_DEPTH    (EVENT_DEPTH),
-    .GEN_W          (GEN_W),
-    .BREAK_DEPTH    (BREAK_DEPTH)
+    .GEN_W          (hfh_tx_scheduler_pkg::GEN_W),
+    .BREAK_DEPTH    (hfh_tx_scheduler_pkg::BREAK_DEPTH)
 ) u_assert (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -296,17 +298,18 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .select_flow         (select_flow),
     .resolve_valid       (resolve_valid),
     .s3_flow_q           (s3_flow_q),
-    .pick_push           (pick_push),
-    .cw_push             (cw_push),
+    .pick_push           (u_queue.pick_push),
+    .cw_push             (u_queue.cw_push),
     .tn_sch_cw_due       (tn_sch_cw_due),
     .sch_tn_cw_taken     (sch_tn_cw_taken),
-    .s3_stale_q          (s3_stale_q),
-    .s2_valid_q          (s2_valid_q),
-    .s2_gen_diff         (s2_gen_diff),
+    .s3_stale_q          (u_pick.s3_stale_q),
+    .s2_valid_q          (u_pick.s2_valid_q),
+    .s2_gen_diff         (u_pick.s2_gen_diff),
     .s3_pick             (s3_pick),
     .pick_pop            (pick_pop),
     .pick_fifo_count     (pick_fifo_count),
     .pick_inflight       (pick_inflight),
+    .newest_cw           (u_queue.newest_cw_q),
     .flow_due_q          (flow_due_q),
     .flow_busy_q         (flow_busy_q),
     .flow_have_q         (flow_have_q),
@@ -318,11 +321,11 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .walk_lose_head      (walk_lose_head),
     .event_push          (port_valid),
     .event_count         (u_walker.queue_count_q),
-    .resolve_decided     (resolve_decided),
+    .resolve_decided     (u_pick.resolve_decided),
     .resolve_sent        (resolve_sent),
-    .s3_pass             (s3_pass),
-    .pick_fifo_used      (pick_fifo_used),
-    .pick_fifo_q         (pick_fifo_q),
+    .s3_pass             (u_pick.s3_pass),
+    .pick_fifo_used      (u_queue.pick_fifo_used),
+    .pick_fifo_q         (u_queue.pick_fifo_q),
     .sch_fr_protect_valid(sch_fr_protect_valid),
     .sch_fr_protect_count(sch_fr_protect_count)
 );
