@@ -6,6 +6,7 @@ class hfh_wire_frame;
   longint          wire_start;  // thousandths of a byte of line time
   hfh_cw_dl_frame  cw;
   int              accepted;  // bytes taken by the block
+  longint          first_cycle = -1;  // first beat taken
 
   function int beats();
     return (bytes.size() + AXIS_BYTES - 1) / AXIS_BYTES;
@@ -27,8 +28,12 @@ class hfh_mac_rx_wire extends hfh_component;
   longint            wire_position;  // thousandths of a byte since the start
   longint            wire_end;
   longint            backlog;
+  int                arrived_count;  // frames at the head of on_wire that have arrived whole
+  longint            arrived_waiting;  // their bytes not yet taken
   longint            backlog_max;
   longint            backlog_max_cycle;
+  int                curve_cycles = 1000;
+  longint            curve[$];  // largest backlog of each curve_cycles interval
   longint            wire_busy_cycles;
   int                frames_taken;
   longint            first_taken = -1;
@@ -113,37 +118,74 @@ class hfh_mac_rx_wire extends hfh_component;
     if (tvalid && vif.hfh_mac_rx_tready === 1'b1 && vif.rst_n === 1'b1) begin
       hfh_wire_frame head;
       head = on_wire[0];
+      if (head.accepted == 0) head.first_cycle = longint'(cycle);
       if (head.cw != null) begin
         if (head.accepted == 0) head.cw.first_cycle = longint'(cycle);
         head.cw.beat_cycles.push_back(longint'(cycle));
       end
       head.accepted += $countones(tkeep);
       bytes_taken += $countones(tkeep);
+      if (arrived_count > 0) arrived_waiting -= $countones(tkeep);
       tvalid = 1'b0;
       if (first_taken < 0) first_taken = longint'(cycle);
       last_taken = longint'(cycle);
       if (tlast) begin
         frames_taken++;
         void'(on_wire.pop_front());
+        if (arrived_count > 0) arrived_count--;
         if (head.cw != null) begin
           head.cw.last_cycle = longint'(cycle);
           if (cw_model != null) cw_model.frame_done(head.cw);
         end
+        frame_taken(head, longint'(cycle));
       end
     end
 
     // BACKLOG
-    backlog = 0;
-    foreach (on_wire[i]) backlog += whole_beats(on_wire[i]) - on_wire[i].accepted;
+    // Whole frames are summed as they arrive, so a long queue costs nothing per cycle
+    while (arrived_count < on_wire.size() &&
+           arrived(on_wire[arrived_count]) == on_wire[arrived_count].bytes.size()) begin
+      arrived_waiting += on_wire[arrived_count].bytes.size() - on_wire[arrived_count].accepted;
+      arrived_count++;
+    end
+    backlog = arrived_waiting;
+    for (int i = arrived_count; i < on_wire.size(); i++) begin
+      if (arrived(on_wire[i]) == 0) break;
+      backlog += whole_beats(on_wire[i]) - on_wire[i].accepted;
+    end
     if (backlog > backlog_max) begin
       backlog_max = backlog;
       backlog_max_cycle = longint'(cycle);
     end
+    while (curve.size() <= int'(cycle / longint'(curve_cycles))) curve.push_back(0);
+    if (backlog > curve[curve.size()-1]) curve[curve.size()-1] = backlog;
+  endfunction
+
+  // Called once the frame's last beat is taken
+  virtual function void frame_taken(hfh_wire_frame frame, longint last_cycle);
+  endfunction
+
+  // Largest backlog of the curve intervals that overlap [from_cycle, to_cycle)
+  function longint backlog_between(longint from_cycle, longint to_cycle);
+    longint largest;
+    largest = 0;
+    foreach (curve[i])
+      if (longint'(i + 1) * curve_cycles > from_cycle && longint'(i) * curve_cycles < to_cycle &&
+          curve[i] > largest)
+        largest = curve[i];
+    return largest;
+  endfunction
+
+  // Cycle in which the last byte of the frames on the line arrives
+  function longint wire_end_cycle();
+    return (wire_end - overhead + credit_per_cycle - 1) / credit_per_cycle;
   endfunction
 
   virtual function void reset();
     tvalid = 1'b0;
     on_wire.delete();
+    arrived_count = 0;
+    arrived_waiting = 0;
   endfunction
 
   virtual function void report();

@@ -26,6 +26,7 @@ package dl_tests_pkg;
   `include "dl_switch_tests.svh"
   `include "dl_option_change_test.svh"
   `include "dl_jumbo_tests.svh"
+  `include "dl_rx_rate_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -53,6 +54,7 @@ package dl_tests_pkg;
     dl_switch_test switch_test;
     dl_option_change_test option_change;
     dl_jumbo_test jumbo;
+    dl_rx_rate_test rx_rate;
     case (name)
       "dl_one_flow": begin one_flow = new(env, name); return one_flow; end
       "dl_many_flows": begin many_flows = new(env, name); return many_flows; end
@@ -85,6 +87,12 @@ package dl_tests_pkg;
       "dl_option_change_quick": begin option_change = new(env, name, 0); return option_change; end
       "dl_option_change_long": begin option_change = new(env, name, 20); return option_change; end
       "dl_jumbo": begin jumbo = new(env, name); return jumbo; end
+      "rx_rate_min_frames": begin rx_rate = new(env, name, DL_RATE_ONE_MESSAGE); return rx_rate; end
+      "rx_rate_min_frames_three": begin
+        rx_rate = new(env, name, DL_RATE_THREE_MESSAGES);
+        return rx_rate;
+      end
+      "rx_rate_sixteen_flows": begin rx_rate = new(env, name, DL_RATE_SIXTEEN_FLOWS); return rx_rate; end
       default: return null;
     endcase
   endfunction

@@ -1,0 +1,224 @@
+// RECEIVE RATE WITH SAMPLE CHECKS
+// Frames go through the 50 Gb/s MAC line model, which arrives whether or not
+// the block takes it, and the downlink model judges each frame once its last
+// beat is taken. Every accepted sample is compared at the CPRI side.
+class dl_wire_frame extends hfh_wire_frame;
+  dl_frame frame;
+endclass
+
+class dl_rx_line extends hfh_mac_rx_wire;
+  dl_model model;
+
+  function new(virtual hfh_top_if vif, dl_model model);
+    super.new(vif);
+    this.model = model;
+  endfunction
+
+  function void push_frame(dl_frame frame, longint due_cycle);
+    dl_wire_frame carrier;
+    frame.build();
+    frame.due_cycle = due_cycle;
+    carrier = new();
+    carrier.frame = frame;
+    carrier.bytes = frame.bytes;
+    carrier.due_cycle = due_cycle;
+    push(carrier);
+  endfunction
+
+  // Room for a frame that keeps the line busy without a gap
+  function bit wants_frame();
+    return pending.size() == 0 && wire_end - wire_position < 8 * longint'(credit_per_cycle);
+  endfunction
+
+  // Behind a backlog any frame can wait in the ingress FIFO, so the model
+  // gets its wide commit bound for all of them.
+  virtual function void frame_taken(hfh_wire_frame frame, longint last_cycle);
+    dl_wire_frame carrier;
+    if (!$cast(carrier, frame)) return;
+    carrier.frame.first_cycle = frame.first_cycle;
+    carrier.frame.last_cycle = last_cycle;
+    carrier.frame.queued = 1'b1;
+    model.frame_done(carrier.frame);
+  endfunction
+endclass
+
+typedef enum {
+  DL_RATE_ONE_MESSAGE,     // one 14-byte message per 60-byte frame, 20 flows
+  DL_RATE_THREE_MESSAGES,  // three messages per 60-byte frame, 60 flows
+  DL_RATE_SIXTEEN_FLOWS    // 16 flows of 180-bit containers, 16 frames per BF
+} dl_rx_rate_case_e;
+
+class dl_rx_rate_test extends dl_base_test;
+  dl_rx_rate_case_e rate_case;
+  dl_rx_line line;
+  int frames = 10_000;  // back-to-back cases
+  int rate_bfs = 2_000;  // nominal rate case
+  int lead_bfs = 40;  // first target BF ahead of the port's BF
+  int backlog_limit = 4096;
+  int cut_backlog = 65_536;  // traffic stops here, the outcome being known
+  int flow_list[$];
+  int flow_seq[NUM_FLOWS];
+  longint run_start;
+  longint run_end;
+  bit cut_short;
+
+  function new(hfh_env env, string name, dl_rx_rate_case_e rate_case);
+    super.new(env, name);
+    this.rate_case = rate_case;
+    check_capture = 1'b0;
+    void'($value$plusargs("RX_FRAMES=%d", frames));
+    void'($value$plusargs("RX_BFS=%d", rate_bfs));
+    void'($value$plusargs("RX_CUT=%d", cut_backlog));
+    line = new(env.vif, dl.model);
+    line.curve_cycles = 50;
+    foreach (env.components[i])
+      if (env.components[i] == dl.driver) begin
+        env.components.delete(i);
+        break;
+      end
+    env.add(line);
+  endfunction
+
+  // SETUP
+  task automatic configure_flows();
+    int options[3] = '{1, 2, 5};
+    int per_port[3] = '{5, 15, 4};
+    int width;
+    int samples;
+    int kind;
+    kind = int'(rate_case);
+    width = (rate_case == DL_RATE_SIXTEEN_FLOWS) ? 15 : 8;
+    samples = (rate_case == DL_RATE_SIXTEEN_FLOWS) ? 6 : 1;
+    set_eth();
+    for (int p = 0; p < NUM_PORTS; p++) set_port(p, options[kind], 29 * p);
+    for (int i = 0; i < per_port[kind]; i++)
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int flow = flow_list.size();
+        set_flow(flow, p, width, samples, 0, 0, 16);
+        add_entry(p, flow);
+        flow_list.push_back(flow);
+      end
+  endtask
+
+  function dl_message next_message(int flow, longint abs_bf);
+    dl_message message;
+    message = dl.model.new_message(flow, abs_bf, flow_seq[flow]);
+    flow_seq[flow] = (flow_seq[flow] + 1) & 'hffff;
+    return message;
+  endfunction
+
+  function longint now();
+    return longint'(env.cycle);
+  endfunction
+
+  function bit over_cut();
+    if (line.backlog <= cut_backlog) return 1'b0;
+    cut_short = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // TRAFFIC
+  // Minimum frames back to back, flows in turn, so that each flow's messages
+  // follow its BFs. Twenty frames take 89.8 cycles on the line against 87 for
+  // a BF, so the lead shrinks by about one BF every 30 BFs.
+  task automatic back_to_back(int per_frame);
+    longint base[NUM_PORTS];
+    int index = 0;
+    foreach (base[p]) base[p] = port_bf(p) + lead_bfs;
+    run_start = now();
+    for (int i = 0; i < frames && !over_cut(); i++) begin
+      dl_frame frame = dl.model.new_frame();
+      while (!line.wants_frame()) env.wait_cycles(1);
+      repeat (per_frame) begin
+        int flow = flow_list[index % flow_list.size()];
+        longint group = index / flow_list.size();
+        frame.add(next_message(flow, base[env.cfg.dl_flow[flow].port] + group));
+        index++;
+      end
+      line.push_frame(frame, now());
+    end
+  endtask
+
+  // Every flow's message for the BF lead_bfs ahead, once per BF of port 0,
+  // in random order and one per frame
+  task automatic nominal_rate();
+    longint bf;
+    run_start = now();
+    bf = port_bf(0);
+    for (int i = 0; i < rate_bfs && !over_cut(); i++) begin
+      int order[$] = flow_list;
+      while (port_bf(0) == bf) env.wait_cycles(1);
+      bf = port_bf(0);
+      order.shuffle();
+      foreach (order[j]) begin
+        dl_frame frame = dl.model.new_frame();
+        int port = int'(env.cfg.dl_flow[order[j]].port);
+        frame.add(next_message(order[j], port_bf(port) + lead_bfs));
+        line.push_frame(frame, now());
+      end
+    end
+  endtask
+
+  virtual task body();
+    configure_flows();
+    start();
+    case (rate_case)
+      DL_RATE_ONE_MESSAGE: back_to_back(1);
+      DL_RATE_THREE_MESSAGES: back_to_back(3);
+      default: nominal_rate();
+    endcase
+    while (line.pending.size() != 0) env.wait_cycles(1);
+    run_end = line.wire_end_cycle();
+    while (!line.idle()) env.wait_cycles(1);
+    dl.drain();
+  endtask
+
+  // CHECKS
+  virtual task final_checks();
+    longint middle;
+    longint first_half;
+    longint second_half;
+    string curve;
+    int not_accepted;
+
+    // Backlog and its curve in tenths of the run
+    middle = (run_start + run_end) / 2;
+    first_half = line.backlog_between(run_start, middle);
+    second_half = line.backlog_between(middle, now() + 1);
+    curve = "";
+    for (int i = 0; i < 10; i++) begin
+      longint from = run_start + (run_end - run_start) * i / 10;
+      longint to = run_start + (run_end - run_start) * (i + 1) / 10;
+      curve = {curve, $sformatf(" %0d", line.backlog_between(from, to))};
+    end
+    $display("RX_BACKLOG %s %0d", name, line.backlog_max);
+    hfh_log::metric($sformatf("%s_backlog", name), $sformatf("%0d", line.backlog_max));
+    hfh_log::info($sformatf("%0d frames on the line in cycles %0d to %0d, backlog by tenths of the run:%s",
+                            line.frames_taken, run_start, run_end, curve));
+    hfh_log::info($sformatf("largest backlog %0d bytes in cycle %0d, %0d in the first half, %0d in the second",
+                            line.backlog_max, line.backlog_max_cycle, first_half, second_half));
+    if (cut_short)
+      hfh_log::error($sformatf("traffic stopped after %0d frames at a backlog over %0d bytes",
+                               line.frames_taken, cut_backlog));
+    if (line.backlog_max > backlog_limit)
+      hfh_log::error($sformatf("receive backlog of %0d bytes over the %0d-byte limit",
+                               line.backlog_max, backlog_limit));
+    if (second_half > first_half)
+      hfh_log::error($sformatf("receive backlog grows: %0d bytes in the second half of the run, %0d in the first",
+                               second_half, first_half));
+
+    // Every message is legal and must be accepted
+    foreach (dl.model.messages[i]) begin
+      if (dl.model.messages[i].mask != (dl_mask_t'(1) << DL_ACCEPTED)) begin
+        not_accepted++;
+        if (not_accepted == 1)
+          dl.model.error($sformatf("%s not accepted: %s", dl.model.messages[i].describe(),
+                                   dl_outcome_names(dl.model.messages[i].mask)));
+      end
+    end
+    if (not_accepted > 0)
+      dl.model.error($sformatf("%0d of %0d messages not accepted", not_accepted,
+                               dl.model.messages.size()));
+    super.final_checks();
+  endtask
+endclass
