@@ -58,12 +58,12 @@ endclass
 
 // RECEIVE RATE
 // The MAC receive model sends at 50 Gb/s and measures how many bytes wait
-// for hfh_mac_rx_tready. Each case prints one RX_BACKLOG line. The two
-// cases at the flows' nominal rates must stay within 4 KB.
+// for hfh_mac_rx_tready. Each case prints one RX_BACKLOG line. Every case
+// but the short messages must stay within 4 KB.
 typedef enum {
-  RX_MIN_FRAMES,      // one 14-byte message per minimum frame
   RX_SHORT_MESSAGES,  // 62 messages of 24 bytes per 1,500-octet frame
   RX_CW_BURST,        // control-word messages of four ports at Tcw = 128
+  RX_CW_OPTION1,      // control-word messages of four option-1 ports, IQ behind them
   RX_FULL_LOAD        // 64 flows at 96 units with the tunnel on every port
 } rx_rate_case_e;
 
@@ -80,6 +80,7 @@ class rx_rate_test extends cw_base_test;
   bit              cw_started;
   int unsigned     lead_bfs;  // IQ messages leave this many BFs ahead of their first BF
   int unsigned     burst_bfs = 40;  // one burst of IQ frames every so many BFs
+  longint          next_group = -1;  // next IQ group of the option-1 case
 
   function new(hfh_env env, string name, rx_rate_case_e rate_case);
     super.new(env, name);
@@ -87,14 +88,7 @@ class rx_rate_test extends cw_base_test;
     check_iq = 1'b0;
 
     // Bursts leave room for the backpressure, so no message is late
-    case (rate_case)
-      RX_MIN_FRAMES: begin
-        lead_bfs = 60;
-        burst_bfs = 60;
-      end
-      RX_SHORT_MESSAGES: lead_bfs = 60;
-      default: lead_bfs = 24;
-    endcase
+    lead_bfs = rate_case == RX_SHORT_MESSAGES ? 60 : 24;
     void'($value$plusargs("RX_LEAD=%d", lead_bfs));
     line = new(env.vif);
     line.cw_model = cw_dl;
@@ -107,7 +101,7 @@ class rx_rate_test extends cw_base_test;
       end
     env.add(line);
     foreach (cw_monitors[p]) cw_monitors[p].iq_zero = 1'b0;
-    if (rate_case == RX_CW_BURST || rate_case == RX_FULL_LOAD) backlog_limit = 4096;
+    if (rate_case != RX_SHORT_MESSAGES) backlog_limit = 4096;
   endfunction
 
   // DOWNLINK FLOWS
@@ -256,10 +250,6 @@ class rx_rate_test extends cw_base_test;
     int unsigned flow;
     setup_eth();
     case (rate_case)
-      RX_MIN_FRAMES: begin
-        setup_port(0, 3);
-        for (flow = 0; flow < 16; flow++) setup_dl_flow(flow, 0, 8, 1, 0);
-      end
       RX_SHORT_MESSAGES: begin
         for (int unsigned port = 0; port < NUM_PORTS; port++) setup_port(port, 7);
         for (flow = 0; flow < 62; flow++) setup_dl_flow(flow, flow * NUM_PORTS / 62, 12, 4, 0);
@@ -267,6 +257,13 @@ class rx_rate_test extends cw_base_test;
       RX_CW_BURST: begin
         for (int unsigned port = 0; port < NUM_PORTS; port++)
           setup_cw_port(port, 8, {63'h7fff_ffff_ffff_ffff, 1'b0}, 4'hF);
+      end
+      RX_CW_OPTION1: begin
+        // One-byte words of every free subchannel, and one flow filling each port
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          setup_cw_port(port, 1, {63'h7fff_ffff_ffff_ffff, 1'b0}, 4'hF);
+          setup_dl_flow(port, port, 15, 4, 4);
+        end
       end
       default: begin
         bit [63:0] ns;
@@ -287,32 +284,35 @@ class rx_rate_test extends cw_base_test;
     start_timing();
     while (!env.timing.locked) env.wait_cycles(1);
     env.wait_cycles(3 * BF_CYCLES);
-    bfs = (rate_case == RX_MIN_FRAMES || rate_case == RX_SHORT_MESSAGES) ? 3 * burst_bfs :
-                                                                          6 * CW_MSG_BFS;
+    bfs = rate_case == RX_SHORT_MESSAGES ? 3 * burst_bfs : 6 * CW_MSG_BFS;
 
     for (int unsigned i = 0; i < bfs; i++) begin
       longint bf;
       wait_next_bf();
       bf = cw_dl.port_bf_at(0, now());
       case (rate_case)
-        RX_MIN_FRAMES:
-          if (bf % burst_bfs == 0)
-            for (longint a = bf + lead_bfs; a < bf + lead_bfs + 20; a++)
-              foreach (enabled[j]) begin
-                int unsigned single[$];
-                single.push_back(enabled[j]);
-                send_group(single, a, 1);
-              end
         RX_SHORT_MESSAGES:
           if (bf % burst_bfs == 0)
             for (longint a = bf + lead_bfs; a < bf + lead_bfs + 20; a++) send_group(enabled, a, 62);
         default: begin
           if (rate_case == RX_FULL_LOAD && bf % 8 == 0) send_group(enabled, bf + lead_bfs, 7);
           if (bf % CW_MSG_BFS == 16) begin
-            if (!cw_started)
+            bit first;
+            first = !cw_started;
+            if (first)
               for (int unsigned q = 1; q < 3; q++) send_quarter(bf / CW_MSG_BFS + q);
             send_quarter(bf / CW_MSG_BFS + 3);
             cw_started = 1'b1;
+
+            // IQ right behind one quarter's four messages, up to 136 BFs
+            // ahead, one frame per group of 16 BFs
+            if (rate_case == RX_CW_OPTION1 && !first) begin
+              if (next_group < 0) next_group = ((bf + lead_bfs + 15) / 16) * 16;
+              while (next_group + 16 <= bf + 136) begin
+                send_group(enabled, next_group, enabled.size());
+                next_group += 16;
+              end
+            end
           end
         end
       endcase
@@ -329,9 +329,9 @@ class rx_rate_test extends cw_base_test;
                               HFH_GCNT_POOL_EXHAUSTED, HFH_GCNT_RX_FIFO_OVERFLOW};
     string label;
     case (rate_case)
-      RX_MIN_FRAMES: label = "min_frames";
       RX_SHORT_MESSAGES: label = "short_messages_1500";
       RX_CW_BURST: label = "cw_tcw128";
+      RX_CW_OPTION1: label = "cw_option1";
       default: label = "full_load_tunnel";
     endcase
     $display("RX_BACKLOG %s %0d", label, line.backlog_max);

@@ -29,9 +29,9 @@ package cw_tests_pkg;
       "cw_ul_reset": begin cw_reset_test test = new(env, name, CW_UL_RESET); return test; end
       "cw_dl_reset": begin cw_reset_test test = new(env, name, CW_DL_RESET); return test; end
       "cw_renumber_lost": begin cw_renumber_lost_test test = new(env, name); return test; end
-      "rx_rate_min_frames": begin rx_rate_test test = new(env, name, RX_MIN_FRAMES); return test; end
       "rx_rate_short_messages": begin rx_rate_test test = new(env, name, RX_SHORT_MESSAGES); return test; end
       "rx_rate_cw": begin rx_rate_test test = new(env, name, RX_CW_BURST); return test; end
+      "rx_rate_cw_option1": begin rx_rate_test test = new(env, name, RX_CW_OPTION1); return test; end
       "rx_rate_full_load": begin rx_rate_test test = new(env, name, RX_FULL_LOAD); return test; end
       "comp_cw_design_review_w17m16": begin
         cw_comp_design_review_test test = new(env, name, 17, 5, 16);
