@@ -291,8 +291,18 @@ once its 32 bytes have arrived. The backlog is the bytes of whole beats that
 have arrived and wait because ``hfh_mac_rx_tready`` is low. Each test prints
 its maximum as ``RX_BACKLOG <case> <bytes>``. Every IQ message must be
 accepted, with no late, early, duplicate, sequence or format count and no
-frame-level error. The two cases at the flows' nominal rates fail above
+frame-level error. Every case but ``rx_rate_short_messages`` fails above
 4 KB.
+
+The tests on the minimal build (``dv/top/dl``) hand each frame to the
+downlink model once its last beat is taken, so the model judges it at the
+cycle the block saw it, and every sample played at the CPRI side is
+compared. Their flows have a sequence window of 16. They also fail when the
+backlog grows with the run: the run lasts from the first frame to the last
+byte on the line, and the largest backlog in its second half must not exceed
+that of its first half, measured over intervals of 50 cycles. Traffic stops
+once the backlog passes 64 KB, because the outcome is then known, and the
+test fails.
 
 .. list-table::
    :header-rows: 1
@@ -300,10 +310,21 @@ frame-level error. The two cases at the flows' nominal rates fail above
    * - Test
      - Traffic
      - Limit
-   * - ``rx_rate_min_frames``
-     - three bursts of 320 minimum frames back to back, each holding one
-       message of 2 data bytes, 60 BFs apart
-     - none
+   * - ``rx_rate_min_frames`` (``dl``)
+     - 10,000 minimum frames back to back, each holding one message of
+       2 data bytes (w = 8, k = 1, N = 1). 20 flows on four option-1 ports
+       take turns, so their nominal rates (20 frames per BF) exceed the
+       line (19.4 per BF) and each message goes 40 to 24 BFs ahead of its BF
+     - 4 KB, not growing
+   * - ``rx_rate_min_frames_three`` (``dl``)
+     - the same with three messages of 16, 16 and 14 bytes per frame, 60
+       flows on four option-2 ports
+     - 4 KB, not growing
+   * - ``rx_rate_sixteen_flows`` (``dl``)
+     - 16 flows at w = 15, k = 6, N = 1 on four option-5 ports for 2,000
+       BFs. In every BF each flow's message for the BF 40 ahead goes in a
+       frame of its own, in random order (16 frames per BF, 41 Gb/s)
+     - 4 KB, not growing
    * - ``rx_rate_short_messages``
      - three bursts of 20 frames of 1,488 data bytes back to back, each
        holding 62 messages of 24 bytes (the shortest messages that fill a
@@ -313,6 +334,13 @@ frame-level error. The two cases at the flows' nominal rates fail above
      - four option-8 ports with every subchannel tunneled (Tcw = 128,
        1,008 data bytes), one message per frame, the four ports' messages
        for each quarter back to back
+     - 4 KB
+   * - ``rx_rate_cw_option1``
+     - four option-1 ports with every subchannel tunneled (63 one-byte
+       words), one message per frame, the four ports' messages for each
+       quarter back to back and at once behind them IQ frames of the
+       ports' four flows (w = 15, k = 4, N = 16, 240 data bytes, four
+       messages per frame) for every group up to 136 BFs ahead
      - 4 KB
    * - ``rx_rate_full_load``
      - 64 flows at 96 units (four option-9 ports, 180-bit containers,
@@ -330,23 +358,44 @@ flows after a stall), ``ul_deadline_first_beat`` (``DEADLINE`` read 0),
 unchanged) and ``reg_compressed_refusal`` (no ``PSLVERR``) failed, and the
 others passed. With the fixes every one of them passes in ``make test``.
 
+The receive-rate figures below come from ``python3 dv/run_tests.py
+dv/top/dl --only <test>`` and ``dv/top/cw --only <test>`` on seed 1. The
+three tests of the minimal build fail on this RTL and are listed as known
+failures. Their growth was also measured over the whole run by giving the
+simulation ``+RX_CUT=100000000``, which moves the 64 KB stop out of reach.
+
 .. list-table:: Receive backlog
    :header-rows: 1
 
-   * - Case
+   * - Test
      - Maximum backlog
      - Notes
-   * - ``min_frames``
-     - 11,040 bytes
-     - the block takes a minimum frame in about 10.6 cycles against 4.5 on
-       the line. With bursts 40 BFs apart the backlog grew to 18,992 bytes
-       and messages went late
-   * - ``short_messages_1500``
+   * - ``rx_rate_min_frames``
+     - over 64 KB, stopped after 2,060 frames
+     - in the first 4,490 cycles the block took 342 frames, one per 13
+       cycles against one per 4.5 on the line. Over the whole run the backlog was 39,480 bytes at the end
+       of the first tenth and 256,740 bytes at the end, growing in every
+       tenth, and 9,684 of the 10,000 messages went late
+   * - ``rx_rate_min_frames_three``
+     - over 64 KB, stopped after 1,722 frames
+     - 6,152 bytes in the first tenth of the run and 5 to 8 KB more in
+       each later tenth. 556 of the 5,166 messages were accepted and the
+       rest went late
+   * - ``rx_rate_sixteen_flows``
+     - over 64 KB, stopped after 208 BFs
+     - the backlog grows by about 520 bytes per BF (15,540 bytes after
+       30 BFs) until the messages go late. Over 300 BFs it reached
+       85,740 bytes
+   * - ``rx_rate_short_messages``
      - 4,538 bytes
      -
-   * - ``cw_tcw128``
+   * - ``rx_rate_cw``
      - 266 bytes
      - within 4 KB
-   * - ``full_load_tunnel``
+   * - ``rx_rate_cw_option1``
+     - 2,650 bytes
+     - within 4 KB. The four messages hold the parser about 264 cycles and
+       the ingress FIFO takes 2 KB of the IQ behind them
+   * - ``rx_rate_full_load``
      - 64 bytes
      - within 4 KB, line busy for 99.5% of the run
