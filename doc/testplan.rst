@@ -363,6 +363,11 @@ dv/top/dl --only <test>`` and ``dv/top/cw --only <test>`` on seed 1. The
 three tests of the minimal build fail on this RTL and are listed as known
 failures. Their growth was also measured over the whole run by giving the
 simulation ``+RX_CUT=100000000``, which moves the 64 KB stop out of reach.
+To check the test itself, ``rx_rate_sixteen_flows`` was run with
+``+RX_FLOWS=5 +RX_BFS=300``, five flows that the present parser keeps up
+with. It passed with all 1,500 messages accepted, 1,469 BFs compared and no
+backlog. With seven flows (``+RX_FLOWS=7 +RX_BFS=600``) the backlog grew to
+13,860 bytes and messages went late.
 
 .. list-table:: Receive backlog
    :header-rows: 1

@@ -56,6 +56,7 @@ class dl_rx_rate_test extends dl_base_test;
   int lead_bfs = 40;  // first target BF ahead of the port's BF
   int backlog_limit = 4096;
   int cut_backlog = 65_536;  // traffic stops here, the outcome being known
+  int flows_used = NUM_FLOWS;  // fewer flows leave a run the present parser keeps up with
   int flow_list[$];
   int flow_seq[NUM_FLOWS];
   longint run_start;
@@ -69,6 +70,7 @@ class dl_rx_rate_test extends dl_base_test;
     void'($value$plusargs("RX_FRAMES=%d", frames));
     void'($value$plusargs("RX_BFS=%d", rate_bfs));
     void'($value$plusargs("RX_CUT=%d", cut_backlog));
+    void'($value$plusargs("RX_FLOWS=%d", flows_used));
     line = new(env.vif, dl.model);
     line.curve_cycles = 50;
     foreach (env.components[i])
@@ -94,6 +96,7 @@ class dl_rx_rate_test extends dl_base_test;
     for (int i = 0; i < per_port[kind]; i++)
       for (int p = 0; p < NUM_PORTS; p++) begin
         int flow = flow_list.size();
+        if (flow >= flows_used) break;
         set_flow(flow, p, width, samples, 0, 0, 16);
         add_entry(p, flow);
         flow_list.push_back(flow);
