@@ -1,7 +1,7 @@
 // RECEIVE RATE WITH SAMPLE CHECKS
-// Frames go through the 50 Gb/s MAC line model, which arrives whether or not
-// the block takes it, and the downlink model judges each frame once its last
-// beat is taken. Every accepted sample is compared at the CPRI side.
+// Frames go through the 50 Gb/s MAC line model, whose bytes arrive whether
+// or not the block takes them, and the downlink model judges each frame once
+// its last beat is taken. Every accepted sample is compared at the CPRI side.
 class dl_wire_frame extends hfh_wire_frame;
   dl_frame frame;
 endclass
@@ -56,7 +56,7 @@ class dl_rx_rate_test extends dl_base_test;
   int lead_bfs = 40;  // first target BF ahead of the port's BF
   int backlog_limit = 4096;
   int cut_backlog = 65_536;  // traffic stops here, the outcome being known
-  int flows_used = NUM_FLOWS;  // fewer flows leave a run the present parser keeps up with
+  int flows_used = NUM_FLOWS;  // fewer flows check the test against a slower parser
   int flow_list[$];
   int flow_seq[NUM_FLOWS];
   longint run_start;
