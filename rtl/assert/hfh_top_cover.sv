@@ -461,12 +461,37 @@ module hfh_top_cover
   // TABLE SWITCHES AND WRAPS
   logic           [NUM_PORTS-1:0]            ul_active_q;
   logic           [NUM_PORTS-1:0]            dl_active_q;
-  logic           [NUM_PORTS-1:0][RFN_W-1:0] rx_rfn_q;  // at the port's last radio frame start
+  logic           [NUM_PORTS-1:0]            rx_frame_zero_q;  // last radio frame start was 0
   hfh_port_time_t [NUM_PORTS-1:0]            tx_time_q;  // at the port's last transmit BF start
   logic           [NUM_PORTS-1:0]            ul_switch_traffic;
   logic           [NUM_PORTS-1:0]            dl_switch_traffic;
   logic           [NUM_PORTS-1:0]            ul_wrap_traffic;
   logic           [NUM_PORTS-1:0]            dl_wrap_traffic;
+
+  // A flow's pick of its last group of radio frame 4,095 (number 255 in the
+  // pick, Z = 149) followed by its pick of the first group of radio frame 0.
+  // The framer's own 12-bit number must read 0 at the radio frame start in
+  // between, which with 255 before it can only be the wrap from 4,095.
+  logic pick_iq;
+  logic pick_last_group;
+  logic pick_first_group;
+  logic pick_wrap;
+  logic [NUM_FLOWS-1:0] last_group_q;  // flow's latest pick closed radio frame 255 mod 256
+
+  assign pick_iq = sch_dm_pick_valid && dm_sch_pick_ready && !sch_dm_pick.cw;
+  assign pick_last_group = (sch_dm_pick.rfn == '1) && (sch_dm_pick.z == Z_W'(Z_COUNT - 1))
+      && ((X_W + 1)'(sch_dm_pick.x) + ((X_W + 1)'(1) << sch_dm_pick.n_log2) == (X_W + 1)'(256));
+  assign pick_first_group = (sch_dm_pick.rfn == '0) && (sch_dm_pick.z == '0)
+      && (sch_dm_pick.x == '0);
+  assign pick_wrap = pick_iq && pick_first_group && last_group_q[sch_dm_pick.flow];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_group_q <= '0;
+    end else if (pick_iq) begin
+      last_group_q[sch_dm_pick.flow] <= pick_last_group;
+    end
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     always_ff @(posedge clk or negedge rst_n) begin
@@ -481,9 +506,9 @@ module hfh_top_cover
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rx_rfn_q[port] <= '0;
+        rx_frame_zero_q[port] <= 1'b0;
       end else if (fr_regs_rf_start[port]) begin
-        rx_rfn_q[port] <= fr_regs_rfn[port];
+        rx_frame_zero_q[port] <= fr_regs_rfn[port] == '0;
       end
     end
 
@@ -499,8 +524,8 @@ module hfh_top_cover
                                    && pick_recent[port];
     assign dl_switch_traffic[port] = (regs_dl_table_sel[port].active != dl_active_q[port])
                                    && commit_recent[port];
-    assign ul_wrap_traffic[port]   = fr_regs_rf_start[port] && (fr_regs_rfn[port] == '0)
-                                   && (rx_rfn_q[port] == '1) && pick_recent[port];
+    assign ul_wrap_traffic[port]   = pick_wrap && (sch_dm_pick.port == PORT_W'(port))
+                                   && rx_frame_zero_q[port];
     assign dl_wrap_traffic[port]   = tim_tx_port_time[port].bf_start
                                    && (tim_tx_port_time[port].rfn == '0)
                                    && (tim_tx_port_time[port].z == '0)
