@@ -52,9 +52,11 @@ that port within the last 16 BFs.
      - a port flips to the new uplink table copy while its flows are picked
      - ``ul_table_switch``
    * - ``cp_ul_rfn_wrap``
-     - a receive port that has decoded radio frame 4,095 wraps Z from 149 to 0
-       and predicts radio frame 0 while its flows are picked
-     - ``ul_rfn_wrap_frame``
+     - a flow's pick of its last group with radio frame number 255 and Z = 149
+       is followed by its pick of the group at radio frame 0, Z = 0, X = 0,
+       and the framer of its port reported radio frame 0 at the radio frame
+       start between them, so the framer's number passed from 4,095 to 0
+     - ``ul_rfn_wrap``, ``ul_rfn_wrap_frame``
    * - ``cp_dl_chain_overrun_mid``
      - a kept frame whose payload sizes run past its end at the second
        message or later
@@ -280,6 +282,21 @@ comparison by accident.
      - ``ul``
      - the same writes on the minimal build
      - every write with ``COMPRESSED`` set is refused
+   * - ``ul_rfn_wrap``
+     - ``ul``
+     - ports at options 1, 3 and 7 started at Z = 148 (X = 0 and 90) and at
+       Z = 149 (X = 20) of radio frame 4,095, with flows at every N, run 600
+       BFs into radio frame 0
+     - every message matches the model, the radio frame number field
+       included for every message that begins after the port's BFN words at
+       X = 192, and each flow sends its last group of radio frame 4,095 and
+       then its first group of radio frame 0
+   * - ``ul_rfn_wrap_frame``
+     - ``ul``
+     - one option-1 port with flows at N = 8 and 16, started at Z = 149 of
+       radio frame 4,094 and run through all of radio frame 4,095
+       (38,650 BFs)
+     - as above, within the testbench's cycle limit of 3,500,000 cycles
 
 Receive backlog
 ---------------

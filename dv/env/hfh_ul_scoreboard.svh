@@ -22,6 +22,17 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   int unsigned     late_possible[NUM_FLOWS];  // sent messages that may count DEADLINE
   int unsigned     late_sure[NUM_FLOWS];  // and those that must
 
+  // RADIO FRAME NUMBER
+  // Messages whose number field was compared with the model, those sent before
+  // the port decoded its BFN words, and the flow's checked pairs of radio frame
+  // 255 mod 256 at Z = 149 followed by radio frame 0 at Z = 0, X = 0
+  int unsigned     rfn_checked[NUM_FLOWS];
+  int unsigned     rfn_unchecked[NUM_FLOWS];
+  int unsigned     rfn_wraps[NUM_FLOWS];
+  bit              rfn_last_checked[NUM_FLOWS];
+  bit [7:0]        rfn_last_field[NUM_FLOWS];
+  bit [Z_W-1:0]    rfn_last_z[NUM_FLOWS];
+
   // A message may be judged late when it is picked. Picks go in deadline
   // order and leave in pick order, and the staging holds at most 16 messages
   // and 512 beats. So when the messages with earlier deadlines that are still
@@ -87,6 +98,10 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       late_possible[f] = 0;
       late_sure[f] = 0;
       header_cycles[f].delete();
+      rfn_checked[f] = 0;
+      rfn_unchecked[f] = 0;
+      rfn_wraps[f] = 0;
+      rfn_last_checked[f] = 1'b0;
       flow_epoch[f] = model.epoch;
       sent_log.delete();
       sent_header.delete();
@@ -243,6 +258,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     if (message.rfn_known && frame.data[at+7] != message.rfn[7:0])
       hfh_log::error($sformatf("%s: rfn %0d, expected %0d (%s)", where, frame.data[at+7],
                                message.rfn[7:0], message.describe()));
+    count_rfn(flow, message, frame.data[at+7]);
     if (frame.data[at+10] != (message.compressed ? {3'b100, 5'(message.mantissa)} :
                                                    {3'b000, 5'(message.width)}))
       hfh_log::error($sformatf("%s: format byte %02x (%s)", where, frame.data[at+10],
@@ -284,6 +300,22 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     sent[flow]++;
     total_sent[flow]++;
     return common_header(cfg.eth.revision, c_bit, cfg.eth.type_iq, model_size);
+  endfunction
+
+  local function void count_rfn(int unsigned flow, hfh_ul_message message, bit [7:0] field);
+    if (!message.rfn_known) begin
+      rfn_unchecked[flow]++;
+      rfn_last_checked[flow] = 1'b0;
+      return;
+    end
+    rfn_checked[flow]++;
+    if (rfn_last_checked[flow] && rfn_last_field[flow] == 8'd255 &&
+        rfn_last_z[flow] == Z_W'(Z_COUNT - 1) && field == 8'd0 && message.z == 0 &&
+        message.x == 0)
+      rfn_wraps[flow]++;
+    rfn_last_checked[flow] = 1'b1;
+    rfn_last_field[flow] = field;
+    rfn_last_z[flow] = message.z;
   endfunction
 
   // Messages sure to have been picked after their deadline, per flow, from the
