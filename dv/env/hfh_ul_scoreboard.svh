@@ -319,22 +319,77 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   endfunction
 
   // Messages sure to have been picked after their deadline, per flow, from the
-  // messages sent since the last reset or clear
+  // messages sent since the last reset or clear. A message counts when the
+  // bytes of messages ahead of it in deadline order (ties to the lower flow)
+  // whose headers left more than a BF after its deadline exceed the staging.
+  // Messages join a tree of byte sums by deadline rank, latest header first,
+  // while the limits are taken latest first. A double loop over the messages
+  // would take far longer than the simulation of a whole radio frame.
+  localparam int unsigned INDEX_W = 24;
+
+  static function longint unsigned deadline_key(hfh_ul_message message);
+    return message.deadline_cycle << FLOW_W | longint'(message.flow);
+  endfunction
+
+  // Keys strictly below key in the sorted keys
+  static function int unsigned rank(const ref longint unsigned keys[$], longint unsigned key);
+    int unsigned low;
+    int unsigned high;
+    low = 0;
+    high = keys.size();
+    while (low < high) begin
+      int unsigned middle;
+      middle = (low + high) / 2;
+      if (keys[middle] < key) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
   function void count_late_sure();
+    longint unsigned keys[$];
+    longint unsigned by_header[$];
+    longint unsigned by_limit[$];
+    longint unsigned tree[];
+    int unsigned added;
+
     foreach (late_sure[f]) late_sure[f] = 0;
     foreach (sent_log[i]) begin
-      hfh_ul_message message = sent_log[i];
-      longint unsigned after = message.deadline_cycle + BF_CYCLES;
-      longint unsigned waiting = 0;
-      if (cleared && sent_header[i] <= clear_cycle + sent_before) continue;
-      foreach (sent_log[j]) begin
-        hfh_ul_message other = sent_log[j];
-        if (sent_header[j] <= after) continue;
-        if (other.deadline_cycle < message.deadline_cycle ||
-            (other.deadline_cycle == message.deadline_cycle && other.flow < message.flow))
-          waiting += ECPRI_HDR_BYTES + MSG_HDR_BYTES + other.data.size();
+      keys.push_back(deadline_key(sent_log[i]));
+      by_header.push_back(sent_header[i] << INDEX_W | longint'(i));
+      by_limit.push_back((sent_log[i].deadline_cycle + BF_CYCLES) << INDEX_W | longint'(i));
+    end
+    keys.sort();
+    by_header.rsort();
+    by_limit.rsort();
+    tree = new[keys.size() + 1];
+
+    added = 0;
+    foreach (by_limit[q]) begin
+      int unsigned index;
+      longint unsigned after;
+      longint unsigned waiting;
+      index = int'(by_limit[q] & ((64'd1 << INDEX_W) - 1));
+      after = by_limit[q] >> INDEX_W;
+
+      // Messages whose header left after the limit
+      while (added < by_header.size() && (by_header[added] >> INDEX_W) > after) begin
+        int unsigned other;
+        hfh_ul_message message;
+        other = int'(by_header[added] & ((64'd1 << INDEX_W) - 1));
+        message = sent_log[other];
+        for (int unsigned node = rank(keys, deadline_key(message)) + 1; node < tree.size();
+             node += node & -node)
+          tree[node] += ECPRI_HDR_BYTES + MSG_HDR_BYTES + message.data.size();
+        added++;
       end
-      if (waiting > staging_bytes) late_sure[message.flow]++;
+
+      if (cleared && sent_header[index] <= clear_cycle + sent_before) continue;
+      waiting = 0;
+      for (int unsigned node = rank(keys, deadline_key(sent_log[index])); node > 0;
+           node -= node & -node)
+        waiting += tree[node];
+      if (waiting > staging_bytes) late_sure[sent_log[index].flow]++;
     end
   endfunction
 
