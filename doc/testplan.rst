@@ -298,6 +298,72 @@ comparison by accident.
        (38,650 BFs)
      - as above, within the testbench's cycle limit of 3,500,000 cycles
 
+Radio frame wrap
+----------------
+
+A receive port learns its radio frame number from the BFN words at X = 128
+and X = 192, so a port started at Z = 148 or 149 of radio frame 4,095, before
+X = 128, wraps to radio frame 0 within a few hundred BFs with its number
+known. ``ul_rfn_wrap`` does this on three ports. The scoreboard compares the
+radio frame number of every message that begins after the port's BFN words,
+and counts per flow the messages numbered 255 at Z = 149 that are directly
+followed by one numbered 0 at Z = 0, X = 0. The test requires exactly one
+such pair in every flow, and at most as many unchecked messages as groups
+that begin before X = 192 of the first hyperframe.
+
+``cp_dl_rfn_wrap`` compares each transmit BF start with the one before it,
+so it needs no whole radio frame. ``cp_ul_rfn_wrap`` is defined on the picks
+instead of on a radio frame start seen at 4,095, which only a port running
+through all of that radio frame could reach.
+
+``ul_rfn_wrap_frame`` simulates 3,368,066 cycles, and the testbench's cycle
+watchdog (``cycle_limit`` in ``hfh_env``) fails it at 3,500,000. We profiled
+the earlier version of the test (three flows at N = 1 on an option-3 port)
+with ``perf``. During traffic the design's model took about 90% of the time
+and the testbench classes under a tenth, but the scoreboard's end-of-test count of
+messages sure to be late compared every sent message with every other (about
+116,000 messages) and had not finished after the simulation itself was done.
+The count now sorts the messages once and sums their bytes in a tree by
+deadline rank. For the run of both folders below, a build that also ran the
+old double loop on every test of fewer than 20,000 messages found the two
+counts equal in all of them.
+
+The runs below were made on a machine shared with other jobs (load average
+about 30 on 8 cores), so the wall times are two to three times the CPU times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Result
+   * - ``cp_ul_rfn_wrap`` in ``ul_rfn_wrap``
+     - ``python3 dv/run_tests.py dv/top/ul dv/top/dl --only ul_rfn_wrap
+       --coverage``, read from the test's coverage data
+     - 7 hits, one per flow
+   * - ``cp_dl_rfn_wrap`` in ``dl_z_wrap`` (seed 16)
+     - the same coverage build
+     - 2 hits, one per port
+   * - earlier ``ul_rfn_wrap_frame``, non-coverage build
+     - the test binary run alone
+     - the late count still running at 715 s wall and 287 s CPU, when the
+       run was stopped
+   * - ``ul_rfn_wrap_frame``, non-coverage build
+     - ``python3 dv/run_tests.py dv/top/ul dv/top/dl --jobs 2``
+     - passes, 354 s wall, 133 s CPU
+   * - the same, as committed
+     - ``python3 dv/run_tests.py dv/top/ul --only ul_rfn_wrap_frame
+       --jobs 2``
+     - passes, 181 s wall, 141 s CPU
+   * - ``ul_rfn_wrap_frame``, coverage build
+     - the coverage build above, test run alone
+     - passes, 922 s wall, 354 s CPU, so at this load the runner's 900 s
+       wall-clock limit would have stopped it
+   * - ``dv/top/ul`` and ``dv/top/dl`` whole
+     - ``python3 dv/run_tests.py dv/top/ul dv/top/dl --jobs 2``
+     - 2,192 s on 2 jobs, 92 of 93 pass. ``dl_switch_move`` (seed 27), which
+       runs up to four radio frames, reached the 900 s wall-clock limit
+
 Receive backlog
 ---------------
 
