@@ -362,7 +362,8 @@ about 30 on 8 cores), so the wall times are two to three times the CPU times.
    * - ``dv/top/ul`` and ``dv/top/dl`` whole
      - ``python3 dv/run_tests.py dv/top/ul dv/top/dl --jobs 2``
      - 2,192 s on 2 jobs, 92 of 93 pass. ``dl_switch_move`` (seed 27), which
-       runs up to four radio frames, reached the 900 s wall-clock limit
+       simulates three radio frames, reached the 900 s wall-clock limit. Run
+       alone from the same binary it passes in 1,209 s wall and 461 s CPU
 
 Receive backlog
 ---------------
