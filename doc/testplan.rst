@@ -364,6 +364,12 @@ about 30 on 8 cores), so the wall times are two to three times the CPU times.
      - 2,192 s on 2 jobs, 92 of 93 pass. ``dl_switch_move`` (seed 27), which
        simulates three radio frames, reached the 900 s wall-clock limit. Run
        alone from the same binary it passes in 1,209 s wall and 461 s CPU
+   * - ``dv/top/cw``, ``dv/top/comp`` and ``dv/top/duplex`` whole, as
+       committed
+     - ``python3 dv/run_tests.py dv/top/cw dv/top/comp dv/top/duplex
+       --jobs 2``
+     - 1,811 s on 2 jobs, 56 pass and ``cw_ul_concat`` fails as listed in
+       the known failures
 
 Receive backlog
 ---------------
