@@ -22,6 +22,17 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   int unsigned     late_possible[NUM_FLOWS];  // sent messages that may count DEADLINE
   int unsigned     late_sure[NUM_FLOWS];  // and those that must
 
+  // RADIO FRAME NUMBER
+  // Messages whose number field was compared with the model, those sent before
+  // the port decoded its BFN words, and the flow's checked pairs of radio frame
+  // 255 mod 256 at Z = 149 followed by radio frame 0 at Z = 0, X = 0
+  int unsigned     rfn_checked[NUM_FLOWS];
+  int unsigned     rfn_unchecked[NUM_FLOWS];
+  int unsigned     rfn_wraps[NUM_FLOWS];
+  bit              rfn_last_checked[NUM_FLOWS];
+  bit [7:0]        rfn_last_field[NUM_FLOWS];
+  bit [Z_W-1:0]    rfn_last_z[NUM_FLOWS];
+
   // A message may be judged late when it is picked. Picks go in deadline
   // order and leave in pick order, and the staging holds at most 16 messages
   // and 512 beats. So when the messages with earlier deadlines that are still
@@ -87,6 +98,10 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       late_possible[f] = 0;
       late_sure[f] = 0;
       header_cycles[f].delete();
+      rfn_checked[f] = 0;
+      rfn_unchecked[f] = 0;
+      rfn_wraps[f] = 0;
+      rfn_last_checked[f] = 1'b0;
       flow_epoch[f] = model.epoch;
       sent_log.delete();
       sent_header.delete();
@@ -243,6 +258,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     if (message.rfn_known && frame.data[at+7] != message.rfn[7:0])
       hfh_log::error($sformatf("%s: rfn %0d, expected %0d (%s)", where, frame.data[at+7],
                                message.rfn[7:0], message.describe()));
+    count_rfn(flow, message, frame.data[at+7]);
     if (frame.data[at+10] != (message.compressed ? {3'b100, 5'(message.mantissa)} :
                                                    {3'b000, 5'(message.width)}))
       hfh_log::error($sformatf("%s: format byte %02x (%s)", where, frame.data[at+10],
@@ -286,23 +302,94 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     return common_header(cfg.eth.revision, c_bit, cfg.eth.type_iq, model_size);
   endfunction
 
+  local function void count_rfn(int unsigned flow, hfh_ul_message message, bit [7:0] field);
+    if (!message.rfn_known) begin
+      rfn_unchecked[flow]++;
+      rfn_last_checked[flow] = 1'b0;
+      return;
+    end
+    rfn_checked[flow]++;
+    if (rfn_last_checked[flow] && rfn_last_field[flow] == 8'd255 &&
+        rfn_last_z[flow] == Z_W'(Z_COUNT - 1) && field == 8'd0 && message.z == 0 &&
+        message.x == 0)
+      rfn_wraps[flow]++;
+    rfn_last_checked[flow] = 1'b1;
+    rfn_last_field[flow] = field;
+    rfn_last_z[flow] = message.z;
+  endfunction
+
   // Messages sure to have been picked after their deadline, per flow, from the
-  // messages sent since the last reset or clear
+  // messages sent since the last reset or clear. A message counts when the
+  // bytes of messages ahead of it in deadline order (ties to the lower flow)
+  // whose headers left more than a BF after its deadline exceed the staging.
+  // Messages join a tree of byte sums by deadline rank, latest header first,
+  // while the limits are taken latest first. A double loop over the messages
+  // would take far longer than the simulation of a whole radio frame.
+  localparam int unsigned INDEX_W = 24;
+
+  static function longint unsigned deadline_key(hfh_ul_message message);
+    return message.deadline_cycle << FLOW_W | longint'(message.flow);
+  endfunction
+
+  // Keys strictly below key in the sorted keys
+  static function int unsigned rank(const ref longint unsigned keys[$], longint unsigned key);
+    int unsigned low;
+    int unsigned high;
+    low = 0;
+    high = keys.size();
+    while (low < high) begin
+      int unsigned middle;
+      middle = (low + high) / 2;
+      if (keys[middle] < key) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
   function void count_late_sure();
+    longint unsigned keys[$];
+    longint unsigned by_header[$];
+    longint unsigned by_limit[$];
+    longint unsigned tree[];
+    int unsigned added;
+
     foreach (late_sure[f]) late_sure[f] = 0;
     foreach (sent_log[i]) begin
-      hfh_ul_message message = sent_log[i];
-      longint unsigned after = message.deadline_cycle + BF_CYCLES;
-      longint unsigned waiting = 0;
-      if (cleared && sent_header[i] <= clear_cycle + sent_before) continue;
-      foreach (sent_log[j]) begin
-        hfh_ul_message other = sent_log[j];
-        if (sent_header[j] <= after) continue;
-        if (other.deadline_cycle < message.deadline_cycle ||
-            (other.deadline_cycle == message.deadline_cycle && other.flow < message.flow))
-          waiting += ECPRI_HDR_BYTES + MSG_HDR_BYTES + other.data.size();
+      keys.push_back(deadline_key(sent_log[i]));
+      by_header.push_back(sent_header[i] << INDEX_W | longint'(i));
+      by_limit.push_back((sent_log[i].deadline_cycle + BF_CYCLES) << INDEX_W | longint'(i));
+    end
+    keys.sort();
+    by_header.rsort();
+    by_limit.rsort();
+    tree = new[keys.size() + 1];
+
+    added = 0;
+    foreach (by_limit[q]) begin
+      int unsigned index;
+      longint unsigned after;
+      longint unsigned waiting;
+      index = int'(by_limit[q] & ((64'd1 << INDEX_W) - 1));
+      after = by_limit[q] >> INDEX_W;
+
+      // Messages whose header left after the limit
+      while (added < by_header.size() && (by_header[added] >> INDEX_W) > after) begin
+        int unsigned other;
+        hfh_ul_message message;
+        other = int'(by_header[added] & ((64'd1 << INDEX_W) - 1));
+        message = sent_log[other];
+        for (int unsigned node = rank(keys, deadline_key(message)) + 1; node < tree.size();
+             node += node & -node)
+          tree[node] += ECPRI_HDR_BYTES + MSG_HDR_BYTES + message.data.size();
+        added++;
       end
-      if (waiting > staging_bytes) late_sure[message.flow]++;
+
+      if (cleared && sent_header[index] <= clear_cycle + sent_before) continue;
+      waiting = 0;
+      for (int unsigned node = rank(keys, deadline_key(sent_log[index])); node > 0;
+           node -= node & -node)
+        waiting += tree[node];
+      if (waiting > staging_bytes) late_sure[sent_log[index].flow]++;
     end
   endfunction
 
