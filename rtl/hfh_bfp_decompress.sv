@@ -3,15 +3,13 @@ module hfh_bfp_decompress
   import hfh_pkg::*;
   import hfh_playout_pkg::*;
 (
-    input  logic [BFP_WINDOW_W-1:0] window,         // source bits from the next item on
-    input  logic [ BLOCK_POS_W-1:0] block_pos,      // block index of the first sample
-    input  logic                    lead_exponent,  // the window opens with an exponent byte
-    input  logic [   BFP_EXP_W-1:0] exponent,       // exponent of the first sample
-    input  logic [             4:0] samples,        // samples ending in the window
-    input  logic [ BLOCK_POS_W-1:0] skip,           // leading samples not played
-    input  logic [     WIDTH_W-1:0] mantissa,
-    input  logic [     WIDTH_W-1:0] width,
-    output logic [       ROW_W-1:0] iq              // played samples from bit 0
+    input  logic [BFP_WINDOW_W-1:0]                window,     // from the first played sample on
+    input  logic [ BLOCK_POS_W-1:0]                first_pos,  // its index in its block
+    input  logic [             2:0][BFP_EXP_W-1:0] exponents,  // its block's and the next two
+    input  logic [             4:0]                samples,    // played
+    input  logic [     WIDTH_W-1:0]                mantissa,
+    input  logic [     WIDTH_W-1:0]                width,
+    output logic [       ROW_W-1:0]                iq          // played samples from bit 0
 );
 
   localparam int unsigned LANES = BFP_PIECE_SAMPLES;
@@ -23,28 +21,13 @@ module hfh_bfp_decompress
   localparam int unsigned MIN_MANTISSA = 8;
   localparam int unsigned MANTISSAS = 9;
 
-  // FIRST PLAYED SAMPLE
-  // Skipped samples always lie in the first block, so no exponent byte
-  // separates them from the played ones.
-  logic [       POS_W-1:0] base;
-  logic [BFP_WINDOW_W-1:0] compact;
-  logic [       POS_W-1:0] boundary;  // first exponent byte after the base
-  logic [   BLOCK_POS_W:0] first_pos;
-
-  assign first_pos = (BLOCK_POS_W + 1)'(block_pos) + (BLOCK_POS_W + 1)'(skip);
-  assign base = (lead_exponent ? POS_W'(4'd8) : '0) + POS_W'(skip) * (POS_W'(mantissa) << 1);
-  assign compact = window >> base;
-  assign boundary = POS_W'(5'd12 - 5'(first_pos)) * (POS_W'(mantissa) << 1);
-
   // EXPONENT BYTES REMOVED
-  logic [POS_W-1:0] second_boundary;
-  logic [BFP_EXP_W-1:0] first_exponent;
-  logic [BFP_EXP_W-1:0] second_exponent;
+  logic [       POS_W-1:0] boundary;  // first exponent byte in the window
+  logic [       POS_W-1:0] second_boundary;
   logic [BFP_WINDOW_W-1:0] stream;
 
+  assign boundary = POS_W'(5'd12 - 5'(first_pos)) * (POS_W'(mantissa) << 1);
   assign second_boundary = boundary + POS_W'(4'd8) + POS_W'(5'd24) * POS_W'(mantissa);
-  assign first_exponent  = BFP_EXP_W'(compact >> boundary);
-  assign second_exponent = BFP_EXP_W'(compact >> second_boundary);
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < BFP_WINDOW_W; bit_index++) begin
@@ -56,7 +39,7 @@ module hfh_bfp_decompress
       if (POS_W'(bit_index) >= second_boundary - POS_W'(4'd8)) begin
         source = source + (POS_W + 1)'(4'd8);
       end
-      stream[bit_index] = (source < (POS_W + 1)'(BFP_WINDOW_W)) ? compact[INDEX_W'(source)] : 1'b0;
+      stream[bit_index] = (source < (POS_W + 1)'(BFP_WINDOW_W)) ? window[INDEX_W'(source)] : 1'b0;
     end
   end
 
@@ -84,9 +67,9 @@ module hfh_bfp_decompress
     else high_mask = {1'b0, 16'hFFFF << keep[3:0]};
   endfunction
 
-  assign start_high  = high_mask(exponent);
-  assign first_high  = high_mask(first_exponent);
-  assign second_high = high_mask(second_exponent);
+  assign start_high  = high_mask(exponents[0]);
+  assign first_high  = high_mask(exponents[1]);
+  assign second_high = high_mask(exponents[2]);
 
   function automatic logic [SAMPLE_W-1:0] expand(
       input logic [15:0] bits, input logic [BFP_EXP_W-1:0] shift, input logic [16:0] high);
@@ -126,15 +109,15 @@ module hfh_bfp_decompress
         q_bits[bit_index] = field[2*bit_index+1];
       end
 
-      position = first_pos + (BLOCK_POS_W + 1)'(index);
+      position = (BLOCK_POS_W + 1)'(first_pos) + (BLOCK_POS_W + 1)'(index);
       if (position >= (BLOCK_POS_W + 1)'(5'd24)) begin
-        shift = second_exponent;
+        shift = exponents[2];
         high  = second_high;
       end else if (position >= (BLOCK_POS_W + 1)'(4'd12)) begin
-        shift = first_exponent;
+        shift = exponents[1];
         high  = first_high;
       end else begin
-        shift = exponent;
+        shift = exponents[0];
         high  = start_high;
       end
 
@@ -144,7 +127,7 @@ module hfh_bfp_decompress
         pairs[index][2*bit_index]   = i_value[bit_index];
         pairs[index][2*bit_index+1] = q_value[bit_index];
       end
-      if (5'(index) >= samples - 5'(skip)) begin
+      if (5'(index) >= samples) begin
         pairs[index] = '0;
       end
     end

@@ -58,16 +58,34 @@ module hfh_playout_cutter
     make_piece           = piece;
   endfunction
 
-  // Rest of a container after a piece of len bits
+  // Rest of a container after a piece of len bits. A compressed container
+  // keeps its destination and tracks its block offset instead, and no sample
+  // is skipped past its first block.
   function automatic hfh_pl_desc_t advance(input hfh_pl_desc_t desc,
                                            input logic [PIECE_LEN_W-1:0] len);
-    hfh_pl_desc_t next;
+    hfh_pl_desc_t                   next;
+    logic         [BLOCK_BIT_W-1:0] bits;
+    logic         [  BLOCK_BIT_W:0] offset;
     next          = desc;
     next.ring_bit = desc.ring_bit + RING_BIT_W'(len);
     next.dst_bit  = desc.dst_bit + BF_BIT_W'(len);
     next.bits     = desc.bits - CONT_BIT_W'(len);
     next.started  = 1'b1;
-    advance       = next;
+    bits          = block_bits(desc.bfp.mantissa);
+    offset        = (BLOCK_BIT_W + 1)'(desc.bfp.offset) + (BLOCK_BIT_W + 1)'(len);
+    if (desc.bfp.compressed) begin
+      next.dst_bit = desc.dst_bit;
+      if (offset >= ((BLOCK_BIT_W + 1)'(bits) << 1)) begin
+        next.bfp.offset = BLOCK_BIT_W'(offset - ((BLOCK_BIT_W + 1)'(bits) << 1));
+        next.bfp.skip   = '0;
+      end else if (offset >= (BLOCK_BIT_W + 1)'(bits)) begin
+        next.bfp.offset = BLOCK_BIT_W'(offset - (BLOCK_BIT_W + 1)'(bits));
+        next.bfp.skip   = '0;
+      end else begin
+        next.bfp.offset = BLOCK_BIT_W'(offset);
+      end
+    end
+    advance = next;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -23,166 +23,145 @@ module hfh_playout_expand
 );
 
   localparam int unsigned END_W = 10;
-  localparam int unsigned FILL_W = 9;
-  localparam int unsigned CARRY_CNT_W = 5;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned ADVANCE_W = 9;  // samples of a container, up to 384
 
-  // Stream position between two pieces of a compressed container
   typedef struct packed {
-    logic [BLOCK_POS_W-1:0] block_pos;
-    logic                   need_exponent;
-    logic [CARRY_CNT_W-1:0] carry_bits;
-    logic [BFP_CARRY_W-1:0] tail;           // newest stream bits, newest on top
-    logic [BFP_EXP_W-1:0]   exponent;
-    logic [BLOCK_POS_W-1:0] skip;
-    logic [BF_BIT_W-1:0]    out_bit;
-    logic [4:0]             advance;        // samples not yet added to out_bit
+    logic                      last;
+    logic [PORT_W-1:0]         port;
+    logic [FB_SLOT_W-1:0]      slot;
+    logic                      compressed;
+    logic [BFP_WINDOW_W-1:0]   window;      // from the first played sample on
+    logic [BLOCK_POS_W-1:0]    first_pos;
+    logic [2:0][BFP_EXP_W-1:0] exponents;   // its block's and the next two
+    logic [COUNT_W-1:0]        samples;     // played
+    logic [WIDTH_W-1:0]        mantissa;
+    logic [WIDTH_W-1:0]        width;
+    logic [BF_BIT_W-1:0]       dst_base;
+    logic [ADVANCE_W-1:0]      advance;     // samples placed after dst_base
+    logic [PIECE_LEN_W-1:0]    len;
+  } entry_t;
+
+  // Stream state between two pieces of a compressed container
+  typedef struct packed {
+    logic [BFP_CARRY_W-1:0] tail;      // newest stream bits, newest on top
+    logic [BFP_EXP_W-1:0]   exponent;  // of the newest exponent byte
+    logic [BF_BIT_W-1:0]    dst_base;
+    logic [ADVANCE_W-1:0]   advance;
   } link_state_t;
 
   typedef struct packed {
-    logic                    last;
-    logic [PORT_W-1:0]       port;
-    logic [FB_SLOT_W-1:0]    slot;
-    logic                    compressed;
-    logic [BFP_WINDOW_W-1:0] window;
-    logic [BLOCK_POS_W-1:0]  block_pos;
-    logic                    lead_exponent;
-    logic [BFP_EXP_W-1:0]    exponent;
-    logic [4:0]              samples;
-    logic [BLOCK_POS_W-1:0]  skip;
-    logic [WIDTH_W-1:0]      mantissa;
-    logic [WIDTH_W-1:0]      width;
-    logic [BF_BIT_W-1:0]     dst_bit;
-    logic [PIECE_LEN_W-1:0]  len;
-  } entry_t;
-
-  typedef struct packed {
-    entry_t           entry;
-    link_state_t      state;
-    logic             table_write;
-    logic [END_W-1:0] left;         // bits of the unfinished item
+    entry_t             entry;
+    link_state_t        state;
+    logic               table_write;
+    logic [COUNT_W-1:0] count;          // whole samples, skipped ones included
+    logic [END_W-1:0]   left;           // bits of the unfinished item
+    logic               need_exponent;  // and it is an exponent byte
   } link_result_t;
 
   // LINK
   // Samples and exponent bytes can straddle pieces, and the pieces of one
-  // container alternate between the lanes, so the stream position is
-  // carried here in piece order, two pieces per cycle.
-  //
-  // Two links in series miss the clock if each ends in the carry shift and
-  // the output position's multiply-add. So the state keeps the newest stream
-  // bits, which depend on piece lengths only, and the position still to be
-  // advanced, and the next link finishes both. That link's piece is of the
-  // same container and width unless it is a first piece.
+  // container alternate between the lanes, so the carried bits, the exponent
+  // and the output position are passed on here in piece order, two pieces
+  // per cycle. The lanes have already found each piece's place in its block
+  // from the piece alone, so only the shift by the piece length and a few
+  // multiplexers lie between the two links. The output position is kept as a
+  // base and a sample count, which the decode stage multiplies out.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic link_result_t link(input link_state_t state_in, input hfh_pl_placed_t piece);
     link_result_t                                    result;
     link_state_t                                     state;
-    logic         [     BFP_WINDOW_W-1:0]            window;
-    logic         [      BFP_CARRY_W-1:0]            carry;
-    logic         [           FILL_W-1:0]            fill;
+    hfh_pl_link_t                                    position;
+    logic         [     BFP_WINDOW_W-1:0]            stream;  // carried bits, then the piece
+    logic         [        BFP_EXP_W-1:0]            lead_byte;
+    logic         [        BFP_EXP_W-1:0]            first_byte;
+    logic         [        BFP_EXP_W-1:0]            second_byte;
+    logic         [            END_W-1:0]            fill;
     logic         [            END_W-1:0]            lead;
     logic         [            END_W-1:0]            twice;  // 2M
     logic         [BFP_PIECE_SAMPLES-1:0][END_W-1:0] ends;
-    logic         [                  4:0]            count;
+    logic         [          COUNT_W-1:0]            count;
+    logic         [          COUNT_W-1:0]            skipped;
     logic         [            END_W-1:0]            next_start;
     logic         [        BLOCK_POS_W:0]            next_pos;
     logic                                            next_exponent;
     logic                                            exponent_done;
-    logic         [            END_W-1:0]            consumed;
-    logic         [            END_W-1:0]            first_boundary;
-    logic         [            END_W-1:0]            second_boundary;
-    logic         [      BLOCK_POS_W-1:0]            skipped;
 
+    position = piece.link;
     state = state_in;
     if (piece.bfp.first) begin
-      state.block_pos     = piece.bfp.block_pos;
-      state.need_exponent = (piece.bfp.block_pos == '0);
-      state.carry_bits    = '0;
-      state.exponent      = piece.bfp.exponent;
-      state.skip          = piece.bfp.skip;
-      state.out_bit       = piece.dst_bit;
-      state.advance       = '0;
+      state.exponent = piece.bfp.exponent;
+      state.dst_base = piece.dst_bit;
+      state.advance  = '0;
     end
 
-    // Unfinished item and output position left by the previous piece
-    carry = state.tail >> (CARRY_CNT_W'(BFP_CARRY_W) - state.carry_bits);
-    state.out_bit = state.out_bit + BF_BIT_W'(state.advance) * (BF_BIT_W'(piece.bfp.width) << 1);
-
-    window = BFP_WINDOW_W'(carry) | (BFP_WINDOW_W'(piece.data[ROW_W-1:0]) << state.carry_bits);
-    fill = FILL_W'(state.carry_bits) + FILL_W'(piece.len);
-    lead = state.need_exponent ? END_W'(4'd8) : '0;
-    twice = END_W'(piece.bfp.mantissa) << 1;
+    // Exponent bytes
+    stream = {piece.data[ROW_W-1:0], state_in.tail};
+    lead_byte = BFP_EXP_W'(stream >> (BLOCK_BIT_W'(BFP_CARRY_W) - BLOCK_BIT_W'(position.carry_bits)));
+    first_byte = BFP_EXP_W'(stream >> position.first_index);
+    second_byte = BFP_EXP_W'(stream >> position.second_index);
 
     // Sample ends, with one exponent byte before every block start
+    fill = END_W'(position.carry_bits) + END_W'(piece.len);
+    lead = position.need_exponent ? END_W'(4'd8) : '0;
+    twice = END_W'(piece.bfp.mantissa) << 1;
     count = '0;
     for (int unsigned index = 0; index < BFP_PIECE_SAMPLES; index++) begin
-      logic [BLOCK_POS_W:0] position;
-      position = (BLOCK_POS_W + 1)'(state.block_pos) + (BLOCK_POS_W + 1)'(index);
+      logic [BLOCK_POS_W:0] block_index;
+      block_index = (BLOCK_POS_W + 1)'(position.block_pos) + (BLOCK_POS_W + 1)'(index);
       ends[index] = lead + twice * END_W'(index + 1) +
-          ((position >= (BLOCK_POS_W + 1)'(4'd12)) ? END_W'(4'd8) : '0) +
-          ((position >= (BLOCK_POS_W + 1)'(5'd24)) ? END_W'(4'd8) : '0);
-      if (ends[index] <= END_W'(fill)) begin
-        count = 5'(index + 1);
+          ((block_index >= (BLOCK_POS_W + 1)'(4'd12)) ? END_W'(4'd8) : '0) +
+          ((block_index >= (BLOCK_POS_W + 1)'(5'd24)) ? END_W'(4'd8) : '0);
+      if (ends[index] <= fill) begin
+        count = COUNT_W'(index + 1);
       end
     end
+    skipped = (COUNT_W'(position.skip) < count) ? COUNT_W'(position.skip) : count;
 
-    // Item after the last whole sample
+    // Unfinished item, which the next piece's lane must have found too
     next_start = (count == '0) ? '0 : ends[count-1'b1];
-    next_pos = (BLOCK_POS_W + 1)'(state.block_pos) + (BLOCK_POS_W + 1)'(count);
-    next_exponent = (count == '0) ? state.need_exponent :
+    next_pos = (BLOCK_POS_W + 1)'(position.block_pos) + (BLOCK_POS_W + 1)'(count);
+    next_exponent = (count == '0) ? position.need_exponent :
         ((next_pos == (BLOCK_POS_W + 1)'(4'd12)) || (next_pos == (BLOCK_POS_W + 1)'(5'd24)));
-    exponent_done = next_exponent && (next_start + END_W'(4'd8) <= END_W'(fill));
-    consumed = next_start + (exponent_done ? END_W'(4'd8) : '0);
-
-    // Exponent bytes inside the window
-    first_boundary = lead + twice * END_W'(5'd12 - 5'(state.block_pos));
-    second_boundary = first_boundary + END_W'(4'd8) + twice * END_W'(4'd12);
-
-    skipped = (5'(state.skip) < count) ? state.skip : BLOCK_POS_W'(count);
+    exponent_done = next_exponent && (next_start + END_W'(4'd8) <= fill);
 
     result.entry = '0;
     result.entry.last = piece.last;
     result.entry.port = piece.port;
     result.entry.slot = piece.slot;
     result.entry.compressed = piece.bfp.compressed;
-    result.entry.window = window;
-    result.entry.block_pos = state.block_pos;
-    result.entry.lead_exponent = state.need_exponent;
-    result.entry.exponent = state.need_exponent ? window[BFP_EXP_W-1:0] : state.exponent;
-    result.entry.samples = count;
-    result.entry.skip = skipped;
+    result.entry.window = stream >> position.start;
+    result.entry.first_pos = position.block_pos + position.skip;
+    result.entry.exponents = {
+      second_byte, first_byte, position.need_exponent ? lead_byte : state.exponent
+    };
+    result.entry.samples = count - skipped;
     result.entry.mantissa = piece.bfp.mantissa;
     result.entry.width = piece.bfp.width;
-    result.entry.dst_bit = state.out_bit;
+    result.entry.dst_base = state.dst_base;
+    result.entry.advance = state.advance;
     result.entry.len = piece.len;
+    result.count = count;
+    result.left = fill - next_start - (exponent_done ? END_W'(4'd8) : '0);
+    result.need_exponent = next_exponent && !exponent_done;
 
     result.state = state;
-    if (next_pos >= (BLOCK_POS_W + 1)'(5'd24)) begin
-      result.state.block_pos = BLOCK_POS_W'(next_pos - (BLOCK_POS_W + 1)'(5'd24));
-    end else if (next_pos >= (BLOCK_POS_W + 1)'(4'd12)) begin
-      result.state.block_pos = BLOCK_POS_W'(next_pos - (BLOCK_POS_W + 1)'(4'd12));
-    end else begin
-      result.state.block_pos = BLOCK_POS_W'(next_pos);
-    end
-    result.state.need_exponent = next_exponent && !exponent_done;
-    result.left = END_W'(fill) - consumed;
-    result.state.carry_bits = CARRY_CNT_W'(result.left);
     result.state.tail = BFP_CARRY_W'({piece.data[ROW_W-1:0], state_in.tail} >> piece.len);
-    if (second_boundary + END_W'(4'd8) <= END_W'(fill)) begin
-      result.state.exponent = BFP_EXP_W'(window >> second_boundary);
-    end else if (first_boundary + END_W'(4'd8) <= END_W'(fill)) begin
-      result.state.exponent = BFP_EXP_W'(window >> first_boundary);
-    end else if (state.need_exponent && (fill >= FILL_W'(4'd8))) begin
-      result.state.exponent = window[BFP_EXP_W-1:0];
+    if (position.complete[2]) begin
+      result.state.exponent = second_byte;
+    end else if (position.complete[1]) begin
+      result.state.exponent = first_byte;
+    end else if (position.complete[0]) begin
+      result.state.exponent = lead_byte;
     end
-    result.state.skip = state.skip - skipped;
-    result.state.advance = 5'(count) - 5'(skipped);
-    result.table_write = piece.bfp.closing;
+    result.state.advance = state.advance + ADVANCE_W'(count - skipped);
+    result.table_write   = piece.bfp.closing;
 
     if (piece.last || !piece.bfp.compressed) begin
-      result.entry.window = BFP_WINDOW_W'(piece.data[ROW_W-1:0]);
-      result.entry.dst_bit = piece.dst_bit;
-      result.state = state_in;
-      result.table_write = 1'b0;
+      result.entry.dst_base = piece.dst_bit;
+      result.entry.advance  = '0;
+      result.state          = state_in;
+      result.table_write    = 1'b0;
     end
     link = result;
   endfunction
@@ -196,7 +175,7 @@ module hfh_playout_expand
   logic         [PL_LANES-1:0] out_valid_q;
   logic         [PL_LANES-1:0] link_move;
   logic         [PL_LANES-1:0] link_free;
-  // The unfinished bit counts go to the bound checker only
+  // The sample counts and unfinished items go to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   link_result_t                first_result;
   link_result_t                second_result;
@@ -294,26 +273,24 @@ module hfh_playout_expand
     decoded_t             decoded;
 
     hfh_bfp_decompress u_decompress (
-        .window       (link_q[lane].window),
-        .block_pos    (link_q[lane].block_pos),
-        .lead_exponent(link_q[lane].lead_exponent),
-        .exponent     (link_q[lane].exponent),
-        .samples      (link_q[lane].samples),
-        .skip         (link_q[lane].skip),
-        .mantissa     (link_q[lane].mantissa),
-        .width        (link_q[lane].width),
-        .iq           (samples)
+        .window   (link_q[lane].window),
+        .first_pos(link_q[lane].first_pos),
+        .exponents(link_q[lane].exponents),
+        .samples  (link_q[lane].samples),
+        .mantissa (link_q[lane].mantissa),
+        .width    (link_q[lane].width),
+        .iq       (samples)
     );
 
     always_comb begin
-      decoded.last    = link_q[lane].last;
-      decoded.port    = link_q[lane].port;
-      decoded.slot    = link_q[lane].slot;
-      decoded.dst_bit = link_q[lane].dst_bit;
+      decoded.last = link_q[lane].last;
+      decoded.port = link_q[lane].port;
+      decoded.slot = link_q[lane].slot;
+      decoded.dst_bit = link_q[lane].dst_base +
+          BF_BIT_W'(link_q[lane].advance) * (BF_BIT_W'(link_q[lane].width) << 1);
       if (link_q[lane].compressed) begin
         decoded.bits = samples;
-        decoded.length = PIECE_LEN_W'(5'(link_q[lane].samples) - 5'(link_q[lane].skip)) *
-                         (PIECE_LEN_W'(link_q[lane].width) << 1);
+        decoded.length = PIECE_LEN_W'(link_q[lane].samples) * (PIECE_LEN_W'(link_q[lane].width) << 1);
       end else begin
         decoded.bits   = link_q[lane].window[ROW_W-1:0];
         decoded.length = link_q[lane].len;

@@ -164,10 +164,13 @@ module hfh_playout_lane
     placed.len     = meta_head.len;
     placed.dst_bit = meta_head.dst_bit;
     placed.bfp     = meta_head.bfp;
+    placed.link    = '0;
     if (!PLACE) begin
-      placed.row  = '0;
+      placed.row = '0;
       placed.span = 1'b0;
       placed.data = {{ROW_W{1'b0}}, aligned & mask};
+      placed.link =
+          link_of(meta_head.bfp.compressed && !meta_head.last, meta_head.bfp, meta_head.len);
     end
     if (meta_head.last) begin
       placed.row  = '0;

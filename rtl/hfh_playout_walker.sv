@@ -449,16 +449,18 @@ module hfh_playout_walker
     piece_cap = (cap > CONT_BIT_W'(ROW_W)) ? PIECE_LEN_W'(ROW_W) : PIECE_LEN_W'(cap);
   endfunction
 
-  logic                  s3_fallback;
-  logic [RING_BIT_W-1:0] s3_block_bits;
-  logic [RING_BIT_W-1:0] s3_source_start;
-  logic [RING_BIT_W-1:0] s3_source_end;
+  logic                   s3_fallback;
+  logic [ RING_BIT_W-1:0] s3_block_bits;
+  logic [BLOCK_BIT_W-1:0] s3_first_offset;
+  logic [ RING_BIT_W-1:0] s3_source_start;
+  logic [ RING_BIT_W-1:0] s3_source_end;
 
   assign s3_fallback = s3_check_q && (s3_first_pos_q != '0);
   assign s3_block_bits = RING_BIT_W'(4'd8) + RING_BIT_W'(5'd24) * RING_BIT_W'(s3_mantissa_q);
+  assign s3_first_offset = (s3_first_pos_q != '0) ? BLOCK_BIT_W'(4'd8) + BLOCK_BIT_W'(s3_first_pos_q) *
+      (BLOCK_BIT_W'(s3_mantissa_q) << 1) : '0;
   assign s3_source_start = s3_msg_bit_q + RING_BIT_W'(s3_first_block_q) * s3_block_bits +
-      (((s3_first_pos_q != '0) && !s3_fallback) ? RING_BIT_W'(4'd8) + RING_BIT_W'(s3_first_pos_q) *
-       (RING_BIT_W'(s3_mantissa_q) << 1) : '0);
+      (s3_fallback ? '0 : RING_BIT_W'(s3_first_offset));
   assign s3_source_end   = s3_msg_bit_q + RING_BIT_W'(s3_end_block_q) * s3_block_bits +
       ((s3_end_pos_q != '0) ? RING_BIT_W'(4'd8) + RING_BIT_W'(s3_end_pos_q) *
        (RING_BIT_W'(s3_mantissa_q) << 1) : '0);
@@ -482,7 +484,7 @@ module hfh_playout_walker
       desc_in.bfp.compressed = 1'b1;
       desc_in.bfp.mantissa   = s3_mantissa_q;
       desc_in.bfp.width      = s3_width_q;
-      desc_in.bfp.block_pos  = s3_fallback ? '0 : s3_first_pos_q;
+      desc_in.bfp.offset     = s3_fallback ? '0 : s3_first_offset;
       desc_in.bfp.skip       = s3_fallback ? s3_first_pos_q : '0;
       desc_in.bfp.exponent   = s3_exponent_q;
     end
