@@ -151,6 +151,10 @@ module hfh_bfp_decompress
       end
     end
 
+    if (PAIR_W * LANES < ROW_W) begin : g_short
+      assign joined[ROW_W-1:PAIR_W*LANES] = '0;
+    end
+
     assign candidates[choice] = joined;
   end
 

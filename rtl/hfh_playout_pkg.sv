@@ -28,7 +28,7 @@ package hfh_playout_pkg;
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned BLOCK_POS_W = 4;  // sample index in a 12-sample block
   localparam int unsigned BFP_EXP_W = 4;
-  localparam int unsigned BFP_PIECE_SAMPLES = 16;  // samples ending in one piece, at most
+  localparam int unsigned BFP_PIECE_SAMPLES = 14;  // samples ending in one piece, at most
   localparam int unsigned BFP_CARRY_W = 31;  // unfinished sample or exponent byte
   localparam int unsigned BFP_WINDOW_W = ROW_W + BFP_CARRY_W;
   localparam int unsigned BLOCK_BIT_W = 9;  // bit offset in a block of up to 392 bits

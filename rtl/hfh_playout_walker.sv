@@ -431,18 +431,19 @@ module hfh_playout_walker
                                                        input logic [WIDTH_W-1:0] mantissa);
     logic [4:0] samples;  // whole output samples in 256 bits
     logic [CONT_BIT_W-1:0] cap;
+    // The register block never compresses w = 8, so its pieces stop at 14
+    // samples like those of w = 9, and the decompressors need 14 lanes.
     case (width)
-      5'd8:    samples = 5'd16;
-      5'd9:    samples = 5'd14;
-      5'd10:   samples = 5'd12;
-      5'd11:   samples = 5'd11;
-      5'd12:   samples = 5'd10;
-      5'd13:   samples = 5'd9;
-      5'd14:   samples = 5'd9;
-      5'd15:   samples = 5'd8;
-      5'd16:   samples = 5'd8;
-      5'd17:   samples = 5'd7;
-      5'd18:   samples = 5'd7;
+      5'd8, 5'd9: samples = 5'd14;
+      5'd10: samples = 5'd12;
+      5'd11: samples = 5'd11;
+      5'd12: samples = 5'd10;
+      5'd13: samples = 5'd9;
+      5'd14: samples = 5'd9;
+      5'd15: samples = 5'd8;
+      5'd16: samples = 5'd8;
+      5'd17: samples = 5'd7;
+      5'd18: samples = 5'd7;
       default: samples = 5'd6;
     endcase
     cap = CONT_BIT_W'(samples - 1'b1) * (CONT_BIT_W'(mantissa) << 1) + 1'b1;
