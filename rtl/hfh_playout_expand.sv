@@ -243,8 +243,8 @@ module hfh_playout_expand
   end
 
   // DECOMPRESS
-  // The decompressed piece is registered before it is placed, because the window shift, the
-  // sample fields and the placing shift in one cycle missed the clock margin.
+  // The decompressed piece is registered before it is placed, so the sample fields and the
+  // placing shift are not in one cycle.
   typedef struct packed {
     logic                   last;
     logic [PORT_W-1:0]      port;
