@@ -274,6 +274,12 @@ M = w - 1, and ``rate_w20m8``) require the input to keep up with the lower of
 one beat per cycle and the beats that 18.7 output bytes per cycle take, with
 eight cycles for the pipeline.
 
+A narrower lane would not keep the line full. Half a block per cycle emits
+(1 + 3M)/2 bytes, 12.5 at M = 8 and less than 18.7 up to M = 12, and two
+thirds of a block (8 samples) still gives only 16.7 bytes at M = 8. The lane
+therefore keeps its 12 samples. This is worked out from the block sizes and
+was not synthesized.
+
 The compressor reports ``cp_pk_held_beats``, the output beats that the data
 inside it can still make, rounded up and saturating at 63. Input bits count
 at their own size, which is no less than their compressed size in a legal
@@ -337,22 +343,115 @@ just before the row is due and two prefetched rows per mapper are enough.
 
 In builds with compression the walker finds the block, the sample position
 and the exponent of each compressed container, and the cutter caps a piece so
-that it never expands to more than 256 bits. An in-order stage after the
-lanes (``hfh_playout_expand``) carries split samples, exponent bytes and the
-current exponent from piece to piece, two pieces per cycle, because the
-playout's limit is pieces (up to 109 per BF) rather than samples. One
-decompressor per lane expands up to 16 samples a cycle into a register, and
-the next stage shifts the piece to its place in the BF rows. The extra
-register keeps the window shift, the sample fields and the placing shift out
-of one cycle.
+that it never expands to more than 256 bits. The register block never
+compresses w = 8, so a piece holds at most 14 samples (w = 9) and each
+decompressor has 14 sample lanes. The cutter also keeps each compressed
+piece's bit offset in its block (the exponent byte and 12 samples, 8 + 24M
+bits). It adds the piece length and wraps at the block end, and it clears a
+container's skip count once the container leaves its first block. From that
+offset alone each lane works out, in the cycle it takes the piece, the
+unfinished item at the piece start, the block index, the samples still to
+skip, the first played sample and where the next two exponent bytes lie.
+
+An in-order stage after the lanes (``hfh_playout_expand``) takes two pieces
+per cycle, because the playout's limit is pieces (up to 109 per BF) rather
+than samples. Between two pieces it passes on only the 31 newest stream bits,
+the exponent of the newest exponent byte and the output position, which it
+keeps as a base and a count of samples placed since. The two links in series
+are therefore a shift by the first piece's length and a few multiplexers.
+Each piece leaves the stage as its bits from the first played sample on, with
+the three exponents it can use. One decompressor per lane removes the
+exponent bytes and expands the samples into a register, where the output
+position is also multiplied out, and the next stage shifts the piece to its
+place in the BF rows. A bound checker compares each lane's block position
+with what the piece before it left unfinished.
+
+The link used to work out the block position from the previous piece's
+sample count, so the second link of a cycle waited for the first one's count
+and multiply-add, and the decompressor shifted the window once more past the
+skipped samples. Both paths missed the 449 ps margin that the synthesized
+netlists keep before placement.
+
+.. list-table:: ``hfh_playout_expand`` alone, default parameters, slow corner before placement
+   :header-rows: 1
+
+   * - RTL
+     - Register to register (ps)
+     - From the lane ports (ps)
+     - Cells
+     - Flops
+     - Area (um2)
+   * - Block position worked out in the link
+     - +175.7 (``order_q`` to ``state_q``)
+     - -368.1
+     - 85,617
+     - 2,630
+     - 9,050
+   * - Block position from the lanes, 14 sample lanes
+     - +1,113.4 (``link_q`` to ``entry_q``)
+     - +954.7
+     - 82,792
+     - 2,644
+     - 8,904
+
+Both rows come from the OpenROAD flow's synthesis of the unit alone
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+HFH_UNIT=hfh_playout_expand HFH_BUILD=default NUM_CORES=2 synth``) and
+OpenSTA on its netlist with ``syn/pnr/hfh_playout_expand.sdc``, data pins
+only and reset pins left out, as in ``make synth``. That SDC puts the lane
+ports at 20% of the period, although the lanes drive them straight from
+flops, so the middle column is pessimistic. The required margin is 15% of
+the period (449 ps).
+
+The lanes' position logic and the cutter's offset lie outside that unit, so
+both were synthesized alone the same way, against ``syn/constraint.sdc``
+with ``current_design`` set to the unit. The lane with ``PLACE 0`` keeps
++1,607.3 ps from register to register (meta queue to the placed piece) and
++1,348.3 ps on all paths. The cutter keeps +894.4 ps from register to
+register (``head_q`` to ``head_q``). Its port paths come out negative there,
+because that SDC charges each port 40% of the period on both sides, while
+the walker's queue and the lanes drive and take them from flops. The whole
+``hfh_dl_transmit`` with compression was not timed (see below).
 
 A BF that starts inside a block takes the exponent that the flow's previous
-BF left in a per-flow table (64 x 4 bits). The table stays in flops. Two
-containers can end in one cycle, so it needs two write ports and one read
-port. A 1R1W register file would need a second copy and a per-flow bit
-naming the newer one, and at 64 words two macros cost more than the 256
-flops. Without a previous BF, the BF starts at the block's exponent byte and
-skips the samples before its own.
+BF left in a per-flow table (64 x 4 bits). Without a previous BF, the BF
+starts at the block's exponent byte and skips the samples before its own. Two
+containers can end in one cycle, so the table needs two write ports and one
+read port. We costed three ways to hold it:
+
+.. list-table:: Per-flow exponent table
+   :header-rows: 1
+
+   * - Storage
+     - Area (um2)
+   * - Flops with two write ports (Yosys and ABC on the slow-corner cells, the table alone)
+     - 236
+   * - Two 1R1W copies, one per write port, each two ``fakeregfile_32x46``, and 64 flops naming the newer copy
+     - 330 of macros, plus the flops and their multiplexers
+   * - One 1R1W copy, with the cutter holding back a second closing piece in a cycle
+     - 165 of macros, plus the check in the cutter
+
+The table stays in flops. The single copy would save about 70 um2, but
+containers of one piece would then go one per cycle, so 64 of them take 64 of
+the 87 cycles of a BF instead of 32, and we did not want to spend the piece
+budget on it.
+
+The decompression stage shrank only a little. In ``hfh_playout_expand`` the
+shift past the skipped samples and two exponent extractions per lane are
+gone, two sample lanes per decompressor are dropped, and the link's shift
+from the first played sample is added. Most of the remaining cells are in
+the decompressors' field selection over nine mantissa widths, the sample
+expansion with saturation and the joining over thirteen sample widths, which
+keep two pieces of up to 14 samples per cycle. The flops are mostly rows in
+flight (the link, decode and place registers of both lanes) and stay as
+they were.
+
+``hfh_dl_transmit`` was synthesized the same way with its default
+parameters, which leave out compression as the minimal build does. Its
+standard cells went from 7,960 um2 to 7,840 um2, beside 5,557 um2 of
+register-file macros in both. The runs with ``VERILOG_TOP_PARAMS="COMPRESSION
+1"``, which give the default build's figure, did not finish on this machine,
+so the default build's ``hfh_dl_transmit`` is not measured after the change.
 
 Rows read per BF grow with 2M per sample while the block count does not depend
 on M, so the playout's worst case is the largest M. A compressed format is
