@@ -369,8 +369,10 @@ with what the piece before it left unfinished.
 The link used to work out the block position from the previous piece's
 sample count, so the second link of a cycle waited for the first one's count
 and multiply-add, and the decompressor shifted the window once more past the
-skipped samples. Both paths missed the 449 ps margin that the synthesized
-netlists keep before placement.
+skipped samples. ``make synth`` of the default build kept +322.8 ps on these
+paths, less than the 449 ps margin that the synthesized netlists keep before
+placement. Synthesized alone, the unit gave +175.7 ps from ``order_q`` to
+``state_q`` and +477.8 ps from ``link_q`` to ``entry_q``.
 
 .. list-table:: ``hfh_playout_expand`` alone, default parameters, slow corner before placement
    :header-rows: 1
