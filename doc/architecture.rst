@@ -413,7 +413,7 @@ with ``current_design`` set to the unit. The lane with ``PLACE 0`` keeps
 register (``head_q`` to ``head_q``). Its port paths come out negative there,
 because that SDC charges each port 40% of the period on both sides, while
 the walker's queue and the lanes drive and take them from flops. The whole
-``hfh_dl_transmit`` with compression was not timed (see below).
+``hfh_dl_transmit`` with compression is given below.
 
 A BF that starts inside a block takes the exponent that the flow's previous
 BF left in a per-flow table (64 x 4 bits). Without a previous BF, the BF
@@ -451,9 +451,12 @@ they were.
 ``hfh_dl_transmit`` was synthesized the same way with its default
 parameters, which leave out compression as the minimal build does. Its
 standard cells went from 7,960 um2 to 7,840 um2, beside 5,557 um2 of
-register-file macros in both. The runs with ``VERILOG_TOP_PARAMS="COMPRESSION
-1"``, which give the default build's figure, did not finish on this machine,
-so the default build's ``hfh_dl_transmit`` is not measured after the change.
+register-file macros in both. With ``VERILOG_TOP_PARAMS="COMPRESSION 1"``,
+which gives the default build's figure, the unit after the change has
+16,252 um2 of standard cells and 5,639 um2 of macros, and keeps +832.9 ps from
+register to register (the cutter's ``head_q``). The same run before the change
+did not finish on this machine, so the default build's saving in
+``hfh_dl_transmit`` is not measured.
 
 Rows read per BF grow with 2M per sample while the block count does not depend
 on M, so the playout's worst case is the largest M. A compressed format is
