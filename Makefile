@@ -19,7 +19,8 @@ export TMPDIR := /tmp
 SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-useless-cast \
   -Wno-unused-port
 
-.PHONY: all lint test unit-test top-test elab formal model synth pnr clean mutants coverage bfp-evm
+.PHONY: all lint test unit-test top-test elab formal model synth pnr clean mutants coverage bfp-evm \
+  netlist-sim
 
 all: lint elab test
 
@@ -70,6 +71,23 @@ pnr:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk HFH_UNIT=$(UNIT) \
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(JOBS)
 	python3 syn/pnr/pnr_report.py $(abspath $(BUILD))/pnr/$(UNIT) $(UNIT)
+
+# Gate-level runs of the make synth netlists, outside CI: reset from X in
+# Icarus, then one top-level test in Verilator
+NETLIST_DIR ?= $(BUILD)/synth
+NETLIST_TEST_default ?= dv/top/comp comp_mixed:3
+NETLIST_TEST_minimal ?= dv/top/duplex duplex_counter_clear:7
+
+netlist-sim:
+	@status=0; for build in $(BUILDS); do \
+	  netlist=$(NETLIST_DIR)/$$build/results/asap7/hfh_$$build/base/1_2_yosys.v; \
+	  case $$build in default) set -- $(NETLIST_TEST_default);; *) set -- $(NETLIST_TEST_minimal);; esac; \
+	  echo "netlist-sim: $$build"; \
+	  python3 syn/netlist/netlist_sim.py $$netlist --out $(BUILD)/netlist/$$build \
+	    --folder $$1 --test $$2 --steps reset || status=1; \
+	  python3 syn/netlist/netlist_sim.py $$netlist --out $(BUILD)/netlist/$$build \
+	    --folder $$1 --test $$2 --steps test || status=1; \
+	done; exit $$status
 
 formal:
 	$(MAKE) -C formal

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+HERE = pathlib.Path(__file__).resolve().parent
+MACROS = HERE / "hfh_netlist_macros.sv"
+RESET_TB = HERE / "hfh_netlist_reset_tb.sv"
+PACKAGES = [ROOT / "rtl" / "hfh_pkg.sv", ROOT / "dv" / "env" / "hfh_regs_pkg.sv"]
+
+# The parameters that dv/top/tb.sv passes to hfh_top do not exist on the
+# netlist, and the cell models' specify blocks and UDP tables draw warnings
+NETLIST_ARGS = ["-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"]
+
+
+def stdcell_models():
+    flow = os.environ.get("FLOW_HOME", "")
+    models = sorted((pathlib.Path(flow) / "platforms/asap7/verilog/stdcell").glob("asap7sc7p5t_*.v"))
+    if not flow or not models:
+        sys.exit("netlist-sim: no ASAP7 cell models, FLOW_HOME is not set or has no platforms/asap7")
+    return models
+
+
+def measured(cmd, log, cwd=ROOT, env=None, timeout=None):
+    """Run cmd into log; returns (exit code, seconds, peak resident MB of the process tree)."""
+    start = time.time()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["/usr/bin/time", "-f", "peak-rss-kb %M", *map(str, cmd)],
+                                   cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            process.kill()
+            process.wait()
+            code = -1
+            handle.write("\nwall-clock time-out\n")
+    seconds = time.time() - start
+    peak = 0
+    for line in pathlib.Path(log).read_text(errors="replace").splitlines():
+        if line.startswith("peak-rss-kb "):
+            peak = max(peak, int(line.split()[1]))
+    return code, seconds, peak // 1024
+
+
+# RESET FROM X
+def reset_check(netlist, out, cycles, timeout):
+    image = out / "reset.vvp"
+    sources = PACKAGES + [MACROS] + stdcell_models() + [netlist, RESET_TB]
+    code, seconds, peak = measured(["iverilog", "-g2012", "-s", "hfh_netlist_reset_tb", "-o", image,
+                                    *sources], out / "reset_compile.log", timeout=timeout)
+    print(f"reset: iverilog compile {seconds:.0f} s, {peak} MB")
+    if code != 0:
+        print((out / "reset_compile.log").read_text(errors="replace")[-3000:])
+        return False
+    log = out / "reset.log"
+    code, seconds, peak = measured(["vvp", "-n", image, f"+CYCLES={cycles}"], log, timeout=timeout)
+    text = log.read_text(errors="replace")
+    print(f"reset: vvp {cycles} cycles after reset in {seconds:.0f} s, {peak} MB")
+    print("\n".join(line for line in text.splitlines() if not line.startswith("peak-rss-kb")
+                    and "sorry" not in line)[-3000:])
+    return code == 0 and "NETLIST RESET PASSED" in text and "NETLIST RESET FAILED" not in text
+
+
+# TOP-LEVEL TEST
+def netlist_modules(netlist):
+    names = []
+    with open(netlist, errors="replace") as handle:
+        for line in handle:
+            if line.startswith("module "):
+                names.append(line.split()[1].split("(")[0])
+    return names
+
+
+def top_test(netlist, out, folder, test, jobs, cxx_opt, timeout):
+    """The test folder's own testbench and test, with the netlist in place of the
+    RTL. Each kept unit of the netlist is verilated as a hierarchical block of
+    its own, because one verilation of the whole netlist needs several times the
+    memory of the largest unit."""
+    folder = pathlib.Path(folder)
+    sources = [entry for entry in run_tests.read_list(ROOT / folder / "tb.f")
+               if not entry.startswith(("-f rtl/", "rtl/assert/"))]
+    models = [os.path.relpath(path, ROOT) for path in
+              PACKAGES[:1] + [MACROS] + stdcell_models() + [netlist]]
+    units = [name for name in netlist_modules(netlist) if name != "hfh_top"]
+    tb_out = out / "tb"
+    tb_out.mkdir(parents=True, exist_ok=True)
+    config = tb_out / "units.vlt"
+    config.write_text("`verilator_config\n" +
+                      "".join(f'hier_block -module "{name}"\n' for name in units))
+    build = run_tests.Build([folder], tb_out, models + sources,
+                            run_tests.folder_args(folder), "top")
+    listing = tb_out / "tb.f"
+    listing.write_text("\n".join(run_tests.file_list(build, ROOT)) + "\n")
+    print(f"test: {folder}/{test} on the netlist, {len(units)} units as hierarchical blocks, "
+          "the bound checkers of rtl/assert left out because the netlist has no RTL "
+          "hierarchy to bind them to")
+
+    obj = tb_out / "obj"
+    if build.binary.exists():
+        build.binary.unlink()
+    cmd = (run_tests.VERILATOR + run_tests.SPLIT["top"] + NETLIST_ARGS +
+           ["--hierarchical", "--build", "-j", str(jobs),
+            "-MAKEFLAGS", f"OPT_FAST={cxx_opt}", "-MAKEFLAGS", f"OPT_SLOW={cxx_opt}",
+            "-MAKEFLAGS", f"OPT_GLOBAL={cxx_opt}",
+            "--Mdir", obj, "-o", "sim", config, "-f", listing] + build.args)
+    code, seconds, peak = measured(cmd, tb_out / "build.log", timeout=timeout)
+    print(f"test: verilator build {seconds:.0f} s, largest process {peak} MB")
+    if code != 0 or not build.binary.exists():
+        print((tb_out / "build.log").read_text(errors="replace")[-3000:])
+        return False
+
+    name, seed = run_tests.split_test(test)
+    work = tb_out / f"{name}_{seed}"
+    work.mkdir(parents=True, exist_ok=True)
+    log = tb_out / f"{name}_{seed}.log"
+    cmd = [build.binary, f"+TEST={name}", f"+SEED={seed}", f"+verilator+seed+{seed}",
+           "+verilator+rand+reset+2", f"+SUITE={folder.name}"]
+    code, seconds, peak = measured(cmd, log, cwd=work, timeout=timeout)
+    text = log.read_text(errors="replace")
+    print(f"test: {name} seed {seed} in {seconds:.0f} s, {peak} MB")
+    print("\n".join(text.splitlines()[-15:]))
+    return code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--folder", default="dv/top/duplex")
+    parser.add_argument("--test", default="duplex_counter_clear:7")
+    parser.add_argument("--reset-cycles", type=int, default=2000)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--cxx-opt", default="-O0")
+    parser.add_argument("--timeout", type=int, default=6 * 3600)
+    parser.add_argument("--steps", default="reset,test")
+    opts = parser.parse_args()
+
+    netlist = pathlib.Path(opts.netlist).resolve()
+    if not netlist.is_file():
+        sys.exit(f"netlist-sim: no netlist at {opts.netlist}, run make synth first or set NETLIST")
+    out = pathlib.Path(opts.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    print(f"netlist: {netlist}")
+
+    results = {}
+    steps = opts.steps.split(",")
+    if "reset" in steps:
+        results["reset from X"] = reset_check(netlist, out, opts.reset_cycles, opts.timeout)
+    if "test" in steps:
+        results["top-level test"] = top_test(netlist, out, opts.folder, opts.test, opts.jobs,
+                                             opts.cxx_opt, opts.timeout)
+    for step, ok in results.items():
+        print(f"{'PASS' if ok else 'FAIL'} {step}")
+    return 0 if results and all(results.values()) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
