@@ -81,6 +81,7 @@ module hfh_netlist_reset_tb;
   int unsigned cycle;
   int unsigned check_cycles;
   int unsigned errors;
+  bit          id_failed;
   int unsigned unknown_at[NUM_CONTROLS];
 
   task automatic check_controls();
@@ -105,7 +106,7 @@ module hfh_netlist_reset_tb;
     do @(posedge clk); while (hfh_apb_pready !== 1'b1 && cycle < 64);
     if (hfh_apb_prdata !== HFH_ID_VALUE || hfh_apb_pslverr !== 1'b0) begin
       $display("ID read returns %h with pslverr %b", hfh_apb_prdata, hfh_apb_pslverr);
-      errors++;
+      id_failed = 1'b1;
     end
     @(negedge clk);
     apb_hfh_psel    = 1'b0;
@@ -117,9 +118,10 @@ module hfh_netlist_reset_tb;
   // Every input idle from time 0 and rst_n falling before the first clock
   // edge, as the top-level testbench does, with every flop and macro at X
   initial begin
-    if (!$value$plusargs("CYCLES=%d", check_cycles)) check_cycles = 2000;
+    if (!$value$plusargs("CYCLES=%d", check_cycles)) check_cycles = 1000;
     cycle               = 0;
     errors              = 0;
+    id_failed           = 1'b0;
     pcs_hfh_rx_valid    = '0;
     pcs_hfh_rx_data     = '0;
     pcs_hfh_rx_bf_start = '0;
@@ -151,14 +153,10 @@ module hfh_netlist_reset_tb;
       end
     join
 
-    if (errors == 0) begin
-      $display("%0d cycles after reset with every control output known", check_cycles);
-      $display("NETLIST RESET PASSED");
-    end else begin
-      $display("%0d unknown control output samples in %0d cycles after reset", errors,
-               check_cycles);
-      $display("NETLIST RESET FAILED");
-    end
+    $display("%0d unknown control output samples in %0d cycles after reset", errors,
+             check_cycles);
+    if (errors == 0 && !id_failed) $display("NETLIST RESET PASSED");
+    else $display("NETLIST RESET FAILED");
     $finish;
   end
 

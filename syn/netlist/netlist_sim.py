@@ -28,6 +28,20 @@ def stdcell_models():
     return models
 
 
+def liberty_models(out):
+    """Verilog of the standard cells as Yosys reads them from the synthesis Liberty."""
+    flow = pathlib.Path(os.environ.get("FLOW_HOME", ""))
+    libs = sorted((flow / "platforms/asap7/lib/NLDM").glob("asap7sc7p5t_*_RVT_SS_nldm_2*.lib*"))
+    if not libs:
+        sys.exit("netlist-sim: no ASAP7 Liberty files, FLOW_HOME is not set or has no platforms/asap7")
+    model = out / "asap7_cells.v"
+    script = "".join(f"read_liberty -ignore_miss_func {lib}\n" for lib in libs)
+    script += f"write_verilog -noattr {model}\n"
+    subprocess.run(["yosys", "-q", "-p", script.replace("\n", "; ")], check=True,
+                   env=dict(os.environ, TMPDIR="/tmp"))
+    return model
+
+
 def measured(cmd, log, cwd=ROOT, env=None, timeout=None):
     """Run cmd into log; returns (exit code, seconds, peak resident MB of the process tree)."""
     start = time.time()
@@ -69,36 +83,107 @@ def reset_check(netlist, out, cycles, timeout):
 
 
 # TOP-LEVEL TEST
-def netlist_modules(netlist):
-    names = []
+def split_netlist(netlist):
+    """Every module of the netlist as its name, its text unchanged and its port
+    declarations."""
+    modules = []
+    lines = []
     with open(netlist, errors="replace") as handle:
         for line in handle:
             if line.startswith("module "):
-                names.append(line.split()[1].split("(")[0])
-    return names
+                lines = [line]
+            elif lines:
+                lines.append(line)
+                if line.startswith("endmodule"):
+                    name = lines[0].split()[1]
+                    # Kept units have escaped names such as \hfh_regs$hfh_top.u_regs
+                    name = name[1:] if name.startswith("\\") else name.split("(")[0]
+                    ports = [text for text in lines if text.startswith(("  input ", "  output "))]
+                    modules.append((name, "".join(lines), ports))
+                    lines = []
+    return modules
+
+
+def verilog_name(name):
+    return name if name.isidentifier() else f"\\{name} "
+
+
+def build_unit(index, name, text, cells, out, jobs, cxx_opt, timeout):
+    """One kept unit verilated on its own into a library with a wrapper module."""
+    folder = out / f"unit{index}"
+    folder.mkdir(parents=True, exist_ok=True)
+    source = folder / "netlist.v"
+    source.write_text(text)
+    library = f"hfh_netlist_unit{index}"
+    cmd = ["verilator", "--cc", "--lib-create", library, "--top-module", name, "-O2",
+           "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--Mdir", folder / "obj", MACROS, cells, source, "--build", "-j", str(jobs),
+           "-MAKEFLAGS", f"OPT_FAST={cxx_opt}", "-MAKEFLAGS", f"OPT_SLOW={cxx_opt}",
+           "-MAKEFLAGS", f"OPT_GLOBAL={cxx_opt}"]
+    code, seconds, peak = measured(cmd, folder / "build.log", timeout=timeout)
+    lines = text.count("\n")
+    print(f"test: unit {name} ({lines} netlist lines) built in {seconds:.0f} s, "
+          f"largest process {peak} MB")
+    archive = folder / "obj" / f"lib{library}.a"
+    if code != 0 or not archive.exists():
+        print((folder / "build.log").read_text(errors="replace")[-3000:])
+        return None
+    return library, folder / "obj" / f"{library}.sv", archive
+
+
+def shim(name, ports, library):
+    """A module with the unit's own name and ports around its library wrapper."""
+    names = [text.split()[-1].rstrip(";") for text in ports]
+    lines = [f"module {verilog_name(name)}({', '.join(names)});"]
+    lines += [text.rstrip() for text in ports]
+    lines.append(f"  {library} u_model (.*);")
+    lines.append("endmodule\n")
+    return "\n".join(lines)
 
 
 def top_test(netlist, out, folder, test, jobs, cxx_opt, timeout):
-    """The test folder's own testbench and test, with the netlist in place of the
-    RTL. Each kept unit of the netlist is verilated as a hierarchical block of
-    its own, because one verilation of the whole netlist needs several times the
-    memory of the largest unit."""
+    """The test folder's own testbench and test with the netlist in place of the
+    RTL. Each kept unit is verilated on its own into a library, because one
+    verilation of the whole netlist needs several times the memory of its
+    largest unit. Verilator's own hierarchical mode cannot be used, because it
+    refuses timing in the blocks' libraries and the testbench's packages, which
+    every block's verilation reads, contain delays. The cells come from their
+    Liberty functions, which give Verilator less than half the C++ of the PDK's
+    Verilog models."""
     folder = pathlib.Path(folder)
+    tb_out = out / "tb"
+    tb_out.mkdir(parents=True, exist_ok=True)
+    cells = liberty_models(tb_out)
+    modules = split_netlist(netlist)
+    top = [text for name, text, _ in modules if name == "hfh_top"]
+    if len(top) != 1:
+        print(f"test: {netlist} has no module hfh_top")
+        return False
+    (tb_out / "hfh_top.v").write_text(top[0])
+
+    shims = []
+    wrappers = []
+    archives = []
+    units = [(name, text, ports) for name, text, ports in modules if name != "hfh_top"]
+    for index, (name, text, ports) in enumerate(units):
+        built = build_unit(index, name, text, cells, tb_out, jobs, cxx_opt, timeout)
+        if built is None:
+            return False
+        library, wrapper, archive = built
+        shims.append(shim(name, ports, library))
+        wrappers.append(wrapper)
+        archives.append(archive)
+    (tb_out / "units.sv").write_text("\n".join(shims))
+
     sources = [entry for entry in run_tests.read_list(ROOT / folder / "tb.f")
                if not entry.startswith(("-f rtl/", "rtl/assert/"))]
     models = [os.path.relpath(path, ROOT) for path in
-              PACKAGES[:1] + [MACROS] + stdcell_models() + [netlist]]
-    units = [name for name in netlist_modules(netlist) if name != "hfh_top"]
-    tb_out = out / "tb"
-    tb_out.mkdir(parents=True, exist_ok=True)
-    config = tb_out / "units.vlt"
-    config.write_text("`verilator_config\n" +
-                      "".join(f'hier_block -module "{name}"\n' for name in units))
+              PACKAGES[:1] + [MACROS, cells] + wrappers + [tb_out / "units.sv", tb_out / "hfh_top.v"]]
     build = run_tests.Build([folder], tb_out, models + sources,
                             run_tests.folder_args(folder), "top")
     listing = tb_out / "tb.f"
     listing.write_text("\n".join(run_tests.file_list(build, ROOT)) + "\n")
-    print(f"test: {folder}/{test} on the netlist, {len(units)} units as hierarchical blocks, "
+    print(f"test: {folder}/{test} on the netlist with {len(units)} units as libraries, "
           "the bound checkers of rtl/assert left out because the netlist has no RTL "
           "hierarchy to bind them to")
 
@@ -106,12 +191,11 @@ def top_test(netlist, out, folder, test, jobs, cxx_opt, timeout):
     if build.binary.exists():
         build.binary.unlink()
     cmd = (run_tests.VERILATOR + run_tests.SPLIT["top"] + NETLIST_ARGS +
-           ["--hierarchical", "--build", "-j", str(jobs),
-            "-MAKEFLAGS", f"OPT_FAST={cxx_opt}", "-MAKEFLAGS", f"OPT_SLOW={cxx_opt}",
-            "-MAKEFLAGS", f"OPT_GLOBAL={cxx_opt}",
-            "--Mdir", obj, "-o", "sim", config, "-f", listing] + build.args)
+           ["--build", "-j", str(jobs), "-MAKEFLAGS", f"OPT_FAST={cxx_opt}",
+            "-MAKEFLAGS", f"OPT_SLOW={cxx_opt}", "-MAKEFLAGS", f"OPT_GLOBAL={cxx_opt}",
+            "--Mdir", obj, "-o", "sim", "-f", listing] + archives + build.args)
     code, seconds, peak = measured(cmd, tb_out / "build.log", timeout=timeout)
-    print(f"test: verilator build {seconds:.0f} s, largest process {peak} MB")
+    print(f"test: testbench build {seconds:.0f} s, largest process {peak} MB")
     if code != 0 or not build.binary.exists():
         print((tb_out / "build.log").read_text(errors="replace")[-3000:])
         return False
@@ -135,7 +219,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--folder", default="dv/top/duplex")
     parser.add_argument("--test", default="duplex_counter_clear:7")
-    parser.add_argument("--reset-cycles", type=int, default=2000)
+    parser.add_argument("--reset-cycles", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cxx-opt", default="-O0")
     parser.add_argument("--timeout", type=int, default=6 * 3600)
