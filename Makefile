@@ -73,20 +73,17 @@ pnr:
 	python3 syn/pnr/pnr_report.py $(abspath $(BUILD))/pnr/$(UNIT) $(UNIT)
 
 # Gate-level runs of the make synth netlists, outside CI: reset from X in
-# Icarus, then one top-level test in Verilator
+# Icarus, then one test of both directions in Verilator
 NETLIST_DIR ?= $(BUILD)/synth
 NETLIST_TEST_default ?= dv/top/comp comp_mixed:3
-NETLIST_TEST_minimal ?= dv/top/duplex duplex_counter_clear:7
+NETLIST_TEST_minimal ?= dv/top/duplex duplex_reset_at_zero:6
 
 netlist-sim:
 	@status=0; for build in $(BUILDS); do \
-	  netlist=$(NETLIST_DIR)/$$build/results/asap7/hfh_$$build/base/1_2_yosys.v; \
 	  case $$build in default) set -- $(NETLIST_TEST_default);; *) set -- $(NETLIST_TEST_minimal);; esac; \
 	  echo "netlist-sim: $$build"; \
-	  python3 syn/netlist/netlist_sim.py $$netlist --out $(BUILD)/netlist/$$build \
-	    --folder $$1 --test $$2 --steps reset || status=1; \
-	  python3 syn/netlist/netlist_sim.py $$netlist --out $(BUILD)/netlist/$$build \
-	    --folder $$1 --test $$2 --steps test || status=1; \
+	  python3 syn/netlist/netlist_sim.py $(NETLIST_DIR)/$$build/results/asap7/hfh_$$build/base/1_2_yosys.v \
+	    --out $(BUILD)/netlist/$$build --folder $$1 --test $$2 --jobs 2 || status=1; \
 	done; exit $$status
 
 formal:

@@ -35,9 +35,9 @@ def liberty_models(out):
     if not libs:
         sys.exit("netlist-sim: no ASAP7 Liberty files, FLOW_HOME is not set or has no platforms/asap7")
     model = out / "asap7_cells.v"
-    script = "".join(f"read_liberty -ignore_miss_func {lib}\n" for lib in libs)
-    script += f"write_verilog -noattr {model}\n"
-    subprocess.run(["yosys", "-q", "-p", script.replace("\n", "; ")], check=True,
+    script = [f"read_liberty -ignore_miss_func {lib}" for lib in libs]
+    script.append(f"write_verilog -noattr {model}")
+    subprocess.run(["yosys", "-q", "-p", "; ".join(script)], check=True,
                    env=dict(os.environ, TMPDIR="/tmp"))
     return model
 
@@ -64,9 +64,51 @@ def measured(cmd, log, cwd=ROOT, env=None, timeout=None):
 
 
 # RESET FROM X
-def reset_check(netlist, out, cycles, timeout):
+# One-bit outputs of a unit that count as control, by the last word of their names
+UNIT_CONTROLS = ("valid", "ready", "tvalid", "tready", "idle", "room", "busy", "done", "start",
+                 "irq", "pready", "pslverr")
+
+
+def unit_reset_tb(name, ports, out):
+    """The X-start reset check of one unit: every input but the clock and reset
+    at zero, and the control outputs checked as in the top-level check."""
+    inputs = []
+    outputs = []
+    for text in ports:
+        words = text.split()
+        width = words[1] if len(words) == 3 else ""
+        (inputs if words[0] == "input" else outputs).append((width, words[-1].rstrip(";")))
+    controls = [port for width, port in outputs
+                if not width and port.split("_")[-1] in UNIT_CONTROLS]
+    lines = ["`timescale 1ps / 1ps", "", "module hfh_netlist_reset_tb;"]
+    lines += [f"  logic {width} {port};" for width, port in inputs]
+    lines += [f"  wire {width} {port};" for width, port in outputs]
+    lines += [f"  {verilog_name(name)} dut (.*);", "",
+              "  int unsigned cycles;", "  int unsigned errors = 0;", "",
+              "  initial begin",
+              '    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 1000;']
+    lines += [f"    {port} = '0;" for _, port in inputs if port not in ("clk", "rst_n")]
+    lines += ["    clk = 1'b0;", "    #100 rst_n = 1'b0;",
+              "    repeat (16) #1497 clk = ~clk;", "    rst_n = 1'b1;",
+              "    repeat (cycles) begin", "      #1497 clk = 1'b1;", "      #1496 clk = 1'b0;"]
+    for port in controls:
+        lines += [f"      if ((^{port}) === 1'bx) begin",
+                  f'        if (errors == 0) $display("{port} is %b after reset", {port});',
+                  "        errors++;", "      end"]
+    lines += ["    end",
+              f'    $display("{len(controls)} control outputs, %0d unknown samples in %0d cycles '
+              'after reset", errors, cycles);',
+              '    if (errors == 0) $display("NETLIST RESET PASSED");',
+              '    else $display("NETLIST RESET FAILED");', "    $finish;", "  end", "",
+              "endmodule", ""]
+    tb = out / "reset_tb.sv"
+    tb.write_text("\n".join(lines))
+    return tb
+
+
+def reset_check(netlist, out, cycles, timeout, tb=RESET_TB):
     image = out / "reset.vvp"
-    sources = PACKAGES + [MACROS] + stdcell_models() + [netlist, RESET_TB]
+    sources = PACKAGES + [MACROS] + stdcell_models() + [netlist, tb]
     code, seconds, peak = measured(["iverilog", "-g2012", "-s", "hfh_netlist_reset_tb", "-o", image,
                                     *sources], out / "reset_compile.log", timeout=timeout)
     print(f"reset: iverilog compile {seconds:.0f} s, {peak} MB")
@@ -213,12 +255,44 @@ def top_test(netlist, out, folder, test, jobs, cxx_opt, timeout):
     return code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
 
 
+def unit_test(netlist, name, out, folder, test, jobs, cxx_opt, timeout):
+    """The unit folder's own testbench and test with the unit's netlist in place of
+    its RTL file, in one verilation."""
+    folder = pathlib.Path(folder)
+    tb_out = out / "tb"
+    tb_out.mkdir(parents=True, exist_ok=True)
+    cells = liberty_models(tb_out)
+    sources = [entry for entry in run_tests.read_list(ROOT / folder / "tb.f")
+               if not entry.startswith("rtl/assert/") and entry != f"rtl/{name}.sv"]
+    models = [os.path.relpath(path, ROOT) for path in [MACROS, cells, netlist]]
+    build = run_tests.Build([folder], tb_out, sources[:1] + models + sources[1:],
+                            run_tests.folder_args(folder) + NETLIST_ARGS, "unit")
+    print(f"test: {folder}/{test} on the netlist of {name}, its bound checker left out")
+    server = run_tests.JobServer(max(1, jobs))
+    token = server.acquire()
+    start = time.time()
+    try:
+        ok = run_tests.compile_build(build, server, cxx_opt=cxx_opt)
+    finally:
+        server.release(token)
+        server.close()
+    print(f"test: testbench build {time.time() - start:.0f} s")
+    if not ok:
+        print((tb_out / "build.log").read_text(errors="replace")[-3000:])
+        return False
+    start = time.time()
+    ok, text = run_tests.run(build.binary, tb_out, test, timeout)
+    print(f"test: {test} in {time.time() - start:.0f} s")
+    print("\n".join(text.splitlines()[-10:]))
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
     parser.add_argument("--out", required=True)
     parser.add_argument("--folder", default="dv/top/duplex")
-    parser.add_argument("--test", default="duplex_counter_clear:7")
+    parser.add_argument("--test", default="duplex_reset_at_zero:6")
     parser.add_argument("--reset-cycles", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cxx-opt", default="-O0")
@@ -228,18 +302,26 @@ def main():
 
     netlist = pathlib.Path(opts.netlist).resolve()
     if not netlist.is_file():
-        sys.exit(f"netlist-sim: no netlist at {opts.netlist}, run make synth first or set NETLIST")
+        sys.exit(f"netlist-sim: no netlist at {opts.netlist}, run make synth first or set NETLIST_DIR")
     out = pathlib.Path(opts.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     print(f"netlist: {netlist}")
 
+    # A netlist without hfh_top is one unit's, checked with its own testbench
+    modules = split_netlist(netlist)
+    names = [name for name, _, _ in modules]
+    unit = None if "hfh_top" in names else modules[0]
     results = {}
     steps = opts.steps.split(",")
     if "reset" in steps:
-        results["reset from X"] = reset_check(netlist, out, opts.reset_cycles, opts.timeout)
-    if "test" in steps:
+        tb = RESET_TB if unit is None else unit_reset_tb(unit[0], unit[2], out)
+        results["reset from X"] = reset_check(netlist, out, opts.reset_cycles, opts.timeout, tb)
+    if "test" in steps and unit is None:
         results["top-level test"] = top_test(netlist, out, opts.folder, opts.test, opts.jobs,
                                              opts.cxx_opt, opts.timeout)
+    elif "test" in steps:
+        results["unit test"] = unit_test(netlist, unit[0], out, opts.folder, opts.test, opts.jobs,
+                                         opts.cxx_opt, opts.timeout)
     for step, ok in results.items():
         print(f"{'PASS' if ok else 'FAIL'} {step}")
     return 0 if results and all(results.values()) else 1
