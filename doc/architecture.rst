@@ -664,3 +664,47 @@ and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side
 build's playout FIFOs, a two-entry walker queue and no second merger write
 register, 8,954 to 6,281 flops), the page buffer and framers (above), and the
 register block's event inputs (205 flops).
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` simulates the synthesized netlist of each build from
+``make synth`` (``build/synth/<build>/results/asap7/hfh_<build>/base/1_2_yosys.v``,
+or the same path under ``NETLIST_DIR``). It runs outside CI and fails when a
+netlist is missing. The netlist is used as written, and two checks run on it:
+
+- Reset from X in Icarus Verilog with the PDK's Verilog cell models. Every
+  flop and macro starts at X, every input is idle, and ``rst_n`` falls before
+  the first clock edge and is held for 8 cycles. In each of the 1,000 cycles
+  after the release, ``hfh_mac_tx_tvalid``, ``hfh_mac_rx_tready``,
+  ``hfh_irq``, ``hfh_apb_pready``, ``hfh_apb_pslverr`` and every port's
+  ``hfh_pcs_tx_valid`` and ``hfh_pcs_tx_bf_start`` must be 0 or 1, and an APB
+  read of ``ID`` set up in the first cycle after reset must return its value.
+  The data flops have no reset, so this checks the reset tree.
+- One test of both directions in Verilator, with the top-level testbench and
+  the test unchanged: ``duplex_reset_at_zero`` for the minimal build and
+  ``comp_mixed`` for the default build. The scoreboards compare every sample
+  as in the RTL runs. The bound checkers of ``rtl/assert`` are left out,
+  because the netlist has no RTL hierarchy to bind them to.
+
+The macros are simulated by our own models of the ``fakeram7`` and
+``fakeregfile`` cells (``syn/netlist/hfh_netlist_macros.sv``), with the pins
+of their LEF and Liberty and the behaviour of the RAM wrappers' models. Read
+data is valid only in the cycle after the read and is inverted later, a
+register file read of the address written in the same cycle returns the old
+data inverted, and an unknown enable, write enable or address in an enabled
+cycle sets the whole array to X.
+
+In Verilator the cells are taken from their Liberty functions, which Yosys
+writes out as Verilog, because the PDK's models give twice the C++ for the same
+netlist. Each kept unit is verilated on its own into a library with a wrapper
+of its own name, because one verilation takes about 23 KB per cell (over
+12 GB for the minimal build). Verilator's hierarchical mode does the same but
+refuses delays in the libraries, and the testbench's packages, which it reads
+for every block, contain them.
+
+A unit's netlist from the unit flow (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/pnr/config.mk HFH_UNIT=<unit> synth``) can be given to
+``syn/netlist/netlist_sim.py`` with a test from the unit's own folder. The
+reset check then covers the unit's one-bit outputs named valid, ready, idle,
+room, busy, done or start.
