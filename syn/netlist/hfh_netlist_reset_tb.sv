@@ -103,7 +103,14 @@ module hfh_netlist_reset_tb;
     apb_hfh_paddr = APB_ADDR_W'(HFH_ID);
     @(negedge clk);
     apb_hfh_penable = 1'b1;
-    do @(posedge clk); while (hfh_apb_pready !== 1'b1 && cycle < 64);
+
+    // Sampled in mid-cycle, because the zero-delay netlist changes its outputs
+    // in the time step of the clock edge
+    #1;
+    while (hfh_apb_pready !== 1'b1 && cycle < 64) begin
+      @(negedge clk);
+      #1;
+    end
     if (hfh_apb_prdata !== HFH_ID_VALUE || hfh_apb_pslverr !== 1'b0) begin
       $display("ID read returns %h with pslverr %b", hfh_apb_prdata, hfh_apb_pslverr);
       id_failed = 1'b1;
