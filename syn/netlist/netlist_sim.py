@@ -298,6 +298,7 @@ def main():
     parser.add_argument("--cxx-opt", default="-O0")
     parser.add_argument("--timeout", type=int, default=6 * 3600)
     parser.add_argument("--steps", default="reset,test")
+    parser.add_argument("--module", default="", help="one kept unit of the netlist, checked alone")
     opts = parser.parse_args()
 
     netlist = pathlib.Path(opts.netlist).resolve()
@@ -307,8 +308,15 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     print(f"netlist: {netlist}")
 
-    # A netlist without hfh_top is one unit's, checked with its own testbench
+    # A netlist without hfh_top is one unit's, checked with its own testbench.
+    # A kept unit of a whole netlist is written out unchanged to be checked so.
     modules = split_netlist(netlist)
+    if opts.module:
+        modules = [module for module in modules if module[0] == opts.module]
+        if not modules:
+            sys.exit(f"netlist-sim: no module {opts.module} in {netlist}")
+        netlist = out / "unit.v"
+        netlist.write_text(modules[0][1])
     names = [name for name, _, _ in modules]
     unit = None if "hfh_top" in names else modules[0]
     results = {}
