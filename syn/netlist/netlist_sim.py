@@ -2,6 +2,7 @@
 import argparse
 import os
 import pathlib
+import resource
 import subprocess
 import sys
 import time
@@ -42,12 +43,24 @@ def liberty_models(out):
     return model
 
 
+# Address space of every tool process, so that a netlist too large for the
+# machine fails its check instead of pushing shared jobs out of memory
+MEMORY_LIMIT_GB = float(os.environ.get("NETLIST_MEMORY_GB", "6"))
+
+
+def limit_memory():
+    limit = int(MEMORY_LIMIT_GB * 2**30)
+    resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
+
+
 def measured(cmd, log, cwd=ROOT, env=None, timeout=None):
-    """Run cmd into log; returns (exit code, seconds, peak resident MB of the process tree)."""
+    """Run cmd into log; returns (exit code, seconds, peak resident MB of the
+    largest process)."""
     start = time.time()
     with open(log, "w") as handle:
         process = subprocess.Popen(["/usr/bin/time", "-f", "peak-rss-kb %M", *map(str, cmd)],
-                                   cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env)
+                                   cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                   preexec_fn=limit_memory)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
