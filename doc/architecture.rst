@@ -704,8 +704,12 @@ on the units below), which would be about 12 GB for the minimal build and
 refuses delays in the libraries, and the testbench's packages, which it reads
 for every block, contain them.
 
+Every tool process is limited to ``NETLIST_MEMORY_GB`` of address space (6 by
+default), so that a netlist too large for the machine fails its check instead
+of pushing shared jobs out of memory.
+
 A unit's netlist from the unit flow (``make -f $FLOW_HOME/Makefile
 DESIGN_CONFIG=syn/pnr/config.mk HFH_UNIT=<unit> synth``) can be given to
 ``syn/netlist/netlist_sim.py`` with a test from the unit's own folder. The
-reset check then covers the unit's one-bit outputs named valid, ready, idle,
-room, busy, done or start.
+reset check then covers the unit's outputs named valid or ready and its
+one-bit outputs named idle, room, busy, done or start.

@@ -77,9 +77,12 @@ def measured(cmd, log, cwd=ROOT, env=None, timeout=None):
 
 
 # RESET FROM X
-# One-bit outputs of a unit that count as control, by the last word of their names
+# Outputs of a unit that count as control, by the last word of their names.
+# Wider outputs named done or start can be descriptors, so only valid and ready
+# vectors count.
 UNIT_CONTROLS = ("valid", "ready", "tvalid", "tready", "idle", "room", "busy", "done", "start",
                  "irq", "pready", "pslverr")
+UNIT_VECTOR_CONTROLS = ("valid", "ready", "tvalid", "tready")
 
 
 def unit_reset_tb(name, ports, out):
@@ -92,7 +95,7 @@ def unit_reset_tb(name, ports, out):
         width = words[1] if len(words) == 3 else ""
         (inputs if words[0] == "input" else outputs).append((width, words[-1].rstrip(";")))
     controls = [port for width, port in outputs
-                if not width and port.split("_")[-1] in UNIT_CONTROLS]
+                if port.split("_")[-1] in (UNIT_CONTROLS if not width else UNIT_VECTOR_CONTROLS)]
     lines = ["`timescale 1ps / 1ps", "", "module hfh_netlist_reset_tb;"]
     lines += [f"  logic {width} {port};" for width, port in inputs]
     lines += [f"  wire {width} {port};" for width, port in outputs]
