@@ -713,3 +713,42 @@ DESIGN_CONFIG=syn/pnr/config.mk HFH_UNIT=<unit> synth``) can be given to
 ``syn/netlist/netlist_sim.py`` with a test from the unit's own folder. The
 reset check then covers the unit's outputs named valid or ready and its
 one-bit outputs named idle, room, busy, done or start.
+
+We ran the checks on unit netlists from the unit flow with two jobs on the
+shared machine, so the times depend on its load. The script ran the first test
+of each unit folder, and the folder's other tests ran on the same build. Every
+run passed. The framer was synthesized with ``PORT = 2``, the value its
+testbench uses.
+
+.. list-table:: Unit netlists (``syn/netlist/netlist_sim.py``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Reset from X, Icarus
+     - Verilator build
+     - Unit tests on the netlist
+   * - ``hfh_cpri_rx_framer``
+     - 13,029
+     - compile 2 s (149 MB), 1,000 cycles in 3 s (53 MB)
+     - 83 s, verilation 291 MB
+     - 30 of 30
+   * - ``hfh_cpri_tx_mapper``
+     - 3,476
+     - compile 1 s (56 MB), 1,000 cycles in 1 s (19 MB)
+     - 129 s, verilation 216 MB
+     - 18 of 18
+   * - ``hfh_ul_packetizer`` (14 register-file macros)
+     - 24,412
+     - compile 4 s (278 MB), 1,000 cycles in 17 s (100 MB)
+     - 147 s, verilation 557 MB
+     - 21 of 21
+   * - ``hfh_ul_demapper`` (18 register-file macros)
+     - 65,693
+     - compile 15 s (668 MB), 1,000 cycles in 42 s (241 MB)
+     - 544 s, verilation 1,427 MB
+     - 18 of 18
+
+Verilator ran the demapper's netlist at about 1,000 cycles a second. Icarus
+takes about 10 KB per cell to compile and 4 KB per cell to run, and Verilator
+about 22 KB per cell to verilate.
