@@ -714,6 +714,100 @@ DESIGN_CONFIG=syn/pnr/config.mk HFH_UNIT=<unit> synth``) can be given to
 reset check then covers the unit's outputs named valid or ready and its
 one-bit outputs named idle, room, busy, done or start.
 
+Results
+~~~~~~~
+
+The whole netlists are beyond these simulators within the memory limit, so
+neither whole-netlist check has passed. We ran ``make netlist-sim
+BUILDS=default NETLIST_DIR=<make synth folder>`` on the default build's netlist
+of this release (685,717 cells, 198 of them macros). The minimal build's
+netlist was still being synthesized when these runs were made, so it was not
+simulated.
+
+- Reset from X: ``iverilog`` ran out of its 6 GB after 215 s of compiling
+  (6,135 MB resident). At the 10 KB per cell of the units below, the whole
+  netlist needs about 7 GB to compile and 3 GB to run.
+- Top-level test (``comp_mixed``): the first unit library, the compressor
+  (60,360 cells), took 479 s and 1,434 MB to build. At that rate the 14
+  libraries take about 90 minutes on two jobs before the testbench is built,
+  and we stopped the run there. From the units below we estimate some tens of
+  cycles a second for the whole netlist, so the test itself would take
+  minutes.
+
+Each kept unit of the same netlist then went through the reset check on its
+own (``syn/netlist/netlist_sim.py <netlist> --module <unit> --steps reset``).
+Its inputs other than clock and reset are held at zero, so this covers every
+unit's reset tree but not an X that one unit passes to another after reset.
+Every unit passed. The timing unit has no output that the name rule counts as
+control.
+
+.. list-table:: Reset from X of each kept unit, default build netlist
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Control outputs
+     - Compile
+     - 1,000 cycles
+   * - ``hfh_dl_transmit``
+     - 147,037
+     - 3
+     - 42 s, 1,495 MB
+     - 123 s, 530 MB
+   * - ``hfh_page_buffer``
+     - 139,786
+     - 15
+     - 52 s, 1,409 MB
+     - 112 s, 487 MB
+   * - ``hfh_ul_demapper``
+     - 64,766
+     - 8
+     - 12 s, 657 MB
+     - 33 s, 238 MB
+   * - ``hfh_regs``
+     - 61,290
+     - 4
+     - 31 s, 756 MB
+     - 113 s, 284 MB
+   * - ``hfh_bfp_compress``
+     - 60,360
+     - 4
+     - 23 s, 654 MB
+     - 71 s, 240 MB
+   * - ``hfh_rx_parser``
+     - 58,011
+     - 6
+     - 6 s, 603 MB
+     - 28 s, 217 MB
+   * - ``hfh_tx_scheduler``
+     - 47,293
+     - 2
+     - 6 s, 540 MB
+     - 34 s, 199 MB
+   * - ``hfh_ul_packetizer``
+     - 24,538
+     - 5
+     - 4 s, 279 MB
+     - 17 s, 101 MB
+   * - ``hfh_cw_tunnel``
+     - 23,960
+     - 3
+     - 11 s, 307 MB
+     - 47 s, 114 MB
+   * - ``hfh_cpri_rx_framer``, each of four
+     - 13,296 to 13,423
+     - 4
+     - 3 to 5 s, 151 MB
+     - 14 to 21 s, 54 MB
+   * - ``hfh_timing``
+     - 5,100
+     - 0
+     - 1 s, 86 MB
+     - 2 s, 32 MB
+
+The top-level test has run on no netlist. The units' own testbenches stand in
+for it on unit netlists from the unit flow, below.
+
 We ran the checks on unit netlists from the unit flow with two jobs on the
 shared machine, so the times depend on its load. The script ran the first test
 of each unit folder, and the folder's other tests ran on the same build. Every
