@@ -43,24 +43,13 @@ def liberty_models(out):
     return model
 
 
-# Address space of every tool process, so that a netlist too large for the
-# machine fails its check instead of pushing shared jobs out of memory
-MEMORY_LIMIT_GB = float(os.environ.get("NETLIST_MEMORY_GB", "6"))
-
-
-def limit_memory():
-    limit = int(MEMORY_LIMIT_GB * 2**30)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
-
-
 def measured(cmd, log, cwd=ROOT, env=None, timeout=None):
     """Run cmd into log; returns (exit code, seconds, peak resident MB of the
     largest process)."""
     start = time.time()
     with open(log, "w") as handle:
         process = subprocess.Popen(["/usr/bin/time", "-f", "peak-rss-kb %M", *map(str, cmd)],
-                                   cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env,
-                                   preexec_fn=limit_memory)
+                                   cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -316,6 +305,13 @@ def main():
     parser.add_argument("--steps", default="reset,test")
     parser.add_argument("--module", default="", help="one kept unit of the netlist, checked alone")
     opts = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
+
+    # Address space of this script and every tool it starts, so that a netlist
+    # too large for the machine fails its check instead of pushing shared jobs
+    # out of memory
+    limit = int(float(os.environ.get("NETLIST_MEMORY_GB", "6")) * 2**30)
+    resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
 
     netlist = pathlib.Path(opts.netlist).resolve()
     if not netlist.is_file():
