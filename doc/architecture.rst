@@ -730,9 +730,9 @@ simulated.
 - Top-level test (``comp_mixed``): the first unit library, the compressor
   (60,360 cells), took 479 s and 1,434 MB to build. At that rate the 14
   libraries take about 90 minutes on two jobs before the testbench is built,
-  and we stopped the run there. From the units below we estimate some tens of
-  cycles a second for the whole netlist, so the test itself would take
-  minutes.
+  and we stopped the run there. From the demapper's rate below we estimate
+  about 100 cycles a second for the whole netlist, so the test itself would
+  take minutes.
 
 Each kept unit of the same netlist then went through the reset check on its
 own (``syn/netlist/netlist_sim.py <netlist> --module <unit> --steps reset``).
@@ -843,6 +843,7 @@ testbench uses.
      - 544 s, verilation 1,427 MB
      - 18 of 18
 
-Verilator ran the demapper's netlist at about 1,000 cycles a second. Icarus
+Verilator ran the demapper's netlist at about 1,000 cycles a second, with the
+C++ compiled at ``-O0``. Icarus
 takes about 10 KB per cell to compile and 4 KB per cell to run, and Verilator
 about 22 KB per cell to verilate.
