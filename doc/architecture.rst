@@ -717,29 +717,34 @@ one-bit outputs named idle, room, busy, done or start.
 Results
 ~~~~~~~
 
-The whole netlists are beyond these simulators within the memory limit, so
-neither whole-netlist check has passed. We ran ``make netlist-sim
-BUILDS=default NETLIST_DIR=<make synth folder>`` on the default build's netlist
-of this release (685,717 cells, 198 of them macros). The minimal build's
-netlist was still being synthesized when these runs were made, so it was not
-simulated.
+We ran ``make netlist-sim BUILDS=default NETLIST_DIR=<make synth folder>`` on
+the default build's netlist of this release (685,717 cells, 198 of them
+macros), and the reset check alone (``syn/netlist/netlist_sim.py <netlist>
+--steps reset``) on the minimal build's netlist (509,922 cells, 170 of them
+macros). Only the minimal build's reset check passed on a whole netlist.
 
-- Reset from X: ``iverilog`` ran out of its 6 GB after 215 s of compiling
-  (6,135 MB resident). At the 10 KB per cell of the units below, the whole
-  netlist needs about 7 GB to compile and 3 GB to run.
-- Top-level test (``comp_mixed``): the first unit library, the compressor
-  (60,360 cells), took 479 s and 1,434 MB to build. At that rate the 14
+- Minimal build, reset from X: passed. Every listed control output was known
+  in each of the 1,000 cycles after reset, and the ID read returned its
+  value. The compile took 94 s and 5,323 MB, and the 1,000 cycles 347 s and
+  1,911 MB (about 3 cycles a second).
+- Default build, reset from X: ``iverilog`` ran out of its 6 GB after 215 s of
+  compiling (6,135 MB resident). At the 10 KB per cell of the units below, it
+  needs about 7 GB.
+- Default build, top-level test (``comp_mixed``): the first unit library,
+  the compressor (60,360 cells), took 479 s and 1,434 MB to build. At that rate the 14
   libraries take about 90 minutes on two jobs before the testbench is built,
   and we stopped the run there. From the demapper's rate below we estimate
   about 100 cycles a second for the whole netlist, so the test itself would
   take minutes.
+- Minimal build, top-level test: not run, because its libraries would take
+  about 65 minutes to build at the same rate.
 
-Each kept unit of the same netlist then went through the reset check on its
-own (``syn/netlist/netlist_sim.py <netlist> --module <unit> --steps reset``).
-Its inputs other than clock and reset are held at zero, so this covers every
-unit's reset tree but not an X that one unit passes to another after reset.
-Every unit passed. The timing unit has no output that the name rule counts as
-control.
+Each kept unit of the default build's netlist then went through the reset
+check on its own (``syn/netlist/netlist_sim.py <netlist> --module <unit>
+--steps reset``). Its inputs other than clock and reset are held at zero, so
+this covers every unit's reset tree but not an X that one unit passes to
+another after reset. Every unit passed. The timing unit has no output that the
+name rule counts as control.
 
 .. list-table:: Reset from X of each kept unit, default build netlist
    :header-rows: 1
