@@ -699,8 +699,8 @@ In Verilator the cells are taken from their Liberty functions, which Yosys
 writes out as Verilog, because the PDK's models give twice the C++ for the same
 netlist. Each kept unit is verilated on its own into a library with a wrapper
 of its own name, because one verilation takes about 22 KB per cell (measured
-on the units below), which would be about 12 GB for the minimal build and
-18 GB for the default build. Verilator's hierarchical mode does the same but
+on the units below), which would be about 11 GB for the minimal build and
+15 GB for the default build. Verilator's hierarchical mode does the same but
 refuses delays in the libraries, and the testbench's packages, which it reads
 for every block, contain them.
 
