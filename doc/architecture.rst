@@ -886,3 +886,191 @@ and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side
 build's playout FIFOs, a two-entry walker queue and no second merger write
 register, 8,954 to 6,281 flops), the page buffer and framers (above), and the
 register block's event inputs (205 flops).
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` simulates the synthesized netlist of each build from
+``make synth`` (``build/synth/<build>/results/asap7/hfh_<build>/base/1_2_yosys.v``,
+or the same path under ``NETLIST_DIR``). It runs outside CI and fails when a
+netlist is missing. The netlist is used as written, and two checks run on it:
+
+- Reset from X in Icarus Verilog with the PDK's Verilog cell models. Every
+  flop and macro starts at X, every input is idle, and ``rst_n`` falls before
+  the first clock edge and is held for 8 cycles. In each of the 1,000 cycles
+  after the release, ``hfh_mac_tx_tvalid``, ``hfh_mac_rx_tready``,
+  ``hfh_irq``, ``hfh_apb_pready``, ``hfh_apb_pslverr`` and every port's
+  ``hfh_pcs_tx_valid`` and ``hfh_pcs_tx_bf_start`` must be 0 or 1, and an APB
+  read of ``ID`` set up in the first cycle after reset must return its value.
+  The data flops have no reset, so this checks the reset tree.
+- One test of both directions in Verilator, with the top-level testbench and
+  the test unchanged: ``duplex_reset_at_zero`` for the minimal build and
+  ``comp_mixed`` for the default build. The scoreboards compare every sample
+  as in the RTL runs. The bound checkers of ``rtl/assert`` are left out,
+  because the netlist has no RTL hierarchy to bind them to.
+
+The macros are simulated by our own models of the ``fakeram7`` and
+``fakeregfile`` cells (``syn/netlist/hfh_netlist_macros.sv``), with the pins
+of their LEF and Liberty and the behaviour of the RAM wrappers' models. Read
+data is valid only in the cycle after the read and is inverted later, a
+register file read of the address written in the same cycle returns the old
+data inverted, and an unknown enable, write enable or address in an enabled
+cycle sets the whole array to X.
+
+In Verilator the cells are taken from their Liberty functions, which Yosys
+writes out as Verilog, because the PDK's models give twice the C++ for the same
+netlist. Each kept unit is verilated on its own into a library with a wrapper
+of its own name, because one verilation takes about 22 KB per cell (measured
+on the units below), which would be about 11 GB for the minimal build and
+15 GB for the default build. Verilator's hierarchical mode does the same but
+refuses delays in the libraries, and the testbench's packages, which it reads
+for every block, contain them.
+
+Every tool process is limited to ``NETLIST_MEMORY_GB`` of address space (6 by
+default), so that a netlist too large for the machine fails its check instead
+of pushing shared jobs out of memory.
+
+A unit's netlist from the unit flow (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/pnr/config.mk HFH_UNIT=<unit> synth``) can be given to
+``syn/netlist/netlist_sim.py`` with a test from the unit's own folder. The
+reset check then covers the unit's outputs named valid or ready and its
+one-bit outputs named idle, room, busy, done or start.
+
+Results
+~~~~~~~
+
+We ran ``make netlist-sim BUILDS=default NETLIST_DIR=<make synth folder>`` on
+the default build's netlist of this release (685,717 cells, 198 of them
+macros), and the reset check alone (``syn/netlist/netlist_sim.py <netlist>
+--steps reset``) on the minimal build's netlist (509,922 cells, 170 of them
+macros). Only the minimal build's reset check passed on a whole netlist.
+
+- Minimal build, reset from X: passed. Every listed control output was known
+  in each of the 1,000 cycles after reset, and the ID read returned its
+  value. The compile took 94 s and 5,323 MB, and the 1,000 cycles 347 s and
+  1,911 MB (about 3 cycles a second).
+- Default build, reset from X: ``iverilog`` ran out of its 6 GB after 215 s of
+  compiling (6,135 MB resident). At the 10 KB per cell of the units below, it
+  needs about 7 GB.
+- Default build, top-level test (``comp_mixed``): the first unit library,
+  the compressor (60,360 cells), took 479 s and 1,434 MB to build. At that rate the 14
+  libraries take about 90 minutes on two jobs before the testbench is built,
+  and we stopped the run there. From the demapper's rate below we estimate
+  about 100 cycles a second for the whole netlist, so the test itself would
+  take minutes.
+- Minimal build, top-level test: not run, because its libraries would take
+  about 65 minutes to build at the same rate.
+
+Each kept unit of the default build's netlist then went through the reset
+check on its own (``syn/netlist/netlist_sim.py <netlist> --module <unit>
+--steps reset``). Its inputs other than clock and reset are held at zero, so
+this covers every unit's reset tree but not an X that one unit passes to
+another after reset. Every unit passed. The timing unit has no output that the
+name rule counts as control.
+
+.. list-table:: Reset from X of each kept unit, default build netlist
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Control outputs
+     - Compile
+     - 1,000 cycles
+   * - ``hfh_dl_transmit``
+     - 147,037
+     - 3
+     - 42 s, 1,495 MB
+     - 123 s, 530 MB
+   * - ``hfh_page_buffer``
+     - 139,786
+     - 15
+     - 52 s, 1,409 MB
+     - 112 s, 487 MB
+   * - ``hfh_ul_demapper``
+     - 64,766
+     - 8
+     - 12 s, 657 MB
+     - 33 s, 238 MB
+   * - ``hfh_regs``
+     - 61,290
+     - 4
+     - 31 s, 756 MB
+     - 113 s, 284 MB
+   * - ``hfh_bfp_compress``
+     - 60,360
+     - 4
+     - 23 s, 654 MB
+     - 71 s, 240 MB
+   * - ``hfh_rx_parser``
+     - 58,011
+     - 6
+     - 6 s, 603 MB
+     - 28 s, 217 MB
+   * - ``hfh_tx_scheduler``
+     - 47,293
+     - 2
+     - 6 s, 540 MB
+     - 34 s, 199 MB
+   * - ``hfh_ul_packetizer``
+     - 24,538
+     - 5
+     - 4 s, 279 MB
+     - 17 s, 101 MB
+   * - ``hfh_cw_tunnel``
+     - 23,960
+     - 3
+     - 11 s, 307 MB
+     - 47 s, 114 MB
+   * - ``hfh_cpri_rx_framer``, each of four
+     - 13,296 to 13,423
+     - 4
+     - 3 to 5 s, 151 MB
+     - 14 to 21 s, 54 MB
+   * - ``hfh_timing``
+     - 5,100
+     - 0
+     - 1 s, 86 MB
+     - 2 s, 32 MB
+
+The top-level test has run on no netlist. The units' own testbenches stand in
+for it on unit netlists from the unit flow, below.
+
+We ran the checks on unit netlists from the unit flow with two jobs on the
+shared machine, so the times depend on its load. The script ran the first test
+of each unit folder, and the folder's other tests ran on the same build. Every
+run passed. The framer was synthesized with ``PORT = 2``, the value its
+testbench uses.
+
+.. list-table:: Unit netlists (``syn/netlist/netlist_sim.py``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Reset from X, Icarus
+     - Verilator build
+     - Unit tests on the netlist
+   * - ``hfh_cpri_rx_framer``
+     - 13,029
+     - compile 2 s (149 MB), 1,000 cycles in 3 s (53 MB)
+     - 83 s, verilation 291 MB
+     - 30 of 30
+   * - ``hfh_cpri_tx_mapper``
+     - 3,476
+     - compile 1 s (56 MB), 1,000 cycles in 1 s (19 MB)
+     - 129 s, verilation 216 MB
+     - 18 of 18
+   * - ``hfh_ul_packetizer`` (14 register-file macros)
+     - 24,412
+     - compile 4 s (278 MB), 1,000 cycles in 17 s (100 MB)
+     - 147 s, verilation 557 MB
+     - 21 of 21
+   * - ``hfh_ul_demapper`` (18 register-file macros)
+     - 65,693
+     - compile 15 s (668 MB), 1,000 cycles in 42 s (241 MB)
+     - 544 s, verilation 1,427 MB
+     - 18 of 18
+
+Verilator ran the demapper's netlist at about 1,000 cycles a second, with the
+C++ compiled at ``-O0``. Icarus
+takes about 10 KB per cell to compile and 4 KB per cell to run, and Verilator
+about 22 KB per cell to verilate.

@@ -1,0 +1,351 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import pathlib
+import resource
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+HERE = pathlib.Path(__file__).resolve().parent
+MACROS = HERE / "hfh_netlist_macros.sv"
+RESET_TB = HERE / "hfh_netlist_reset_tb.sv"
+PACKAGES = [ROOT / "rtl" / "hfh_pkg.sv", ROOT / "dv" / "env" / "hfh_regs_pkg.sv"]
+
+# The parameters that dv/top/tb.sv passes to hfh_top do not exist on the
+# netlist, and the cell models' specify blocks and UDP tables draw warnings
+NETLIST_ARGS = ["-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"]
+
+
+def stdcell_models():
+    flow = os.environ.get("FLOW_HOME", "")
+    models = sorted((pathlib.Path(flow) / "platforms/asap7/verilog/stdcell").glob("asap7sc7p5t_*.v"))
+    if not flow or not models:
+        sys.exit("netlist-sim: no ASAP7 cell models, FLOW_HOME is not set or has no platforms/asap7")
+    return models
+
+
+def liberty_models(out):
+    """Verilog of the standard cells as Yosys reads them from the synthesis Liberty."""
+    flow = pathlib.Path(os.environ.get("FLOW_HOME", ""))
+    libs = sorted((flow / "platforms/asap7/lib/NLDM").glob("asap7sc7p5t_*_RVT_SS_nldm_2*.lib*"))
+    if not libs:
+        sys.exit("netlist-sim: no ASAP7 Liberty files, FLOW_HOME is not set or has no platforms/asap7")
+    model = out / "asap7_cells.v"
+    script = [f"read_liberty -ignore_miss_func {lib}" for lib in libs]
+    script.append(f"write_verilog -noattr {model}")
+    subprocess.run(["yosys", "-q", "-p", "; ".join(script)], check=True,
+                   env=dict(os.environ, TMPDIR="/tmp"))
+    return model
+
+
+def measured(cmd, log, cwd=ROOT, env=None, timeout=None):
+    """Run cmd into log; returns (exit code, seconds, peak resident MB of the
+    largest process)."""
+    start = time.time()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["/usr/bin/time", "-f", "peak-rss-kb %M", *map(str, cmd)],
+                                   cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            process.kill()
+            process.wait()
+            code = -1
+            handle.write("\nwall-clock time-out\n")
+    seconds = time.time() - start
+    peak = 0
+    for line in pathlib.Path(log).read_text(errors="replace").splitlines():
+        if line.startswith("peak-rss-kb "):
+            peak = max(peak, int(line.split()[1]))
+    return code, seconds, peak // 1024
+
+
+# RESET FROM X
+# Outputs of a unit that count as control, by the last word of their names.
+# Wider outputs named done or start can be descriptors, so only valid and ready
+# vectors count.
+UNIT_CONTROLS = ("valid", "ready", "tvalid", "tready", "idle", "room", "busy", "done", "start",
+                 "irq", "pready", "pslverr")
+UNIT_VECTOR_CONTROLS = ("valid", "ready", "tvalid", "tready")
+
+
+def unit_reset_tb(name, ports, out):
+    """The X-start reset check of one unit: every input but the clock and reset
+    at zero, and the control outputs checked as in the top-level check."""
+    inputs = []
+    outputs = []
+    for text in ports:
+        words = text.split()
+        width = words[1] if len(words) == 3 else ""
+        (inputs if words[0] == "input" else outputs).append((width, words[-1].rstrip(";")))
+    controls = [port for width, port in outputs
+                if port.split("_")[-1] in (UNIT_CONTROLS if not width else UNIT_VECTOR_CONTROLS)]
+    lines = ["`timescale 1ps / 1ps", "", "module hfh_netlist_reset_tb;"]
+    lines += [f"  logic {width} {port};" for width, port in inputs]
+    lines += [f"  wire {width} {port};" for width, port in outputs]
+    lines += [f"  {verilog_name(name)} dut (.*);", "",
+              "  int unsigned cycles;", "  int unsigned errors = 0;", "",
+              "  initial begin",
+              '    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 1000;']
+    lines += [f"    {port} = '0;" for _, port in inputs if port not in ("clk", "rst_n")]
+    lines += ["    clk = 1'b0;", "    #100 rst_n = 1'b0;",
+              "    repeat (16) #1497 clk = ~clk;", "    rst_n = 1'b1;",
+              "    repeat (cycles) begin", "      #1497 clk = 1'b1;", "      #1496 clk = 1'b0;"]
+    for port in controls:
+        lines += [f"      if ((^{port}) === 1'bx) begin",
+                  f'        if (errors == 0) $display("{port} is %b after reset", {port});',
+                  "        errors++;", "      end"]
+    lines += ["    end",
+              f'    $display("{len(controls)} control outputs, %0d unknown samples in %0d cycles '
+              'after reset", errors, cycles);',
+              '    if (errors == 0) $display("NETLIST RESET PASSED");',
+              '    else $display("NETLIST RESET FAILED");', "    $finish;", "  end", "",
+              "endmodule", ""]
+    tb = out / "reset_tb.sv"
+    tb.write_text("\n".join(lines))
+    return tb
+
+
+def reset_check(netlist, out, cycles, timeout, tb=RESET_TB):
+    image = out / "reset.vvp"
+    sources = PACKAGES + [MACROS] + stdcell_models() + [netlist, tb]
+    code, seconds, peak = measured(["iverilog", "-g2012", "-s", "hfh_netlist_reset_tb", "-o", image,
+                                    *sources], out / "reset_compile.log", timeout=timeout)
+    print(f"reset: iverilog compile {seconds:.0f} s, {peak} MB")
+    if code != 0:
+        print((out / "reset_compile.log").read_text(errors="replace")[-3000:])
+        return False
+    log = out / "reset.log"
+    code, seconds, peak = measured(["vvp", "-n", image, f"+CYCLES={cycles}"], log, timeout=timeout)
+    text = log.read_text(errors="replace")
+    print(f"reset: vvp {cycles} cycles after reset in {seconds:.0f} s, {peak} MB")
+    print("\n".join(line for line in text.splitlines() if not line.startswith("peak-rss-kb")
+                    and "sorry" not in line)[-3000:])
+    return code == 0 and "NETLIST RESET PASSED" in text and "NETLIST RESET FAILED" not in text
+
+
+# TOP-LEVEL TEST
+def split_netlist(netlist):
+    """Every module of the netlist as its name, its text unchanged and its port
+    declarations."""
+    modules = []
+    lines = []
+    with open(netlist, errors="replace") as handle:
+        for line in handle:
+            if line.startswith("module "):
+                lines = [line]
+            elif lines:
+                lines.append(line)
+                if line.startswith("endmodule"):
+                    name = lines[0].split()[1]
+                    # Kept units have escaped names such as \hfh_regs$hfh_top.u_regs
+                    name = name[1:] if name.startswith("\\") else name.split("(")[0]
+                    ports = [text for text in lines if text.startswith(("  input ", "  output "))]
+                    modules.append((name, "".join(lines), ports))
+                    lines = []
+    return modules
+
+
+def verilog_name(name):
+    return name if name.isidentifier() else f"\\{name} "
+
+
+def build_unit(index, name, text, cells, out, jobs, cxx_opt, timeout):
+    """One kept unit verilated on its own into a library with a wrapper module."""
+    folder = out / f"unit{index}"
+    folder.mkdir(parents=True, exist_ok=True)
+    source = folder / "netlist.v"
+    source.write_text(text)
+    library = f"hfh_netlist_unit{index}"
+    cmd = ["verilator", "--cc", "--lib-create", library, "--top-module", name, "-O2",
+           "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--Mdir", folder / "obj", MACROS, cells, source, "--build", "-j", str(jobs),
+           "-MAKEFLAGS", f"OPT_FAST={cxx_opt}", "-MAKEFLAGS", f"OPT_SLOW={cxx_opt}",
+           "-MAKEFLAGS", f"OPT_GLOBAL={cxx_opt}"]
+    code, seconds, peak = measured(cmd, folder / "build.log", timeout=timeout)
+    lines = text.count("\n")
+    print(f"test: unit {name} ({lines} netlist lines) built in {seconds:.0f} s, "
+          f"largest process {peak} MB")
+    archive = folder / "obj" / f"lib{library}.a"
+    if code != 0 or not archive.exists():
+        print((folder / "build.log").read_text(errors="replace")[-3000:])
+        return None
+    return library, folder / "obj" / f"{library}.sv", archive
+
+
+def shim(name, ports, library):
+    """A module with the unit's own name and ports around its library wrapper."""
+    names = [text.split()[-1].rstrip(";") for text in ports]
+    lines = [f"module {verilog_name(name)}({', '.join(names)});"]
+    lines += [text.rstrip() for text in ports]
+    lines.append(f"  {library} u_model (.*);")
+    lines.append("endmodule\n")
+    return "\n".join(lines)
+
+
+def top_test(netlist, out, folder, test, jobs, cxx_opt, timeout):
+    """The test folder's own testbench and test with the netlist in place of the
+    RTL. Each kept unit is verilated on its own into a library, because one
+    verilation of the whole netlist needs several times the memory of its
+    largest unit. Verilator's own hierarchical mode cannot be used, because it
+    refuses timing in the blocks' libraries and the testbench's packages, which
+    every block's verilation reads, contain delays. The cells come from their
+    Liberty functions, which give Verilator less than half the C++ of the PDK's
+    Verilog models."""
+    folder = pathlib.Path(folder)
+    tb_out = out / "tb"
+    tb_out.mkdir(parents=True, exist_ok=True)
+    cells = liberty_models(tb_out)
+    modules = split_netlist(netlist)
+    top = [text for name, text, _ in modules if name == "hfh_top"]
+    if len(top) != 1:
+        print(f"test: {netlist} has no module hfh_top")
+        return False
+    (tb_out / "hfh_top.v").write_text(top[0])
+
+    shims = []
+    wrappers = []
+    archives = []
+    units = [(name, text, ports) for name, text, ports in modules if name != "hfh_top"]
+    for index, (name, text, ports) in enumerate(units):
+        built = build_unit(index, name, text, cells, tb_out, jobs, cxx_opt, timeout)
+        if built is None:
+            return False
+        library, wrapper, archive = built
+        shims.append(shim(name, ports, library))
+        wrappers.append(wrapper)
+        archives.append(archive)
+    (tb_out / "units.sv").write_text("\n".join(shims))
+
+    sources = [entry for entry in run_tests.read_list(ROOT / folder / "tb.f")
+               if not entry.startswith(("-f rtl/", "rtl/assert/"))]
+    models = [os.path.relpath(path, ROOT) for path in
+              PACKAGES[:1] + [MACROS, cells] + wrappers + [tb_out / "units.sv", tb_out / "hfh_top.v"]]
+    build = run_tests.Build([folder], tb_out, models + sources,
+                            run_tests.folder_args(folder), "top")
+    listing = tb_out / "tb.f"
+    listing.write_text("\n".join(run_tests.file_list(build, ROOT)) + "\n")
+    print(f"test: {folder}/{test} on the netlist with {len(units)} units as libraries, "
+          "the bound checkers of rtl/assert left out because the netlist has no RTL "
+          "hierarchy to bind them to")
+
+    obj = tb_out / "obj"
+    if build.binary.exists():
+        build.binary.unlink()
+    cmd = (run_tests.VERILATOR + run_tests.SPLIT["top"] + NETLIST_ARGS +
+           ["--build", "-j", str(jobs), "-MAKEFLAGS", f"OPT_FAST={cxx_opt}",
+            "-MAKEFLAGS", f"OPT_SLOW={cxx_opt}", "-MAKEFLAGS", f"OPT_GLOBAL={cxx_opt}",
+            "--Mdir", obj, "-o", "sim", "-f", listing] + archives + build.args)
+    code, seconds, peak = measured(cmd, tb_out / "build.log", timeout=timeout)
+    print(f"test: testbench build {seconds:.0f} s, largest process {peak} MB")
+    if code != 0 or not build.binary.exists():
+        print((tb_out / "build.log").read_text(errors="replace")[-3000:])
+        return False
+
+    name, seed = run_tests.split_test(test)
+    work = tb_out / f"{name}_{seed}"
+    work.mkdir(parents=True, exist_ok=True)
+    log = tb_out / f"{name}_{seed}.log"
+    cmd = [build.binary, f"+TEST={name}", f"+SEED={seed}", f"+verilator+seed+{seed}",
+           "+verilator+rand+reset+2", f"+SUITE={folder.name}"]
+    code, seconds, peak = measured(cmd, log, cwd=work, timeout=timeout)
+    text = log.read_text(errors="replace")
+    print(f"test: {name} seed {seed} in {seconds:.0f} s, {peak} MB")
+    print("\n".join(text.splitlines()[-15:]))
+    return code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+
+
+def unit_test(netlist, name, out, folder, test, jobs, cxx_opt, timeout):
+    """The unit folder's own testbench and test with the unit's netlist in place of
+    its RTL file, in one verilation."""
+    folder = pathlib.Path(folder)
+    tb_out = out / "tb"
+    tb_out.mkdir(parents=True, exist_ok=True)
+    cells = liberty_models(tb_out)
+    sources = [entry for entry in run_tests.read_list(ROOT / folder / "tb.f")
+               if not entry.startswith("rtl/assert/") and entry != f"rtl/{name}.sv"]
+    models = [os.path.relpath(path, ROOT) for path in [MACROS, cells, netlist]]
+    build = run_tests.Build([folder], tb_out, sources[:1] + models + sources[1:],
+                            run_tests.folder_args(folder) + NETLIST_ARGS, "unit")
+    print(f"test: {folder}/{test} on the netlist of {name}, its bound checker left out")
+    server = run_tests.JobServer(max(1, jobs))
+    token = server.acquire()
+    start = time.time()
+    try:
+        ok = run_tests.compile_build(build, server, cxx_opt=cxx_opt)
+    finally:
+        server.release(token)
+        server.close()
+    print(f"test: testbench build {time.time() - start:.0f} s")
+    if not ok:
+        print((tb_out / "build.log").read_text(errors="replace")[-3000:])
+        return False
+    start = time.time()
+    ok, text = run_tests.run(build.binary, tb_out, test, timeout)
+    print(f"test: {test} in {time.time() - start:.0f} s")
+    print("\n".join(text.splitlines()[-10:]))
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--folder", default="dv/top/duplex")
+    parser.add_argument("--test", default="duplex_reset_at_zero:6")
+    parser.add_argument("--reset-cycles", type=int, default=1000)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--cxx-opt", default="-O0")
+    parser.add_argument("--timeout", type=int, default=6 * 3600)
+    parser.add_argument("--steps", default="reset,test")
+    parser.add_argument("--module", default="", help="one kept unit of the netlist, checked alone")
+    opts = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
+
+    # Address space of this script and every tool it starts, so that a netlist
+    # too large for the machine fails its check instead of pushing shared jobs
+    # out of memory
+    limit = int(float(os.environ.get("NETLIST_MEMORY_GB", "6")) * 2**30)
+    resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
+
+    netlist = pathlib.Path(opts.netlist).resolve()
+    if not netlist.is_file():
+        sys.exit(f"netlist-sim: no netlist at {opts.netlist}, run make synth first or set NETLIST_DIR")
+    out = pathlib.Path(opts.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    print(f"netlist: {netlist}")
+
+    # A netlist without hfh_top is one unit's, checked with its own testbench.
+    # A kept unit of a whole netlist is written out unchanged to be checked so.
+    modules = split_netlist(netlist)
+    if opts.module:
+        modules = [module for module in modules if module[0] == opts.module]
+        if not modules:
+            sys.exit(f"netlist-sim: no module {opts.module} in {netlist}")
+        netlist = out / "unit.v"
+        netlist.write_text(modules[0][1])
+    names = [name for name, _, _ in modules]
+    unit = None if "hfh_top" in names else modules[0]
+    results = {}
+    steps = opts.steps.split(",")
+    if "reset" in steps:
+        tb = RESET_TB if unit is None else unit_reset_tb(unit[0], unit[2], out)
+        results["reset from X"] = reset_check(netlist, out, opts.reset_cycles, opts.timeout, tb)
+    if "test" in steps and unit is None:
+        results["top-level test"] = top_test(netlist, out, opts.folder, opts.test, opts.jobs,
+                                             opts.cxx_opt, opts.timeout)
+    elif "test" in steps:
+        results["unit test"] = unit_test(netlist, unit[0], out, opts.folder, opts.test, opts.jobs,
+                                         opts.cxx_opt, opts.timeout)
+    for step, ok in results.items():
+        print(f"{'PASS' if ok else 'FAIL'} {step}")
+    return 0 if results and all(results.values()) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
