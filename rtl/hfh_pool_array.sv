@@ -248,8 +248,9 @@ module hfh_pool_array
     assign writeback_here = rmw_writeback && (rmw_writeback_bank == BANK_INDEX);
 
     hfh_pool_bank #(
-        .NUM_CLIENTS(NUM_CLIENTS),
-        .RMW_CLIENT (RMW_CLIENT)
+        .NUM_CLIENTS  (NUM_CLIENTS),
+        .RMW_CLIENT   (RMW_CLIENT),
+        .WRITE_CLIENTS(~READ_CLIENTS)
     ) u_bank (
         .clk                   (clk),
         .rst_n                 (rst_n),

@@ -2,8 +2,9 @@
 module hfh_pool_bank
   import hfh_pkg::*;
 #(
-    parameter int unsigned NUM_CLIENTS = 9,
-    parameter int unsigned RMW_CLIENT  = 6
+    parameter int unsigned                   NUM_CLIENTS   = 9,
+    parameter int unsigned                   RMW_CLIENT    = 6,
+    parameter logic        [NUM_CLIENTS-1:0] WRITE_CLIENTS = '1
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -24,8 +25,6 @@ module hfh_pool_bank
 );
 
   localparam int unsigned WINNER_W = $clog2(NUM_CLIENTS);
-  localparam int unsigned SOURCE_W = $clog2(NUM_CLIENTS + 1);
-  localparam logic [SOURCE_W-1:0] SOURCE_WRITEBACK = SOURCE_W'(NUM_CLIENTS);
 
   logic [NUM_CLIENTS-1:0] request_masked;
   logic                   granted;
@@ -36,7 +35,7 @@ module hfh_pool_bank
   logic                   ram_req;
   logic                   ram_write;
   logic [ BANK_ROW_W-1:0] ram_addr;
-  logic [   SOURCE_W-1:0] ram_source;
+  logic [NUM_CLIENTS-1:0] ram_source;  // one-hot writing client, none for the write-back
   logic [      ROW_W-1:0] ram_wdata;
 
   // ARBITRATION
@@ -84,19 +83,22 @@ module hfh_pool_bank
     if (rmw_writeback) begin
       ram_write  <= 1'b1;
       ram_addr   <= rmw_writeback_bank_row;
-      ram_source <= SOURCE_WRITEBACK;
+      ram_source <= '0;
     end else if (granted && !combining) begin
       ram_write  <= !winner_read;
       ram_addr   <= client_bank_row[winner];
-      ram_source <= SOURCE_W'(winner);
+      ram_source <= client_grant & WRITE_CLIENTS;
     end
   end
 
+  // WRITE DATA
+  // An AND-OR over the writing clients only, because this select is repeated
+  // for every bank and row bit.
   always_comb begin
-    ram_wdata = rmw_writeback_data;
+    ram_wdata = (ram_source == '0) ? rmw_writeback_data : '0;
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
-      if (ram_source == SOURCE_W'(client)) begin
-        ram_wdata = client_popped_data[client];
+      if (WRITE_CLIENTS[client]) begin
+        ram_wdata = ram_wdata | (client_popped_data[client] & {ROW_W{ram_source[client]}});
       end
     end
   end
