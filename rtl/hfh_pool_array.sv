@@ -25,7 +25,9 @@ module hfh_pool_array
     // The read-modify-write client pushes its data before its address
     input logic rmw_data_push,
 
-    // RESPONSES, THREE CYCLES AFTER THE GRANT
+    // RESPONSES
+    // Writes are answered three cycles after the grant and reads two, with the
+    // bank's read data in that cycle only.
     output logic [NUM_CLIENTS-1:0]            rsp_valid,
     output logic [NUM_CLIENTS-1:0]            rsp_nopage,
     output logic [NUM_CLIENTS-1:0][ROW_W-1:0] rsp_data
@@ -272,18 +274,10 @@ module hfh_pool_array
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_grant_valid <= '0;
-      tag_read_valid <= '0;
-      rsp_valid <= '0;
+      tag_read_valid  <= '0;
     end else begin
-      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
-        tag_grant_valid[client] <= pop[client];
-      end
-      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
-        tag_read_valid[client] <= tag_grant_valid[client];
-      end
-      for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
-        rsp_valid[client] <= tag_read_valid[client];
-      end
+      tag_grant_valid <= pop;
+      tag_read_valid  <= tag_grant_valid;
     end
   end
 
@@ -299,21 +293,32 @@ module hfh_pool_array
         tag_read[client].nopage <= tag_grant[client].nopage;
         tag_read[client].bank   <= tag_grant[client].bank;
       end
-      if (tag_read_valid[client]) begin
-        rsp_nopage[client] <= tag_read[client].nopage;
-      end
     end
   end
 
-  // READ DATA
-  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_rsp_data
+  // Read data goes to the client straight from the bank, because every reader
+  // writes it into a register file of its own in that cycle. Writes keep a
+  // response register for their no-page flag.
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_rsp
     if (READ_CLIENTS[client]) begin : g_read
-      always_ff @(posedge clk) begin
-        if (tag_read_valid[client]) begin
-          rsp_data[client] <= tag_read[client].skip ? '0 : bank_rdata[tag_read[client].bank];
+      assign rsp_valid[client]  = tag_read_valid[client];
+      assign rsp_nopage[client] = tag_read[client].nopage;
+      assign rsp_data[client]   = tag_read[client].skip ? '0 : bank_rdata[tag_read[client].bank];
+    end else begin : g_write
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rsp_valid[client] <= 1'b0;
+        end else begin
+          rsp_valid[client] <= tag_read_valid[client];
         end
       end
-    end else begin : g_write
+
+      always_ff @(posedge clk) begin
+        if (tag_read_valid[client]) begin
+          rsp_nopage[client] <= tag_read[client].nopage;
+        end
+      end
+
       assign rsp_data[client] = '0;
     end
   end
