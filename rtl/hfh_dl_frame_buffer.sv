@@ -135,19 +135,79 @@ module hfh_dl_frame_buffer
     end
   end
 
+  // A bank deeper than 128 rows is split there, so the rows above take one row
+  // of small macros instead of a second row of the large ones.
+  localparam int unsigned LOW_DEPTH = (FB_BANK_DEPTH > 128) ? 128 : FB_BANK_DEPTH;
+  localparam int unsigned HIGH_DEPTH = FB_BANK_DEPTH - LOW_DEPTH;
+
   for (genvar bank = 0; bank < FB_BANKS; bank++) begin : g_bank
-    hfh_ram_1r1w #(
-        .WIDTH(ROW_W),
-        .DEPTH(FB_BANK_DEPTH)
-    ) u_ram (
-        .clk    (clk),
-        .rd_req (bank_rd_req[bank]),
-        .rd_addr(bank_rd_addr[bank]),
-        .rd_data(bank_rd_data[bank]),
-        .wr_req (bank_wr_req[bank]),
-        .wr_addr(bank_wr_addr[bank]),
-        .wr_data(bank_wr_data[bank])
-    );
+    if (HIGH_DEPTH == 0) begin : g_whole
+      hfh_ram_1r1w #(
+          .WIDTH(ROW_W),
+          .DEPTH(FB_BANK_DEPTH)
+      ) u_ram (
+          .clk    (clk),
+          .rd_req (bank_rd_req[bank]),
+          .rd_addr(bank_rd_addr[bank]),
+          .rd_data(bank_rd_data[bank]),
+          .wr_req (bank_wr_req[bank]),
+          .wr_addr(bank_wr_addr[bank]),
+          .wr_data(bank_wr_data[bank])
+      );
+    end else begin : g_split
+      localparam int unsigned LOW_ADDR_W = $clog2(LOW_DEPTH);
+      localparam int unsigned HIGH_ADDR_W = (HIGH_DEPTH > 1) ? $clog2(HIGH_DEPTH) : 1;
+
+      logic                  rd_high;
+      logic                  wr_high;
+      logic                  rd_high_q;  // row of the last read
+      logic [LOW_ADDR_W-1:0] rd_offset;
+      logic [LOW_ADDR_W-1:0] wr_offset;
+      logic [     ROW_W-1:0] low_rd_data;
+      logic [     ROW_W-1:0] high_rd_data;
+
+      assign rd_high   = (bank_rd_addr[bank] >= BANK_ADDR_W'(LOW_DEPTH));
+      assign wr_high   = (bank_wr_addr[bank] >= BANK_ADDR_W'(LOW_DEPTH));
+      assign rd_offset = LOW_ADDR_W'(bank_rd_addr[bank]);
+      assign wr_offset = LOW_ADDR_W'(bank_wr_addr[bank]);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_high_q <= 1'b0;
+        end else if (bank_rd_req[bank]) begin
+          rd_high_q <= rd_high;
+        end
+      end
+
+      hfh_ram_1r1w #(
+          .WIDTH(ROW_W),
+          .DEPTH(LOW_DEPTH)
+      ) u_low (
+          .clk    (clk),
+          .rd_req (bank_rd_req[bank] && !rd_high),
+          .rd_addr(rd_offset),
+          .rd_data(low_rd_data),
+          .wr_req (bank_wr_req[bank] && !wr_high),
+          .wr_addr(wr_offset),
+          .wr_data(bank_wr_data[bank])
+      );
+
+      hfh_ram_1r1w #(
+          .WIDTH(ROW_W),
+          .DEPTH(HIGH_DEPTH),
+          .MACRO(1'b1)
+      ) u_high (
+          .clk    (clk),
+          .rd_req (bank_rd_req[bank] && rd_high),
+          .rd_addr(HIGH_ADDR_W'(rd_offset)),
+          .rd_data(high_rd_data),
+          .wr_req (bank_wr_req[bank] && wr_high),
+          .wr_addr(HIGH_ADDR_W'(wr_offset)),
+          .wr_data(bank_wr_data[bank])
+      );
+
+      assign bank_rd_data[bank] = rd_high_q ? high_rd_data : low_rd_data;
+    end
   end
 
   // READ RESPONSES
