@@ -133,9 +133,15 @@ module hfh_regs_flow_files
   assign dl_write_entry.map_size   = dl_write_fmt.map_size;
   assign dl_write_entry.seq_window = dl_write_fmt.seq_window;
 
+  // Only the sweep, the flush and the service copy carry MAP_BASE. The parser
+  // and the playout never read it, and each copy would otherwise need a 64-way
+  // multiplexer of the broadcast bases.
+  localparam logic [DL_COPIES-1:0] DL_MAP_BASE_COPIES = DL_COPIES'(
+      (1 << DL_FMT_SWEEP) | (1 << DL_FMT_FLUSH) | (1 << DL_SERVICE));
+
   for (genvar copy = 0; copy < DL_COPIES; copy++) begin : g_dl_copy
-    logic [FLOW_W-1:0] flow_q;  // map base of the flow read
     dl_entry_t         entry;
+    logic [MAP_W-1:0]  map_base;
 
     hfh_ram_1r1w #(
       .WIDTH (DL_ENTRY_W),
@@ -154,11 +160,25 @@ module hfh_regs_flow_files
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         dl_valid_q[copy] <= 1'b0;
-        flow_q           <= '0;
       end else if (dl_req[copy]) begin
         dl_valid_q[copy] <= dl_written_q[dl_flow[copy]];
-        flow_q           <= dl_flow[copy];
       end
+    end
+
+    if (DL_MAP_BASE_COPIES[copy]) begin : g_map_base
+      logic [FLOW_W-1:0] flow_q;  // map base of the flow read
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flow_q <= '0;
+        end else if (dl_req[copy]) begin
+          flow_q <= dl_flow[copy];
+        end
+      end
+
+      assign map_base = dl_map_base[flow_q];
+    end else begin : g_no_map_base
+      assign map_base = '0;
     end
 
     assign entry = dl_valid_q[copy] ? dl_data[copy] : '0;
@@ -169,7 +189,7 @@ module hfh_regs_flow_files
       assign regs_dl_fmt[copy].compressed = entry.compressed;
       assign regs_dl_fmt[copy].mantissa   = entry.mantissa;
       assign regs_dl_fmt[copy].slot_bytes = entry.slot_bytes;
-      assign regs_dl_fmt[copy].map_base   = dl_map_base[flow_q];
+      assign regs_dl_fmt[copy].map_base   = map_base;
       assign regs_dl_fmt[copy].map_size   = entry.map_size;
       assign regs_dl_fmt[copy].seq_window = entry.seq_window;
     end else begin : g_service
@@ -178,7 +198,7 @@ module hfh_regs_flow_files
       assign dl_service_fmt.compressed = entry.compressed;
       assign dl_service_fmt.mantissa   = entry.mantissa;
       assign dl_service_fmt.slot_bytes = entry.slot_bytes;
-      assign dl_service_fmt.map_base   = dl_map_base[flow_q];
+      assign dl_service_fmt.map_base   = map_base;
       assign dl_service_fmt.map_size   = entry.map_size;
       assign dl_service_fmt.seq_window = entry.seq_window;
     end

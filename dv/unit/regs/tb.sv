@@ -2331,7 +2331,11 @@ module tb;
       expect_eq({name, " compressed"}, data.compressed, f.compressed);
       if (f.compressed) expect_eq({name, " mantissa"}, data.mantissa, f.mantissa);
       expect_eq({name, " slot bytes"}, data.slot_bytes, f.slot_bytes);
-      expect_eq({name, " map base"}, data.map_base, f.map_base);
+      if ((reader == DL_FMT_SWEEP) || (reader == DL_FMT_FLUSH)) begin
+        expect_eq({name, " map base"}, data.map_base, f.map_base);
+      end else begin
+        expect_eq({name, " map base"}, data.map_base, 0);
+      end
       expect_eq({name, " map size"}, data.map_size, f.map_size);
       expect_eq({name, " sequence window"}, data.seq_window, f.seq_window);
     end
