@@ -752,3 +752,93 @@ and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side
 build's playout FIFOs, a two-entry walker queue and no second merger write
 register, 8,954 to 6,281 flops), the page buffer and framers (above), and the
 register block's event inputs (205 flops).
+
+Minimal build against its budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` of the minimal build before the cuts below gave 60,826 um2 of
+standard cells and 22,430 um2 of macros outside the pool, 83,256 um2 against
+the budget of 78,000 um2. We costed each cut on the unit alone, before and
+after, with the unit flow of the layout config::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+       HFH_UNIT=<unit> HFH_BUILD=minimal WORK_HOME=$PWD/build/unit_<unit> \
+       NUM_CORES=2 synth
+
+Units without an SDC of their own in ``syn/pnr`` (the register block and the
+frame buffer) were given ``syn/constraint.sdc`` with the unit as current
+design, through ``SDC_FILE``. Areas are the cell counts of ``synth_stat.txt``
+times the Liberty cell areas. The pool's 32 ``fakeram7_256x256`` are left out.
+
+The cuts, largest first:
+
+- Bank write data. Each of the 16 banks chose its write data through a
+  priority chain over all nine clients, four of which only read, so every row
+  bit of every bank paid for nine multiplexer stages. The bank now registers a
+  one-hot source over the writing clients (the four framers and the parser)
+  and takes an AND-OR of their data and the write-back.
+- Frame buffer banks. A bank holds 150 rows (three slots of 25 rows for each
+  of four ports), 22 more than a 128-deep macro holds, so it was tiled as two
+  rows of four ``fakeregfile_128x64``. The bank is now split at row 128,
+  and the 22 rows above sit in six ``fakeregfile_32x46``. A register per bank
+  remembers which part the last read went to and selects its data.
+- Pool read data. The banks' read data went to the two demapper lanes and the
+  two playout lanes through a 256-bit response register each (1,024 flops).
+  Both readers write the row into a register file of their own in the cycle
+  it arrives, so the data now goes from the bank's read multiplexer straight
+  to them. A read is therefore answered two cycles after its grant and a write
+  three. The readers count responses, not cycles, so neither changed.
+- Map base of the format copies. Every copy of the downlink format file
+  added ``MAP_BASE`` through a 64-way multiplexer of the broadcast bases. Only
+  the sweep, the flush and the APB copy read it, so the parser's and the
+  playout's copies return zero in that field.
+
+.. list-table:: Cuts measured on the unit alone (areas in um2)
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Standard cells
+     - Flops
+     - Macros outside the pool
+   * - ``hfh_page_buffer``
+     - before
+     - 14,785
+     - 7,444
+     - 4,109
+   * -
+     - bank write data
+     - 13,014
+     - 7,380
+     - 4,109
+   * -
+     - and pool read data
+     - 12,571
+     - 6,352
+     - 4,109
+   * - ``hfh_dl_frame_buffer``
+     - before
+     - 488
+     - 41
+     - 4,403
+   * -
+     - after
+     - 473
+     - 41
+     - 3,191
+   * - ``hfh_regs``
+     - before
+     - 6,433
+     - 5,995
+     - 4,484
+   * -
+     - after
+     - 6,054
+     - 5,977
+     - 4,484
+
+The four cuts take 3,820 um2 off the paid area (2,213 in the page buffer,
+1,228 in the frame buffer and 379 in the register block). We therefore expect
+``make synth`` of the minimal build to give about 79,440 um2, still about
+1,440 um2 over the budget. That figure is a sum of unit runs, not a synthesis
+of the whole design, which was not run after the cuts.
