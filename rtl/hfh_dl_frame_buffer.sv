@@ -160,7 +160,7 @@ module hfh_dl_frame_buffer
 
       logic                  rd_high;
       logic                  wr_high;
-      logic                  rd_high_q;  // row of the last read
+      logic                  rd_high_q;  // part that the last read went to
       logic [LOW_ADDR_W-1:0] rd_offset;
       logic [LOW_ADDR_W-1:0] wr_offset;
       logic [     ROW_W-1:0] low_rd_data;
