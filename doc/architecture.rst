@@ -842,3 +842,10 @@ The four cuts take 3,820 um2 off the paid area (2,213 in the page buffer,
 ``make synth`` of the minimal build to give about 79,440 um2, still about
 1,440 um2 over the budget. That figure is a sum of unit runs, not a synthesis
 of the whole design, which was not run after the cuts.
+
+The unit tests of the page buffer, the register block and the mapper (whose
+testbench holds the frame buffer) pass after the cuts, as do ``make lint`` and
+``make elab`` of both builds, the mutant rows of the changed files, and the
+top-level ``dl``, ``ul`` and ``duplex`` folders (``ul_rfn_wrap_frame`` ran
+into its time limit, as listed in the known failures). ``make formal`` was
+not run again, because the page map and free list did not change.
