@@ -846,6 +846,7 @@ of the whole design, which was not run after the cuts.
 The unit tests of the page buffer, the register block and the mapper (whose
 testbench holds the frame buffer) pass after the cuts, as do ``make lint`` and
 ``make elab`` of both builds, the mutant rows of the changed files, and the
-top-level ``dl``, ``ul`` and ``duplex`` folders (``ul_rfn_wrap_frame`` ran
-into its time limit, as listed in the known failures). ``make formal`` was
-not run again, because the page map and free list did not change.
+top-level ``dl``, ``ul`` and ``duplex`` folders of the minimal build and
+``cw`` and ``comp`` of the default build. Only the two listed known failures
+(``ul_rfn_wrap_frame`` and ``cw_ul_concat``) failed. ``make formal`` was not
+run again, because the page map and free list did not change.
