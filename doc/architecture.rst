@@ -841,7 +841,10 @@ The four cuts take 3,820 um2 off the paid area (2,213 in the page buffer,
 1,228 in the frame buffer and 379 in the register block). We therefore expect
 ``make synth`` of the minimal build to give about 79,440 um2, still about
 1,440 um2 over the budget. That figure is a sum of unit runs, not a synthesis
-of the whole design, which was not run after the cuts.
+of the whole design, which was not run after the cuts. The unit runs before
+the cuts agree with the per-unit figures that ``syn/synth_report.py`` prints
+for that ``make synth`` (14,742 um2 of standard cells for the page buffer and
+6,439 um2 for the register block, with the same flop counts).
 
 The unit tests of the page buffer, the register block and the mapper (whose
 testbench holds the frame buffer) pass after the cuts, as do ``make lint`` and
