@@ -846,6 +846,15 @@ the cuts agree with the per-unit figures that ``syn/synth_report.py`` prints
 for that ``make synth`` (14,742 um2 of standard cells for the page buffer and
 6,439 um2 for the register block, with the same flop counts).
 
+Two further cuts were costed by calculation only and are not made:
+
+- The valid bits in two banks of one ``fakeregfile_128x64`` each instead of
+  four ``fakeregfile_64x64`` (368 um2), if the valid checks, commits and
+  clears keep their rate on two banks.
+- One format copy shared by the sweep and the flush, with the sweep giving up
+  its read in the cycle of a flush read (229 um2 and one 64-way multiplexer of
+  the map bases).
+
 The unit tests of the page buffer, the register block and the mapper (whose
 testbench holds the frame buffer) pass after the cuts, as do ``make lint`` and
 ``make elab`` of both builds, the mutant rows of the changed files, and the
