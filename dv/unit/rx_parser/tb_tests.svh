@@ -1123,6 +1123,228 @@ task automatic test_rate_full_load();
   tn_pace = 1'b0;
 endtask
 
+// SUSTAINED LINE RATE
+// A long run must leave no more backlog at its end than at its start. The largest
+// backlog of the second half may exceed that of the first by one minimum frame on
+// the wire, because the wire's frame starts fall at a different phase of the clock.
+localparam longint RATE_GROWTH_SLACK = 84;
+
+longint rate_first_half;
+
+task automatic rate_halves_end(string what, real middle);
+  while (real'(cycle) < middle) @(posedge clk);
+  rate_first_half = backlog_max;
+  backlog_max = 0;
+  rate_end(what, NOMINAL_BACKLOG_LIMIT);
+  $display("%s: largest backlog %0d bytes in the first half, %0d in the second", what,
+           rate_first_half, backlog_max);
+  if (rate_first_half > NOMINAL_BACKLOG_LIMIT) begin
+    fail($sformatf("%s: backlog of %0d bytes in the first half, above %0d", what,
+                   rate_first_half, NOMINAL_BACKLOG_LIMIT));
+  end
+  if (backlog_max > rate_first_half + RATE_GROWTH_SLACK) begin
+    fail($sformatf("%s: backlog grew from %0d to %0d bytes", what, rate_first_half,
+                   backlog_max));
+  end
+endtask
+
+// Message i goes to flow i mod 64 at BF i / 64, so no slot repeats in 11,264 messages
+function automatic tb_frame spread_frame(ref int index, input int messages);
+  tb_frame fr = new();
+  repeat (messages) begin
+    int flow = index % NUM_FLOWS;
+    int x = index / NUM_FLOWS;
+    slot_used[flow * 256 + x] = 1'b1;
+    fr.msgs.push_back(at(flow, next_seq[flow], 10, 5, x));
+    next_seq[flow]++;
+    index++;
+  end
+  return fr;
+endfunction
+
+task automatic sustained_min_frames(int frames, int messages);
+  string what = $sformatf("%0d minimum frames of %0d messages", frames, messages);
+  real middle = 0.0;
+  int index = 0;
+  small_flows_everywhere();
+  rate_begin();
+  for (int i = 0; i < frames; i++) begin
+    if (i == frames / 2) middle = wire_free;
+    rate_send(spread_frame(index, messages));
+  end
+  rate_halves_end(what, middle);
+endtask
+
+task automatic test_sustain_one();
+  sustained_min_frames(10_000, 1);
+endtask
+
+// The slots of 64 flows at N 1 last for 3,754 frames of three messages
+task automatic test_sustain_three();
+  sustained_min_frames(3_700, 3);
+endtask
+
+// 16 flows at N 1, w 15, k 6 (23-byte messages), each message in its own frame,
+// all 16 frames sent from the start of every BF in a random order (41 Gb/s)
+task automatic test_sustain_flows16();
+  real middle = 0.0;
+  for (int f = 0; f < 16; f++) set_flow(f, f % 4, 15, 6, 0, 23, 0);
+  slot_used.delete();
+  rate_begin();
+  for (int bf = 0; bf < 176; bf++) begin
+    int order[$];
+    while (cycle < rate_start + longint'(bf) * BF_CYCLES) @(posedge clk);
+    if (bf == 88) middle = real'(cycle);
+    for (int f = 0; f < 16; f++) order.push_back(f);
+    order.shuffle();
+    foreach (order[i]) begin
+      tb_frame fr = new();
+      fr.msgs.push_back(at(order[i], next_seq[order[i]], 10, 5, bf));
+      next_seq[order[i]]++;
+      slot_used[order[i] * 256 + bf] = 1'b1;
+      rate_send(fr);
+    end
+  end
+  rate_halves_end("16 flows, one message a frame", middle);
+endtask
+
+// FRAMES IN FLIGHT
+// Each group below goes out back to back, so later frames reach the checks while
+// earlier ones still wait for their commits.
+function automatic tb_msg slot_msg(int flow, int seq, int x);
+  slot_used[flow * 256 + x / flow_n(flow)] = 1'b1;
+  return at(flow, seq, 10, 5, x);
+endfunction
+
+function automatic tb_frame frame_of(tb_msg first, int fillers = 0, bit bad = 1'b0);
+  tb_frame fr = new();
+  fr.msgs.push_back(first);
+  repeat (fillers) fr.msgs.push_back(fresh(FLOW_D));
+  fr.bad = bad;
+  return fr;
+endfunction
+
+// A dropped frame leaves neither the window nor the valid bits behind it. The
+// later frames are judged against A as it was before the dropped one, whose
+// message would have moved it from 200 to 207 and taken their slot.
+task automatic test_inflight_drop();
+  one(slot_msg(FLOW_A, 200, 0));
+  wait_idle();
+  for (int round = 0; round < 4; round++) begin
+    int x = 8 + 16 * round;
+    send(frame_of(slot_msg(FLOW_A, 207, x), round, 1'b1));
+    send(frame_of(slot_msg(FLOW_A, 194, x), round % 2));
+    send(frame_of(slot_msg(FLOW_A, 195, x + 4)));
+    send(frame_of(fresh(FLOW_B)));
+    wait_idle();
+  end
+
+  // Two good frames between the dropped one and the frame that reuses its slot
+  send(frame_of(slot_msg(FLOW_A, 201, 200), 2, 1'b1));
+  send(frame_of(fresh(FLOW_D)));
+  send(frame_of(fresh(FLOW_B)));
+  send(frame_of(slot_msg(FLOW_A, 196, 200)));
+  wait_idle();
+
+  // A chain overrun in a frame between two frames of the same flow
+  begin
+    tb_frame fr = new();
+    tb_msg m;
+    send(frame_of(slot_msg(FLOW_A, 197, 208)));
+    fr.msgs.push_back(slot_msg(FLOW_A, 198, 212));
+    m = slot_msg(FLOW_A, 199, 216);
+    m.payload = 500;
+    fr.msgs.push_back(m);
+    fr.msgs.push_back(fresh(FLOW_D));
+    send(fr);
+    send(frame_of(slot_msg(FLOW_A, 199, 216)));
+    send(frame_of(slot_msg(FLOW_A, 202, 212)));
+  end
+endtask
+
+// The same flow and slot in frames one behind the other. Only the first frame
+// that is kept writes the slot, the others are duplicates.
+task automatic test_inflight_duplicate();
+  int x;
+  for (int slot = 0; slot < 4; slot++) slot_used[FLOW_D * 256 + slot] = 1'b1;
+
+  // Kept first, then a duplicate in each of the next three frames
+  x = 0;
+  send(frame_of(slot_msg(FLOW_D, 0, x)));
+  for (int i = 1; i < 4; i++) send(frame_of(slot_msg(FLOW_D, i, x), i - 1));
+
+  // First dropped by tuser, so the second is kept
+  x = 1;
+  send(frame_of(slot_msg(FLOW_D, 4, x), 1, 1'b1));
+  send(frame_of(slot_msg(FLOW_D, 5, x)));
+  send(frame_of(slot_msg(FLOW_D, 6, x)));
+
+  // First lost to a chain overrun, so the second is kept
+  begin
+    tb_frame fr = new();
+    tb_msg m = slot_msg(FLOW_D, 7, 2);
+    m.payload = 400;
+    fr.msgs.push_back(fresh(FLOW_B));
+    fr.msgs.push_back(m);
+    send(fr);
+    send(frame_of(slot_msg(FLOW_D, 8, 2)));
+  end
+
+  // First fails the window of A, so the second is kept
+  wait_idle();
+  send(frame_of(slot_msg(FLOW_A, 600, 40)));
+  send(frame_of(slot_msg(FLOW_A, 700, 44)));
+  send(frame_of(slot_msg(FLOW_A, 601, 44)));
+  send(frame_of(slot_msg(FLOW_A, 602, 44)));
+
+  // Duplicates of two flows crossing in three frames
+  send(frame_of(slot_msg(FLOW_A, 603, 48), 0));
+  begin
+    tb_frame fr = new();
+    fr.msgs.push_back(slot_msg(FLOW_D, 9, 3));
+    fr.msgs.push_back(slot_msg(FLOW_A, 604, 48));
+    send(fr);
+    fr = new();
+    fr.msgs.push_back(slot_msg(FLOW_A, 605, 52));
+    fr.msgs.push_back(slot_msg(FLOW_D, 10, 3));
+    send(fr);
+  end
+endtask
+
+// Four window-only failures in a row restart the window, and only kept frames
+// count towards the four
+task automatic test_inflight_restart();
+  one(slot_msg(FLOW_A, 400, 0));
+  wait_idle();
+  send(frame_of(slot_msg(FLOW_A, 500, 4)));
+  send(frame_of(slot_msg(FLOW_A, 510, 8), 1));
+  send(frame_of(slot_msg(FLOW_A, 520, 12)));
+  send(frame_of(slot_msg(FLOW_A, 530, 16), 2));
+  send(frame_of(slot_msg(FLOW_A, 531, 20)));
+  send(frame_of(slot_msg(FLOW_A, 405, 24)));
+  wait_idle();
+
+  // A dropped frame between the failures
+  send(frame_of(slot_msg(FLOW_A, 900, 28)));
+  send(frame_of(slot_msg(FLOW_A, 910, 32), 0, 1'b1));
+  send(frame_of(slot_msg(FLOW_A, 920, 36)));
+  send(frame_of(slot_msg(FLOW_A, 930, 40)));
+  send(frame_of(slot_msg(FLOW_A, 935, 44)));
+  send(frame_of(slot_msg(FLOW_A, 936, 48)));
+  send(frame_of(slot_msg(FLOW_A, 937, 52)));
+
+  // A success between the failures starts the count again
+  wait_idle();
+  send(frame_of(slot_msg(FLOW_A, 1200, 56)));
+  send(frame_of(slot_msg(FLOW_A, 1210, 60)));
+  send(frame_of(slot_msg(FLOW_A, 938, 64)));
+  send(frame_of(slot_msg(FLOW_A, 1220, 68)));
+  send(frame_of(slot_msg(FLOW_A, 1230, 72)));
+  send(frame_of(slot_msg(FLOW_A, 1240, 76)));
+  send(frame_of(slot_msg(FLOW_A, 1250, 80)));
+  send(frame_of(slot_msg(FLOW_A, 1251, 84)));
+endtask
+
 function automatic void clear_counts();
   for (int id = 0; id < NUM_FLOW_CNT; id++) begin
     for (int f = 0; f < NUM_FLOWS; f++) begin
@@ -1167,6 +1389,12 @@ task automatic run_test(string name);
     "rate_short_messages": test_rate_short_messages();
     "rate_cw": test_rate_cw();
     "rate_full_load": test_rate_full_load();
+    "sustain_one": test_sustain_one();
+    "sustain_three": test_sustain_three();
+    "sustain_flows16": test_sustain_flows16();
+    "inflight_drop": test_inflight_drop();
+    "inflight_duplicate": test_inflight_duplicate();
+    "inflight_restart": test_inflight_restart();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
