@@ -216,8 +216,8 @@ The parser is a chain of short pipelines with a handshake between each:
   bit of every message that passes them.
 - The writer cuts ring rows out of the beats, one row per cycle, and streams
   control-word messages to the tunnel.
-- The commit list keeps the outcome of each message of a frame and commits
-  them once the frame's rows are written.
+- The commit stage takes the checked messages in order, decides the sequence
+  window and commits them once their frame's rows are written.
 
 The message checks read the flow's format from their own port of the
 register block's format file as the descriptor enters stage 1, and again in
@@ -234,9 +234,284 @@ frame's last beat. Padding and excess messages of any length therefore never
 fill the writer's queue, which would otherwise wait for an end of frame that
 the walker could not reach. Rows are cut from the three oldest beats only,
 so four beats sit in flops and the other eight wait in a register file that is
-read one beat ahead of the pops. The rates of these steps and the backlog that
-they leave in the MAC are given in ``interface.rst`` (section "Receive
-rate").
+read one beat ahead of the pops.
+
+The rates of these steps and the backlog that they leave in the MAC are given
+in ``interface.rst`` (section "Receive rate").
+
+Frame pipeline
+~~~~~~~~~~~~~~
+
+The present parser keeps at most two frames between the message checks and
+the end of their commits, because the commit list, the write tags and the
+duplicate filter are banked by frame parity and a frame's commits drain
+before the next frame's window is decided. Minimum frames then pass at one per
+12.1 cycles against one per 4.5 on a 50 Gb/s line. We are replacing the back
+end with the pipeline below, which keeps up to eight frames and 128 messages
+in flight and decides one message or frame end per cycle with no cycle of its
+own for a frame boundary. The ingress FIFO, frame checks, walker and check
+stages 1 to 3 stay as they are. The parser's ports and the page buffer's
+interfaces do not change.
+
+.. list-table:: Stages of the planned frame pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work per cycle
+     - Rate for a minimum frame (one or three messages)
+     - Decided here
+   * - frame checks
+     - one beat
+     - 3 cycles (two beats, and one more because the last beat holds more
+       than the Ethernet header)
+     - filtered, runt, oversize, ``tuser`` (bad frame)
+   * - walker
+     - one message header or beat
+     - 2 or 4 cycles
+     - chain overrun, excess messages, the number of leading messages that
+       may commit (keep)
+   * - checks 1 to 3
+     - format read, products, one message or frame end
+     - 2 or 4 cycles
+     - nothing
+   * - check 4
+     - limits, duplicate filter, list entry reserved
+     - 2 or 4 cycles
+     - revision, unknown, format, late, early, duplicate within the frame,
+       wait on an earlier frame's entry for the same slot
+   * - check 5
+     - valid-bit query
+     - 1 or 3 queries
+     - duplicate against the valid bit
+   * - writer
+     - one ring row
+     - 1 or 3 rows
+     - no free page (from the write responses)
+   * - decision
+     - one list entry, or a whole dropped frame
+     - 1 or 3 cycles, and none for the frame end
+     - sequence window, window restart, commit or drop
+   * - response
+     - one commit response
+     - 1 or 3
+     - ``ACCEPTED``, ``LATE`` or ``DUPLICATE`` at commit, and the flow's
+       highest accepted number A
+
+The slowest stage needs 4 cycles for a minimum frame of three messages and 3
+for one message, so back-to-back minimum frames pass at the line rate. A data
+field of m messages of 16 bytes takes m + 1 cycles in the walker and the
+checks, which the line matches up to m = 7. Larger frames of short messages
+are limited by the flows' message rate, which is at most 64 messages per BF
+(0.74 per cycle).
+
+Commit list and frame ends
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 128-entry commit list becomes one circular queue of messages. Check 4
+reserves an entry for every message it passes on, so a list entry number
+(7 bits) names a message in flight, and the writer fills the entry as today.
+Write tags, the no-page bits and the duplicate filter are indexed by entry
+number instead of frame parity and message number.
+
+Frame ends go into an eight-entry end queue in flops. A record holds the
+frame flags, overrun and excess, keep, the number of listed entries and the
+writer's row count at the frame's last row. Write completions arrive in
+order, so a frame is written once the count of done pulses has reached the
+recorded row count. Every frame, dropped or not, waits for its writes before
+its record is used, so that a late no-page response never lands on an entry
+that has been handed out again.
+
+Check 4 takes a frame end only while fewer than eight records are in use, and
+a message only while a list entry is free. A record is in use from its frame
+end at check 4 until its last entry is decided.
+
+Frames in flight
+~~~~~~~~~~~~~~~~
+
+The number of frames in flight follows from the time from check 4 to the last
+decision of a frame, with the page buffer's latencies taken from
+``hfh_pool_valid`` and ``hfh_page_buffer``.
+
+.. list-table:: Latency of a one-message frame from check 4, page buffer idle
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - check 4 to valid-bit query taken
+     - 1
+   * - query taken to answer (issue, decision and response registers of the
+       valid banks)
+     - 3
+   * - answer to row taken by the page buffer
+     - 1
+   * - row taken to write done (page lookup 2, bank queue at least 1, grant
+       to response 3, partial-row write-back 1)
+     - 7
+   * - last write done to first decision (end record, list read)
+     - 2
+   * - decision and commit taken
+     - 1
+   * - total to the last decision
+     - 15
+   * - commit taken to response (counters and A only)
+     - 3
+
+Each further message of a frame adds one cycle, because the query, the row
+and the decision each take one message per cycle. A frame of three messages
+thus takes 17 cycles. At one minimum frame per 4.5 cycles that is four
+frames and twelve messages in flight. We keep eight frames, which covers 36
+cycles, so the checks do not stall while the parser's writes wait up to 20
+cycles behind the framers and playout lanes, which have priority at the
+banks. Longer waits stall check 4 and the ingress FIFO takes up the
+difference. The 128 entries hold a frame of 64 messages with a second one
+behind it, as today.
+
+Sequence window
+~~~~~~~~~~~~~~~
+
+The window is decided in the decision stage, one entry per cycle in message
+order, against the two copies of the sequence state in register files. The
+number A moves only on an ``ACCEPTED`` response, three cycles after the
+commit is taken, so the decision must see every response of an earlier frame
+for the same flow:
+
+- An entry waits at the decision while a commit of its flow from an earlier
+  frame has been taken and has not yet been answered. The in-flight queue of
+  eight commits already holds their flows, and each commit gets a 2-bit frame
+  number beside it. The wait is at most three cycles and happens only when
+  consecutive frames carry the same flow within that time.
+- A response sets the flow's touched bit and keeps the old A in the start
+  field only when its frame number is that of the frame being decided.
+  Responses of older frames move A alone, so the next frame sees it as its
+  start state. Touched bits clear when a frame's first entry is decided.
+- The run of window failures moves at the decision, as today, so a restart
+  needs no response. A restart whose commit comes back late leaves A as it was
+  and the run at zero.
+- Entries of dropped frames and entries at or past keep are never decided,
+  so they move neither A nor the run. A frame flagged at its end is skipped by
+  moving the list read pointer past all of its entries in one cycle.
+
+The record's frame counter (``RX_BAD_FRAME`` and the other frame events, or
+``RX_CHAIN_OVERRUN``) goes out on global event port 1 in the cycle of its
+last decision, so a frame boundary costs no cycle. ``RX_EXCESS_MSG`` needs
+port 0, and the decision holds for that cycle.
+
+Duplicate filter
+~~~~~~~~~~~~~~~~
+
+The filter keeps flow and slot of every listed message that passed checks 1
+to 4, indexed by entry number (128 entries of 14 bits, the same flops as the
+two banks of 64 today). Every entry is compared in every cycle, so it stays in
+flops. An entry is cleared when its commit is taken, when it is decided
+without a commit, and, for every entry of a frame that is dropped or past
+keep, in the cycle that the frame end passes check 4.
+
+A message at check 4 that hits an entry of its own frame is a duplicate, as
+the specification requires. A hit on an earlier frame holds check 4 until
+that entry clears. The query is then taken at least two cycles after the
+earlier commit, and the valid banks forward the bit written in the cycle
+before, so the answer shows exactly whether the earlier message was
+committed. The later message's rows are written only if the answer is clear,
+so the ring never holds a dropped message's data under a valid bit. A hold
+lasts at most the 15 to 17 cycles above, and legal flows at their nominal
+rates never send one slot twice.
+
+Cases for review
+~~~~~~~~~~~~~~~~
+
+The cases below give what happens message by message.
+
+- A frame dropped by ``tuser`` behind two later frames. Its messages pass
+  checks 1 to 5, take entries and may write rows. Its end carries the bad
+  flag through check 4 before any later message, which clears its filter
+  entries. Messages of the next two frames for the same slots are therefore
+  not held, their queries find the bit clear, and their rows overwrite the
+  dropped rows. The decision skips the dropped frame once its writes are done
+  and counts ``RX_BAD_FRAME``. A, the run and the valid bits are as if the
+  frame had never arrived. Pages that its rows allocated stay mapped until the
+  release sweep frees them, as today.
+- A chain overrun in a frame in flight. Messages before the overrun are
+  decided normally. The message that runs past the end and any after it are
+  past keep, so their filter entries clear at check 4 with the frame end and
+  the decision skips them and counts ``RX_CHAIN_OVERRUN`` once. Rows already
+  cut for them sit in slots whose valid bit is clear.
+- One flow's slot in two frames in flight. The later message is held at
+  check 4 until the earlier entry clears. If the earlier frame is dropped its
+  entry clears at its frame end and the later message does not wait. If the
+  earlier message fails the window or has no page, its decision clears the
+  entry, the later query finds the bit clear and the later message is judged
+  on its own, against A as left by the earlier frame. If the earlier message
+  is committed, the later query finds the bit set and the later message counts
+  ``DUPLICATE`` without writing. If that commit came back late, the bit is
+  clear and the later message is judged on its own.
+- A window restart across frames in flight. Four window-only failures of a
+  flow in consecutive kept frames are decided in order, so the fourth commits
+  with the restart flag. The next message of the flow waits up to three cycles
+  for that response and is judged against the new A, or against the old one
+  if the restart came back late. A dropped frame between the failures neither
+  counts nor breaks the run, and any commit of the flow ends it.
+- No free page while frames are in flight. Writes that find no page return
+  a no-page response, which sets the entry's no-page bit before its frame
+  counts as written. Its decision counts ``POOL_EXHAUSTED``, commits nothing
+  and clears the filter entry. Other messages in flight are decided on their
+  own bits, and nothing waits for a page.
+- A downlink reset or ``DL_CLEAR`` with frames in flight. Every pointer,
+  count, record, filter valid bit, no-page bit, touched bit and sequence known
+  flag returns to its reset value in the first cycle. The page buffer rebuilds
+  its free list for at least 222 cycles with ``hfh_mac_rx_tready`` low, so
+  the answers, write responses and commit responses of requests made before the
+  reset all arrive while the parser is empty. They are dropped because no query,
+  tag or commit is open.
+- Control-word messages (``HFH_CW_TUNNEL``) in frames in flight. They leave
+  check 4 with the tunnel status, take no filter entry and no query, and their
+  list entries are skipped at the decision. The writer streams their words to
+  the tunnel in frame order and reports the frame end and its good flag when
+  the end passes the writer, as today, so the tunnel decides them in frame
+  order and never waits on an IQ commit. With the tunnel taking one beat per
+  cycle, an IQ frame behind a control-word frame waits only for the beats
+  ahead of it.
+
+State
+~~~~~
+
+The pipeline adds no macro. Compared with today it needs about 230 flops
+more.
+
+.. list-table:: State of the planned frame pipeline
+   :header-rows: 1
+
+   * - State
+     - Size
+     - Storage
+   * - commit list
+     - 128 entries, as today
+     - register file, as today
+   * - sequence state, two copies
+     - 64 words, as today
+     - register files, as today
+   * - duplicate filter
+     - 128 x (14 bits and valid), as today
+     - flops, compared every cycle
+   * - end queue
+     - 8 x 25 bits (today 2 x 13)
+     - flops
+   * - no-page bits
+     - 128, as today
+     - flops
+   * - write tags
+     - 16 x 7 bits, as today
+     - flops
+   * - in-flight commits
+     - 8 x (flow, number, restart and a 2-bit frame number)
+     - flops, 16 more than today
+   * - list pointers, row and done counts, frame counts
+     - about 40 bits
+     - flops
+
+The unit tests ``sustain_one``, ``sustain_three`` and ``sustain_flows16``
+require the backlog targets of the redesign, and ``inflight_drop``,
+``inflight_duplicate`` and ``inflight_restart`` send the cases above back to
+back. The sustained tests fail on the present parser.
 
 Compressor
 ----------

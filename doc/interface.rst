@@ -680,6 +680,35 @@ the difference. Back-to-back minimum frames arrive every 4.5 cycles but each
 frame waits for the commit of the frame two before it, so the backlog grows
 with the length of the burst.
 
+The parser is being redesigned to keep up to eight frames and 128 messages
+between the checks and their commit decisions. Its targets, which are not yet
+measured, are a backlog of at most 4,096 bytes that does not grow over a run
+for each of these kinds of traffic:
+
+.. list-table:: Backlog targets of the parser redesign
+   :header-rows: 1
+
+   * - Traffic
+     - Unit test
+   * - 10,000 minimum frames back to back, one 14-byte message each, the
+       messages going to the 64 flows in turn
+     - ``sustain_one``
+   * - 3,700 minimum frames back to back with three messages each (16, 16
+       and 14 bytes)
+     - ``sustain_three``
+   * - 16 flows with N = 1, w = 15 and k = 6, one 35-byte message per frame,
+       all 16 frames sent back to back from the start of every BF in random
+       order (41 Gb/s), for 176 BFs
+     - ``sustain_flows16``
+
+A run does not grow when the largest backlog of its second half exceeds that
+of its first half by no more than one minimum frame on the wire (84 bytes).
+With the redesign the rows "message checks" and "commits" of the receive steps
+change. A message then waits only while a message of the same flow and slot in
+an earlier frame is still to be committed, and a frame end costs no cycle in
+the commit stage. The first message of a frame no longer waits for the commit of
+the frame two before it.
+
 CPRI transmit
 -------------
 
