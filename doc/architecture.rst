@@ -246,7 +246,8 @@ The present parser keeps at most two frames between the message checks and
 the end of their commits, because the commit list, the write tags and the
 duplicate filter are banked by frame parity and a frame's commits drain
 before the next frame's window is decided. Minimum frames then pass at one per
-12.1 cycles against one per 4.5 on a 50 Gb/s line. We are replacing the back
+12.1 cycles (unit test ``rate_min_frames``) against one per 4.5 on a 50 Gb/s
+line. We are replacing the back
 end with the pipeline below, which keeps up to eight frames and 128 messages
 in flight and decides one message or frame end per cycle with no cycle of its
 own for a frame boundary. The ingress FIFO, frame checks, walker and check
@@ -298,7 +299,9 @@ interfaces do not change.
        highest accepted number A
 
 The slowest stage needs 4 cycles for a minimum frame of three messages and 3
-for one message, so back-to-back minimum frames pass at the line rate. A data
+for one message, so back-to-back minimum frames pass at the line rate. This
+holds only if the writer and the decision spend no cycle of their own on a
+frame end, which the new RTL must keep. A data
 field of m messages of 16 bytes takes m + 1 cycles in the walker and the
 checks, which the line matches up to m = 7. Larger frames of short messages
 are limited by the flows' message rate, which is at most 64 messages per BF
@@ -376,14 +379,17 @@ commit is taken, so the decision must see every response of an earlier frame
 for the same flow:
 
 - An entry waits at the decision while a commit of its flow from an earlier
-  frame has been taken and has not yet been answered. The in-flight queue of
-  eight commits already holds their flows, and each commit gets a 2-bit frame
-  number beside it. The wait is at most three cycles and happens only when
-  consecutive frames carry the same flow within that time.
+  frame is in the in-flight queue, and is decided in the cycle after that
+  commit's response, when the sequence state's bypass holds the update. The
+  queue of eight commits already holds their flows, and each commit gets a
+  2-bit frame number beside it, enough because at most three frames are
+  decided while a commit waits for its response. The wait is at most four
+  cycles from the commit and happens only when consecutive frames carry the
+  same flow within that time.
 - A response sets the flow's touched bit and keeps the old A in the start
   field only when its frame number is that of the frame being decided.
   Responses of older frames move A alone, so the next frame sees it as its
-  start state. Touched bits clear when a frame's first entry is decided.
+  start state. Touched bits clear when the decision moves on to the next frame.
 - The run of window failures moves at the decision, as today, so a restart
   needs no response. A restart whose commit comes back late leaves A as it was
   and the run at zero.
@@ -409,8 +415,9 @@ keep, in the cycle that the frame end passes check 4.
 A message at check 4 that hits an entry of its own frame is a duplicate, as
 the specification requires. A hit on an earlier frame holds check 4 until
 that entry clears. The query is then taken at least two cycles after the
-earlier commit, and the valid banks forward the bit written in the cycle
-before, so the answer shows exactly whether the earlier message was
+earlier commit, and the valid banks forward a bit written in the cycle before
+a query's decision, so a query taken one cycle after the commit would already
+see it. The answer thus shows exactly whether the earlier message was
 committed. The later message's rows are written only if the answer is clear,
 so the ring never holds a dropped message's data under a valid bit. A hold
 lasts at most the 15 to 17 cycles above, and legal flows at their nominal
@@ -457,7 +464,7 @@ The cases below give what happens message by message.
   own bits, and nothing waits for a page.
 - A downlink reset or ``DL_CLEAR`` with frames in flight. Every pointer,
   count, record, filter valid bit, no-page bit, touched bit and sequence known
-  flag returns to its reset value in the first cycle. The page buffer rebuilds
+  flag returns to its reset value in the cycle after the reset. The page buffer rebuilds
   its free list for at least 222 cycles with ``hfh_mac_rx_tready`` low, so
   the answers, write responses and commit responses of requests made before the
   reset all arrive while the parser is empty. They are dropped because no query,
