@@ -518,7 +518,11 @@ more.
 The unit tests ``sustain_one``, ``sustain_three`` and ``sustain_flows16``
 require the backlog targets of the redesign, and ``inflight_drop``,
 ``inflight_duplicate`` and ``inflight_restart`` send the cases above back to
-back. The sustained tests fail on the present parser.
+back. On the present parser ``sustain_three`` ends with a backlog of 153,360
+bytes (75,647 in its first half) and ``sustain_flows16`` with 93,720 bytes,
+and the three ``inflight`` tests pass. ``sustain_one`` has not been run to its
+end, and ``sustain_flows16`` was run before its halves were split at BF 88, so
+its half figures are still to be measured.
 
 Compressor
 ----------

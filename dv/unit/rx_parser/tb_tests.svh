@@ -1131,10 +1131,17 @@ localparam longint RATE_GROWTH_SLACK = 84;
 
 longint rate_first_half;
 
-task automatic rate_halves_end(string what, real middle);
-  while (real'(cycle) < middle) @(posedge clk);
+task automatic rate_split();
   rate_first_half = backlog_max;
   backlog_max = 0;
+endtask
+
+// A middle of zero means that the test has split the run itself
+task automatic rate_halves_end(string what, real middle);
+  if (middle > 0.0) begin
+    while (real'(cycle) < middle) @(posedge clk);
+    rate_split();
+  end
   rate_end(what, NOMINAL_BACKLOG_LIMIT);
   $display("%s: largest backlog %0d bytes in the first half, %0d in the second", what,
            rate_first_half, backlog_max);
@@ -1187,14 +1194,13 @@ endtask
 // 16 flows at N 1, w 15, k 6 (23-byte messages), each message in its own frame,
 // all 16 frames sent from the start of every BF in a random order (41 Gb/s)
 task automatic test_sustain_flows16();
-  real middle = 0.0;
   for (int f = 0; f < 16; f++) set_flow(f, f % 4, 15, 6, 0, 23, 0);
   slot_used.delete();
   rate_begin();
   for (int bf = 0; bf < 176; bf++) begin
     int order[$];
     while (cycle < rate_start + longint'(bf) * BF_CYCLES) @(posedge clk);
-    if (bf == 88) middle = real'(cycle);
+    if (bf == 88) rate_split();
     for (int f = 0; f < 16; f++) order.push_back(f);
     order.shuffle();
     foreach (order[i]) begin
@@ -1205,7 +1211,7 @@ task automatic test_sustain_flows16();
       rate_send(fr);
     end
   end
-  rate_halves_end("16 flows, one message a frame", middle);
+  rate_halves_end("16 flows, one message a frame", 0.0);
 endtask
 
 // FRAMES IN FLIGHT
