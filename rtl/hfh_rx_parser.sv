@@ -127,10 +127,16 @@ module hfh_rx_parser
   );
 
   // MESSAGE CHECKS
-  logic        ck_wr_valid;
-  logic        wr_ck_ready;
-  hfh_rp_msg_t ck_wr_msg;
-  logic        cm_ck_frame_done;
+  logic                         ck_wr_valid;
+  logic                         wr_ck_ready;
+  hfh_rp_msg_t                  ck_wr_msg;
+  logic                         cm_ck_frame_done;
+  logic                         cm_ck_clear_valid;
+  hfh_rp_tag_t                  cm_ck_clear_index;
+  logic        [  LIST_IDX_W:0] cm_ck_release;
+  logic        [LIST_DEPTH-1:0] ck_cm_discard;
+  logic                         ck_cm_disable_valid;
+  logic        [    FLOW_W-1:0] ck_cm_disable_flow;
 
   hfh_rx_parser_check #(
       .CW_TUNNEL(CW_TUNNEL)
@@ -149,6 +155,12 @@ module hfh_rx_parser
       .ck_wk_ready           (ck_wk_ready),
       .wk_ck_desc            (wk_ck_desc),
       .cm_ck_frame_done      (cm_ck_frame_done),
+      .cm_ck_clear_valid     (cm_ck_clear_valid),
+      .cm_ck_clear_index     (cm_ck_clear_index),
+      .cm_ck_release         (cm_ck_release),
+      .ck_cm_discard         (ck_cm_discard),
+      .ck_cm_disable_valid   (ck_cm_disable_valid),
+      .ck_cm_disable_flow    (ck_cm_disable_flow),
       .rp_pb_vq_valid        (rp_pb_vq_valid),
       .pb_rp_vq_ready        (pb_rp_vq_ready),
       .rp_pb_vq_flow         (rp_pb_vq_flow),
@@ -224,6 +236,12 @@ module hfh_rx_parser
       .pb_rp_wr_done          (pb_rp_wr_done),
       .pb_rp_wr_nopage        (pb_rp_wr_nopage),
       .cm_ck_frame_done       (cm_ck_frame_done),
+      .cm_ck_clear_valid      (cm_ck_clear_valid),
+      .cm_ck_clear_index      (cm_ck_clear_index),
+      .cm_ck_release          (cm_ck_release),
+      .ck_cm_discard          (ck_cm_discard),
+      .ck_cm_disable_valid    (ck_cm_disable_valid),
+      .ck_cm_disable_flow     (ck_cm_disable_flow),
       .rp_pb_commit_valid     (rp_pb_commit_valid),
       .pb_rp_commit_ready     (pb_rp_commit_ready),
       .rp_pb_commit           (rp_pb_commit),

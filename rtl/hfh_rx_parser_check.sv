@@ -27,7 +27,13 @@ module hfh_rx_parser_check
     output logic         ck_wk_ready,
     input  hfh_rp_desc_t wk_ck_desc,
 
-    input logic cm_ck_frame_done,
+    input  logic                         cm_ck_frame_done,
+    input  logic                         cm_ck_clear_valid,
+    input  hfh_rp_tag_t                  cm_ck_clear_index,
+    input  logic        [  LIST_IDX_W:0] cm_ck_release,
+    output logic        [LIST_DEPTH-1:0] ck_cm_discard,
+    output logic                         ck_cm_disable_valid,
+    output logic        [    FLOW_W-1:0] ck_cm_disable_flow,
 
     output logic                  rp_pb_vq_valid,
     input  logic                  pb_rp_vq_ready,
@@ -43,7 +49,7 @@ module hfh_rx_parser_check
 
   localparam int unsigned PEND_DEPTH = 8;
   localparam int unsigned PEND_W = 3;
-  localparam logic [1:0] MAX_IN_FLIGHT = 2'd2;
+  localparam int unsigned FRAME_CNT_W = 4;
   localparam int signed RF_SPAN = BF_PER_RF * 256;  // BFs in 256 radio frames
   localparam int signed HF_SPAN = Z_COUNT * 256;  // hyperframes in 256 radio frames
   localparam int unsigned DIST_W = 26;
@@ -68,15 +74,14 @@ module hfh_rx_parser_check
   logic s4_wait;
   logic take;
   logic frame_open;  // messages of a frame have entered the pipeline
-  logic [1:0] frames_in_flight;  // ends of frame not yet fully committed
+  logic [FRAME_CNT_W-1:0] frames_in_flight;  // ends of frame taken and not yet decided
 
   assign ck_wk_ready = (in_count != 2'd2);
   assign in_head = in_mem[in_rd];
 
-  // A frame may be checked and written while the one before it commits. A third
-  // waits, because list entries and duplicate filters are banked by frame parity.
+  // The first message of a ninth frame waits, as the end queue holds eight
   assign take = advance_front && (in_count != 2'd0)
-                && (frame_open || (frames_in_flight < MAX_IN_FLIGHT));
+                && (frame_open || (frames_in_flight < FRAME_CNT_W'(FRAMES_IN_FLIGHT)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,7 +107,8 @@ module hfh_rx_parser_check
       if (take) begin
         frame_open <= !in_head.end_marker;
       end
-      frames_in_flight <= frames_in_flight + 2'(take && in_head.end_marker) - 2'(cm_ck_frame_done);
+      frames_in_flight <= frames_in_flight + FRAME_CNT_W'(take && in_head.end_marker)
+                          - FRAME_CNT_W'(cm_ck_frame_done);
     end
   end
 
@@ -244,13 +250,53 @@ module hfh_rx_parser_check
   logic s5_query;
   logic s5_go;
 
-  // Duplicate filters of the two frames in flight, indexed by message number
-  logic [1:0][MAX_MSGS_PER_FRAME-1:0] cam_valid;
-  logic [1:0][MAX_MSGS_PER_FRAME-1:0][FLOW_W-1:0] cam_flow;
-  logic [1:0][MAX_MSGS_PER_FRAME-1:0][MSG_SLOT_W-1:0] cam_slot;
-  logic [1:0] cam_hit;
-  logic bank;  // frame now being checked
-  logic done_bank;  // oldest frame in flight
+  // DUPLICATE FILTER
+  // Indexed by commit list entry. The flow is kept for every listed message, so
+  // that a flow disable can mark all of them, and the valid bit only for one that
+  // passed checks 1 to 4.
+  logic [LIST_DEPTH-1:0] cam_valid;
+  logic [LIST_DEPTH-1:0] cam_current;  // entry of the frame now at check 4
+  logic [LIST_DEPTH-1:0][FLOW_W-1:0] cam_flow;
+  logic [LIST_DEPTH-1:0][MSG_SLOT_W-1:0] cam_slot;
+  logic hit_current;
+  logic hit_earlier;
+  logic [LIST_IDX_W:0] entry_wr;  // next entry to hand out, with a wrap bit
+  logic [LIST_IDX_W:0] entries_used;
+  hfh_rp_tag_t entry_last;  // last entry handed out
+  logic [MSG_CNT_W-1:0] frame_listed;  // messages of the frame at check 4 listed so far
+  logic s4_full;
+  logic s4_hold;
+
+  // FLOW DISABLE
+  // Entries of a flow disabled while they are in flight are marked and never
+  // counted or committed. The register block disables one flow per write, so one
+  // flow number is compared against every entry.
+  logic [NUM_FLOWS-1:0] enabled_q;
+  logic disable_valid;
+  logic [FLOW_W-1:0] disable_flow;
+  logic s2_gone;
+  logic s3_gone;
+  logic s4_gone;
+  logic [LIST_DEPTH-1:0] discard;
+
+  always_comb begin
+    disable_valid = 1'b0;
+    disable_flow  = '0;
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+      if (enabled_q[f] && !regs_dl_flow_ctl[f].enable && !disable_valid) begin
+        disable_valid = 1'b1;
+        disable_flow  = FLOW_W'(f);
+      end
+    end
+  end
+
+  function automatic logic disabled_now(input logic [FLOW_W-1:0] flow);
+    return disable_valid && (flow == disable_flow);
+  endfunction
+
+  assign ck_cm_discard = discard;
+  assign ck_cm_disable_valid = disable_valid;
+  assign ck_cm_disable_flow = disable_flow;
 
   logic [PEND_W:0] pend_count;
   logic pend_space;
@@ -259,24 +305,27 @@ module hfh_rx_parser_check
   assign s5_go = s5_valid && pend_space && (!s5_query || pb_rp_vq_ready);
   assign advance = !s5_valid || s5_go;
 
-  // A message for a slot that the previous frame may still commit waits for that
+  // A message for a slot that an earlier frame may still commit waits for that
   // commit, so that its valid-bit query sees the outcome.
-  assign s4_wait = s4_valid && !s4.end_marker && cam_hit[!bank] && !cam_hit[bank]
-                   && (status4 == RP_OK);
-  assign advance_front = advance && !s4_wait;
+  assign s4_wait = s4_valid && !s4.end_marker && hit_earlier && !hit_current && (status4 == RP_OK);
+  assign entries_used = entry_wr - cm_ck_release;
+  assign entry_last = LIST_IDX_W'(entry_wr - 1'b1);
+  assign s4_full = s4_valid && !s4.end_marker && (entries_used == (LIST_IDX_W + 1)'(LIST_DEPTH));
+  assign s4_hold = s4_wait || s4_full;
+  assign advance_front = advance && !s4_hold;
 
   assign rp_pb_vq_valid = s5_valid && s5_query && pend_space;
   assign rp_pb_vq_flow = s5.entry.flow;
   assign rp_pb_vq_slot = s5.entry.slot;
 
   always_comb begin
-    cam_hit = '0;
-    for (int unsigned b = 0; b < 2; b++) begin
-      for (int unsigned i = 0; i < MAX_MSGS_PER_FRAME; i++) begin
-        if (cam_valid[b][i] && (cam_flow[b][i] == s4.header.flow_byte[FLOW_W-1:0])
-            && (cam_slot[b][i] == s4_slot)) begin
-          cam_hit[b] = 1'b1;
-        end
+    hit_current = 1'b0;
+    hit_earlier = 1'b0;
+    for (int unsigned i = 0; i < LIST_DEPTH; i++) begin
+      if (cam_valid[i] && (cam_flow[i] == s4.header.flow_byte[FLOW_W-1:0])
+          && (cam_slot[i] == s4_slot)) begin
+        hit_current |= cam_current[i];
+        hit_earlier |= !cam_current[i];
       end
     end
   end
@@ -309,7 +358,7 @@ module hfh_rx_parser_check
       status4 = RP_LATE;
     end else if (early4) begin
       status4 = RP_EARLY;
-    end else if (cam_hit[bank]) begin
+    end else if (hit_current) begin
       status4 = RP_DUPLICATE;
     end else begin
       status4 = RP_OK;
@@ -327,26 +376,43 @@ module hfh_rx_parser_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid  <= 1'b0;
-      s2_valid  <= 1'b0;
-      s3_valid  <= 1'b0;
-      s4_valid  <= 1'b0;
-      s5_valid  <= 1'b0;
-      s5_query  <= 1'b0;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+      s5_valid <= 1'b0;
+      s5_query <= 1'b0;
       cam_valid <= '0;
-      bank      <= 1'b0;
-      done_bank <= 1'b0;
+      cam_current <= '0;
+      entry_wr <= '0;
+      frame_listed <= '0;
+      enabled_q <= '0;
+      s2_gone <= 1'b0;
+      s3_gone <= 1'b0;
+      s4_gone <= 1'b0;
+      discard <= '0;
     end else if (regs_dl_clear) begin
-      s1_valid  <= 1'b0;
-      s2_valid  <= 1'b0;
-      s3_valid  <= 1'b0;
-      s4_valid  <= 1'b0;
-      s5_valid  <= 1'b0;
-      s5_query  <= 1'b0;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+      s5_valid <= 1'b0;
+      s5_query <= 1'b0;
       cam_valid <= '0;
-      bank      <= 1'b0;
-      done_bank <= 1'b0;
+      cam_current <= '0;
+      entry_wr <= '0;
+      frame_listed <= '0;
+      for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+        enabled_q[f] <= regs_dl_flow_ctl[f].enable;
+      end
+      s2_gone <= 1'b0;
+      s3_gone <= 1'b0;
+      s4_gone <= 1'b0;
+      discard <= '0;
     end else begin
+      for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+        enabled_q[f] <= regs_dl_flow_ctl[f].enable;
+      end
       if (advance_front) begin
         s1_valid <= take;
         s2_valid <= s1_valid;
@@ -354,17 +420,53 @@ module hfh_rx_parser_check
         s4_valid <= s3_valid;
       end
       if (advance) begin
-        s5_valid <= s4_valid && !s4_wait;
-        s5_query <= s4_valid && !s4_wait && !s4.end_marker && (status4 == RP_OK);
+        s5_valid <= s4_valid && !s4_hold;
+        s5_query <= s4_valid && !s4_hold && !s4.end_marker && (status4 == RP_OK);
       end
+
+      // Stage marks for messages checked before a disable
+      if (advance_front) begin
+        s2_gone <= 1'b0;
+        s3_gone <= s2_gone || disabled_now(s2.header.flow_byte[FLOW_W-1:0]);
+        s4_gone <= s3_gone || disabled_now(s3.header.flow_byte[FLOW_W-1:0]);
+      end else begin
+        s2_gone <= s2_gone || disabled_now(s2.header.flow_byte[FLOW_W-1:0]);
+        s3_gone <= s3_gone || disabled_now(s3.header.flow_byte[FLOW_W-1:0]);
+        s4_gone <= s4_gone || disabled_now(s4.header.flow_byte[FLOW_W-1:0]);
+      end
+      for (int unsigned i = 0; i < LIST_DEPTH; i++) begin
+        if (disable_valid && (cam_flow[i] == disable_flow)) begin
+          discard[i] <= 1'b1;
+        end
+      end
+
+      // Entries leave the filter when decided
+      if (cm_ck_clear_valid) begin
+        cam_valid[cm_ck_clear_index] <= 1'b0;
+      end
+
+      // A dropped frame's entries, and a message past keep, leave the filter as the
+      // frame end passes, so that later frames need not wait for their decision.
       if (advance_front && s4_valid && s4.end_marker) begin
-        bank <= !bank;
-      end else if (advance_front && s4_valid && (status4 == RP_OK)) begin
-        cam_valid[bank][s4.index] <= 1'b1;
-      end
-      if (cm_ck_frame_done) begin
-        cam_valid[done_bank] <= '0;
-        done_bank <= !done_bank;
+        cam_current  <= '0;
+        frame_listed <= '0;
+        if (s4.frame_end.flags != '0) begin
+          for (int unsigned i = 0; i < LIST_DEPTH; i++) begin
+            if (cam_current[i]) begin
+              cam_valid[i] <= 1'b0;
+            end
+          end
+        end else if (s4.frame_end.keep < frame_listed) begin
+          cam_valid[entry_last] <= 1'b0;
+        end
+      end else if (advance_front && s4_valid) begin
+        cam_valid[entry_wr[LIST_IDX_W-1:0]] <= (status4 == RP_OK);
+        cam_current[entry_wr[LIST_IDX_W-1:0]] <= 1'b1;
+        discard[entry_wr[LIST_IDX_W-1:0]] <= s4_gone || disabled_now(
+            s4.header.flow_byte[FLOW_W-1:0]
+        );
+        entry_wr <= entry_wr + 1'b1;
+        frame_listed <= frame_listed + 1'b1;
       end
     end
   end
@@ -457,6 +559,7 @@ module hfh_rx_parser_check
       s5.end_marker   <= s4.end_marker;
       s5.frame_end    <= s4.frame_end;
       s5.index        <= s4.index;
+      s5.list_index   <= entry_wr[LIST_IDX_W-1:0];
       s5.data_offset  <= s4.data_offset;
       s5.data_bytes   <= message_bytes4;
       s5.ring_byte    <= ring_byte4;
@@ -471,8 +574,8 @@ module hfh_rx_parser_check
       s5.entry.seq    <= s4.header.seq;
     end
     if (advance_front && s4_valid && !s4.end_marker) begin
-      cam_flow[bank][s4.index] <= s4.header.flow_byte[FLOW_W-1:0];
-      cam_slot[bank][s4.index] <= s4_slot;
+      cam_flow[entry_wr[LIST_IDX_W-1:0]] <= s4.header.flow_byte[FLOW_W-1:0];
+      cam_slot[entry_wr[LIST_IDX_W-1:0]] <= s4_slot;
     end
   end
 

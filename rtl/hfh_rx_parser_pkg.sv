@@ -8,6 +8,9 @@ package hfh_rx_parser_pkg;
   localparam int unsigned NBYTES_W = 6;  // 0 to 32 bytes in a beat
   localparam int unsigned MSG_IDX_W = 6;  // message number in the frame
   localparam int unsigned MSG_CNT_W = 7;  // 0 to 64 messages
+  localparam int unsigned LIST_IDX_W = 7;  // commit list entry
+  localparam int unsigned LIST_DEPTH = 128;
+  localparam int unsigned FRAMES_IN_FLIGHT = 8;
   localparam int unsigned RING_BYTE_W = 22;  // s * M
   localparam int unsigned RING_ROW_W = RING_BYTE_W - 5;
   localparam int unsigned FRAME_BYTES_W = 15;  // saturating frame length
@@ -82,11 +85,8 @@ package hfh_rx_parser_pkg;
     RP_TUNNEL    = 3'd7   // control-word message for the tunnel
   } hfh_rp_status_e;
 
-  // Message number with the parity of its frame, two frames being in flight at most
-  typedef struct packed {
-    logic                 frame;
-    logic [MSG_IDX_W-1:0] index;
-  } hfh_rp_tag_t;
+  // Commit list entry number, which names a message from check 4 to its decision
+  typedef logic [LIST_IDX_W-1:0] hfh_rp_tag_t;
 
   // Commit list entry
   typedef struct packed {
@@ -116,6 +116,7 @@ package hfh_rx_parser_pkg;
     hfh_rp_entry_t          entry;
     logic                   write;
     logic [MSG_IDX_W-1:0]   index;
+    hfh_rp_tag_t            list_index;
     logic [OFFSET_W-1:0]    data_offset;
     logic [MSG_BYTE_W-1:0]  data_bytes;
     logic [RING_BYTE_W-1:0] ring_byte;

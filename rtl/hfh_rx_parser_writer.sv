@@ -16,7 +16,10 @@ module hfh_rx_parser_writer
 
     input  logic        ck_wr_valid,
     output logic        wr_ck_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The message number is read by the tunnel output only
     input  hfh_rp_msg_t ck_wr_msg,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic         rp_pb_wr_valid,
     input  logic         pb_rp_wr_ready,
@@ -119,11 +122,10 @@ module hfh_rx_parser_writer
 
   // MESSAGE STATE
   wr_state_e state;
-  logic frame;  // parity of the frame being written
   logic load;
   logic [BEAT_IDX_W-1:0] consume;  // beats below this one are no longer needed
   logic [FLOW_W-1:0] msg_flow;
-  logic [MSG_IDX_W-1:0] msg_index;
+  hfh_rp_tag_t msg_entry;
   logic [RING_ROW_W-1:0] msg_row;
   logic [RING_ROW_W-1:0] msg_row_last;
   logic msg_first;
@@ -248,15 +250,18 @@ module hfh_rx_parser_writer
   // control-word message waits until the one before it has left, as they share the
   // header register.
   assign header_held = msg_tunnel || tunnel_busy;
-  assign wr_ck_ready = ((state == WR_IDLE) || ((state == WR_ROWS) && fire && last_row))
+  // The first message of the next frame is taken in the cycle the end goes, so
+  // that a frame end costs no cycle here.
+  assign wr_ck_ready = ((state == WR_IDLE) || ((state == WR_ROWS) && fire && last_row)
+                        || ((state == WR_END) && wr_cm_end_valid && cm_wr_end_ready))
                        && !(load_tunnel && header_held);
   assign load = ck_wr_valid && wr_ck_ready;
   assign ring_end = load_place + RING_BYTE_W'(load_bytes) - 1'b1;
   assign wr_cm_list_valid = load && !ck_wr_msg.end_marker;
-  assign wr_cm_list_index = '{frame: frame, index: ck_wr_msg.index};
+  assign wr_cm_list_index = ck_wr_msg.list_index;
   assign wr_cm_list_entry = ck_wr_msg.entry;
   assign wr_cm_tag_valid = fire && !msg_tunnel;
-  assign wr_cm_tag_index = '{frame: frame, index: msg_index};
+  assign wr_cm_tag_index = msg_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,7 +274,6 @@ module hfh_rx_parser_writer
       ram_pending  <= 1'b0;
       front_index  <= '0;
       state        <= WR_IDLE;
-      frame        <= 1'b0;
       consume      <= '0;
       frame_end    <= '0;
       msg_tunnel   <= 1'b0;
@@ -283,7 +287,6 @@ module hfh_rx_parser_writer
       ram_pending  <= 1'b0;
       front_index  <= '0;
       state        <= WR_IDLE;
-      frame        <= 1'b0;
       consume      <= '0;
       frame_end    <= '0;
       msg_tunnel   <= 1'b0;
@@ -331,7 +334,6 @@ module hfh_rx_parser_writer
         consume <= BEAT_IDX_W'(row_base_next >> 5) - 1'b1;
       end else if ((state == WR_END) && wr_cm_end_valid && cm_wr_end_ready) begin
         state   <= WR_IDLE;
-        frame   <= !frame;
         consume <= '0;
       end
     end
@@ -345,7 +347,7 @@ module hfh_rx_parser_writer
     end
     if (load && !ck_wr_msg.end_marker) begin
       msg_flow <= ck_wr_msg.entry.flow;
-      msg_index <= ck_wr_msg.index;
+      msg_entry <= ck_wr_msg.list_index;
       msg_row <= load_place[RING_BYTE_W-1:5];
       msg_row_last <= ring_end[RING_BYTE_W-1:5];
       msg_first <= 1'b1;
@@ -451,18 +453,19 @@ module hfh_rx_parser_writer
   // TUNNEL OUTPUT
   // The data register is shared with the pool write.
   if (CW_TUNNEL) begin : g_tunnel
-    logic                       w1_first;
-    logic                       w1_last;
-    logic                       w1_dropped;
-    logic        [NBYTES_W-1:0] w1_nbytes;
-    logic                       tunnel_first;
-    logic                       tunnel_last;
-    logic                       tunnel_dropped;
-    logic        [NBYTES_W-1:0] tunnel_nbytes;
-    hfh_cw_hdr_t                tunnel_hdr;
-    logic                       frame_valid;
-    logic                       frame_good;
-    logic                       tunnel_cut;
+    logic                        w1_first;
+    logic                        w1_last;
+    logic                        w1_dropped;
+    logic        [ NBYTES_W-1:0] w1_nbytes;
+    logic                        tunnel_first;
+    logic                        tunnel_last;
+    logic                        tunnel_dropped;
+    logic        [ NBYTES_W-1:0] tunnel_nbytes;
+    hfh_cw_hdr_t                 tunnel_hdr;
+    logic                        frame_valid;
+    logic                        frame_good;
+    logic                        tunnel_cut;
+    logic        [MSG_IDX_W-1:0] msg_index;
 
     assign tunnel_cut = !msg_empty
                         && (abandon
@@ -485,6 +488,9 @@ module hfh_rx_parser_writer
     end
 
     always_ff @(posedge clk) begin
+      if (load && !ck_wr_msg.end_marker) begin
+        msg_index <= ck_wr_msg.index;
+      end
       if (fire) begin
         w1_first <= msg_first;
         w1_last <= last_row || tunnel_cut;

@@ -1,6 +1,7 @@
 // Protocol and ordering checks of the downlink receive parser.
 module hfh_rx_parser_assert
   import hfh_pkg::*;
+  import hfh_rx_parser_pkg::*;
 (
     input logic                             clk,
     input logic                             rst_n,
@@ -27,7 +28,12 @@ module hfh_rx_parser_assert
     input logic                             rp_tn_cw_valid,
     input logic                             tn_rp_cw_ready,
     input hfh_cw_rx_beat_t                  rp_tn_cw,
-    input logic                             rp_tn_frame_valid
+    input logic                             rp_tn_frame_valid,
+    input logic                             wr_cm_list_valid,
+    input logic                             wr_cm_end_valid,
+    input logic                             cm_wr_end_ready,
+    input logic                             cm_ck_frame_done,
+    input logic            [  LIST_IDX_W:0] cm_ck_release
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -163,6 +169,34 @@ module hfh_rx_parser_assert
   assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     rp_tn_frame_valid |-> (!tunnel_open && !rp_tn_cw_valid));
 
+  // FRAMES AND ENTRIES IN FLIGHT
+  // Entries count from their list write to the release at their frame's last
+  // decision, frames from their end record to that decision.
+  logic [LIST_IDX_W:0] entries_listed;
+  logic [3:0] frames_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries_listed <= '0;
+      frames_open    <= '0;
+    end else if (regs_dl_clear) begin
+      entries_listed <= '0;
+      frames_open    <= '0;
+    end else begin
+      entries_listed <= entries_listed + (LIST_IDX_W + 1)'(wr_cm_list_valid);
+      frames_open    <= frames_open + 4'(wr_cm_end_valid && cm_wr_end_ready)
+                        - 4'(cm_ck_frame_done);
+    end
+  end
+
+  a_entries_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    ((entries_listed - cm_ck_release) <= (LIST_IDX_W + 1)'(LIST_DEPTH)));
+
+  a_frames_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (frames_open <= 4'(FRAMES_IN_FLIGHT)));
+
   // ACCESS RIGHT AFTER A DOWNLINK RESET
   c_tready_after_clear :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -172,3 +206,38 @@ module hfh_rx_parser_assert
 endmodule
 
 bind hfh_rx_parser hfh_rx_parser_assert u_rx_parser_assert (.*);
+
+// Commits and responses of entries discarded by a flow disable.
+module hfh_rx_parser_discard_assert (
+    input logic clk,
+    input logic rst_n,
+    input logic regs_dl_clear,
+    input logic rp_pb_commit_valid,
+    input logic entry_discard,
+    input logic rsp,
+    input logic rsp_discard,
+    input logic rsp_update,
+    input logic run_clear
+);
+
+  a_no_discarded_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    rp_pb_commit_valid |-> !entry_discard);
+
+  a_discarded_response_moves_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (rsp && rsp_discard) |-> (!rsp_update && !run_clear));
+
+endmodule
+
+bind hfh_rx_parser_commit hfh_rx_parser_discard_assert u_discard_assert (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs_dl_clear     (regs_dl_clear),
+    .rp_pb_commit_valid(rp_pb_commit_valid),
+    .entry_discard     (entry_discard),
+    .rsp               (rsp),
+    .rsp_discard       (rsp_discard),
+    .rsp_update        (rsp_update),
+    .run_clear         (run_clear)
+);

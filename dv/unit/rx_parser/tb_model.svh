@@ -444,7 +444,6 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
     endcase
     if (((e.status == M_OK) && !e.no_page) || restart) begin
       hfh_commit_result_e result = COMMIT_ACCEPTED;
-      model_run[e.flow] = 0;
       if (forced_result.exists(commits_predicted)) result = forced_result[commits_predicted];
       commits_predicted++;
       exp_commits.push_back(e.where);
@@ -452,6 +451,7 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
         COMMIT_ACCEPTED: begin
           int seq_dist = wrap_signed(e.seq - model_last[e.flow], 65536);
           expect_flow(CNT_DL_ACCEPTED, e.flow);
+          model_run[e.flow] = 0;
           model_valid[e.flow * 256 + e.where.slot] = 1'b1;
           for (int j = 0; j < e.data_len; j++) begin
             exp_ring[(e.flow << 24) | (e.ring_byte + j)] = d[e.data_off+j];

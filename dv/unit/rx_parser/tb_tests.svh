@@ -1351,6 +1351,107 @@ task automatic test_inflight_restart();
   send(frame_of(slot_msg(FLOW_A, 1251, 84)));
 endtask
 
+// A flow disabled and enabled again while its message waits for the decision of
+// a long frame. The message is discarded without a count or commit, and the flow
+// has no A afterwards, so a number far from the discarded one is accepted.
+task automatic test_inflight_disable();
+  tb_frame fr = new();
+  tb_frame others = new();
+  fr.msgs.push_back(slot_msg(FLOW_A, 300, 8));
+  repeat (40) begin
+    tb_msg filler = fresh(FLOW_D);
+    fr.msgs.push_back(filler);
+    others.msgs.push_back(filler);
+  end
+  build_frame(others);
+  model_frame(others.bytes, 1'b0);
+  send(fr, 1'b0);
+
+  do @(posedge clk); while (!(vq_valid && vq_ready && (vq_flow == FLOW_W'(FLOW_A))));
+  flow_cfg[FLOW_A].enable = 1'b0;
+  repeat (4) @(posedge clk);
+  flow_cfg[FLOW_A].enable = 1'b1;
+  model_known[FLOW_A] = 1'b0;
+  model_run[FLOW_A] = 0;
+  wait_idle();
+
+  one(slot_msg(FLOW_A, 5, 12));
+  wait_idle();
+endtask
+
+// Window failures that are also duplicates or late count SEQUENCE and leave the
+// run as it is, in a frame behind the one that commits the slot and in the same
+// frame as a window-only failure for the slot.
+task automatic test_window_order();
+  tb_frame fr = new();
+  one(slot_msg(FLOW_A, 100, 16));
+  wait_idle();
+  send(frame_of(slot_msg(FLOW_A, 101, 20)));
+  send(frame_of(at(FLOW_A, 300, 10, 5, 20)));
+  send(frame_of(at(FLOW_A, 310, 10, 4, 100)));
+  fr.msgs.push_back(slot_msg(FLOW_A, 500, 44));
+  fr.msgs.push_back(at(FLOW_A, 501, 10, 5, 44));
+  send(fr);
+  send(frame_of(slot_msg(FLOW_A, 510, 24)));
+  send(frame_of(slot_msg(FLOW_A, 520, 28)));
+  send(frame_of(slot_msg(FLOW_A, 530, 32)));
+  send(frame_of(slot_msg(FLOW_A, 531, 36)));
+endtask
+
+// A commit that comes back late between window failures leaves the run, so the
+// failure after it is the fourth and restarts the window.
+task automatic test_window_late_commit();
+  one(slot_msg(FLOW_A, 1000, 0));
+  wait_idle();
+  send(frame_of(slot_msg(FLOW_A, 0, 4)));
+  send(frame_of(slot_msg(FLOW_A, 1, 8)));
+  send(frame_of(slot_msg(FLOW_A, 2, 12)));
+  forced_result[commits_predicted] = COMMIT_LATE;
+  send(frame_of(slot_msg(FLOW_A, 998, 16)));
+  send(frame_of(slot_msg(FLOW_A, 3, 20)));
+  send(frame_of(slot_msg(FLOW_A, 4, 24)));
+  wait_idle();
+
+  // The same with the late commit in the frame of the last failure
+  send(frame_of(slot_msg(FLOW_A, 2000, 28)));
+  send(frame_of(slot_msg(FLOW_A, 2010, 32)));
+  begin
+    tb_frame fr = new();
+    fr.msgs.push_back(slot_msg(FLOW_A, 2020, 36));
+    forced_result[commits_predicted] = COMMIT_LATE;
+    fr.msgs.push_back(slot_msg(FLOW_A, 5, 40));
+    fr.msgs.push_back(slot_msg(FLOW_A, 2030, 44));
+    send(fr);
+  end
+  send(frame_of(slot_msg(FLOW_A, 2031, 48)));
+endtask
+
+// Frames that keep no message (the first message overruns the frame) and frames
+// dropped by tuser, among back-to-back minimum frames. Each is skipped in one
+// cycle, counted once, and the stream keeps the line rate.
+task automatic test_keep_zero();
+  string what = "minimum frames with frames that keep nothing";
+  int index = 0;
+  small_flows_everywhere();
+  rate_begin();
+  for (int i = 0; i < 600; i++) begin
+    if (i % 6 == 2) begin
+      tb_frame fr = new();
+      tb_msg m = fresh(NUM_FLOWS - 1 - (i % 8));
+      m.payload = 300;
+      fr.msgs.push_back(m);
+      rate_send(fr);
+    end else if (i % 12 == 5) begin
+      tb_frame fr = spread_frame(index, 1);
+      fr.bad = 1'b1;
+      rate_send(fr);
+    end else begin
+      rate_send(spread_frame(index, 1));
+    end
+  end
+  rate_end(what, NOMINAL_BACKLOG_LIMIT);
+endtask
+
 function automatic void clear_counts();
   for (int id = 0; id < NUM_FLOW_CNT; id++) begin
     for (int f = 0; f < NUM_FLOWS; f++) begin
@@ -1401,6 +1502,10 @@ task automatic run_test(string name);
     "inflight_drop": test_inflight_drop();
     "inflight_duplicate": test_inflight_duplicate();
     "inflight_restart": test_inflight_restart();
+    "inflight_disable": test_inflight_disable();
+    "window_order": test_window_order();
+    "window_late_commit": test_window_late_commit();
+    "keep_zero": test_keep_zero();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
