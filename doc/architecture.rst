@@ -242,19 +242,15 @@ in ``interface.rst`` (section "Receive rate").
 Frame pipeline
 ~~~~~~~~~~~~~~
 
-The present parser keeps at most two frames between the message checks and
-the end of their commits, because the commit list, the write tags and the
-duplicate filter are banked by frame parity and a frame's commits drain
-before the next frame's window is decided. Minimum frames then pass at one per
-12.1 cycles (unit test ``rate_min_frames``) against one per 4.5 on a 50 Gb/s
-line. We are replacing the back
-end with the pipeline below, which keeps up to eight frames and 128 messages
-in flight and decides one message or frame end per cycle with no cycle of its
-own for a frame boundary. The ingress FIFO, frame checks, walker and check
-stages 1 to 3 stay as they are. The parser's ports and the page buffer's
-interfaces do not change.
+Up to eight frames and 128 messages are in flight between check 4 and their
+decisions. A message takes a commit list entry at check 4, and the entry
+number (7 bits) names it in the writer, the write tags, the no-page bits and
+the duplicate filter. The decision stage takes one list entry per cycle in
+message order, and a frame end with decided entries costs it no cycle of its
+own. The parser's ports and the page buffer's interfaces are those of the
+two-frame parser that this pipeline replaced.
 
-.. list-table:: Stages of the planned frame pipeline
+.. list-table:: Stages of the frame pipeline
    :header-rows: 1
 
    * - Stage
@@ -276,7 +272,7 @@ interfaces do not change.
      - 2 or 4 cycles
      - nothing
    * - check 4
-     - limits, duplicate filter, list entry reserved
+     - limits, duplicate filter, list entry taken
      - 2 or 4 cycles
      - revision, unknown, format, late, early, duplicate within the frame,
        wait on an earlier frame's entry for the same slot
@@ -289,19 +285,21 @@ interfaces do not change.
      - 1 or 3 rows
      - no free page (from the write responses)
    * - decision
-     - one list entry, or a whole dropped frame
-     - 1 or 3 cycles, and none for the frame end
-     - sequence window, window restart, commit or drop
+     - one list entry, or one frame that decides no entry
+     - 1 or 3 cycles
+     - sequence window, window restart, commit or drop, and the counter of
+       every message
    * - response
      - one commit response
      - 1 or 3
      - ``ACCEPTED``, ``LATE`` or ``DUPLICATE`` at commit, and the flow's
        highest accepted number A
 
-The slowest stage needs 4 cycles for a minimum frame of three messages and 3
-for one message, so back-to-back minimum frames pass at the line rate. This
-holds only if the writer and the decision spend no cycle of their own on a
-frame end, which the new RTL must keep. A data
+The slowest stage needs 4 cycles for a minimum frame of three messages and 2
+for one message, against 4.5 cycles per frame on a 50 Gb/s line. The writer
+takes the first message of the next frame in the cycle that a frame end
+leaves it, and the decision passes a frame end with the frame's last entry,
+so neither spends a cycle of its own on a frame end. A data
 field of m messages of 16 bytes takes m + 1 cycles in the walker and the
 checks, which the line matches up to m = 7. Larger frames of short messages
 are limited by the flows' message rate, which is at most 64 messages per BF
@@ -310,23 +308,32 @@ are limited by the flows' message rate, which is at most 64 messages per BF
 Commit list and frame ends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 128-entry commit list becomes one circular queue of messages. Check 4
-reserves an entry for every message it passes on, so a list entry number
-(7 bits) names a message in flight, and the writer fills the entry as today.
-Write tags, the no-page bits and the duplicate filter are indexed by entry
-number instead of frame parity and message number.
+The 128-entry commit list is one circular queue. Check 4 hands out entries in
+order to every message it passes on, also to those that failed a check, so
+that each is counted at its decision. It stalls while 128 entries are in use.
+The writer fills the entry as the message reaches it, and that write also
+clears the entry's no-page bit.
 
 Frame ends go into an eight-entry end queue in flops. A record holds the
-frame flags, overrun and excess, keep, the number of listed entries and the
-writer's row count at the frame's last row. Write completions arrive in
-order, so a frame is written once the count of done pulses has reached the
-recorded row count. Every frame, dropped or not, waits for its writes before
-its record is used, so that a late no-page response never lands on an entry
-that has been handed out again.
+frame flags, overrun and excess, keep, its first entry and the number of
+entries it listed. Row writes complete in order and every later frame lists
+its entries after the head frame's, so the head frame is written once the
+oldest open write tag lies past its entries. Every frame waits for its writes
+before its record is used, so that a late no-page response never lands on an
+entry that has been handed out again.
 
-Check 4 takes a frame end only while fewer than eight records are in use, and
-a message only while a list entry is free. A record is in use from its frame
-end at check 4 until its last entry is decided.
+The decision takes the head record once it is written and makes one item per
+kept entry. A frame that is dropped, has keep 0 or counts excess messages
+makes one more item without an entry (only that item for a dropped frame or
+keep 0). The frame's counter (``RX_BAD_FRAME`` and the other frame events, or
+``RX_CHAIN_OVERRUN``) goes out on global event port 1 with its last item, and
+``RX_EXCESS_MSG`` on port 0 with the item of its own, because port 0 carries
+the entries' global events. Every frame therefore spends at least one
+decision cycle. The entries of a frame are released to check 4 with its last
+item, entries past keep included.
+
+Check 4 takes the first message of a frame only while fewer than eight frame
+ends are between check 4 and their last decision.
 
 Frames in flight
 ~~~~~~~~~~~~~~~~
@@ -359,69 +366,94 @@ decision of a frame, with the page buffer's latencies taken from
    * - commit taken to response (counters and A only)
      - 3
 
-Each further message of a frame adds one cycle, because the query, the row
-and the decision each take one message per cycle. A frame of three messages
-thus takes 17 cycles. At one minimum frame per 4.5 cycles that is four
-frames and twelve messages in flight. We keep eight frames, which covers 36
-cycles, so the checks do not stall while the parser's writes wait up to 20
-cycles behind the framers and playout lanes, which have priority at the
-banks. Longer waits stall check 4 and the ingress FIFO takes up the
-difference. The 128 entries hold a frame of 64 messages with a second one
-behind it, as today.
+Each further message of a frame adds two cycles, because decisions start only
+after the frame's last row is written and the query, the row and the decision
+each take one message per cycle. A frame of three messages thus takes 19
+cycles. At one minimum frame per 4.5 cycles that is four or five frames and
+up to 15 messages in flight. Eight frames cover 36 cycles, so the checks do
+not stall while the parser's writes wait up to 20 cycles behind the framers
+and playout lanes, which have priority at the banks. Longer waits stall check
+4 and the ingress FIFO takes up the difference. The 128 entries hold a frame
+of 64 messages with a second one behind it.
 
 Sequence window
 ~~~~~~~~~~~~~~~
 
 The window is decided in the decision stage, one entry per cycle in message
-order, against the two copies of the sequence state in register files. The
-number A moves only on an ``ACCEPTED`` response, three cycles after the
-commit is taken, so the decision must see every response of an earlier frame
-for the same flow:
+order, against the two copies of the sequence state in register files. A
+moves only on an ``ACCEPTED`` response, so the decision must see every
+response of an earlier commit of the same flow:
 
-- An entry waits at the decision while a commit of its flow from an earlier
-  frame is in the in-flight queue, and is decided in the cycle after that
-  commit's response, when the sequence state's bypass holds the update. The
-  queue of eight commits already holds their flows, and each commit gets a
-  2-bit frame number beside it, enough because at most three frames are
-  decided while a commit waits for its response. The wait is at most four
-  cycles from the commit and happens only when consecutive frames carry the
-  same flow within that time.
-- A response sets the flow's touched bit and keeps the old A in the start
-  field only when its frame number is that of the frame being decided.
+- An entry that is judged against the window (check result ok, late, early
+  or duplicate) waits while a commit of its flow from an earlier frame is in
+  the in-flight queue. It is decided in the cycle after that commit's
+  response, when the sequence state's bypass holds the update. A commit of
+  the entry's own frame leaves the frame-start state in place, so the entry
+  waits for it only when it fails the window alone and needs the run as that
+  commit's response leaves it. The queue's eight flows are compared in flops.
+  The wait is at most four cycles from the commit with the page buffer's
+  fixed response time.
+- Each commit in flight has a current flag, set when the commit is taken and
+  cleared for all commits when the first item of the next frame reaches the
+  decision. A response whose flag is set moves A and keeps the old A and the
+  old known flag in the flow's start fields, and sets the flow's touched bit.
   Responses of older frames move A alone, so the next frame sees it as its
-  start state. Touched bits clear when the decision moves on to the next frame.
-- The run of window failures moves at the decision, as today, so a restart
-  needs no response. A restart whose commit comes back late leaves A as it was
-  and the run at zero.
+  start state. Touched bits clear when the next frame begins. The flag needs
+  no frame number, so no response latency can make it alias.
+- The run of window failures advances at the decision, and only when the
+  window is the only failure. Only an ``ACCEPTED`` response clears it. A
+  restart whose commit comes back late leaves the run at three, so the next
+  window-only failure restarts again.
 - Entries of dropped frames and entries at or past keep are never decided,
-  so they move neither A nor the run. A frame flagged at its end is skipped by
-  moving the list read pointer past all of its entries in one cycle.
+  so they move neither A nor the run.
 
-The record's frame counter (``RX_BAD_FRAME`` and the other frame events, or
-``RX_CHAIN_OVERRUN``) goes out on global event port 1 in the cycle of its
-last decision, so a frame boundary costs no cycle. ``RX_EXCESS_MSG`` needs
-port 0, and the decision holds for that cycle.
+An entry's outcome is decided in the order of the message checks. Revision,
+unknown and format come from check 4. Then the window is judged, and a
+failure counts ``SEQUENCE`` whatever the entry's other results. Only then do
+late, early, duplicate and no page count.
 
 Duplicate filter
 ~~~~~~~~~~~~~~~~
 
-The filter keeps flow and slot of every listed message that passed checks 1
-to 4, indexed by entry number (128 entries of 14 bits, the same flops as the
-two banks of 64 today). Every entry is compared in every cycle, so it stays in
-flops. An entry is cleared when its commit is taken, when it is decided
-without a commit, and, for every entry of a frame that is dropped or past
-keep, in the cycle that the frame end passes check 4.
+The filter keeps flow and slot of every listed message, indexed by entry
+number (128 entries of 14 bits), and a valid bit for those that passed checks
+1 to 4. A current bit marks the entries of the frame at check 4 and is
+cleared for all entries when its frame end passes. Every entry is compared in
+every cycle, so it stays in flops. An entry's valid bit is cleared in the
+cycle after its decision, whether it committed or not. When a flagged frame
+end passes check 4, every entry of its frame is cleared, and when keep is
+below the number of listed messages, the last one (the message that overran)
+is cleared.
 
-A message at check 4 that hits an entry of its own frame is a duplicate, as
-the specification requires. A hit on an earlier frame holds check 4 until
-that entry clears. The query is then taken at least two cycles after the
-earlier commit, and the valid banks forward a bit written in the cycle before
-a query's decision, so a query taken one cycle after the commit would already
-see it. The answer thus shows exactly whether the earlier message was
+A message at check 4 that hits a current entry is a duplicate, as the
+specification requires. A hit on an earlier frame holds check 4 until that
+entry clears. The query is then taken at least two cycles after the earlier
+commit, and the valid banks forward a bit written in the cycle before a
+query's decision, so the answer shows exactly whether the earlier message was
 committed. The later message's rows are written only if the answer is clear,
 so the ring never holds a dropped message's data under a valid bit. A hold
-lasts at most the 15 to 17 cycles above, and legal flows at their nominal
-rates never send one slot twice.
+lasts until the earlier frame is decided, which for a frame of 64 messages can
+be about 80 cycles. Legal flows at their nominal rates never send one slot
+twice.
+
+Flow disable
+~~~~~~~~~~~~
+
+Check 4 keeps the enable bits of the ``DL_FLOW`` broadcast of the cycle before
+and finds the flow whose enable fell. A register write disables one flow, so
+one flow number is compared with the flow field of all 128 filter entries and
+with the messages in checks 2 to 4, and matching ones get a discard bit. The
+commit stage compares the same number with its eight commits in flight. An
+entry with the discard bit and a per-flow outcome is decided without a count
+or commit, and a marked commit's response moves neither A, the known flag nor
+the run and counts nothing. Rows of a marked message are still written. The
+page buffer drops those that arrive while the flow is disabled or busy, and a
+page that a later one allocates stays mapped, with its valid bits clear,
+until the release sweep frees it, like the pages of a dropped frame.
+
+A renumbering of a port is not marked, because ``tim_tx_renumber`` does not
+reach the parser. A message in flight across a renumbering can therefore still
+commit after the flush.
 
 Cases for review
 ~~~~~~~~~~~~~~~~
@@ -433,15 +465,16 @@ The cases below give what happens message by message.
   flag through check 4 before any later message, which clears its filter
   entries. Messages of the next two frames for the same slots are therefore
   not held, their queries find the bit clear, and their rows overwrite the
-  dropped rows. The decision skips the dropped frame once its writes are done
-  and counts ``RX_BAD_FRAME``. A, the run and the valid bits are as if the
-  frame had never arrived. Pages that its rows allocated stay mapped until the
-  release sweep frees them, as today.
+  dropped rows. The decision skips the dropped frame in one cycle once its
+  writes are done and counts ``RX_BAD_FRAME``. A, the run and the valid bits
+  are as if the frame had never arrived. Pages that its rows allocated stay
+  mapped until the release sweep frees them.
 - A chain overrun in a frame in flight. Messages before the overrun are
-  decided normally. The message that runs past the end and any after it are
-  past keep, so their filter entries clear at check 4 with the frame end and
-  the decision skips them and counts ``RX_CHAIN_OVERRUN`` once. Rows already
-  cut for them sit in slots whose valid bit is clear.
+  decided normally. The message that runs past the end is past keep, so its
+  filter entry clears at check 4 with the frame end. The decision does not
+  read it and counts ``RX_CHAIN_OVERRUN`` with the frame's last item, or in an
+  item of its own when keep is 0. Rows already cut for it sit in slots whose
+  valid bit is clear.
 - One flow's slot in two frames in flight. The later message is held at
   check 4 until the earlier entry clears. If the earlier frame is dropped its
   entry clears at its frame end and the later message does not wait. If the
@@ -449,80 +482,84 @@ The cases below give what happens message by message.
   entry, the later query finds the bit clear and the later message is judged
   on its own, against A as left by the earlier frame. If the earlier message
   is committed, the later query finds the bit set and the later message counts
-  ``DUPLICATE`` without writing. If that commit came back late, the bit is
-  clear and the later message is judged on its own.
+  ``DUPLICATE``, or ``SEQUENCE`` when it also fails the window, without
+  writing. If that commit came back late, the bit is clear and the later
+  message is judged on its own.
 - A window restart across frames in flight. Four window-only failures of a
   flow in consecutive kept frames are decided in order, so the fourth commits
-  with the restart flag. The next message of the flow waits up to three cycles
-  for that response and is judged against the new A, or against the old one
-  if the restart came back late. A dropped frame between the failures neither
-  counts nor breaks the run, and any commit of the flow ends it.
+  with the restart flag. The next message of the flow waits for that response
+  and is judged against the new A, or against the old one if the restart came
+  back late. A dropped frame between the failures neither counts nor breaks
+  the run, and an accepted commit of the flow ends it.
 - No free page while frames are in flight. Writes that find no page return
   a no-page response, which sets the entry's no-page bit before its frame
-  counts as written. Its decision counts ``POOL_EXHAUSTED``, commits nothing
-  and clears the filter entry. Other messages in flight are decided on their
-  own bits, and nothing waits for a page.
+  counts as written. Its decision counts ``POOL_EXHAUSTED`` unless the entry
+  fails the window, commits nothing and clears the filter entry. Other
+  messages in flight are decided on their own bits, and nothing waits for a
+  page.
 - A downlink reset or ``DL_CLEAR`` with frames in flight. Every pointer,
   count, record, filter valid bit, no-page bit, touched bit and sequence known
-  flag returns to its reset value in the cycle after the reset. The page buffer rebuilds
-  its free list for at least 222 cycles with ``hfh_mac_rx_tready`` low, so
-  the answers, write responses and commit responses of requests made before the
-  reset all arrive while the parser is empty. They are dropped because no query,
-  tag or commit is open.
+  flag returns to its reset value in the cycle after the reset. The page
+  buffer rebuilds its free list for at least 222 cycles with
+  ``hfh_mac_rx_tready`` low, so the answers, write responses and commit
+  responses of requests made before the reset all arrive while the parser is
+  empty. They are dropped because no query, tag or commit is open.
 - Control-word messages (``HFH_CW_TUNNEL``) in frames in flight. They leave
-  check 4 with the tunnel status, take no filter entry and no query, and their
-  list entries are skipped at the decision. The writer streams their words to
-  the tunnel in frame order and reports the frame end and its good flag when
-  the end passes the writer, as today, so the tunnel decides them in frame
-  order and never waits on an IQ commit. With the tunnel taking one beat per
-  cycle, an IQ frame behind a control-word frame waits only for the beats
-  ahead of it.
+  check 4 with the tunnel status and take no filter valid bit and no query.
+  Their list entries are decided without a count. The writer streams their
+  words to the tunnel in frame order and reports the frame end and its good
+  flag when the end passes the writer, so the tunnel decides them in frame
+  order and never waits on an IQ commit. The tunnel takes one writer beat per
+  cycle, and the writer holds 12 beats, so control-word data ahead of an IQ
+  frame delays its commits by at most 12 cycles. The bound below which a
+  message is never late (``interface.rst``, "Commit and playout") holds with
+  control-word messages ahead of it.
 
 State
 ~~~~~
 
-The pipeline adds no macro. Compared with today it needs about 230 flops
-more.
+The pipeline adds no macro.
 
-.. list-table:: State of the planned frame pipeline
+.. list-table:: State of the frame pipeline
    :header-rows: 1
 
    * - State
      - Size
      - Storage
    * - commit list
-     - 128 entries, as today
-     - register file, as today
+     - 128 entries
+     - register file
    * - sequence state, two copies
-     - 64 words, as today
-     - register files, as today
+     - 64 words
+     - register files
    * - duplicate filter
-     - 128 x (14 bits and valid), as today
+     - 128 x (14 bits, valid, current and discard)
      - flops, compared every cycle
    * - end queue
-     - 8 x 25 bits (today 2 x 13)
+     - 8 x 27 bits
      - flops
    * - no-page bits
-     - 128, as today
+     - 128
      - flops
    * - write tags
-     - 16 x 7 bits, as today
+     - 16 x 7 bits
      - flops
    * - in-flight commits
-     - 8 x (flow, number, restart and a 2-bit frame number)
-     - flops, 16 more than today
-   * - list pointers, row and done counts, frame counts
-     - about 40 bits
+     - 8 x (flow, number, valid, restart, current and discard)
+     - flops
+   * - enables of the cycle before
+     - 64
+     - flops
+   * - list pointers, counts and stage marks
+     - about 50 bits
      - flops
 
 The unit tests ``sustain_one``, ``sustain_three`` and ``sustain_flows16``
-require the backlog targets of the redesign, and ``inflight_drop``,
-``inflight_duplicate`` and ``inflight_restart`` send the cases above back to
-back. On the present parser ``sustain_three`` ends with a backlog of 153,360
-bytes (75,647 in its first half) and ``sustain_flows16`` with 93,720 bytes,
-and the three ``inflight`` tests pass. ``sustain_one`` has not been run to its
-end, and ``sustain_flows16`` was run before its halves were split at BF 88, so
-its half figures are still to be measured.
+check the backlog targets. Each ends with a largest backlog of 60 bytes in
+both halves of its run, so minimum frames pass at the line rate. The tests
+``inflight_drop``, ``inflight_duplicate``, ``inflight_restart``,
+``inflight_disable``, ``window_order``, ``window_late_commit`` and
+``keep_zero`` send the cases above back to back.
 
 Compressor
 ----------

@@ -296,3 +296,71 @@ before it.
      - Once no further message can be listed, the walker drops the beats
        after the last listed message and passes only the last beat.
      - parser ``tail_padding``
+
+Receive parser pipeline review
+------------------------------
+
+The plan for the parser's frame pipeline (eight frames and 128 messages
+between the message checks and their decisions) was reviewed by a reader who
+had the specification and the plan only. The cases below were fixed before
+the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A flow is disabled and enabled again while its message waits for the
+       decision. The message commits after the flush, sets its valid bit over
+       a freed page and moves A, and the new sender's numbers fail the
+       window.
+     - high
+     - The check stage compares the disabled flow from the ``DL_FLOW``
+       broadcast with every entry in flight and marks those of the flow. A
+       marked entry is decided without a count or commit, and a marked
+       commit's response moves nothing. A page that a marked message's write
+       allocates after the flush stays mapped with its valid bit clear until
+       the release sweep frees it. A renumbering is not marked, because the
+       parser does not see ``tim_tx_renumber``.
+     - parser ``inflight_disable``
+   * - A message that fails the window and is also a duplicate, late, early
+       or without a page counts the other check, or moves the run.
+     - medium
+     - Every message that passes revision, type and format takes an entry
+       with its check result. The decision judges the window first, raises
+       one counter in the order of the message checks and moves the run only
+       on a window-only failure. A dropped frame counts none of them.
+     - parser ``window_order``
+   * - A commit that comes back late ends the run of window failures, so a
+       fourth failure after it counts ``SEQUENCE`` instead of restarting.
+     - medium
+     - Only an ``ACCEPTED`` response ends a run. An entry waits while a
+       commit of its flow from an earlier frame is in flight, and a
+       window-only failure also while one of its own frame is.
+     - parser ``window_late_commit``
+   * - A good frame that decides no entry (its first message overruns, or it
+       holds control-word messages only) is never passed, or passes in no
+       cycle, and a 2-bit frame number on the commits aliases.
+     - medium
+     - Every frame spends at least one decision cycle, and a frame without a
+       decided entry is skipped in one cycle with its counter. A commit
+       carries a flag for the frame being decided, which is cleared when the
+       next frame begins, instead of a frame number.
+     - parser ``keep_zero``
+   * - Control-word messages ahead of an IQ frame hold it for up to 264
+       cycles in the tunnel, so a message that should never be late is late.
+     - medium
+     - The tunnel takes one writer beat per cycle. The writer's queue holds
+       12 beats, so control-word data delays an IQ frame by at most 12
+       cycles.
+     - tunnel ``cw_dl_insert``, ``rx_rate_full_load``
+   * - Each further message of a frame adds two cycles, not one, and a hold
+       at check 4 is bounded by the earlier frame's decision, not by 17
+       cycles. The receive rate rules still named two frames.
+     - low
+     - Text corrected. "Receive rate" in ``interface.rst`` gives the limits
+       of eight frames and 128 entries.
+     - not a test, text only

@@ -513,8 +513,8 @@ turns the check off. A becomes q when a message with d > 0 (or the first one)
 is committed. Four consecutive messages of a flow, from good frames, that fail
 only the window restart it: the fourth is accepted and A becomes its number.
 The run is counted in message order, earlier messages of the same frame
-included, a commit ends it, and a message that fails another check leaves it
-as it is. Every message of a frame is judged against the window state at the
+included. An accepted commit ends it, and a message that fails another check,
+also one that is late or a duplicate at commit, leaves it as it is. Every message of a frame is judged against the window state at the
 start of the frame. The state changes only at commit, so messages of a bad
 frame never move it.
 
@@ -607,30 +607,39 @@ of the slowest of the steps below.
        takes h cycles and at least one, and the last beat of a frame takes one
        cycle more when a header starts in it
    * - message checks
-     - one message or end of frame per cycle. At most two frames are between
-       the checks and the end of their commits, so the first message of a
-       third frame waits until the oldest frame has committed
+     - one message or end of frame per cycle. At most eight frames are
+       between the checks and their last decision, and at most 128 messages
+       hold a commit list entry, so the first message of a ninth frame waits
+       until the oldest frame is decided and a message waits while 128
+       entries are in use. A message also waits while a message of the same
+       flow and slot in an earlier frame is still to be decided
    * - ring writes
      - one row per cycle. A message of D data bytes at ring byte b takes
        ceil(((b mod 32) + D) / 32) rows
    * - control-word messages (``HFH_CW_TUNNEL``)
      - the tunnel takes one word of t bytes per cycle and about three cycles
        per message header, and the rows of later messages wait behind it
-   * - commits
-     - one message per cycle once every row of the frame is written, and the
-       frame ends when the page buffer has answered its last commit
+   * - decisions and commits
+     - one message per cycle in message order, starting once every row of its
+       frame is written. A frame that decides no message (dropped, or keep
+       0) takes one cycle, and a frame with excess messages one cycle more.
+       A message waits while a commit of its flow from an earlier frame is in
+       flight, and one that fails the window alone while any commit of its
+       flow is in flight, up to 4 cycles after that commit is taken
 
 Messages of 32 bytes or more start at most one header per beat and pass at one
-beat per cycle, more than the 18.7 bytes per cycle of a 50 Gb/s line. Shorter
-messages, small frames and control-word messages at Tcw = 128 are slower than
-the line, and the MAC must hold what the ingress FIFO cannot.
+beat per cycle, more than the 18.7 bytes per cycle of a 50 Gb/s line.
+Minimum frames of one to three messages pass at the line rate. Frames of more
+than seven 16-byte messages and control-word messages at Tcw = 128 are slower
+than the line, and the MAC must hold what the ingress FIFO cannot.
 
 The figures below give the largest backlog of a MAC at 50 Gb/s for these
 kinds of traffic. The MAC receives each frame at 18.71 bytes per cycle with
 24 bytes of preamble, FCS and gap between frames, offers a beat to the block
 once its last byte has arrived, and holds every byte that has arrived and has
 not been taken. The backlog counts frame bytes only. The figures were measured
-at the parser's unit level, where the page buffer takes every row write and
+by the parser's unit tests ``rate_min_frames``, ``rate_short_messages``,
+``rate_cw`` and ``rate_full_load``, where the page buffer takes every row write and
 commit when it is offered and a model of the tunnel takes words at its rate.
 For the two cases at the flows' nominal rates, the control-word messages and
 the full load, the backlog must stay at or below 4,096 bytes, and a top-level
@@ -644,17 +653,15 @@ test with the same MAC checks this.
      - Largest backlog
    * - minimum frames back to back, each a 60-byte frame with one 14-byte
        message (w = 8, k = 1, N = 1), 400 frames
-     - one frame per 12.1 cycles (0.082 frames per cycle), against one per
-       4.5 cycles on the line
-     - 12,960 bytes after 400 frames. It grows by about 38 bytes per frame
-       once the ingress FIFO holds 32 frames, so a longer burst has no bound
+     - the line rate, one frame per 4.5 cycles (0.219 frames per cycle)
+     - 60 bytes
    * - the same with three messages per frame (16, 16 and 14 bytes)
-     - one frame per 15.0 cycles (0.20 messages per cycle)
-     - 14,720 bytes after 400 frames, about 42 bytes more per frame
+     - the line rate (0.654 messages per cycle)
+     - 60 bytes
    * - frames with a 1,500-byte data field of 64 messages of 14 bytes each
        (16 with their padding) followed by zero padding, 40 frames back to
        back
-     - one frame per 86.1 cycles (0.74 messages per cycle), against one per
+     - one frame per 84.6 cycles (0.76 messages per cycle), against one per
        82.2 cycles on the line
      - 69 bytes
    * - control-word messages of four ports with every subchannel at
@@ -676,38 +683,36 @@ behind them one control-word message per port with 32 subchannels at t = 16
 (524 bytes, one per frame). This uses 5,537 of every 5,568 cycles of the line.
 The control-word messages at Tcw = 128 with every subchannel need about 70
 cycles each in the tunnel against 57 on the line, so the ingress FIFO takes up
-the difference. Back-to-back minimum frames arrive every 4.5 cycles but each
-frame waits for the commit of the frame two before it, so the backlog grows
-with the length of the burst.
+the difference.
 
-The parser is being redesigned to keep up to eight frames and 128 messages
-between the checks and their commit decisions. Its targets, which are not yet
-measured, are a backlog of at most 4,096 bytes that does not grow over a run
-for each of these kinds of traffic:
+Longer runs of small frames must leave a backlog of at most 4,096 bytes that
+does not grow. A run does not grow when the largest backlog of its second half
+exceeds that of its first half by no more than one minimum frame on the wire
+(84 bytes).
 
-.. list-table:: Backlog targets of the parser redesign
+.. list-table:: Largest backlog over long runs
    :header-rows: 1
 
    * - Traffic
      - Unit test
+     - Largest backlog, first and second half
    * - 10,000 minimum frames back to back, one 14-byte message each, the
        messages going to the 64 flows in turn
      - ``sustain_one``
+     - 60 and 60 bytes
    * - 3,700 minimum frames back to back with three messages each (16, 16
        and 14 bytes)
      - ``sustain_three``
+     - 60 and 60 bytes
    * - 16 flows with N = 1, w = 15 and k = 6, one 35-byte message per frame,
        all 16 frames sent back to back from the start of every BF in random
        order (41 Gb/s), for 176 BFs
      - ``sustain_flows16``
-
-A run does not grow when the largest backlog of its second half exceeds that
-of its first half by no more than one minimum frame on the wire (84 bytes).
-With the redesign the rows "message checks" and "commits" of the receive steps
-change. A message then waits only while a message of the same flow and slot in
-an earlier frame is still to be committed, and a frame end costs no cycle in
-the commit stage. The first message of a frame no longer waits for the commit of
-the frame two before it.
+     - 60 and 60 bytes
+   * - 600 minimum frames, every sixth one keeping no message because its
+       first message overruns the frame and every twelfth one bad
+     - ``keep_zero``
+     - 60 bytes
 
 CPRI transmit
 -------------
