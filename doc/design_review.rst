@@ -303,7 +303,9 @@ Receive parser pipeline review
 The plan for the parser's frame pipeline (eight frames and 128 messages
 between the message checks and their decisions) was reviewed by a reader who
 had the specification and the plan only. The cases below were fixed before
-the RTL was written.
+the RTL was written. The 47 unit tests of the parser, the unit tests named
+here among them, and the top-level folders ``dv/top/dl`` and
+``dv/top/duplex`` passed on that RTL. ``make test`` was not run for it.
 
 .. list-table::
    :header-rows: 1
