@@ -233,8 +233,8 @@ The parser is a chain of short pipelines with a handshake between each:
   bit of every message that passes them.
 - The writer cuts ring rows out of the beats, one row per cycle, and streams
   control-word messages to the tunnel.
-- The commit list keeps the outcome of each message of a frame and commits
-  them once the frame's rows are written.
+- The commit stage takes the checked messages in order, decides the sequence
+  window and commits them once their frame's rows are written.
 
 The message checks read the flow's format from their own port of the
 register block's format file as the descriptor enters stage 1, and again in
@@ -251,9 +251,332 @@ frame's last beat. Padding and excess messages of any length therefore never
 fill the writer's queue, which would otherwise wait for an end of frame that
 the walker could not reach. Rows are cut from the three oldest beats only,
 so four beats sit in flops and the other eight wait in a register file that is
-read one beat ahead of the pops. The rates of these steps and the backlog that
-they leave in the MAC are given in ``interface.rst`` (section "Receive
-rate").
+read one beat ahead of the pops.
+
+The rates of these steps and the backlog that they leave in the MAC are given
+in ``interface.rst`` (section "Receive rate").
+
+Frame pipeline
+~~~~~~~~~~~~~~
+
+Up to eight frames and 128 messages are in flight between check 4 and their
+decisions. A message takes a commit list entry at check 4, and the entry
+number (7 bits) names it in the writer, the write tags, the no-page bits and
+the duplicate filter. The decision stage takes one list entry per cycle in
+message order, and a frame end with decided entries costs it no cycle of its
+own. The parser's ports and the page buffer's interfaces are those of the
+two-frame parser that this pipeline replaced.
+
+.. list-table:: Stages of the frame pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work per cycle
+     - Rate for a minimum frame (one or three messages)
+     - Decided here
+   * - frame checks
+     - one beat
+     - 3 cycles (two beats, and one more because the last beat holds more
+       than the Ethernet header)
+     - filtered, runt, oversize, ``tuser`` (bad frame)
+   * - walker
+     - one message header or beat
+     - 2 or 4 cycles
+     - chain overrun, excess messages, the number of leading messages that
+       may commit (keep)
+   * - checks 1 to 3
+     - format read, products, one message or frame end
+     - 2 or 4 cycles
+     - nothing
+   * - check 4
+     - limits, duplicate filter, list entry taken
+     - 2 or 4 cycles
+     - revision, unknown, format, late, early, duplicate within the frame,
+       wait on an earlier frame's entry for the same slot
+   * - check 5
+     - valid-bit query
+     - 1 or 3 queries
+     - duplicate against the valid bit
+   * - writer
+     - one ring row
+     - 1 or 3 rows
+     - no free page (from the write responses)
+   * - decision
+     - one list entry, or one frame that decides no entry
+     - 1 or 3 cycles
+     - sequence window, window restart, commit or drop, and the counter of
+       every message
+   * - response
+     - one commit response
+     - 1 or 3
+     - ``ACCEPTED``, ``LATE`` or ``DUPLICATE`` at commit, and the flow's
+       highest accepted number A
+
+The slowest stage needs 4 cycles for a minimum frame of three messages and 2
+for one message, against 4.5 cycles per frame on a 50 Gb/s line. The writer
+takes the first message of the next frame in the cycle that a frame end
+leaves it, and the decision passes a frame end with the frame's last entry,
+so neither spends a cycle of its own on a frame end. A data
+field of m messages of 16 bytes takes m + 1 cycles in the walker and the
+checks, which the line matches up to m = 7. Larger frames of short messages
+are limited by the flows' message rate, which is at most 64 messages per BF
+(0.74 per cycle).
+
+Commit list and frame ends
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 128-entry commit list is one circular queue. Check 4 hands out entries in
+order to every message it passes on, also to those that failed a check, so
+that each is counted at its decision. It stalls while 128 entries are in use.
+The writer fills the entry as the message reaches it, and that write also
+clears the entry's no-page bit.
+
+Frame ends go into an eight-entry end queue in flops. A record holds the
+frame flags, overrun and excess, keep, its first entry and the number of
+entries it listed. Row writes complete in order and every later frame lists
+its entries after the head frame's, so the head frame is written once the
+oldest open write tag lies past its entries. Every frame waits for its writes
+before its record is used, so that a late no-page response never lands on an
+entry that has been handed out again.
+
+The decision takes the head record once it is written and makes one item per
+kept entry. A frame that is dropped, has keep 0 or counts excess messages
+makes one more item without an entry (only that item for a dropped frame or
+keep 0). The frame's counter (``RX_BAD_FRAME`` and the other frame events, or
+``RX_CHAIN_OVERRUN``) goes out on global event port 1 with its last item, and
+``RX_EXCESS_MSG`` on port 0 with the item of its own, because port 0 carries
+the entries' global events. Every frame therefore spends at least one
+decision cycle. The entries of a frame are released to check 4 with its last
+item, entries past keep included.
+
+Check 4 takes the first message of a frame only while fewer than eight frame
+ends are between check 4 and their last decision.
+
+Frames in flight
+~~~~~~~~~~~~~~~~
+
+The number of frames in flight follows from the time from check 4 to the last
+decision of a frame, with the page buffer's latencies taken from
+``hfh_pool_valid`` and ``hfh_page_buffer``.
+
+.. list-table:: Latency of a one-message frame from check 4, page buffer idle
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - check 4 to valid-bit query taken
+     - 1
+   * - query taken to answer (issue, decision and response registers of the
+       valid banks)
+     - 3
+   * - answer to row taken by the page buffer
+     - 1
+   * - row taken to write done (page lookup 2, bank queue at least 1, grant
+       to response 3, partial-row write-back 1)
+     - 7
+   * - last write done to first decision (end record, list read)
+     - 2
+   * - decision and commit taken
+     - 1
+   * - total to the last decision
+     - 15
+   * - commit taken to response (counters and A only)
+     - 3
+
+Each further message of a frame adds two cycles, because decisions start only
+after the frame's last row is written and the query, the row and the decision
+each take one message per cycle. A frame of three messages thus takes 19
+cycles. At one minimum frame per 4.5 cycles that is four or five frames and
+up to 15 messages in flight. Eight frames cover 36 cycles, so the checks do
+not stall while the parser's writes wait up to 20 cycles behind the framers
+and playout lanes, which have priority at the banks. Longer waits stall check
+4 and the ingress FIFO takes up the difference. The 128 entries hold a frame
+of 64 messages with a second one behind it.
+
+Sequence window
+~~~~~~~~~~~~~~~
+
+The window is decided in the decision stage, one entry per cycle in message
+order, against the two copies of the sequence state in register files. A
+moves only on an ``ACCEPTED`` response, so the decision must see every
+response of an earlier commit of the same flow:
+
+- An entry that is judged against the window (check result ok, late, early
+  or duplicate) waits while a commit of its flow from an earlier frame is in
+  the in-flight queue. It is decided in the cycle after that commit's
+  response, when the sequence state's bypass holds the update. A commit of
+  the entry's own frame leaves the frame-start state in place, so the entry
+  waits for it only when it fails the window alone and needs the run as that
+  commit's response leaves it. The queue's eight flows are compared in flops.
+  The wait is at most four cycles from the commit with the page buffer's
+  fixed response time.
+- Each commit in flight has a current flag, set when the commit is taken and
+  cleared for all commits when the first item of the next frame reaches the
+  decision. A response whose flag is set moves A and keeps the old A and the
+  old known flag in the flow's start fields, and sets the flow's touched bit.
+  Responses of older frames move A alone, so the next frame sees it as its
+  start state. Touched bits clear when the next frame begins. The flag needs
+  no frame number, so no response latency can make it alias.
+- The run of window failures advances at the decision, and only when the
+  window is the only failure. Only an ``ACCEPTED`` response clears it. A
+  restart whose commit comes back late leaves the run at three, so the next
+  window-only failure restarts again.
+- Entries of dropped frames and entries at or past keep are never decided,
+  so they move neither A nor the run.
+
+An entry's outcome is decided in the order of the message checks. Revision,
+unknown and format come from check 4. Then the window is judged, and a
+failure counts ``SEQUENCE`` whatever the entry's other results. Only then do
+late, early, duplicate and no page count.
+
+Duplicate filter
+~~~~~~~~~~~~~~~~
+
+The filter keeps flow and slot of every listed message, indexed by entry
+number (128 entries of 14 bits), and a valid bit for those that passed checks
+1 to 4. A current bit marks the entries of the frame at check 4 and is
+cleared for all entries when its frame end passes. Every entry is compared in
+every cycle, so it stays in flops. An entry's valid bit is cleared in the
+cycle after its decision, whether it committed or not. When a flagged frame
+end passes check 4, every entry of its frame is cleared, and when keep is
+below the number of listed messages, the last one (the message that overran)
+is cleared.
+
+A message at check 4 that hits a current entry is a duplicate, as the
+specification requires. A hit on an earlier frame holds check 4 until that
+entry clears. The query is then taken at least two cycles after the earlier
+commit, and the valid banks forward a bit written in the cycle before a
+query's decision, so the answer shows exactly whether the earlier message was
+committed. The later message's rows are written only if the answer is clear,
+so the ring never holds a dropped message's data under a valid bit. A hold
+lasts until the earlier frame is decided, which for a frame of 64 messages can
+be about 80 cycles. Legal flows at their nominal rates never send one slot
+twice.
+
+Flow disable
+~~~~~~~~~~~~
+
+Check 4 keeps the enable bits of the ``DL_FLOW`` broadcast of the cycle before
+and finds the flow whose enable fell. A register write disables one flow, so
+one flow number is compared with the flow field of all 128 filter entries and
+with the messages in checks 2 to 4, and matching ones get a discard bit. The
+commit stage compares the same number with its eight commits in flight. An
+entry with the discard bit and a per-flow outcome is decided without a count
+or commit, and a marked commit's response moves neither A, the known flag nor
+the run and counts nothing. Rows of a marked message are still written. The
+page buffer drops those that arrive while the flow is disabled or busy, and a
+page that a later one allocates stays mapped, with its valid bits clear,
+until the release sweep frees it, like the pages of a dropped frame.
+
+A renumbering of a port is not marked, because ``tim_tx_renumber`` does not
+reach the parser. A message in flight across a renumbering can therefore still
+commit after the flush.
+
+Cases for review
+~~~~~~~~~~~~~~~~
+
+The cases below give what happens message by message.
+
+- A frame dropped by ``tuser`` behind two later frames. Its messages pass
+  checks 1 to 5, take entries and may write rows. Its end carries the bad
+  flag through check 4 before any later message, which clears its filter
+  entries. Messages of the next two frames for the same slots are therefore
+  not held, their queries find the bit clear, and their rows overwrite the
+  dropped rows. The decision skips the dropped frame in one cycle once its
+  writes are done and counts ``RX_BAD_FRAME``. A, the run and the valid bits
+  are as if the frame had never arrived. Pages that its rows allocated stay
+  mapped until the release sweep frees them.
+- A chain overrun in a frame in flight. Messages before the overrun are
+  decided normally. The message that runs past the end is past keep, so its
+  filter entry clears at check 4 with the frame end. The decision does not
+  read it and counts ``RX_CHAIN_OVERRUN`` with the frame's last item, or in an
+  item of its own when keep is 0. Rows already cut for it sit in slots whose
+  valid bit is clear.
+- One flow's slot in two frames in flight. The later message is held at
+  check 4 until the earlier entry clears. If the earlier frame is dropped its
+  entry clears at its frame end and the later message does not wait. If the
+  earlier message fails the window or has no page, its decision clears the
+  entry, the later query finds the bit clear and the later message is judged
+  on its own, against A as left by the earlier frame. If the earlier message
+  is committed, the later query finds the bit set and the later message counts
+  ``DUPLICATE``, or ``SEQUENCE`` when it also fails the window, without
+  writing. If that commit came back late, the bit is clear and the later
+  message is judged on its own.
+- A window restart across frames in flight. Four window-only failures of a
+  flow in consecutive kept frames are decided in order, so the fourth commits
+  with the restart flag. The next message of the flow waits for that response
+  and is judged against the new A, or against the old one if the restart came
+  back late. A dropped frame between the failures neither counts nor breaks
+  the run, and an accepted commit of the flow ends it.
+- No free page while frames are in flight. Writes that find no page return
+  a no-page response, which sets the entry's no-page bit before its frame
+  counts as written. Its decision counts ``POOL_EXHAUSTED`` unless the entry
+  fails the window, commits nothing and clears the filter entry. Other
+  messages in flight are decided on their own bits, and nothing waits for a
+  page.
+- A downlink reset or ``DL_CLEAR`` with frames in flight. Every pointer,
+  count, record, filter valid bit, no-page bit, touched bit and sequence known
+  flag returns to its reset value in the cycle after the reset. The page
+  buffer rebuilds its free list for at least 222 cycles with
+  ``hfh_mac_rx_tready`` low, so the answers, write responses and commit
+  responses of requests made before the reset all arrive while the parser is
+  empty. They are dropped because no query, tag or commit is open.
+- Control-word messages (``HFH_CW_TUNNEL``) in frames in flight. They leave
+  check 4 with the tunnel status and take no filter valid bit and no query.
+  Their list entries are decided without a count. The writer streams their
+  words to the tunnel in frame order and reports the frame end and its good
+  flag when the end passes the writer, so the tunnel decides them in frame
+  order and never waits on an IQ commit. The tunnel takes one writer beat per
+  cycle, and the writer holds 12 beats, so control-word data ahead of an IQ
+  frame delays its commits by at most 12 cycles. The bound below which a
+  message is never late (``interface.rst``, "Commit and playout") holds with
+  control-word messages ahead of it.
+
+State
+~~~~~
+
+The pipeline adds no macro.
+
+.. list-table:: State of the frame pipeline
+   :header-rows: 1
+
+   * - State
+     - Size
+     - Storage
+   * - commit list
+     - 128 entries
+     - register file
+   * - sequence state, two copies
+     - 64 words
+     - register files
+   * - duplicate filter
+     - 128 x (14 bits, valid, current and discard)
+     - flops, compared every cycle
+   * - end queue
+     - 8 x 27 bits
+     - flops
+   * - no-page bits
+     - 128
+     - flops
+   * - write tags
+     - 16 x 7 bits
+     - flops
+   * - in-flight commits
+     - 8 x (flow, number, valid, restart, current and discard)
+     - flops
+   * - enables of the cycle before
+     - 64
+     - flops
+   * - list pointers, counts and stage marks
+     - about 50 bits
+     - flops
+
+The unit tests ``sustain_one``, ``sustain_three`` and ``sustain_flows16``
+check the backlog targets. Each ends with a largest backlog of 60 bytes in
+both halves of its run, so minimum frames pass at the line rate. The tests
+``inflight_drop``, ``inflight_duplicate``, ``inflight_restart``,
+``inflight_disable``, ``window_order``, ``window_late_commit`` and
+``keep_zero`` send the cases above back to back.
 
 Compressor
 ----------
