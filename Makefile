@@ -64,12 +64,31 @@ synth:
 	  python3 syn/synth_report.py $$base/reports/asap7/hfh_$$build/base/synth_stat.txt $$base/sta.txt || exit 1; \
 	done
 
+# Units without a build parameter are the same netlist in both builds, so the
+# minimal build lays out only the others
+PNR_UNITS_default := hfh_cpri_rx_framer hfh_timing hfh_cpri_tx_mapper hfh_dl_frame_buffer \
+  hfh_ul_demapper hfh_cw_tunnel_ul hfh_regs hfh_bfp_compress hfh_page_buffer hfh_ul_packetizer \
+  hfh_tx_scheduler hfh_rx_parser hfh_playout hfh_cw_tunnel_dl
+PNR_UNITS_minimal := hfh_regs hfh_rx_parser hfh_playout
+
+# UNIT=<unit> lays out that unit alone, in every build of BUILDS that has it
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@test -n "$(UNIT)" || { echo "UNIT is not set, for example UNIT=hfh_tx_scheduler"; exit 1; }
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk HFH_UNIT=$(UNIT) \
-	  WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(JOBS)
-	python3 syn/pnr/pnr_report.py $(abspath $(BUILD))/pnr/$(UNIT) $(UNIT)
+	@status=0; \
+	for build in $(BUILDS); do \
+	  case $$build in default) units="$(PNR_UNITS_default)";; *) units="$(PNR_UNITS_minimal)";; esac; \
+	  for unit in $${units}; do \
+	    case " $(or $(UNIT),$$units) " in *" $$unit "*) ;; *) continue;; esac; \
+	    work=$(abspath $(BUILD))/pnr/$$build/$$unit; \
+	    mkdir -p $$work; \
+	    echo "pnr: $$unit, $$build build, log in $$work/flow.log"; \
+	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk HFH_UNIT=$$unit \
+	      HFH_BUILD=$$build WORK_HOME=$$work NUM_CORES=$(JOBS) > $$work/flow.log 2>&1 || \
+	      { tail -20 $$work/flow.log; status=1; }; \
+	    python3 syn/pnr/pnr_report.py $$work $$unit || status=1; \
+	  done; \
+	done; \
+	exit $$status
 
 formal:
 	$(MAKE) -C formal

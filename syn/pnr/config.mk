@@ -1,28 +1,68 @@
 # OpenROAD flow configuration for one unit of hfh_top on ASAP7
-HFH_UNIT ?= hfh_tx_scheduler
+HFH_UNIT ?= hfh_cpri_rx_framer
 HFH_BUILD ?= default
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export DESIGN_NAME = $(HFH_UNIT)
 export DESIGN_NICKNAME = $(HFH_UNIT)
-export SDC_FILE = $(HFH_ROOT)/syn/pnr/$(HFH_UNIT).sdc
-
-# UNIT PARAMETERS
-# Units take their default parameters, which are the ones hfh_top uses.
-export VERILOG_TOP_PARAMS =
+export SDC_FILE = $(HFH_ROOT)/syn/pnr/constraint.sdc
 export SYNTH_KEEP_MODULES =
 
-# FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.5
+HFH_COMPRESSION := $(shell sed -n 's/.*-GHFH_COMPRESSION=\([01]\).*/\1/p' $(HFH_ROOT)/syn/params_$(HFH_BUILD).txt)
+HFH_CW_TUNNEL := $(shell sed -n 's/.*-GHFH_CW_TUNNEL=\([01]\).*/\1/p' $(HFH_ROOT)/syn/params_$(HFH_BUILD).txt)
 
-# UNIT SETTINGS
-# The dummy clock loads of CTS could not be legalized between the packetizer's
-# macros, so they are left out there.
-ifeq ($(HFH_UNIT),hfh_ul_packetizer)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+# UNIT TABLE
+# Every unit takes the parameters that hfh_top gives it unless a _PARAMS entry
+# reduces it. Ports get the short maximum delay unless a _LONG_INPUTS or
+# _LONG_OUTPUTS entry names them, and inputs listed in _MACRO_INPUTS come
+# straight from a RAM macro in the neighbouring unit.
+
+# Beats from the PCS model are a block port.
+hfh_cpri_rx_framer_LONG_INPUTS = pcs_hfh_rx_*
+
+hfh_timing_LONG_INPUTS = tu_hfh_*
+
+hfh_regs_PARAMS = COMPRESSION $(HFH_COMPRESSION) CW_TUNNEL $(HFH_CW_TUNNEL)
+hfh_regs_LONG_INPUTS = apb_hfh_*
+hfh_regs_LONG_OUTPUTS = hfh_apb_* hfh_irq
+
+# The descriptor ready passes through the compressor's ready logic into the demapper.
+hfh_ul_packetizer_LONG_INPUTS = mac_hfh_tx_tready
+hfh_ul_packetizer_LONG_OUTPUTS = hfh_mac_tx_* pk_dm_desc_ready
+hfh_ul_packetizer_UTILIZATION = 25
+hfh_ul_packetizer_HALO = 10 10
+
+hfh_rx_parser_PARAMS = CW_TUNNEL $(HFH_CW_TUNNEL)
+hfh_rx_parser_LONG_INPUTS = mac_hfh_rx_*
+hfh_rx_parser_LONG_OUTPUTS = hfh_mac_rx_tready
+
+hfh_playout_PARAMS = COMPRESSION $(HFH_COMPRESSION)
+
+# The merger computes its pops from the placed pieces with row arithmetic in the same cycle.
+hfh_playout_expand_LONG_INPUTS = mg_ex_pop*
+hfh_playout_expand_LONG_OUTPUTS = ex_mg_valid* ex_mg_placed*
+
+# Read data comes straight from the frame buffer macros.
+hfh_cpri_tx_mapper_LONG_OUTPUTS = hfh_pcs_tx_*
+hfh_cpri_tx_mapper_MACRO_INPUTS = fb_tx_rd_rsp_data*
+
+HFH_DEFAULT_ONLY = hfh_bfp_compress hfh_cw_tunnel_ul hfh_cw_tunnel_dl
+ifeq ($(HFH_COMPRESSION)$(HFH_CW_TUNNEL),00)
+ifneq ($(filter $(HFH_UNIT),$(HFH_DEFAULT_ONLY)),)
+$(error $(HFH_UNIT) is not part of the $(HFH_BUILD) build)
 endif
+endif
+
+export VERILOG_TOP_PARAMS = $($(HFH_UNIT)_PARAMS)
+export HFH_LONG_INPUTS = $($(HFH_UNIT)_LONG_INPUTS)
+export HFH_LONG_OUTPUTS = $($(HFH_UNIT)_LONG_OUTPUTS)
+export HFH_MACRO_INPUTS = $($(HFH_UNIT)_MACRO_INPUTS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = $(or $($(HFH_UNIT)_UTILIZATION),40)
+export PLACE_DENSITY = $(or $($(HFH_UNIT)_DENSITY),0.5)
+export MACRO_PLACE_HALO = $(or $($(HFH_UNIT)_HALO),2 2)
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(HFH_ROOT)/syn/pnr/corner_report.tcl

@@ -1,15 +1,21 @@
-# Setup at the slow corner and hold at the fast corner, after routing. The
-# flow's own figures are the worst over both corners.
+# Setup and hold at both corners after routing. The flow's own figures are the
+# worst over both corners.
 set report [file join $::env(REPORTS_DIR) 6_corners.rpt]
 set out [open $report w]
-puts $out "setup worst slack WC [format %.1f [sta::worst_slack -scene WC -max]]"
-puts $out "setup total negative slack WC [format %.1f [sta::total_negative_slack -scene WC -max]]"
-puts $out "hold worst slack BC [format %.1f [sta::worst_slack -scene BC -min]]"
-puts $out "hold total negative slack BC [format %.1f [sta::total_negative_slack -scene BC -min]]"
+foreach corner {WC BC} {
+  foreach {check path_delay} {setup max hold min} {
+    set worst [sta::worst_slack -scene $corner -$path_delay]
+    set total [sta::total_negative_slack -scene $corner -$path_delay]
+    puts $out "$check worst slack $corner [format %.1f $worst]"
+    puts $out "$check total negative slack $corner [format %.1f $total]"
+  }
+}
 close $out
 
 # FAILING PATHS
-report_checks -path_delay max -scenes WC -slack_max 0 -group_path_count 50 -endpoint_path_count 1 \
-  -format summary >> $report
-report_checks -path_delay min -scenes BC -slack_max 0 -group_path_count 50 -endpoint_path_count 1 \
-  -format summary >> $report
+foreach corner {WC BC} {
+  foreach path_delay {max min} {
+    report_checks -path_delay $path_delay -scenes $corner -slack_max 0 -group_path_count 50 \
+      -endpoint_path_count 1 -format summary >> $report
+  }
+}

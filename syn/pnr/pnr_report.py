@@ -4,11 +4,8 @@ import re
 import sys
 from pathlib import Path
 
-CORNER_FIELDS = {
-    "setup worst slack WC (ps)": r"setup worst slack WC (-?[\d.]+)",
-    "setup TNS WC (ps)": r"setup total negative slack WC (-?[\d.]+)",
-    "hold worst slack BC (ps)": r"hold worst slack BC (-?[\d.]+)",
-}
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
 FINISH_FIELDS = {
     "cell area (um2)": "finish__design__instance__area",
     "standard-cell area (um2)": "finish__design__instance__area__stdcell",
@@ -41,6 +38,36 @@ def metrics(path, fields):
     return values
 
 
+def corner_figures(path):
+    text = read(path)
+    figures = {}
+    for check in CHECKS:
+        for corner in CORNERS:
+            for label, name in (("worst slack", "worst slack"), ("TNS", "total negative slack")):
+                match = re.search(rf"^{check} {name} {corner} (-?[\d.]+)$", text, flags=re.M)
+                if not match:
+                    raise ReportError(f"no {check} {name} at {corner} in {path}")
+                figures[f"{check} {label} {corner} (ps)"] = float(match.group(1))
+    return text, figures
+
+
+def run_time(logs):
+    """Wall time in minutes and peak memory in GB over the flow's step logs."""
+    seconds = 0.0
+    peak = 0
+    for log in sorted(logs.glob("*.log")):
+        text = log.read_text(errors="replace")
+        for match in re.finditer(r"Elapsed time: ([\d:.]+)\[h:\]min:sec.*?Peak memory: (\d+)KB", text):
+            value = 0.0
+            for part in match.group(1).split(":"):
+                value = value * 60 + float(part)
+            seconds += value
+            peak = max(peak, int(match.group(2)))
+    if seconds == 0:
+        raise ReportError(f"no step times in {logs}")
+    return seconds / 60, peak / 2**20
+
+
 def failing_paths(text):
     """Summary rows (start, end, slack) that follow each path table heading."""
     rows = []
@@ -57,24 +84,19 @@ def main(work_home, unit):
     logs = base / "logs" / "asap7" / unit / "base"
     reports = base / "reports" / "asap7" / unit / "base"
 
-    corners = read(reports / "6_corners.rpt")
-    figures = {}
-    for label, pattern in CORNER_FIELDS.items():
-        match = re.search(pattern, corners)
-        if not match:
-            raise ReportError(f"no '{label}' in {reports / '6_corners.rpt'}")
-        figures[label] = float(match.group(1))
+    corners, figures = corner_figures(reports / "6_corners.rpt")
     figures.update(metrics(logs / "6_report.json", FINISH_FIELDS))
     figures.update(metrics(logs / "5_2_route.json", ROUTE_FIELDS))
+    figures["run time (min)"], figures["peak memory (GB)"] = run_time(logs)
 
-    print(f"layout: {unit}")
+    print(f"layout: {unit} in {base}")
     for label, value in figures.items():
         if label == "utilization":
-            print(f"  {label:<26} {100 * value:.1f}%")
+            print(f"  {label:<28} {100 * value:.1f}%")
         elif isinstance(value, float):
-            print(f"  {label:<26} {value:.1f}")
+            print(f"  {label:<28} {value:.1f}")
         else:
-            print(f"  {label:<26} {value}")
+            print(f"  {label:<28} {value}")
 
     paths = failing_paths(corners)
     if paths:
@@ -82,9 +104,9 @@ def main(work_home, unit):
         for start, end, slack in paths:
             print(f"    {start} -> {end} {slack}")
 
-    closed = (figures["setup worst slack WC (ps)"] >= 0 and figures["hold worst slack BC (ps)"] >= 0
-              and figures["DRC violations"] == 0)
-    print(f"  {'result':<26} {'closed' if closed else 'not closed'}")
+    slacks = [figures[f"{check} worst slack {corner} (ps)"] for check in CHECKS for corner in CORNERS]
+    closed = min(slacks) >= 0 and figures["DRC violations"] == 0
+    print(f"  {'result':<28} {'closed' if closed else 'not closed'}")
     return 0 if closed else 1
 
 

@@ -1,0 +1,55 @@
+current_design $::env(DESIGN_NAME)
+
+# The flow takes the period for its mapping from a variable of this name.
+set clk_period 2993
+set short_delay [expr {0.2 * $clk_period}] ;# a flop and a few gates on the far side
+set long_delay [expr {0.4 * $clk_period}]  ;# deep logic on the far side, or a block port
+set min_input_delay 20                       ;# clock to output of a flop at the fast corner
+set macro_min_input_delay 218                ;# clock to output of the fakeram macros
+set min_output_delay 0
+
+create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# Port delays refer to a virtual clock with the insertion delay of a unit's
+# own clock tree at the fast corner, because the neighbouring units sit on the
+# same balanced tree. Against the ideal clock every input would fail hold by
+# the whole insertion delay.
+create_clock -name io_clock -period $clk_period
+set_clock_latency 80 [get_clocks io_clock]
+
+proc unit_ports {variable} {
+  set ports {}
+  foreach pattern $::env($variable) {
+    set matched [get_ports $pattern]
+    if {[llength $matched] == 0} {
+      error "$variable: no port of $::env(DESIGN_NAME) matches $pattern"
+    }
+    lappend ports {*}$matched
+  }
+  return $ports
+}
+
+# MINIMUM DELAYS
+set_input_delay -clock io_clock -min $min_input_delay [all_inputs -no_clocks]
+set_output_delay -clock io_clock -min $min_output_delay [all_outputs]
+
+set macro_inputs [unit_ports HFH_MACRO_INPUTS]
+if {[llength $macro_inputs]} {
+  set_input_delay -clock io_clock -min $macro_min_input_delay $macro_inputs
+}
+
+# MAXIMUM DELAYS
+set_input_delay -clock io_clock -max $short_delay [all_inputs -no_clocks]
+set_output_delay -clock io_clock -max $short_delay [all_outputs]
+
+set long_inputs [unit_ports HFH_LONG_INPUTS]
+if {[llength $long_inputs]} {
+  set_input_delay -clock io_clock -max $long_delay $long_inputs
+}
+set long_outputs [unit_ports HFH_LONG_OUTPUTS]
+if {[llength $long_outputs]} {
+  set_output_delay -clock io_clock -max $long_delay $long_outputs
+}
+
+# The reset is released by the synchronizer in hfh_top.
+set_false_path -from [get_ports rst_n]
