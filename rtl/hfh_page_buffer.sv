@@ -4,7 +4,12 @@ module hfh_page_buffer
 #(
     // Pages 0 to 135 hold the uplink rings. At 96 units with rings of 24 BFs
     // they take 135 pages, or 136 once each port's ring is rounded up to a page.
-    parameter int unsigned DL_FIRST_PAGE = 136
+    parameter int unsigned DL_FIRST_PAGE = 136,
+    // Fewer banks and pages give a smaller pool with the same queues, banks and
+    // macros, for layout on its own. Banks must be a power of two, and every
+    // bank keeps BANK_ROWS rows.
+    parameter int unsigned ARRAY_BANKS   = NUM_BANKS,
+    parameter int unsigned ARRAY_PAGES   = NUM_PAGES
 ) (
     input logic clk,
     input logic rst_n,
@@ -98,74 +103,92 @@ module hfh_page_buffer
   localparam int unsigned DEEP_DEPTH = 4;
   localparam int unsigned NUM_LANES = 2;
 
+  localparam int unsigned BANK_SHIFT = $clog2(ARRAY_BANKS);
+  localparam int unsigned ARRAY_PAGE_W = $clog2(ARRAY_PAGES);
+
+  // Consecutive rows of the pool fall in consecutive banks, so with sixteen
+  // banks row r of page p is in bank 8(p mod 2) + r.
+  typedef struct packed {
+    logic [BANK_W-1:0]     bank;
+    logic [BANK_ROW_W-1:0] bank_row;
+  } bank_place_t;
+
+  function automatic bank_place_t bank_place(input logic [PAGE_W-1:0] page,
+                                             input logic [ROW_IN_PAGE_W-1:0] row);
+    logic [PAGE_W+ROW_IN_PAGE_W-1:0] pool_row;
+    pool_row = {page, row};
+    bank_place.bank = BANK_W'(pool_row & (PAGE_W + ROW_IN_PAGE_W)'(ARRAY_BANKS - 1));
+    bank_place.bank_row = BANK_ROW_W'(pool_row >> BANK_SHIFT);
+  endfunction
+
   typedef struct packed {logic [ROW_IN_PAGE_W-1:0] row;} lane_stage_t;
 
   typedef struct packed {logic [ROW_IN_PAGE_W-1:0] row;} parser_stage_t;
 
-  logic          [NUM_CLIENTS-1:0]                 push_valid;
-  logic          [NUM_CLIENTS-1:0]                 push_skip;
-  logic          [NUM_CLIENTS-1:0]                 push_nopage;
-  logic          [NUM_CLIENTS-1:0]                 push_write;
-  logic          [NUM_CLIENTS-1:0][ ROW_BYTES-1:0] push_byte_enable;
-  logic          [NUM_CLIENTS-1:0][    BANK_W-1:0] push_bank;
-  logic          [NUM_CLIENTS-1:0][BANK_ROW_W-1:0] push_bank_row;
-  logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] push_data;
-  logic          [NUM_CLIENTS-1:0][           2:0] queue_count;
-  logic          [NUM_CLIENTS-1:0]                 rsp_valid;
-  logic          [NUM_CLIENTS-1:0]                 rsp_nopage;
-  logic          [NUM_CLIENTS-1:0][     ROW_W-1:0] rsp_data;
+  logic          [ NUM_CLIENTS-1:0]                   push_valid;
+  logic          [ NUM_CLIENTS-1:0]                   push_skip;
+  logic          [ NUM_CLIENTS-1:0]                   push_nopage;
+  logic          [ NUM_CLIENTS-1:0]                   push_write;
+  logic          [ NUM_CLIENTS-1:0][   ROW_BYTES-1:0] push_byte_enable;
+  logic          [ NUM_CLIENTS-1:0][      BANK_W-1:0] push_bank;
+  logic          [ NUM_CLIENTS-1:0][  BANK_ROW_W-1:0] push_bank_row;
+  logic          [ NUM_CLIENTS-1:0][       ROW_W-1:0] push_data;
+  logic          [ NUM_CLIENTS-1:0][             2:0] queue_count;
+  logic          [ NUM_CLIENTS-1:0]                   rsp_valid;
+  logic          [ NUM_CLIENTS-1:0]                   rsp_nopage;
+  logic          [ NUM_CLIENTS-1:0][       ROW_W-1:0] rsp_data;
 
-  logic                                            map_busy;
-  logic                                            valid_busy;
-  logic                                            busy;
-  logic                                            map_op_valid;
-  logic                                            map_op_ready;
-  logic                                            map_op_alloc;
-  logic                                            map_op_drop;
-  logic          [      MAP_W-1:0]                 map_op_entry;
-  logic                                            map_result_mapped;
-  logic                                            map_result_nopage;
-  logic          [     PAGE_W-1:0]                 map_result_page;
-  logic          [  NUM_LANES-1:0]                 lookup_valid;
-  logic          [  NUM_LANES-1:0][     MAP_W-1:0] lookup_entry;
-  logic          [  NUM_LANES-1:0]                 lookup_mapped;
-  logic          [  NUM_LANES-1:0][    PAGE_W-1:0] lookup_page;
+  logic                                               map_busy;
+  logic                                               valid_busy;
+  logic                                               busy;
+  logic                                               map_op_valid;
+  logic                                               map_op_ready;
+  logic                                               map_op_alloc;
+  logic                                               map_op_drop;
+  logic          [       MAP_W-1:0]                   map_op_entry;
+  logic                                               map_result_mapped;
+  logic                                               map_result_nopage;
+  logic          [ARRAY_PAGE_W-1:0]                   map_result_page;
+  logic          [   NUM_LANES-1:0]                   lookup_valid;
+  logic          [   NUM_LANES-1:0][       MAP_W-1:0] lookup_entry;
+  logic          [   NUM_LANES-1:0]                   lookup_mapped;
+  logic          [   NUM_LANES-1:0][ARRAY_PAGE_W-1:0] lookup_page;
 
-  logic          [  NUM_FLOWS-1:0]                 flow_busy;
-  logic                                            sweep_map_valid;
-  logic                                            sweep_map_ready;
-  logic          [      MAP_W-1:0]                 sweep_map_entry;
-  logic                                            sweep_clear_valid;
-  logic                                            sweep_clear_ready;
-  logic          [     FLOW_W-1:0]                 sweep_clear_flow;
-  logic          [            1:0]                 sweep_clear_word;
-  logic          [            5:0]                 sweep_clear_low;
-  logic          [            6:0]                 sweep_clear_high;
-  logic                                            flush_map_valid;
-  logic                                            flush_map_ready;
-  logic          [      MAP_W-1:0]                 flush_map_entry;
-  logic                                            flush_clear_valid;
-  logic                                            flush_clear_ready;
-  logic          [     FLOW_W-1:0]                 flush_clear_flow;
-  logic          [            1:0]                 flush_clear_word;
-  logic                                            flush_rsp_valid;
-  logic          [           63:0]                 flush_rsp_bits;
+  logic          [   NUM_FLOWS-1:0]                   flow_busy;
+  logic                                               sweep_map_valid;
+  logic                                               sweep_map_ready;
+  logic          [       MAP_W-1:0]                   sweep_map_entry;
+  logic                                               sweep_clear_valid;
+  logic                                               sweep_clear_ready;
+  logic          [      FLOW_W-1:0]                   sweep_clear_flow;
+  logic          [             1:0]                   sweep_clear_word;
+  logic          [             5:0]                   sweep_clear_low;
+  logic          [             6:0]                   sweep_clear_high;
+  logic                                               flush_map_valid;
+  logic                                               flush_map_ready;
+  logic          [       MAP_W-1:0]                   flush_map_entry;
+  logic                                               flush_clear_valid;
+  logic                                               flush_clear_ready;
+  logic          [      FLOW_W-1:0]                   flush_clear_flow;
+  logic          [             1:0]                   flush_clear_word;
+  logic                                               flush_rsp_valid;
+  logic          [            63:0]                   flush_rsp_bits;
 
-  lane_stage_t   [  NUM_LANES-1:0]                 lane_lookup;
-  lane_stage_t   [  NUM_LANES-1:0]                 lane_result;
-  parser_stage_t                                   parser_lookup;
-  parser_stage_t                                   parser_result;
-  logic          [  NUM_LANES-1:0]                 lane_lookup_valid;
-  logic          [  NUM_LANES-1:0]                 lane_result_valid;
-  logic                                            parser_lookup_valid;
-  logic                                            parser_result_valid;
-  logic                                            parser_accept;
-  logic                                            parser_done;
-  logic                                            parser_nopage;
+  lane_stage_t   [   NUM_LANES-1:0]                   lane_lookup;
+  lane_stage_t   [   NUM_LANES-1:0]                   lane_result;
+  parser_stage_t                                      parser_lookup;
+  parser_stage_t                                      parser_result;
+  logic          [   NUM_LANES-1:0]                   lane_lookup_valid;
+  logic          [   NUM_LANES-1:0]                   lane_result_valid;
+  logic                                               parser_lookup_valid;
+  logic                                               parser_result_valid;
+  logic                                               parser_accept;
+  logic                                               parser_done;
+  logic                                               parser_nopage;
 
-  logic                                            running;
-  logic                                            vchk_valid;
-  logic                                            vchk_ready;
+  logic                                               running;
+  logic                                               vchk_valid;
+  logic                                               vchk_ready;
 
   assign busy    = map_busy || valid_busy;
   assign pb_busy = busy;
@@ -200,33 +223,35 @@ module hfh_page_buffer
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_framer
     localparam int unsigned CLIENT = CLIENT_FRAMER + port;
 
-    assign pb_fr_wr_ready[port]     = running && (queue_count[CLIENT] < 3'd2);
-    assign push_valid[CLIENT]       = fr_pb_wr_valid[port] && pb_fr_wr_ready[port];
-    assign push_skip[CLIENT]        = 1'b0;
-    assign push_nopage[CLIENT]      = 1'b0;
-    assign push_write[CLIENT]       = 1'b1;
+    assign pb_fr_wr_ready[port] = running && (queue_count[CLIENT] < 3'd2);
+    assign push_valid[CLIENT] = fr_pb_wr_valid[port] && pb_fr_wr_ready[port];
+    assign push_skip[CLIENT] = 1'b0;
+    assign push_nopage[CLIENT] = 1'b0;
+    assign push_write[CLIENT] = 1'b1;
     assign push_byte_enable[CLIENT] = '1;
-    assign push_bank[CLIENT]        = {fr_pb_wr[port].addr.page[0], fr_pb_wr[port].addr.row};
-    assign push_bank_row[CLIENT]    = fr_pb_wr[port].addr.page[PAGE_W-1:1];
-    assign push_data[CLIENT]        = fr_pb_wr[port].data;
-    assign pb_fr_wr_done[port]      = rsp_valid[CLIENT];
+    assign {push_bank[CLIENT], push_bank_row[CLIENT]} = bank_place(
+        fr_pb_wr[port].addr.page, fr_pb_wr[port].addr.row
+    );
+    assign push_data[CLIENT] = fr_pb_wr[port].data;
+    assign pb_fr_wr_done[port] = rsp_valid[CLIENT];
   end
 
   // DEMAPPER READS
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_demap
     localparam int unsigned CLIENT = CLIENT_DEMAP + lane;
 
-    assign pb_dm_rd_ready[lane]     = running && (queue_count[CLIENT] < 3'd2);
-    assign push_valid[CLIENT]       = dm_pb_rd_valid[lane] && pb_dm_rd_ready[lane];
-    assign push_skip[CLIENT]        = 1'b0;
-    assign push_nopage[CLIENT]      = 1'b0;
-    assign push_write[CLIENT]       = 1'b0;
+    assign pb_dm_rd_ready[lane] = running && (queue_count[CLIENT] < 3'd2);
+    assign push_valid[CLIENT] = dm_pb_rd_valid[lane] && pb_dm_rd_ready[lane];
+    assign push_skip[CLIENT] = 1'b0;
+    assign push_nopage[CLIENT] = 1'b0;
+    assign push_write[CLIENT] = 1'b0;
     assign push_byte_enable[CLIENT] = '0;
-    assign push_bank[CLIENT]        = {dm_pb_rd_addr[lane].page[0], dm_pb_rd_addr[lane].row};
-    assign push_bank_row[CLIENT]    = dm_pb_rd_addr[lane].page[PAGE_W-1:1];
-    assign push_data[CLIENT]        = '0;
+    assign {push_bank[CLIENT], push_bank_row[CLIENT]} = bank_place(
+        dm_pb_rd_addr[lane].page, dm_pb_rd_addr[lane].row
+    );
+    assign push_data[CLIENT] = '0;
     assign pb_dm_rd_rsp_valid[lane] = rsp_valid[CLIENT];
-    assign pb_dm_rd_rsp_data[lane]  = rsp_data[CLIENT];
+    assign pb_dm_rd_rsp_data[lane] = rsp_data[CLIENT];
   end
 
   // PLAYOUT READS
@@ -259,18 +284,19 @@ module hfh_page_buffer
       end
     end
 
-    assign lookup_valid[lane]       = lane_lookup_valid[lane];
+    assign lookup_valid[lane] = lane_lookup_valid[lane];
 
-    assign push_valid[CLIENT]       = lane_result_valid[lane];
-    assign push_skip[CLIENT]        = !lookup_mapped[lane] || busy;
-    assign push_nopage[CLIENT]      = 1'b0;
-    assign push_write[CLIENT]       = 1'b0;
+    assign push_valid[CLIENT] = lane_result_valid[lane];
+    assign push_skip[CLIENT] = !lookup_mapped[lane] || busy;
+    assign push_nopage[CLIENT] = 1'b0;
+    assign push_write[CLIENT] = 1'b0;
     assign push_byte_enable[CLIENT] = '0;
-    assign push_bank[CLIENT]        = {lookup_page[lane][0], lane_result[lane].row};
-    assign push_bank_row[CLIENT]    = lookup_page[lane][PAGE_W-1:1];
-    assign push_data[CLIENT]        = '0;
+    assign {push_bank[CLIENT], push_bank_row[CLIENT]} = bank_place(
+        PAGE_W'(lookup_page[lane]), lane_result[lane].row
+    );
+    assign push_data[CLIENT] = '0;
     assign pb_pl_rd_rsp_valid[lane] = rsp_valid[CLIENT];
-    assign pb_pl_rd_rsp_data[lane]  = rsp_data[CLIENT];
+    assign pb_pl_rd_rsp_data[lane] = rsp_data[CLIENT];
   end
 
   // MAP OPERATIONS
@@ -319,14 +345,15 @@ module hfh_page_buffer
     end
   end
 
-  assign push_valid[CLIENT_PARSER]       = parser_result_valid;
-  assign push_skip[CLIENT_PARSER]        = !map_result_mapped;
-  assign push_nopage[CLIENT_PARSER]      = map_result_nopage;
-  assign push_write[CLIENT_PARSER]       = 1'b1;
+  assign push_valid[CLIENT_PARSER] = parser_result_valid;
+  assign push_skip[CLIENT_PARSER] = !map_result_mapped;
+  assign push_nopage[CLIENT_PARSER] = map_result_nopage;
+  assign push_write[CLIENT_PARSER] = 1'b1;
   assign push_byte_enable[CLIENT_PARSER] = rp_pb_wr.byte_enable;
-  assign push_bank[CLIENT_PARSER]        = {map_result_page[0], parser_result.row};
-  assign push_bank_row[CLIENT_PARSER]    = map_result_page[PAGE_W-1:1];
-  assign push_data[CLIENT_PARSER]        = rp_pb_wr.data;
+  assign {push_bank[CLIENT_PARSER], push_bank_row[CLIENT_PARSER]} = bank_place(
+      PAGE_W'(map_result_page), parser_result.row
+  );
+  assign push_data[CLIENT_PARSER] = rp_pb_wr.data;
 
   // A partial row finishes its write-back one cycle after a whole row would, so
   // every parser write reports done one cycle later than the bank response.
@@ -350,6 +377,7 @@ module hfh_page_buffer
   // ROW BANKS
   hfh_pool_array #(
       .NUM_CLIENTS (NUM_CLIENTS),
+      .ARRAY_BANKS (ARRAY_BANKS),
       .RMW_CLIENT  (CLIENT_PARSER),
       .READ_CLIENTS(READ_CLIENTS),
       .DEEP_CLIENTS(DEEP_CLIENTS)
@@ -373,7 +401,7 @@ module hfh_page_buffer
 
   // PAGE MAP AND FREE LIST
   hfh_pool_dl_map #(
-      .NUM_PAGES  (NUM_PAGES),
+      .NUM_PAGES  (ARRAY_PAGES),
       .FIRST_PAGE (DL_FIRST_PAGE),
       .MAP_ENTRIES(MAP_ENTRIES),
       .NUM_LANES  (NUM_LANES)

@@ -2,11 +2,12 @@
 module hfh_pool_array
   import hfh_pkg::*;
 #(
-    parameter  int unsigned                   NUM_CLIENTS  = 9,
-    parameter  int unsigned                   RMW_CLIENT   = 6,
-    parameter  logic        [NUM_CLIENTS-1:0] READ_CLIENTS = '0,
-    parameter  logic        [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,  // queues of four instead of two
-    localparam int unsigned                   COUNT_W      = 3
+    parameter int unsigned NUM_CLIENTS = 9,
+    parameter int unsigned ARRAY_BANKS = NUM_BANKS,
+    parameter int unsigned RMW_CLIENT = 6,
+    parameter logic [NUM_CLIENTS-1:0] READ_CLIENTS = '0,
+    parameter logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,  // queues of four instead of two
+    localparam int unsigned COUNT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,12 +54,12 @@ module hfh_pool_array
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [NUM_CLIENTS-1:0]                  head_valid;
   logic     [NUM_CLIENTS-1:0]                  pop;
-  logic     [  NUM_BANKS-1:0][NUM_CLIENTS-1:0] bank_request;
-  logic     [  NUM_BANKS-1:0][NUM_CLIENTS-1:0] bank_grant;
+  logic     [ARRAY_BANKS-1:0][NUM_CLIENTS-1:0] bank_request;
+  logic     [ARRAY_BANKS-1:0][NUM_CLIENTS-1:0] bank_grant;
   logic     [NUM_CLIENTS-1:0][ BANK_ROW_W-1:0] head_bank_row;
   logic     [NUM_CLIENTS-1:0]                  head_write;
   logic     [NUM_CLIENTS-1:0][      ROW_W-1:0] popped_data;
-  logic     [  NUM_BANKS-1:0][      ROW_W-1:0] bank_rdata;
+  logic     [ARRAY_BANKS-1:0][      ROW_W-1:0] bank_rdata;
   logic                                        rmw_granted;
   logic                                        rmw_combine;
   logic                                        rmw_partial;
@@ -194,7 +195,7 @@ module hfh_pool_array
 
   // BANK REQUESTS
   always_comb begin
-    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int unsigned bank = 0; bank < ARRAY_BANKS; bank++) begin
       for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
         bank_request[bank][client] = head_valid[client] && !head[client].skip &&
             (head[client].bank == BANK_W'(bank));
@@ -206,7 +207,7 @@ module hfh_pool_array
   always_comb begin
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       pop[client] = head_valid[client] && head[client].skip;
-      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < ARRAY_BANKS; bank++) begin
         pop[client] = pop[client] || bank_grant[bank][client];
       end
     end
@@ -215,12 +216,14 @@ module hfh_pool_array
   // SHARED READ-MODIFY-WRITE
   always_comb begin
     rmw_granted = 1'b0;
-    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int unsigned bank = 0; bank < ARRAY_BANKS; bank++) begin
       rmw_granted = rmw_granted || bank_grant[bank][RMW_CLIENT];
     end
   end
 
-  hfh_pool_rmw u_rmw (
+  hfh_pool_rmw #(
+      .ARRAY_BANKS(ARRAY_BANKS)
+  ) u_rmw (
       .clk               (clk),
       .rst_n             (rst_n),
       .head_write        (head[RMW_CLIENT].write),
@@ -241,7 +244,7 @@ module hfh_pool_array
   );
 
   // BANKS
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+  for (genvar bank = 0; bank < ARRAY_BANKS; bank++) begin : g_bank
     localparam logic [BANK_W-1:0] BANK_INDEX = BANK_W'(bank);
     logic writeback_here;
 

@@ -1,7 +1,9 @@
 // Read-modify-write of partial rows, shared by the sixteen banks.
 module hfh_pool_rmw
   import hfh_pkg::*;
-(
+#(
+    parameter int unsigned ARRAY_BANKS = NUM_BANKS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,7 +24,7 @@ module hfh_pool_rmw
     output logic [BANK_W-1:0] writeback_bank,
     output logic [BANK_ROW_W-1:0] writeback_bank_row,
     output logic [ROW_W-1:0] writeback_data,  // one cycle after writeback
-    input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_rdata
+    input logic [ARRAY_BANKS-1:0][ROW_W-1:0] bank_rdata
 );
 
   typedef struct packed {

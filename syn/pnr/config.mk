@@ -30,12 +30,22 @@ hfh_regs_LONG_OUTPUTS = hfh_apb_* hfh_irq
 # The descriptor ready passes through the compressor's ready logic into the demapper.
 hfh_ul_packetizer_LONG_INPUTS = mac_hfh_tx_tready
 hfh_ul_packetizer_LONG_OUTPUTS = hfh_mac_tx_* pk_dm_desc_ready
+# Clock-tree synthesis could not place its buffers and dummy loads between the
+# macros at the default halo and utilization, so they get wider channels.
 hfh_ul_packetizer_UTILIZATION = 25
 hfh_ul_packetizer_HALO = 10 10
 
 hfh_rx_parser_PARAMS = CW_TUNNEL $(HFH_CW_TUNNEL)
 hfh_rx_parser_LONG_INPUTS = mac_hfh_rx_*
 hfh_rx_parser_LONG_OUTPUTS = hfh_mac_rx_tready
+
+# Framers, demapper lanes, parser and playout issue their pool requests from
+# flops or short FIFO heads and write the responses into FIFOs or RAMs, so the
+# page buffer keeps the short delays. The full pool synthesizes to about
+# 146,000 cells, so a quarter of it is laid out: four banks of two macros and
+# 256 pages, with every client queue, the read-modify-write pipeline, the page
+# map, valid bits, sweep and flush at full size.
+hfh_page_buffer_PARAMS = ARRAY_BANKS 4 ARRAY_PAGES 256 DL_FIRST_PAGE 34
 
 hfh_playout_PARAMS = COMPRESSION $(HFH_COMPRESSION)
 
