@@ -614,8 +614,17 @@ of the slowest of the steps below.
      - one row per cycle. A message of D data bytes at ring byte b takes
        ceil(((b mod 32) + D) / 32) rows
    * - control-word messages (``HFH_CW_TUNNEL``)
-     - the tunnel takes one word of t bytes per cycle and about three cycles
-       per message header, and the rows of later messages wait behind it
+     - one beat per cycle and two cycles more per message header. A beat
+       also waits in a cycle in which a port begins a BF while a header
+       awaits its decision, and in each cycle in which the tunnel reads a
+       word for a transmitted BF (two for a word that crosses a 32-byte
+       boundary of the message data), at most three cycles for each BF
+       start of an active port. After the cycle of ``rp_tn_frame_valid``
+       the next frame waits two cycles and one per message for the
+       commits. Four full
+       messages (63 words) in one frame took 17 cycles at t = 1 and 137 to
+       142 cycles at t = 16, against 18.2 and 220.1 cycles on the line (unit
+       test ``line_rate``)
    * - commits
      - one message per cycle once every row of the frame is written, and the
        frame ends when the page buffer has answered its last commit
@@ -770,15 +779,24 @@ is dropped. The BF after a discontinuity is not good, so a selected quarter
 that begins on it is dropped.
 
 A message is due when its last BF has been received. The scheduler picks a
-control-word message only in a cycle where no IQ message is due, no picked
-message is still waiting in the demapper, and the packetizer holds fewer
-than 32 beats (1,024 bytes) not yet sent, bytes not yet packed into beats
-rounded up to whole beats. In ``HFH_COMPRESSION`` builds the beats that the
-data held in the compressor can still make count as held. A control-word message therefore enters an
-almost idle line and delays the IQ messages that become due after it by at
-most its own length. At the full 96 units most control-word messages are
-dropped. Due messages of different ports are picked in turn. Control-word
-messages are concatenated with IQ messages like any other, and they count
+control-word message only in a cycle where no IQ message is due and the
+packetizer holds fewer than 32 beats (1,024 bytes) not yet sent, bytes not
+yet packed into beats rounded up to whole beats. In ``HFH_COMPRESSION``
+builds the beats that the data held in the compressor can still make count
+as held. The pick also needs one of these:
+
+- no picked message is waiting in the scheduler's pick queue or in the
+  demapper, or
+- the newest of the picks waiting in the scheduler's pick queue (at most
+  four) is an IQ message.
+
+In the second case the control-word message follows that IQ message into
+the packetizer and joins its frame with the C bit, as an IQ message would,
+under the rule for grouping messages into frames (see `Uplink operation`_).
+A control-word message therefore never passes a due IQ message, and it
+delays the IQ messages that become due after it by at most its own length.
+At the full 96 units most control-word messages are dropped. Due messages of
+different ports are picked in turn. Control-word messages count
 neither ``SENT`` nor ``DEADLINE`` of an IQ flow. Sequence numbers start at 0
 when the tunnel becomes active and after an uplink reset, and advance by one
 for every message sent.
