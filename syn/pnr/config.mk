@@ -41,9 +41,9 @@ hfh_rx_parser_LONG_OUTPUTS = hfh_mac_rx_tready
 
 # Framers, demapper lanes, parser and playout issue their pool requests from
 # flops or short FIFO heads and write the responses into FIFOs or RAMs, so the
-# page buffer keeps the short delays. The full pool synthesizes to about
-# 146,000 cells, so a quarter of it is laid out: four banks of two macros and
-# 256 pages, with every client queue, the read-modify-write pipeline, the page
+# page buffer keeps the short delays. The full pool is far past the size that
+# the flow routes here, so it is laid out with four banks of two macros and
+# 256 pages, and every client queue, the read-modify-write pipeline, the page
 # map, valid bits, sweep and flush at full size.
 hfh_page_buffer_PARAMS = ARRAY_BANKS 4 ARRAY_PAGES 256 DL_FIRST_PAGE 34
 
