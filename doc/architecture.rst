@@ -782,3 +782,196 @@ and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side
 build's playout FIFOs, a two-entry walker queue and no second merger write
 register, 8,954 to 6,281 flops), the page buffer and framers (above), and the
 register block's event inputs (205 flops).
+
+Layout
+------
+
+The whole block synthesizes to about 800,000 cells, far beyond what the
+OpenROAD flow routes on the machines we use, so ``make pnr`` lays out every
+unit of ``hfh_top`` on its own with the stock flow on ASAP7. All units share
+one flow configuration (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/constraint.sdc``). The configuration keeps a short table per unit
+with its size parameters, floorplan settings and port groups, and passes the
+port groups to the SDC through the environment. ``make pnr UNIT=<unit>`` lays
+out one unit in every build of ``BUILDS`` that contains it, and
+``syn/pnr/pnr_report.py`` prints its figures and fails on a missing report,
+section or corner.
+
+A unit is closed when every net is routed, the detailed router ends with no
+DRC violation, and neither setup nor hold slack is negative at the slow (WC)
+or the fast (BC) corner, at the 2,993 ps clock. Every unit is placed at 40%
+utilization with a 2 um halo around its macros, except the packetizer, which
+gets 25% and a 10 um halo, so that clock-tree synthesis has room between its
+macros. A replicated unit (framer, mapper) is laid out once. Units without a
+build parameter give the same netlist in both builds and are laid out once,
+under the default build. The register block, the receive parser and the
+playout take build parameters and are laid out in both builds.
+
+Port delays
+~~~~~~~~~~~
+
+Every port has its own minimum and maximum delay. They refer to a virtual
+clock with 80 ps of latency, the insertion delay of a unit's clock tree at the
+fast corner, because the neighbouring units hang on the same balanced tree.
+Against the ideal clock every input would fail hold by the whole insertion
+delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Value
+     - Ports
+   * - Maximum, short
+     - 599 ps (20% of the period)
+     - every port not listed below, driven or captured by a flop and a few
+       gates in the neighbouring unit
+   * - Maximum, long
+     - 1,197 ps (40%)
+     - block ports (PCS, MAC, timing unit, APB) and ports with deep logic on
+       the far side (the packetizer's ``pk_dm_desc_ready``, which passes
+       through the compressor's ready logic, and the merger ports of
+       ``hfh_playout_expand``)
+   * - Minimum input
+     - 20 ps
+     - every input, the clock to output of a flop at the fast corner
+   * - Minimum input from a macro
+     - 218 ps
+     - the mapper's ``fb_tx_rd_rsp_data``, read straight from the frame
+       buffer macros
+   * - Minimum output
+     - 0 ps
+     - every output
+
+The reset input is a false path, because its release is timed at the
+synchronizer in ``hfh_top``.
+
+Unit sizes
+~~~~~~~~~~
+
+We took each unit's cell count from the flow's synthesis step alone
+(``synth_stat.txt`` under ``build/pnr``). A unit past 40,000 cells must be
+laid out at a reduced size that keeps every kind of macro and every datapath
+stage of the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - RTL commit
+   * - ``hfh_cpri_rx_framer``
+     - both
+     - 13,275
+     - ebeca1c
+   * - ``hfh_timing``
+     - both
+     - 5,091
+     - ebeca1c
+   * - ``hfh_cpri_tx_mapper``
+     - both
+     - 3,476
+     - ebeca1c
+   * - ``hfh_dl_frame_buffer``
+     - both
+     - 5,125
+     - ebeca1c
+   * - ``hfh_ul_demapper``
+     - both
+     - 65,711
+     - ebeca1c
+   * - ``hfh_cw_tunnel_ul``
+     - default
+     - 10,233
+     - ebeca1c
+   * - ``hfh_cw_tunnel_dl``
+     - default
+     - 10,907
+     - f9c7df5
+   * - ``hfh_regs``
+     - default
+     - 61,625
+     - ebeca1c
+   * - ``hfh_bfp_compress``
+     - default
+     - 60,995
+     - ebeca1c
+   * - ``hfh_page_buffer``, 4 banks and 256 pages
+     - both
+     - 77,703
+     - b1ab605
+   * - ``hfh_ul_packetizer``
+     - both
+     - 24,426
+     - ebeca1c
+   * - ``hfh_rx_parser``
+     - default
+     - 57,816
+     - f9c7df5
+   * - ``hfh_tx_scheduler``
+     - both
+     - 48,352
+     - f9c7df5
+
+The playout and the minimal build's register block, parser and playout were
+not synthesized on their own.
+
+Results
+~~~~~~~
+
+Figures from ``make pnr UNIT=<unit>`` as ``syn/pnr/pnr_report.py`` printed
+them. The run time is the sum of the flow's steps, synthesis included, on a
+machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Size
+     - Setup slack WC / BC (ps)
+     - Hold slack WC / BC (ps)
+     - TNS (ps)
+     - Cell area (um2)
+     - Utilization
+     - DRC
+     - RTL commit
+     - Run time (min)
+   * - ``hfh_cpri_tx_mapper``
+     - both
+     - full
+     - +244.4 / +752.4
+     - +23.0 / +14.9
+     - 0
+     - 530.8
+     - 45.8%
+     - 0
+     - ebeca1c
+     - 143
+
+Units past 40,000 cells were not laid out, because none has a size parameter
+that brings it under the limit while keeping its macros and stages:
+
+- ``hfh_ul_demapper`` has its two lanes fixed by the appender, which joins
+  exactly one piece from each lane per cycle.
+- ``hfh_regs``, ``hfh_rx_parser`` and ``hfh_tx_scheduler`` are sized by the
+  64 flows of ``hfh_pkg``, which every port of theirs carries.
+- ``hfh_bfp_compress`` is sized by its 12-sample block datapath, which has one
+  lane already.
+- ``hfh_page_buffer`` has bank and page count parameters (``ARRAY_BANKS``,
+  ``ARRAY_PAGES``, full size by default). Four banks and 256 pages still give
+  77,703 cells, so most of the pool's logic does not scale with the banks.
+
+The other units under the limit did not reach a result:
+
+- ``hfh_dl_frame_buffer`` stopped at clock-tree synthesis after 90 minutes.
+  Its write data go from the ports through a two-way multiplexer straight
+  into the macros. After clock-tree synthesis 1,316 macro data inputs failed
+  hold by up to 246 ps against the 80 ps of launch latency that the port
+  delays assume, and the repair reached the resizer's buffer limit
+  (``RSZ-0060``) after 1,715 hold buffers. A second attempt was not run.
+- ``hfh_ul_packetizer`` (with the wider floorplan above), ``hfh_cw_tunnel_ul``
+  and ``hfh_cw_tunnel_dl`` were stopped during placement, because they could
+  not finish in the time left.
+- ``hfh_timing`` and ``hfh_cpri_rx_framer`` were still in detailed routing.

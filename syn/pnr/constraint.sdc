@@ -5,7 +5,7 @@ set clk_period 2993
 set short_delay [expr {0.2 * $clk_period}] ;# a flop and a few gates on the far side
 set long_delay [expr {0.4 * $clk_period}]  ;# deep logic on the far side, or a block port
 set min_input_delay 20                       ;# clock to output of a flop at the fast corner
-set macro_min_input_delay 218                ;# clock to output of the fakeram macros
+set macro_min_input_delay 218                ;# clock to output of the frame buffer macros
 set min_output_delay 0
 
 create_clock -name core_clock -period $clk_period [get_ports clk]
