@@ -949,6 +949,17 @@ machine shared with other jobs.
      - 0
      - ebeca1c
      - 143
+   * - ``hfh_timing``
+     - both
+     - full
+     - +1,160.3 / +1,518.2
+     - +21.9 / +10.5
+     - 0
+     - 776.5
+     - 45.3%
+     - 0
+     - ebeca1c
+     - 148
 
 Units past 40,000 cells were not laid out, because none has a size parameter
 that brings it under the limit while keeping its macros and stages:
@@ -974,4 +985,5 @@ The other units under the limit did not reach a result:
 - ``hfh_ul_packetizer`` (with the wider floorplan above), ``hfh_cw_tunnel_ul``
   and ``hfh_cw_tunnel_dl`` were stopped during placement, because they could
   not finish in the time left.
-- ``hfh_timing`` and ``hfh_cpri_rx_framer`` were still in detailed routing.
+- ``hfh_cpri_rx_framer`` was stopped in its first detailed-routing pass, with
+  no violation reported so far.
