@@ -366,3 +366,63 @@ here among them, and the top-level folders ``dv/top/dl`` and
      - Text corrected. "Receive rate" in ``interface.rst`` gives the limits
        of eight frames and 128 entries.
      - not a test, text only
+
+Review of the second release
+----------------------------
+
+A reading of the landed RTL and of the receive-rate figures found the cases
+below. Each fix has a test that fails on the RTL before it, except where the
+row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Back-to-back minimum frames pass at one per 12.1 cycles against one
+       per 4.5 on a 50 Gb/s line, because two frames at most are between the
+       checks and the end of their commits. 16 flows at N = 1 with one
+       message per frame need about 194 of 87 cycles per BF, so the MAC
+       overflows under legal traffic.
+     - high
+     - Eight frames and 128 messages in flight, with the sequence window
+       decided in order after each frame's writes (see "Receive parser
+       pipeline review").
+     - parser ``sustain_one``, ``sustain_three``, ``sustain_flows16``,
+       ``rx_rate_min_frames``, ``rx_rate_min_frames_three``,
+       ``rx_rate_sixteen_flows``
+   * - Control-word messages of one-byte words hold the parser about 66
+       cycles each while the tunnel writes one word per cycle, so four of
+       them with IQ at the line rate behind leave more backlog than the
+       receive path allows.
+     - medium
+     - The tunnel stores each quarter as received rows and takes one parser
+       beat per cycle at every Tcw. The mapper finds its word from a byte
+       offset that advances by t.
+     - tunnel ``line_rate``, ``burst_rate``, ``rx_rate_cw_option1``
+   * - No control-word message ever joins a frame behind an IQ message,
+       because one is picked only when the demapper is idle, after the
+       packetizer has closed the frame.
+     - low
+     - A control-word message may also be picked while the newest queued
+       pick is an IQ message and the queue has room, so it reaches the
+       packetizer before that message's data and is appended with the C bit.
+       It still goes after every due IQ message.
+     - ``cw_ul_concat``, scheduler ``cw_join``, packetizer ``cw_join``
+   * - The radio frame wrap cover point needed a radio frame start at 4,095,
+       so only a port run through a whole radio frame could reach it, and
+       that test ran past the runner's limit.
+     - medium
+     - The point is defined on a flow's picks across the framer's number
+       passing from 4,095 to 0 at the Z wrap. The scoreboard's count of
+       messages sure to be late no longer compares every pair of messages.
+     - ``ul_rfn_wrap``, ``ul_rfn_wrap_frame``
+   * - Two units were laid out, no netlist was simulated and hold was
+       reported at one corner only.
+     - medium
+     - One layout config and one SDC for every unit, setup and hold at both
+       corners, and ``make netlist-sim`` for the synthesized netlists.
+     - ``make pnr``, ``make netlist-sim`` (partial results in the README)
