@@ -518,3 +518,57 @@ class comp_dl_switch_test extends comp_base_test;
     down.finish_traffic();
   endtask
 endclass
+
+// Compressed flows on ports with control words of 8, 16 and 128 bits
+// (options 1, 2 and 8) at once, in both directions
+class comp_options_test extends comp_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task automatic setup_both(int unsigned flow, int unsigned port, int unsigned width,
+                            int unsigned samples, int unsigned n_log2, int unsigned mantissa);
+    setup_ul_flow(flow, port, width, samples, n_log2, mantissa);
+    set_dl_flow(flow, port, width, samples, n_log2, mantissa, 64);
+  endtask
+
+  virtual task comp_body();
+    ul.setup_eth();
+    setup_port(0, 1, 87 * longint'(env.rng.range(0, 30)) + longint'(env.rng.range(0, 86)), 1'b1,
+               32);
+    setup_port(1, 2, 87 * longint'(env.rng.range(0, 30)), 1'b0, 32);
+    setup_port(2, 8, 87 * longint'(env.rng.range(0, 30)) + longint'(env.rng.range(0, 86)));
+
+    // Option 1, 108 of 120 IQ bits
+    setup_both(0, 0, 15, 2, 3, 12);  // a whole block and 4 samples
+    setup_both(1, 0, 12, 2, 2, 10);  // one short block
+
+    // Option 2, 224 of 240 IQ bits
+    setup_both(2, 1, 16, 4, 1, 9);
+    setup_both(3, 1, 20, 2, 0, 16);  // short block one byte below uncompressed
+    setup_both(4, 1, 8, 1, 4, 0);
+
+    // Option 8, 1,602 of 2,400 IQ bits
+    setup_both(5, 2, 17, 5, 3, 16);
+    setup_both(6, 2, 14, 12, 2, 8);  // whole blocks per BF
+    setup_both(7, 2, 18, 24, 0, 13);
+    setup_both(8, 2, 10, 8, 4, 9);  // ten blocks and 8 samples, 299 bytes
+    setup_both(9, 2, 12, 3, 1, 0);
+    ul.setup_table(4'b0010);
+
+    for (int flow = 0; flow < 2; flow++) down.add_entry(0, flow);
+    down.place_flexible(1, '{2, 3, 4});
+    for (int flow = 5; flow < 10; flow++) down.add_entry(2, flow);
+    dl.model.compressed_dirty = 1'b1;
+    lost_percent = 5;
+    start();
+    start_shaped_port(0, 8'd20, 8'd7);
+    start_shaped_port(1, 8'd149, 8'd100);
+    start_shaped_port(2, 8'd75, 8'd240);
+    down.traffic.use_enabled_flows();
+    dl_traffic_ahead(down.bfs);
+    down.finish_traffic();
+    stop_sources();
+    ul.stop_and_drain();
+  endtask
+endclass

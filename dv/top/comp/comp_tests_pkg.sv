@@ -42,6 +42,7 @@ package comp_tests_pkg;
       "comp_dl_reset": begin comp_dl_reset_test test = new(env, name); return test; end
       "comp_rst_n": begin comp_rst_n_test test = new(env, name); return test; end
       "comp_dl_switch": begin comp_dl_switch_test test = new(env, name); return test; end
+      "comp_options": begin comp_options_test test = new(env, name); return test; end
       "reg_compressed_refusal": begin
         reg_compressed_refusal_test test = new(env, name, 1'b1);
         return test;
