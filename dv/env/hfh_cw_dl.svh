@@ -8,10 +8,11 @@ typedef enum int {
   CW_SEQUENCE  = 4,
   CW_FORMAT    = 5,
   CW_UNKNOWN   = 6,
-  CW_REVISION  = 7
+  CW_REVISION  = 7,
+  CW_FRAME     = 8   // in a frame dropped whole
 } hfh_cw_outcome_e;
 
-localparam int CW_NUM_OUTCOMES = 8;
+localparam int CW_NUM_OUTCOMES = 9;
 typedef bit [CW_NUM_OUTCOMES-1:0] hfh_cw_mask_t;
 
 function automatic string hfh_cw_mask_names(hfh_cw_mask_t mask);
@@ -49,6 +50,8 @@ class hfh_cw_dl_message;
 
   // Filled on the way
   hfh_cw_mask_t mask;
+  bit           window_only;  // failed the sequence window and nothing else
+  bit           restart;  // the fourth window failure in a row, accepted
   longint       header_cycle = -1;
   longint       last_cycle = -1;
   int           played = -1;  // 1 data played, 0 zeros played, -1 not seen
@@ -116,6 +119,7 @@ class hfh_cw_dl_frame;
   int                offsets[$];  // frame byte of each message header
   byte unsigned      bytes[$];
   longint            due_cycle;
+  bit                bad;  // tuser on tlast
   longint            first_cycle = -1;
   longint            last_cycle = -1;
   longint            beat_cycles[$];
@@ -225,7 +229,7 @@ class hfh_cw_dl_driver extends hfh_component;
     vif.mac_hfh_rx_tdata = tvalid ? tdata : '0;
     vif.mac_hfh_rx_tkeep = tvalid ? tkeep : '0;
     vif.mac_hfh_rx_tlast = tvalid && tlast;
-    vif.mac_hfh_rx_tuser = 1'b0;
+    vif.mac_hfh_rx_tuser = tvalid && tlast && current.bad;
   endfunction
 
   virtual function void sample(longint unsigned cycle);
@@ -271,6 +275,7 @@ class hfh_cw_quarter;
   bit                maybe;
   int                choice = -1;  // 1 data, 0 zeros, as first seen
   bit                lost_free;  // LOST may or may not count
+  bit                uncounted;  // under way at a renumbering, LOST never counts
   int                reset_state;  // downlink reset at the begin, see in_reset
 endclass
 
@@ -299,6 +304,22 @@ class hfh_cw_dl_model;
   longint            zero_margin = 3 * BF_CYCLES;
   int                global_unknown;
   int                global_revision;
+  int                global_bad_frame;
+
+  // Sequence window per port: the highest accepted number, the run of
+  // window-only failures, and whether either depends on an open outcome
+  bit                seq_has[NUM_PORTS];
+  int                seq_last[NUM_PORTS];
+  int                seq_run[NUM_PORTS];
+  bit                seq_fuzzy[NUM_PORTS];
+
+  // Renumberings: quarters begun before, LOST counted by each, BFs not checked
+  hfh_cw_quarter     archived[NUM_PORTS][$];
+  longint            renumber_cycle[NUM_PORTS][$];
+  int                renumber_lost_lo[NUM_PORTS][$];
+  int                renumber_lost_hi[NUM_PORTS][$];
+  longint            skip_from[NUM_PORTS][$];
+  longint            skip_to[NUM_PORTS][$];
   int                errors_before;
 
   function new(hfh_cfg cfg, hfh_cw_cfg cw_cfg, hfh_timing_model timing);
@@ -322,10 +343,26 @@ class hfh_cw_dl_model;
       slot_sure[p].delete();
       slot_maybe[p].delete();
       played[p].delete();
+      archived[p].delete();
+      renumber_cycle[p].delete();
+      renumber_lost_lo[p].delete();
+      renumber_lost_hi[p].delete();
+      skip_from[p].delete();
+      skip_to[p].delete();
     end
+    clear_sequence();
     counted_from = cycle;
     global_unknown = 0;
     global_revision = 0;
+    global_bad_frame = 0;
+  endfunction
+
+  function void clear_sequence();
+    foreach (seq_has[p]) begin
+      seq_has[p] = 1'b0;
+      seq_run[p] = 0;
+      seq_fuzzy[p] = 1'b0;
+    end
   endfunction
 
   // TIME
@@ -382,7 +419,17 @@ class hfh_cw_dl_model;
   // A frame has arrived whole. Each message is judged in order.
   function void frame_done(hfh_cw_dl_frame frame);
     hfh_cw_dl_message passed[$];
+    hfh_cw_dl_message kept[$];
     if (frame.destination != cfg.eth.local_mac) return;
+    if (frame.bad) begin
+      global_bad_frame++;
+      foreach (frame.messages[i]) begin
+        frame.messages[i].last_cycle = frame.last_cycle;
+        frame.messages[i].mask = hfh_cw_mask_t'(1 << CW_FRAME);
+        messages.push_back(frame.messages[i]);
+      end
+      return;
+    end
     foreach (frame.messages[i]) begin
       hfh_cw_dl_message message;
       int header_byte;
@@ -390,9 +437,10 @@ class hfh_cw_dl_model;
       header_byte = frame.offsets[i] + 11;
       message.header_cycle = frame.beat_cycles[header_byte / AXIS_BYTES];
       message.last_cycle = frame.last_cycle;
-      message.mask = judge(message, passed);
+      message.mask = judge(message, kept);
       messages.push_back(message);
       if (message.mask[CW_ACCEPTED]) passed.push_back(message);
+      if (message.mask[CW_ACCEPTED] || message.window_only) kept.push_back(message);
       if (message.mask == 0) error($sformatf("%s: no outcome", message.describe()));
     end
 
@@ -402,6 +450,7 @@ class hfh_cw_dl_model;
       int port;
       message = passed[i];
       port = message.port();
+      commit_sequence(message);
       if (message.mask == hfh_cw_mask_t'(1 << CW_ACCEPTED))
         slot_sure[port][message.quarter()] = message;
       else if (!slot_maybe[port].exists(message.quarter()))
@@ -413,10 +462,6 @@ class hfh_cw_dl_model;
     hfh_cw_mask_t mask;
     int port;
     int t;
-    longint a;
-    longint start_before;
-    longint c_early;
-    longint c_late;
     port = message.port();
     if (message.revision != cfg.eth.revision) begin
       global_revision++;
@@ -437,8 +482,64 @@ class hfh_cw_dl_model;
         message.size_field() != 8 + cw_cfg.data_bytes(port) || message.x() % 64 != 0 ||
         !cw_cfg.xs[port][message.x()/64] || message.z() > 149)
       return hfh_cw_mask_t'(1 << CW_FORMAT);
-    if (cw_cfg.seq_window[port] != 0)
-      error("the model has no sequence window, set SEQ_WINDOW to 0");
+    mask = timing_checks(message, passed);
+    return window_check(message, mask);
+  endfunction
+
+  // The window decides before late, early and duplicate. A failure counts
+  // towards a restart only when every later check passes.
+  local function hfh_cw_mask_t window_check(hfh_cw_dl_message message, hfh_cw_mask_t rest);
+    int port;
+    int window;
+    shortint distance;
+    bit exact;
+    port = message.port();
+    window = int'(cw_cfg.seq_window[port]);
+    exact = rest == hfh_cw_mask_t'(1 << CW_ACCEPTED);
+    if (window != 0 && seq_has[port]) begin
+      distance = shortint'(message.seq - seq_last[port]);
+      if (seq_fuzzy[port]) return rest | hfh_cw_mask_t'(1 << CW_SEQUENCE);
+      if (!(distance > -window && distance <= window)) begin
+        if (seq_run[port] >= 3 && exact) begin
+          message.restart = 1'b1;
+          seq_run[port] = 0;
+          return rest;
+        end
+        message.window_only = exact;
+        if (exact) seq_run[port]++;
+        else if (rest[CW_ACCEPTED]) seq_fuzzy[port] = 1'b1;
+        return hfh_cw_mask_t'(1 << CW_SEQUENCE);
+      end
+    end
+    if (exact) seq_run[port] = 0;
+    else if (rest[CW_ACCEPTED] && window != 0) seq_fuzzy[port] = 1'b1;
+    return rest;
+  endfunction
+
+  local function void commit_sequence(hfh_cw_dl_message message);
+    int port;
+    shortint distance;
+    port = message.port();
+    if (message.mask != hfh_cw_mask_t'(1 << CW_ACCEPTED)) begin
+      if (cw_cfg.seq_window[port] != 0) seq_fuzzy[port] = 1'b1;
+      return;
+    end
+    distance = shortint'(message.seq - seq_last[port]);
+    if (!seq_has[port] || distance > 0 || message.restart) begin
+      seq_last[port] = message.seq;
+      seq_has[port] = 1'b1;
+    end
+  endfunction
+
+  local function hfh_cw_mask_t timing_checks(hfh_cw_dl_message message,
+                                             hfh_cw_dl_message passed[$]);
+    hfh_cw_mask_t mask;
+    int port;
+    longint a;
+    longint start_before;
+    longint c_early;
+    longint c_late;
+    port = message.port();
 
     // Late at the commit, which follows tlast by a few cycles
     a = message.abs_bf;
@@ -470,6 +571,7 @@ class hfh_cw_dl_model;
 
   // RESETS
   function void dl_reset_set(longint cycle);
+    clear_sequence();
     foreach (slot_sure[p]) begin
       slot_sure[p].delete();
       slot_maybe[p].delete();
@@ -480,6 +582,56 @@ class hfh_cw_dl_model;
 
   function void dl_reset_release(longint cycle);
     foreach (zero_to[p]) zero_to[p] = cycle;
+  endfunction
+
+  // RENUMBERING
+  // The port's TX_OFFSET is written in about cycle. Committed quarters not yet
+  // begun count LOST, and a quarter whose first BF begins within the write's
+  // reach may have begun or not. The quarter under way in the new numbering
+  // plays zeros uncounted, and the BFs around the jump are not checked.
+  function void renumber(int port, longint cycle, longint new_offset);
+    longint begun_early;
+    longint begun_late;
+    int lo;
+    int hi;
+    hfh_cw_quarter record;
+    begun_early = port_bf_at(port, cycle) + 1;
+    begun_late = port_bf_at(port, cycle + 40) + 1;
+    lo = 0;
+    hi = 0;
+    foreach (slot_sure[port][q]) begin
+      if (q * CW_MSG_BFS > begun_late) lo++;
+      if (q * CW_MSG_BFS > begun_early) hi++;
+    end
+    foreach (slot_maybe[port][q])
+      if (!slot_sure[port].exists(q) && q * CW_MSG_BFS > begun_early) hi++;
+    renumber_cycle[port].push_back(cycle);
+    renumber_lost_lo[port].push_back(lo);
+    renumber_lost_hi[port].push_back(hi);
+    slot_sure[port].delete();
+    slot_maybe[port].delete();
+    foreach (played[port][q]) archived[port].push_back(played[port][q]);
+    played[port].delete();
+
+    cfg.port[port].tx_offset = TX_OFFSET_W'(new_offset);
+    skip_from[port].push_back(cycle - BF_CYCLES);
+    skip_to[port].push_back(cycle + 40 + 2 * BF_CYCLES);
+    for (longint bf = port_bf_at(port, cycle); bf <= port_bf_at(port, cycle + 40) + 1; bf++) begin
+      if (played[port].exists(bf / CW_MSG_BFS)) continue;
+      record = new();
+      record.port = port;
+      record.quarter = bf / CW_MSG_BFS;
+      record.begin_cycle = cycle;
+      record.uncounted = 1'b1;
+      record.reset_state = in_reset(port, cycle);
+      played[port][record.quarter] = record;
+    end
+  endfunction
+
+  function bit skipped(int port, longint cycle);
+    foreach (skip_from[port][i])
+      if (cycle >= skip_from[port][i] && cycle <= skip_to[port][i]) return 1'b1;
+    return 1'b0;
   endfunction
 
   // 0 outside a downlink reset, 1 inside, 2 near its edges
@@ -539,6 +691,14 @@ class hfh_cw_dl_model;
     hi = 0;
     if (kind == CW_CNT_LOST) begin
       longint next_q;
+      hfh_cw_quarter records[$];
+
+      foreach (renumber_cycle[port][i]) begin
+        if (renumber_cycle[port][i] < counted_from || renumber_cycle[port][i] >= read_cycle)
+          continue;
+        if (renumber_cycle[port][i] + 200 <= read_cycle) lo += renumber_lost_lo[port][i];
+        hi += renumber_lost_hi[port][i];
+      end
 
       // A quarter begun just before the read may not have been seen yet
       next_q = (port_bf_at(port, read_cycle) + 1) / CW_MSG_BFS;
@@ -546,12 +706,16 @@ class hfh_cw_dl_model;
           port_start(port, next_q * CW_MSG_BFS - 1) <= read_cycle &&
           !slot_sure[port].exists(next_q))
         hi++;
-      foreach (played[port][q]) begin
+      foreach (archived[port][i]) records.push_back(archived[port][i]);
+      foreach (played[port][q]) records.push_back(played[port][q]);
+      foreach (records[i]) begin
         hfh_cw_quarter record;
         bit lost;
         bit maybe_lost;
-        record = played[port][q];
-        if (!cw_cfg.xs[port][int'(q % 4)] || record.reset_state == 1) continue;
+        record = records[i];
+        if (!cw_cfg.xs[port][int'(record.quarter % 4)] || record.reset_state == 1 ||
+            record.uncounted)
+          continue;
         if (record.begin_cycle + 100 < counted_from || record.begin_cycle >= read_cycle) continue;
         lost = record.message == null || (record.maybe && record.choice == 0);
         maybe_lost = record.maybe && record.choice < 0;
@@ -682,6 +846,7 @@ class hfh_cw_tx_monitor extends hfh_component;
     first = !seen_first;
     seen_first = 1'b1;
     if (check_from < 0 || start_cycle < check_from || !timing.locked) return;
+    if (model.skipped(port, start_cycle)) return;
     bf_checked++;
     m = option_mult(OPTION_W'(cfg.port[port].option));
     t = cw_cfg.tcw_bytes(port);

@@ -48,9 +48,9 @@ class cw_base_test extends ul_base_test;
 
   // Port with its ring and subchannel 2 bytes, enabled with its tunnel
   task automatic setup_cw_port(int unsigned port, int unsigned option, bit [63:0] ns,
-                               bit [3:0] xs, bit enable = 1'b1);
+                               bit [3:0] xs, bit enable = 1'b1, int unsigned window = 0);
     env.cfg.port[port].subchannel2 = env.rng.next();
-    set_tunnel(port, ns, xs);
+    set_tunnel(port, ns, xs, window);
     cw_cfg.active_at[port] = env.cycle;
     setup_port(port, option, 20, enable);
     if (enable) begin

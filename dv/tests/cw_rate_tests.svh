@@ -363,3 +363,124 @@ class rx_rate_test extends cw_base_test;
     super.final_checks();
   endtask
 endclass
+
+// SEQUENCE WINDOW, BAD FRAMES AND A RENUMBERING
+// Port 0 (option 2, window 4) and port 1 (option 8, window 2) carry the
+// tunnel both ways beside two IQ flows each. Control-word messages go first
+// in frames with tuser set on tlast and again in good frames, then port 0
+// gets four messages in a row outside its window, with a bad frame and a
+// message that is also early among them, and the fourth restarts the window.
+// Last, port 0's TX_OFFSET is rewritten while its tunnel runs.
+class cw_window_renumber_test extends cw_base_test;
+  int unsigned bad_frames;
+
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function void send_frame(hfh_cw_dl_message list[$], longint due, bit bad = 1'b0);
+    hfh_cw_dl_frame frame;
+    frame = cw_dl.new_frame(due);
+    frame.bad = bad;
+    foreach (list[i]) frame.messages.push_back(list[i]);
+    cw_driver.push(frame);
+    if (bad) bad_frames++;
+  endfunction
+
+  // Port 1's message three quarters ahead, when its quarter is selected
+  function void add_port1(ref hfh_cw_dl_message batch[$]);
+    longint a;
+    a = cw_dl.quarter_ahead(1, now(), 3);
+    if (cw_cfg.xs[1][(a % 256) / 64]) batch.push_back(message_for(1, a));
+  endfunction
+
+  virtual task body();
+    int unsigned next_flow;
+    int jump;
+    longint a;
+    longint offset;
+    hfh_cw_dl_message message;
+    hfh_cw_dl_message batch[$];
+    hfh_cw_dl_message again[$];
+
+    cw_driver.open_capture("cw_dl.pcap", "cw_dl.jsonl");
+    check_dl_capture = 1'b1;
+    setup_eth();
+    env.cfg.port[0].tx_offset = TX_OFFSET_W'(30 * BF_CYCLES);
+    env.cfg.port[1].tx_offset = TX_OFFSET_W'(11 * BF_CYCLES + 17);
+    setup_cw_port(0, 2, random_ns(50), 4'hF, 1'b1, 4);
+    setup_cw_port(1, 8, random_ns(30), 4'b1011, 1'b1, 2);
+    setup_random_flows(0, 0, 2, 2, next_flow);
+    setup_random_flows(1, 16, 2, 2, next_flow);
+    setup_table('0);
+    start_timing();
+    start_port(0, 8'd30, 8'd40);
+    start_port(1, 8'd60, 8'd3);
+    supply_quarters(3);
+
+    // Bad frames, each followed by good copies with the same numbers, except
+    // port 1's second message, which is never sent good
+    for (int round = 0; round < 2; round++) begin
+      wait_quarter_phase(16);
+      batch.delete();
+      again.delete();
+      foreach (cw_cfg.ns[p]) begin
+        if (!cw_cfg.active(p)) continue;
+        a = cw_dl.quarter_ahead(p, now(), 3);
+        if (!cw_cfg.xs[p][(a % 256) / 64]) continue;
+        batch.push_back(cw_dl.new_message(p, a, next_dl_seq[p]));
+        if (p == 1 && round == 1) continue;
+        again.push_back(message_for(p, a));
+      end
+      send_frame(batch, now(), 1'b1);
+      send_frame(again, now() + 300);
+    end
+
+    // Four window failures in a row on port 0. The second frame opens with
+    // a message that is also early, which counts SEQUENCE and leaves the run,
+    // and the third follows a bad frame whose message fails the window too.
+    jump = next_dl_seq[0] + 1000;
+    for (int i = 0; i < 4; i++) begin
+      wait_quarter_phase(16);
+      batch.delete();
+      a = cw_dl.quarter_ahead(0, now(), 3);
+      if (i == 1) begin
+        message = cw_dl.new_message(0, cw_dl.quarter_ahead(0, now(), 5), jump + 200);
+        message.note = "early outside the window";
+        batch.push_back(message);
+      end
+      if (i == 2) begin
+        message = cw_dl.new_message(0, a, jump + 300);
+        message.note = "outside the window in a bad frame";
+        send_frame('{message}, now(), 1'b1);
+      end
+      message = cw_dl.new_message(0, a, jump + i);
+      message.note = (i == 3) ? "restarts the window" : "outside the window";
+      batch.push_back(message);
+      add_port1(batch);
+      send_frame(batch, now() + 200);
+    end
+    next_dl_seq[0] = (jump + 4) & 'hffff;
+    supply_quarters(2);
+
+    // Port 0 falls back 20 BFs and 40 cycles, 10 BFs into the same quarter
+    wait_quarter_phase(30);
+    offset = longint'(env.cfg.port[0].tx_offset) + 20 * BF_CYCLES + 40;
+    cw_dl.renumber(0, now() + 2, offset);
+    env.regs.write(HFH_TX_OFFSET(0), 32'(offset));
+    hfh_log::info($sformatf("TX_OFFSET of port 0 written in cycle %0d", now()));
+    supply_quarters(4);
+    min_cw_sent[0] = 12;
+    min_cw_sent[1] = 9;
+    finish_downlink();
+    stop_and_drain();
+  endtask
+
+  virtual task final_checks();
+    bit [31:0] value;
+    super.final_checks();
+    env.regs.read_global_counter(HFH_GCNT_RX_BAD_FRAME, value);
+    if (value != cw_dl.global_bad_frame || value != bad_frames)
+      hfh_log::error($sformatf("RX_BAD_FRAME %0d, %0d bad frames sent", value, bad_frames));
+  endtask
+endclass

@@ -29,6 +29,7 @@ package cw_tests_pkg;
       "cw_ul_reset": begin cw_reset_test test = new(env, name, CW_UL_RESET); return test; end
       "cw_dl_reset": begin cw_reset_test test = new(env, name, CW_DL_RESET); return test; end
       "cw_renumber_lost": begin cw_renumber_lost_test test = new(env, name); return test; end
+      "cw_window_renumber": begin cw_window_renumber_test test = new(env, name); return test; end
       "rx_rate_short_messages": begin rx_rate_test test = new(env, name, RX_SHORT_MESSAGES); return test; end
       "rx_rate_cw": begin rx_rate_test test = new(env, name, RX_CW_BURST); return test; end
       "rx_rate_cw_option1": begin rx_rate_test test = new(env, name, RX_CW_OPTION1); return test; end
