@@ -58,6 +58,7 @@ class dl_model;
   longint blackout_from[hfh_pkg::NUM_PORTS][$];
   longint blackout_until[hfh_pkg::NUM_PORTS][$];
   bit blackout_zero[hfh_pkg::NUM_PORTS][$];  // IQ must be zero instead
+  longint renumbered_at[hfh_pkg::NUM_PORTS][$];
   longint zero_ok_from[hfh_pkg::NUM_PORTS] = '{-1, -1, -1, -1};  // a container may play zeros
   longint zero_ok_until[hfh_pkg::NUM_PORTS];
   int next_message_id;
@@ -264,8 +265,19 @@ class dl_model;
     return commit_cycles + fifo_slack + (frame.queued ? queued_slack : 0);
   endfunction
 
+  // A frame checked while its port's numbering jumps may be judged against
+  // either numbering, because the new one takes effect 33 cycles later
+  function bit near_renumber(int port, dl_frame frame);
+    foreach (renumbered_at[port][i]) begin
+      if (renumbered_at[port][i] >= frame.first_cycle - 2 * DL_BF_CYCLES &&
+          renumbered_at[port][i] <= frame.last_cycle + slack_of(frame) + 40) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function dl_check_e late_check(dl_message message, dl_frame frame);
     longint start = begin_cycle(message.port, message.abs_bf);
+    if (near_renumber(message.port, frame)) return DL_CHECK_MAYBE;
     if (frame.last_cycle > start) return DL_CHECK_YES;
     if (frame.last_cycle >= start - slack_of(frame)) return DL_CHECK_MAYBE;
     return DL_CHECK_NO;
@@ -278,6 +290,7 @@ class dl_model;
     longint swept_min = time_base.port_bf_at(message.port, frame.first_cycle) + 2 - 3;
     longint swept_max =
         time_base.port_bf_at(message.port, frame.last_cycle + slack_of(frame)) + 3;
+    if (near_renumber(message.port, frame)) return DL_CHECK_MAYBE;
     if (last_byte >= early_limit(flow, swept_max) + bf_bytes) return DL_CHECK_YES;
     if (last_byte < early_limit(flow, swept_min) - bf_bytes) return DL_CHECK_NO;
     return DL_CHECK_MAYBE;
@@ -595,6 +608,7 @@ class dl_model;
       blackout_from[p].delete();
       blackout_until[p].delete();
       blackout_zero[p].delete();
+      renumbered_at[p].delete();
     end
     time_base.locked = 1'b0;
     time_base.resyncs = 0;
@@ -693,17 +707,21 @@ class dl_model;
   // in flight are not checked and lost counting is uncertain for a while.
   function void renumber(int port, longint cycle);
     longint settle = cycle + 4 * DL_BF_CYCLES;
+    renumbered_at[port].push_back(cycle);
     discard_port(port, cycle, 4 * DL_BF_CYCLES);
     blackout(port, cycle - 3 * DL_BF_CYCLES, settle);
 
-    // BF numbers already played may come round again in the new numbering
-    foreach (groups[key]) begin
-      if (groups[key].observed && flows[groups[key].flow].port == port) groups.delete(key);
-    end
+    // What was lost so far is counted from the groups played, so it is kept
+    // before they go
     foreach (flows[f]) begin
       if (flows[f].enable && flows[f].port == port && lost_counting[f]) begin
         pause_lost(f, cycle - 3 * DL_BF_CYCLES, cycle - 3 * DL_BF_CYCLES, settle);
       end
+    end
+
+    // BF numbers already played may come round again in the new numbering
+    foreach (groups[key]) begin
+      if (groups[key].observed && flows[groups[key].flow].port == port) groups.delete(key);
     end
   endfunction
 

@@ -271,3 +271,103 @@ class duplex_counter_clear_test extends duplex_base_test;
     end
   endtask
 endclass
+
+// A TX_OFFSET write on one port, then a resynchronization of every port, with
+// frames flowing both ways throughout. Traffic is made a few BFs at a time in
+// the numbering of the moment, so messages made before a jump arrive after it
+// and are judged against the new numbering.
+class duplex_renumber_test extends duplex_base_test;
+  bit feeding;
+
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // 4 uplink flows per port
+  virtual task setup_uplink();
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      for (int unsigned i = 0; i < 4; i++) ul.setup_flow(32 + 4 * p + i, p, 12 + i, 3, i);
+    ul.setup_table('0);
+  endtask
+
+  // LOST of every flow against the model, some BFs after each jump
+  task automatic check_lost(string when);
+    bit [31:0] value;
+    longint lo;
+    longint hi;
+    longint discarded;
+    foreach (dl.model.flows[f]) begin
+      longint read_at = env.cycle + 2;
+      if (!dl.model.flows[f].enable) continue;
+      dl.read(HFH_FLOW_CNT(f, int'(CNT_DL_LOST)), value);
+      dl.model.expected_lost(f, read_at, lo, hi);
+      discarded = 0;
+      foreach (dl.model.messages[i])
+        if (dl.model.messages[i].flow == f && dl.model.messages[i].discard == DL_CHECK_YES)
+          discarded++;
+      hfh_log::info($sformatf("%s: flow %0d LOST %0d, expected %0d to %0d, %0d stored messages discarded",
+                              when, f, value, lo, hi, discarded));
+      if (value < lo || value > hi)
+        dl.model.error($sformatf("%s: flow %0d LOST %0d, expected %0d to %0d", when, f, value,
+                                 lo, hi));
+    end
+  endtask
+
+  task automatic feed();
+    longint from_cycle = env.cycle + traffic.lead_max + 4 * BF_CYCLES;
+    while (feeding) begin
+      traffic.make(from_cycle, from_cycle + 8 * BF_CYCLES);
+      from_cycle += 8 * BF_CYCLES;
+      run_bfs(8);
+    end
+  endtask
+
+  virtual task body();
+    longint at;
+    set_eth();
+    for (int p = 0; p < NUM_PORTS; p++) set_port(p, 5, 50 * p + 7);
+    for (int f = 0; f < 8; f++) set_flow(f, f / 2, 9 + f, 2, f % 3);
+    for (int f = 0; f < 8; f++) add_entry(f / 2, f);
+    dl.driver.line_rate = 1'b1;
+    start();
+    start_uplink();
+    traffic.use_enabled_flows();
+    feeding = 1'b1;
+    fork
+      feed();
+    join_none
+    run_bfs(60);
+    check_lost("before");
+
+    // Port 1 falls back 37 BFs and 5 cycles
+    env.wait_cycles(env.rng.range(0, BF_CYCLES - 1));
+    if (!$test$plusargs("NO_OFFSET_WRITE")) begin
+      at = env.cycle + 2;
+      dl.model.renumber(1, at);
+      env.cfg.port[1].tx_offset += TX_OFFSET_W'(37 * BF_CYCLES + 5);
+      dl.time_base.tx_offset[1] = longint'(env.cfg.port[1].tx_offset);
+      dl.model.ports[1].tx_offset = dl.time_base.tx_offset[1];
+      env.regs.write(HFH_TX_OFFSET(1), 32'(env.cfg.port[1].tx_offset));
+      hfh_log::info($sformatf("TX_OFFSET of port 1 written in cycle %0d", at));
+    end
+    run_bfs(20);
+    check_lost("after the offset write");
+    run_bfs(30);
+
+    // Off-schedule pulse, every port jumps
+    env.wait_cycles(env.rng.range(0, BF_CYCLES - 1));
+    if (!$test$plusargs("NO_RESYNC")) begin
+      hfh_log::info($sformatf("resynchronizing pulse in cycle %0d", env.cycle));
+      env.timing.pulse_now(start_rfn + 12'd7);
+    end
+    run_bfs(20);
+    check_lost("after the resynchronization");
+    run_bfs(40);
+    feeding = 1'b0;
+    bfs = 60;
+    finish_traffic();
+    ul.stop_and_drain();
+    if (dl.timing.jumps != int'(!$test$plusargs("NO_RESYNC")))
+      dl.model.error($sformatf("%0d time jumps seen", dl.timing.jumps));
+  endtask
+endclass

@@ -28,6 +28,7 @@ package duplex_tests_pkg;
     duplex_reset_test reset_test;
     duplex_counter_clear_test counter_clear;
     duplex_reset_at_zero_test reset_at_zero;
+    duplex_renumber_test renumber;
     case (name)
       "duplex_full_load": begin full_load = new(env, name); return full_load; end
       "duplex_pool_burst": begin pool_burst = new(env, name); return pool_burst; end
@@ -36,6 +37,7 @@ package duplex_tests_pkg;
       "duplex_ul_reset": begin reset_test = new(env, name, DUPLEX_UL_RESET); return reset_test; end
       "duplex_dl_reset": begin reset_test = new(env, name, DUPLEX_DL_RESET); return reset_test; end
       "duplex_reset_at_zero": begin reset_at_zero = new(env, name); return reset_at_zero; end
+      "duplex_renumber": begin renumber = new(env, name); return renumber; end
       default: return null;
     endcase
   endfunction
