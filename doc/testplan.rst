@@ -269,6 +269,46 @@ comparison by accident.
        control-word messages for the next three quarters
      - ``CW0_LOST`` rises by the number of stored messages, or one more for
        the quarter under way
+   * - ``cw_window_renumber``
+     - ``cw``
+     - the tunnel both ways on an option-2 port with ``SEQ_WINDOW`` of 4
+       and an option-8 port with 2, beside two IQ flows each. Control-word
+       messages go first in frames with ``tuser`` set on ``tlast`` and again
+       in good frames, and one is never sent good. Port 0 then gets four
+       messages in a row outside its window, with a bad frame and a message
+       that is also early among them. Last, ``TX_OFFSET`` of port 0 is
+       rewritten 30 BFs into a quarter, with three quarters committed ahead
+     - every tunneled word of every BF outside the renumbering matches the
+       model, the first three window failures and the early message count
+       ``CW0_SEQUENCE`` and their quarters play zeros, the fourth failure is
+       accepted and later numbers follow it,
+       ``RX_BAD_FRAME`` equals the bad frames sent and no message of theirs
+       is counted, the stored quarters count ``CW0_LOST`` once at the
+       renumbering and again when begun empty, and every ``CWn`` counter
+       and the uplink control-word and IQ counters match the model
+   * - ``comp_options``
+     - ``comp``
+     - compressed flows both ways on an option-1, an option-2 and an
+       option-8 port at once (control words of 8, 16 and 128 bits), with
+       M from 8 to 16, N from 1 to 16, short and whole blocks, one
+       flexible port and one uncompressed flow on two of the ports
+     - every uplink message and every played sample matches the model bit
+       for bit, and every counter matches
+   * - ``duplex_renumber``
+     - ``duplex``
+     - four option-5 ports with 8 downlink and 16 uplink flows, traffic
+       made 8 BFs at a time without a pause. ``TX_OFFSET`` of port 1 is
+       moved back 37 BFs and 5 cycles, and 50 BFs later an off-schedule
+       radio frame pulse moves every port 7 radio frames on
+     - every BF outside the changeovers matches the model, no BF of the
+       new numbering starts within 33 cycles of the write or the pulse and
+       every BF start from then on has the new numbering's cycle, Z and X,
+       ``LOST`` matches the model 20 BFs after each jump (discarded stored
+       messages and BFs begun without a message) and at the end, messages
+       made before a jump are judged against the new numbering (``LATE``,
+       ``EARLY`` or ``DUPLICATE``), ``TIMING_RESYNC`` counts one, and the
+       uplink sends every message with no sequence skip and matching
+       counters
    * - ``reg_compressed_refusal``
      - ``comp``
      - ``UL_FLOW`` and ``DL_FLOW`` writes with ``COMPRESSED`` set and M = w,
@@ -357,6 +397,12 @@ flows after a stall), ``ul_deadline_first_beat`` (``DEADLINE`` read 0),
 (sequence numbers restarted at 0), ``cw_renumber_lost`` (``CW0_LOST``
 unchanged) and ``reg_compressed_refusal`` (no ``PSLVERR``) failed, and the
 others passed. With the fixes every one of them passes in ``make test``.
+
+``duplex_renumber`` (seed 8), ``comp_options`` (seed 1) and
+``cw_window_renumber`` (seed 1) pass on the present RTL, each run alone with
+``python3 dv/run_tests.py dv/top/<folder> --only <test>``, and the other
+tests of their three folders passed again after them. Each runs in under
+20 s of wall time.
 
 The receive-rate figures below come from ``python3 dv/run_tests.py
 dv/top/dl --only <test>`` and ``dv/top/cw --only <test>`` on seed 1. The

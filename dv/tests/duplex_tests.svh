@@ -272,16 +272,78 @@ class duplex_counter_clear_test extends duplex_base_test;
   endtask
 endclass
 
+// Every transmitted BF start with its Z and X
+class duplex_start_probe extends hfh_component;
+  virtual hfh_top_if vif;
+  longint start_cycle[NUM_PORTS][$];
+  int start_z[NUM_PORTS][$];
+  int start_x[NUM_PORTS][$];
+
+  function new(virtual hfh_top_if vif);
+    super.new("bf_starts");
+    this.vif = vif;
+  endfunction
+
+  virtual function void sample(longint unsigned cycle);
+    if (vif.rst_n !== 1'b1) return;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (vif.hfh_pcs_tx_valid[p] === 1'b1 && vif.hfh_pcs_tx_bf_start[p] === 1'b1) begin
+        start_cycle[p].push_back(longint'(cycle));
+        start_z[p].push_back(int'(vif.hfh_pcs_tx_z[p]));
+        start_x[p].push_back(int'(vif.hfh_pcs_tx_x[p]));
+      end
+    end
+  endfunction
+endclass
+
 // A TX_OFFSET write on one port, then a resynchronization of every port, with
 // frames flowing both ways throughout. Traffic is made a few BFs at a time in
 // the numbering of the moment, so messages made before a jump arrive after it
 // and are judged against the new numbering.
 class duplex_renumber_test extends duplex_base_test;
   bit feeding;
+  duplex_start_probe probe;
 
   function new(hfh_env env, string name);
     super.new(env, name);
+    probe = new(env.vif);
+    env.add(probe);
   endfunction
+
+  function longint start_phase(int port);
+    return (dl.time_base.port_start(port, 0) % DL_BF_CYCLES + DL_BF_CYCLES) % DL_BF_CYCLES;
+  endfunction
+
+  // The new numbering takes effect 33 cycles after the event. No BF of the
+  // new numbering starts before that unless the old one starts it too, and
+  // from then on every start is the new numbering's, on its boundary and
+  // with its Z and X. The old phase is that of the port's BF starts before.
+  // Three cycles either side allow for where the APB write is taken.
+  task automatic check_starts(int port, longint event_cycle, longint old_phase, string what);
+    longint new_phase = start_phase(port);
+    int seen = 0;
+    foreach (probe.start_cycle[port][i]) begin
+      longint cycle = probe.start_cycle[port][i];
+      longint bf = dl.time_base.port_bf_at(port, cycle);
+      bit on_new = ((cycle - new_phase) % DL_BF_CYCLES + DL_BF_CYCLES) % DL_BF_CYCLES == 0;
+      bit on_old = ((cycle - old_phase) % DL_BF_CYCLES + DL_BF_CYCLES) % DL_BF_CYCLES == 0;
+      if (cycle > event_cycle + 3 && cycle < event_cycle + 30 && on_new && !on_old)
+        dl.model.error($sformatf("%s: port %0d starts a BF of the new numbering in cycle %0d, %0d cycles after",
+                                 what, port, cycle, cycle - event_cycle));
+      if (cycle >= event_cycle + 36 && cycle < event_cycle + 4 * DL_BF_CYCLES) begin
+        seen++;
+        if (!on_new || probe.start_z[port][i] != dl_abs_z(bf) ||
+            probe.start_x[port][i] != dl_abs_x(bf))
+          dl.model.error($sformatf("%s: port %0d BF start in cycle %0d with Z %0d X %0d, expected Z %0d X %0d%s",
+                                   what, port, cycle, probe.start_z[port][i],
+                                   probe.start_x[port][i], dl_abs_z(bf), dl_abs_x(bf),
+                                   on_new ? "" : " on a BF boundary of the new numbering"));
+      end
+    end
+    if (seen < 3)
+      dl.model.error($sformatf("%s: port %0d started %0d BFs in the 4 BFs after the change", what,
+                               port, seen));
+  endtask
 
   // 4 uplink flows per port
   virtual task setup_uplink();
@@ -324,6 +386,8 @@ class duplex_renumber_test extends duplex_base_test;
 
   virtual task body();
     longint at;
+    longint taken;
+    longint old_phase[NUM_PORTS];
     set_eth();
     for (int p = 0; p < NUM_PORTS; p++) set_port(p, 5, 50 * p + 7);
     for (int f = 0; f < 8; f++) set_flow(f, f / 2, 9 + f, 2, f % 3);
@@ -347,21 +411,34 @@ class duplex_renumber_test extends duplex_base_test;
       env.cfg.port[1].tx_offset += TX_OFFSET_W'(37 * BF_CYCLES + 5);
       dl.time_base.tx_offset[1] = longint'(env.cfg.port[1].tx_offset);
       dl.model.ports[1].tx_offset = dl.time_base.tx_offset[1];
-      env.regs.write(HFH_TX_OFFSET(1), 32'(env.cfg.port[1].tx_offset));
-      hfh_log::info($sformatf("TX_OFFSET of port 1 written in cycle %0d", at));
+      old_phase[1] = (start_phase(1) + DL_BF_CYCLES - 5) % DL_BF_CYCLES;
+      fork
+        env.regs.write(HFH_TX_OFFSET(1), 32'(env.cfg.port[1].tx_offset));
+      join_none
+      @(env.apb.access_phase);
+      taken = longint'(env.cycle);
+      env.apb.bus.get(1);
+      env.apb.bus.put(1);
+      hfh_log::info($sformatf("TX_OFFSET of port 1 written in cycle %0d", taken));
     end
     run_bfs(20);
     check_lost("after the offset write");
+    if (!$test$plusargs("NO_OFFSET_WRITE")) check_starts(1, taken, old_phase[1], "TX_OFFSET");
     run_bfs(30);
 
     // Off-schedule pulse, every port jumps
     env.wait_cycles(env.rng.range(0, BF_CYCLES - 1));
     if (!$test$plusargs("NO_RESYNC")) begin
-      hfh_log::info($sformatf("resynchronizing pulse in cycle %0d", env.cycle));
+      foreach (old_phase[p]) old_phase[p] = start_phase(p);
       env.timing.pulse_now(start_rfn + 12'd7);
+      env.wait_cycles(2);
+      taken = longint'(env.timing.lock_cycle);
+      hfh_log::info($sformatf("resynchronizing pulse in cycle %0d", taken));
     end
     run_bfs(20);
     check_lost("after the resynchronization");
+    if (!$test$plusargs("NO_RESYNC"))
+      for (int p = 0; p < NUM_PORTS; p++) check_starts(p, taken, old_phase[p], "resynchronization");
     run_bfs(40);
     feeding = 1'b0;
     bfs = 60;
