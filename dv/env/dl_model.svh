@@ -562,7 +562,8 @@ class dl_model;
 
   // STORED MESSAGES DROPPED
   // Messages of the port's flows (or of one flow) whose first BF begins after
-  // cycle are discarded. Those committed within the margin may be either.
+  // cycle are discarded. Those committed within the margin may be either,
+  // and so may a message still under way, which the specification leaves open.
   function void discard(int port, int flow, longint cycle, longint margin, dl_check_e lost);
     foreach (messages[i]) begin
       dl_message message = messages[i];
@@ -571,7 +572,7 @@ class dl_model;
       if (message.port != port || !message.mask[DL_ACCEPTED]) continue;
       if (flow >= 0 && message.flow != flow) continue;
       begin_at = begin_cycle(port, message.abs_bf);
-      if (begin_at <= cycle - margin) continue;
+      if (begin_cycle(port, message.abs_bf + message.n() - 1) <= cycle - margin) continue;
       if (frame.last_cycle > cycle + margin) continue;
       if (frame.last_cycle + slack_of(frame) < cycle - margin && begin_at > cycle + margin) begin
         message.discard = DL_CHECK_YES;
@@ -712,10 +713,15 @@ class dl_model;
     blackout(port, cycle - 3 * DL_BF_CYCLES, settle);
 
     // What was lost so far is counted from the groups played, so it is kept
-    // before they go
+    // before they go. Groups that the old numbering begins until the jump
+    // takes effect may count LOST too.
     foreach (flows[f]) begin
       if (flows[f].enable && flows[f].port == port && lost_counting[f]) begin
+        longint lo_before, hi_before, lo_jump, hi_jump;
+        lost_range(f, cycle - 3 * DL_BF_CYCLES, lo_before, hi_before);
+        lost_range(f, cycle + DL_BF_CYCLES, lo_jump, hi_jump);
         pause_lost(f, cycle - 3 * DL_BF_CYCLES, cycle - 3 * DL_BF_CYCLES, settle);
+        lost_base_hi[f] += hi_jump - hi_before;
       end
     end
 
