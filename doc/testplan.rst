@@ -402,7 +402,8 @@ others passed. With the fixes every one of them passes in ``make test``.
 ``cw_window_renumber`` (seed 1) pass on the present RTL, each run alone with
 ``python3 dv/run_tests.py dv/top/<folder> --only <test>``, and the other
 tests of their three folders passed again after them. Each runs in under
-20 s of wall time.
+20 s of wall time. They needed changes to the downlink models that other
+folders share, so the ``dl`` folder was run again too.
 
 The receive-rate figures below come from ``python3 dv/run_tests.py
 dv/top/dl --only <test>`` and ``dv/top/cw --only <test>`` on seed 1. The
