@@ -578,8 +578,10 @@ uniform 180-bit containers.
    * - Scheduler event walk per BF
      - 64 flow steps and one start cycle per port event, 68 cycles
      - 87 cycles
-   * - Demapper pieces per 8 BFs
-     - at most 872, two per cycle, 436 cycles
+   * - Demapper row reads per lane per 8 BFs
+     - 512 pieces and about 350 row crossings, 432 reads per lane. With 44
+       flows of 260-bit containers, 352 pieces over two rows and 352 over
+       one, 528 reads per lane
      - 696 cycles
    * - Playout pieces per BF
      - at most 109, two per cycle, 55 cycles
@@ -605,6 +607,13 @@ uniform 180-bit containers.
    * - Pool in all
      - 967 in the worst phase
      - 1,024
+
+A demapper lane reads one row per cycle, and a piece reads every row it
+touches. The cutter gives first place to the other lane after a lone piece and
+after the pair that ends each BF of a container over 256 bits. The 256-bit
+pieces, which usually touch two rows, therefore alternate between the lanes.
+The demapper tests ``budget``, ``budget_mixed``, ``budget_pairs`` and
+``budget_pairs_packed`` measure 489, 638, 545 and 545 cycles.
 
 Area
 ----

@@ -296,3 +296,28 @@ before it.
      - Once no further message can be listed, the walker drops the beats
        after the last listed message and passes only the last beat.
      - parser ``tail_padding``
+
+Review of the redesigned units
+------------------------------
+
+A reading of the redesigned page buffer, scheduler, demapper, playout and
+compression datapath found the cases below. Each fix has a test that fails on
+the RTL before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 44 flows of 260-bit containers at 96 units and N = 8: every 256-bit
+       piece, which reads two rows, goes to the same demapper lane, so 8 BFs
+       take 713 to 721 cycles against 696 and the uplink falls behind for
+       good.
+     - high
+     - The pair that ends a BF of a container over 256 bits hands first
+       place to the other lane, and its second piece carries a flag so that
+       the appender turns with it. The budget counts row reads per lane.
+     - demapper ``budget_pairs``, ``budget_pairs_packed``

@@ -393,6 +393,7 @@ module hfh_ul_demapper
   logic                       cut_bf_end;
   logic                       cut_last;
   logic                       cut_pair;
+  logic                       cut_turn;  // pair that ends a BF of a container over 256 bits
   logic     [  NUM_LANES-1:0] lane_cmd_ready;
   logic     [ RING_BIT_W-1:0] cont_a_addr;
   logic     [ RING_BIT_W-1:0] cont_b_addr;
@@ -440,6 +441,7 @@ module hfh_ul_demapper
       cut_pair = 1'b0;
       cut_last = 1'b1;
     end
+    cut_turn = cut_pair && cut_bf_end && !cut_single;
   end
 
   // Ring slots one and two BFs after BF b, wrapping at R
@@ -473,7 +475,9 @@ module hfh_ul_demapper
   logic [NUM_LANES-1:0]                  lane_cmd_last;
 
   // A lone piece goes to first_lane and hands first place to the other lane, so single-piece
-  // messages keep both lanes reading.
+  // messages keep both lanes reading. A pair that ends a BF of a container over 256 bits hands
+  // it over too, because its first piece usually spans two rows and the second only one. The
+  // second piece of such a pair carries the pair flag so that the appender turns with it.
   logic                                  first_lane;
 
   // A control-word message passes the cutter in one cycle without a piece
@@ -500,7 +504,7 @@ module hfh_ul_demapper
       first_lane <= 1'b0;
     end else begin
       cut_count <= cut_count_next;
-      if (cut_issue && !cut_pair && !cut.cw) begin
+      if (cut_issue && !cut.cw && (!cut_pair || cut_turn)) begin
         first_lane <= !first_lane;
       end
       if (ctx_pop) begin
@@ -555,7 +559,7 @@ module hfh_ul_demapper
         lane_cmd_valid[lane] = cut_issue && cut_pair;
         lane_cmd_addr[lane]  = piece_b_addr;
         lane_cmd_len[lane]   = piece_b_len;
-        lane_cmd_pair[lane]  = 1'b0;
+        lane_cmd_pair[lane]  = cut_turn;
       end
       lane_cmd_last[lane] = cut_last;
     end

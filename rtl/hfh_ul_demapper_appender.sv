@@ -35,7 +35,8 @@ module hfh_ul_demapper_appender
   localparam int unsigned OUT_DEPTH = 2;
 
   // PAIR MERGE
-  // A lone piece moves the first piece of the next pair to the other lane, as in the cutter.
+  // A lone piece, or a pair whose second piece is flagged, moves the first piece of the next
+  // pair to the other lane, as in the cutter.
   logic                   first_lane;
   logic                   first_valid;
   logic [      ROW_W-1:0] first_data;
@@ -45,6 +46,7 @@ module hfh_ul_demapper_appender
   logic                   second_valid;
   logic [      ROW_W-1:0] second_data;
   logic [PIECE_LEN_W-1:0] second_len;
+  logic                   second_turn;
   logic                   pair_take;
   logic                   pair_valid;
   logic [     PAIR_W-1:0] pair_data;
@@ -62,6 +64,7 @@ module hfh_ul_demapper_appender
   assign second_valid = first_lane ? lane0_app_piece_valid : lane1_app_piece_valid;
   assign second_data = first_lane ? lane0_app_piece_data : lane1_app_piece_data;
   assign second_len = first_lane ? lane0_app_piece_len : lane1_app_piece_len;
+  assign second_turn = first_lane ? lane0_app_piece_pair : lane1_app_piece_pair;
 
   assign pair_take = !clear && first_valid && (!first_pair || second_valid)
                      && (!pair_valid || pair_accept);
@@ -90,7 +93,7 @@ module hfh_ul_demapper_appender
       end else if (pair_accept) begin
         pair_valid <= 1'b0;
       end
-      if (pair_take && !first_pair) begin
+      if (pair_take && (!first_pair || second_turn)) begin
         first_lane <= !first_lane;
       end
     end

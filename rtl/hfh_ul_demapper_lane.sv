@@ -17,7 +17,7 @@ module hfh_ul_demapper_lane
     input  logic [ RING_BIT_W-1:0] cut_lane_cmd_addr,   // bit address in the ring
     input  logic [PIECE_LEN_W-1:0] cut_lane_cmd_len,    // 1 to 256
     input  logic [     PAGE_W-1:0] cut_lane_cmd_page,   // first page of the ring
-    input  logic                   cut_lane_cmd_pair,   // lane 1 holds the other half of the pair
+    input  logic                   cut_lane_cmd_pair,   // pair start, or second piece that turns
     input  logic                   cut_lane_cmd_last,   // last piece of the message
 
     // POOL READS

@@ -771,6 +771,47 @@ module tb;
     #0.5 rst_n = 1'b1;
   endtask
 
+  // Eleven 260-bit containers per port of 24 units at N = 8, one message per flow. Every
+  // container splits into a 256-bit piece and a 4-bit piece in each BF.
+  task automatic budget_pairs(input int unsigned first_offset);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      regs_port_cfg[port].option = OPTION_W'(9);
+      regs_port_cfg[port].ul_ring_bfs = UL_RING_W'(24);
+      flow_list[port].delete();
+    end
+    regs_ul_table_sel = '0;
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      int unsigned index;
+      index = flow / NUM_PORTS;
+      regs_ul_flow_cfg[flow] = '0;
+      regs_ul_flow_cfg[flow].port = PORT_W'(flow % NUM_PORTS);
+      regs_ul_flow_cfg[flow].n_log2 = NLOG_W'(3);
+      if (index < 11) begin
+        regs_ul_flow_cfg[flow].enable = 1'b1;
+        regs_ul_flow_cfg[flow].width = WIDTH_W'(10);
+        regs_ul_flow_cfg[flow].samples = SAMPLES_W'(13);
+        regs_ul_flow_offset[0][flow] = IQ_BIT_W'(first_offset + index * 260);
+        flow_list[flow % NUM_PORTS].push_back(flow);
+      end
+    end
+    rsp_delay_min = 4;
+    rsp_delay_max = 4;
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      if (regs_ul_flow_cfg[flow].enable) begin
+        pick_q.push_back(make_pick(flow, 0));
+      end
+    end
+    wait_drained(20_000);
+    $display("budget: %0d messages of 8 BFs in %0d cycles (budget 696)", msgs_checked,
+             last_beat_cycle - first_pick_cycle);
+    if (msgs_checked != 44) begin
+      fail("not every message checked");
+    end
+    if (last_beat_cycle - first_pick_cycle > 696) begin
+      fail("budget exceeded");
+    end
+  endtask
+
   // TESTS
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -969,6 +1010,12 @@ module tb;
         if (last_beat_cycle - first_pick_cycle > 696) begin
           fail("budget exceeded");
         end
+      end
+      "budget_pairs": begin
+        budget_pairs(2);
+      end
+      "budget_pairs_packed": begin
+        budget_pairs(0);
       end
       "cw_mixed": begin
         // Control-word messages between IQ messages, with backpressure on every side
