@@ -321,3 +321,12 @@ the RTL before it.
        place to the other lane, and its second piece carries a flag so that
        the appender turns with it. The budget counts row reads per lane.
      - demapper ``budget_pairs``, ``budget_pairs_packed``
+   * - A downlink port disabled for 256 BFs or more with messages stored
+       ahead, then enabled again: the sweep clears valid bits only up to the
+       new position modulo the ring, so the old lap's messages play uncounted
+       in later BFs and the new ones are dropped as ``DUPLICATE``.
+     - high
+     - A port disable and a port enable each flush the port's flows as a
+       renumbering does, and committed messages not yet begun count
+       ``LOST``.
+     - page buffer ``lap_jump``, ``dl_port_off_long``

@@ -579,6 +579,17 @@ counts ``LOST`` once. The same holds when the port's option changes. A lost
 message that the port begins again after it is enabled, or after the option
 change, counts ``LOST`` again, as after a renumbering.
 
+A port disable discards every downlink message stored for the port's flows,
+as a renumbering does, and a port enable does the same. Each discarded
+committed message whose first BF the port had not begun counts ``LOST`` once.
+Messages accepted while the port is disabled are judged against the play
+position it had when it was disabled, and the enable discards them. A message
+of BF T+1 or T+2 can be discarded before the playout reads its valid bit, so
+it counts ``LOST`` at most once whether that bit was set or not. The discard
+of a flow after a renumbering, a port disable or a port enable sets its
+``FLOW_BUSY`` bit. Until the bit clears, a commit for the flow is dropped
+without a count and the playout finds its valid bits clear.
+
 A compressed flow's message is stored compressed and decompressed as it
 plays, so lost messages and zero fill give exact zero samples for compressed
 flows too. Bits of the IQ block that no container of the port's table covers are zero.

@@ -588,7 +588,8 @@ their layout.
      - RO
      - 0
      - ``DL_FLOW`` only, the page buffer is still releasing the flow after a
-       disable
+       disable of the flow, or after a renumbering, disable or enable of its
+       port
    * - 0x4
      - ``UL_BUDGET``
      - ``BUDGET``

@@ -466,6 +466,7 @@ module hfh_page_buffer
       .clk             (clk),
       .rst_n           (rst_n),
       .busy            (busy),
+      .regs_port_cfg   (regs_port_cfg),
       .regs_dl_flow_ctl(regs_dl_flow_ctl),
       .fmt_req         (pb_regs_flush_fmt_req),
       .fmt_flow        (pb_regs_flush_fmt_flow),

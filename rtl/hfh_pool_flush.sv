@@ -5,6 +5,7 @@ module hfh_pool_flush
     input logic                             clk,
     input logic                             rst_n,
     input logic                             busy,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
     input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
 
     // FORMAT READ, DATA IN THE CYCLE AFTER THE REQUEST
@@ -36,6 +37,11 @@ module hfh_pool_flush
     output hfh_flow_evt_t flow_evt
 );
 
+  logic [NUM_PORTS-1:0]               port_on;
+  logic [NUM_PORTS-1:0]               port_on_q;
+  logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
+  logic [NUM_PORTS-1:0]               restart;  // renumbered, switched off or on
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_FETCH,
@@ -61,7 +67,7 @@ module hfh_pool_flush
   logic   [    PORT_W-1:0]          port;
   logic   [MSG_SLOT_W-1:0]          slot_play;
   logic   [MSG_SLOT_W-1:0]          slot_swept;
-  logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_play_x;  // positions when the port was renumbered
+  logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_play_x;  // positions at the last restart
   logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_swept_x;
   logic   [           1:0]          word;
   logic   [          63:0]          lost_bits;
@@ -71,9 +77,33 @@ module hfh_pool_flush
   logic   [          63:0]          begun;
   logic                             last_entry;
 
+  // PORT RESTARTS
+  // The on state is the playout's own, so that an option change written with the enable also
+  // counts as a switch-off.
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+      port_on[index] = regs_port_cfg[index].enable && option_valid(regs_port_cfg[index].option) &&
+          (regs_port_cfg[index].option == option_q[index]);
+      restart[index] = tim_tx_renumber[index] || (port_on[index] != port_on_q[index]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_on_q <= '0;
+      option_q  <= '0;
+    end else begin
+      port_on_q <= port_on;
+      for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+        option_q[index] <= regs_port_cfg[index].option;
+      end
+    end
+  end
+
   // REQUESTS
-  // A renumbered port loses every committed message not yet begun, so its
-  // flows are flushed with lost counting.
+  // A port that is renumbered, switched off or switched on loses every committed message not
+  // yet begun, so its flows are flushed with lost counting. Without the flush on a port
+  // that was off for a lap or more, its valid bits would pass for the new lap's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled    <= '0;
@@ -90,7 +120,7 @@ module hfh_pool_flush
         if (enabled[index] && !regs_dl_flow_ctl[index].enable) begin
           pending[index] <= 1'b1;
         end
-        if (regs_dl_flow_ctl[index].enable && tim_tx_renumber[regs_dl_flow_ctl[index].port]) begin
+        if (regs_dl_flow_ctl[index].enable && restart[regs_dl_flow_ctl[index].port]) begin
           pending[index]    <= 1'b1;
           count_lost[index] <= 1'b1;
         end
@@ -199,13 +229,13 @@ module hfh_pool_flush
   endfunction
 
   // LOST MESSAGES
-  // The positions are taken in the cycle of the renumber pulse, before the
+  // The positions are taken in the cycle of the restart, before the
   // playout jumps. Slots from the swept position up to the play position have
   // been begun and do not count, and every valid bit behind the swept position
   // is already clear.
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < NUM_PORTS; index++) begin
-      if (tim_tx_renumber[index]) begin
+      if (restart[index]) begin
         renumber_play_x[index]  <= play_pos[index].x;
         renumber_swept_x[index] <= swept_pos[index].x;
       end

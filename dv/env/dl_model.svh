@@ -549,8 +549,10 @@ class dl_model;
 
   // STORED MESSAGES DROPPED
   // Messages of the port's flows (or of one flow) whose first BF begins after
-  // cycle are discarded. Those committed within the margin may be either.
-  function void discard(int port, int flow, longint cycle, longint margin, dl_check_e lost);
+  // cycle are discarded. Those committed within the margin may be either, and
+  // with keep_maybe they stay so at a later discard.
+  function void discard(int port, int flow, longint cycle, longint margin, dl_check_e lost,
+                        bit keep_maybe = 1'b0);
     foreach (messages[i]) begin
       dl_message message = messages[i];
       dl_frame frame = frames_by_id(message.frame_id);
@@ -560,7 +562,9 @@ class dl_model;
       begin_at = begin_cycle(port, message.abs_bf);
       if (begin_at <= cycle - margin) continue;
       if (frame.last_cycle > cycle + margin) continue;
-      if (frame.last_cycle + slack_of(frame) < cycle - margin && begin_at > cycle + margin) begin
+      if (keep_maybe && message.discard == DL_CHECK_MAYBE) begin
+        if (lost != DL_CHECK_NO) message.discard_lost = DL_CHECK_MAYBE;
+      end else if (frame.last_cycle + slack_of(frame) < cycle - margin && begin_at > cycle + margin) begin
         message.discard = DL_CHECK_YES;
         message.discard_lost = lost;
       end else begin
@@ -705,6 +709,13 @@ class dl_model;
         pause_lost(f, cycle - 3 * DL_BF_CYCLES, cycle - 3 * DL_BF_CYCLES, settle);
       end
     end
+  endfunction
+
+  // A port disable or enable discards the port's stored messages as a
+  // renumbering does. A commit racing an earlier switch may have been dropped
+  // uncounted, so it stays uncertain.
+  function void port_switched(int port, longint cycle);
+    discard(port, -1, cycle, 4 * DL_BF_CYCLES, DL_CHECK_YES, 1'b1);
   endfunction
 
   function void renumber_all(longint cycle);

@@ -87,6 +87,7 @@ class dl_option_change_test extends dl_base_test;
     env.regs.port_on[port] = 1'b0;
     env.cfg.port[port].enable = 1'b0;
     dl.model.ports[port].enable = 1'b0;
+    dl.model.port_switched(port, off_at);
     run_bfs(int'(off_bfs));
 
     // New option and a ring for it, then enable
@@ -104,6 +105,7 @@ class dl_option_change_test extends dl_base_test;
                                         (32'(option) << HFH_PORT_CTRL_OPTION_SHIFT));
     env.regs.port_on[port] = 1'b1;
     on_at = env.cycle;
+    dl.model.port_switched(port, on_at);
 
     // Every BF that starts after the enable is checked at the new option
     foreach (dl.model.blackout_from[port][i])
@@ -115,4 +117,73 @@ class dl_option_change_test extends dl_base_test;
     hfh_log::info($sformatf("port %0d off in cycle %0d, on at option %0d in cycle %0d", port,
                             off_at, option, on_at));
   endtask
+endclass
+
+// PORT OFF FOR MORE THAN A LAP
+// Port 0 is disabled with messages of its flows stored up to 110 BFs ahead,
+// stays off for 300 BFs and is enabled again at another option. The stored
+// messages are discarded and count LOST. The ring slots they held come round
+// in the BFs after the enable, where every container must hold its own BF's
+// message or zeros, and the new messages for those slots must be accepted.
+class dl_port_off_long_test extends dl_option_change_test;
+  function new(hfh_env env, string name);
+    super.new(env, name, 300);
+  endfunction
+
+  virtual task body();
+    longint from_cycle;
+    longint resume_cycle;
+    longint to_cycle;
+    longint lead_min;
+    longint lead_max;
+    set_eth();
+    for (int p = 0; p < NUM_PORTS; p++) set_port(p, first_option[p], 0, p != 2);
+    set_flow(0, 0, 12, 4, 0);
+    set_flow(1, 0, 16, 3, 2);
+    set_flow(2, 1, 10, 3, 1);
+    set_flow(3, 1, 8, 4, 0);
+    set_flow(4, 2, 14, 2, 3);
+    set_flow(5, 2, 9, 5, 0);
+    set_flow(6, 3, 20, 5, 0);
+    set_flow(7, 3, 11, 6, 2);
+    for (int f = 0; f < 8; f++) if (f / 2 != 2) add_entry(f / 2, f);
+    begin
+      int flows[$] = '{4, 5};
+      place_flexible(2, flows);
+    end
+
+    start();
+    traffic.use_enabled_flows();
+    lead_min = traffic.lead_min;
+    lead_max = traffic.lead_max;
+
+    // Port 0's messages for the 110 BFs after the disable all arrive before it
+    from_cycle = env.cycle + lead_max + 4 * BF_CYCLES;
+    change_at[0] = from_cycle + 150 * BF_CYCLES;
+    resume_cycle = change_at[0] + (off_bfs + 10) * BF_CYCLES + lead_max;
+    to_cycle = resume_cycle + 120 * BF_CYCLES;
+    bfs = int'((to_cycle - env.cycle) / BF_CYCLES);
+    make_span(from_cycle, change_at[0] - 4, -1);
+    make_span(change_at[0] - 4, to_cycle, 0);
+    traffic.lead_min = 120 * BF_CYCLES;
+    traffic.lead_max = 120 * BF_CYCLES;
+    make_port(change_at[0] - 4, change_at[0] + 110 * BF_CYCLES, 0);
+    traffic.lead_min = lead_min;
+    traffic.lead_max = lead_max;
+    make_port(resume_cycle, to_cycle, 0);
+
+    env.wait_until(longint'(change_at[0]));
+    change_option(0, second_option[0]);
+    finish_traffic();
+  endtask
+
+  // Messages for groups of one port that begin in the span
+  function void make_port(longint from_cycle, longint to_cycle, int port);
+    int all[$];
+    all = traffic.flows;
+    traffic.flows.delete();
+    foreach (all[i]) if (dl.model.flows[all[i]].port == port) traffic.flows.push_back(all[i]);
+    traffic.make(from_cycle, to_cycle);
+    traffic.flows = all;
+  endfunction
 endclass

@@ -53,6 +53,7 @@ package dl_tests_pkg;
     dl_seq_run_test seq_run;
     dl_switch_test switch_test;
     dl_option_change_test option_change;
+    dl_port_off_long_test port_off_long;
     dl_jumbo_test jumbo;
     dl_rx_rate_test rx_rate;
     case (name)
@@ -86,6 +87,7 @@ package dl_tests_pkg;
       "dl_option_change": begin option_change = new(env, name, 2); return option_change; end
       "dl_option_change_quick": begin option_change = new(env, name, 0); return option_change; end
       "dl_option_change_long": begin option_change = new(env, name, 20); return option_change; end
+      "dl_port_off_long": begin port_off_long = new(env, name); return port_off_long; end
       "dl_jumbo": begin jumbo = new(env, name); return jumbo; end
       "rx_rate_min_frames": begin rx_rate = new(env, name, DL_RATE_ONE_MESSAGE); return rx_rate; end
       "rx_rate_min_frames_three": begin

@@ -1216,6 +1216,62 @@ module tb;
     read_back_ring(7, 0, 16);
   endtask
 
+  // A port switched off and on again 266 BFs later: the messages stored at the switch-off are
+  // discarded and count LOST once, and none of their valid bits passes for the next lap.
+  task automatic test_lap_jump();
+    regs_port_cfg[2].option <= OPTION_W'(3);
+    regs_port_cfg[2].enable <= 1'b1;
+    configure_flow(3, 2, 0, 64, 256, 64);
+    set_positions(2, 0, 0);
+    wait_sweep_passes(1);
+    for (int page_slot = 0; page_slot < 16; page_slot++) begin
+      ring_write(3, page_slot, 0, '1, random_row());
+    end
+    for (int slot = 20; slot < 40; slot++) begin
+      commit_message(3, 2, slot, 0, 0, slot, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    check_free_pages("before the switch-off");
+    lost_events[3] = 0;
+
+    // Off, with the positions frozen
+    regs_port_cfg[2].enable <= 1'b0;
+    wait_cycles(2);
+    while (pb_regs_flow_busy[3]) @(posedge clk);
+    for (int page_slot = 0; page_slot < 64; page_slot++) begin
+      dl_mapped.delete(page_slot_key(3, page_slot));
+    end
+    check_free_pages("after the switch-off");
+    if (lost_events[3] != 20) begin
+      fail($sformatf("%0d messages counted lost at the switch-off, expected 20", lost_events[3]));
+    end
+
+    // On again, and the playout jumps to hyperframe 1, BF 10
+    regs_port_cfg[2].enable <= 1'b1;
+    wait_cycles(2);
+    set_positions(2, 12, 10, 1);
+    wait_sweep_passes(2);
+    while (pb_regs_flow_busy[3]) @(posedge clk);
+    for (int slot = 20; slot < 40; slot++) begin
+      playout_check(3, slot, 1'b0);
+    end
+    wait_idle();
+    check_free_pages("after the jump");
+    if (lost_events[3] != 20) begin
+      fail($sformatf("%0d messages counted lost in all, expected 20", lost_events[3]));
+    end
+
+    // The new lap's messages are accepted and play
+    for (int slot = 20; slot < 40; slot++) begin
+      commit_message(3, 2, slot, 0, 1, slot, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    for (int slot = 20; slot < 40; slot++) begin
+      playout_check(3, slot, 1'b1);
+    end
+    wait_idle();
+  endtask
+
   // A downlink reset frees every page and clears every valid bit.
   task automatic test_dl_clear();
     configure_flow(8, 3, 0, 32, 500, 32);
@@ -1559,6 +1615,7 @@ module tb;
         test_renumber();
       end
       "dl_clear":         test_dl_clear();
+      "lap_jump":         test_lap_jump();
       "reset_traffic":    test_reset_traffic();
       "read_after_write": test_read_after_write();
       "row_order":        test_row_order();
