@@ -330,3 +330,10 @@ the RTL before it.
        renumbering does, and committed messages not yet begun count
        ``LOST``.
      - page buffer ``lap_jump``, ``dl_port_off_long``
+   * - A downlink flow disabled between the playout's read of its enable and
+       the resolve of its valid check: the pool answers the flushed bit as
+       clear and ``LOST`` counts for a flow that is no longer enabled.
+     - medium
+     - The resolve raises the ``LOST`` event only while the flow is still
+       enabled.
+     - playout ``disable_window``

@@ -580,6 +580,7 @@ module hfh_playout_walker
   logic resolve;
   logic resolve_set;
   logic resolve_play;
+  logic resolve_lost;
 
   assign resolve      = desc_head_valid && (!desc_head.check || (vrsp_count != '0)) &&
                         (wk_ct_count < OUT_CNT_W'(OUT_DEPTH));
@@ -587,6 +588,8 @@ module hfh_playout_walker
   assign resolve_play = desc_head.check ? resolve_set :
                         (flow_checked_q[desc_head.flow] && flow_valid_q[desc_head.flow] &&
                          (flow_tag_q[desc_head.flow] == desc_head.msg_slot));
+  // A flow disabled since the walk had its valid bit flushed, which is no loss
+  assign resolve_lost = !resolve_set && !regs_dl_clear && regs_dl_flow_ctl[desc_head.flow].enable;
   assign desc_pop = resolve;
   assign vrsp_pop = {1'b0, resolve && desc_head.check};
   assign out_push = resolve && (desc_head.last || (resolve_play && !regs_dl_clear));
@@ -605,7 +608,7 @@ module hfh_playout_walker
         flow_checked_q[desc_head.flow] <= 1'b1;
         flow_valid_q[desc_head.flow]   <= resolve_set;
         flow_tag_q[desc_head.flow]     <= desc_head.msg_slot;
-        pl_regs_evt.valid              <= !resolve_set && !regs_dl_clear;
+        pl_regs_evt.valid              <= resolve_lost;
       end
       // A flow missing from its port's BF loses its state, so that it asks
       // for the valid bit again when it comes back in the middle of a message.

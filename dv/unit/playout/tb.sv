@@ -349,7 +349,8 @@ module tb #(
         vchk_rsp_t rsp;
         rsp.due = cycle + $urandom_range(latency_max, 1);
         if (vchk_queue.size() != 0 && vchk_queue[$].due > rsp.due) rsp.due = vchk_queue[$].due;
-        rsp.set = msg_valid[vchk_flow][vchk_slot];
+        // A disabled flow is being flushed and reports no valid bit
+        rsp.set = msg_valid[vchk_flow][vchk_slot] && flow_cfg[vchk_flow].enable;
         answered[vchk_flow][vchk_slot] = rsp.set;
         vchk_queue.push_back(rsp);
       end
@@ -1163,6 +1164,33 @@ module tb #(
         end
         run_bfs(6);
         expect_compared(30);
+      end
+      "disable_window": begin
+        // Every message of the flow is committed. It is disabled at each offset up to 30
+        // cycles after the BF start that begins a message, and LOST must never count.
+        set_port(0, 3, 10);
+        make_flow(0, 0, 12, 4, 0, 100);
+        table_range[0][0].first = '0;
+        table_range[0][0].count = 1;
+        table_entry[0][0].flow = '0;
+        table_entry[0][0].offset = '0;
+        next_flow = 1;
+        next_entry = 1;
+        start_traffic();
+        unchecked_until[0] = 1 << 30;
+        run_bfs(4);
+        for (int unsigned offset = 0; offset <= 30; offset++) begin
+          do @(posedge clk); while (!port_time[0].bf_start);
+          repeat (offset) @(posedge clk);
+          @(negedge clk);
+          flow_cfg[0].enable = 1'b0;
+          run_bfs(3);
+          wait_between_bfs(0);
+          flow_cfg[0].enable = 1'b1;
+          run_bfs(1);
+        end
+        run_bfs(4);
+        if (lost_count[0] != 0) report($sformatf("%0d messages counted lost", lost_count[0]));
       end
       "reset": begin
         random_ports(85);
