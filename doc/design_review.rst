@@ -326,9 +326,10 @@ the RTL before it.
        new position modulo the ring, so the old lap's messages play uncounted
        in later BFs and the new ones are dropped as ``DUPLICATE``.
      - high
-     - A port disable and a port enable each flush the port's flows as a
-       renumbering does, and committed messages not yet begun count
-       ``LOST``.
+     - A port disable and a port enable each clear the valid bits of the
+       port's flows, and committed messages not yet begun count ``LOST``.
+       The pages are left to the sweep, because a frame whose rows straddle
+       the flush can still commit after it.
      - page buffer ``lap_jump``, ``dl_port_off_long``
    * - A downlink flow disabled between the playout's read of its enable and
        the resolve of its valid check: the pool answers the flushed bit as

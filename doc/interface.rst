@@ -589,6 +589,9 @@ it counts ``LOST`` at most once whether that bit was set or not. The discard
 of a flow after a renumbering, a port disable or a port enable sets its
 ``FLOW_BUSY`` bit. Until the bit clears, a commit for the flow is dropped
 without a count and the playout finds its valid bits clear.
+The pages of messages discarded by a port disable or enable stay in use while
+the port is disabled and until the release sweep passes them, at most 256 BFs
+after the enable.
 
 A compressed flow's message is stored compressed and decompressed as it
 plays, so lost messages and zero fill give exact zero samples for compressed

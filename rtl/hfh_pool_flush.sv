@@ -40,7 +40,10 @@ module hfh_pool_flush
   logic [NUM_PORTS-1:0]               port_on;
   logic [NUM_PORTS-1:0]               port_on_q;
   logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
+  logic [NUM_PORTS-1:0]               switched;  // switched off or on
   logic [NUM_PORTS-1:0]               restart;  // renumbered, switched off or on
+  logic [NUM_FLOWS-1:0]               keep_pages;  // flush of a port switch only
+  logic                               flow_keep_pages;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -84,7 +87,8 @@ module hfh_pool_flush
     for (int unsigned index = 0; index < NUM_PORTS; index++) begin
       port_on[index] = regs_port_cfg[index].enable && option_valid(regs_port_cfg[index].option) &&
           (regs_port_cfg[index].option == option_q[index]);
-      restart[index] = tim_tx_renumber[index] || (port_on[index] != port_on_q[index]);
+      switched[index] = port_on[index] != port_on_q[index];
+      restart[index] = tim_tx_renumber[index] || switched[index];
     end
   end
 
@@ -104,11 +108,14 @@ module hfh_pool_flush
   // A port that is renumbered, switched off or switched on loses every committed message not
   // yet begun, so its flows are flushed with lost counting. Without the flush on a port
   // that was off for a lap or more, its valid bits would pass for the new lap's.
+  // The flush of a port switch clears the valid bits only and leaves the pages to the sweep,
+  // because a frame whose rows straddle the flush can still commit once it is done.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled    <= '0;
       pending    <= '0;
       count_lost <= '0;
+      keep_pages <= '0;
     end else begin
       for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
         enabled[index] <= regs_dl_flow_ctl[index].enable;
@@ -116,17 +123,27 @@ module hfh_pool_flush
             (flow == FLOW_W'(index))) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
+          keep_pages[index] <= 1'b0;
         end
-        if (enabled[index] && !regs_dl_flow_ctl[index].enable) begin
-          pending[index] <= 1'b1;
-        end
-        if (regs_dl_flow_ctl[index].enable && restart[regs_dl_flow_ctl[index].port]) begin
+        if (regs_dl_flow_ctl[index].enable && switched[regs_dl_flow_ctl[index].port] &&
+            (!pending[index] || keep_pages[index])) begin
           pending[index]    <= 1'b1;
           count_lost[index] <= 1'b1;
+          keep_pages[index] <= 1'b1;
+        end
+        if (enabled[index] && !regs_dl_flow_ctl[index].enable) begin
+          pending[index]    <= 1'b1;
+          keep_pages[index] <= 1'b0;
+        end
+        if (regs_dl_flow_ctl[index].enable && tim_tx_renumber[regs_dl_flow_ctl[index].port]) begin
+          pending[index]    <= 1'b1;
+          count_lost[index] <= 1'b1;
+          keep_pages[index] <= 1'b0;
         end
         if (busy) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
+          keep_pages[index] <= 1'b0;
         end
       end
     end
@@ -170,7 +187,7 @@ module hfh_pool_flush
           state <= ST_MAP;
         end
         ST_MAP: begin
-          if ((map_size == '0) || (map_ready && last_entry)) begin
+          if ((map_size == '0) || flow_keep_pages || (map_ready && last_entry)) begin
             state <= ST_VALID;
           end
         end
@@ -200,6 +217,7 @@ module hfh_pool_flush
     if ((state == ST_IDLE) && pick_valid) begin
       flow            <= pick;
       flow_count_lost <= count_lost[pick];
+      flow_keep_pages <= keep_pages[pick];
       n_log2          <= regs_dl_flow_ctl[pick].n_log2;
       port            <= regs_dl_flow_ctl[pick].port;
       entry_index     <= '0;
@@ -261,7 +279,7 @@ module hfh_pool_flush
   end
 
   // OUTPUTS
-  assign map_valid   = (state == ST_MAP) && (map_size != '0);
+  assign map_valid   = (state == ST_MAP) && (map_size != '0) && !flow_keep_pages;
   assign map_entry   = map_base + MAP_W'(entry_index);
   assign clear_valid = (state == ST_VALID);
   assign clear_flow  = flow;

@@ -50,6 +50,7 @@ class dl_model;
   longint lost_base_hi[hfh_pkg::NUM_FLOWS];
   longint paused_at[hfh_pkg::NUM_FLOWS];
   bit lost_counting[hfh_pkg::NUM_FLOWS];
+  longint port_switches[hfh_pkg::NUM_PORTS][$];  // cycles of port disables and enables
 
   int errors;
   hfh_rng rng;
@@ -377,7 +378,10 @@ class dl_model;
     foreach (run[f]) state[f].window_fails = run[f];
 
     // Commit in order
-    foreach (frame.messages[i]) commit(frame.messages[i]);
+    foreach (frame.messages[i]) begin
+      switch_race(frame.messages[i], frame);
+      commit(frame.messages[i]);
+    end
   endfunction
 
   // The window is judged against the state at the start of the frame, while
@@ -715,7 +719,22 @@ class dl_model;
   // renumbering does. A commit racing an earlier switch may have been dropped
   // uncounted, so it stays uncertain.
   function void port_switched(int port, longint cycle);
+    port_switches[port].push_back(cycle);
     discard(port, -1, cycle, 4 * DL_BF_CYCLES, DL_CHECK_YES, 1'b1);
+  endfunction
+
+  // A commit while the switch's flush runs is dropped uncounted, one before
+  // it is discarded and counts LOST, and one after it plays
+  function void switch_race(dl_message message, dl_frame frame);
+    if (!message.mask[DL_ACCEPTED]) return;
+    foreach (port_switches[message.port][i]) begin
+      longint at = port_switches[message.port][i];
+      if (frame.last_cycle >= at - 4 * DL_BF_CYCLES && frame.last_cycle <= at + 4 * DL_BF_CYCLES) begin
+        message.mask[DL_DISCARDED] = 1'b1;
+        message.discard = DL_CHECK_MAYBE;
+        message.discard_lost = DL_CHECK_MAYBE;
+      end
+    end
   endfunction
 
   function void renumber_all(longint cycle);

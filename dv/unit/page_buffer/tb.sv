@@ -1217,7 +1217,8 @@ module tb;
   endtask
 
   // A port switched off and on again 266 BFs later: the messages stored at the switch-off are
-  // discarded and count LOST once, and none of their valid bits passes for the next lap.
+  // discarded and count LOST once, and none of their valid bits passes for the next lap. The
+  // pages stay mapped until the sweep passes them.
   task automatic test_lap_jump();
     regs_port_cfg[2].option <= OPTION_W'(3);
     regs_port_cfg[2].enable <= 1'b1;
@@ -1238,9 +1239,6 @@ module tb;
     regs_port_cfg[2].enable <= 1'b0;
     wait_cycles(2);
     while (pb_regs_flow_busy[3]) @(posedge clk);
-    for (int page_slot = 0; page_slot < 64; page_slot++) begin
-      dl_mapped.delete(page_slot_key(3, page_slot));
-    end
     check_free_pages("after the switch-off");
     if (lost_events[3] != 20) begin
       fail($sformatf("%0d messages counted lost at the switch-off, expected 20", lost_events[3]));
@@ -1256,7 +1254,6 @@ module tb;
       playout_check(3, slot, 1'b0);
     end
     wait_idle();
-    check_free_pages("after the jump");
     if (lost_events[3] != 20) begin
       fail($sformatf("%0d messages counted lost in all, expected 20", lost_events[3]));
     end
