@@ -132,6 +132,7 @@ module hfh_page_buffer
   logic          [  NUM_LANES-1:0][    PAGE_W-1:0] lookup_page;
 
   logic          [  NUM_FLOWS-1:0]                 flow_busy;
+  logic          [  NUM_FLOWS-1:0]                 flow_freeing;  // flushed with its pages
   logic                                            sweep_map_valid;
   logic                                            sweep_map_ready;
   logic          [      MAP_W-1:0]                 sweep_map_entry;
@@ -292,7 +293,8 @@ module hfh_page_buffer
       map_op_entry = sweep_map_entry;
     end else begin
       map_op_alloc = 1'b1;
-      map_op_drop  = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;
+      map_op_drop  = flow_freeing[rp_pb_wr.addr.flow] ||
+          !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;
       map_op_entry = regs_dl_map_base[rp_pb_wr.addr.flow] + rp_pb_wr.addr.page_slot;
     end
   end
@@ -475,6 +477,7 @@ module hfh_page_buffer
       .play_pos        (pl_pb_play_pos),
       .swept_pos       (pb_rp_swept_pos),
       .flow_busy       (flow_busy),
+      .flow_freeing    (flow_freeing),
       .map_valid       (flush_map_valid),
       .map_ready       (flush_map_ready),
       .map_entry       (flush_map_entry),

@@ -19,6 +19,7 @@ module hfh_pool_flush
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] play_pos,
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] swept_pos,
     output logic             [NUM_FLOWS-1:0] flow_busy,
+    output logic             [NUM_FLOWS-1:0] flow_freeing,
 
     // PAGE SLOT FREE
     output logic             map_valid,
@@ -161,6 +162,7 @@ module hfh_pool_flush
   end
 
   assign flow_busy  = pending;
+  assign flow_freeing = pending & ~keep_pages;
 
   // The format of a pending flow is stable, because its registers stay locked
   // while the flow is busy.
