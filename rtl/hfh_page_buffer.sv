@@ -441,6 +441,8 @@ module hfh_page_buffer
   );
 
   // RELEASE SWEEP
+  // A flush that keeps the pages keeps the flow's cursor too, so that the sweep still frees
+  // the pages behind the release position.
   hfh_pool_sweep u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -449,7 +451,7 @@ module hfh_page_buffer
       .fmt_req         (pb_regs_sweep_fmt_req),
       .fmt_flow        (pb_regs_sweep_fmt_flow),
       .fmt             (regs_pb_sweep_fmt),
-      .flow_busy       (flow_busy),
+      .flow_busy       (flow_freeing),
       .release_pos     (pl_pb_release_pos),
       .map_valid       (sweep_map_valid),
       .map_ready       (sweep_map_ready),
