@@ -330,7 +330,7 @@ the RTL before it.
        port's flows, and committed messages not yet begun count ``LOST``.
        The pages are left to the sweep, because a frame whose rows straddle
        the flush can still commit after it.
-     - page buffer ``lap_jump``, ``dl_port_off_long``
+     - page buffer ``lap_jump``, ``switch_disable``, ``dl_port_off_long``
    * - A downlink flow disabled between the playout's read of its enable and
        the resolve of its valid check: the pool answers the flushed bit as
        clear and ``LOST`` counts for a flow that is no longer enabled.

@@ -110,7 +110,8 @@ module hfh_pool_flush
   // yet begun, so its flows are flushed with lost counting. Without the flush on a port
   // that was off for a lap or more, its valid bits would pass for the new lap's.
   // The flush of a port switch clears the valid bits only and leaves the pages to the sweep,
-  // because a frame whose rows straddle the flush can still commit once it is done.
+  // because a frame whose rows straddle the flush can still commit once it is done. A flow
+  // disabled or renumbered during such a flush stays pending for one that frees its pages.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled    <= '0;
@@ -121,7 +122,7 @@ module hfh_pool_flush
       for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
         enabled[index] <= regs_dl_flow_ctl[index].enable;
         if ((state == ST_COUNT) && (lost_bits == '0) && (word == 2'd3) &&
-            (flow == FLOW_W'(index))) begin
+            (flow == FLOW_W'(index)) && (!flow_keep_pages || keep_pages[index])) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
           keep_pages[index] <= 1'b0;

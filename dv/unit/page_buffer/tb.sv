@@ -1269,6 +1269,30 @@ module tb;
     wait_idle();
   endtask
 
+  // A flow disabled while the flush of its port's switch-off runs still has its pages freed.
+  task automatic test_switch_disable();
+    regs_port_cfg[2].option <= OPTION_W'(3);
+    regs_port_cfg[2].enable <= 1'b1;
+    configure_flow(3, 2, 0, 64, 256, 64);
+    for (int page_slot = 0; page_slot < 16; page_slot++) begin
+      ring_write(3, page_slot, 0, '1, random_row());
+    end
+    for (int slot = 20; slot < 40; slot++) begin
+      commit_message(3, 2, slot, 0, 0, slot, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    regs_port_cfg[2].enable <= 1'b0;
+    wait_cycles(4);
+    if (!pb_regs_flow_busy[3]) begin
+      fail("flush of the switch-off already done");
+    end
+    disable_flow(3);
+    check_free_pages("after the disable");
+    for (int slot = 0; slot < 64; slot++) begin
+      valid_query(3, slot, 1'b0);
+    end
+  endtask
+
   // A downlink reset frees every page and clears every valid bit.
   task automatic test_dl_clear();
     configure_flow(8, 3, 0, 32, 500, 32);
@@ -1613,6 +1637,7 @@ module tb;
       end
       "dl_clear":         test_dl_clear();
       "lap_jump":         test_lap_jump();
+      "switch_disable":   test_switch_disable();
       "reset_traffic":    test_reset_traffic();
       "read_after_write": test_read_after_write();
       "row_order":        test_row_order();
