@@ -301,8 +301,8 @@ Review of the redesigned units
 ------------------------------
 
 A reading of the redesigned page buffer, scheduler, demapper, playout and
-compression datapath found the cases below. Each fix has a test that fails on
-the RTL before it.
+compression datapath found the cases below. The first test named for each
+case fails on the RTL before its fix.
 
 .. list-table::
    :header-rows: 1
