@@ -426,3 +426,45 @@ row says otherwise.
      - One layout config and one SDC for every unit, setup and hold at both
        corners, and ``make netlist-sim`` for the synthesized netlists.
      - ``make pnr``, ``make netlist-sim`` (partial results in the README)
+
+Review of the redesigned units
+------------------------------
+
+A reading of the redesigned page buffer, scheduler, demapper, playout and
+compression datapath found the cases below. The first test named for each
+case fails on the RTL before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 44 flows of 260-bit containers at 96 units and N = 8: every 256-bit
+       piece, which reads two rows, goes to the same demapper lane, so 8 BFs
+       take 713 to 721 cycles against 696 and the uplink falls behind for
+       good.
+     - high
+     - The pair that ends a BF of a container over 256 bits hands first
+       place to the other lane, and its second piece carries a flag so that
+       the appender turns with it. The budget counts row reads per lane.
+     - demapper ``budget_pairs``, ``budget_pairs_packed``
+   * - A downlink port disabled for 256 BFs or more with messages stored
+       ahead, then enabled again: the sweep clears valid bits only up to the
+       new position modulo the ring, so the old lap's messages play uncounted
+       in later BFs and the new ones are dropped as ``DUPLICATE``.
+     - high
+     - A port disable and a port enable each clear the valid bits of the
+       port's flows, and committed messages not yet begun count ``LOST``.
+       The pages are left to the sweep, because a frame whose rows straddle
+       the flush can still commit after it.
+     - page buffer ``lap_jump``, ``switch_disable``, ``dl_port_off_long``
+   * - A downlink flow disabled between the playout's read of its enable and
+       the resolve of its valid check: the pool answers the flushed bit as
+       clear and ``LOST`` counts for a flow that is no longer enabled.
+     - medium
+     - The resolve raises the ``LOST`` event only while the flow is still
+       enabled.
+     - playout ``disable_window``

@@ -155,6 +155,7 @@ module hfh_page_buffer
   logic          [   NUM_LANES-1:0][ARRAY_PAGE_W-1:0] lookup_page;
 
   logic          [   NUM_FLOWS-1:0]                   flow_busy;
+  logic          [   NUM_FLOWS-1:0]                   flow_freeing;  // flushed with its pages
   logic                                               sweep_map_valid;
   logic                                               sweep_map_ready;
   logic          [       MAP_W-1:0]                   sweep_map_entry;
@@ -318,7 +319,8 @@ module hfh_page_buffer
       map_op_entry = sweep_map_entry;
     end else begin
       map_op_alloc = 1'b1;
-      map_op_drop  = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;
+      map_op_drop  = flow_freeing[rp_pb_wr.addr.flow] ||
+          !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;
       map_op_entry = regs_dl_map_base[rp_pb_wr.addr.flow] + rp_pb_wr.addr.page_slot;
     end
   end
@@ -467,6 +469,8 @@ module hfh_page_buffer
   );
 
   // RELEASE SWEEP
+  // A flush that keeps the pages keeps the flow's cursor too, so that the sweep still frees
+  // the pages behind the release position.
   hfh_pool_sweep u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -475,7 +479,7 @@ module hfh_page_buffer
       .fmt_req         (pb_regs_sweep_fmt_req),
       .fmt_flow        (pb_regs_sweep_fmt_flow),
       .fmt             (regs_pb_sweep_fmt),
-      .flow_busy       (flow_busy),
+      .flow_busy       (flow_freeing),
       .release_pos     (pl_pb_release_pos),
       .map_valid       (sweep_map_valid),
       .map_ready       (sweep_map_ready),
@@ -494,6 +498,7 @@ module hfh_page_buffer
       .clk             (clk),
       .rst_n           (rst_n),
       .busy            (busy),
+      .regs_port_cfg   (regs_port_cfg),
       .regs_dl_flow_ctl(regs_dl_flow_ctl),
       .fmt_req         (pb_regs_flush_fmt_req),
       .fmt_flow        (pb_regs_flush_fmt_flow),
@@ -502,6 +507,7 @@ module hfh_page_buffer
       .play_pos        (pl_pb_play_pos),
       .swept_pos       (pb_rp_swept_pos),
       .flow_busy       (flow_busy),
+      .flow_freeing    (flow_freeing),
       .map_valid       (flush_map_valid),
       .map_ready       (flush_map_ready),
       .map_entry       (flush_map_entry),

@@ -5,6 +5,7 @@ module hfh_pool_flush
     input logic                             clk,
     input logic                             rst_n,
     input logic                             busy,
+    input hfh_port_cfg_t    [NUM_PORTS-1:0] regs_port_cfg,
     input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
 
     // FORMAT READ, DATA IN THE CYCLE AFTER THE REQUEST
@@ -18,6 +19,7 @@ module hfh_pool_flush
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] play_pos,
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] swept_pos,
     output logic             [NUM_FLOWS-1:0] flow_busy,
+    output logic             [NUM_FLOWS-1:0] flow_freeing,
 
     // PAGE SLOT FREE
     output logic             map_valid,
@@ -35,6 +37,14 @@ module hfh_pool_flush
     input  logic          evt_ready,
     output hfh_flow_evt_t flow_evt
 );
+
+  logic [NUM_PORTS-1:0]               port_on;
+  logic [NUM_PORTS-1:0]               port_on_q;
+  logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
+  logic [NUM_PORTS-1:0]               switched;  // switched off or on
+  logic [NUM_PORTS-1:0]               restart;  // renumbered, switched off or on
+  logic [NUM_FLOWS-1:0]               keep_pages;  // flush of a port switch only
+  logic                               flow_keep_pages;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -61,7 +71,7 @@ module hfh_pool_flush
   logic   [    PORT_W-1:0]          port;
   logic   [MSG_SLOT_W-1:0]          slot_play;
   logic   [MSG_SLOT_W-1:0]          slot_swept;
-  logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_play_x;  // positions when the port was renumbered
+  logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_play_x;  // positions at the last restart
   logic   [ NUM_PORTS-1:0][X_W-1:0] renumber_swept_x;
   logic   [           1:0]          word;
   logic   [          63:0]          lost_bits;
@@ -71,32 +81,71 @@ module hfh_pool_flush
   logic   [          63:0]          begun;
   logic                             last_entry;
 
+  // PORT RESTARTS
+  // The on state is the playout's own, so that an option change written with the enable also
+  // counts as a switch-off.
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+      port_on[index] = regs_port_cfg[index].enable && option_valid(regs_port_cfg[index].option) &&
+          (regs_port_cfg[index].option == option_q[index]);
+      switched[index] = port_on[index] != port_on_q[index];
+      restart[index] = tim_tx_renumber[index] || switched[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_on_q <= '0;
+      option_q  <= '0;
+    end else begin
+      port_on_q <= port_on;
+      for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+        option_q[index] <= regs_port_cfg[index].option;
+      end
+    end
+  end
+
   // REQUESTS
-  // A renumbered port loses every committed message not yet begun, so its
-  // flows are flushed with lost counting.
+  // A port that is renumbered, switched off or switched on loses every committed message not
+  // yet begun, so its flows are flushed with lost counting. Without the flush on a port
+  // that was off for a lap or more, its valid bits would pass for the new lap's.
+  // The flush of a port switch clears the valid bits only and leaves the pages to the sweep,
+  // because a frame whose rows straddle the flush can still commit once it is done. A flow
+  // disabled or renumbered during such a flush stays pending for one that frees its pages.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled    <= '0;
       pending    <= '0;
       count_lost <= '0;
+      keep_pages <= '0;
     end else begin
       for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
         enabled[index] <= regs_dl_flow_ctl[index].enable;
         if ((state == ST_COUNT) && (lost_bits == '0) && (word == 2'd3) &&
-            (flow == FLOW_W'(index))) begin
+            (flow == FLOW_W'(index)) && (!flow_keep_pages || keep_pages[index])) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
+          keep_pages[index] <= 1'b0;
+        end
+        if (regs_dl_flow_ctl[index].enable && switched[regs_dl_flow_ctl[index].port] &&
+            (!pending[index] || keep_pages[index])) begin
+          pending[index]    <= 1'b1;
+          count_lost[index] <= 1'b1;
+          keep_pages[index] <= 1'b1;
         end
         if (enabled[index] && !regs_dl_flow_ctl[index].enable) begin
-          pending[index] <= 1'b1;
+          pending[index]    <= 1'b1;
+          keep_pages[index] <= 1'b0;
         end
         if (regs_dl_flow_ctl[index].enable && tim_tx_renumber[regs_dl_flow_ctl[index].port]) begin
           pending[index]    <= 1'b1;
           count_lost[index] <= 1'b1;
+          keep_pages[index] <= 1'b0;
         end
         if (busy) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
+          keep_pages[index] <= 1'b0;
         end
       end
     end
@@ -114,6 +163,7 @@ module hfh_pool_flush
   end
 
   assign flow_busy  = pending;
+  assign flow_freeing = pending & ~keep_pages;
 
   // The format of a pending flow is stable, because its registers stay locked
   // while the flow is busy.
@@ -140,7 +190,7 @@ module hfh_pool_flush
           state <= ST_MAP;
         end
         ST_MAP: begin
-          if ((map_size == '0) || (map_ready && last_entry)) begin
+          if ((map_size == '0) || flow_keep_pages || (map_ready && last_entry)) begin
             state <= ST_VALID;
           end
         end
@@ -170,6 +220,7 @@ module hfh_pool_flush
     if ((state == ST_IDLE) && pick_valid) begin
       flow            <= pick;
       flow_count_lost <= count_lost[pick];
+      flow_keep_pages <= keep_pages[pick];
       n_log2          <= regs_dl_flow_ctl[pick].n_log2;
       port            <= regs_dl_flow_ctl[pick].port;
       entry_index     <= '0;
@@ -199,13 +250,13 @@ module hfh_pool_flush
   endfunction
 
   // LOST MESSAGES
-  // The positions are taken in the cycle of the renumber pulse, before the
+  // The positions are taken in the cycle of the restart, before the
   // playout jumps. Slots from the swept position up to the play position have
   // been begun and do not count, and every valid bit behind the swept position
   // is already clear.
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < NUM_PORTS; index++) begin
-      if (tim_tx_renumber[index]) begin
+      if (restart[index]) begin
         renumber_play_x[index]  <= play_pos[index].x;
         renumber_swept_x[index] <= swept_pos[index].x;
       end
@@ -231,7 +282,7 @@ module hfh_pool_flush
   end
 
   // OUTPUTS
-  assign map_valid   = (state == ST_MAP) && (map_size != '0);
+  assign map_valid   = (state == ST_MAP) && (map_size != '0) && !flow_keep_pages;
   assign map_entry   = map_base + MAP_W'(entry_index);
   assign clear_valid = (state == ST_VALID);
   assign clear_flow  = flow;

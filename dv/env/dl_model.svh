@@ -50,6 +50,7 @@ class dl_model;
   longint lost_base_hi[hfh_pkg::NUM_FLOWS];
   longint paused_at[hfh_pkg::NUM_FLOWS];
   bit lost_counting[hfh_pkg::NUM_FLOWS];
+  longint port_switches[hfh_pkg::NUM_PORTS][$];  // cycles of port disables and enables
 
   int errors;
   hfh_rng rng;
@@ -390,7 +391,10 @@ class dl_model;
     foreach (run[f]) state[f].window_fails = run[f];
 
     // Commit in order
-    foreach (frame.messages[i]) commit(frame.messages[i]);
+    foreach (frame.messages[i]) begin
+      switch_race(frame.messages[i], frame);
+      commit(frame.messages[i]);
+    end
   endfunction
 
   // The window is judged against the state at the start of the frame, while
@@ -562,9 +566,11 @@ class dl_model;
 
   // STORED MESSAGES DROPPED
   // Messages of the port's flows (or of one flow) whose first BF begins after
-  // cycle are discarded. Those committed within the margin may be either,
-  // and so may a message still under way, which the specification leaves open.
-  function void discard(int port, int flow, longint cycle, longint margin, dl_check_e lost);
+  // cycle are discarded. Those committed within the margin may be either, and
+  // so may a message still under way, which the specification leaves open.
+  // With keep_maybe a message that may be discarded stays so at a later discard.
+  function void discard(int port, int flow, longint cycle, longint margin, dl_check_e lost,
+                        bit keep_maybe = 1'b0);
     foreach (messages[i]) begin
       dl_message message = messages[i];
       dl_frame frame = frames_by_id(message.frame_id);
@@ -574,7 +580,9 @@ class dl_model;
       begin_at = begin_cycle(port, message.abs_bf);
       if (begin_cycle(port, message.abs_bf + message.n() - 1) <= cycle - margin) continue;
       if (frame.last_cycle > cycle + margin) continue;
-      if (frame.last_cycle + slack_of(frame) < cycle - margin && begin_at > cycle + margin) begin
+      if (keep_maybe && message.discard == DL_CHECK_MAYBE) begin
+        if (lost != DL_CHECK_NO) message.discard_lost = DL_CHECK_MAYBE;
+      end else if (frame.last_cycle + slack_of(frame) < cycle - margin && begin_at > cycle + margin) begin
         message.discard = DL_CHECK_YES;
         message.discard_lost = lost;
       end else begin
@@ -728,6 +736,28 @@ class dl_model;
     // BF numbers already played may come round again in the new numbering
     foreach (groups[key]) begin
       if (groups[key].observed && flows[groups[key].flow].port == port) groups.delete(key);
+    end
+  endfunction
+
+  // A port disable or enable discards the port's stored messages as a
+  // renumbering does. A commit racing an earlier switch may have been dropped
+  // uncounted, so it stays uncertain.
+  function void port_switched(int port, longint cycle);
+    port_switches[port].push_back(cycle);
+    discard(port, -1, cycle, 4 * DL_BF_CYCLES, DL_CHECK_YES, 1'b1);
+  endfunction
+
+  // A commit while the switch's flush runs is dropped uncounted, one before
+  // it is discarded and counts LOST, and one after it plays
+  function void switch_race(dl_message message, dl_frame frame);
+    if (!message.mask[DL_ACCEPTED]) return;
+    foreach (port_switches[message.port][i]) begin
+      longint at = port_switches[message.port][i];
+      if (frame.last_cycle >= at - 4 * DL_BF_CYCLES && frame.last_cycle <= at + 4 * DL_BF_CYCLES) begin
+        message.mask[DL_DISCARDED] = 1'b1;
+        message.discard = DL_CHECK_MAYBE;
+        message.discard_lost = DL_CHECK_MAYBE;
+      end
     end
   endfunction
 
