@@ -874,6 +874,30 @@ module tb #(
         run_bfs(40);
         expect_compared(36);
       end
+      "block_edges": begin
+        // 17 samples per BF at N = 8 start BF 7 at block position 11, so a piece of
+        // 14 samples holds two exponent bytes
+        set_port(0, 10, 30);
+        for (int width = 9; width <= 19; width++) begin
+          make_flow(next_flow, 0, width, 17, 3, 95, (width % 2 == 0) ? 8 : ((width > 17) ? 16 : width - 1));
+          next_flow++;
+        end
+        begin
+          int unsigned offset;
+          offset = 0;
+          table_range[0][0].first = TABLE_IDX_W'(next_entry);
+          for (int flow = 0; flow < int'(next_flow); flow++) begin
+            table_entry[0][next_entry].flow   = FLOW_W'(flow);
+            table_entry[0][next_entry].offset = IQ_BIT_W'(offset);
+            offset += 2 * flow_cfg[flow].width * flow_cfg[flow].samples;
+            next_entry++;
+            table_range[0][0].count = table_range[0][0].count + 1'b1;
+          end
+        end
+        start_traffic();
+        run_bfs(40);
+        expect_compared(36);
+      end
       "aligned_option9": begin
         ready_percent = 95;
         latency_max   = 4;
