@@ -426,6 +426,16 @@ row says otherwise.
      - One layout config and one SDC for every unit, setup and hold at both
        corners, and ``make netlist-sim`` for the synthesized netlists.
      - ``make pnr``, ``make netlist-sim`` (partial results in the README)
+   * - 10,000 back-to-back minimum frames of three messages from 60 flows at
+       N = 1, flow f on port f mod 4: the parser's valid-bit queries wait
+       behind the playout's checks and the release sweep at the valid bank
+       chosen by ``flow[1:0]``, so the parser takes 0.23 messages a cycle
+       against 0.67 and the MAC's backlog grows.
+     - high
+     - Not fixed. Raising the queries' priority starves the playout. Tagged
+       queries and commits answered out of order per bank, or a second copy
+       of the valid bits for the parser, would remove the wait.
+     - ``rx_rate_min_frames_three`` (listed known failure)
 
 Review of the redesigned units
 ------------------------------

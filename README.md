@@ -66,62 +66,68 @@ The parts in brackets are the options of the default build: compression
 - Control-word tunnel in the default build: per port, the subchannels
   selected by Ns and Xs (never the sync byte, HFN or BFN) travel uplink in one
   control-word message per hyperframe quarter, sent only where the line has
-  room and otherwise dropped and counted, and downlink messages are checked
-  like IQ messages and their words inserted into the right BFs, with zero
-  and a count for every lost quarter.
+  room and otherwise dropped and counted, and join an open frame behind an IQ
+  message with the C bit. Downlink messages are taken at one beat per cycle,
+  checked like IQ messages and their words inserted into the right BFs, with
+  zero and a count for every lost quarter.
 - Per-flow and global counters, sticky errors with an interrupt, uplink and
   downlink resets that keep the configuration, and hardware refusal of port
   settings that would overlap the downlink pool or exceed 96 units.
 - Flow configuration in register files read through per-unit read ports,
   with only enable, port, log2 N and the downlink map base broadcast in flops.
-- A stated receive rate, with the backlog that a 50 Gb/s MAC must hold for
-  each kind of traffic (`doc/interface.rst`, "Receive rate").
+- A receive path that keeps eight frames and 128 messages between its checks
+  and their commits, so back-to-back minimum frames pass at the line rate,
+  with the sequence window decided in message order after each frame's
+  writes. The backlog that a 50 Gb/s MAC must hold for each kind of traffic
+  is stated in `doc/interface.rst` ("Receive rate").
 
 ## Measured results
 
-Figures come from the run of this release's tree named in each row; `make
-synth`, `make coverage`, `make model` and `make bfp-evm` were not rerun to
-the end for this release unless a row says so.
+Figures come from the run named in each row. `make coverage`, `make model`
+and `make bfp-evm` were not rerun for this tree, and `make synth` and `make
+pnr` ran on the commits that their rows name.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | 535 tests pass, unit and top level on both builds; two new tests are listed known failures: `cw_ul_concat` (no frame with a control-word message behind an IQ message) and `ul_rfn_wrap_frame`, which hits the runner's 900 s wall-clock limit | `make test` |
-| Uplink latency, last sample in to first beat out | 3 us | 2,259.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,346.5 ns with the downlink at full load (`duplex_full_load`), 2,268.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,140.0 ns at w = 17, M = 16 and 1,532.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,253.7 ns and 1,643.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent) | `make test` |
-| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 678 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load`); 657 pages with the downlink alone (`dl_buffer`) | `make test` |
-| Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates | 266 bytes for the control-word messages of four ports at Tcw = 128 (`rx_rate_cw`), 64 bytes for the full 96-unit IQ load with the tunnel on every port (`rx_rate_full_load`). Not at nominal rates: 11,040 bytes for bursts of minimum frames 60 BFs apart (`rx_rate_min_frames`) and 4,538 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`) | `make test` |
-| Ring protection | no message sent with another BF's IQ | `mac_hfh_tx_tready` low for more than R BFs at options 1 and 10, R from 20 (32 at option 1) to the largest ring, IQ different in every BF: every message compared bit for bit, no sequence skip, every drop counted (`ul_ring_protect_*`); a bound checker ties every ring read to the BF count written there | `make test` |
-| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15, 16 and 20) in the previous release; not rerun | `make bfp-evm` |
-| Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) with M at most w - 1, for example 0.850 input beats per cycle at w = 9, M = 8 where the line needs 0.631, and every offered beat from w = 11 up (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
-| Playout with 64 compressed flows at 96 units | every BF in time | in time at the largest legal load, w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
+| Self-checking tests | all pass | 567 unit and top-level tests pass on both builds; `rx_rate_min_frames_three` is a listed known failure (known issues). Run of `bash .ci/run` on a clean clone at commit 41a608b; the tests added after it (`compressed_block_edges`) were run alone | `make test` |
+| Uplink latency, last sample in to first beat out | 3 us | 2,256.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,337.5 ns with the downlink at full load (`duplex_full_load`), 2,265.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,137.0 ns at w = 17, M = 16 and 1,529.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,250.7 ns and 1,640.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent) | `make test` |
+| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 681 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load`); 656 pages with the downlink alone (`dl_buffer`) | `make test` |
+| Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates, however it is grouped into frames | 0 bytes for 10,000 back-to-back minimum frames of one message (`rx_rate_min_frames`) and for 16 flows at N = 1 with one message per frame for 2,000 BFs (`rx_rate_sixteen_flows`); 0 bytes for four option-1 ports' control-word messages with IQ at the line rate behind (`rx_rate_cw_option1`), 10 bytes at Tcw = 128 (`rx_rate_cw`), 14 bytes for the full 96-unit load with the tunnel (`rx_rate_full_load`). Missed: 41,312 bytes for minimum frames of three messages from 60 flows (`rx_rate_min_frames_three`, known issues). Not at nominal rates: 4,476 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`) | `make test` |
+| Ring protection | no message sent with another BF's IQ | `mac_hfh_tx_tready` low for more than R BFs at options 1 and 10, every message compared bit for bit, no sequence skip, every drop counted (`ul_ring_protect_*`); a bound checker ties every ring read to the BF count written there | `make test` |
+| Demapper rate | 8 BFs of messages within 696 cycles | 545 cycles for 44 flows of 260-bit containers (`budget_pairs`, `budget_pairs_packed`), 638 for the mixed budget (`budget_mixed`) | `make test` |
+| Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15, 16 and 20) in an earlier release; not rerun | `make bfp-evm` |
+| Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
+| Playout with 64 compressed flows at 96 units | every BF in time | in time at w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
 | Counter read after an event | 100 cycles | 74 cycles at most for per-flow counters and 73 for global and control-word counters (`counters_worst`, two seeds) | `make test` |
-| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | at commit 213b2d2, where the register block still drove the full flow arrays that the final tree removes (its 17,131 flops include them), 68,173 um2 of standard cells plus 22,430 um2 of macros outside the pool, 90,603 um2 in all, so the budget is missed there; 561,656 cells. The final tree was not synthesized. The previous release gave 89,016 um2 | `make synth` |
-| Area, default build | reported | 96,275 um2 of standard cells and 26,865 um2 of macros outside the pool, 814,954 cells (commit 295d5b2, before this release's RTL changes) | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | minimal build +489.4 ps, no failing endpoint, at commit 213b2d2, so the margin is met there; default build +88.4 ps, no failing endpoint, at commit 295d5b2, so the margin is missed there | `make synth` |
-| Layout per unit, slow-corner setup and fast-corner hold after routing, no DRC | closed | `hfh_cpri_rx_framer` setup +1,006.6 ps, hold +25.9 ps, 1,942.7 um2, 44.6% utilization, 0 DRC; `hfh_cpri_tx_mapper` setup +281.6 ps, hold +8.9 ps, 532.4 um2, 45.8%, 0 DRC (both at commit 295d5b2). Not closed: `hfh_ul_packetizer` stopped at clock-tree synthesis twice, `hfh_tx_scheduler` did not finish, `hfh_playout_expand` and `hfh_page_buffer` were not laid out (see known issues) | `make pnr UNIT=<unit>` |
-| Line and branch coverage, test-plan cover points | 90%, every point hit | not run for this release. Four more cover points are now hit by directed tests (`cp_dl_jumbo_frame`, `cp_port2_sync_loss`, `cp_port3_sync_loss`, `cp_port3_discontinuity`), read from coverage data of single runs; `cp_ul_rfn_wrap` and `cp_cw_ul_concat` are still unhit | `make test COVERAGE=1`, `make coverage` |
-| Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list | `make formal` |
-| Downlink ring protocol | model-checked | 605,124 states without error in an earlier release; not rerun (the ring protocol did not change) | `make model` |
-| Mutants | 30, at most two waived | 33 rows: 32 killed, 1 waived with a written reason (M36). M24 left the table because the walker's rewrite removed its line | `make mutants` |
-| CI time on two cores | 90 minutes | `taskset -c 0,1 bash .ci/run` with an empty HOME: lint 35 s, elab 46 s, tests 31.5 min (33.3 min to the end of the tests), then `make formal` and `make mutants` 12.2 min, about 46 minutes in all. The run was made at an earlier commit of this release whose compression tests still wrote refused formats, so its test step failed and formal and mutants were timed in a second run. Tests added after that commit are not in the figure, among them `ul_rfn_wrap_frame`, which runs into the 900 s wall-clock limit on one job | `bash .ci/run` |
+| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 60,826 + 22,430 = 83,256 um2 at commit ebeca1c, 509,922 cells, so the budget is missed there. The page buffer, frame buffer and register block cuts of this tree take 3,820 um2 off in unit-alone synthesis (`doc/architecture.rst`, "Area"), about 79,440 um2 by that sum; the whole tree was not synthesized | `make synth`; the cuts with the unit flow |
+| Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 80,139 um2 of standard cells and 30,467 um2 of macros outside the pool, 676,759 cells, at commit a7836f5 (after the decompression stage's change, before the parser, page buffer and demapper changes). The compression option: compressor 7,215 um2, and `hfh_dl_transmit` 16,136 um2 against 7,922 in the minimal build at ebeca1c, so about 15,400 um2 against the 12,000 target | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | default build +496.4 ps, no failing endpoint, at commit a7836f5, so the margin is met there (+322.8 ps at ebeca1c); minimal build +481.4 ps at ebeca1c. Neither build was synthesized after the parser, page buffer and demapper changes | `make synth` |
+| Layout per unit, setup and hold at both corners after routing, no DRC | closed | `hfh_cpri_tx_mapper` (setup +244.4 ps WC, +752.4 ps BC; hold +23.0 ps WC, +14.9 ps BC; 530.8 um2, 45.8%, 0 DRC) and `hfh_timing` (+1,160.3 / +1,518.2 ps setup, +21.9 / +10.5 ps hold, 776.5 um2, 45.3%, 0 DRC), both at commit ebeca1c. The other units are not closed (known issues) | `make pnr UNIT=<unit>` |
+| Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | minimal build (509,922 cells): reset from X passed in Icarus (1,000 cycles, every listed control output known, ID read right after reset). Default build: Icarus ran out of the 6 GB limit; each of its 14 kept units passed the reset check alone. The top-level test ran on no whole netlist (known issues); the framer, mapper, packetizer and demapper netlists passed their unit tests. All at commit ebeca1c | `make netlist-sim` |
+| Line and branch coverage, test-plan cover points | 90%, every point hit | not run over the whole suite for this tree. `cp_ul_rfn_wrap` and `cp_cw_ul_concat`, the two points unhit before, are now hit (`ul_rfn_wrap`, `cw_ul_concat`, read from the coverage data of single runs) | `make test COVERAGE=1`, `make coverage` |
+| Page conservation, no double free, no page mapped twice | proved | @FORMAL@ | `make formal` |
+| Downlink ring protocol | model-checked | 605,124 states without error in an earlier release; not rerun | `make model` |
+| Mutants | 30, at most two waived | @MUTANTS@ | `make mutants` |
+| CI time | 90 minutes on two cores | @CITIME@ | `bash .ci/run` |
 
-Area per unit from `make synth` of the previous release (unit boundaries
-kept, standard cells and macros in um2). This release moved the flow
-configuration into register files and cut the compressor to one lane, so the
-register block, the compressor and their readers have changed since:
+Area per unit from `make synth` at commit ebeca1c (unit boundaries kept,
+standard cells and macros in um2). This tree changed the parser, the page
+buffer, the frame buffer, the register block's downlink format copies, the
+downlink tunnel and the playout's decompression stage since:
 
 | Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops | Default: macros |
 |---|---|---|---|---|---|---|
-| `hfh_regs` | 12,852 | 15,262 | 2,062 | 13,973 | 16,148 | 2,144 |
-| `hfh_timing` | 682 | 648 | 0 | 682 | 648 | 0 |
-| `hfh_cpri_rx_framer` (4) | 7,063 | 7,934 | 0 | 7,045 | 7,934 | 0 |
-| `hfh_tx_scheduler` | 5,695 | 4,045 | 1,053 | 5,725 | 4,045 | 1,053 |
-| `hfh_ul_demapper` | 7,768 | 5,706 | 1,320 | 7,838 | 5,706 | 1,320 |
-| `hfh_bfp_compress` | | | | 9,901 | 5,575 | 0 |
-| `hfh_cw_tunnel` | | | | 2,807 | 2,021 | 7,869 |
-| `hfh_ul_packetizer` | 2,797 | 2,632 | 3,382 | 2,835 | 2,632 | 3,382 |
-| `hfh_page_buffer` | 15,287 | 7,433 | 92,212 | 15,307 | 7,433 | 92,212 |
-| `hfh_rx_parser` | 10,262 | 10,339 | 1,595 | 10,409 | 10,501 | 1,595 |
-| `hfh_dl_transmit` | 9,045 | 7,097 | 5,389 | 19,222 | 9,768 | 5,389 |
+| `hfh_regs` | 6,439 | 5,995 | 4,487 | 7,620 | 6,797 | 4,569 |
+| `hfh_timing` | 691 | 648 | 0 | 691 | 648 | 0 |
+| `hfh_cpri_rx_framer` (4) | 7,014 | 7,942 | 0 | 7,014 | 7,942 | 0 |
+| `hfh_tx_scheduler` | 5,782 | 4,387 | 1,053 | 5,747 | 4,387 | 1,053 |
+| `hfh_ul_demapper` | 7,563 | 5,706 | 1,480 | 7,570 | 5,706 | 1,480 |
+| `hfh_bfp_compress` | | | | 7,215 | 4,438 | 0 |
+| `hfh_cw_tunnel` | | | | 2,845 | 2,029 | 7,869 |
+| `hfh_ul_packetizer` | 3,050 | 2,863 | 3,662 | 3,063 | 2,863 | 3,662 |
+| `hfh_page_buffer` | 14,742 | 7,444 | 92,212 | 14,720 | 7,444 | 92,212 |
+| `hfh_rx_parser` | 7,621 | 8,306 | 2,085 | 7,758 | 8,468 | 2,085 |
+| `hfh_dl_transmit` | 7,922 | 6,596 | 5,550 | 16,597 | 9,563 | 5,640 |
 
 The timing figures are before placement, with ideal clocks and no wires.
 
@@ -151,6 +157,7 @@ make model             # Murphi model of the downlink ring protocol (rumur)
 make bfp-evm           # NumPy OFDM-like IQ through the whole block and back, EVM per sample width
 make synth             # OpenROAD flow synthesis on ASAP7 and slow-corner timing of the netlist, both builds
 make pnr UNIT=hfh_cpri_tx_mapper   # stock OpenROAD flow on one unit, with its report
+make netlist-sim       # the make synth netlists: reset from X in Icarus and one top-level test
 ```
 
 The CI command is `bash .ci/run`. It installs tshark and ccache and runs
@@ -158,32 +165,32 @@ The CI command is `bash .ci/run`. It installs tshark and ccache and runs
 printing the time of each step. The test runner builds one binary per
 build for the top-level folders and shares compiled objects between
 testbenches and mutant builds through ccache. `make coverage` stays outside CI
-while two cover points are unhit. The test command is `make test`.
+(known issues). The test command is `make test`.
 
 The whole block is not placed and routed, because its synthesized netlist
-(814,954 cells in the default build) is far beyond what the OpenROAD flow
+(685,717 cells in the default build) is far beyond what the OpenROAD flow
 routes here (about 30,000 cells in an hour, and 60,000 cells take 18 GB).
-`make pnr UNIT=<unit>` lays out one unit from `syn/pnr/config.mk` and the
-unit's SDC in `syn/pnr/`, with input and output delays drawn from how
-`hfh_top` drives the unit's ports, and `syn/pnr/pnr_report.py` prints slow-
-corner setup, fast-corner hold, area, utilization and DRC count. `make synth`
-times the whole netlist before placement, with ideal clocks and data pins
-only.
+`make pnr` lays out every unit of `hfh_top` on its own, or one with
+`UNIT=<unit>`, from one flow configuration (`syn/pnr/config.mk`, which holds
+each unit's size parameters, floorplan and port groups) and one SDC
+(`syn/pnr/constraint.sdc`, which reads the port delays from the config), and
+`syn/pnr/pnr_report.py` prints setup and hold slack at the slow and the fast
+corner, TNS, area, utilization and DRC count. `make synth` times the whole
+netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
 
-- Layout: only `hfh_cpri_rx_framer` and `hfh_cpri_tx_mapper` are laid out and closed, both at commit 295d5b2, before this release's RTL changes. `hfh_ul_packetizer` stopped at clock-tree synthesis on both attempts (a dummy clock load that could not be placed between its macros, then `RSZ-0060` at the buffer limit), so it is listed as missed. The `hfh_tx_scheduler` run (49,731 cells) was still routing when this release was cut. `hfh_playout_expand` (98,069 cells synthesized alone) and `hfh_page_buffer` (146,217 cells) are beyond what the machine routes. No gate-level simulation of a netlist was run.
-- The default build's synthesized netlist kept +88.4 ps of setup slack at the slow corner (commit 295d5b2), below the 449 ps margin that stands in for the wires. The decompression stage got an extra register in this release, but `make synth` of the default build was not run again to the end, so whether the margin is now met is not known.
-- The minimal build misses the 78,000 um2 budget (standard cells plus macros outside the pool) at the last synthesized commit, 213b2d2, with 90,603 um2 (68,173 + 22,430). That commit still carried the register block's full flow arrays, which the final tree removes, and the final tree was not synthesized, so its figure is not known. The register files added 4,868 um2 of macros outside the pool.
-- The compression option is still large. The compressor has one block lane now, but the playout's decompression stage was not narrowed and its per-flow exponent table stays in flops, because two containers can end in one cycle and a register file would need a second copy and a newest-copy bit per flow, which costs more than the 256 flops. The option's area after this release's changes was not measured.
-- Receive rate: back-to-back minimum frames (one every 4.5 cycles on the line) pass at one per 10.6 to 12.1 cycles, because each frame waits for the commits of the frame two before it, so a long burst of minimum frames has no bounded backlog (11,040 bytes for bursts 60 BFs apart, `rx_rate_min_frames`). Frames packed with the shortest messages leave 4,538 bytes (`rx_rate_short_messages`). Both are stated in `doc/interface.rst` ("Receive rate"). By calculation, not tested, control-word messages of one-byte words (option 1) hold the parser about 264 cycles for four messages, about 4.7 KB of backlog if IQ fills the line behind them.
-- `cw_ul_concat` (known failure): no test makes a frame with a control-word message behind an IQ message, so `cp_cw_ul_concat` stays unhit. Whether the packetizer can build such a frame at all, given that a control-word pick needs an empty demapper, has not been established.
-- `ul_rfn_wrap_frame` (known failure) runs all of radio frame 4,095 and does not finish within the runner's 900 s wall-clock limit, and `ul_rfn_wrap`, which starts the ports inside that radio frame, does not hit `cp_ul_rfn_wrap`, so that point stays unhit.
+- `rx_rate_min_frames_three` (known failure): 10,000 back-to-back minimum frames of three messages each at the top level (60 flows at N = 1 on four option-2 ports, flow f on port f mod 4) leave a MAC backlog of 41,312 bytes and most messages go late. The parser takes 0.23 messages a cycle against 0.67 needed, because its valid-bit queries are refused in about 70% of cycles: the valid bits are banked by `flow[1:0]`, so each port's flows share one bank, and the playout's checks and the release sweep, which rank ahead of the queries, keep that bank busy. Raising the queries' priority starves the playout (tried on a copy). The fix needs out-of-order answers to tagged queries and commits, or a second copy of the valid bits for the parser, and was not made. The parser's unit test of the same frames (`sustain_three`) passes, because its page buffer model has no banks. One-message minimum frames (`rx_rate_min_frames`) and the 16-flow case (`rx_rate_sixteen_flows`) pass at the top level.
+- A port renumbering (a `TX_OFFSET` write or a resynchronization) while a message of the port's flows is between the parser's checks and its commit can still commit that message after the flush has freed its pages, so a valid bit can stand over a freed page. A flow disable is handled (`inflight_disable`), because the parser sees the flow's enable, but the parser does not see the renumbering. Found by the review of the parser plan; no test reaches it yet.
+- After a port disable or enable, the discarded flows' pages stay in use until the release sweep passes them, up to 256 BFs later. The pool budget does not count them.
+- The minimal build misses the 78,000 um2 budget. `make synth` at commit ebeca1c gave 83,256 um2 (60,826 of standard cells and 22,430 of macros outside the pool). The cuts of this tree bring it to about 79,440 um2 by unit-alone synthesis, which is not a whole-design figure. Two further cuts are costed in `doc/architecture.rst` ("Area") and not made. This was the second attempt at the budget.
+- The compression option costs about 17,000 um2 of standard cells in `make synth` at commit ebeca1c against a target of 12,000. The decompression stage was restructured for timing (8,904 um2 for `hfh_playout_expand` alone, from 9,050), but its sample selection, expansion and packing were not narrowed, and the per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`). This was the second attempt at the target.
+- Layout: only `hfh_cpri_tx_mapper` and `hfh_timing` are closed, at commit ebeca1c. `hfh_dl_frame_buffer` failed at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`). `hfh_ul_packetizer` with a wider floorplan (25% utilization, 10 um halo), `hfh_cw_tunnel_ul` and `hfh_cw_tunnel_dl` were stopped during placement and `hfh_cpri_rx_framer` in detailed routing, for lack of time on a shared machine. Units past 40,000 cells (demapper, register block, parser, scheduler, compressor, and the page buffer, still 77,703 cells at a quarter of its banks and pages) have no parameter that shrinks them while keeping every stage, and were not laid out. `hfh_playout` was not synthesized alone.
+- Netlist simulation: the default build's whole netlist needs about 7 GB in Icarus, above the target's 6 GB limit, so its reset check ran per unit only, and that check holds inputs at zero, so it cannot catch an X passed between units. The top-level test ran on no whole netlist, because building the unit libraries in Verilator takes about 65 minutes (minimal) to 90 minutes (default).
+- Coverage stays outside CI. Every test-plan cover point has now been hit in single runs, but the whole suite was not run with coverage for this tree, and the coverage build runs the longest tests about 2.5 times slower (`ul_rfn_wrap_frame` took 922 s of wall time on a loaded machine against the runner's 900 s limit), so `dl_switch_move:27` (461 s of CPU time without coverage) is expected to pass the limit there.
+- `dl_switch_move:27` and `comp_dl_switch:8` run for 15 to 20 minutes of wall time on a heavily loaded machine and then hit the runner's 900 s limit; each passes alone.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These stay software rules, and a checker asserts that enabled rings do not overlap.
-- At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped (`cw_design_review`), because a control-word message is picked only where the line is almost idle. Every drop is counted. With every flow compressed, all 64 are sent.
+- At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped (`cw_design_review`), because control-word messages use only the room that IQ leaves. Every drop is counted. With every flow compressed, all 64 are sent.
 - The uplink tunnel reads one staged word per cycle, so a message takes up to 64 cycles to hand over while the uplink stream waits behind it.
-- Test gaps: the top-level renumbering tests keep the link quiet for 400 cycles before and 4 BFs after the event (the playout unit test `offset_write` runs an offset write under continuous traffic), compressed flows are tested at one port option per test, the tunnel's top-level tests keep `SEQ_WINDOW` at 0 and no top-level test renumbers a port while the tunnel runs or drops a `tuser` frame that carries control-word messages. The scheduler's counter-queue throttling is tested at its unit level only.
-- The page buffer, scheduler, demapper, playout and compression datapath were not put through a unit review of the kind recorded in `doc/design_review.rst`. The review of the first release there covers the faults listed in it.
-- Not every unit has three mutant rows yet (`hfh_tx_scheduler` has none, and the mapper, timing unit and packetizer have one each). M36 stays waived on a written argument, not an eqy or mcy proof.
-- `hfh_tx_scheduler.sv` has about 1,090 lines, past the size at which a module is split.
-- The `rx_parser` and `regs` unit testbenches compile to very large C++ files (the parser's build takes about 18 minutes on a loaded machine even at `-O0`), which dominates the test build time.
+- Two mutants are waived, the most allowed: M36 on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor), which no test kills, including `compressed_block_edges`, written to reach it; it is not shown equivalent.
+- The `rx_parser` and `regs` unit testbenches compile to very large C++ files (the parser's build takes 14 to 40 minutes on a loaded machine even at `-O0`), which dominates the test build time.
