@@ -38,7 +38,7 @@ The parts in brackets are the options of the default build: compression
 | `dv/` | unit testbenches (`dv/unit`), top-level class-based testbench (`dv/env`, `dv/top`, `dv/tests`), test runner, mutation table |
 | `model/` | Murphi model of the downlink ring protocol |
 | `formal/` | SymbiYosys proof of page conservation |
-| `syn/` | build parameters, lint waivers, elaboration checks, OpenROAD flow configuration, SDC and the timing script, and per-unit layout configuration in `syn/pnr/` |
+| `syn/` | build parameters, lint waivers, elaboration checks, OpenROAD flow configuration, SDC and the timing script, the layout configuration and SDC for every unit in `syn/pnr/`, and the netlist simulation in `syn/netlist/` |
 | `scripts/` | tshark comparison, coverage, mutants, round-trip EVM |
 
 ## Features
@@ -105,10 +105,10 @@ pnr` ran on the commits that their rows name.
 | Layout per unit, setup and hold at both corners after routing, no DRC | closed | `hfh_cpri_tx_mapper` (setup +244.4 ps WC, +752.4 ps BC; hold +23.0 ps WC, +14.9 ps BC; 530.8 um2, 45.8%, 0 DRC) and `hfh_timing` (+1,160.3 / +1,518.2 ps setup, +21.9 / +10.5 ps hold, 776.5 um2, 45.3%, 0 DRC), both at commit ebeca1c. The other units are not closed (known issues) | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | minimal build (509,922 cells): reset from X passed in Icarus (1,000 cycles, every listed control output known, ID read right after reset). Default build: Icarus ran out of the 6 GB limit; each of its 14 kept units passed the reset check alone. The top-level test ran on no whole netlist (known issues); the framer, mapper, packetizer and demapper netlists passed their unit tests. All at commit ebeca1c | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90%, every point hit | not run over the whole suite for this tree. `cp_ul_rfn_wrap` and `cp_cw_ul_concat`, the two points unhit before, are now hit (`ul_rfn_wrap`, `cw_ul_concat`, read from the coverage data of single runs) | `make test COVERAGE=1`, `make coverage` |
-| Page conservation, no double free, no page mapped twice | proved | @FORMAL@ | `make formal` |
+| Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI run at 41a608b) | `make formal` |
 | Downlink ring protocol | model-checked | 605,124 states without error in an earlier release; not rerun | `make model` |
-| Mutants | 30, at most two waived | @MUTANTS@ | `make mutants` |
-| CI time | 90 minutes on two cores | @CITIME@ | `bash .ci/run` |
+| Mutants | 30, at most two waived | 50 rows, every unit with at least three: 45 killed and M36 waived in the CI run at 41a608b; M55 to M57, drawn after it, killed and M58 waived when run alone, so two rows are waived, each with its reason in the table | `make mutants` |
+| CI time | 90 minutes on two cores | 32 minutes on this session's 8-core machine with other jobs running (lint 31 s, elab 35 s, tests 959 s, formal 25 s, mutants 878 s), at 41a608b. Not measured on two cores for this tree; the last two-core figure, about 46 minutes, is from the previous release, before this release's longer tests | `bash .ci/run` |
 
 Area per unit from `make synth` at commit ebeca1c (unit boundaries kept,
 standard cells and macros in um2). This tree changed the parser, the page
