@@ -29,6 +29,8 @@ package dl_tests_pkg;
   `include "dl_rx_rate_tests.svh"
   `include "dl_renumber_tests.svh"
   `include "dl_sweep_tests.svh"
+  `include "dl_numbering_tests.svh"
+  `include "dl_payload_size_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -61,6 +63,16 @@ package dl_tests_pkg;
     dl_rx_rate_random_test rx_rate_random;
     dl_renumber_inflight_test renumber_inflight;
     dl_sweep_test sweep;
+    dl_numbering_test numbering;
+    dl_payload_size_test payload_size;
+    if (name.substr(0, 12) == "dl_numbering_") begin
+      numbering = new(env, name);
+      return numbering;
+    end
+    if (name.substr(0, 15) == "dl_payload_size_") begin
+      payload_size = new(env, name);
+      return payload_size;
+    end
     case (name)
       "dl_one_flow": begin one_flow = new(env, name); return one_flow; end
       "dl_many_flows": begin many_flows = new(env, name); return many_flows; end

@@ -12,9 +12,15 @@ package ul_tests_pkg;
   `include "ul_option_change_test.svh"
   `include "reg_refusal_tests.svh"
   `include "ul_cover_tests.svh"
+  `include "ul_deadline_stall_tests.svh"
 
   function automatic hfh_base_test ul_create_test(string name, hfh_env env);
     ul_option_test option_test;
+    ul_deadline_stall_test deadline_stall;
+    if (name.substr(0, 17) == "ul_deadline_stall_") begin
+      deadline_stall = new(env, name);
+      return deadline_stall;
+    end
     for (int unsigned option = 1; option <= 10; option++)
       if (name == $sformatf("ul_option%0d", option)) begin
         option_test = new(env, name, option);
