@@ -147,8 +147,11 @@ is sent and no uplink deadline runs.
 Each transmit port has its own BF numbering, delayed from local time by the
 port's ``TX_OFFSET`` register (0 to 3,340,799 cycles). The port's BF
 (rfn, Z, X) starts ``TX_OFFSET`` cycles after local time reaches
-(rfn, Z, X, cycle 0). When a resynchronization or a write to ``TX_OFFSET``
-while locked makes a port's numbering jump, the port is renumbered: every
+(rfn, Z, X, cycle 0). The first lock starts the numbering of every port and
+is no renumbering. It discards nothing and sets no ``FLOW_BUSY``.
+
+When a resynchronization or a write to ``TX_OFFSET`` while locked makes a
+port's numbering jump, the port is renumbered: every
 downlink message stored for its flows is discarded without being played, each
 discarded committed message counts ``LOST``, a message of its flows between
 the receive checks and its commit is dropped without a count, and new
@@ -233,22 +236,29 @@ X = Ns + 64·Xs. We use byte 0 of each control word:
 
 The receive side predicts the radio frame number, adding one when Z wraps from
 149 to 0, and loads the BFN decoded from X=128 and X=192 of each hyperframe
-from X=192 on.
+from X=192 on. A fall of sync between the X=128 and X=192 BFs discards the
+byte taken from X=128, and the predicted number goes on.
 
 A received BF is good when sync was held through it, its Z and X follow the
 previous BF (X+1, X wrapping from 255 to 0 with Z+1, Z wrapping from 149 to
 0), it had exactly m beats, the page buffer was not initializing, and its ring
-slot could be written. A discontinuity counts ``PORTn_SEQUENCE`` once and
-tracking resumes from the new values. A fall of sync counts
-``PORTn_SYNC_LOSS``. The first BF after a fall of sync is not checked for
-continuity, so it counts no discontinuity and is good when it is otherwise
-good. A disabled port ignores its input.
+slot could be written. A BF consists of its first m beats, and beats after
+the m-th and before the next BF start lie outside any BF. A BF with fewer
+than m beats counts ``PORTn_SEQUENCE`` once. A discontinuity counts
+``PORTn_SEQUENCE`` once and tracking resumes from the new values. When the
+BF start that cuts a BF short is itself a discontinuity, the two count once
+together. A fall of sync counts ``PORTn_SYNC_LOSS``. The first BF after a
+fall of sync is not checked for continuity, so it counts no discontinuity and
+is good when it is otherwise good. A disabled port ignores its input.
 
 A port starts at the first BF start after it is enabled (see
 `Uplink operation`_ for a port enabled again) or after ``CTRL.UL_RESET`` is
-cleared. When either happens inside a BF, the rest of that BF is ignored and
-counts nothing. At other times, beats that arrive outside a BF count
-``PORTn_SEQUENCE`` once per run.
+cleared. A BF whose first beat arrives from the write's first access cycle
+to the cycle after the write takes effect may start the port or may be
+ignored, for an enable and for a ``UL_RESET`` clear alike. When either
+happens inside a BF, the rest of that BF is ignored and counts nothing. At
+other times, beats that arrive outside a BF count ``PORTn_SEQUENCE`` once per
+run.
 
 Containers
 ----------
@@ -373,8 +383,9 @@ Uplink operation
 
 An enabled flow on an enabled port yields one message for every aligned group
 of N BFs, starting with the first group whose first BF arrives after the flow
-is enabled. A group whose first BF starts less than one BF before the enable
-takes effect may or may not be sent. The message carries the group's
+is enabled. A group whose first BF starts less than two BFs before the enable
+takes effect may or may not be sent, because the scheduler takes a group once
+the rows of its first BF are written. The message carries the group's
 containers, taken at the flow's offset in the table copy that applies at the
 group's radio frame. The offset, the flow's format and the port's option and
 ring are read when the message is picked, so a later table check or port
@@ -395,7 +406,10 @@ A message is due when its last BF has been received. Because the last row of
 a BF can wait for the next BF's bytes, a message can become due up to one BF
 after its last beat. Its deadline is the due time plus the flow's ``BUDGET``
 in BFs. Due messages are picked in order of deadline, ties going to the lower
-flow ID. The deadline is judged when the MAC takes the beat that carries the
+flow ID, with one exception. A flow's next message can be picked five cycles
+after the flow's previous pick at the earliest, so due messages of other
+flows picked in the four cycles between go first, even when their deadlines
+are later. The deadline is judged when the MAC takes the beat that carries the
 message's first byte (byte 0 of its common header). A message counts
 ``DEADLINE`` when that beat is taken in a later local BF than its deadline,
 and it is still sent. Local BFs begin at cycle 0 of local time, and the
@@ -481,8 +495,8 @@ next message.
 
    * - Check
      - Counter
-   * - the payload size runs past the end of the frame (this message and the
-       rest of the chain are dropped)
+   * - the payload size or the 12 header bytes run past the end of the
+       frame (this message and the rest of the chain are dropped)
      - ``RX_CHAIN_OVERRUN``, once per frame
    * - more than 64 messages in the frame (the 65th and later)
      - ``RX_EXCESS_MSG``, once per frame
@@ -493,7 +507,8 @@ next message.
      - ``RX_UNKNOWN``
    * - flow ID bits 7:6 not zero, format byte, log2 N or payload size not
        those of the flow (8 plus the uncompressed or compressed data bytes
-       of its N, k and w or M), X not a multiple of N, or Z above 149
+       of its N, k and w or M), a payload size below 8, X not a multiple of
+       N, or Z above 149
      - ``FORMAT`` (per flow)
    * - sequence number outside the window
      - ``SEQUENCE`` (per flow)
@@ -508,7 +523,10 @@ next message.
 
 Messages that pass are committed at the end of a good frame, in order, and
 count ``ACCEPTED``. Late and duplicate are checked again at commit, and a
-message that fails then counts ``LATE`` or ``DUPLICATE`` instead.
+message that fails then counts ``LATE`` or ``DUPLICATE`` instead. The flow
+checks of an IQ message use the configuration of some cycle between its
+frame's first beat and its commit. A message of a flow disabled before its
+commit is dropped without a count.
 
 Sequence window
 ~~~~~~~~~~~~~~~
@@ -533,13 +551,22 @@ Every downlink flow has a ring of 256 BFs addressed by X. Message slot
 s = X/N holds the message at ring byte s·M, where M is the flow's
 ``SLOT_BYTES`` (at least 4N and at least the message's data bytes). The ring
 has RB = (256/N)·M bytes in page slots of 256 bytes, which map through page
-map entries ``MAP_BASE`` to ``MAP_BASE + MAP_SIZE - 1``. ``MAP_SIZE`` must be
-at least ceil(RB/256). Pages are allocated on a message's first write and
-freed by the release sweep once the playout has read past them.
+map entries ``MAP_BASE`` to ``MAP_BASE + MAP_SIZE - 1``. Pages are allocated
+on a message's first write and freed by the release sweep once the playout has
+read past them.
+
+The page map has 2,048 entries. ``MAP_SIZE`` must be at least ceil(RB/256),
+so it is never 0. The entries of an enabled flow must lie inside the map and
+must not overlap those of another flow that is enabled or has ``FLOW_BUSY``
+set, because the discard of a flow frees every page in its entries. The
+hardware checks none of these.
 
 The absolute ring byte of a message with first BF in hyperframe H (counted
-over radio frame numbers modulo 256, H = 150·rfn + Z) is H·RB + s·M. Positions
-compare as signed BF distances modulo 256 radio frames.
+over radio frame numbers modulo 256, H = 150·rfn + Z) is H·RB + s·M. Page
+slot j holds ring bytes 256j to 256j + 255 counted from the hyperframe's first
+ring byte H·RB, so when RB is not a multiple of 256 every hyperframe begins
+again at page slot 0 and its last page slot is partly used. Positions compare
+as signed BF distances modulo 256 radio frames.
 
 - The play position P of a port is the first BF that the playout has not
   begun to prepare. The playout begins preparing BF T+2 at the start of the
@@ -578,7 +605,9 @@ In the cycle where a commit and the playout's check of the same slot meet, the
 check is served first, so it sees the bit clear and the commit is late.
 Messages discarded by a downlink reset or a flow disable count nothing, and a
 flow counts ``LOST`` only while it is enabled and the downlink is out of
-reset.
+reset. After a port starts or is renumbered, the first BF that it prepares
+begins the message that holds it, which then plays from that BF on or counts
+``LOST`` once.
 
 A port that is disabled begins no more BFs. The preparation of the BFs it
 has already begun (BF T+1 and T+2 when BF T was the last to start) goes on
@@ -603,7 +632,9 @@ which the discard waits for the ``LOST`` counter, which serves the playout's
 ``LOST`` counts and APB counter reads first. For 64 flows with ``MAP_SIZE`` of
 7 or less that is 579 cycles, and for any map layout in which no two flows'
 regions overlap at most 2,627 cycles. A flow's discarded messages are added to
-its ``LOST`` counter at once when its discard is done.
+its ``LOST`` counter at once when its discard is done. Around a port disable,
+a port enable or a renumbering, a flow can count ``LOST`` once more than the
+message slots that the playout begins.
 The pages of messages discarded by a port disable or enable stay in use while
 the port is disabled and until the release sweep passes them, at most 256 BFs
 after the enable.
@@ -797,8 +828,10 @@ tunneled control word fills BF bytes 0 to t-1 instead (see
 block that the playout prepared.
 
 The playout begins preparing a BF two BFs before it is sent, so the first
-two BFs after a port is enabled carry zero IQ. A port that is disabled stops
-sending after the beat of that cycle, and a BF under way is cut short.
+two BFs after a port is enabled carry zero IQ. A port that is disabled still
+sends its beat in the cycle after the write takes effect when a BF is under
+way, and no later beat, so that BF is cut short. It starts no BF in that
+cycle.
 
 A port's option can only change while the port is disabled, and the change
 affects that port only. A BF is sent only with IQ prepared under the option
@@ -1015,17 +1048,27 @@ Resets
        is low. Until the free list is built ``hfh_mac_rx_tready`` is low and
        received BFs are not good.
    * - ``CTRL.UL_RESET``
-     - intake and picks stop at once. A frame in progress on the uplink
-       stream is finished up to ``tlast``. Then every uplink state is cleared
-       (rings invalid, staged control words dropped without being counted,
-       sequence numbers 0) and held clear while the bit is set.
-       After the bit is cleared, each port starts at its next BF start, and
-       the rest of a BF under way counts nothing. Configuration is kept.
+     - intake stops at once and no message is picked after the third cycle
+       after the write takes effect. Messages picked before then are still
+       read and sent, so whole frames can follow the frame in progress, more
+       of them while ``tready`` is low. Once the packetizer holds nothing
+       (the MAC has taken the last ``tlast``), ``STATUS.UL_CLEARED`` rises
+       and every uplink state is cleared (rings invalid, staged control
+       words dropped without being counted, sequence numbers 0) and held
+       clear while the bit is set. A message picked in the four cycles
+       before ``UL_CLEARED`` rises has not reached the packetizer yet and
+       is discarded without being sent or counted. Software keeps the bit
+       set until ``UL_CLEARED`` reads 1, because a bit cleared earlier ends
+       the stop and clears nothing. After the bit is cleared, each port
+       starts at its next BF start, and the rest of a BF under way counts
+       nothing. Configuration is kept.
    * - ``CTRL.DL_RESET``
      - ``hfh_mac_rx_tready`` falls at once. Every mapped downlink page is
        freed, valid bits, stored control words and sequence state are
        cleared, and the mappers send BFs with their control words and zero
-       IQ. After the bit is cleared the
+       IQ. A BF that a port starts after the bit is cleared can still carry
+       messages stored before the reset, each in its own BF, when the
+       playout read them before the bit was set. After the bit is cleared the
        parser discards input up to the next ``tlast``, unless the reset came
        between frames. The uplink goes on unaffected. Configuration is kept.
    * - flow disable (``DL_FLOW.ENABLE`` cleared)

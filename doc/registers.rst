@@ -129,7 +129,8 @@ Global registers
      - 0
      - RW
      - 0
-     - uplink reset, see the reset table of this specification
+     - uplink reset, kept set until ``STATUS.UL_CLEARED`` reads 1, see the
+       reset table of this specification
    * -
      -
      - ``DL_RESET``
@@ -171,8 +172,8 @@ Global registers
      - 1
      - RO
      - 0
-     - ``UL_RESET`` is set and the uplink frame in progress has ended, so
-       uplink state is held clear
+     - ``UL_RESET`` is set and the packetizer has run empty since it was
+       set, so uplink state is held clear
    * -
      -
      - ``PORT_RULE``
@@ -313,6 +314,13 @@ Ethernet registers
 A MAC address is split over two registers. ``_LO`` holds address bits 31:0
 and ``_HI`` bits 47:32 in its bits 15:0. Bits 47:40 are the first octet on the
 wire.
+
+A new value of ``DEST_MAC``, ``SRC_MAC``, ``VLAN``, ``ETHERTYPE``, ``ECPRI``
+or ``MAX_DATA_FIELD`` applies to the uplink headers built after the write
+takes effect. Frames already built keep the values they were built with, and
+they can leave long after the write while ``tready`` is low. A frame under
+construction at the write keeps its Ethernet header, and its later message
+headers and the decisions to append more messages to it take the new values.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +476,8 @@ The port's BF numbering is computed anew after local time locks or
 resynchronizes and after a ``TX_OFFSET`` write while locked. The port keeps its
 old numbering for 33 cycles after the pulse or the end of the write, then
 jumps to the new one. A BF that the new numbering starts within those 33
-cycles is not started.
+cycles is not started. The first lock only starts the numbering (see
+`Time`_).
 
 Control-word tunnel registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
