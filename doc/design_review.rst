@@ -51,8 +51,9 @@ First review
    * - An uplink reset in mid-frame ends a frame without ``tlast``, or reads
        pages the reset already returned.
      - medium
-     - Intake and picks stop at once, the frame finishes to ``tlast``, then
-       the uplink clears. A downlink reset discards input to the next
+     - Intake stops at once and picks within three cycles. Picked messages
+       are still sent, each frame finishes to ``tlast``, and the uplink
+       clears once the packetizer has run empty. A downlink reset discards input to the next
        ``tlast`` and the mappers keep sending BFs with zero IQ.
      - ``ul_reset``, ``dl_dl_reset``
    * - The pool overflows at the target load (about 1,068 pages against
