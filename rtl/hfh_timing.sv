@@ -109,7 +109,12 @@ module hfh_timing
     logic [REM_W-1:0]       remainder_shift;
     logic [MULT_W-1:0]      mult;
     logic [MULT_W-1:0]      beats_left_q;   // beats of the BF under way after this cycle
+    logic [MULT_W-1:0]      beats_left_next;
     logic                   numbering_start;
+    logic                   load;
+    logic                   jump;
+    logic                   load_withheld;  // first start of the loaded numbering falls in the beats
+    logic                   renumber_held_q;
 
     assign align_trigger = align_all_q
                         || (locked_q && (regs_port_cfg[port].tx_offset != offset_q));
@@ -177,19 +182,37 @@ module hfh_timing
     end
 
     // PORT NUMBERING
+    // A jump whose first BF start is withheld is announced in the cycle of that
+    // start instead. Every unit then sees the next BF start begin the BF after
+    // the one the renumbering gives, which the playout's play position and the
+    // parser's late check rely on.
+    assign load = align_busy_q && !align_trigger && (align_step_q == STEP_W'(ALIGN_LEAD - 1));
+    assign jump = running_q && (port_load != port_next);
+    assign load_withheld = (port_load.cycle != '0)
+                        && ((REM_W'(beats_left_next) + REM_W'(port_load.cycle))
+                            > REM_W'(BF_CYCLES));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         running_q             <= 1'b0;
         port_q                <= '0;
         tim_tx_renumber[port] <= 1'b0;
+        renumber_held_q       <= 1'b0;
       end else begin
         tim_tx_renumber[port] <= 1'b0;
-        if (align_busy_q && !align_trigger && (align_step_q == STEP_W'(ALIGN_LEAD - 1))) begin
-          running_q             <= 1'b1;
-          port_q                <= port_load;
-          tim_tx_renumber[port] <= running_q && (port_load != port_next);
+        if (load) begin
+          running_q <= 1'b1;
+          port_q    <= port_load;
         end else if (running_q) begin
           port_q <= port_next;
+        end
+
+        if (load && jump) begin
+          tim_tx_renumber[port] <= !load_withheld;
+          renumber_held_q       <= load_withheld;
+        end else if (renumber_held_q && (port_next.cycle == '0)) begin
+          tim_tx_renumber[port] <= 1'b1;
+          renumber_held_q       <= 1'b0;
         end
       end
     end
@@ -201,13 +224,21 @@ module hfh_timing
     assign mult = option_mult(regs_port_cfg[port].option);
     assign numbering_start = running_q && (port_q.cycle == '0);
 
+    always_comb begin
+      if (tim_tx_port_time[port].bf_start) begin
+        beats_left_next = (mult != '0) ? mult - 1'b1 : '0;
+      end else if (beats_left_q != '0) begin
+        beats_left_next = beats_left_q - 1'b1;
+      end else begin
+        beats_left_next = '0;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         beats_left_q <= '0;
-      end else if (tim_tx_port_time[port].bf_start) begin
-        beats_left_q <= (mult != '0) ? mult - 1'b1 : '0;
-      end else if (beats_left_q != '0) begin
-        beats_left_q <= beats_left_q - 1'b1;
+      end else if (tim_tx_port_time[port].bf_start || (beats_left_q != '0)) begin
+        beats_left_q <= beats_left_next;
       end
     end
 

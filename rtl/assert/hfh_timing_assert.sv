@@ -55,6 +55,41 @@ module hfh_timing_assert
       |-> since_start == 8'(BF_CYCLES))
     else $error("port %0d BF starts %0d cycles apart", port, since_start);
 
+    // The first BF start after a renumbering begins the BF after the one given
+    // with it, unless it comes in the renumbering's own cycle. The playout sets
+    // its play position at the renumbering from that rule.
+    hfh_port_time_t renumbered_time;
+    hfh_port_time_t renumbered_next;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        renumbered_time <= '0;
+      end else if (tim_tx_renumber[port]) begin
+        renumbered_time <= tim_tx_port_time[port];
+      end
+    end
+
+    always_comb begin
+      renumbered_next   = renumbered_time;
+      renumbered_next.x = renumbered_time.x + X_W'(1'b1);
+      if (renumbered_time.x == '1) begin
+        if (renumbered_time.z == Z_W'(Z_COUNT - 1)) begin
+          renumbered_next.z   = '0;
+          renumbered_next.rfn = renumbered_time.rfn + RFN_W'(1'b1);
+        end else begin
+          renumbered_next.z = renumbered_time.z + Z_W'(1'b1);
+        end
+      end
+    end
+
+    a_renumber_next_bf :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tim_tx_port_time[port].bf_start && renumbered && !tim_tx_renumber[port]
+      |-> tim_tx_port_time[port].rfn == renumbered_next.rfn
+          && tim_tx_port_time[port].z == renumbered_next.z
+          && tim_tx_port_time[port].x == renumbered_next.x)
+    else $error("port %0d began a BF other than the one after its renumbering", port);
+
     a_renumber_locked :
     assert property (@(posedge clk) disable iff (!rst_n) tim_tx_renumber[port] |-> locked_q);
   end

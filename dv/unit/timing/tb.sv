@@ -58,6 +58,10 @@ module tb;
   int unsigned bf_starts [NUM_PORTS];
   int          last_start [NUM_PORTS];
   int unsigned withheld [NUM_PORTS];  // starts inside the beats of the BF under way
+  int unsigned held_renumbers [NUM_PORTS];  // first starts after a jump that are withheld
+  int          last_renumber [NUM_PORTS];
+  bit          after_renumber [NUM_PORTS];
+  longint      renumber_bf [NUM_PORTS];  // BF given with the last renumbering
   logic [TX_OFFSET_W-1:0] last_offset [NUM_PORTS];
 
   always @(posedge clk) begin
@@ -94,6 +98,42 @@ module tb;
       if (evt.valid) begin
         if (evt.id != GCNT_TIMING_RESYNC) fail("timing event with a wrong counter");
         resync_events++;
+      end
+    end
+  end
+
+  function automatic longint bf_index(input hfh_port_time_t time_now);
+    return (longint'(time_now.rfn) * Z_COUNT + longint'(time_now.z)) * 256 + longint'(time_now.x);
+  endfunction
+
+  // The first BF start after a renumbering must begin the BF after the one given
+  // with the renumbering, whatever the numbering, so that a unit can set its
+  // position at the renumbering.
+  always @(negedge clk) begin
+    if (rst_n && locked) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        int port_pos;
+        bit sending;
+        port_pos = (int'(model_pos) - int'(port_cfg[port].tx_offset) + RF_CYCLES) % RF_CYCLES;
+        sending = (last_start[port] >= 0) &&
+            (int'(cycle) - last_start[port] < int'(option_mult(port_cfg[port].option)));
+        if ((renumber[port] || after_renumber[port]) && (port_pos % BF_CYCLES == 0) && sending &&
+            !port_time[port].bf_start) begin
+          held_renumbers[port]++;
+        end
+        if (renumber[port]) begin
+          last_renumber[port]  = int'(cycle);
+          after_renumber[port] = 1'b1;
+          renumber_bf[port]    = bf_index(port_time[port]);
+        end else if (port_time[port].bf_start && after_renumber[port]) begin
+          after_renumber[port] = 1'b0;
+          if (bf_index(port_time[port]) != (renumber_bf[port] + 1) % (longint'(4096) * Z_COUNT * 256))
+          begin
+            fail($sformatf("port %0d began BF %0d/%0d/%0d, %0d cycles after a renumbering to BF %0d",
+                           port, port_time[port].rfn, port_time[port].z, port_time[port].x,
+                           int'(cycle) - last_renumber[port], renumber_bf[port]));
+          end
+        end
       end
     end
   end
@@ -330,6 +370,115 @@ module tb;
     $display("%0d BF starts withheld", total);
   endtask
 
+  // TX_OFFSET writes that put the new numbering's first BF start k cycles after a
+  // BF start, with the jump j cycles after it (j <= k). For k < m that start falls
+  // in the beats of the BF under way and is withheld, and the renumbering must
+  // come with it. Options 10 and 7A take the long BFs, 7 and 5 the shorter ones.
+  task automatic test_renumber_in_beats();
+    int unsigned options [NUM_PORTS] = '{10, 11, 7, 5};
+    int unsigned held_expected = 0;
+    int unsigned held_total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) port_cfg[port].option = 4'(options[port]);
+    set_offsets('{0, 300, 5000, 2000000});
+    pulse(12'd40);
+    wait_cycles(4 * BF_CYCLES);
+    for (int round = 0; round < 64; round++) begin
+      int unsigned port;
+      int unsigned m;
+      int unsigned k;
+      int unsigned j;
+      int unsigned earlier;
+      int          start;
+      int          expected_at;
+      longint      offset;
+      port = round % NUM_PORTS;
+      m = option_mult(port_cfg[port].option);
+      unique case (round / NUM_PORTS % 4)
+        0: k = 2;
+        1: k = m - 1;
+        2: k = $urandom_range(m - 1, 2);
+        default: k = $urandom_range(m + 2, 2);
+      endcase
+      j = (round / (4 * NUM_PORTS) == 3) ? k : $urandom_range(k - 1, 1);
+      if (round / NUM_PORTS % 4 == 3 && $urandom_range(1) == 0) j = 1;
+      do @(negedge clk); while (!port_time[port].bf_start);
+      start = int'(cycle) + BF_CYCLES;
+      // The jump takes effect 32 cycles after the cycle that first sees the write.
+      wait_cycles(BF_CYCLES + j - 32);
+      offset = longint'(port_cfg[port].tx_offset) + longint'(k)
+             + longint'(BF_CYCLES) * longint'($urandom_range(2000, 1));
+      if ($urandom_range(1) == 0) offset -= longint'(BF_CYCLES) * 4000;
+      if (offset < 0) offset += longint'(RF_CYCLES);
+      earlier = renumbers[port];
+      port_cfg[port].tx_offset = 22'(offset % longint'(RF_CYCLES));
+      wait_cycles(3 * BF_CYCLES);
+      expect_count($sformatf("port %0d renumbers in round %0d", port, round),
+                   renumbers[port] - earlier, 1);
+      expected_at = start + int'((k < m) ? k : j);
+      if (k < m) held_expected++;
+      if (last_renumber[port] != expected_at) begin
+        fail($sformatf("port %0d, start at %0d, k %0d, j %0d: renumbered in cycle %0d, expected %0d",
+                       port, start, k, j, last_renumber[port], expected_at));
+      end
+    end
+    foreach (held_renumbers[port]) held_total += held_renumbers[port];
+    expect_count("first starts withheld after a jump", held_total, held_expected);
+    $display("%0d first starts withheld after a jump", held_total);
+  endtask
+
+  // Off-schedule pulses with long BFs. Each directed round first gives the port an
+  // offset such that a pulse j cycles before the jump puts the new numbering's first
+  // start k cycles after the BF start under way, with j < k < m. Random pulses follow.
+  task automatic test_resync_within_bf();
+    int unsigned offsets [NUM_PORTS];
+    int unsigned held_total = 0;
+    port_cfg[0].option = 4'd10;
+    port_cfg[1].option = 4'd11;
+    port_cfg[2].option = 4'd10;
+    port_cfg[3].option = 4'd11;
+    foreach (offsets[port]) offsets[port] = $urandom_range(RF_CYCLES - 1);
+    set_offsets(offsets);
+    pulse(12'd3);
+    wait_cycles(4 * BF_CYCLES);
+    for (int round = 0; round < 16; round++) begin
+      int unsigned port;
+      int unsigned m;
+      int unsigned k;
+      int unsigned j;
+      int          start;
+      port = round % 2;
+      m = option_mult(port_cfg[port].option);
+      unique case (round / 2 % 4)
+        0: k = 2;
+        1: k = m - 1;
+        default: k = $urandom_range(m - 1, 2);
+      endcase
+      j = (round / 2 % 4 == 3) ? k - 1 : $urandom_range(k - 1, 1);
+      offsets[port] = (k + BF_CYCLES + 33 - j) % BF_CYCLES
+                    + BF_CYCLES * $urandom_range(RF_CYCLES / BF_CYCLES - 1);
+      set_offsets(offsets);
+      wait_cycles(4 * BF_CYCLES);
+      do @(negedge clk); while (!port_time[port].bf_start);
+      start = int'(cycle) + BF_CYCLES;
+      // The pulse cycle is local position 0, and the jump comes 33 cycles later.
+      wait_cycles(BF_CYCLES + j - 34);
+      pulse($urandom_range(4095));
+      wait_cycles(3 * BF_CYCLES);
+      if (last_renumber[port] != start + int'(k)) begin
+        fail($sformatf("port %0d, start at %0d, k %0d, j %0d: renumbered in cycle %0d, expected %0d",
+                       port, start, k, j, last_renumber[port], start + int'(k)));
+      end
+    end
+    for (int round = 0; round < 30; round++) begin
+      wait_cycles($urandom_range(15 * BF_CYCLES, 5 * BF_CYCLES));
+      pulse($urandom_range(4095));
+    end
+    wait_cycles(3 * BF_CYCLES);
+    foreach (held_renumbers[port]) held_total += held_renumbers[port];
+    if (held_total < 16) fail($sformatf("%0d first starts withheld after a jump", held_total));
+    $display("%0d first starts withheld after a jump", held_total);
+  endtask
+
   task automatic run_test(input string name);
     unique case (name)
       "lock":                test_lock();
@@ -339,6 +488,8 @@ module tb;
       "reset_mid_operation": test_reset_mid_operation();
       "offset_frame_end":    test_offset_frame_end();
       "offset_within_bf":    test_offset_within_bf();
+      "renumber_in_beats":   test_renumber_in_beats();
+      "resync_within_bf":    test_resync_within_bf();
       default:               fail({"unknown test ", name});
     endcase
   endtask
@@ -358,6 +509,9 @@ module tb;
     foreach (bf_starts[port]) bf_starts[port] = 0;
     foreach (last_start[port]) last_start[port] = -1;
     foreach (withheld[port]) withheld[port] = 0;
+    foreach (held_renumbers[port]) held_renumbers[port] = 0;
+    foreach (last_renumber[port]) last_renumber[port] = -1;
+    foreach (after_renumber[port]) after_renumber[port] = 1'b0;
     wait_cycles(3);
     rst_n = 1'b1;
     run_test(test_name);
