@@ -14,7 +14,9 @@ rtl/hfh_playout.sv
 rtl/hfh_dl_frame_buffer.sv
 rtl/hfh_cpri_tx_mapper.sv
 rtl/hfh_dl_transmit.sv
+rtl/hfh_timing.sv
 rtl/assert/hfh_playout_assert.sv
 rtl/assert/hfh_bfp_decompress_assert.sv
 rtl/assert/hfh_cpri_tx_mapper_assert.sv
+rtl/assert/hfh_timing_assert.sv
 dv/unit/playout/tb.sv

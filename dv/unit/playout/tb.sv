@@ -35,6 +35,18 @@ module tb #(
   logic                                                  dl_clear;
   hfh_port_time_t   [  NUM_PORTS-1:0]                    port_time;
   logic             [  NUM_PORTS-1:0]                    renumber;
+  logic             [  NUM_PORTS-1:0]                    dut_renumber;
+
+  // TIMING UNIT
+  // A timed test takes its port numbering from the timing unit instead of the
+  // testbench's own schedule.
+  bit                                                    timed;
+  logic                                                  rf_start;
+  logic             [      RFN_W-1:0]                    rf_rfn;
+  hfh_time_t                                             local_time;
+  hfh_port_time_t   [  NUM_PORTS-1:0]                    timed_port_time;
+  logic             [  NUM_PORTS-1:0]                    timed_renumber;
+  hfh_global_evt_t                                       timing_evt;
 
   // REGISTER READ PORTS
   hfh_dl_flow_ctl_t [  NUM_FLOWS-1:0]                    flow_ctl;
@@ -81,7 +93,7 @@ module tb #(
       .regs_dl_table_sel   (table_sel),
       .regs_dl_clear       (dl_clear),
       .tim_tx_port_time    (port_time),
-      .tim_tx_renumber     (renumber),
+      .tim_tx_renumber     (dut_renumber),
       .pl_regs_fmt_req     (fmt_req),
       .pl_regs_fmt_flow    (fmt_flow),
       .regs_pl_fmt         (fmt_data),
@@ -113,6 +125,20 @@ module tb #(
 
   // The control-word tunnel has its own tests
   assign tunnel_word = '0;
+
+  hfh_timing u_timing (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tu_hfh_rf_start (rf_start),
+      .tu_hfh_rfn      (rf_rfn),
+      .regs_port_cfg   (port_cfg),
+      .tim_local_time  (local_time),
+      .tim_tx_port_time(timed_port_time),
+      .tim_tx_renumber (timed_renumber),
+      .tim_regs_evt    (timing_evt)
+  );
+
+  assign dut_renumber = timed ? timed_renumber : renumber;
 
   // REGISTER FILE MODEL
   // Read data is valid only in the cycle after the request and random in
@@ -200,6 +226,11 @@ module tb #(
       port_time[port].rfn = rfn[port];
       port_time[port].z = z[port];
       port_time[port].x = x[port];
+      if (timed) begin
+        port_time[port] = timed_port_time[port];
+        port_time[port].bf_start = running && port_cfg[port].enable &&
+                                   timed_port_time[port].bf_start;
+      end
 
       // The timing unit gives the BF in progress with a renumbering
       if (renumber[port]) begin
@@ -416,12 +447,37 @@ module tb #(
 
       for (int port = 0; port < NUM_PORTS; port++) begin
         int unsigned m = mult_of(port);
+        if (timed && dut_renumber[port] && port_cfg[port].enable) begin
+          jumped[port] = 1'b1;
+          forget_lost(port);
+        end
         if (port_time[port].bf_start) begin
-          logic [RFN_W-1:0] frame = rfn[port];
-          logic [  Z_W-1:0] hyper = z[port];
-          logic [  X_W-1:0] basic = x[port];
+          logic [RFN_W-1:0] frame = timed ? port_time[port].rfn : rfn[port];
+          logic [  Z_W-1:0] hyper = timed ? port_time[port].z : z[port];
+          logic [  X_W-1:0] basic = timed ? port_time[port].x : x[port];
           bit               prepared;
           bit               clean;
+          // From a renumbering on, the play position is the one that the port's
+          // next BF start begins to prepare
+          if (jumped[port] && !dut_renumber[port]) begin
+            logic [RFN_W-1:0] play_frame = frame;
+            logic [  Z_W-1:0] play_hyper = hyper;
+            logic [  X_W-1:0] play_basic = basic;
+            advance(play_frame, play_hyper, play_basic, LEAD);
+            if (play_pos[port].x != play_basic || play_pos[port].z != play_hyper ||
+                play_pos[port].rfn != play_frame[7:0]) begin
+              report($sformatf(
+                     "port %0d play position %0d/%0d/%0d at its first BF after a renumbering, expected %0d/%0d/%0d",
+                     port,
+                     play_pos[port].rfn,
+                     play_pos[port].z,
+                     play_pos[port].x,
+                     play_frame[7:0],
+                     play_hyper,
+                     play_basic
+                     ));
+            end
+          end
           // The renumbered BF and the one after it were prepared for the old numbering
           if (jumped[port]) begin
             jumped[port]     = 1'b0;
@@ -456,9 +512,9 @@ module tb #(
             table_sel[port].pending  <= 1'b1;
             table_sel[port].flip_rfn <= rfn[port][7:0] + 1'b1;
           end
-          frame = rfn[port];
-          hyper = z[port];
-          basic = x[port];
+          frame = timed ? port_time[port].rfn : rfn[port];
+          hyper = timed ? port_time[port].z : z[port];
+          basic = timed ? port_time[port].x : x[port];
           advance(frame, hyper, basic, 1);
           rfn[port] <= frame;
           z[port]   <= hyper;
@@ -725,6 +781,43 @@ module tb #(
     renumber[port] = 1'b0;
   endtask
 
+  // An off-schedule radio frame pulse for the timing unit
+  task automatic timing_pulse(int unsigned frame);
+    @(negedge clk);
+    rf_start = 1'b1;
+    rf_rfn   = RFN_W'(frame);
+    @(negedge clk);
+    rf_start = 1'b0;
+  endtask
+
+  // An option-10 and an option-7A port with three flows each, numbered by the
+  // timing unit
+  task automatic start_timed();
+    timed = 1'b1;
+    set_port(0, 10, 0);
+    set_port(1, 11, 0);
+    fill_port(0, 3, 0, 1'b0, 85);
+    fill_port(1, 3, 0, 1'b1, 85);
+    port_cfg[0].tx_offset = TX_OFFSET_W'($urandom_range(RF_CYCLES - 1));
+    port_cfg[1].tx_offset = TX_OFFSET_W'($urandom_range(RF_CYCLES - 1));
+    timing_pulse($urandom_range(4095));
+    repeat (2 * BF_CYCLES) @(negedge clk);
+    start_traffic();
+    run_bfs(4);
+  endtask
+
+  // The new numbering's first BF start falls k cycles after a BF start of the port,
+  // inside its m beats for k < m, and the jump comes j cycles after that BF start.
+  task automatic pick_in_beats(int unsigned round, int unsigned m, output int unsigned k,
+                               output int unsigned j);
+    unique case (round / 2 % 4)
+      0: k = 2;
+      1: k = m - 1;
+      default: k = $urandom_range(m - 1, 2);
+    endcase
+    j = (round / 2 % 4 == 3) ? k - 1 : $urandom_range(k - 1, 1);
+  endtask
+
   // Waits for a cycle between two BFs of the port, clear of its beats and
   // a few cycles before its next start
   task automatic wait_between_bfs(int unsigned port);
@@ -820,6 +913,9 @@ module tb #(
     clear_config();
     dl_clear   = 1'b0;
     renumber   = '0;
+    timed      = 1'b0;
+    rf_start   = 1'b0;
+    rf_rfn     = '0;
     running    = 1'b0;
     monitor_on = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1224,6 +1320,57 @@ module tb #(
         end
         run_bfs(6);
         expect_compared(30);
+      end
+      "renumber_in_beats": begin
+        // TX_OFFSET writes that bring the new numbering's first BF start into
+        // the beats of the BF under way, which the timing unit withholds
+        start_timed();
+        for (int round = 0; round < 24; round++) begin
+          int unsigned port;
+          int unsigned k;
+          int unsigned j;
+          longint      offset;
+          port = round % 2;
+          pick_in_beats(round, mult_of(port), k, j);
+          do @(negedge clk); while (!port_time[port].bf_start);
+          // The jump takes effect 32 cycles after the cycle that first sees the write.
+          repeat (BF_CYCLES + j - 32) @(negedge clk);
+          offset = (longint'(port_cfg[port].tx_offset) + longint'(k) + longint'(BF_CYCLES) *
+                    longint'($urandom_range(RF_CYCLES / BF_CYCLES - 1))) % longint'(RF_CYCLES);
+          if (trace) $display("%0d port %0d offset %0d, k %0d, j %0d", cycle, port, offset, k, j);
+          port_cfg[port].tx_offset = TX_OFFSET_W'(offset);
+          repeat ($urandom_range(15 * BF_CYCLES, 5 * BF_CYCLES)) @(negedge clk);
+        end
+        run_bfs(6);
+        expect_compared(150);
+      end
+      "resync_in_beats": begin
+        // Off-schedule radio frame pulses. In the directed rounds the port is
+        // first given an offset that makes the pulse's jump bring its first new
+        // BF start into the beats under way, and random pulses follow.
+        start_timed();
+        for (int round = 0; round < 16; round++) begin
+          int unsigned port;
+          int unsigned k;
+          int unsigned j;
+          port = round % 2;
+          pick_in_beats(round, mult_of(port), k, j);
+          port_cfg[port].tx_offset = TX_OFFSET_W'((k + BF_CYCLES + 33 - j) % BF_CYCLES +
+              BF_CYCLES * $urandom_range(RF_CYCLES / BF_CYCLES - 1));
+          repeat ($urandom_range(8 * BF_CYCLES, 5 * BF_CYCLES)) @(negedge clk);
+          do @(negedge clk); while (!port_time[port].bf_start);
+          // The pulse cycle is local position 0, and the jump comes 33 cycles later.
+          repeat (BF_CYCLES + j - 34) @(negedge clk);
+          if (trace) $display("%0d port %0d pulse, k %0d, j %0d", cycle, port, k, j);
+          timing_pulse($urandom_range(4095));
+          repeat ($urandom_range(10 * BF_CYCLES, 5 * BF_CYCLES)) @(negedge clk);
+        end
+        repeat (16) begin
+          repeat ($urandom_range(15 * BF_CYCLES, 5 * BF_CYCLES)) @(negedge clk);
+          timing_pulse($urandom_range(4095));
+        end
+        run_bfs(6);
+        expect_compared(250);
       end
       "disable_window": begin
         // Every message of the flow is committed. It is disabled at each offset up to 30
