@@ -809,7 +809,12 @@ play position of its port, which the playout moves to the new numbering in
 cycle t. The port's current BF T is already in the new numbering then, and
 the play position becomes T+3, the BF that the port's next BF start begins to
 prepare. The port time that the timing unit sends with the renumbering gives
-this BF T, where at other times only a BF start carries a valid position. The
+this BF T, where at other times only a BF start carries a valid position.
+When the new numbering's first BF start falls within the beats of the BF
+under way, the timing unit withholds it and holds the renumber pulse until
+the cycle of that start, so T is then the withheld BF and the next start
+still begins T+1. The timing checker's ``a_renumber_next_bf`` asserts that
+the first BF start after every renumber pulse begins T+1. The
 playout checker's ``a_play_pos_numbering`` asserts that every BF start of a
 port begins preparing the play position (BF U+2 at the start of BF U), once
 the port has begun a BF or been renumbered since it came on. The assertion ``a_commit_over_mapped_page``,

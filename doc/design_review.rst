@@ -595,8 +595,7 @@ case fails on the RTL before its fix.
        takes the BF start. ``a_bf_whole`` in the mapper's checker asserts that
        only a port disable ends a BF early.
      - timing ``offset_within_bf``, ``duplex_renumber:109`` and ``:129`` run
-       directly, and ``duplex_renumber:101``, which stays listed for its late
-       messages played a radio frame later
+       directly, and ``duplex_renumber:101``
    * - An off-schedule radio-frame pulse in cycle 11,060 of
        ``duplex_renumber:111`` moves port 0 from BF 200/0/116 to radio frame
        207. The play position stays at 200/0/119 until the port begins its
@@ -615,3 +614,31 @@ case fails on the RTL before its fix.
        the fix it stops ``duplex_renumber:8`` and ``:111`` about 100 cycles
        after the ``TX_OFFSET`` write, and the playout unit's ``renumber``,
        ``offset_write`` and ``renumber_after_start`` tests.
+
+Faults found at the ports
+-------------------------
+
+These cases were found by driving the block's ports against the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An off-schedule pulse or ``TX_OFFSET`` write puts the new numbering's
+       first BF start within the beats of the BF under way. The start is
+       withheld, but the renumber pulse came at the jump, so the playout's
+       play position was one BF behind until the next BF began and a message
+       for the withheld BF could be judged not late
+       (``a_play_pos_numbering`` in ``duplex_renumber:101``).
+     - high
+     - The timing unit holds the renumber pulse until the cycle of the
+       withheld start (one flop per port), so the first BF start after every
+       pulse begins the BF after the one the pulse gives.
+     - timing ``renumber_in_beats``, ``resync_within_bf``, playout
+       ``renumber_in_beats``, ``resync_in_beats``, ``duplex_renumber:101``,
+       and ``a_renumber_next_bf`` in the timing checker

@@ -160,7 +160,12 @@ playout begins again under the new numbering counts ``LOST`` again. The new numb
 33 cycles after the pulse or the register write, and a BF that it would start
 within those 33 cycles is not sent. A BF under way at the jump is always sent
 whole, and a BF of the new numbering that would start before the m beats of
-that BF are sent is not sent either. The first two BFs sent under the new
+that BF are sent is not sent either. When that BF is the new numbering's
+first, the renumbering takes effect in the cycle in which it would have
+started, at most m - 2 cycles later (46 at option 10). Stored messages are
+then discarded and new messages judged against the new numbering from that
+cycle on, and the port's next BF start, one BF later, is the first that it
+sends under the new numbering. The first two BFs sent under the new
 numbering carry zero IQ, because their preparation began under the old one. When the
 old numbering's last BF starts shortly before the jump takes effect, the
 preparation that this start began may still be waiting when the new
