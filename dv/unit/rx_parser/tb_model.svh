@@ -152,6 +152,7 @@ class tb_msg;
   int flow_byte = -1;
   int data_len = -1;
   int concat = -1;
+  int sent_bytes = -1;  // bytes put in the frame, header included, when fewer than all
   byte unsigned data[$];
 
   function new(int flow, int seq, int rfn, int z, int x);
@@ -204,6 +205,7 @@ function automatic void build_frame(tb_frame fr);
   foreach (fr.msgs[i]) begin
     tb_msg m = fr.msgs[i];
     int c;
+    int start = field.size();
     fill_msg(m);
     c = (m.concat >= 0) ? m.concat : ((i + 1 < fr.msgs.size()) ? 1 : 0);
     field.push_back(8'((m.revision << 4) | c));
@@ -219,6 +221,9 @@ function automatic void build_frame(tb_frame fr);
     field.push_back(8'(m.format));
     field.push_back(8'(m.n_byte));
     foreach (m.data[j]) field.push_back(m.data[j]);
+    if (m.sent_bytes >= 0) begin
+      while (field.size() > start + m.sent_bytes) void'(field.pop_back());
+    end
     if (c != 0) begin
       while (field.size() % 4 != 0) field.push_back(8'h00);
     end

@@ -1603,6 +1603,105 @@ task automatic test_keep_zero();
   rate_end(what, NOMINAL_BACKLOG_LIMIT);
 endtask
 
+// PAYLOAD SIZES OUTSIDE THE DATA COUNT
+// A payload size below 8, sent as its 4 + size bytes only, to two enabled flows and
+// a disabled one. The good messages behind it must be written and committed.
+task automatic test_short_payload();
+  int targets[3] = '{FLOW_B, RATE_FLOWS[1], 5};
+  tb_frame fr;
+  tb_msg m;
+
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int size = 0; size < 8; size++) begin
+      foreach (targets[t]) begin
+        fr = new();
+        repeat ((size + t + pass) % 3) fr.msgs.push_back(fresh(FLOW_D));
+        m = at(targets[t], 500 + size, 10, 5, 0);
+        m.payload = size;
+        m.sent_bytes = 4 + size;
+        fr.msgs.push_back(m);
+        fr.msgs.push_back(fresh(FLOW_B));
+        fr.msgs.push_back(fresh(RATE_FLOWS[size % 4]));
+        send(fr);
+      end
+
+      // Last in the frame, before the padding
+      fr = new();
+      fr.msgs.push_back(fresh(FLOW_B));
+      m = at(targets[size % 3], 600 + size, 10, 5, 0);
+      m.payload = size;
+      m.sent_bytes = 4 + size;
+      fr.msgs.push_back(m);
+      send(fr);
+
+      // Last in the frame, whose data field ends before byte 12 of the message
+      fr = new();
+      fr.msgs.push_back(fresh(RATE_FLOWS[0]));
+      fr.msgs.push_back(fresh(RATE_FLOWS[2]));
+      m = at(targets[(size + 1) % 3], 700 + size, 10, 5, 0);
+      m.payload = size;
+      m.sent_bytes = 4 + size;
+      fr.msgs.push_back(m);
+      send(fr);
+    end
+    wait_idle();
+    gap_pct = 20;
+    wr_stall_pct = 40;
+    commit_stall_pct = 30;
+  end
+  random_frames(6, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 6);
+endtask
+
+// Payload sizes of 16,384 and more in frames of 1,200 to 4,000 bytes. Such a message
+// always runs past the frame, while 4 plus the size's bits 13:0 would end inside it,
+// at its end or beyond it.
+function automatic tb_frame long_frame(int high, int place, bit control);
+  tb_frame fr = new();
+  tb_msg m;
+  int field = 4 * $urandom_range(996, 297);
+  int offset = 32 + 16;
+  int low_end[7] = '{offset + 24, field - 500, field - 40, field, field + 24, offset + 4,
+                     offset + 11};
+  int low = low_end[place] - offset - 4;
+  int data_len = field - offset - 12;
+
+  fr.msgs.push_back(fresh(RATE_FLOWS[place % 4]));
+  fr.msgs.push_back(fresh(FLOW_B));
+  if (control) begin
+    m = cw_msg(high, 1, data_len);
+  end else begin
+    m = at(FLOW_E, 0, 10, 5, 0);
+    m.data_len = data_len;
+  end
+  m.payload = 16384 * high + low;
+  m.concat = place % 2;
+  fr.msgs.push_back(m);
+  return fr;
+endfunction
+
+task automatic test_long_payload();
+  eth_cfg.max_data_field = 14'd9000;
+  for (int high = 1; high < 4; high++) begin
+    for (int place = 0; place < 7; place++) begin
+      send(long_frame(high, place, 1'b0));
+      one(fresh(FLOW_D));
+    end
+  end
+  wait_idle();
+
+  // The same behind a stalling page buffer, then control-word messages
+  gap_pct = 20;
+  wr_stall_pct = 40;
+  for (int place = 0; place < 7; place++) send(long_frame(1 + place % 3, place, 1'b0));
+  random_frames(6, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 6);
+  wait_idle();
+  tunnel_alone();
+  for (int place = 0; place < 7; place++) begin
+    send(long_frame(1 + place % 3, place, 1'b1));
+    one(fresh(FLOW_D));
+  end
+endtask
+
 function automatic void clear_counts();
   for (int id = 0; id < NUM_FLOW_CNT; id++) begin
     for (int f = 0; f < NUM_FLOWS; f++) begin
@@ -1658,6 +1757,8 @@ task automatic run_test(string name);
     "window_order": test_window_order();
     "window_late_commit": test_window_late_commit();
     "keep_zero": test_keep_zero();
+    "short_payload": test_short_payload();
+    "long_payload": test_long_payload();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
