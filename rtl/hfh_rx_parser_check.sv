@@ -343,7 +343,16 @@ module hfh_rx_parser_check
   always_comb begin
     expected4 = s4_compressed ? s4_packed_bytes : s4_plain_bytes;
     size_bad4 = (20'(s4.header.payload_size) != expected4 + 20'(MSG_HDR_BYTES));
-    data_bytes4 = MSG_BYTE_W'(s4.header.payload_size) - MSG_BYTE_W'(MSG_HDR_BYTES);
+    // A payload size below the message header gives no data bytes, and one of 16,392
+    // or more saturates, because it runs past any data field the walker passes. The
+    // writer skips a dropped message by this count.
+    if (s4.header.payload_size < 16'(MSG_HDR_BYTES)) begin
+      data_bytes4 = '0;
+    end else if (s4.header.payload_size >= 16'(2 ** MSG_BYTE_W + MSG_HDR_BYTES)) begin
+      data_bytes4 = '1;
+    end else begin
+      data_bytes4 = MSG_BYTE_W'(s4.header.payload_size - 16'(MSG_HDR_BYTES));
+    end
 
     tunnel_fields4 = '{
         flow_high: s4.header.flow_byte[7:6],

@@ -34,7 +34,13 @@ module hfh_rx_parser_assert
     input logic                             wr_cm_end_valid,
     input logic                             cm_wr_end_ready,
     input logic                             cm_ck_frame_done,
-    input logic            [  LIST_IDX_W:0] cm_ck_release
+    input logic            [  LIST_IDX_W:0] cm_ck_release,
+    input logic                             wk_ck_valid,
+    input logic                             ck_wk_ready,
+    input hfh_rp_desc_t                     wk_ck_desc,
+    input logic                             ck_wr_valid,
+    input logic                             wr_ck_ready,
+    input hfh_rp_msg_t                      ck_wr_msg
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -199,6 +205,81 @@ module hfh_rx_parser_assert
   assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     (frames_open <= 4'(FRAMES_IN_FLIGHT)));
 
+  // MESSAGE ENDS OF THE WALKER AND THE WRITER
+  // The walker steps to the next header by the whole payload size, while the writer
+  // writes or skips a message by its data byte count. Every descriptor reaches the
+  // writer in order, so the two are paired through a queue.
+  localparam int unsigned SIZE_QUEUE_DEPTH = 32;
+  localparam int unsigned SIZE_PTR_W = 5;
+  localparam int unsigned END_W = OFFSET_W + 1;
+
+  logic              [  OFFSET_W-1:0] walked_offset [SIZE_QUEUE_DEPTH];
+  logic              [          15:0] walked_payload[SIZE_QUEUE_DEPTH];
+  logic              [SIZE_PTR_W-1:0] walked_wr;
+  logic              [SIZE_PTR_W-1:0] walked_rd;
+  logic              [  SIZE_PTR_W:0] walked_count;
+  logic                               walked;
+  logic                               loaded;
+  logic                               loaded_tunnel;
+  logic              [     END_W-1:0] walker_end;
+  logic              [     END_W-1:0] writer_end;
+  logic              [     END_W-1:0] data_start;
+  hfh_rp_cw_fields_t                  loaded_fields;
+
+  assign walked = wk_ck_valid && ck_wk_ready && !wk_ck_desc.end_marker;
+  assign loaded = ck_wr_valid && wr_ck_ready && !ck_wr_msg.end_marker;
+  assign loaded_tunnel = (ck_wr_msg.entry.status == RP_TUNNEL);
+  assign loaded_fields = ck_wr_msg.ring_byte[$bits(hfh_rp_cw_fields_t)-1:0];
+  assign data_start = END_W'(ck_wr_msg.data_offset);
+  assign walker_end = END_W'(walked_offset[walked_rd]) - END_W'(MSG_HDR_BYTES)
+                      + END_W'(walked_payload[walked_rd]);
+  assign writer_end = data_start + END_W'(ck_wr_msg.data_bytes);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_wr    <= '0;
+      walked_rd    <= '0;
+      walked_count <= '0;
+    end else if (regs_dl_clear) begin
+      walked_wr    <= '0;
+      walked_rd    <= '0;
+      walked_count <= '0;
+    end else begin
+      if (walked) begin
+        walked_offset[walked_wr]  <= wk_ck_desc.data_offset;
+        walked_payload[walked_wr] <= wk_ck_desc.header.payload_size;
+        walked_wr                 <= walked_wr + 1'b1;
+      end
+      if (loaded) begin
+        walked_rd <= walked_rd + 1'b1;
+      end
+      walked_count <= walked_count + (SIZE_PTR_W + 1)'(walked) - (SIZE_PTR_W + 1)'(loaded);
+    end
+  end
+
+  a_walked_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    walked_count <= (SIZE_PTR_W + 1)'(SIZE_QUEUE_DEPTH));
+
+  a_message_offset_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    loaded |-> ((walked_count != '0) && (ck_wr_msg.data_offset == walked_offset[walked_rd])))
+  else $error("writer took a message that the walker did not pass at that offset");
+
+  // A payload size below 8 ends before the data, and a count that saturates must
+  // still reach past the longest data field.
+  a_message_end_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (loaded && !loaded_tunnel)
+    |-> ((writer_end == ((walker_end < data_start) ? data_start : walker_end))
+         || ((writer_end >= END_W'(2 ** FRAME_LEN_W)) && (writer_end <= walker_end))))
+  else $error("writer skips a message to %0d, walker to %0d", writer_end, walker_end);
+
+  a_tunnel_size_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (loaded && loaded_tunnel)
+    |-> ({loaded_fields.payload_high, ck_wr_msg.data_bytes} == walked_payload[walked_rd]));
+
   // ACCESS RIGHT AFTER A DOWNLINK RESET
   c_tready_after_clear :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -242,6 +323,48 @@ bind hfh_rx_parser_commit hfh_rx_parser_discard_assert u_discard_assert (
     .rsp_discard       (rsp_discard),
     .rsp_update        (rsp_update),
     .run_clear         (run_clear)
+);
+
+// Beats that the writer releases ahead of a message's data.
+module hfh_rx_parser_writer_assert
+  import hfh_rx_parser_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         regs_dl_clear,
+    input logic                         load,
+    input logic                         load_tunnel,
+    input hfh_rp_msg_t                  ck_wr_msg,
+    input logic                         frame_ending,
+    input logic        [BEAT_IDX_W-1:0] consume,
+    input logic        [BEAT_IDX_W-1:0] front_index
+);
+
+  logic                  rows_start;
+  logic [BEAT_IDX_W-1:0] data_beat;
+
+  assign rows_start = load && !ck_wr_msg.end_marker
+                      && ((ck_wr_msg.write && (ck_wr_msg.data_bytes != '0)) || load_tunnel);
+  assign data_beat = ck_wr_msg.data_offset[OFFSET_W-1:5];
+
+  // The load of a frame's first message meets the release of the previous frame
+  a_data_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (rows_start && !frame_ending) |-> ((consume <= data_beat) && (front_index <= data_beat)))
+  else $error("beat %0d of a message's data released before it was written", data_beat);
+
+endmodule
+
+bind hfh_rx_parser_writer hfh_rx_parser_writer_assert u_writer_assert (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .regs_dl_clear(regs_dl_clear),
+    .load         (load),
+    .load_tunnel  (load_tunnel),
+    .ck_wr_msg    (ck_wr_msg),
+    .frame_ending (state == WR_END),
+    .consume      (consume),
+    .front_index  (front_index)
 );
 
 // Pages under the parser's accepted commits, bound into hfh_top because the
