@@ -37,10 +37,12 @@ module hfh_rx_parser_assert
     input logic            [  LIST_IDX_W:0] cm_ck_release,
     input logic                             wk_ck_valid,
     input logic                             ck_wk_ready,
-    input hfh_rp_desc_t                     wk_ck_desc,
     input logic                             ck_wr_valid,
     input logic                             wr_ck_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_rp_desc_t                     wk_ck_desc,
     input hfh_rp_msg_t                      ck_wr_msg
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -212,6 +214,7 @@ module hfh_rx_parser_assert
   localparam int unsigned SIZE_QUEUE_DEPTH = 32;
   localparam int unsigned SIZE_PTR_W = 5;
   localparam int unsigned END_W = OFFSET_W + 1;
+  localparam int unsigned FIELD_SPAN = 2 ** FRAME_LEN_W;  // above any MAX_DATA_FIELD
 
   logic              [  OFFSET_W-1:0] walked_offset [SIZE_QUEUE_DEPTH];
   logic              [          15:0] walked_payload[SIZE_QUEUE_DEPTH];
@@ -224,7 +227,9 @@ module hfh_rx_parser_assert
   logic              [     END_W-1:0] walker_end;
   logic              [     END_W-1:0] writer_end;
   logic              [     END_W-1:0] data_start;
+  /* verilator lint_off UNUSEDSIGNAL */
   hfh_rp_cw_fields_t                  loaded_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign walked = wk_ck_valid && ck_wk_ready && !wk_ck_desc.end_marker;
   assign loaded = ck_wr_valid && wr_ck_ready && !ck_wr_msg.end_marker;
@@ -272,7 +277,7 @@ module hfh_rx_parser_assert
   assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     (loaded && !loaded_tunnel)
     |-> ((writer_end == ((walker_end < data_start) ? data_start : walker_end))
-         || ((writer_end >= END_W'(2 ** FRAME_LEN_W)) && (writer_end <= walker_end))))
+         || ((writer_end >= END_W'(FIELD_SPAN)) && (writer_end <= walker_end))))
   else $error("writer skips a message to %0d, walker to %0d", writer_end, walker_end);
 
   a_tunnel_size_agrees :
@@ -334,7 +339,9 @@ module hfh_rx_parser_writer_assert
     input logic                         regs_dl_clear,
     input logic                         load,
     input logic                         load_tunnel,
+    /* verilator lint_off UNUSEDSIGNAL */
     input hfh_rp_msg_t                  ck_wr_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                         frame_ending,
     input logic        [BEAT_IDX_W-1:0] consume,
     input logic        [BEAT_IDX_W-1:0] front_index
