@@ -642,3 +642,15 @@ specification.
      - timing ``renumber_in_beats``, ``resync_within_bf``, playout
        ``renumber_in_beats``, ``resync_in_beats``, ``duplex_renumber:101``,
        and ``a_renumber_next_bf`` in the timing checker
+   * - A message of payload size 0 to 7 with C = 1 in a chain made the
+       writer skip past the next message, which played zeros or bytes that
+       no frame carried. A payload size of 16,384·j + s ending inside a
+       jumbo frame made the writer stop skipping inside the frame and hold
+       ``hfh_mac_rx_tready`` low for good. The data byte count was payload
+       size minus 8 on 14 bits.
+     - high
+     - A payload size below 8 gives 0 data bytes and one of 16,392 or more
+       a count of 16,383, past any data field. Checker assertions pair every
+       message that the walker passes with the writer's load of it.
+     - parser ``short_payload``, ``long_payload``, ``a_message_end_agrees``,
+       ``a_data_not_released``

@@ -493,7 +493,10 @@ bad frame, and none of its messages is counted.
 
 The messages of a frame are checked in order. The first failing check below
 decides the outcome, the message is dropped, and the walk goes on with the
-next message.
+next message. The checks read bytes 0 to 11 of a message from its first
+byte, also when its payload size is below 8 and some of those bytes belong to
+the padding or the message that follows. The next message starts where the
+payload size puts it.
 
 .. list-table:: Message checks
    :header-rows: 1
