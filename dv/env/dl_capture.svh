@@ -18,7 +18,7 @@ class dl_capture;
     if (frame.overrun_index >= 0) return frame.overrun_index;
     foreach (frame.messages[i]) begin
       if (i == frame.messages.size() - 1) break;
-      if (frame.messages[i].size_field() != 8 + frame.messages[i].data.size()) return i;
+      if (4 + frame.messages[i].size_field() != frame.messages[i].wire_bytes()) return i;
     end
     return -1;
   endfunction

@@ -14,6 +14,7 @@ class dl_frame;
   int overrun_index = -1;  // this message's payload size runs past the end
   int overrun_bytes = 1;  // by so many bytes
   int overrun_size;  // payload size field written into that message
+  int overrun_field = -1;  // that field instead, when set
   int extra_pad;  // zero bytes after the last message beyond the minimum
 
   // Timing
@@ -63,7 +64,8 @@ class dl_frame;
     // Payload size past the frame end
     if (overrun_index >= 0) begin
       int offset = messages[overrun_index].offset;
-      overrun_size = data_field - offset - 4 + overrun_bytes;
+      overrun_size = (overrun_field >= 0) ? overrun_field :
+          data_field - offset - 4 + overrun_bytes;
       field[offset+2] = byte'(overrun_size >> 8);
       field[offset+3] = byte'(overrun_size);
     end

@@ -15,6 +15,7 @@ class dl_message;
   byte unsigned format_byte;
   int sent_n_log2;
   int payload_size;  // -1 leaves it at 8 plus the data bytes
+  bit short_wire;  // only the common header and payload size bytes are sent
   int z_override = -1;
   int x_override = -1;
 
@@ -114,11 +115,12 @@ class dl_message;
   endfunction
 
   function int wire_bytes();
-    return 12 + data.size();
+    return short_wire ? 4 + size_field() : 12 + data.size();
   endfunction
 
   function void append(ref byte unsigned bytes[$], input bit concatenated);
     int size = size_field();
+    int start = bytes.size();
     bytes.push_back(byte'((revision << 4) | concatenated));
     bytes.push_back(byte'(msg_type));
     bytes.push_back(byte'(size >> 8));
@@ -132,6 +134,7 @@ class dl_message;
     bytes.push_back(format_byte);
     bytes.push_back(byte'(sent_n_log2));
     foreach (data[i]) bytes.push_back(data[i]);
+    if (short_wire) while (bytes.size() > start + wire_bytes()) void'(bytes.pop_back());
   endfunction
 
   function string describe();
