@@ -4,7 +4,7 @@ class hfh_apb_driver;
   int unsigned       wait_limit = 2000;  // cycles of PREADY low before an error
   int unsigned       transfers;
   int unsigned       max_wait;
-  bit                active;  // a transfer owns the bus or waits for it
+  bit                active;  // from a setup phase to the end of its transfer
   event              access_phase;  // first access cycle driven, a write takes effect at its end
 
   function new(virtual hfh_top_if vif);
@@ -27,11 +27,11 @@ class hfh_apb_driver;
                           input bit [APB_DATA_W-1:0] wdata,
                           output bit [APB_DATA_W-1:0] rdata, output bit slverr);
     int unsigned waits;
-    active = 1'b1;
     bus.get(1);
 
     // SETUP
     @(negedge vif.clk);
+    active = 1'b1;
     vif.apb_hfh_psel = 1'b1;
     vif.apb_hfh_penable = 1'b0;
     vif.apb_hfh_pwrite = write;
@@ -69,6 +69,9 @@ class hfh_apb_driver;
     if (waits > max_wait) max_wait = waits;
     transfers++;
 
+    // A call from a thread that wakes on the next falling edge drives its
+    // setup only at the edge after, so the bus idles at that edge unless a
+    // setup phase is driven there, in whichever order the two run.
     active = 1'b0;
     bus.put(1);
     fork

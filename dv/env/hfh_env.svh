@@ -37,6 +37,7 @@ class hfh_env;
     // Uplink checking
     ul_model = new(cfg);
     ul_scoreboard = new(cfg, ul_model, "ul_model.jsonl");
+    ul_scoreboard.timing = timing;
     ul_pcap = new("ul.pcap");
     foreach (pcs_rx[p]) pcs_rx[p].add_listener(ul_model);
     mac_tx.add_listener(ul_scoreboard);

@@ -61,6 +61,25 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   hfh_ul_message   recent[$];  // last messages sent, oldest first
   int unsigned     order_errors;
 
+  // DEADLINE BY LOCAL BF
+  // A message is due up to a BF after its last beat, so its deadline is one of
+  // two local BFs. It counts DEADLINE when the MAC takes the beat with its first
+  // byte in a BF after the later one, and may count in the later one itself.
+  // Each event is presented within event_after cycles of that beat. A drop is
+  // presented after the group's last beat and before the flow's next message
+  // is picked.
+  hfh_timing_model timing;
+  longint unsigned event_after = 100;
+  int unsigned     deadline_lo[NUM_FLOWS];
+  int unsigned     deadline_hi[NUM_FLOWS];
+  longint unsigned late_beat[NUM_FLOWS][$];  // first-byte beat of each message that may count
+  bit              late_sure_beat[NUM_FLOWS][$];
+  longint unsigned drop_due[NUM_FLOWS][$];  // last beat of each message not sent
+  longint unsigned drop_before[NUM_FLOWS][$];  // first beat of the flow's next message sent
+  bit              drop_sure[NUM_FLOWS][$];
+  longint unsigned edge_beat[NUM_FLOWS][$];  // messages taken in their earliest deadline BF
+  string           edge_text[NUM_FLOWS][$];
+
   // Messages sent later than their ring can hold them, only the few picked
   // before their BFs would be overwritten may do so
   int unsigned     held_past_ring;
@@ -98,6 +117,15 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       late_possible[f] = 0;
       late_sure[f] = 0;
       header_cycles[f].delete();
+      deadline_lo[f] = 0;
+      deadline_hi[f] = 0;
+      late_beat[f].delete();
+      late_sure_beat[f].delete();
+      drop_due[f].delete();
+      drop_before[f].delete();
+      drop_sure[f].delete();
+      edge_beat[f].delete();
+      edge_text[f].delete();
       rfn_checked[f] = 0;
       rfn_unchecked[f] = 0;
       rfn_wraps[f] = 0;
@@ -237,7 +265,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     end
 
     // MODEL MATCH
-    message = match(flow, frame.data[at+8], frame.data[at+9], where);
+    message = match(flow, frame.data[at+8], frame.data[at+9], where, frame.byte_cycle(at));
     if (message == null)
       return common_header(frame.data[at][7:4], c_bit, frame.data[at+1], size);
     model_size = MSG_HDR_BYTES + message.data.size();
@@ -288,6 +316,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       latency_count++;
     end
     if (frame.byte_cycle(at) + order_tolerance >= message.deadline_cycle) late_possible[flow]++;
+    judge_deadline(message, frame.byte_cycle(at));
     sent_log.push_back(message);
     sent_header.push_back(frame.byte_cycle(at));
     header_cycles[flow].push_back(frame.byte_cycle(at));
@@ -414,9 +443,67 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     if (recent.size() > 256) void'(recent.pop_front());
   endfunction
 
+  // Local BF of a cycle, counted from the last radio frame pulse
+  function longint local_bf(longint unsigned cycle);
+    longint delta;
+    delta = longint'(cycle) - longint'(timing.lock_cycle);
+    if (delta >= 0) return delta / BF_CYCLES;
+    return -((BF_CYCLES - 1 - delta) / BF_CYCLES);
+  endfunction
+
+  local function void judge_deadline(hfh_ul_message message, longint unsigned beat);
+    longint deadline;
+    longint taken;
+    bit sure;
+    if (timing == null || !timing.locked || timing.resyncs != 0) begin
+      sure = 1'b0;
+    end else begin
+      deadline = local_bf(message.due_cycle) +
+          longint'((message.deadline_cycle - message.due_cycle) / BF_CYCLES);
+      taken = local_bf(beat);
+      if (taken == deadline) begin
+        edge_beat[message.flow].push_back(beat);
+        edge_text[message.flow].push_back($sformatf(
+            "%s, last beat in cycle %0d, first byte taken in cycle %0d, local BF %0d, %s %0d or %0d",
+            message.describe(), message.due_cycle, beat, taken, "deadline BF", deadline,
+            deadline + 1));
+      end
+      if (taken <= deadline) return;
+      sure = taken > deadline + 1;
+    end
+    late_beat[message.flow].push_back(beat);
+    late_sure_beat[message.flow].push_back(sure);
+    deadline_hi[message.flow]++;
+    if (sure) deadline_lo[message.flow]++;
+  endfunction
+
+  // Counter ranges for a read started in cycle read_at, whose access phase
+  // begins a few cycles later
+  function void deadline_range(int unsigned flow, longint unsigned read_at,
+                               output int unsigned lo, output int unsigned hi);
+    lo = 0;
+    hi = 0;
+    foreach (late_beat[flow][i]) begin
+      if (late_beat[flow][i] > read_at + 2) continue;
+      hi++;
+      if (late_sure_beat[flow][i] && late_beat[flow][i] + event_after + 100 < read_at) lo++;
+    end
+  endfunction
+
+  function void dropped_range(int unsigned flow, longint unsigned read_at,
+                              output int unsigned lo, output int unsigned hi);
+    lo = 0;
+    hi = 0;
+    foreach (drop_due[flow][i]) begin
+      if (drop_due[flow][i] > read_at + 2) continue;
+      hi++;
+      if (drop_sure[flow][i] && drop_before[flow][i] + 100 < read_at) lo++;
+    end
+  endfunction
+
   // Skip the flow's owed messages up to this one, each skip must be allowed
   local function hfh_ul_message match(int unsigned flow, bit [Z_W-1:0] z, bit [X_W-1:0] x,
-                                      string where);
+                                      string where, longint unsigned header);
     while (model.expected[flow].size() != 0) begin
       hfh_ul_message head;
       head = model.expected[flow].pop_front();
@@ -426,13 +513,13 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
                                    head.reason, head.describe()));
         return head;
       end
-      skipped(head);
+      skipped(head, header);
     end
     hfh_log::error($sformatf("%s: flow %0d Z %0d X %0d is not owed", where, flow, z, x));
     return null;
   endfunction
 
-  local function void skipped(hfh_ul_message head);
+  local function void skipped(hfh_ul_message head, longint unsigned header);
     if (verbose)
       hfh_log::info($sformatf("not sent: %s, first beat in cycle %0d, %s", head.describe(),
                               head.first_cycle, head.reason));
@@ -440,12 +527,17 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       hfh_log::error($sformatf("uplink message missing: %s", head.describe()));
     if (head.drop_counted && head.epoch == model.epoch) dropped_min[head.flow]++;
     dropped_max[head.flow]++;
+    if (head.fate != UL_SEND) begin
+      drop_due[head.flow].push_back(head.due_cycle);
+      drop_before[head.flow].push_back(header);
+      drop_sure[head.flow].push_back(head.drop_counted && head.epoch == model.epoch);
+    end
   endfunction
 
   // Owed messages left at the end, and groups the model saw only in part
   function void drain();
     foreach (model.expected[f]) begin
-      while (model.expected[f].size() != 0) skipped(model.expected[f].pop_front());
+      while (model.expected[f].size() != 0) skipped(model.expected[f].pop_front(), hfh_log::cycle);
       dropped_max[f] += model.drop_slack[f];
       model.drop_slack[f] = 0;
     end
@@ -469,6 +561,15 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     foreach (late_possible[f]) begin
       late_possible[f] = 0;
       late_sure[f] = 0;
+      deadline_lo[f] = 0;
+      deadline_hi[f] = 0;
+      late_beat[f].delete();
+      late_sure_beat[f].delete();
+      drop_due[f].delete();
+      drop_before[f].delete();
+      drop_sure[f].delete();
+      edge_beat[f].delete();
+      edge_text[f].delete();
     end
   endfunction
 
