@@ -41,7 +41,7 @@ that port within the last 16 BFs.
      - ``ul_backpressure_random``, ``ul_backpressure_bursts``
    * - ``cp_ul_deadline``
      - a message sent after its deadline counts ``DEADLINE``
-     - ``ul_overrun``, ``ul_deadline_first_beat``
+     - ``ul_overrun``, ``ul_deadline_first_beat``, ``ul_deadline_stall_long``
    * - ``cp_ul_dropped``
      - a due message dropped and counted ``DROPPED``
      - ``ul_discontinuity``, ``ul_overrun``, ``ul_ring_protect_opt10``
@@ -60,7 +60,7 @@ that port within the last 16 BFs.
    * - ``cp_dl_chain_overrun_mid``
      - a kept frame whose payload sizes run past its end at the second
        message or later
-     - ``dl_chain_overrun``
+     - ``dl_chain_overrun``, ``dl_payload_size_wrap``
    * - ``cp_dl_frame_64_msgs``
      - a kept frame of exactly 64 messages
      - ``dl_small_messages``
@@ -413,6 +413,57 @@ comparison by accident.
        radio frame 4,094 and run through all of radio frame 4,095
        (38,650 BFs)
      - as above, within the testbench's cycle limit of 3,500,000 cycles
+   * - ``dl_payload_size_short``
+     - ``dl``
+     - one option-3 port with flows 0 and 1 (w = 10, k = 4, N = 1) and
+       ``REVISION`` 0. A frame every 3 BFs holds a message of payload size
+       0 to 7 that carries only its 4 + size bytes, with C = 1, for flow 0,
+       flow 1 or a disabled flow (one in eight with a wrong revision), then
+       a good message of flow 0 for the BF 20 ahead. Every sixth frame ends
+       on the short message with C = 0, so its 12 header bytes run past the
+       frame end
+     - the short message counts ``FORMAT``, ``RX_UNKNOWN`` or
+       ``RX_REVISION`` as the check order gives, or ``RX_CHAIN_OVERRUN``
+       when its header runs past the end, every good message is accepted
+       and plays its own samples, and the counters match the model
+   * - ``dl_payload_size_wrap``
+     - ``dl``
+     - the same port and flows with ``MAX_DATA_FIELD`` 9,000. A frame of
+       1,200 to 4,000 bytes every 8 BFs holds one to three good messages,
+       then one whose payload size is 16,384·j + s where 4 + s ends inside
+       the frame (34,242 in a 2,712-byte frame first), then up to two more
+     - ``RX_CHAIN_OVERRUN`` counts once per frame, the good messages and
+       those of every later frame are accepted and played, and the counters
+       match the model
+   * - ``ul_deadline_stall_long``
+     - ``ul``
+     - two option-2 ports with 14 flows each (w = 8, k = 1, N = 1,
+       ``BUDGET`` 4), ``mac_hfh_tx_tready`` low for 80 BFs and then high,
+       with counter reads back to back meanwhile
+     - every message sent matches the model, and each ``DEADLINE`` and
+       ``DROPPED`` read lies between the events sure to be counted by then
+       and those that may be. ``DEADLINE`` is judged from the local BF of
+       the beat that takes each message's first byte, within the one BF
+       that the due time leaves open, and at the end ``DROPPED`` equals the
+       groups owed less the messages sent
+   * - ``ul_deadline_stall_bursts``
+     - ``ul``
+     - four option-3 ports with 16 such flows each (``BUDGET`` 255),
+       ``MAX_DATA_FIELD`` 9,000, ``tready`` low for 2 to 4 BFs and then high
+       for 4 to 10 BFs, 16 times, a beat taken in every high cycle
+     - as above, and no message counts ``DEADLINE``
+   * - ``ul_deadline_stall_short``
+     - ``ul``
+     - as above with 60 stalls of 60 to 140 cycles, 1 to 4 BFs apart
+     - as above
+   * - ``ul_deadline_stall_slow``
+     - ``ul``
+     - as above with a beat taken in 15% of cycles for 60 BFs
+     - as above
+   * - ``ul_deadline_stall_tight``
+     - ``ul``
+     - as ``ul_deadline_stall_bursts`` with budgets of 2 to 6 BFs
+     - as ``ul_deadline_stall_long``
 
 Radio frame wrap
 ----------------

@@ -157,26 +157,42 @@ class ul_deadline_stall_test extends ul_base_test;
         hfh_log::info({"sent in time at the edge: ", env.ul_scoreboard.edge_text[flow][i]});
   endfunction
 
+  function bit read_in_range(int index, output int unsigned lo, output int unsigned hi);
+    if (read_drops[index])
+      env.ul_scoreboard.dropped_range(read_flow[index], read_cycle[index], lo, hi);
+    else env.ul_scoreboard.deadline_range(read_flow[index], read_cycle[index], lo, hi);
+    return read_value[index] >= lo && read_value[index] <= hi;
+  endfunction
+
+  // A read out of range, with the messages it may have miscounted
+  function void report_read(int index, int unsigned lo, int unsigned hi);
+    hfh_log::error($sformatf("flow %0d %s counter %0d in a read at cycle %0d, expected %0d to %0d",
+                             read_flow[index], read_drops[index] ? "DROPPED" : "DEADLINE",
+                             read_value[index], read_cycle[index], lo, hi));
+    if (!read_drops[index] && read_value[index] > hi)
+      show_edge(read_flow[index], read_cycle[index]);
+  endfunction
+
+  // The reads at the end first, then the first few of the run that miss
   virtual task final_checks();
     int unsigned late_total;
     int unsigned drop_total;
     int unsigned mismatches;
+    int unsigned final_from;
+    int unsigned lo;
+    int unsigned hi;
     super.final_checks();
+    final_from = read_flow.size();
     read_counters();
-    foreach (read_flow[i]) begin
-      int unsigned lo;
-      int unsigned hi;
-      if (read_drops[i]) env.ul_scoreboard.dropped_range(read_flow[i], read_cycle[i], lo, hi);
-      else env.ul_scoreboard.deadline_range(read_flow[i], read_cycle[i], lo, hi);
-      if (read_value[i] >= lo && read_value[i] <= hi) continue;
+    for (int i = final_from; i < read_flow.size(); i++)
+      if (!read_in_range(i, lo, hi)) report_read(i, lo, hi);
+    for (int i = 0; i < final_from; i++) begin
+      if (read_in_range(i, lo, hi)) continue;
       mismatches++;
-      if (mismatches > 12) continue;
-      hfh_log::error($sformatf("flow %0d %s counter %0d in a read at cycle %0d, %s %0d to %0d",
-                               read_flow[i], read_drops[i] ? "DROPPED" : "DEADLINE",
-                               read_value[i], read_cycle[i], "expected", lo, hi));
-      if (!read_drops[i] && read_value[i] > hi) show_edge(read_flow[i], read_cycle[i]);
+      if (mismatches <= 12) report_read(i, lo, hi);
     end
-    if (mismatches > 12) hfh_log::error($sformatf("%0d counter reads out of range", mismatches));
+    if (mismatches > 12)
+      hfh_log::error($sformatf("%0d reads during the run out of range", mismatches));
     foreach (env.ul_scoreboard.deadline_hi[f]) begin
       late_total += env.ul_scoreboard.deadline_lo[f];
       drop_total += env.ul_scoreboard.dropped_min[f];
