@@ -65,11 +65,12 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   // A message is due up to a BF after its last beat, so its deadline is one of
   // two local BFs. It counts DEADLINE when the MAC takes the beat with its first
   // byte in a BF after the later one, and may count in the later one itself.
-  // Each event is presented within event_after cycles of that beat. A drop is
-  // presented after the group's last beat and before the flow's next message
-  // is picked.
+  // The specification bounds only the time from an event to a read, so a
+  // DEADLINE event is taken to follow its beat, and a drop the flow's next
+  // message sent, by up to event_after cycles. That leaves room for a backlog
+  // of judgements after a stall. A drop follows the group's last beat.
   hfh_timing_model timing;
-  longint unsigned event_after = 100;
+  longint unsigned event_after = 1000;
   int unsigned     deadline_lo[NUM_FLOWS];
   int unsigned     deadline_hi[NUM_FLOWS];
   longint unsigned late_beat[NUM_FLOWS][$];  // first-byte beat of each message that may count
@@ -464,8 +465,8 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       if (taken == deadline) begin
         edge_beat[message.flow].push_back(beat);
         edge_text[message.flow].push_back($sformatf(
-            "%s, last beat in cycle %0d, first byte taken in cycle %0d, local BF %0d, %s %0d or %0d",
-            message.describe(), message.due_cycle, beat, taken, "deadline BF", deadline,
+            "%s, last beat in cycle %0d, first byte in cycle %0d, %s %0d, deadline %0d or %0d",
+            message.describe(), message.due_cycle, beat, "local BF", taken, deadline,
             deadline + 1));
       end
       if (taken <= deadline) return;
@@ -497,7 +498,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     foreach (drop_due[flow][i]) begin
       if (drop_due[flow][i] > read_at + 2) continue;
       hi++;
-      if (drop_sure[flow][i] && drop_before[flow][i] + 100 < read_at) lo++;
+      if (drop_sure[flow][i] && drop_before[flow][i] + event_after + 100 < read_at) lo++;
     end
   endfunction
 

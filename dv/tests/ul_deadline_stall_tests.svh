@@ -69,9 +69,7 @@ class ul_deadline_stall_test extends ul_base_test;
     start_reader();
     case (kind)
       STALL_LONG: begin
-        env.mac_tx.hold = 1'b1;
-        run_bfs(80);
-        env.mac_tx.hold = 1'b0;
+        stall_for(80 * BF_CYCLES);
         run_bfs(60);
       end
       STALL_SHORT: begin
@@ -102,6 +100,7 @@ class ul_deadline_stall_test extends ul_base_test;
   endtask
 
   task automatic stall_for(longint unsigned cycles);
+    hfh_log::info($sformatf("tready low from cycle %0d to %0d", env.cycle + 1, env.cycle + cycles));
     env.mac_tx.hold = 1'b1;
     env.wait_cycles(cycles);
     env.mac_tx.hold = 1'b0;
