@@ -465,9 +465,10 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       if (taken == deadline) begin
         edge_beat[message.flow].push_back(beat);
         edge_text[message.flow].push_back($sformatf(
-            "%s, last beat in cycle %0d, first byte in cycle %0d, %s %0d, deadline %0d or %0d",
-            message.describe(), message.due_cycle, beat, "local BF", taken, deadline,
-            deadline + 1));
+            "%s, %s in cycle %0d (local BF %0d), last beat %0d (%0d), first byte %0d (%0d), %s %0d",
+            message.describe(), "last container bits", message.last_sample_cycle,
+            local_bf(message.last_sample_cycle), message.due_cycle,
+            local_bf(message.due_cycle), beat, taken, "deadline at least", deadline));
       end
       if (taken <= deadline) return;
       sure = taken > deadline + 1;
