@@ -13,11 +13,14 @@ class dl_timing_observer extends hfh_component;
   virtual function void sample(longint unsigned cycle);
     if (vif.rst_n !== 1'b1 || vif.tu_hfh_rf_start !== 1'b1) return;
     if (model.time_base.jumps(longint'(cycle), int'(vif.tu_hfh_rfn))) begin
+      dl_numbering old = model.time_base.snapshot(-1);
       jumps++;
       model.renumber_all(longint'(cycle));
       model.time_base.before_change();
       model.time_base.pulse(longint'(cycle), int'(vif.tu_hfh_rfn));
       model.time_base.after_change(longint'(cycle) + 33);
+      foreach (model.ports[p])
+        if (model.ports[p].enable) model.note_first_sent(p, old, longint'(cycle) + 33);
       return;
     end
     model.time_base.pulse(longint'(cycle), int'(vif.tu_hfh_rfn));

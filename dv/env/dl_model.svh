@@ -4,6 +4,9 @@ class dl_group;
   dl_message candidates[$];
   bit observed;
   dl_message played;  // null when the group played zeros
+  int seen;  // BFs observed
+  int seen_candidates;  // candidates when the first BF was observed
+  longint stale_at = -1;  // forgotten from this cycle on
 endclass
 
 class dl_flow_state;
@@ -62,6 +65,11 @@ class dl_model;
   bit blackout_zero[hfh_pkg::NUM_PORTS][$];  // IQ must be zero instead
   longint renumbered_at[hfh_pkg::NUM_PORTS][$];
   bit renumber_blackout = 1'b1;  // cleared where the test follows the numbering as sent
+
+  // First BF sent under each port's latest numbering, -1 when a start lies
+  // within a cycle of an edge that decides it
+  longint first_sent_bf[hfh_pkg::NUM_PORTS] = '{-1, -1, -1, -1};
+  longint first_sent_from[hfh_pkg::NUM_PORTS];
 
   // Containers seen per flow, zero or with samples
   longint seen_zero[hfh_pkg::NUM_FLOWS];
@@ -248,6 +256,27 @@ class dl_model;
     return (longint'(flow) << 48) | abs_bf;
   endfunction
 
+  // A group left over from an old numbering goes once its time is up
+  function bit has_group(longint key);
+    if (!groups.exists(key)) return 1'b0;
+    if (groups[key].stale_at >= 0 && longint'(hfh_log::cycle) >= groups[key].stale_at)
+      renew_group(key);
+    return groups.exists(key);
+  endfunction
+
+  // A played group is forgotten. Messages committed after its first BF was
+  // observed can only play in a later numbering, so they stay.
+  function void renew_group(longint key);
+    dl_group old = groups[key];
+    groups.delete(key);
+    if (old.candidates.size() <= old.seen_candidates) return;
+    groups[key] = new();
+    groups[key].flow = old.flow;
+    groups[key].abs_bf = old.abs_bf;
+    for (int i = old.seen_candidates; i < old.candidates.size(); i++)
+      groups[key].candidates.push_back(old.candidates[i]);
+  endfunction
+
   // TIMING
   function longint begin_cycle(int port, longint abs_bf);
     return time_base.port_start(port, abs_bf - 2);
@@ -273,17 +302,39 @@ class dl_model;
   endfunction
 
   // A frame checked while its port's numbering jumps may be judged against
-  // either numbering, because the new one takes effect 33 cycles later
+  // either numbering, because the new one takes effect 33 cycles later. The
+  // 16 cycles more cover the APB write of a TX_OFFSET change.
   function bit near_renumber(int port, dl_frame frame);
     foreach (renumbered_at[port][i]) begin
-      if (renumbered_at[port][i] >= frame.first_cycle - 2 * DL_BF_CYCLES &&
+      if (renumbered_at[port][i] + 33 + 16 > frame.first_cycle &&
           renumbered_at[port][i] <= frame.last_cycle + slack_of(frame) + 40) return 1'b1;
     end
     return 1'b0;
   endfunction
 
+  // The new numbering's first BF start is withheld when it falls inside the
+  // beats of the old numbering's BF under way, and the first two BFs sent
+  // were prepared under the old numbering
+  function void note_first_sent(int port, dl_numbering old, longint effective);
+    longint old_bf = old.lock_bf + dl_floor_div(effective - old.lock_cycle - old.tx_offset[port],
+                                                DL_BF_CYCLES);
+    longint old_start = old.lock_cycle + (old_bf - old.lock_bf) * DL_BF_CYCLES +
+        old.tx_offset[port];
+    longint first = time_base.port_bf_at(port, effective - 1) + 1;
+    longint first_start = time_base.port_start(port, first);
+    longint beats_end = old_start + ports[port].mult();
+    first_sent_bf[port] = -1;
+    first_sent_from[port] = effective;
+    if (first_start <= effective + 1 || old_start >= effective - 1) return;
+    if (first_start >= beats_end - 1 && first_start <= beats_end + 1) return;
+    first_sent_bf[port] = (first_start < beats_end) ? first + 1 : first;
+  endfunction
+
   function dl_check_e late_check(dl_message message, dl_frame frame);
     longint start = begin_cycle(message.port, message.abs_bf);
+    if (first_sent_bf[message.port] >= 0 &&
+        frame.first_cycle >= first_sent_from[message.port] + 4 &&
+        message.abs_bf <= first_sent_bf[message.port] + 1) return DL_CHECK_YES;
     if (near_renumber(message.port, frame)) return DL_CHECK_MAYBE;
     if (frame.last_cycle > start) return DL_CHECK_YES;
     if (frame.last_cycle >= start - slack_of(frame)) return DL_CHECK_MAYBE;
@@ -315,7 +366,7 @@ class dl_model;
   function dl_check_e duplicate_check(dl_message message, dl_message pending[$]);
     longint key = group_key(message.flow, message.abs_bf);
     dl_check_e result = DL_CHECK_NO;
-    if (groups.exists(key)) begin
+    if (has_group(key)) begin
       foreach (groups[key].candidates[i]) begin
         dl_message other = groups[key].candidates[i];
         if (must_play(other)) return DL_CHECK_YES;
@@ -472,7 +523,7 @@ class dl_model;
     end
 
     key = group_key(message.flow, message.abs_bf);
-    if (!groups.exists(key)) begin
+    if (!has_group(key)) begin
       groups[key] = new();
       groups[key].flow = message.flow;
       groups[key].abs_bf = message.abs_bf;
@@ -502,13 +553,14 @@ class dl_model;
     where = $sformatf("flow %0d BF %0d/%0d/%0d", flow, dl_abs_rfn(abs_bf), dl_abs_z(abs_bf),
                       dl_abs_x(abs_bf));
 
-    if (!groups.exists(key)) begin
+    if (!has_group(key)) begin
       if (!zero)
         play_error({where, ": samples played where no message was accepted",
                     describe_group(key, bf_index, bits)});
       return;
     end
     group = groups[key];
+    group.seen++;
 
     // Later BFs follow the first one seen
     if (group.observed) begin
@@ -519,6 +571,7 @@ class dl_model;
       return;
     end
     group.observed = 1'b1;
+    group.seen_candidates = group.candidates.size();
 
     if (zero) begin
       foreach (group.candidates[i]) begin
@@ -649,6 +702,7 @@ class dl_model;
       blackout_until[p].delete();
       blackout_zero[p].delete();
       renumbered_at[p].delete();
+      first_sent_bf[p] = -1;
     end
     time_base.locked = 1'b0;
     time_base.resyncs = 0;
@@ -748,6 +802,7 @@ class dl_model;
   function void renumber(int port, longint cycle);
     longint settle = cycle + 4 * DL_BF_CYCLES;
     renumbered_at[port].push_back(cycle);
+    first_sent_bf[port] = -1;
     discard_port(port, cycle, 4 * DL_BF_CYCLES);
     if (renumber_blackout) blackout(port, cycle - 3 * DL_BF_CYCLES, settle);
 
@@ -764,15 +819,25 @@ class dl_model;
       end
     end
 
-    forget_played(port);
+    forget_played(port, 1'b1);
   endfunction
 
   // BF numbers already played may come round again in the new numbering.
   // BFs of the old numbering still go out until it takes effect, so a test
-  // that checks them calls this again then.
-  function void forget_played(int port);
-    foreach (groups[key]) begin
-      if (groups[key].observed && flows[groups[key].flow].port == port) groups.delete(key);
+  // that checks them calls this again then. At the renumbering itself a
+  // group with BFs still to come is kept until the old numbering's last BF
+  // has been sent.
+  function void forget_played(int port, bit keep_partial = 1'b0);
+    longint keys[$];
+    foreach (groups[key])
+      if (groups[key].observed && flows[groups[key].flow].port == port) keys.push_back(key);
+    foreach (keys[i]) begin
+      dl_group group = groups[keys[i]];
+      if (keep_partial && group.seen < flows[group.flow].n()) begin
+        if (group.stale_at < 0) group.stale_at = longint'(hfh_log::cycle) + 33 + 16 + 64;
+      end else begin
+        renew_group(keys[i]);
+      end
     end
   endfunction
 
@@ -867,7 +932,7 @@ class dl_model;
       time_sure = at >= lost_from_definite[flow] && at + begin_cycles + counter_cycles < read_cycle;
       lost_sure = 1'b1;
       lost_possible = 1'b1;
-      if (groups.exists(key)) begin
+      if (has_group(key)) begin
         dl_group group = groups[key];
         foreach (group.candidates[i]) begin
           if (must_play(group.candidates[i])) lost_possible = 1'b0;

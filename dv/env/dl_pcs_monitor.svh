@@ -20,6 +20,7 @@ class dl_pcs_monitor extends hfh_component;
   longint bf_checked;
   longint previous_bf = -1;
   int previous_view = -1;
+  longint first_start = -1;  // first BF start since rst_n
   int jump_tolerance = 3;
 
   function new(virtual hfh_top_if vif, int port, dl_model model);
@@ -37,6 +38,7 @@ class dl_pcs_monitor extends hfh_component;
   virtual function void reset();
     active = 1'b0;
     previous_bf = -1;
+    first_start = -1;
   endfunction
 
   function void error(string text);
@@ -67,6 +69,7 @@ class dl_pcs_monitor extends hfh_component;
       error("transmit beat has unknown bits");
     end
     if (vif.hfh_pcs_tx_bf_start[port]) begin
+      if (first_start < 0) first_start = now;
       if (active && checking(now)) error($sformatf("BF ended after %0d of %0d beats", beats, m));
       active = 1'b1;
       start_cycle = now;
