@@ -56,6 +56,19 @@ class dl_numbering_test extends dl_base_test;
                                late.name(), early.name()));
   endfunction
 
+  // First BF from abs_bf on whose message the model is sure to find early
+  function longint first_early(int flow, longint abs_bf, longint tlast);
+    dl_message message = new(-1);
+    message.flow = flow;
+    message.port = dl.model.flows[flow].port;
+    message.data = new[dl.model.flows[flow].data_bytes()];
+    for (longint a = abs_bf; a < abs_bf + 64; a++) begin
+      message.abs_bf = a;
+      if (planned(message, tlast, 1'b1) == DL_CHECK_YES) return a;
+    end
+    return abs_bf;
+  endfunction
+
   function void expect_outcome(dl_message list[$], dl_outcome_e outcome);
     foreach (list[i]) begin
       if (list[i].mask != (dl_mask_t'(1) << outcome))
@@ -111,13 +124,15 @@ class dl_numbering_test extends dl_base_test;
 
   // One port at option 2 and one flow (w = 15, k = 2, N = 1). Each round
   // jumps the numbering and sends two messages alone in their frames, one
-  // for T + 262, sure to be early, and one for T + 10, sure to be inside
-  // the window. After a jump back T + 262 ends 45 to 60 cycles after T
-  // begins and T + 10 40 cycles later, and after a jump forward the other
-  // way round. The first forward jump is longer than a ring, so that no
-  // limit left over from the old numbering can hold T + 10.
+  // for T + 10, sure to be inside the window, and one sure to be early.
+  // After a jump back the early one is for T + 262 and ends 45 to 60 cycles
+  // after T begins, and T + 10 ends 40 cycles later. After a jump forward
+  // T + 10 comes first, and the early one is for T + 262 or the first BF
+  // after it that the model is sure to find early. The first forward jump
+  // is longer than a ring, so that no limit left over from the old
+  // numbering can hold T + 10.
   task automatic jump_rounds(bit back);
-    longint offset_bfs = back ? 300 : 1900;
+    longint offset_bfs = back ? 300 : 600 * rounds + 300;
     set_eth();
     set_port(0, 2, offset_bfs * BF_CYCLES + longint'(draw.range(0, 86)));
     set_flow(0, 0, 15, 2, 0);
@@ -140,17 +155,18 @@ class dl_numbering_test extends dl_base_test;
 
       early_end = first_start + delay + (back ? 0 : 40);
       near_end = first_start + delay + (back ? 40 : 0);
-      early = single(0, first_bf + 262, early_end);
+      early = single(0, back ? first_bf + 262 : first_early(0, first_bf + 262, early_end), early_end);
       near = single(0, first_bf + 10, near_end);
       expect_plan(early, early_end, DL_CHECK_NO, DL_CHECK_YES);
       expect_plan(near, near_end, DL_CHECK_NO, DL_CHECK_NO);
       outside.push_back(early);
       in_window.push_back(near);
-      hfh_log::info($sformatf("round %0d: T + 262 ends %0d cycles and T + 10 %0d cycles after T begins",
-                              round, early_end - first_start, near_end - first_start));
+      hfh_log::info($sformatf("round %0d: T + %0d ends %0d cycles and T + 10 %0d cycles after T begins",
+                              round, early.abs_bf - first_bf, early_end - first_start,
+                              near_end - first_start));
 
-      // Past T + 6, where T + 262 would play a lap early
-      env.wait_until(dl.time_base.port_start(0, first_bf + 12));
+      // Past the BF where the early message would play a lap early
+      env.wait_until(dl.time_base.port_start(0, early.abs_bf - 256 + 6));
       run_bfs(8);
     end
     finish_traffic();
