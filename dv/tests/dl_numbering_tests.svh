@@ -278,14 +278,15 @@ class dl_numbering_test extends dl_base_test;
   // An option-10 and an option-7A port with three flows each. Radio frame
   // pulses off schedule, 5 to 15 BFs apart, carry the present frame number,
   // so every port goes back to X = 0 at a random phase of its BF. Every BF
-  // is compared across the jumps. A port's BFs start 33 to 60 (option 10)
-  // or 33 to 41 (option 7A) cycles after a pulse, so that the new
-  // numbering's first start can fall inside the beats of the BF under way.
+  // is compared across the jumps. A port's BFs start 36 to 60 (option 10)
+  // or 36 to 44 (option 7A) cycles after a pulse, so that the new
+  // numbering's first start can fall inside the beats of the BF under way
+  // and is never within a cycle of the jump taking effect.
   task automatic withheld();
     longint previous;
     set_eth();
-    set_port(0, 10, longint'(draw.range(0, 40)) * BF_CYCLES + longint'(draw.range(33, 60)));
-    set_port(1, 11, longint'(draw.range(0, 40)) * BF_CYCLES + longint'(draw.range(33, 41)));
+    set_port(0, 10, longint'(draw.range(0, 40)) * BF_CYCLES + longint'(draw.range(36, 60)));
+    set_port(1, 11, longint'(draw.range(0, 40)) * BF_CYCLES + longint'(draw.range(36, 44)));
     for (int p = 0; p < 2; p++) begin
       set_flow(3 * p, p, 15, 2, 0);
       set_flow(3 * p + 1, p, 8, 2, 1);
