@@ -387,6 +387,57 @@ comparison by accident.
        ``EARLY`` or ``DUPLICATE``), ``TIMING_RESYNC`` counts one, and the
        uplink sends every message with no sequence skip and matching
        counters
+   * - ``dl_numbering_back``
+     - ``dl``
+     - one option-2 port with ``TX_OFFSET`` of about 300 BFs and one flow
+       (w = 15, k = 2, N = 1). From 20 BFs after the lock, six times,
+       ``TX_OFFSET`` moves the numbering back by 100 to 400 BFs and takes
+       effect 8 to 80 cycles before the new numbering's first BF T. A
+       message for T + 262 ends 45 to 60 cycles after T begins, and one for
+       T + 10 ends 40 cycles later, each alone in its frame
+     - before each message is sent, the model's early check is sure that
+       T + 262 is early and T + 10 inside the window. T + 262 counts
+       ``EARLY`` and plays nowhere, T + 10 is accepted and plays in its BF,
+       and every counter matches the model
+   * - ``dl_numbering_forward``
+     - ``dl``
+     - as above with ``TX_OFFSET`` moving the numbering forward by 280 to
+       600 BFs in the first round and 100 to 600 BFs after that. T + 10 ends
+       45 to 60 cycles after T begins, and the early message, for T + 262 or
+       the first BF after it that the model is sure to find early, ends 40
+       cycles later
+     - as above
+   * - ``dl_numbering_first_lock``
+     - ``dl``
+     - the port and flow of ``dl_numbering_back``, enabled and in the table
+       before the first radio frame pulse, which locks at radio frame 2 to
+       120. The port's first BF T starts 40 to 80 cycles after the pulse,
+       and a message for T + 10 ends 17 to 110 cycles after T begins
+     - T is the first BF sent, the message is accepted and plays, and every
+       counter matches the model, ``LOST`` counted from the lock
+   * - ``dl_numbering_first_lock_wide``
+     - ``dl``
+     - as above with 64 flows (w = 15, k = 2, N = 8), 16 on each of four
+       option-9 ports. Every flow gets two messages 89 to 140 BFs ahead of
+       its port's T, in frames of one to three messages that end 17 to 720
+       cycles after T begins
+     - as above for every message
+   * - ``dl_numbering_withheld``
+     - ``dl``
+     - an option-10 and an option-7A port with three flows each (N = 1, 2
+       and 4) and traffic 6 BFs ahead. 24 radio frame pulses off schedule,
+       5 to 15 BFs apart at random cycles, carry the present frame number.
+       Each port's BFs start 36 to 60 (option 10) or 36 to 44 (option 7A)
+       cycles after a pulse, so the first start of the new numbering often
+       falls inside the beats of the BF under way. After each pulse a
+       message for T + 2 of each port's N = 1 flow ends where it is sure to
+       be late: from 51 cycles after the pulse when T is withheld, otherwise
+       from 4 cycles after T begins
+     - no assertion fires, at least one pulse withholds T on the option-10
+       port, every BF start has the cycle, Z and X of the numbering in
+       effect, every container is zero or holds the samples of a message
+       accepted for that BF in that numbering, each T + 2 message counts
+       ``LATE``, and every counter matches the model
    * - ``reg_compressed_refusal``
      - ``comp``
      - ``UL_FLOW`` and ``DL_FLOW`` writes with ``COMPRESSED`` set and M = w,
