@@ -148,7 +148,9 @@ Each transmit port has its own BF numbering, delayed from local time by the
 port's ``TX_OFFSET`` register (0 to 3,340,799 cycles). The port's BF
 (rfn, Z, X) starts ``TX_OFFSET`` cycles after local time reaches
 (rfn, Z, X, cycle 0). The first lock starts the numbering of every port and
-is no renumbering. It discards nothing and sets no ``FLOW_BUSY``.
+is no renumbering. It discards nothing and sets no ``FLOW_BUSY``. As at a
+renumbering, a BF that the numbering would start within 33 cycles of the
+first pulse is not sent.
 
 When a resynchronization or a write to ``TX_OFFSET`` while locked makes a
 port's numbering jump, the port is renumbered: every
@@ -166,7 +168,8 @@ started, at most m - 2 cycles later (46 at option 10). Stored messages are
 then discarded and new messages judged against the new numbering from that
 cycle on, and the port's next BF start, one BF later, is the first that it
 sends under the new numbering. The first two BFs sent under the new
-numbering carry zero IQ, because their preparation began under the old one. When the
+numbering carry zero IQ, because their preparation began under the old one,
+and a message for either of them is late. When the
 old numbering's last BF starts shortly before the jump takes effect, the
 preparation that this start began may still be waiting when the new
 numbering's first BF starts. It is then dropped, and a message of that BF
