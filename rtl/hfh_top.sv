@@ -438,6 +438,7 @@ module hfh_top
     .pk_regs_idle       (pk_regs_idle),
     .pk_regs_evt        (flow_evt[2]),
     .pk_regs_deadline_evt (flow_evt[1]),
+    .regs_pk_evt_ready  (regs_flow_evt_ready[2]),
     .pk_regs_global_evt (global_evt[8])
   );
 

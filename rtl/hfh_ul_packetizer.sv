@@ -43,6 +43,7 @@ module hfh_ul_packetizer
     output logic            pk_regs_idle,
     output hfh_flow_evt_t   pk_regs_evt,
     output hfh_flow_evt_t   pk_regs_deadline_evt,
+    input  logic            regs_pk_evt_ready,     // room for the events of one more judged tag
     output hfh_global_evt_t pk_regs_global_evt
 );
 
@@ -381,16 +382,12 @@ module hfh_ul_packetizer
     end
   end
 
-  // SENT COUNTER EVENTS
-  // Control-word messages count in the global counters. Their flow ID is the port number.
+  // CONTROL-WORD SENT EVENTS
+  // IQ messages count SENT when their deadline is judged. Here the flow ID is the port number.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_regs_evt        <= '0;
       pk_regs_global_evt <= '0;
     end else begin
-      pk_regs_evt.valid        <= header_step && !desc_head.cw;
-      pk_regs_evt.id           <= CNT_UL_SENT;
-      pk_regs_evt.flow         <= desc_head.flow;
       pk_regs_global_evt.valid <= header_step && desc_head.cw;
       pk_regs_global_evt.id    <= gcnt_cw(desc_head.flow[PORT_W-1:0], CW_CNT_SENT);
     end
@@ -698,8 +695,9 @@ module hfh_ul_packetizer
 
   // DEADLINE CHECK
   // Every IQ message leaves a tag with its flow, its deadline and the stream beat that carries
-  // its first byte, and the tag is judged once the MAC has taken that beat. Frames start on a
-  // new beat, so the builder knows each header's beat from the frames before it.
+  // its first byte, and the tag is judged once the MAC has taken that beat and the counters have
+  // room, which counts SENT and, if late, DEADLINE. Frames start on a new beat, so the builder
+  // knows each header's beat from the frames before it.
   localparam int unsigned STREAM_W = FIFO_CNT_W;  // beats ahead of the MAC stay below 512
   localparam int unsigned TAG_PTR_W = unsigned'($clog2(TAG_DEPTH));
   localparam int unsigned TAG_CNT_W = TAG_PTR_W + 1;
@@ -779,7 +777,7 @@ module hfh_ul_packetizer
                     && ((3'(tag_buf_count) + 3'(tag_read_q) - 3'(tag_pop)) < 3'd2);
   assign tag_age = sent_beats - tag_buf_q[0].beat;
   assign tag_due = (tag_buf_count != '0) && (tag_age != '0) && !tag_age[STREAM_W-1];
-  assign tag_pop = !clear && tag_due;
+  assign tag_pop = !clear && tag_due && regs_pk_evt_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -817,42 +815,78 @@ module hfh_ul_packetizer
     end
   end
 
-  // Tick of the beat's handover. Tags are judged at most one per cycle and a beat carries at
-  // most two first bytes, so a tag waits fewer cycles than a BF and the tick before the last
-  // change is the only older one needed.
+  // TICK OF EACH BEAT
+  // Tags wait while the counters have no room, which register reads of their RAM cause in at most
+  // one cycle in five, so a tag can wait up to 161 cycles after its beat is taken. The beats taken
+  // since each of the last three tick changes are counted, held at 511. The tick only steps by
+  // one, so the tick of a tag's beat is the current one less the changes that came after the beat.
+  // Two changes cover the longest wait, and the third a BF cut short by a resynchronization.
+  localparam int unsigned TICK_HISTORY = 3;
+  localparam int unsigned SINCE_W = STREAM_W - 1;
+  localparam int unsigned BACK_W = unsigned'($clog2(TICK_HISTORY + 1));
+
   logic [UL_TICK_W-1:0] tick_now_q;
-  logic [UL_TICK_W-1:0] tick_before_q;
-  logic [ STREAM_W-1:0] tick_first_beat_q;  // first beat taken under tick_now_q
-  logic [ STREAM_W-1:0] tag_tick_pos;
-  logic [UL_TICK_W-1:0] tag_tick;
-  logic [UL_TICK_W-1:0] tag_late_by;
-  logic                 tag_late;
+  logic [SINCE_W-1:0] tick_since_q[TICK_HISTORY];  // newest change first
+  logic tick_change;
+  logic [BACK_W-1:0] tag_back;  // tick changes after the tag's beat
+  logic [UL_TICK_W-1:0] tag_slack;
+  logic tag_late;
+
+  assign tick_change = (sch_pk_tick != tick_now_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_now_q        <= '0;
-      tick_before_q     <= '0;
-      tick_first_beat_q <= '0;
-    end else if (clear) begin
-      tick_now_q        <= sch_pk_tick;
-      tick_before_q     <= sch_pk_tick;
-      tick_first_beat_q <= '0;
-    end else if (sch_pk_tick != tick_now_q) begin
-      tick_now_q        <= sch_pk_tick;
-      tick_before_q     <= tick_now_q;
-      tick_first_beat_q <= sent_beats;
+      tick_now_q <= '0;
+    end else if (clear || tick_change) begin
+      tick_now_q <= sch_pk_tick;
     end
   end
 
-  assign tag_tick_pos = tag_buf_q[0].beat - tick_first_beat_q;
-  assign tag_tick = tag_tick_pos[STREAM_W-1] ? tick_before_q : tick_now_q;
-  assign tag_late_by = tag_tick - tag_buf_q[0].deadline;
-  assign tag_late = (tag_late_by != '0) && !tag_late_by[UL_TICK_W-1];
+  // A beat taken in the cycle of a change is the first of the new tick
+  for (genvar change = 0; change < TICK_HISTORY; change++) begin : g_tick_since
+    logic [SINCE_W-1:0] since_next;
 
+    if (change == 0) begin : g_newest
+      assign since_next = tick_change ? '0 : tick_since_q[0];
+    end else begin : g_older
+      assign since_next = tick_change ? tick_since_q[change-1] : tick_since_q[change];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tick_since_q[change] <= '1;
+      end else if (clear) begin
+        tick_since_q[change] <= '1;
+      end else if (tick_change || out_pop) begin
+        tick_since_q[change] <= (out_pop && (since_next != '1)) ? since_next + 1'b1 : since_next;
+      end
+    end
+  end
+
+  // A due tag's age (beats taken since its beat, counting it) is 1 to 511, so it lies behind
+  // every change that has counted fewer beats.
+  always_comb begin
+    tag_back = '0;
+    for (int unsigned change = 0; change < TICK_HISTORY; change++) begin
+      if (tag_age > STREAM_W'(tick_since_q[change])) begin
+        tag_back = tag_back + 1'b1;
+      end
+    end
+  end
+
+  // Late when the tick of the beat, the current one less tag_back, is past the deadline
+  assign tag_slack = tick_now_q - tag_buf_q[0].deadline;
+  assign tag_late  = !tag_slack[UL_TICK_W-1] && (tag_slack > UL_TICK_W'(tag_back));
+
+  // COUNTER EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pk_regs_evt          <= '0;
       pk_regs_deadline_evt <= '0;
     end else begin
+      pk_regs_evt.valid          <= tag_pop;
+      pk_regs_evt.id             <= CNT_UL_SENT;
+      pk_regs_evt.flow           <= tag_buf_q[0].flow;
       pk_regs_deadline_evt.valid <= tag_pop && tag_late;
       pk_regs_deadline_evt.id    <= CNT_UL_DEADLINE;
       pk_regs_deadline_evt.flow  <= tag_buf_q[0].flow;
@@ -862,6 +896,6 @@ module hfh_ul_packetizer
   // IDLE
   assign pk_regs_idle = (bld_state == BLD_IDLE) && (desc_count == '0)
                         && realign_empty && (fifo_count == '0) && !read_pending
-                        && (out_count == '0) && (queue_count == '0);
+                        && (out_count == '0) && (queue_count == '0) && (tag_count == '0);
 
 endmodule

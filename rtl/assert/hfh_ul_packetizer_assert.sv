@@ -12,40 +12,44 @@ module hfh_ul_packetizer_assert
     localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1,
     localparam int unsigned LEN_W = MSG_BYTE_W + 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   regs_ul_clear,
-    input logic [FRAME_LEN_W-1:0] max_data_field,
-    input logic                   dm_pk_desc_valid,
-    input logic                   pk_dm_desc_ready,
-    input logic                   dm_pk_data_valid,
-    input logic                   pk_dm_data_ready,
-    input logic [            5:0] data_nbytes,
-    input logic                   hfh_mac_tx_tvalid,
-    input logic                   mac_hfh_tx_tready,
-    input logic [     AXIS_W-1:0] hfh_mac_tx_tdata,
-    input logic [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
-    input logic                   hfh_mac_tx_tlast,
-    input logic                   pk_regs_idle,
-    input logic [ DESC_CNT_W-1:0] desc_count,
-    input logic                   header_step,
-    input logic [ FIFO_CNT_W-1:0] fifo_count,
-    input logic [ FIFO_CNT_W-1:0] frame_beats,
-    input logic [QUEUE_CNT_W-1:0] queue_count,
-    input logic [            6:0] frame_msgs,
-    input logic [      LEN_W-1:0] frame_len,
-    input logic [            1:0] bld_state,
-    input logic [            6:0] realign_fill,
-    input logic                   flow_sent_valid,
-    input logic                   global_sent_valid,
-    input logic [  TAG_CNT_W-1:0] tag_count,
-    input logic [  TAG_CNT_W-1:0] tag_stored,
-    input logic [            1:0] tag_buf_count,
-    input logic                   tag_read_q,
-    input logic                   tag_due,
-    input logic [ FIFO_CNT_W-1:0] tag_beat,
-    input logic [ FIFO_CNT_W-1:0] tick_first_beat_q,
-    input logic                   tick_change
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            regs_ul_clear,
+    input logic          [FRAME_LEN_W-1:0] max_data_field,
+    input logic                            dm_pk_desc_valid,
+    input logic                            pk_dm_desc_ready,
+    input logic                            dm_pk_data_valid,
+    input logic                            pk_dm_data_ready,
+    input logic          [            5:0] data_nbytes,
+    input logic                            hfh_mac_tx_tvalid,
+    input logic                            mac_hfh_tx_tready,
+    input logic          [     AXIS_W-1:0] hfh_mac_tx_tdata,
+    input logic          [AXIS_KEEP_W-1:0] hfh_mac_tx_tkeep,
+    input logic                            hfh_mac_tx_tlast,
+    input logic                            pk_regs_idle,
+    input logic          [ DESC_CNT_W-1:0] desc_count,
+    input logic                            header_step,
+    input logic          [ FIFO_CNT_W-1:0] fifo_count,
+    input logic          [ FIFO_CNT_W-1:0] frame_beats,
+    input logic          [QUEUE_CNT_W-1:0] queue_count,
+    input logic          [            6:0] frame_msgs,
+    input logic          [      LEN_W-1:0] frame_len,
+    input logic          [            1:0] bld_state,
+    input logic          [            6:0] realign_fill,
+    input logic                            global_sent_valid,
+    input logic          [  TAG_CNT_W-1:0] tag_count,
+    input logic          [  TAG_CNT_W-1:0] tag_stored,
+    input logic          [            1:0] tag_buf_count,
+    input logic                            tag_read_q,
+    input logic                            tag_pop,
+    input logic          [ FIFO_CNT_W-1:0] tag_beat,
+    input logic          [  UL_TICK_W-1:0] tag_deadline,
+    input logic          [  UL_TICK_W-1:0] tag_tick,
+    input logic                            header_cw,
+    input logic          [  UL_TICK_W-1:0] sch_pk_tick,
+    input hfh_flow_evt_t                   flow_sent_evt,
+    input hfh_flow_evt_t                   deadline_evt,
+    input logic                            regs_pk_evt_ready
 );
 
   // DEADLINE TAGS
@@ -56,26 +60,90 @@ module hfh_ul_packetizer_assert
     && (tag_count == tag_stored + TAG_CNT_W'(tag_buf_count) + TAG_CNT_W'(tag_read_q)))
   else $error("deadline tag count out of step");
 
-  // A due tag's beat was taken under the current tick or the one before
-  logic [FIFO_CNT_W-1:0] before_first_beat_q;
-  logic [FIFO_CNT_W-1:0] tag_from_before;
+  // TICK OF EACH JUDGED TAG
+  // The checker keeps the tick and cycle of the last 1,024 beats taken, indexed like the tag
+  // beats. A judged tag must use the tick of its own beat and be judged within JUDGE_DELAY
+  // cycles of it. The counters refuse a tag at most once for each register read of their RAM,
+  // which comes at most one cycle in five, so every tag is judged within 161 cycles.
+  localparam int unsigned BEAT_HISTORY = 1 << FIFO_CNT_W;
+  localparam int unsigned JUDGE_DELAY = (5 * TAG_DEPTH + 3) / 4 + 1;
+
+  int unsigned                  checker_cycle;
+  int unsigned                  beats_taken;  // since the last clear
+  logic        [ UL_TICK_W-1:0] taken_tick                           [BEAT_HISTORY];
+  int unsigned                  taken_cycle                          [BEAT_HISTORY];
+  logic        [FIFO_CNT_W-1:0] beat_age;
+  logic                         beat_known;
+  logic        [ UL_TICK_W-1:0] beat_tick;
+  int unsigned                  beat_cycle;
+  logic        [ UL_TICK_W-1:0] late_by;
+  logic                         expect_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      before_first_beat_q <= '0;
-    end else if (regs_ul_clear) begin
-      before_first_beat_q <= '0;
-    end else if (tick_change) begin
-      before_first_beat_q <= tick_first_beat_q;
+      checker_cycle <= 0;
+    end else begin
+      checker_cycle <= checker_cycle + 1;
     end
   end
 
-  assign tag_from_before = tag_beat - before_first_beat_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_taken <= 0;
+    end else if (regs_ul_clear) begin
+      beats_taken <= 0;
+    end else if (hfh_mac_tx_tvalid && mac_hfh_tx_tready) begin
+      beats_taken <= beats_taken + 1;
+    end
+  end
 
-  a_tag_within_tick :
+  always_ff @(posedge clk) begin
+    if (rst_n && !regs_ul_clear && hfh_mac_tx_tvalid && mac_hfh_tx_tready) begin
+      taken_tick[beats_taken%BEAT_HISTORY]  <= sch_pk_tick;
+      taken_cycle[beats_taken%BEAT_HISTORY] <= checker_cycle;
+    end
+  end
+
+  assign beat_age    = FIFO_CNT_W'(beats_taken) - tag_beat;
+  assign beat_known  = (beat_age != '0) && (int'(beat_age) <= beats_taken);
+  assign beat_tick   = taken_tick[tag_beat];
+  assign beat_cycle  = taken_cycle[tag_beat];
+  assign late_by     = beat_tick - tag_deadline;
+  assign expect_late = (late_by != '0) && !late_by[UL_TICK_W-1];
+
+  a_tag_tick :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
-    tag_due |-> !tag_from_before[FIFO_CNT_W-1])
-  else $error("deadline tag judged more than one tick after its beat");
+    tag_pop |-> beat_known && (tag_tick == beat_tick))
+  else
+    $error(
+        "deadline tag judged against tick %0d, its beat was taken in tick %0d", tag_tick, beat_tick
+    );
+
+  a_judge_delay :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    tag_pop |-> checker_cycle - beat_cycle <= JUDGE_DELAY)
+  else $error("deadline tag judged %0d cycles after its beat", checker_cycle - beat_cycle);
+
+  // One SENT event per judged tag, with DEADLINE for the same flow when late
+  a_judge_events :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    tag_pop |=> flow_sent_evt.valid && (flow_sent_evt.id == CNT_UL_SENT)
+                && (deadline_evt.valid == $past(
+      expect_late
+  )) && (!deadline_evt.valid ||
+         ((deadline_evt.id == CNT_UL_DEADLINE) && (deadline_evt.flow == flow_sent_evt.flow))))
+  else $error("judged tag without its SENT event or with a wrong DEADLINE event");
+
+  a_events_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flow_sent_evt.valid || deadline_evt.valid |-> $past(
+      tag_pop
+  ))
+  else $error("SENT or DEADLINE event without a judged tag");
+
+  a_judge_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_pop |-> regs_pk_evt_ready)
+  else $error("deadline tag judged while the counters had no room");
 
   // AXI4-STREAM
   a_tx_hold :
@@ -159,21 +227,20 @@ module hfh_ul_packetizer_assert
   assert property (@(posedge clk) disable iff (!rst_n)
     dm_pk_desc_valid && pk_dm_desc_ready |-> desc_count < DESC_CNT_W'(DESC_DEPTH));
 
-  // Every message header counts once, on the flow or on the port's control-word counter
-  logic header_step_q;
+  // A control-word header counts once on the port's counter, an IQ message when it is judged
+  logic cw_header_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      header_step_q <= 1'b0;
+      cw_header_q <= 1'b0;
     end else begin
-      header_step_q <= header_step;
+      cw_header_q <= header_step && header_cw;
     end
   end
 
-  a_sent_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    header_step_q == (flow_sent_valid || global_sent_valid) && !(flow_sent_valid && global_sent_valid))
-  else $error("message header without exactly one sent event");
+  a_cw_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_header_q == global_sent_valid)
+  else $error("control-word header without exactly one sent event");
 
 endmodule
 
@@ -207,14 +274,18 @@ bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
     .frame_len        (frame_len),
     .bld_state        (bld_state),
     .realign_fill     (u_realign.fill),
-    .flow_sent_valid  (pk_regs_evt.valid),
     .global_sent_valid(pk_regs_global_evt.valid),
     .tag_count        (tag_count),
     .tag_stored       (tag_stored),
     .tag_buf_count    (tag_buf_count),
     .tag_read_q       (tag_read_q),
-    .tag_due          (tag_due),
+    .tag_pop          (tag_pop),
     .tag_beat         (tag_buf_q[0].beat),
-    .tick_first_beat_q(tick_first_beat_q),
-    .tick_change      (sch_pk_tick != tick_now_q)
+    .tag_deadline     (tag_buf_q[0].deadline),
+    .tag_tick         (tick_now_q - UL_TICK_W'(tag_back)),
+    .header_cw        (desc_head.cw),
+    .sch_pk_tick      (sch_pk_tick),
+    .flow_sent_evt    (pk_regs_evt),
+    .deadline_evt     (pk_regs_deadline_evt),
+    .regs_pk_evt_ready(regs_pk_evt_ready)
 );

@@ -29,6 +29,7 @@ module tb;
   hfh_global_evt_t                  pk_regs_global_evt;
   hfh_flow_evt_t                    pk_regs_deadline_evt;
   logic [UL_TICK_W-1:0]             tick;
+  logic                             evt_ready;
 
   hfh_ul_packetizer u_dut (
     .clk               (clk),
@@ -52,7 +53,8 @@ module tb;
     .pk_regs_idle      (pk_regs_idle),
     .pk_regs_evt       (pk_regs_evt),
     .pk_regs_global_evt(pk_regs_global_evt),
-    .pk_regs_deadline_evt(pk_regs_deadline_evt)
+    .pk_regs_deadline_evt(pk_regs_deadline_evt),
+    .regs_pk_evt_ready (evt_ready)
   );
 
   // TEST STATE
@@ -91,6 +93,7 @@ module tb;
   int unsigned padded_seen = 0;
   int unsigned full_count_seen = 0;
   int unsigned sent_events[NUM_FLOWS];
+  int unsigned iq_seen[NUM_FLOWS];  // IQ messages taken by the MAC
   int unsigned seq_next[NUM_FLOWS];
   int unsigned cw_pct = 10;  // share of control-word messages
   int unsigned cw_words_max = 63;
@@ -114,6 +117,27 @@ module tb;
     end else begin
       tick_phase <= tick_phase + 1;
     end
+  end
+
+  // COUNTER QUEUE
+  // The register block's queue for the packetizer's events holds four, has room while it holds
+  // two or fewer, and counts one event per cycle except in the cycles that register reads of
+  // the counter RAM take, one in every read_gap cycles (none at 0).
+  int unsigned evt_held = 0;
+  int unsigned read_gap = 0;
+  int unsigned read_phase = 0;
+
+  assign evt_ready = (evt_held <= 2);
+
+  always @(posedge clk) begin
+    bit read_cycle;
+    int unsigned held_next;
+    read_cycle = (read_gap != 0) && (read_phase == 0);
+    read_phase = (read_gap != 0) ? (read_phase + 1) % read_gap : 0;
+    held_next = evt_held + int'(pk_regs_evt.valid) - int'((evt_held != 0) && !read_cycle);
+    if (!rst_n) held_next = 0;
+    if (held_next > 4) fail($sformatf("%0d events in the counter queue", held_next));
+    evt_held <= held_next;
   end
 
   // A descriptor's deadline lies a few ticks either side of its handover
@@ -321,6 +345,36 @@ module tb;
 
   byte_q_t frame_bytes;
   logic [UL_TICK_W-1:0] beat_ticks[$];  // tick at the handover of each beat of the frame
+  longint  beat_cycles[$];  // cycle of the handover of each beat of the frame
+
+  // SENT events follow the IQ messages in MAC order. Each is matched with the handover of
+  // its message's first byte and must follow it within 162 cycles.
+  localparam int unsigned SENT_DELAY_MAX = 162;
+
+  longint      first_byte_cycle[$];
+  int unsigned first_byte_flow[$];
+  longint      sent_event_cycle[$];
+  int unsigned sent_event_flow[$];
+  longint      judge_delay_max = 0;
+
+  task automatic match_sent_events();
+    while (first_byte_cycle.size() > 0 && sent_event_cycle.size() > 0) begin
+      longint delay;
+      int unsigned want_flow;
+      int unsigned seen_flow;
+      delay = sent_event_cycle.pop_front() - first_byte_cycle.pop_front();
+      want_flow = first_byte_flow.pop_front();
+      seen_flow = sent_event_flow.pop_front();
+      if (seen_flow != want_flow) begin
+        fail($sformatf("SENT event of flow %0d where flow %0d was taken", seen_flow, want_flow));
+      end
+      if (delay > judge_delay_max) judge_delay_max = delay;
+      if (delay < 2 || delay > SENT_DELAY_MAX) begin
+        fail($sformatf("SENT event of flow %0d %0d cycles after its first byte", seen_flow, delay));
+      end
+    end
+  endtask
+
   bit      in_frame = 1'b0;
   longint  frame_start = 0;
   longint  latency_max = 0;  // last data beat in to the first beat of its frame out
@@ -365,11 +419,13 @@ module tb;
           frame_bytes.push_back(hfh_mac_tx_tdata[8*b+:8]);
         end
         beat_ticks.push_back(tick);
+        beat_cycles.push_back(cycle);
         in_frame = !hfh_mac_tx_tlast;
         if (hfh_mac_tx_tlast) begin
           check_frame();
           frame_bytes.delete();
           beat_ticks.delete();
+          beat_cycles.delete();
         end
       end
       if (pk_regs_evt.valid) begin
@@ -377,6 +433,9 @@ module tb;
           fail($sformatf("event id %0d", pk_regs_evt.id));
         end
         sent_events[pk_regs_evt.flow]++;
+        sent_event_cycle.push_back(cycle);
+        sent_event_flow.push_back(pk_regs_evt.flow);
+        match_sent_events();
       end
       if (pk_regs_deadline_evt.valid) begin
         if (pk_regs_deadline_evt.id != CNT_UL_DEADLINE) begin
@@ -450,6 +509,10 @@ module tb;
       // Late when the MAC takes the beat with the message's first byte after its deadline
       if (!want.desc.cw) begin
         logic [UL_TICK_W-1:0] late_by;
+        iq_seen[want.desc.flow]++;
+        first_byte_cycle.push_back(beat_cycles[pos/AXIS_BYTES]);
+        first_byte_flow.push_back(want.desc.flow);
+        match_sent_events();
         late_by = beat_ticks[pos/AXIS_BYTES] - want.desc.deadline;
         if ((late_by != 0) && !late_by[UL_TICK_W-1]) begin
           deadline_expected[want.desc.flow]++;
@@ -629,6 +692,11 @@ module tb;
     sent_q.delete();
     frame_bytes.delete();
     beat_ticks.delete();
+    beat_cycles.delete();
+    first_byte_cycle.delete();
+    first_byte_flow.delete();
+    sent_event_cycle.delete();
+    sent_event_flow.delete();
     in_frame = 1'b0;
     prev_stall = 1'b0;
     data_pos = 0;
@@ -637,6 +705,7 @@ module tb;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       seq_next[flow] = 0;
       sent_events[flow] = 0;
+      iq_seen[flow] = 0;
       deadline_expected[flow] = 0;
       deadline_events[flow] = 0;
     end
@@ -649,6 +718,31 @@ module tb;
     cw_chained_seen = 0;
     queue_msgs(40, 2, 300);
     #0.5 rst_n = 1'b1;
+  endtask
+
+  // DEADLINE BACKLOG
+  // Every flow at w = 8, k = 1, N = 1 gives 14-byte messages, so a beat of a jumbo frame
+  // carries two first bytes and the tags outrun the MAC.
+  task automatic short_flows();
+    for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
+      flow_cfg[flow].width = WIDTH_W'(8);
+      flow_cfg[flow].samples = SAMPLES_W'(1);
+      flow_cfg[flow].n_log2 = NLOG_W'(0);
+      flow_cfg[flow].compressed = 1'b0;
+    end
+  endtask
+
+  // Keeps descriptors waiting for the given cycles, flows in turn
+  int unsigned next_flow = 0;
+
+  task automatic keep_fed(input int unsigned cycles);
+    repeat (cycles) begin
+      while (feed_q.size() < 8) begin
+        feed_q.push_back(make_msg(next_flow, wire_bytes(next_flow)));
+        next_flow = (next_flow + 1) % NUM_FLOWS;
+      end
+      @(posedge clk);
+    end
   endtask
 
   // LINE ROOM
@@ -729,6 +823,7 @@ module tb;
     void'($urandom(seed));
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       sent_events[flow] = 0;
+      iq_seen[flow] = 0;
       seq_next[flow] = 0;
       deadline_expected[flow] = 0;
       deadline_events[flow] = 0;
@@ -1003,6 +1098,52 @@ module tb;
         wait_drained(200_000);
         if (deadline_total == 0) fail("no message was late at the MAC");
       end
+      "deadline_backlog": begin
+        // The MAC stalls for 2 to 4 BFs and then takes a beat in every cycle for 4 to 10 BFs,
+        // again and again, with a counter read in every fifth cycle, so tags wait longer than a
+        // BF for their judgement
+        short_flows();
+        cw_pct = 0;
+        read_gap = 5;
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        deadline_ahead_max = 8;
+        for (int round = 0; round < 16; round++) begin
+          tready_pct = 0;
+          keep_fed(BF_CYCLES * $urandom_range(4, 2));
+          tready_pct = 100;
+          keep_fed(BF_CYCLES * $urandom_range(10, 4));
+        end
+        wait_drained(200_000);
+        if (deadline_total == 0) fail("no message was late at the MAC");
+      end
+      "deadline_jitter": begin
+        // Stalls of 60 to 140 cycles between bursts of 150 to 600 cycles, with and without
+        // counter reads, then a MAC that takes a beat in 15% of cycles, with control-word
+        // messages among the short IQ messages
+        short_flows();
+        cw_pct = 3;
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        deadline_ahead_max = 8;
+        for (int round = 0; round < 150; round++) begin
+          read_gap = $urandom_range(1) ? 5 : 0;
+          tready_pct = 0;
+          keep_fed($urandom_range(140, 60));
+          tready_pct = 100;
+          keep_fed($urandom_range(600, 150));
+        end
+        read_gap = 5;
+        tready_pct = 15;
+        keep_fed(BF_CYCLES * 30);
+        for (int round = 0; round < 10; round++) begin
+          tready_pct = 0;
+          keep_fed($urandom_range(140, 60));
+          tready_pct = 15;
+          keep_fed($urandom_range(300, 100));
+        end
+        tready_pct = 100;
+        wait_drained(200_000);
+        if (deadline_total == 0) fail("no message was late at the MAC");
+      end
       "room": test_room(1'b0);
       "room_compressor": test_room(1'b1);
       default: begin
@@ -1014,12 +1155,21 @@ module tb;
     messages_total = 0;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       messages_total += sent_events[flow];
+      if (sent_events[flow] != iq_seen[flow]) begin
+        fail($sformatf("flow %0d: %0d sent events for %0d messages", flow, sent_events[flow],
+                       iq_seen[flow]));
+      end
       if (deadline_events[flow] != deadline_expected[flow]) begin
         fail($sformatf("flow %0d: %0d deadline events, expected %0d", flow,
                        deadline_events[flow], deadline_expected[flow]));
       end
     end
-    $display("%0d messages late at the MAC", deadline_total);
+    $display("%0d messages late at the MAC, SENT at most %0d cycles after the first byte",
+             deadline_total, judge_delay_max);
+    if (first_byte_cycle.size() != 0 || sent_event_cycle.size() != 0) begin
+      fail($sformatf("%0d messages without a SENT event, %0d SENT events without a message",
+                     first_byte_cycle.size(), sent_event_cycle.size()));
+    end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       messages_total += cw_events[port];
       if (cw_events[port] != cw_seen[port]) begin
