@@ -3,10 +3,10 @@ module hfh_regs_counter_bank
   import hfh_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 8,
-    parameter int unsigned EVT_W = 4 + FLOW_W + MSG_SLOT_W,  // id, flow and extra
+    parameter int unsigned EVT_W = 4 + FLOW_W + MSG_SLOT_W + 1,  // slot, flow, extra and pair
     parameter logic [NUM_SOURCES-1:0] URGENT = '0,  // queues whose source cannot wait
-    parameter int unsigned ID_FIRST = 0,
     parameter int unsigned NUM_IDS = NUM_FLOW_CNT,
+    parameter bit PAIRED = 1'b0,  // an event can also count the other counter of its word
     localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES)
 ) (
     input logic clk,
@@ -16,7 +16,7 @@ module hfh_regs_counter_bank
     // REGISTER READ
     input  logic                 read_request,
     input  logic [   FLOW_W-1:0] read_flow,
-    input  logic [          3:0] read_id,
+    input  logic [          3:0] read_slot,     // counter within the flow's entries
     output logic                 read_valid,
     output logic [COUNTER_W-1:0] read_data,
 
@@ -30,19 +30,19 @@ module hfh_regs_counter_bank
   localparam int unsigned ADDR_W = $clog2(ENTRIES);
 
   function automatic logic [ADDR_W-1:0] entry_addr(input logic [FLOW_W-1:0] flow,
-                                                   input logic [3:0] id);
-    entry_addr = ADDR_W'(flow) * ADDR_W'(NUM_IDS) + ADDR_W'(id - 4'(ID_FIRST));
+                                                   input logic [3:0] slot);
+    entry_addr = ADDR_W'(flow) * ADDR_W'(NUM_IDS) + ADDR_W'(slot);
   endfunction
 
   // PRIORITY PICK
   // Urgent queues are served ahead of every other queue, and a single round-robin
-  // pointer orders the queues within whichever class is served. An urgent source
-  // (packetizer SENT, playout LOST) raises at most one event per cycle and at most
-  // 64 in any 87 cycles, and APB allows at most one flow counter read in 5 cycles.
-  // A run of cycles taken by urgent events and reads therefore ends within 81
-  // cycles (64 + ceil(81/5) = 81), which bounds both the urgent backlog (13, or 14
-  // with the cycle a pushed entry needs to become visible) and the wait of a
-  // single event of a lower class.
+  // pointer orders the queues within whichever class is served. The playout raises
+  // at most 64 events in any 87 cycles, and APB allows at most one flow counter
+  // read in 5 cycles. A run of cycles taken by its events and reads therefore ends
+  // within 81 cycles (64 + ceil(81/5) = 81), which bounds both its backlog (13, or
+  // 14 with the cycle a pushed entry needs to become visible) and the wait of the
+  // page buffer's single event. The packetizer holds back while its queue has
+  // fewer than two free entries, so it only ever waits for the reads.
   logic [NUM_SOURCES-1:0] urgent_requests;
   logic [NUM_SOURCES-1:0] class_requests;
   logic [   SOURCE_W-1:0] rr_ptr;
@@ -91,6 +91,10 @@ module hfh_regs_counter_bank
 
   typedef logic [HALVES-1:0][COUNTER_W-1:0] word_t;
 
+  if (PAIRED && (HALVES != 2)) begin : g_paired_check
+    $error("a paired bank keeps exactly two counters per flow");
+  end
+
   logic                         s0_valid;
   logic                         s0_read;
   logic  [          ADDR_W-1:0] s0_addr;
@@ -110,19 +114,24 @@ module hfh_regs_counter_bank
   logic  [       COUNTER_W-1:0] s1_base;
   logic  [           WORDS-1:0] stale;  // word reads as zero until its next write
   logic                         s1_half;  // counter in the upper half of its word
+  logic                         s1_other;
 
   logic  [          FLOW_W-1:0] pick_flow;
-  logic  [                 3:0] pick_id;
+  logic  [                 3:0] pick_slot;
   logic  [      MSG_SLOT_W-1:0] pick_extra;
+  logic                         pick_pair;
   logic  [      MSG_SLOT_W-1:0] s0_extra;
   logic  [      MSG_SLOT_W-1:0] s1_extra;
+  logic                         s0_pair;
+  logic                         s1_pair;  // the other counter of the word counts one too
 
   function automatic logic [WORD_ADDR_W-1:0] word_of(input logic [ADDR_W-1:0] addr);
     word_of = WORD_ADDR_W'(addr >> HALF_W);
   endfunction
 
-  assign {pick_id, pick_flow, pick_extra} = fifo_data[grant];
+  assign {pick_slot, pick_flow, pick_extra, pick_pair} = fifo_data[grant];
   assign s1_half = (HALVES > 1) && s1_addr[0];
+  assign s1_other = (HALVES > 1) && !s1_addr[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,19 +139,21 @@ module hfh_regs_counter_bank
       s0_read  <= 1'b0;
       s0_addr  <= '0;
       s0_extra <= '0;
+      s0_pair  <= 1'b0;
     end else if (counter_clear) begin
       s0_valid <= 1'b0;
       s0_read  <= 1'b0;
     end else if (read_request) begin
       s0_valid <= 1'b1;
       s0_read  <= 1'b1;
-      s0_addr  <= entry_addr(read_flow, read_id);
+      s0_addr  <= entry_addr(read_flow, read_slot);
     end else begin
       s0_valid <= pick;
       s0_read  <= 1'b0;
       if (pick) begin
-        s0_addr  <= entry_addr(pick_flow, pick_id);
+        s0_addr  <= entry_addr(pick_flow, pick_slot);
         s0_extra <= pick_extra;
+        s0_pair  <= pick_pair && PAIRED;
       end
     end
   end
@@ -168,9 +179,11 @@ module hfh_regs_counter_bank
       s1_stale <= 1'b0;
       s1_addr  <= '0;
       s1_extra <= '0;
+      s1_pair  <= 1'b0;
     end else begin
       s1_valid <= s0_valid && !counter_clear;
       s1_extra <= s0_extra;
+      s1_pair  <= s0_pair;
       s1_read  <= s0_read;
       s1_stale <= stale[word_of(s0_addr)];
       s1_addr  <= s0_addr;
@@ -191,6 +204,9 @@ module hfh_regs_counter_bank
     s1_base = s1_latest[s1_half];
     s1_next = s1_latest;
     s1_next[s1_half] = s1_base + COUNTER_W'(s1_extra) + COUNTER_W'(1'b1);
+    if (PAIRED) begin
+      s1_next[s1_other] = s1_latest[s1_other] + COUNTER_W'(s1_pair);
+    end
   end
 
   assign read_valid = s1_valid && s1_read;

@@ -30,7 +30,7 @@ module hfh_regs_counters
 );
 
   localparam int unsigned BASE_W = 4 + FLOW_W;
-  localparam int unsigned EVT_W = BASE_W + MSG_SLOT_W;  // id, flow and extra
+  localparam int unsigned EVT_W = BASE_W + MSG_SLOT_W + 1;  // slot, flow, extra and pair
   localparam int unsigned HITS_W = $clog2(NUM_GLOBAL_EVT + 1);
 
   // ADDRESS DECODE
@@ -55,78 +55,127 @@ module hfh_regs_counters
   // The counters that the packetizer and the playout raise sit in RAMs of their
   // own, so a throttled source never waits behind their bursts. Only the page
   // buffer shares the LOST RAM with the playout, and it keeps two events queued.
+  // SENT and DEADLINE of a flow share one word, so a late message is counted
+  // in one access.
   localparam int unsigned NUM_RAMS = 4;
   localparam int unsigned RAM_SEL_W = 2;
   localparam logic [RAM_SEL_W-1:0] RAM_SENT = 2'd0;
-  localparam logic [RAM_SEL_W-1:0] RAM_UL_ERROR = 2'd1;
+  localparam logic [RAM_SEL_W-1:0] RAM_DROPPED = 2'd1;
   localparam logic [RAM_SEL_W-1:0] RAM_DL = 2'd2;
   localparam logic [RAM_SEL_W-1:0] RAM_LOST = 2'd3;
-  localparam int unsigned RAM_FIRST[NUM_RAMS] = '{
-      int'(CNT_UL_SENT), int'(CNT_UL_DROPPED), int'(CNT_DL_ACCEPTED), int'(CNT_DL_LOST)};
-  localparam int unsigned RAM_IDS[NUM_RAMS] = '{1, 2, 6, 1};
+  localparam int unsigned RAM_IDS[NUM_RAMS] = '{2, 1, 6, 1};
+  localparam bit RAM_PAIRED[NUM_RAMS] = '{1'b1, 1'b0, 1'b0, 1'b0};
 
   function automatic logic [RAM_SEL_W-1:0] counter_ram(input hfh_flow_cnt_e id);
     case (id)
-      CNT_UL_SENT:                     counter_ram = RAM_SENT;
-      CNT_UL_DROPPED, CNT_UL_DEADLINE: counter_ram = RAM_UL_ERROR;
-      CNT_DL_LOST:                     counter_ram = RAM_LOST;
+      CNT_UL_SENT, CNT_UL_DEADLINE: counter_ram = RAM_SENT;
+      CNT_UL_DROPPED:               counter_ram = RAM_DROPPED;
+      CNT_DL_LOST:                  counter_ram = RAM_LOST;
       CNT_DL_ACCEPTED, CNT_DL_LATE, CNT_DL_EARLY, CNT_DL_DUPLICATE, CNT_DL_SEQUENCE,
-      CNT_DL_FORMAT:                   counter_ram = RAM_DL;
-      default:                         counter_ram = RAM_DL;
+      CNT_DL_FORMAT:                counter_ram = RAM_DL;
+      default:                      counter_ram = RAM_DL;
+    endcase
+  endfunction
+
+  // Position of a counter among its flow's entries in its RAM
+  function automatic logic [3:0] counter_slot(input hfh_flow_cnt_e id);
+    case (id)
+      CNT_UL_SENT, CNT_UL_DROPPED, CNT_DL_LOST: counter_slot = 4'd0;
+      CNT_UL_DEADLINE:                          counter_slot = 4'd1;
+      CNT_DL_ACCEPTED, CNT_DL_LATE, CNT_DL_EARLY, CNT_DL_DUPLICATE, CNT_DL_SEQUENCE,
+      CNT_DL_FORMAT:                            counter_slot = 4'(id) - 4'(CNT_DL_ACCEPTED);
+      default:                                  counter_slot = 4'd0;
     endcase
   endfunction
 
   // EVENT QUEUES
+  // The packetizer's DEADLINE event comes only together with the SENT event of
+  // the same message, so it rides in the SENT queue entry as the pair flag. The
+  // packetizer judges a message only while its queue holds two events or fewer,
+  // and its event follows a cycle later, so four entries always suffice.
   localparam logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100;  // packetizer, playout
   localparam logic [NUM_FLOW_EVT-1:0] SINGLE_SOURCES = 8'b0000_1000;  // page buffer
+  localparam int unsigned RIDER = 1;  // packetizer DEADLINE
+  localparam int unsigned RIDER_HOST = 2;  // packetizer SENT
+  localparam int unsigned HOST_DEPTH = 4;
 
-  logic [NUM_FLOW_EVT-1:0]            fifo_push;
-  logic [NUM_FLOW_EVT-1:0]            fifo_pop;
-  logic [NUM_FLOW_EVT-1:0]            fifo_empty;
-  logic [NUM_FLOW_EVT-1:0]            fifo_full;
-  logic [NUM_FLOW_EVT-1:0]            event_valid;
-  logic [NUM_FLOW_EVT-1:0][EVT_W-1:0] fifo_data;
+  // The rider has no queue, so its bits of fifo_push and fifo_full are tied off
+  // and only the checker reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_FLOW_EVT-1:0]                fifo_push;
+  logic [NUM_FLOW_EVT-1:0]                fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_FLOW_EVT-1:0]                fifo_pop;
+  logic [NUM_FLOW_EVT-1:0]                fifo_empty;
+  logic [NUM_FLOW_EVT-1:0]                event_valid;
+  logic [NUM_FLOW_EVT-1:0][RAM_SEL_W-1:0] fifo_ram;  // RAM of each queue head
+  logic [NUM_FLOW_EVT-1:0][EVT_W-1:0]     fifo_data;
 
   for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_fifo
     // The page buffer queues two events at most, so that its flush rarely waits for the
     // LOST RAM, and only it sends extra counts.
     localparam bit SINGLE = SINGLE_SOURCES[source];
-    localparam int unsigned DEPTH = URGENT_SOURCES[source] ? URGENT_DEPTH : (SINGLE ? 2 : FIFO_DEPTH);
-    localparam int unsigned WIDTH = SINGLE ? EVT_W : BASE_W;
-
-    logic [WIDTH-1:0] push_data;
-    logic [WIDTH-1:0] pop_data;
+    localparam bit HOST = (source == RIDER_HOST);
+    localparam int unsigned DEPTH = HOST ? HOST_DEPTH
+                                  : URGENT_SOURCES[source] ? URGENT_DEPTH
+                                  : (SINGLE ? 2 : FIFO_DEPTH);
+    localparam int unsigned RESERVE = SINGLE ? 1 : (HOST ? 2 : 5);
+    localparam int unsigned TAIL_W = SINGLE ? MSG_SLOT_W : (HOST ? 1 : 0);
+    localparam int unsigned WIDTH = BASE_W + TAIL_W;
 
     assign event_valid[source] = flow_evt[source].valid && !counter_clear
                               && (flow_evt[source].id <= CNT_DL_LOST);
 
-    // A full queue drops the event rather than overwrite its oldest entry, and the checker flags it.
-    assign fifo_push[source] = event_valid[source] && (!fifo_full[source] || fifo_pop[source]);
+    if (source == RIDER) begin : g_rider
+      assign fifo_push[source]      = 1'b0;
+      assign fifo_empty[source]     = 1'b1;
+      assign fifo_full[source]      = 1'b0;
+      assign flow_evt_ready[source] = 1'b1;
+      assign fifo_ram[source]       = RAM_SENT;
+      assign fifo_data[source]      = '0;
+    end else begin : g_queue
+      logic [WIDTH-1:0]  push_data;
+      logic [WIDTH-1:0]  pop_data;
+      hfh_flow_cnt_e     pop_id;
+      logic [FLOW_W-1:0] pop_flow;
 
-    if (SINGLE) begin : g_extra
-      assign push_data         = {flow_evt[source].id, flow_evt[source].flow, flow_evt[source].extra};
-      assign fifo_data[source] = pop_data;
-    end else begin : g_plain
-      assign push_data         = {flow_evt[source].id, flow_evt[source].flow};
-      assign fifo_data[source] = {pop_data, MSG_SLOT_W'(0)};
+      // A full queue drops the event rather than overwrite its oldest entry, and the checker
+      // flags it.
+      assign fifo_push[source] = event_valid[source] && (!fifo_full[source] || fifo_pop[source]);
+
+      hfh_regs_event_fifo #(
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .RESERVE (RESERVE)
+      ) u_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (counter_clear),
+        .push      (fifo_push[source]),
+        .push_data (push_data),
+        .pop       (fifo_pop[source]),
+        .pop_data  (pop_data),
+        .empty     (fifo_empty[source]),
+        .full      (fifo_full[source]),
+        .room      (flow_evt_ready[source])
+      );
+
+      // Queue entries keep the counter ID, and the banks take its slot
+      assign pop_id           = hfh_flow_cnt_e'(pop_data[WIDTH-1-:4]);
+      assign pop_flow         = pop_data[WIDTH-5-:FLOW_W];
+      assign fifo_ram[source] = counter_ram(pop_id);
+
+      if (SINGLE) begin : g_extra
+        assign push_data = {flow_evt[source].id, flow_evt[source].flow, flow_evt[source].extra};
+        assign fifo_data[source] = {counter_slot(pop_id), pop_flow, pop_data[MSG_SLOT_W-1:0], 1'b0};
+      end else if (HOST) begin : g_host
+        assign push_data = {flow_evt[source].id, flow_evt[source].flow, event_valid[RIDER]};
+        assign fifo_data[source] = {counter_slot(pop_id), pop_flow, MSG_SLOT_W'(0), pop_data[0]};
+      end else begin : g_plain
+        assign push_data = {flow_evt[source].id, flow_evt[source].flow};
+        assign fifo_data[source] = {counter_slot(pop_id), pop_flow, MSG_SLOT_W'(0), 1'b0};
+      end
     end
-
-    hfh_regs_event_fifo #(
-      .WIDTH   (WIDTH),
-      .DEPTH   (DEPTH),
-      .RESERVE (SINGLE ? 1 : 5)
-    ) u_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (counter_clear),
-      .push      (fifo_push[source]),
-      .push_data (push_data),
-      .pop       (fifo_pop[source]),
-      .pop_data  (pop_data),
-      .empty     (fifo_empty[source]),
-      .full      (fifo_full[source]),
-      .room      (flow_evt_ready[source])
-    );
   end
 
   // RAM PIPELINES
@@ -135,12 +184,14 @@ module hfh_regs_counters
   logic [NUM_RAMS-1:0]                   ram_read;
   logic [NUM_RAMS-1:0]                   ram_read_valid;
   logic [NUM_RAMS-1:0][COUNTER_W-1:0]    ram_read_data;
+  logic [3:0]                            read_slot;
+
+  assign read_slot = counter_slot(hfh_flow_cnt_e'(read_id));
 
   for (genvar ram = 0; ram < NUM_RAMS; ram++) begin : g_ram
     for (genvar source = 0; source < NUM_FLOW_EVT; source++) begin : g_route
       assign ram_request[ram][source] = !fifo_empty[source]
-                                       && (counter_ram(hfh_flow_cnt_e'(fifo_data[source][EVT_W-1-:4]))
-                                           == RAM_SEL_W'(unsigned'(ram)));
+                                       && (fifo_ram[source] == RAM_SEL_W'(unsigned'(ram)));
     end
 
     assign ram_read[ram] = bus_read && flow_sel && (counter_ram(hfh_flow_cnt_e'(read_id)) == RAM_SEL_W'(unsigned'(ram)));
@@ -149,15 +200,15 @@ module hfh_regs_counters
       .NUM_SOURCES (NUM_FLOW_EVT),
       .EVT_W       (EVT_W),
       .URGENT      (URGENT_SOURCES),
-      .ID_FIRST    (RAM_FIRST[ram]),
-      .NUM_IDS     (RAM_IDS[ram])
+      .NUM_IDS     (RAM_IDS[ram]),
+      .PAIRED      (RAM_PAIRED[ram])
     ) u_ram (
       .clk           (clk),
       .rst_n         (rst_n),
       .counter_clear (counter_clear),
       .read_request  (ram_read[ram]),
       .read_flow     (read_flow),
-      .read_id       (read_id),
+      .read_slot     (read_slot),
       .read_valid    (ram_read_valid[ram]),
       .read_data     (ram_read_data[ram]),
       .fifo_request  (ram_request[ram]),

@@ -7,6 +7,9 @@ module hfh_regs_assert
   parameter bit          CW_TUNNEL = 1'b0,
   parameter logic [NUM_FLOW_EVT-1:0] URGENT_SOURCES = 8'b0100_0100,  // packetizer, playout
   parameter int unsigned URGENT_BACKLOG = 14,
+  parameter int unsigned RIDER = 1,  // packetizer DEADLINE, carried by the SENT event
+  parameter int unsigned RIDER_HOST = 2,
+  parameter int unsigned HOST_BACKLOG = 3,
   parameter int unsigned NUM_RAMS = 4,
   parameter int unsigned NUM_COUNTERS = NUM_GLOBAL_CNT + (CW_TUNNEL ? NUM_PORTS * NUM_CW_CNT : 0),
   parameter int unsigned PENDING_W = $clog2(NUM_GLOBAL_EVT * ((4 * NUM_COUNTERS + 2) / 3 + 1) + 1)
@@ -21,6 +24,7 @@ module hfh_regs_assert
   input logic                                  hfh_apb_pready,
   input hfh_flow_evt_t   [NUM_FLOW_EVT-1:0]    flow_evt,
   input hfh_global_evt_t [NUM_GLOBAL_EVT-1:0]  global_evt,
+  input logic            [NUM_FLOW_EVT-1:0]    flow_evt_ready,
   input logic            [NUM_FLOW_EVT-1:0]    event_valid,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_pop,
   input logic            [NUM_FLOW_EVT-1:0]    fifo_full,
@@ -111,6 +115,21 @@ module hfh_regs_assert
     assert property (@(posedge clk) disable iff (!rst_n) fifo_pop[source] |-> !fifo_empty[source]);
   end
 
+  // The packetizer raises DEADLINE only with the SENT event of the same message, and
+  // SENT only in the cycle after its queue had room.
+  a_rider_with_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flow_evt[RIDER].valid |-> (flow_evt[RIDER].id == CNT_UL_DEADLINE)
+                              && flow_evt[RIDER_HOST].valid
+                              && (flow_evt[RIDER_HOST].id == CNT_UL_SENT)
+                              && (flow_evt[RIDER_HOST].flow == flow_evt[RIDER].flow))
+  else $error("DEADLINE event without the SENT event of its message");
+
+  a_host_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flow_evt[RIDER_HOST].valid |-> $past(flow_evt_ready[RIDER_HOST]))
+  else $error("packetizer event raised while its queue had no room");
+
   // URGENT QUEUES
   // Each RAM pops an urgent queue in every cycle that no flow counter read or
   // clear takes its slot, and an urgent queue never holds more than the backlog
@@ -142,7 +161,8 @@ module hfh_regs_assert
       end
 
       a_urgent_backlog :
-      assert property (@(posedge clk) disable iff (!rst_n) backlog <= URGENT_BACKLOG)
+      assert property (@(posedge clk) disable iff (!rst_n)
+        backlog <= ((source == RIDER_HOST) ? HOST_BACKLOG : URGENT_BACKLOG))
       else $error("urgent event queue %0d holds %0d events", source, backlog);
 
       a_urgent_no_drop :
@@ -337,6 +357,7 @@ bind hfh_regs hfh_regs_assert #(
   .hfh_apb_pready    (hfh_apb_pready),
   .flow_evt          (flow_evt),
   .global_evt        (global_evt),
+  .flow_evt_ready    (regs_flow_evt_ready),
   .event_valid       (u_counters.event_valid),
   .fifo_pop          (u_counters.fifo_pop),
   .fifo_full         (u_counters.fifo_full),

@@ -404,6 +404,7 @@ module tb;
   bit          events_on = 1'b0;
   bit          hot_mode = 1'b0;  // events on two flows and two counters only
   int unsigned event_percent = 30;
+  int unsigned late_percent = 50;  // packetizer SENT events that carry DEADLINE
   int unsigned flow_model [CNT_ENTRIES];
   int unsigned global_model [GLOBAL_IDS];
   int unsigned flow_history [HISTORY][CNT_ENTRIES];
@@ -442,8 +443,33 @@ module tb;
   bit events_driven = 1'b0;
   bit burst_mode = 1'b0;  // sources keep to their own rates and throttles
 
-  // Packetizer and playout send bursts of 64 events in every 87 cycles, the
-  // others raise events only while their queue has room.
+  // Ready flags of the last cycles, newest first
+  localparam int unsigned READY_DELAY = 4;
+
+  logic [READY_DELAY-1:0][NUM_FLOW_EVT-1:0] ready_history = '0;
+
+  // The packetizer raises SENT in the cycle after its queue had room, and DEADLINE
+  // only together with SENT for the same flow. Returns the pair {SENT, DEADLINE}.
+  function automatic hfh_flow_evt_t [1:0] packetizer_events(input bit want,
+                                                            input int unsigned late_percent,
+                                                            input int unsigned flows);
+    hfh_flow_evt_t [1:0] pair;
+    pair = '0;
+    if (want && ready_history[1][2]) begin
+      pair[1].valid = 1'b1;
+      pair[1].id    = CNT_UL_SENT;
+      pair[1].flow  = FLOW_W'($urandom_range(flows - 1));
+      if ($urandom_range(99) < late_percent) begin
+        pair[0].valid = 1'b1;
+        pair[0].id    = CNT_UL_DEADLINE;
+        pair[0].flow  = pair[1].flow;
+      end
+    end
+    return pair;
+  endfunction
+
+  // The playout sends bursts of 64 events in every 87 cycles, the others raise
+  // events only while their queue has room.
   function automatic hfh_flow_evt_t burst_event(input int source);
     hfh_flow_evt_t event_out;
     int unsigned   phase;
@@ -453,11 +479,7 @@ module tb;
     case (source)
       0: begin
         event_out.valid = flow_evt_ready[0] && ($urandom_range(99) < 90);
-        event_out.id    = hfh_flow_cnt_e'($urandom_range(CNT_UL_DEADLINE, CNT_UL_DROPPED));
-      end
-      2: begin
-        event_out.valid = (phase < 64);
-        event_out.id    = CNT_UL_SENT;
+        event_out.id    = CNT_UL_DROPPED;
       end
       3, 4, 5: begin
         event_out.valid = flow_evt_ready[source] && ($urandom_range(99) < 90);
@@ -475,12 +497,9 @@ module tb;
   // Worst load of the sources in hfh_top: scheduler and parser raise an event in
   // every cycle their queue allows, seeing the ready flag four cycles late as a
   // registered source would, the page buffer raises a LOST event whenever its
-  // ready flag is high, and packetizer and playout send 64 events in every 87
-  // cycles.
-  localparam int unsigned READY_DELAY = 4;
-
+  // ready flag is high, the playout sends 64 events in every 87 cycles, and the
+  // packetizer raises an event in every cycle after its queue had room.
   bit worst_mode = 1'b0;
-  logic [READY_DELAY-1:0][NUM_FLOW_EVT-1:0] ready_history = '0;
 
   function automatic hfh_flow_evt_t worst_event(input int source);
     hfh_flow_evt_t event_out;
@@ -493,11 +512,7 @@ module tb;
     case (source)
       0: begin
         event_out.valid = late_ready;
-        event_out.id    = hfh_flow_cnt_e'($urandom_range(CNT_UL_DEADLINE, CNT_UL_DROPPED));
-      end
-      2: begin
-        event_out.valid = (phase < 64);
-        event_out.id    = CNT_UL_SENT;
+        event_out.id    = CNT_UL_DROPPED;
       end
       3: begin
         event_out.valid = flow_evt_ready[3];
@@ -523,6 +538,7 @@ module tb;
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
         flow_evt[source] = worst_event(source);
       end
+      flow_evt[2:1] = packetizer_events(1'b1, late_percent, NUM_FLOWS);
       // every global source in every cycle, mostly on one counter
       for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
         global_evt[source].valid = 1'b1;
@@ -534,6 +550,7 @@ module tb;
       for (int source = 0; source < NUM_FLOW_EVT; source++) begin
         flow_evt[source] = burst_event(source);
       end
+      flow_evt[2:1] = packetizer_events(1'b1, late_percent, NUM_FLOWS);
     end else if (events_on) begin
       events_driven = 1'b1;
       // The page buffer, like its RTL source, raises an event only while its queue has room
@@ -544,6 +561,8 @@ module tb;
         flow_evt[source].flow  = FLOW_W'($urandom_range(hot_mode ? 1 : NUM_FLOWS - 1));
         flow_evt[source].extra = MSG_SLOT_W'($urandom_range(255));
       end
+      flow_evt[2:1] = packetizer_events($urandom_range(99) < event_percent, 50,
+                                        hot_mode ? 2 : NUM_FLOWS);
       for (int source = 0; source < NUM_GLOBAL_EVT; source++) begin
         global_evt[source].valid = ($urandom_range(99) < event_percent / 3);
         global_evt[source].id    = hfh_global_cnt_e'(random_id());
@@ -1858,6 +1877,33 @@ module tb;
     check_all_counters();
   endtask
 
+  // The uplink counters at their worst after a long MAC stall: every message the
+  // packetizer judges is late, as fast as its queue allows, while the scheduler
+  // drops as fast as its queue allows. Back-to-back reads, first of SENT and
+  // DEADLINE only and then of DROPPED as well, take one cycle in five of the RAMs
+  // those sources fill, and every read is checked against the 100-cycle bound.
+  task automatic test_counters_ul_worst();
+    worst_mode   = 1'b1;
+    late_percent = 100;
+    events_on    = 1'b1;
+    for (int round = 0; round < 2000; round++) begin
+      int id;
+      case ((round < 700) ? $urandom_range(1) : $urandom_range(2))
+        0: id = int'(CNT_UL_SENT);
+        1: id = int'(CNT_UL_DEADLINE);
+        default: id = int'(CNT_UL_DROPPED);
+      endcase
+      check_flow_counter_live($urandom_range(NUM_FLOWS - 1), id);
+      if (round == 1000) late_percent = 70;
+    end
+    $display("largest counter lag %0d cycles, bound %0d", max_lag, READ_LAG);
+    events_on    = 1'b0;
+    worst_mode   = 1'b0;
+    late_percent = 50;
+    wait_cycles(400);
+    check_all_counters();
+  endtask
+
   task automatic test_counter_clear();
     // a clear in the middle of traffic, then a clear while the queues are full
     test_counters(1'b0, 1'b1);
@@ -2573,6 +2619,7 @@ module tb;
       "counters_hot":        test_counters(1'b1, 1'b0);
       "counters_burst":      test_counters_burst();
       "counters_worst":      test_counters_worst();
+      "counters_ul_worst":   test_counters_ul_worst();
       "counter_clear":       test_counter_clear();
       "irq":                 test_irq();
       "cw_registers":        test_cw_registers();
