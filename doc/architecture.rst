@@ -151,10 +151,16 @@ The packetizer judges ``DEADLINE``. Each IQ message leaves a tag (flow, wide
 deadline and the stream beat of its first byte) in a 128-entry RAM, and the
 tag is judged once the MAC has taken that beat, against the scheduler's BF
 tick of the cycle the beat was taken. Frames start on a beat, so the builder
-knows each header's beat from the lengths of the frames before it. A beat
-carries at most two first bytes and tags are judged one per cycle, so with at
-most 128 tags a tag waits about 64 cycles, less than a BF, and only the tick
-before the last change needs keeping (a checker asserts it). The scheduler
+knows each header's beat from the lengths of the frames before it. A
+judgement raises the message's ``SENT`` event, which carries ``DEADLINE``
+when the message is late, and the two counters share a word of one counter
+RAM. Tags are judged one per cycle while the packetizer's counter queue has
+room, which register reads of that RAM take away at most once in five
+cycles, so a tag waits at most 161 cycles after its beat, longer than a BF.
+The packetizer therefore counts the beats taken since each of the last three
+tick changes and takes the tick of a tag's beat as the current tick less the
+changes after it (a checker compares it with the recorded tick of every
+beat). The scheduler
 widens the 9-bit deadline to 16 bits at the pick, taking a slack of up to 256
 ticks as ahead and more as overdue. The 128 tags cap the IQ messages between header and MAC, which is
 twice the 64 of a frame, so a whole frame can always be sent.

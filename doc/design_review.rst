@@ -654,3 +654,16 @@ specification.
        message that the walker passes with the writer's load of it.
      - parser ``short_payload``, ``long_payload``, ``a_message_end_agrees``,
        ``a_data_not_released``
+   * - Two option-2 ports with 14 flows each (w 8, k 1, N 1, ``BUDGET`` 4)
+       and ``tready`` low for 80 BFs overflowed the packetizer's
+       ``DEADLINE`` queue, which shared a counter RAM with the scheduler's
+       drops, and lost counts. With 64 flows of 14-byte messages in jumbo
+       frames and repeated stalls of 2 to 4 BFs, the tag backlog outlasted a
+       BF and tags were judged against a tick one BF late.
+     - high
+     - ``SENT`` and ``DEADLINE`` share one counter word and one event, the
+       judge waits for counter room, and each tag's tick is recovered from
+       the beats taken since the last three tick changes.
+     - packetizer ``deadline_backlog``, ``deadline_jitter``, register block
+       ``counters_ul_worst``, ``ul_deadline_stall_long``,
+       ``ul_deadline_stall_bursts``, ``ul_deadline_stall_short``

@@ -478,7 +478,10 @@ the next message to a frame when that message is known before the current
 message's header is sent, and the frame then stays within ``MAX_DATA_FIELD``
 and 64 messages. From the first beat of a frame to ``tlast``, ``tvalid``
 stays high except while ``tready`` is low. Every message sent counts
-``SENT``.
+``SENT``. An IQ message counts it, and ``DEADLINE`` if late, when its
+deadline is judged (see `Counters`_). While ``SENT`` or ``DEADLINE`` counters
+are read back to back, the uplink judges at most four IQ messages in any five
+cycles, which limits only the drain of a backlog of short messages.
 
 Downlink operation
 ------------------

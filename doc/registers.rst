@@ -1040,9 +1040,12 @@ counters.
      - quarters sent without a committed control-word message
 
 Events reach the per-flow counters through a queue per source, 16 events
-deep for the packetizer and the playout and 8 deep for the other sources.
-The per-flow counters sit in four RAMs: ``SENT``, ``DROPPED`` with
-``DEADLINE``, ``ACCEPTED`` to ``FORMAT``, and ``LOST``. Each RAM takes one
+deep for the playout, 4 for the packetizer, 2 for the page buffer and 8 for
+the other sources. The per-flow counters sit in four RAMs: ``SENT`` with
+``DEADLINE``, ``DROPPED``, ``ACCEPTED`` to ``FORMAT``, and ``LOST``. The
+packetizer raises one event for each IQ message as it judges the message's
+deadline, and that event counts ``SENT`` and, for a late message,
+``DEADLINE`` in one access. Each RAM takes one
 event per cycle and gives up that cycle to a read of one of its counters.
 The ``SENT`` and ``LOST`` RAMs serve the packetizer and the playout ahead of
 any other queue. The global counters, and the control-word counters in builds
@@ -1056,23 +1059,35 @@ A counter can therefore lag its event. A read includes every event presented
 to the register block at least 100 cycles before the first cycle of its
 access phase and no event presented in that cycle or later.
 
+The packetizer presents the event of an IQ message 2 to 162 cycles after the
+MAC takes the beat that carries the message's first byte. ``SENT`` and
+``DEADLINE`` therefore include a message in every read whose access phase
+begins 262 cycles or more after that beat, and in no read whose access phase
+begins within 2 cycles of it.
+
 No event is lost. The scheduler and the parser hold back their next event
 while their queue has fewer than 5 free entries, and the parser then slows
 the receive stream through ``hfh_mac_rx_tready``. The page buffer holds back
-while its queue holds any event. The packetizer and the playout cannot wait,
-but each raises at most 64 events in any 87 cycles and is served first, so
-its queue never fills. An event that still finds its queue full is dropped,
+while its queue holds any event. The playout cannot wait, but it raises at
+most 64 events in any 87 cycles and is served first, so its queue never
+fills. The packetizer is served first and judges a message only while its
+queue holds two events or fewer, so its queue never fills either. Its
+messages wait for their judgement only in the cycles that reads of the
+``SENT`` RAM take, at most one in five. An event that still finds its queue full is dropped,
 and the checker reports it.
 
 The bound holds at the worst load, with every source at its own limit and
 back-to-back counter reads:
 
-- The ``DROPPED`` and ``ACCEPTED`` RAMs serve only the scheduler and the two
-  parser queues, which hold at most 16 events between them. These drain
-  within 21 cycles even when every fifth cycle goes to a read.
-- In the ``SENT`` and ``LOST`` RAMs, urgent events and reads can take every
-  cycle for at most 81 cycles in a row (64 events and 17 reads). The page
-  buffer's single queued event is counted at the end of such a run.
+- The ``DROPPED`` RAM serves only the scheduler's queue of 8 events and the
+  ``ACCEPTED`` RAM only the two parser queues of 16 events between them.
+  These drain within 21 cycles even when every fifth cycle goes to a read.
+- The ``SENT`` RAM serves only the packetizer, whose queue holds at most
+  three events, so they are counted within 5 cycles even when every fifth
+  cycle goes to a read.
+- In the ``LOST`` RAM, the playout's events and reads can take every cycle
+  for at most 81 cycles in a row (64 events and 17 reads). The page buffer's
+  single queued event is counted at the end of such a run.
 - Global and control-word counter reads take at most one cycle in four, so
   the sweep reaches each of its 24 counters within 32 cycles, or each of its
   60 counters within 80 cycles in a build with the tunnel. An event is in the

@@ -436,9 +436,9 @@ module hfh_tx_scheduler
   end
 
   // SELECTION
-  // A pick also needs room in the counter queue, because a drop or a deadline miss can
-  // follow every pick and the counters take one event per cycle for all sources. A pick of
-  // stale heads only needs the latter.
+  // A pick also needs room in the counter queue, because a drop can follow every pick
+  // and the counters take one event per cycle for all sources. A pick of stale heads only
+  // needs the latter.
   assign pick_room = (pick_fifo_count - PICK_CNT_W'(pick_pop) + pick_inflight)
                      < PICK_CNT_W'(PICK_FIFO_DEPTH);
   assign pick_enable = !regs_ul_stop && !regs_ul_clear && regs_sch_evt_ready
