@@ -5,7 +5,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
+RESET_CHECKS = ("recovery", "removal")
 FINISH_FIELDS = {
     "cell area (um2)": "finish__design__instance__area",
     "standard-cell area (um2)": "finish__design__instance__area__stdcell",
@@ -13,6 +14,8 @@ FINISH_FIELDS = {
     "instances": "finish__design__instance__count",
     "utilization": "finish__design__instance__utilization",
 }
+# Start and end pins are each followed by their cell or port direction
+SUMMARY_ROW = re.compile(r"^(\S+)(?: \([^)]*\))?\s+(\S+)(?: \([^)]*\))?\s+(-?[\d.]+)\s*$")
 ROUTE_FIELDS = {
     "DRC violations": "detailedroute__route__drc_errors",
 }
@@ -51,6 +54,26 @@ def corner_figures(path):
     return text, figures
 
 
+def reset_coverage(text, path):
+    """Reset pins that lack a recovery or removal check at either corner."""
+    match = re.search(r"^reset pins (\d+)$", text, flags=re.M)
+    if not match:
+        raise ReportError(f"no reset pin count in {path}")
+    pins = int(match.group(1))
+    if pins == 0:
+        raise ReportError(f"no asynchronous reset pins found in {path}")
+    problems = []
+    for check in RESET_CHECKS:
+        for corner in CORNERS:
+            match = re.search(rf"^{check} endpoints {corner} (\d+)$", text, flags=re.M)
+            if not match:
+                raise ReportError(f"no {check} endpoint count at {corner} in {path}")
+            timed = int(match.group(1))
+            if timed != pins:
+                problems.append(f"{check} at {corner} times {timed} of {pins} reset pins")
+    return pins, problems
+
+
 def run_time(logs):
     """Wall time in minutes and peak memory in GB over the flow's step logs."""
     seconds = 0.0
@@ -73,9 +96,9 @@ def failing_paths(text):
     rows = []
     for block in re.split(r"^Startpoint\s+Endpoint\s+Slack\s*$", text, flags=re.M)[1:]:
         for line in block.splitlines():
-            fields = line.split()
-            if len(fields) == 3 and re.fullmatch(r"-?[\d.]+", fields[2]):
-                rows.append(fields)
+            match = SUMMARY_ROW.match(line)
+            if match:
+                rows.append(match.groups())
     return rows
 
 
@@ -85,6 +108,7 @@ def main(work_home, unit):
     reports = base / "reports" / "asap7" / unit / "base"
 
     corners, figures = corner_figures(reports / "6_corners.rpt")
+    figures["reset pins"], coverage = reset_coverage(corners, reports / "6_corners.rpt")
     figures.update(metrics(logs / "6_report.json", FINISH_FIELDS))
     figures.update(metrics(logs / "5_2_route.json", ROUTE_FIELDS))
     figures["run time (min)"], figures["peak memory (GB)"] = run_time(logs)
@@ -104,8 +128,11 @@ def main(work_home, unit):
         for start, end, slack in paths:
             print(f"    {start} -> {end} {slack}")
 
+    for problem in coverage:
+        print(f"  untimed reset pins: {problem}")
+
     slacks = [figures[f"{check} worst slack {corner} (ps)"] for check in CHECKS for corner in CORNERS]
-    closed = min(slacks) >= 0 and figures["DRC violations"] == 0
+    closed = min(slacks) >= 0 and figures["DRC violations"] == 0 and not coverage
     print(f"  {'result':<28} {'closed' if closed else 'not closed'}")
     return 0 if closed else 1
 
