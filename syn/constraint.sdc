@@ -12,5 +12,9 @@ set_input_delay -clock core_clock -min $io_min_delay [all_inputs -no_clocks]
 set_output_delay -clock core_clock -max [expr {$clock_period * $io_max_fraction}] [all_outputs]
 set_output_delay -clock core_clock -min $io_min_delay [all_outputs]
 
-# The reset input is synchronized inside before it releases any flop
+# The block's rst_n only enters hfh_reset_sync. A rising edge on it releases no
+# flop, because the synchronized reset rises two clock edges later from the
+# synchronizer's own flop, and the port's path through the synchronizer's
+# output gate only asserts the reset. The release from that flop carries no
+# exception, and the unit layouts time it as recovery and removal.
 set_false_path -from [get_ports rst_n]

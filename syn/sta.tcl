@@ -1,5 +1,4 @@
-# Setup timing of the synthesized netlist at the slow corner, data pins only
-# because resets are unbuffered before placement.
+# Setup timing of the synthesized netlist at the slow corner, data pins only.
 set netlist $::env(HFH_NETLIST)
 set report $::env(HFH_STA_REPORT)
 
@@ -10,13 +9,22 @@ read_verilog $netlist
 link_design hfh_top
 read_sdc $::env(HFH_SDC)
 
-# The reset tree is built at placement, so reset pins are left out here
-set_false_path -to [get_pins -hierarchical -filter "name =~ RESETN || name =~ SETN"]
+# Reset pins are left out because the synchronized reset is still one
+# unbuffered net to every reset flop of the block. Its delay and slew here are
+# nanoseconds, far off the library tables, and say nothing about the buffered
+# tree. Recovery and removal are timed in the unit layouts instead, where each
+# unit takes the synchronized reset as an input from a flop.
+set reset_pins [get_pins -hierarchical -filter "name =~ RESETN || name =~ SETN"]
+if {[llength $reset_pins] == 0} {
+  error "no reset pins found in $netlist"
+}
+set_false_path -to $reset_pins
 
 report_worst_slack -max -digits 1 > $report
 report_tns -digits 1 >> $report
 set out [open $report a]
 puts $out "failing endpoints [sta::endpoint_violation_count max]"
+puts $out "reset pins left out [llength $reset_pins]"
 close $out
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
