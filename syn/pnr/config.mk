@@ -71,6 +71,11 @@ hfh_dl_frame_buffer_HALO = 4 4
 hfh_cpri_tx_mapper_LONG_OUTPUTS = hfh_pcs_tx_*
 hfh_cpri_tx_mapper_MACRO_INPUTS = fb_tx_rd_rsp_data*
 
+# Hold on the tunnel RAM write data, repaired to zero after global routing,
+# came back up to 4.6 ps short at the fast corner after detailed routing, so
+# repair aims 10 ps past zero. Sign-off still takes zero slack.
+hfh_cw_tunnel_ul_HOLD_MARGIN = 10
+
 # Reduced to 16 flows, four selection groups, with the head and mailbox RAMs,
 # the break RAMs, the event walk and the three pick stages at full size.
 hfh_tx_scheduler_PARAMS = FLOWS 16
@@ -109,6 +114,9 @@ export MACRO_ROWS_HALO_X = $(word 1,$(MACRO_PLACE_HALO))
 export MACRO_ROWS_HALO_Y = $(word 2,$(MACRO_PLACE_HALO))
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
+
+# TIMING REPAIR
+export HOLD_SLACK_MARGIN = $(or $($(HFH_UNIT)_HOLD_MARGIN),0)
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(HFH_ROOT)/syn/pnr/corner_report.tcl
