@@ -19,7 +19,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   int unsigned     dropped_min[NUM_FLOWS];
   int unsigned     dropped_max[NUM_FLOWS];
   int unsigned     total_sent[NUM_FLOWS];  // not cleared by an uplink reset
-  int unsigned     late_possible[NUM_FLOWS];  // sent messages that may count DEADLINE
+  int unsigned     late_possible[NUM_FLOWS];  // sent since the clear that may count DEADLINE
   int unsigned     late_sure[NUM_FLOWS];  // and those that must
 
   // RADIO FRAME NUMBER
@@ -33,24 +33,29 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   bit [7:0]        rfn_last_field[NUM_FLOWS];
   bit [Z_W-1:0]    rfn_last_z[NUM_FLOWS];
 
-  // A message may be judged late when it is picked. Picks go in deadline
-  // order and leave in pick order, and the staging holds at most 16 messages
-  // and 512 beats. So when the messages with earlier deadlines that are still
-  // unsent a BF after a message's deadline exceed the staging, that message
-  // was picked after its deadline and must count.
+  // A message picked after its deadline leaves later still, so it counts
+  // DEADLINE. Picks go in deadline order and leave in pick order, and the
+  // staging holds at most 16 messages and 512 beats. So when the messages with
+  // earlier deadlines that are still unsent a BF after a message's deadline
+  // exceed the staging, that message was picked after its deadline.
   longint unsigned staging_bytes = 512 * AXIS_BYTES + 16 * 1512 + 1536;
   hfh_ul_message   sent_log[$];
   longint unsigned sent_header[$];
 
-  // COUNTER CLEAR
-  // SENT is raised between the pick and the end of the frame: a pick precedes
-  // the header by at most sent_before cycles, the event follows it by at most
-  // sent_after.
+  // COUNTER TIMING
+  // The shared SENT and DEADLINE event of a message is presented 2 to 162
+  // cycles after the MAC takes the beat with its first byte, and a read takes
+  // events presented 100 or more cycles before its first access cycle and none
+  // from that cycle on. A clear drops events presented up to its own first
+  // access cycle. Every bound below is taken from the first-byte beat.
+  localparam longint unsigned EVENT_FIRST = 2;
+  localparam longint unsigned EVENT_LAST = 162;
+  localparam longint unsigned READ_LAG = 100;
   bit              cleared;
   longint unsigned clear_cycle;  // first access cycle of the clearing write
-  longint unsigned sent_before = 1500;
-  longint unsigned sent_after = 100;
-  longint unsigned header_cycles[NUM_FLOWS][$];  // header of every message sent
+  longint unsigned header_cycles[NUM_FLOWS][$];  // first-byte beat of every message sent
+  bit              near_deadline[NUM_FLOWS][$];  // and whether it may count DEADLINE
+  longint unsigned sure_late_beat[NUM_FLOWS][$];  // messages that must count, by the staging
 
   // EARLIEST DEADLINE FIRST
   // Due times here are the last beat at the PCS pins. The framer may write the
@@ -65,12 +70,11 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   // A message is due up to a BF after its last beat, so its deadline is one of
   // two local BFs. It counts DEADLINE when the MAC takes the beat with its first
   // byte in a BF after the later one, and may count in the later one itself.
-  // The specification bounds only the time from an event to a read, so a
-  // DEADLINE event is taken to follow its beat, and a drop the flow's next
-  // message sent, by up to event_after cycles. That leaves room for a backlog
-  // of judgements after a stall. A drop follows the group's last beat.
+  // Nothing bounds the time from a drop to its event, so the event is taken to
+  // follow the flow's next message sent by up to drop_after cycles. A drop
+  // follows the group's last beat.
   hfh_timing_model timing;
-  longint unsigned event_after = 1000;
+  longint unsigned drop_after = 1000;
   int unsigned     deadline_lo[NUM_FLOWS];
   int unsigned     deadline_hi[NUM_FLOWS];
   longint unsigned late_beat[NUM_FLOWS][$];  // first-byte beat of each message that may count
@@ -118,6 +122,8 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       late_possible[f] = 0;
       late_sure[f] = 0;
       header_cycles[f].delete();
+      near_deadline[f].delete();
+      sure_late_beat[f].delete();
       deadline_lo[f] = 0;
       deadline_hi[f] = 0;
       late_beat[f].delete();
@@ -316,7 +322,9 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       end
       latency_count++;
     end
-    if (frame.byte_cycle(at) + order_tolerance >= message.deadline_cycle) late_possible[flow]++;
+    near_deadline[flow].push_back(frame.byte_cycle(at) + order_tolerance >=
+                                  message.deadline_cycle);
+    if (near_deadline[flow][$] && beat_may_count(frame.byte_cycle(at), '1)) late_possible[flow]++;
     judge_deadline(message, frame.byte_cycle(at));
     sent_log.push_back(message);
     sent_header.push_back(frame.byte_cycle(at));
@@ -383,7 +391,10 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     longint unsigned tree[];
     int unsigned added;
 
-    foreach (late_sure[f]) late_sure[f] = 0;
+    foreach (late_sure[f]) begin
+      late_sure[f] = 0;
+      sure_late_beat[f].delete();
+    end
     foreach (sent_log[i]) begin
       keys.push_back(deadline_key(sent_log[i]));
       by_header.push_back(sent_header[i] << INDEX_W | longint'(i));
@@ -414,12 +425,13 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
         added++;
       end
 
-      if (cleared && sent_header[index] <= clear_cycle + sent_before) continue;
       waiting = 0;
       for (int unsigned node = rank(keys, deadline_key(sent_log[index])); node > 0;
            node -= node & -node)
         waiting += tree[node];
-      if (waiting > staging_bytes) late_sure[sent_log[index].flow]++;
+      if (waiting <= staging_bytes) continue;
+      sure_late_beat[sent_log[index].flow].push_back(sent_header[index]);
+      if (beat_must_count(sent_header[index], '1)) late_sure[sent_log[index].flow]++;
     end
   endfunction
 
@@ -475,31 +487,52 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     end
     late_beat[message.flow].push_back(beat);
     late_sure_beat[message.flow].push_back(sure);
-    deadline_hi[message.flow]++;
-    if (sure) deadline_lo[message.flow]++;
+    if (beat_may_count(beat, '1)) deadline_hi[message.flow]++;
+    if (sure && beat_must_count(beat, '1)) deadline_lo[message.flow]++;
   endfunction
 
-  // Counter ranges for a read started in cycle read_at, whose access phase
-  // begins a few cycles later
-  function void deadline_range(int unsigned flow, longint unsigned read_at,
+  // A message whose first-byte beat was taken in cycle beat must be, or may
+  // be, in a SENT or DEADLINE read whose access phase begins in cycle access
+  function bit beat_must_count(longint unsigned beat, longint unsigned access);
+    if (cleared && beat + EVENT_FIRST <= clear_cycle) return 1'b0;
+    return beat + EVENT_LAST + READ_LAG <= access;
+  endfunction
+
+  function bit beat_may_count(longint unsigned beat, longint unsigned access);
+    if (cleared && beat + EVENT_LAST <= clear_cycle) return 1'b0;
+    return beat + EVENT_FIRST < access;
+  endfunction
+
+  // DEADLINE by local BF for a read whose access phase begins in cycle access
+  function void deadline_range(int unsigned flow, longint unsigned access,
                                output int unsigned lo, output int unsigned hi);
     lo = 0;
     hi = 0;
     foreach (late_beat[flow][i]) begin
-      if (late_beat[flow][i] > read_at + 2) continue;
-      hi++;
-      if (late_sure_beat[flow][i] && late_beat[flow][i] + event_after + 100 < read_at) lo++;
+      if (beat_may_count(late_beat[flow][i], access)) hi++;
+      if (late_sure_beat[flow][i] && beat_must_count(late_beat[flow][i], access)) lo++;
     end
   endfunction
 
-  function void dropped_range(int unsigned flow, longint unsigned read_at,
-                              output int unsigned lo, output int unsigned hi);
+  // DEADLINE by the deadline cycle and the staging for the same read, once
+  // count_late_sure has run
+  function void late_range(int unsigned flow, longint unsigned access, output int unsigned lo,
+                           output int unsigned hi);
+    lo = 0;
+    hi = 0;
+    foreach (header_cycles[flow][i])
+      if (near_deadline[flow][i] && beat_may_count(header_cycles[flow][i], access)) hi++;
+    foreach (sure_late_beat[flow][i]) if (beat_must_count(sure_late_beat[flow][i], access)) lo++;
+  endfunction
+
+  function void dropped_range(int unsigned flow, longint unsigned access, output int unsigned lo,
+                              output int unsigned hi);
     lo = 0;
     hi = 0;
     foreach (drop_due[flow][i]) begin
-      if (drop_due[flow][i] > read_at + 2) continue;
+      if (drop_due[flow][i] > access) continue;
       hi++;
-      if (drop_sure[flow][i] && drop_before[flow][i] + event_after + 100 < read_at) lo++;
+      if (drop_sure[flow][i] && drop_before[flow][i] + drop_after + READ_LAG <= access) lo++;
     end
   endfunction
 
@@ -556,35 +589,37 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     dump = 0;
   endfunction
 
-  // Counters cleared in cycle, events before it are gone
+  // Counters cleared in cycle, the first access cycle of the write. SENT and
+  // DEADLINE keep every message and apply the clear at each read, because a
+  // message sent shortly before the clear may still count after it.
   function void counters_cleared(longint unsigned cycle);
     cleared = 1'b1;
     clear_cycle = cycle;
     foreach (late_possible[f]) begin
       late_possible[f] = 0;
+      foreach (header_cycles[f][i])
+        if (near_deadline[f][i] && beat_may_count(header_cycles[f][i], '1)) late_possible[f]++;
       late_sure[f] = 0;
       deadline_lo[f] = 0;
       deadline_hi[f] = 0;
-      late_beat[f].delete();
-      late_sure_beat[f].delete();
+      foreach (late_beat[f][i]) begin
+        if (beat_may_count(late_beat[f][i], '1)) deadline_hi[f]++;
+        if (late_sure_beat[f][i] && beat_must_count(late_beat[f][i], '1)) deadline_lo[f]++;
+      end
       drop_due[f].delete();
       drop_before[f].delete();
       drop_sure[f].delete();
-      edge_beat[f].delete();
-      edge_text[f].delete();
     end
   endfunction
 
-  // Range of SENT since the clear for a read whose access starts in cycle
-  function void sent_range(int unsigned flow, longint unsigned read_cycle, output int unsigned lo,
+  // SENT for a read whose access phase begins in cycle access
+  function void sent_range(int unsigned flow, longint unsigned access, output int unsigned lo,
                            output int unsigned hi);
     lo = 0;
     hi = 0;
     foreach (header_cycles[flow][i]) begin
-      longint unsigned header = header_cycles[flow][i];
-      if (header + sent_after <= clear_cycle || header >= read_cycle + sent_before) continue;
-      if (header > clear_cycle + sent_before && header + sent_after + 100 < read_cycle) lo++;
-      hi++;
+      if (beat_must_count(header_cycles[flow][i], access)) lo++;
+      if (beat_may_count(header_cycles[flow][i], access)) hi++;
     end
   endfunction
 

@@ -224,11 +224,14 @@ class duplex_counter_clear_test extends duplex_base_test;
     standard_traffic(200);
     run_bfs(80);
 
-    // Clear, the access cycle taken from the bus
+    // Clear, the access cycle taken from the bus. The access phase begins on a
+    // falling edge, where the cycle count may not have moved on yet, so it is
+    // read 1 ps later.
     fork
       env.regs.write(HFH_CTRL, env.regs.ctrl | HFH_CTRL_CNT_CLEAR_MASK);
     join_none
     @(env.apb.access_phase);
+    #1;
     at = longint'(env.cycle);
     env.apb.bus.get(1);
     env.apb.bus.put(1);
@@ -238,9 +241,10 @@ class duplex_counter_clear_test extends duplex_base_test;
     // Reads that follow at once, and 20 BFs later, judged once every message
     // has been sent
     for (int i = 0; i < 8; i++) begin
+      longint unsigned access;
       if (i == 4) run_bfs(20);
-      read_at.push_back(longint'(env.cycle) + 2);
-      env.regs.read_flow_counter(32 + 5 * (i % 4), HFH_CNT_UL_SENT, value);
+      ul.read_flow_counter_at(32 + 5 * (i % 4), HFH_CNT_UL_SENT, value, access);
+      read_at.push_back(longint'(access));
       ul_value.push_back(value);
       read_at.push_back(longint'(env.cycle) + 2);
       dl.read(HFH_FLOW_CNT(2 * (i % 4) + i / 4, int'(CNT_DL_ACCEPTED)), value);

@@ -170,6 +170,21 @@ class ul_base_test extends hfh_base_test;
     env.ul_scoreboard.drain();
   endtask
 
+  // COUNTER READS
+  // The setup phase goes out at the first falling edge after the call, so the
+  // call waits 1 ps to be clear of the edge it may have woken on, and the
+  // access phase then begins two cycles on. A per-flow counter returns in its
+  // fourth access cycle, and any other timing leaves the access cycle unknown.
+  task automatic read_flow_counter_at(int unsigned flow, int unsigned counter,
+                                      output bit [31:0] value, output longint unsigned access);
+    #1;
+    access = env.cycle + 2;
+    env.regs.read_flow_counter(flow, counter, value);
+    if (env.cycle != access + 3)
+      hfh_log::error($sformatf("flow %0d counter %0d read from cycle %0d returned in cycle %0d",
+                               flow, counter, access, env.cycle));
+  endtask
+
   // END OF TEST
   virtual task final_checks();
     bit [31:0] value;
@@ -181,20 +196,17 @@ class ul_base_test extends hfh_base_test;
     env.ul_scoreboard.count_late_sure();
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       int unsigned sent;
+      int unsigned lo;
+      int unsigned hi;
+      longint unsigned access;
       sent = env.ul_scoreboard.total_sent[flow];
       total += sent;
-      env.regs.read_flow_counter(flow, HFH_CNT_UL_SENT, value);
-      if (env.ul_scoreboard.cleared) begin
-        int unsigned lo;
-        int unsigned hi;
-        env.ul_scoreboard.sent_range(flow, env.cycle, lo, hi);
-        if (value < lo || value > hi)
-          hfh_log::error($sformatf("flow %0d SENT counter %0d, %0d to %0d sent since the clear",
-                                   flow, value, lo, hi));
-      end else if (value != sent) begin
-        hfh_log::error($sformatf("flow %0d SENT counter %0d, %0d messages seen", flow, value,
-                                 sent));
-      end
+      read_flow_counter_at(flow, HFH_CNT_UL_SENT, value, access);
+      env.ul_scoreboard.sent_range(flow, access, lo, hi);
+      if (value < lo || value > hi)
+        hfh_log::error($sformatf("flow %0d SENT counter %0d in a read from cycle %0d, expected %0d to %0d of %0d messages seen%s",
+                                 flow, value, access, lo, hi, sent,
+                                 env.ul_scoreboard.cleared ? " (counters cleared)" : ""));
       env.regs.read_flow_counter(flow, HFH_CNT_UL_DROPPED, value);
       if (env.ul_scoreboard.cleared) begin
         if (value > env.ul_scoreboard.dropped_max[flow])
@@ -205,16 +217,17 @@ class ul_base_test extends hfh_base_test;
         hfh_log::error($sformatf("flow %0d DROPPED counter %0d, model allows %0d to %0d", flow,
                                  value, env.ul_scoreboard.dropped_min[flow],
                                  env.ul_scoreboard.dropped_max[flow]));
-      env.regs.read_flow_counter(flow, HFH_CNT_UL_DEADLINE, value);
+      read_flow_counter_at(flow, HFH_CNT_UL_DEADLINE, value, access);
+      env.ul_scoreboard.late_range(flow, access, lo, hi);
       if (expect_no_deadline && value != 0)
         hfh_log::error($sformatf("flow %0d DEADLINE counter %0d with no deadline at risk", flow,
                                  value));
-      else if (value > env.ul_scoreboard.late_possible[flow])
+      else if (value > hi)
         hfh_log::error($sformatf("flow %0d DEADLINE counter %0d, only %0d left near or past their deadline",
-                                 flow, value, env.ul_scoreboard.late_possible[flow]));
-      else if (value < env.ul_scoreboard.late_sure[flow])
+                                 flow, value, hi));
+      else if (value < lo)
         hfh_log::error($sformatf("flow %0d DEADLINE counter %0d, %0d left long after their deadline",
-                                 flow, value, env.ul_scoreboard.late_sure[flow]));
+                                 flow, value, lo));
     end
 
     // Port counters

@@ -16,7 +16,7 @@ class ul_deadline_stall_test extends ul_base_test;
   // Counter reads during the run, checked once every message's fate is known
   int unsigned     read_flow[$];
   bit              read_drops[$];  // DROPPED, else DEADLINE
-  longint unsigned read_cycle[$];
+  longint unsigned read_cycle[$];  // first access cycle
   int unsigned     read_value[$];
 
   function new(hfh_env env, string name);
@@ -134,25 +134,27 @@ class ul_deadline_stall_test extends ul_base_test;
         bit [31:0] value;
         flow = 16 * port + i;
         for (int unsigned drops = 0; drops < 2; drops++) begin
+          longint unsigned access;
+          read_flow_counter_at(flow, drops ? HFH_CNT_UL_DROPPED : HFH_CNT_UL_DEADLINE, value,
+                               access);
           read_flow.push_back(flow);
           read_drops.push_back(drops[0]);
-          read_cycle.push_back(env.cycle);
-          env.regs.read_flow_counter(flow, drops ? HFH_CNT_UL_DROPPED : HFH_CNT_UL_DEADLINE,
-                                     value);
+          read_cycle.push_back(access);
           read_value.push_back(value);
         end
       end
   endtask
 
-  // Messages sent in time that the counter may have taken for late
+  // Messages sent in time that the counter may have taken for late, those the
+  // flow's previous DEADLINE read need not have seen
   function void show_edge(int unsigned flow, longint unsigned read_at);
     longint unsigned from;
     from = 0;
     foreach (read_flow[i])
       if (read_flow[i] == flow && !read_drops[i] && read_cycle[i] < read_at) from = read_cycle[i];
     foreach (env.ul_scoreboard.edge_beat[flow][i])
-      if (env.ul_scoreboard.edge_beat[flow][i] + 2 >= from &&
-          env.ul_scoreboard.edge_beat[flow][i] < read_at)
+      if (!env.ul_scoreboard.beat_must_count(env.ul_scoreboard.edge_beat[flow][i], from) &&
+          env.ul_scoreboard.beat_may_count(env.ul_scoreboard.edge_beat[flow][i], read_at))
         hfh_log::info({"sent in time at the edge: ", env.ul_scoreboard.edge_text[flow][i]});
   endfunction
 
@@ -165,7 +167,7 @@ class ul_deadline_stall_test extends ul_base_test;
 
   // A read out of range, with the messages it may have miscounted
   function void report_read(int index, int unsigned lo, int unsigned hi);
-    hfh_log::error($sformatf("flow %0d %s counter %0d in a read at cycle %0d, expected %0d to %0d",
+    hfh_log::error($sformatf("flow %0d %s counter %0d in a read from cycle %0d, expected %0d to %0d",
                              read_flow[index], read_drops[index] ? "DROPPED" : "DEADLINE",
                              read_value[index], read_cycle[index], lo, hi));
     if (!read_drops[index] && read_value[index] > hi)
