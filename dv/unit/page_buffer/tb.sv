@@ -1651,6 +1651,245 @@ module tb;
     checks++;
   endtask
 
+  // SWEPT POSITION AFTER A JUMP
+  // From the cycle in which bound_port is set, the swept position of that port
+  // must trail its play position by at most 3 BFs, and the early limit of
+  // bound_flow must lie at least 150 BFs ahead of the play position.
+  localparam longint unsigned POS_SPAN = 256 * longint'(BF_PER_RF);
+  localparam longint unsigned HF_SPAN = 256 * longint'(Z_COUNT);
+
+  int          bound_port = -1;
+  int          bound_flow = 0;
+  int unsigned bound_cycles = 0;
+  int unsigned bound_misses = 0;
+  int unsigned bound_phase_misses = 0;  // since the last jump
+  string       bound_phase = "";
+  int          bound_worst_lag = 0;
+  longint      bound_least_window = 1 << 30;
+
+  function automatic longint unsigned linear_bf(hfh_bf_pos_t position);
+    return longint'(position.rfn) * BF_PER_RF + longint'(position.z) * RING_BFS +
+        longint'(position.x);
+  endfunction
+
+  function automatic hfh_bf_pos_t bf_at(longint unsigned linear);
+    hfh_bf_pos_t position;
+    linear = linear % POS_SPAN;
+    position.rfn = RFN_LOW_W'(linear / BF_PER_RF);
+    position.z   = Z_W'((linear % BF_PER_RF) / RING_BFS);
+    position.x   = X_W'(linear % RING_BFS);
+    return position;
+  endfunction
+
+  // BFs from the play position to the early limit measured from a swept
+  // position, in the flow's ring bytes over its bytes per BF
+  function automatic longint early_window(int flow, hfh_bf_pos_t play, hfh_bf_pos_t swept);
+    longint n;
+    longint slot_bytes;
+    longint ring_bytes;
+    longint hf_ahead;
+    longint limit;
+    n          = longint'(1) << regs_dl_flow_cfg[flow].n_log2;
+    slot_bytes = longint'(regs_dl_flow_cfg[flow].slot_bytes);
+    ring_bytes = (256 / n) * slot_bytes;
+    hf_ahead   = (longint'(swept.rfn) * Z_COUNT + longint'(swept.z) -
+                  longint'(play.rfn) * Z_COUNT - longint'(play.z) + HF_SPAN) % HF_SPAN;
+    if (hf_ahead >= HF_SPAN / 2) begin
+      hf_ahead -= HF_SPAN;
+    end
+    limit = (hf_ahead + 1) * ring_bytes + ((longint'(swept.x) / n) * slot_bytes / 256) * 256;
+    return ((limit - (longint'(play.x) / n) * slot_bytes) * n) / slot_bytes;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && (bound_port >= 0)) begin
+      hfh_bf_pos_t play;
+      hfh_bf_pos_t swept;
+      longint      lag;
+      longint      window;
+      play   = pl_pb_play_pos[bound_port];
+      swept  = pb_rp_swept_pos[bound_port];
+      lag    = longint'((linear_bf(play) + POS_SPAN - linear_bf(swept)) % POS_SPAN);
+      window = early_window(bound_flow, play, swept);
+      bound_cycles++;
+      if (lag > bound_worst_lag) begin
+        bound_worst_lag = int'(lag);
+      end
+      if (window < bound_least_window) begin
+        bound_least_window = window;
+      end
+      if ((lag > 3) || (window < 150)) begin
+        bound_misses++;
+        bound_phase_misses++;
+        if (bound_phase_misses <= 2) begin
+          fail($sformatf(
+               "%s: play position %0d/%0d/%0d, swept position %0d/%0d/%0d, early limit %0d BFs ahead",
+               bound_phase, play.rfn, play.z, play.x, swept.rfn, swept.z, swept.x, window));
+        end
+      end
+    end
+  end
+
+  // A BF of the port starts at bf: the playout begins preparing bf + 2, and the
+  // release position stays there until that preparation is done.
+  task automatic play_bfs(int port, ref longint unsigned bf, input int count);
+    repeat (count) begin
+      pl_pb_play_pos[port]    <= bf_at(bf + 3);
+      pl_pb_release_pos[port] <= bf_at(bf + 2);
+      wait_cycles(30);
+      pl_pb_release_pos[port] <= bf_at(bf + 3);
+      wait_cycles(57);
+      bf++;
+    end
+  endtask
+
+  // The port's numbering jumps so that its BF under way is bf. The play
+  // position moves in the cycle after the pulse, while the preparation begun
+  // under the old numbering holds the release position for 20 cycles more. The
+  // first BF of the new numbering starts 40 cycles after the pulse.
+  task automatic renumber_port(int port, ref longint unsigned bf, input longint unsigned new_bf);
+    hfh_bf_pos_t old_release;
+    old_release = pl_pb_release_pos[port];
+    tim_tx_renumber[port] <= 1'b1;
+    @(posedge clk);
+    tim_tx_renumber[port]   <= 1'b0;
+    pl_pb_play_pos[port]    <= bf_at(new_bf + 3);
+    pl_pb_release_pos[port] <= old_release;
+    wait_cycles(20);
+    pl_pb_release_pos[port] <= bf_at(new_bf + 3);
+    wait_cycles(19);
+    bf = new_bf + 1;
+  endtask
+
+  // Writes and commits the last message whose last byte lies before the early
+  // limit of the published swept position, and returns its slot. That is a
+  // message of the next lap in a page slot behind the swept position, unless
+  // the swept position lies in the first page slot of the ring. The sweep must
+  // not free it before the playout has been there again.
+  task automatic write_edge_message(int flow, int port, output int slot);
+    hfh_bf_pos_t swept;
+    int          n_log2;
+    int          slot_bytes;
+    int          ring_slots;
+    int          page_start;
+    int          first_row;
+    int          last_row;
+    int          z;
+    int          rfn;
+    swept      = pb_rp_swept_pos[port];
+    n_log2     = int'(regs_dl_flow_cfg[flow].n_log2);
+    slot_bytes = int'(regs_dl_flow_cfg[flow].slot_bytes);
+    ring_slots = 256 >> n_log2;
+    page_start = ((int'(swept.x) >> n_log2) * slot_bytes / 256) * 256;
+    slot       = ring_slots + page_start / slot_bytes - 1;
+    z          = int'(swept.z);
+    rfn        = int'(swept.rfn);
+    if (slot >= ring_slots) begin
+      slot -= ring_slots;
+      z++;
+      if (z == Z_COUNT) begin
+        z = 0;
+        rfn++;
+      end
+    end
+    first_row = slot * slot_bytes / ROW_BYTES;
+    last_row  = (slot * slot_bytes + slot_bytes - 1) / ROW_BYTES;
+    for (int ring_row = first_row; ring_row <= last_row; ring_row++) begin
+      ring_write(flow, ring_row / ROWS_PER_PAGE, ring_row % ROWS_PER_PAGE, '1, random_row());
+    end
+    wait_idle();
+    commit_message(flow, port, slot, rfn, z, slot << n_log2, COMMIT_ACCEPTED);
+    wait_idle();
+  endtask
+
+  task automatic read_edge_message(int flow, int slot);
+    int slot_bytes;
+    slot_bytes = int'(regs_dl_flow_cfg[flow].slot_bytes);
+    for (int ring_row = slot * slot_bytes / ROW_BYTES;
+         ring_row <= (slot * slot_bytes + slot_bytes - 1) / ROW_BYTES; ring_row++) begin
+      ring_read(ring_row % 2, flow, ring_row / ROWS_PER_PAGE, ring_row % ROWS_PER_PAGE);
+    end
+    valid_query(flow, slot, 1'b1);
+    wait_idle();
+  endtask
+
+  task automatic forget_port_pages(int port);
+    wait_cycles(2);
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      while (pb_regs_flow_busy[flow]) @(posedge clk);
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      if (regs_dl_flow_cfg[flow].enable && (int'(regs_dl_flow_cfg[flow].port) == port)) begin
+        for (int page_slot = 0; page_slot < MAP_ENTRIES; page_slot++) begin
+          if (dl_mapped.exists(page_slot_key(flow, page_slot))) begin
+            dl_mapped.delete(page_slot_key(flow, page_slot));
+          end
+        end
+      end
+    end
+  endtask
+
+  // The port is enabled before local time locks, starts at radio frame 7, then
+  // jumps forward by 50 BFs and back by 300 BFs, across a hyperframe each time.
+  // With all_flows every flow is enabled, 16 of them on the port, so that a
+  // sweep pass takes longer.
+  task automatic test_swept_jump(bit all_flows);
+    longint unsigned bf;
+    int              slot;
+    int              flow;
+    regs_port_cfg[1].option <= OPTION_W'(3);
+    regs_port_cfg[1].enable <= 1'b1;
+    if (all_flows) begin
+      for (int index = 0; index < NUM_FLOWS; index++) begin
+        configure_flow(index, index % 4, 3, 96, 12 * index, 12);
+      end
+      flow = 5;
+    end else begin
+      configure_flow(8, 1, 0, 64, 0, 64);
+      configure_flow(9, 1, 3, 200, 64, 25);
+      flow = 8;
+    end
+    wait_sweep_passes(1);
+    bound_port = 1;
+    bound_flow = flow;
+
+    // First lock
+    bound_phase = "first lock";
+    bf = linear_bf('{rfn: 8'd7, z: 8'd40, x: 8'd200});
+    pl_pb_play_pos[1]    <= bf_at(bf + 3);
+    pl_pb_release_pos[1] <= bf_at(bf + 2);
+    @(posedge clk);
+    write_edge_message(flow, 1, slot);
+    wait_cycles(40);
+    bf++;
+    play_bfs(1, bf, 8);
+    read_edge_message(flow, slot);
+
+    // Forward, from 7/40/209 to 7/41/3
+    bound_phase = "forward jump";
+    bound_phase_misses = 0;
+    renumber_port(1, bf, bf + 50);
+    forget_port_pages(1);
+    write_edge_message(flow, 1, slot);
+    play_bfs(1, bf, 8);
+    read_edge_message(flow, slot);
+
+    // Back, from 7/41/12 to 7/39/224
+    bound_phase = "backward jump";
+    bound_phase_misses = 0;
+    renumber_port(1, bf, bf - 300);
+    forget_port_pages(1);
+    write_edge_message(flow, 1, slot);
+    play_bfs(1, bf, 8);
+    read_edge_message(flow, slot);
+
+    bound_port = -1;
+    $display("swept position checked in %0d cycles, %0d of them out of bounds, at most %0d BFs",
+             bound_cycles, bound_misses, bound_worst_lag);
+    $display("behind the play position, early limit at least %0d BFs ahead", bound_least_window);
+    checks += bound_cycles;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1707,6 +1946,8 @@ module tb;
       "valid_throughput": test_valid_throughput();
       "sweep_lag":        test_sweep_lag();
       "valid_bank_share": test_valid_bank_share();
+      "swept_jump":       test_swept_jump(1'b0);
+      "swept_jump_full":  test_swept_jump(1'b1);
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
