@@ -160,6 +160,7 @@ module hfh_page_buffer
 
   logic          [   NUM_FLOWS-1:0]                   flow_busy;
   logic          [   NUM_FLOWS-1:0]                   flow_freeing;  // flushed with its pages
+  logic          [   NUM_PORTS-1:0]                   port_hold;
   logic          [   NUM_PORTS-1:0][         X_W-1:0] restart_play_x;
   logic                                               sweep_map_valid;
   logic                                               sweep_map_ready;
@@ -487,8 +488,8 @@ module hfh_page_buffer
       .flow_busy       (flow_freeing),
       .release_pos     (pl_pb_release_pos),
       .play_pos        (pl_pb_play_pos),
-      .renumber        (tim_tx_renumber),
-      .renumber_play_x (restart_play_x),
+      .hold_start      (port_hold),
+      .restart_play_x  (restart_play_x),
       .map_valid       (sweep_map_valid),
       .map_ready       (sweep_map_ready),
       .map_entry       (sweep_map_entry),
@@ -517,6 +518,7 @@ module hfh_page_buffer
       .flow_busy       (flow_busy),
       .flow_freeing    (flow_freeing),
       .port_freeing    (pb_rp_port_freeing),
+      .port_hold       (port_hold),
       .restart_play_x  (restart_play_x),
       .map_valid       (flush_map_valid),
       .map_ready       (flush_map_ready),

@@ -21,6 +21,7 @@ module hfh_pool_flush
     output logic             [NUM_FLOWS-1:0] flow_busy,
     output logic             [NUM_FLOWS-1:0] flow_freeing,
     output logic             [NUM_PORTS-1:0] port_freeing,     // a flow of the port drops its rows
+    output logic [NUM_PORTS-1:0]             port_hold,        // restarted with no page kept
     output logic [NUM_PORTS-1:0][X_W-1:0]    restart_play_x,   // play position at the last restart
 
     // PAGE SLOT FREE
@@ -45,6 +46,7 @@ module hfh_pool_flush
   logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
   logic [NUM_PORTS-1:0]               switched;  // switched off or on
   logic [NUM_PORTS-1:0]               restart;  // renumbered, switched off or on
+  logic [NUM_PORTS-1:0]               kept_none;  // no switch-off since reset or downlink reset
   logic [NUM_FLOWS-1:0]               keep_pages;  // flush of a port switch only
   logic [NUM_FLOWS-1:0]               pending;
   logic [NUM_FLOWS-1:0]               count_lost;
@@ -110,6 +112,30 @@ module hfh_pool_flush
       for (int unsigned index = 0; index < NUM_PORTS; index++) begin
         option_q[index] <= regs_port_cfg[index].option;
       end
+    end
+  end
+
+  // A renumbering frees the port's pages, and so does a downlink reset. A switch-off keeps
+  // them for the sweep, so a switch-on after one leaves the flows' cursors running, while
+  // the first switch-on of a port starts the sweep's hold as a renumbering does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_none <= '1;
+    end else if (busy) begin
+      kept_none <= '1;
+    end else begin
+      for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+        if (switched[index] && !port_on[index]) begin
+          kept_none[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+      port_hold[index] = tim_tx_renumber[index] ||
+          (switched[index] && port_on[index] && kept_none[index]);
     end
   end
 

@@ -17,10 +17,10 @@ module hfh_pool_sweep
     // verilator lint_on UNUSEDSIGNAL
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] release_pos,
 
-    // RENUMBERING
+    // RESTARTS
     input hfh_bf_pos_t [NUM_PORTS-1:0] play_pos,
-    input logic [NUM_PORTS-1:0] renumber,
-    input logic [NUM_PORTS-1:0][X_W-1:0] renumber_play_x,  // play position in the pulse cycle
+    input logic [NUM_PORTS-1:0] hold_start,  // renumbered, or switched on with no page kept
+    input logic [NUM_PORTS-1:0][X_W-1:0] restart_play_x,  // play position in the restart cycle
 
     // PAGE SLOT FREE
     output logic             map_valid,
@@ -67,7 +67,11 @@ module hfh_pool_sweep
   logic pass_start;
   logic [NUM_PORTS-1:0] renumbered;  // flows held until a pass takes a target for them
   logic [NUM_PORTS-1:0] settled;  // the pass being computed holds that target
+  logic [NUM_PORTS-1:0] following;  // swept position taken from the play position
   logic [NUM_PORTS-1:0] release_new;  // release position under the new numbering
+  logic pass_end;
+  hfh_bf_pos_t [NUM_PORTS-1:0] swept_q;
+  hfh_bf_pos_t [NUM_PORTS-1:0] play_behind;  // play position less 3 BFs, within its hyperframe
   logic [NUM_FLOWS-1:0] held;
   target_t computed;
   target_t sweeping;
@@ -126,14 +130,21 @@ module hfh_pool_sweep
     end
   end
 
-  // RENUMBERED PORTS
+  // HELD PORTS
   // Hold a renumbered port's flows until the release position is in the new
   // numbering, because a cursor restarted at an old target would free the ring
-  // round to the new one after a jump back.
+  // round to the new one after a jump back. A port's first switch-on is held
+  // the same way, because its first BF moves the play position from wherever
+  // it stood, and its rings hold no page to free. The release position must
+  // lie in the play position's hyperframe, so that a job begun before the jump
+  // never passes for one of the new numbering by its X alone.
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      release_new[port] = (play_pos[port].x != renumber_play_x[port]) &&
-          (X_W'(play_pos[port].x - release_pos[port].x) <= X_W'(2'd2));  // playout lead
+      release_new[port] = (play_pos[port].x != restart_play_x[port]) &&
+          (play_pos[port].rfn == release_pos[port].rfn) &&
+          (play_pos[port].z == release_pos[port].z) &&
+          (play_pos[port].x >= release_pos[port].x) &&
+          (play_pos[port].x - release_pos[port].x <= X_W'(2'd2));  // playout lead
     end
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
       held[flow] = renumbered[regs_dl_flow_ctl[flow].port];
@@ -143,16 +154,15 @@ module hfh_pool_sweep
   assign snapshot_take = compute && (fetch_flow == '0);
   assign pass_start    = take && computed_valid && (computed.flow == '0);
 
+  // A downlink reset leaves the hold in place, because a port that has begun
+  // no BF since the hold started still has its play position to move.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       renumbered <= '0;
       settled    <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (busy) begin
-          renumbered[port] <= 1'b0;
-          settled[port]    <= 1'b0;
-        end else if (renumber[port]) begin
+        if (hold_start[port]) begin
           renumbered[port] <= 1'b1;
           settled[port]    <= 1'b0;
         end else if (pass_start && settled[port]) begin
@@ -201,20 +211,46 @@ module hfh_pool_sweep
   end
 
   // PASS BOOKKEEPING
+  assign pass_end = sweeping_valid && done && (sweeping.flow == FLOW_W'(NUM_FLOWS - 1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweeping_valid <= 1'b0;
       pass_pos       <= '0;
-      swept_pos      <= '0;
-    end else begin
-      if (take) begin
-        sweeping_valid <= computed_valid;
-        if (pass_start) begin
-          pass_pos <= snapshot;
-        end
+    end else if (take) begin
+      sweeping_valid <= computed_valid;
+      if (pass_start) begin
+        pass_pos <= snapshot;
       end
-      if (sweeping_valid && done && (sweeping.flow == FLOW_W'(NUM_FLOWS - 1))) begin
-        swept_pos <= pass_pos;
+    end
+  end
+
+  // SWEPT POSITION
+  // A held port's rings are empty and no cursor of them runs, so the swept
+  // position follows the play position from the cycle after the hold starts.
+  // The target that restarts them is the release position copied at settling,
+  // which is at most 2 BFs behind the play position in its hyperframe, so the
+  // swept position never passes a restarted cursor. Passes that began before
+  // the settling carry old positions and are not taken.
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      following[port] = renumbered[port] && !settled[port];
+      play_behind[port] = play_pos[port];
+      play_behind[port].x = (play_pos[port].x >= X_W'(2'd3)) ? play_pos[port].x - X_W'(2'd3) : '0;
+      swept_pos[port] = following[port] ? play_behind[port] : swept_q[port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swept_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (snapshot_take && following[port] && release_new[port]) begin
+          swept_q[port] <= release_pos[port];
+        end else if (pass_end && !renumbered[port]) begin
+          swept_q[port] <= pass_pos[port];
+        end
       end
     end
   end

@@ -77,6 +77,9 @@ module hfh_page_buffer_assert
     input logic pb_pl_vchk_rsp_set,
     input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
     input hfh_bf_pos_t [NUM_PORTS-1:0] pl_pb_play_pos,
+    input hfh_bf_pos_t [NUM_PORTS-1:0] pb_rp_swept_pos,
+    input logic [NUM_PORTS-1:0] port_restart,
+    input logic [NUM_PORTS-1:0] sweep_following,  // swept position taken from the play position
     input logic [1:0] pl_pb_rd_valid,
     input logic [1:0] pb_pl_rd_ready,
     input hfh_ring_addr_t [1:0] pl_pb_rd_addr,
@@ -426,6 +429,58 @@ module hfh_page_buffer_assert
       (pb_rp_commit_rsp_valid &&
        ((pb_rp_commit_rsp_result == COMMIT_LATE) || (pb_rp_commit_rsp_result == COMMIT_FLUSHED))));
 
+  // SWEPT POSITION NEVER AHEAD
+  // The play position jumps only at its first move after a restart of the
+  // port. A unit testbench may move it back at other times, and the port's
+  // check then waits for its next restart.
+  logic [NUM_PORTS-1:0] play_trusted;
+  logic [NUM_PORTS-1:0] play_jump_due;  // restarted, play position not moved since
+  logic [NUM_PORTS-1:0] play_unexpected;
+
+  int unsigned play_last[NUM_PORTS];
+  int unsigned play_now[NUM_PORTS];
+  int unsigned swept_now[NUM_PORTS];
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      play_now[port] = linear_position(pl_pb_play_pos[port]);
+      swept_now[port] = linear_position(pb_rp_swept_pos[port]);
+      play_unexpected[port] = !play_jump_due[port] &&
+          !at_or_before(play_last[port], play_now[port]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      play_trusted  <= '1;
+      play_jump_due <= '0;
+      play_last     <= '{default: 0};
+    end else begin
+      play_last <= play_now;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_restart[port]) begin
+          play_trusted[port]  <= 1'b1;
+          play_jump_due[port] <= 1'b1;
+        end else begin
+          if (play_now[port] != play_last[port]) begin
+            play_jump_due[port] <= 1'b0;
+          end
+          if (play_unexpected[port]) begin
+            play_trusted[port] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_swept
+    a_swept_not_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        play_trusted[port] && !play_unexpected[port] && !port_restart[port] |->
+        ((play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS) <
+        PLAY_POSITIONS / 2);
+  end
+
   a_nopage_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) pb_rp_wr_nopage |-> pb_rp_wr_done);
 
@@ -504,6 +559,9 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .pb_pl_vchk_rsp_set(pb_pl_vchk_rsp_set),
     .regs_dl_flow_ctl(regs_dl_flow_ctl),
     .pl_pb_play_pos(pl_pb_play_pos),
+    .pb_rp_swept_pos(pb_rp_swept_pos),
+    .port_restart(u_flush.restart),
+    .sweep_following(u_sweep.following),
     .pl_pb_rd_valid(pl_pb_rd_valid),
     .pb_pl_rd_ready(pb_pl_rd_ready),
     .pl_pb_rd_addr(pl_pb_rd_addr),

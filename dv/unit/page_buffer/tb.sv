@@ -1464,7 +1464,8 @@ module tb;
     predict  = 1'b0;
     rate_rp  = 90;
     rate_pl  = 90;
-    position = 0;
+    // The release position trails by 2 BFs and never lies before BF 0
+    position = 2;
     for (int flow = 0; flow < 8; flow ++) begin
       configure_flow(flow, flow % 4, flow % 5, 48 + 16 * flow, 160 * flow, 160);
     end
