@@ -1891,6 +1891,43 @@ module tb;
     checks += bound_cycles;
   endtask
 
+  // The port runs, is switched off for 300 BFs and on again. Its first BF after
+  // the switch-on moves the play position 300 BFs ahead, and the bound must
+  // hold from that cycle as at the first lock.
+  task automatic test_swept_reenable();
+    longint unsigned bf;
+    int              slot;
+    regs_port_cfg[1].option <= OPTION_W'(3);
+    regs_port_cfg[1].enable <= 1'b1;
+    configure_flow(8, 1, 0, 64, 0, 64);
+    configure_flow(9, 1, 3, 200, 64, 25);
+    wait_sweep_passes(1);
+    bound_port  = 1;
+    bound_flow  = 8;
+    bound_phase = "first lock";
+    bf          = linear_bf('{rfn: 8'd7, z: 8'd40, x: 8'd200});
+    play_bfs(1, bf, 8);
+    write_edge_message(8, 1, slot);
+
+    // Off, with the positions frozen, and on again 300 BFs later
+    regs_port_cfg[1].enable <= 1'b0;
+    wait_cycles(2);
+    while (pb_regs_flow_busy[8] || pb_regs_flow_busy[9]) @(posedge clk);
+    wait_sweep_passes(2);
+    regs_port_cfg[1].enable <= 1'b1;
+    wait_cycles(2);
+    while (pb_regs_flow_busy[8] || pb_regs_flow_busy[9]) @(posedge clk);
+    bound_phase = "switch-on";
+    bound_phase_misses = 0;
+    bf += 300;
+    play_bfs(1, bf, 8);
+
+    bound_port = -1;
+    $display("swept position checked in %0d cycles, %0d of them out of bounds, at most %0d BFs",
+             bound_cycles, bound_misses, bound_worst_lag);
+    checks += bound_cycles;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1949,6 +1986,7 @@ module tb;
       "valid_bank_share": test_valid_bank_share();
       "swept_jump":       test_swept_jump(1'b0);
       "swept_jump_full":  test_swept_jump(1'b1);
+      "swept_reenable":   test_swept_reenable();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
