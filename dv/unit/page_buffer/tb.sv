@@ -1928,6 +1928,52 @@ module tb;
     checks += bound_cycles;
   endtask
 
+  // A message committed after a renumbering's flush and begun before the sweep
+  // restarts the flow's cursor must still have its valid bit cleared once the
+  // release position has passed it.
+  task automatic test_renumber_played_in_hold();
+    longint unsigned bf;
+    hfh_bf_pos_t     old_release;
+    hfh_bf_pos_t     message;
+    int              slot;
+    regs_port_cfg[1].option <= OPTION_W'(3);
+    regs_port_cfg[1].enable <= 1'b1;
+    configure_flow(8, 1, 0, 8, 0, 8);
+    wait_sweep_passes(1);
+    bf = linear_bf('{rfn: 8'd7, z: 8'd40, x: 8'd100});
+    play_bfs(1, bf, 4);
+
+    // The jump, with its flush done within a few cycles
+    old_release = pl_pb_release_pos[1];
+    tim_tx_renumber[1] <= 1'b1;
+    @(posedge clk);
+    tim_tx_renumber[1]   <= 1'b0;
+    bf += 60;
+    pl_pb_play_pos[1]    <= bf_at(bf + 3);
+    pl_pb_release_pos[1] <= old_release;
+    wait_cycles(2);
+    while (pb_regs_flow_busy[8]) @(posedge clk);
+    forget_port_pages(1);
+    message = bf_at(bf + 3);
+    slot    = int'(message.x);
+    ring_write(8, (slot * 8) / 256, ((slot * 8) % 256) / ROW_BYTES, '1, random_row());
+    commit_message(8, 1, slot, int'(message.rfn), int'(message.z), int'(message.x),
+                   COMMIT_ACCEPTED);
+    wait_idle();
+
+    // The first BF of the new numbering begins the message, and its preparation
+    // ends before the old one's
+    bf++;
+    pl_pb_play_pos[1] <= bf_at(bf + 3);
+    wait_cycles(30);
+    pl_pb_release_pos[1] <= bf_at(bf + 3);
+    wait_cycles(57);
+    bf++;
+    play_bfs(1, bf, 10);
+    valid_query(8, slot, 1'b0);
+    wait_idle();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1987,6 +2033,7 @@ module tb;
       "swept_jump":       test_swept_jump(1'b0);
       "swept_jump_full":  test_swept_jump(1'b1);
       "swept_reenable":   test_swept_reenable();
+      "renumber_played_in_hold": test_renumber_played_in_hold();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
