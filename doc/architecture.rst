@@ -460,15 +460,28 @@ free the ring from the old position round to the new one, over pages that
 messages checked after the flush have written and committed.
 
 The sweep therefore holds every flow of a renumbered port from the cycle
-after the pulse. A held flow is neither swept nor restarted. The hold ends
+after the pulse, and the flush starts the same hold at a port's first
+switch-on after reset or a downlink reset. A held flow is neither swept nor restarted. The hold ends
 with the first pass whose copy is taken once the port's release position is
 in the new numbering, which we take to be so when the play position's X
 differs from its X in the pulse cycle (the flush keeps that for its ``LOST``
-count) and the release position trails the play position by at most two
-BFs. The second condition waits for a preparation that the playout began
+count) and the release position lies in the play position's hyperframe, at
+most two BFs behind it. An earlier version compared X alone, which a
+preparation of the old numbering meets after a jump of 256k ± 1 BFs. The
+second condition waits for a preparation that the playout began
 before the pulse, whose BF is still the release position while it runs. In
 that pass the held flows restart at the new release position, whichever way
 the port jumped.
+
+While the hold waits for that copy, the swept position is the play position
+less three BFs, or the start of its hyperframe when X is below three. With
+the copy it becomes the copied release position, the target at which the
+held flows restart, so it never lies beyond a cursor. Passes that began
+before the copy do not load it. An earlier version loaded it only at the end
+of a pass, and after a jump back the early limit lay a whole ring beyond the
+play position, so a message for T + 262 was accepted and played a hyperframe
+early. The checker's ``a_swept_not_ahead`` asserts that the swept position
+never lies ahead of the play position.
 
 No slot behind the new release position needs clearing then. The flush has
 cleared every valid bit of the flow, a commit decided while ``FLOW_BUSY`` is
@@ -483,7 +496,10 @@ X = 4, which it took for a jump back. Flow 0's messages for BFs 200/0/125
 and 200/0/126, committed against 200/0/119 after the flush, then played in
 BFs 207/0/125 and 207/0/126.
 
-Only the renumber pulse starts the hold, and a renumbering flushes every
+Only the renumber pulse and a port's first switch-on start the hold. A later
+switch-on is not held, because restarting at the new target would leave the
+pages that the switch kept mapped for up to a lap. A downlink reset leaves
+the hold in place. A renumbering flushes every
 enabled flow of its port with its pages, so every held flow restarts from an
 empty ring. An earlier version also started the hold in every cycle in which
 a flow of the port was being freed, which a flow disable does. In
@@ -496,8 +512,9 @@ such a slot counted ``DUPLICATE``. A rerun of ``dl_switch_move:27`` on that
 version shows this on flows 0, 2, 3 and 6, the flows that stayed on port 0,
 at BF 201/2/104 to 111.
 
-The hold costs two flops and two 8-bit compares per port. It was not
-synthesized. A port switched off while held keeps its flows held until it
+The hold costs about five flops per port (three in the sweep and, for the
+first switch-on, one in the flush) with the hyperframe and X compares and a
+3-BF subtraction. It was not synthesized. A port switched off while held keeps its flows held until it
 begins a BF again, so pages that the switch's flush leaves to the sweep stay
 mapped for up to a lap.
 

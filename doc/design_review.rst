@@ -667,3 +667,16 @@ specification.
      - packetizer ``deadline_backlog``, ``deadline_jitter``, register block
        ``counters_ul_worst``, ``ul_deadline_stall_long``,
        ``ul_deadline_stall_bursts``, ``ul_deadline_stall_short``
+   * - After a backward renumbering the early limit lay a whole ring beyond
+       the play position, so a message for T + 262 was accepted and played a
+       hyperframe early. At the first lock and after a forward jump good
+       messages counted ``EARLY``. The swept position was loaded only at the
+       end of a sweep pass, from release positions copied when the pass
+       began.
+     - high
+     - While a renumbered or first-started port is held, the swept position
+       is the play position less three BFs. It takes the copied release
+       position when the held flows restart.
+     - page buffer ``swept_jump``, ``swept_jump_full``, ``dl_numbering_back``,
+       ``dl_numbering_forward``, ``dl_numbering_first_lock``,
+       ``dl_numbering_first_lock_wide``, ``a_swept_not_ahead``
