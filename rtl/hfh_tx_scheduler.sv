@@ -345,7 +345,7 @@ module hfh_tx_scheduler
   logic                          resolve_next_due;
   logic                          resolve_next_stale;
   logic         [    FLOW_W-1:0] s3_flow_q;
-  logic         [     KEY_W-1:0] s3_next_deadline_q;
+  logic         [     KEY_W-1:0] resolve_next_deadline;
   logic         [     GEN_W-1:0] s3_next_gen_q;
   logic         [     END_W-1:0] s3_next_end_q;
   hfh_ul_pick_t                  s3_pick;
@@ -413,7 +413,7 @@ module hfh_tx_scheduler
             flow_have_q[f]     <= 1'b1;
             flow_mailbox_q[f]  <= 1'b0;
             flow_started_q[f]  <= 1'b1;
-            flow_deadline_q[f] <= s3_next_deadline_q;
+            flow_deadline_q[f] <= resolve_next_deadline;
             flow_gen_q[f]      <= s3_next_gen_q;
             flow_end_q[f]      <= s3_next_end_q;
           end
@@ -497,6 +497,7 @@ module hfh_tx_scheduler
       .fr_sch_ring_good       (fr_sch_ring_good),
       .fr_sch_next_count      (fr_sch_next_count),
       .port_newest            (port_newest),
+      .port_valid             (port_valid),
       .port_gen_q             (port_gen_q),
       .break_write            (break_write),
       .port_gen               (port_gen),
@@ -520,7 +521,7 @@ module hfh_tx_scheduler
       .resolve_next_due       (resolve_next_due),
       .resolve_next_stale     (resolve_next_stale),
       .s3_flow_q              (s3_flow_q),
-      .s3_next_deadline_q     (s3_next_deadline_q),
+      .resolve_next_deadline  (resolve_next_deadline),
       .s3_next_gen_q          (s3_next_gen_q),
       .s3_next_end_q          (s3_next_end_q),
       .s3_pick                (s3_pick),

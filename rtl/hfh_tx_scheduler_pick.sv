@@ -32,6 +32,7 @@ module hfh_tx_scheduler_pick
 
     // PORT AND FLOW STATE
     input logic    [NUM_PORTS-1:0][UL_BFCNT_W-1:0] port_newest,
+    input logic    [NUM_PORTS-1:0]                 port_valid,
     input logic    [NUM_PORTS-1:0][     GEN_W-1:0] port_gen_q,
     input logic    [NUM_PORTS-1:0]                 break_write,
     input logic    [NUM_PORTS-1:0][     GEN_W-1:0] port_gen,
@@ -61,7 +62,7 @@ module hfh_tx_scheduler_pick
     output logic                       resolve_next_due,
     output logic                       resolve_next_stale,
     output logic          [FLOW_W-1:0] s3_flow_q,
-    output logic          [ KEY_W-1:0] s3_next_deadline_q,
+    output logic          [ KEY_W-1:0] resolve_next_deadline,
     output logic          [ GEN_W-1:0] s3_next_gen_q,
     output logic          [ END_W-1:0] s3_next_end_q,
     output hfh_ul_pick_t               s3_pick,
@@ -91,6 +92,7 @@ module hfh_tx_scheduler_pick
   logic s2_mailbox_q;
   logic s2_started_q;
   logic [KEY_W-1:0] s2_deadline_q;
+  logic [BUDGET_W-1:0] s2_budget_q;
   logic [GEN_W-1:0] s2_gen_q;
   logic [GEN_W-1:0] s2_port_gen_q;
   logic [ENTRY_W-1:0] head_rd_data;
@@ -120,6 +122,9 @@ module hfh_tx_scheduler_pick
   logic [3:0] s3_rest_q;
   bf_pos_t s3_next_q;
   logic s3_next_cut_q;  // a later break is known, so the next head may already be cut
+  logic [KEY_W-1:0] s3_next_deadline_q;  // chained from this head's deadline
+  logic [UL_RING_W-1:0] s3_next_end_slot_q;
+  logic [BUDGET_W-1:0] s3_budget_q;
 
   // Decision outputs
   logic resolve_decided;
@@ -128,6 +133,8 @@ module hfh_tx_scheduler_pick
   logic s3_pass;
   logic [UL_BFCNT_W-1:0] s3_age;  // from the next BF the framer begins
   logic [UL_BFCNT_W-1:0] s3_next_age;
+  logic s3_next_complete;
+  logic [KEY_W-1:0] s3_next_tick;
   logic s3_enabled;
   head_entry_t s3_entry;
 
@@ -139,7 +146,7 @@ module hfh_tx_scheduler_pick
 
   // STAGE 1
   // The format read is requested with the selection and arrives with the head
-  /* verilator lint_off UNUSEDSIGNAL */  // enable and budget matter elsewhere
+  /* verilator lint_off UNUSEDSIGNAL */  // enable matters elsewhere
   hfh_ul_flow_ctl_t s1_ctl;
   hfh_ul_flow_fmt_t s1_fmt;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -214,6 +221,18 @@ module hfh_tx_scheduler_pick
     );
   end
 
+  // BF DONE TICKS
+  // Tick of each ring BF's done, written in the cycle that the walker's event takes its tick
+  logic [NUM_PORTS-1:0][UL_RING_MAX-1:0][KEY_W-1:0] done_tick_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (port_valid[p]) begin
+        done_tick_q[p][port_pos[p].slot] <= tick_key;
+      end
+    end
+  end
+
   // STAGE 2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +256,7 @@ module hfh_tx_scheduler_pick
       s2_mailbox_q    <= flow_mailbox_q[s1_flow_q];
       s2_started_q    <= flow_started_q[s1_flow_q];
       s2_deadline_q   <= flow_deadline_q[s1_flow_q];
+      s2_budget_q     <= s1_fmt.budget;
       s2_gen_q        <= flow_gen_q[s1_flow_q];
       s2_port_gen_q   <= port_gen_q[s1_ctl.port];
     end
@@ -266,6 +286,7 @@ module hfh_tx_scheduler_pick
   logic           [ MSG_SAMPLES_W-1:0] s2_nk;
   logic           [MSG_SAMPLES_W+12:0] s2_nk_scaled;
   logic           [  BFP_BLOCKS_W-1:0] s2_blocks;
+  logic           [       UL_RING_W:0] s2_next_end_sum;
   logic           [ MSG_SAMPLES_W-1:0] s2_block_samples;
 
   // Head from the mailbox when the walker placed it, sequence number from the head RAM
@@ -312,6 +333,9 @@ module hfh_tx_scheduler_pick
     end
   end
 
+  // Ring slot of the next head's last BF
+  assign s2_next_end_sum = {1'b0, s2_next.slot} + (UL_RING_W + 1)'(s2_n - UL_BFCNT_W'('d1));
+
   // Compressed size, split over two stages
   assign s2_nk = MSG_SAMPLES_W'(s2_samples_q) << s2_nlog_q;
   assign s2_nk_scaled = (MSG_SAMPLES_W + 13)'(s2_nk) * (MSG_SAMPLES_W + 13)'(BFP_RECIPROCAL);
@@ -355,6 +379,10 @@ module hfh_tx_scheduler_pick
       s3_next_cut_q <= (s2_next_gen != s2_port_gen_q);
       s3_next_end_q <= END_W'(s2_next.count + s2_n - UL_BFCNT_W'('d1));
       s3_next_deadline_q <= s2_deadline_q + s2_next_delta;
+      s3_next_end_slot_q <= (s2_next_end_sum >= (UL_RING_W + 1)'(s2_ring_bfs))
+                            ? UL_RING_W'(s2_next_end_sum - (UL_RING_W + 1)'(s2_ring_bfs))
+                            : UL_RING_W'(s2_next_end_sum);
+      s3_budget_q <= s2_budget_q;
       for (int unsigned i = 0; i < MAX_N; i++) begin
         logic [UL_RING_W:0] sum;
         sum = {1'b0, s2_head.slot} + (UL_RING_W + 1)'(i);
@@ -398,14 +426,21 @@ module hfh_tx_scheduler_pick
 
   // The next message is complete once the port has reached its last BF
   assign s3_next_age = port_newest[s3_port_q] - s3_next_q.count;
+  assign s3_next_complete = !s3_next_age[UL_BFCNT_W-1] && (s3_next_age >= s3_n - UL_BFCNT_W'('d1));
   assign resolve_valid = s3_valid_q && !regs_ul_clear && s3_enabled;
   assign resolve_decided = resolve_valid && !s3_skip_q;
   assign resolve_sent = resolve_decided && s3_pass;
   // A next head with a later break already known is due at once, even if its last BF never
   // came. The walker has passed the events of that break, so the next pick must look at it.
-  assign resolve_next_due = s3_next_cut_q
-                            || (!s3_next_age[UL_BFCNT_W-1]
-                                && (s3_next_age >= s3_n - UL_BFCNT_W'('d1)));
+  assign resolve_next_due = s3_next_cut_q || s3_next_complete;
+
+  // A complete next head takes the tick of its own last BF, like a head that the walker makes
+  // due. The previous deadline plus N can lie a BF early, because the beats of a BF may come
+  // anywhere in its 87 cycles and so ticks and BF counts need not step together.
+  assign s3_next_tick = (port_valid[s3_port_q] && (port_pos[s3_port_q].slot == s3_next_end_slot_q))
+                        ? tick_key : done_tick_q[s3_port_q][s3_next_end_slot_q];
+  assign resolve_next_deadline = s3_next_complete ? s3_next_tick + KEY_W'(s3_budget_q)
+                                                  : s3_next_deadline_q;
   assign resolve_next_stale = resolve_next_due && !s3_next_age[UL_BFCNT_W-1]
                               && (s3_next_age > s3_overwrite_limit_q);
 

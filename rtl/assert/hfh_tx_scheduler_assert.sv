@@ -6,6 +6,8 @@ module hfh_tx_scheduler_assert
     parameter int unsigned EVENT_DEPTH = 2,
     parameter int unsigned GEN_W = 7,
     parameter int unsigned BREAK_DEPTH = 64,
+    parameter int unsigned KEY_W = 9,
+    parameter int unsigned END_W = 7,
     localparam int unsigned PICK_CNT_W = $clog2(PICK_FIFO_DEPTH + 4) + 1,
     localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1)
 ) (
@@ -32,7 +34,7 @@ module hfh_tx_scheduler_assert
     input logic s3_stale_q,
     input logic s2_valid_q,
     input logic [GEN_W-1:0] s2_gen_diff,
-    /* verilator lint_off UNUSEDSIGNAL */  // flow and sequence number only
+    /* verilator lint_off UNUSEDSIGNAL */  // flow, port and sequence number only
     input hfh_ul_pick_t s3_pick,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic pick_pop,
@@ -56,7 +58,14 @@ module hfh_tx_scheduler_assert
     input logic [PICK_FIFO_DEPTH-1:0] pick_fifo_used,
     input hfh_ul_pick_t pick_fifo_q[PICK_FIFO_DEPTH],
     input logic [NUM_PORTS-1:0] sch_fr_protect_valid,
-    input logic [NUM_PORTS-1:0][UL_BFCNT_W-1:0] sch_fr_protect_count
+    input logic [NUM_PORTS-1:0][UL_BFCNT_W-1:0] sch_fr_protect_count,
+    /* verilator lint_off UNUSEDSIGNAL */  // BF count only
+    input hfh_ul_bf_done_t [NUM_PORTS-1:0] fr_sch_bf_done,
+    input logic [UL_TICK_W-1:0] tick_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic s3_next_complete,
+    input logic [END_W-1:0] s3_next_end_q,
+    input logic [KEY_W-1:0] resolve_next_deadline
 );
 
   // Flows with a pick between selection and resolution
@@ -274,58 +283,95 @@ module hfh_tx_scheduler_assert
                                             && !sch_dm_pick.compressed)
   else $error("control-word pick with a flow other than its port or compressed");
 
+  // Tick of each BF done, kept by BF count
+  logic [NUM_PORTS-1:0][(1 << END_W)-1:0][KEY_W-1:0] done_tick_q;
+  logic [KEY_W-1:0] next_done_tick;
+  logic [KEY_W-1:0] next_slack;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (event_push[p]) begin
+        done_tick_q[p][fr_sch_bf_done[p].bf_count[END_W-1:0]] <= tick_q[KEY_W-1:0];
+      end
+    end
+  end
+
+  assign next_done_tick = (event_push[s3_pick.port]
+                           && (fr_sch_bf_done[s3_pick.port].bf_count[END_W-1:0] == s3_next_end_q))
+                          ? tick_q[KEY_W-1:0] : done_tick_q[s3_pick.port][s3_next_end_q];
+  assign next_slack = resolve_next_deadline - next_done_tick;
+
+  // A head already complete at the resolve is due from its own last BF, never earlier
+  a_next_deadline_own_bf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolve_valid && s3_next_complete |-> !next_slack[KEY_W-1])
+  else
+    $error(
+        "flow %0d next deadline %0d before its last BF's done tick %0d",
+        s3_flow_q,
+        resolve_next_deadline,
+        next_done_tick
+    );
+
 endmodule
 
 bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .PICK_FIFO_DEPTH(PICK_FIFO_DEPTH),
     .EVENT_DEPTH    (EVENT_DEPTH),
     .GEN_W          (hfh_tx_scheduler_pkg::GEN_W),
-    .BREAK_DEPTH    (hfh_tx_scheduler_pkg::BREAK_DEPTH)
+    .BREAK_DEPTH    (hfh_tx_scheduler_pkg::BREAK_DEPTH),
+    .KEY_W          (hfh_tx_scheduler_pkg::KEY_W),
+    .END_W          (hfh_tx_scheduler_pkg::END_W)
 ) u_assert (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .regs_port_cfg       (regs_port_cfg),
-    .regs_ul_flow_ctl    (regs_ul_flow_ctl),
-    .regs_ul_clear       (regs_ul_clear),
-    .regs_ul_stop        (regs_ul_stop),
-    .sch_dm_pick_valid   (sch_dm_pick_valid),
-    .dm_sch_pick_ready   (dm_sch_pick_ready),
-    .sch_dm_pick         (sch_dm_pick),
-    .dm_sch_idle         (dm_sch_idle),
-    .pk_sch_room         (pk_sch_room),
-    .flow_eligible       (flow_eligible),
-    .select_valid        (select_valid),
-    .select_flow         (select_flow),
-    .resolve_valid       (resolve_valid),
-    .s3_flow_q           (s3_flow_q),
-    .pick_push           (u_queue.pick_push),
-    .cw_push             (u_queue.cw_push),
-    .tn_sch_cw_due       (tn_sch_cw_due),
-    .sch_tn_cw_taken     (sch_tn_cw_taken),
-    .s3_stale_q          (u_pick.s3_stale_q),
-    .s2_valid_q          (u_pick.s2_valid_q),
-    .s2_gen_diff         (u_pick.s2_gen_diff),
-    .s3_pick             (s3_pick),
-    .pick_pop            (pick_pop),
-    .pick_fifo_count     (pick_fifo_count),
-    .pick_inflight       (pick_inflight),
-    .newest_cw           (u_queue.newest_cw_q),
-    .flow_due_q          (flow_due_q),
-    .flow_busy_q         (flow_busy_q),
-    .flow_have_q         (flow_have_q),
-    .walk_valid          (walk_valid),
-    .walk_flow           (walk_flow),
-    .walk_set_due        (walk_set_due),
-    .walk_update         (walk_update),
-    .walk_gen_diff       (walk_gen_diff),
-    .walk_lose_head      (walk_lose_head),
-    .event_push          (port_valid),
-    .event_count         (u_walker.queue_count_q),
-    .resolve_decided     (u_pick.resolve_decided),
-    .resolve_sent        (resolve_sent),
-    .s3_pass             (u_pick.s3_pass),
-    .pick_fifo_used      (u_queue.pick_fifo_used),
-    .pick_fifo_q         (u_queue.pick_fifo_q),
-    .sch_fr_protect_valid(sch_fr_protect_valid),
-    .sch_fr_protect_count(sch_fr_protect_count)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_port_cfg        (regs_port_cfg),
+    .regs_ul_flow_ctl     (regs_ul_flow_ctl),
+    .regs_ul_clear        (regs_ul_clear),
+    .regs_ul_stop         (regs_ul_stop),
+    .sch_dm_pick_valid    (sch_dm_pick_valid),
+    .dm_sch_pick_ready    (dm_sch_pick_ready),
+    .sch_dm_pick          (sch_dm_pick),
+    .dm_sch_idle          (dm_sch_idle),
+    .pk_sch_room          (pk_sch_room),
+    .flow_eligible        (flow_eligible),
+    .select_valid         (select_valid),
+    .select_flow          (select_flow),
+    .resolve_valid        (resolve_valid),
+    .s3_flow_q            (s3_flow_q),
+    .pick_push            (u_queue.pick_push),
+    .cw_push              (u_queue.cw_push),
+    .tn_sch_cw_due        (tn_sch_cw_due),
+    .sch_tn_cw_taken      (sch_tn_cw_taken),
+    .s3_stale_q           (u_pick.s3_stale_q),
+    .s2_valid_q           (u_pick.s2_valid_q),
+    .s2_gen_diff          (u_pick.s2_gen_diff),
+    .s3_pick              (s3_pick),
+    .pick_pop             (pick_pop),
+    .pick_fifo_count      (pick_fifo_count),
+    .pick_inflight        (pick_inflight),
+    .newest_cw            (u_queue.newest_cw_q),
+    .flow_due_q           (flow_due_q),
+    .flow_busy_q          (flow_busy_q),
+    .flow_have_q          (flow_have_q),
+    .walk_valid           (walk_valid),
+    .walk_flow            (walk_flow),
+    .walk_set_due         (walk_set_due),
+    .walk_update          (walk_update),
+    .walk_gen_diff        (walk_gen_diff),
+    .walk_lose_head       (walk_lose_head),
+    .event_push           (port_valid),
+    .event_count          (u_walker.queue_count_q),
+    .resolve_decided      (u_pick.resolve_decided),
+    .resolve_sent         (resolve_sent),
+    .s3_pass              (u_pick.s3_pass),
+    .pick_fifo_used       (u_queue.pick_fifo_used),
+    .pick_fifo_q          (u_queue.pick_fifo_q),
+    .sch_fr_protect_valid (sch_fr_protect_valid),
+    .sch_fr_protect_count (sch_fr_protect_count),
+    .fr_sch_bf_done       (fr_sch_bf_done),
+    .tick_q               (tick_q),
+    .s3_next_complete     (u_pick.s3_next_complete),
+    .s3_next_end_q        (s3_next_end_q),
+    .resolve_next_deadline(resolve_next_deadline)
 );

@@ -204,6 +204,8 @@ module tb;
   int          port_newest     [NUM_PORTS];
   bf_rec_t     port_bfs        [NUM_PORTS] [int unsigned];
   int unsigned bf_tick = 0;
+  int unsigned done_spread = 0;  // BF done up to this many cycles after the window start
+  int unsigned done_wait       [NUM_PORTS];  // cycles to a pending BF done, 0 when none
 
   function automatic int unsigned ring_of(input int unsigned p);
     return port_cfg[p].ul_ring_bfs;
@@ -216,8 +218,20 @@ module tb;
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      bit done_now;
       done_valid[p] <= 1'b0;
+
+      // The last beat and the ring write can come late in the BF's window
+      done_now = 0;
       if (rst_n && port_running[p] && (local_time.cycle == CYCLE_W'(port_phase[p]))) begin
+        if (done_spread == 0) done_now = 1;
+        else done_wait[p] = 1 + ($urandom % done_spread);
+      end else if (done_wait[p] != 0) begin
+        done_wait[p]--;
+        done_now = (done_wait[p] == 0) && rst_n && port_running[p];
+      end
+
+      if (done_now) begin
         hfh_ul_bf_done_t d;
         bf_rec_t r;
         int unsigned slot;
@@ -532,7 +546,7 @@ module tb;
           end
           if (pick !== e) begin
             fail($sformatf(
-                 "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h",
+                 "pick flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h deadline %0d, expected flow %0d seq %0d count %0d slot %0d z %0d x %0d rfn %0d bytes %0d format %h deadline %0d",
                  pick.flow,
                  pick.seq,
                  pick.bf_count,
@@ -542,6 +556,7 @@ module tb;
                  pick.rfn,
                  pick.data_bytes,
                  {pick.compressed, pick.width, pick.mantissa, pick.samples, pick.n_log2},
+                 pick.deadline,
                  e.flow,
                  e.seq,
                  e.bf_count,
@@ -550,7 +565,8 @@ module tb;
                  e.x,
                  e.rfn,
                  e.data_bytes,
-                 {e.compressed, e.width, e.mantissa, e.samples, e.n_log2}
+                 {e.compressed, e.width, e.mantissa, e.samples, e.n_log2},
+                 e.deadline
                  ));
           end
         end
@@ -920,6 +936,27 @@ module tb;
     drain();
     final_checks(1);
     if (total_late == 0) fail("no deadline miss after a stop");
+  endtask
+
+  // BF done times that cross local BF starts from one BF to the next, with a backlog, so
+  // most heads are complete when the previous pick resolves
+  task automatic test_deadline_spread();
+    setup_ports(2, 0);
+    port_phase[0] = 60;
+    port_phase[1] = 30;
+    done_spread = 80;
+    for (int f = 0; f < 16; f++) setup_flow(f, f % 2, f % 3, f % 4);
+    start_ports();
+    for (int round = 0; round < 6; round++) begin
+      run_bfs(8);
+      ul_stop <= 1'b1;
+      run_bfs(4);
+      ul_stop <= 1'b0;
+    end
+    run_bfs(10);
+    drain();
+    final_checks(1);
+    if (total_sent < 200) fail("too few messages sent");
   endtask
 
   task automatic test_rate64();
@@ -1517,6 +1554,7 @@ module tb;
     cw_pick = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_running[p] = 0;
+      done_wait[p] = 0;
       cw_on[p] = 0;
       cw_wait[p] = 0;
       cw_seq[p] = 0;
@@ -1534,6 +1572,7 @@ module tb;
       "ties": test_edf_order(1);
       "drops": test_drops();
       "deadline": test_deadline();
+      "deadline_spread": test_deadline_spread();
       "rate64": test_rate64();
       "overwrite": test_overwrite();
       "queue_protect": test_queue_protect();
