@@ -410,18 +410,19 @@ that begins on it counts ``DROPPED``. The radio frame number that the
 receiver loads from the BFN words at X=192 applies to the groups that begin
 there.
 
-A message is due when its last BF has been received. Because the last row of
-a BF can wait for the next BF's bytes, a message can become due up to one BF
-after its last beat. Its deadline is the due time plus the flow's ``BUDGET``
-in BFs. Due messages are picked in order of deadline, ties going to the lower
-flow ID, with one exception. A flow's next message can be picked five cycles
-after the flow's previous pick at the earliest, so due messages of other
-flows picked in the four cycles between go first, even when their deadlines
-are later. The deadline is judged when the MAC takes the beat that carries the
-message's first byte (byte 0 of its common header). A message counts
-``DEADLINE`` when that beat is taken in a later local BF than its deadline,
-and it is still sent. Local BFs begin at cycle 0 of local time, and the
-deadline is a local BF.
+A message is due once its last BF has been received and written into the
+ring, whether or not the flow's previous message is still waiting. Because a
+BF's last rows are written after its last beat, a message becomes due in the
+local BF of that beat or in the next one. Its deadline is the due time plus
+the flow's ``BUDGET`` in BFs. Due messages are picked in order of deadline,
+ties going to the lower flow ID, with one exception. A flow's next message
+can be picked five cycles after the flow's previous pick at the earliest, so
+due messages of other flows picked in the four cycles between go first, even
+when their deadlines are later. The deadline is judged when the MAC takes
+the beat that carries the message's first byte (byte 0 of its common header).
+A message counts ``DEADLINE`` when that beat is taken in a later local BF than
+its deadline, and it is still sent. Local BFs begin at cycle 0 of local
+time, and the deadline is a local BF.
 
 Ring protection
 ~~~~~~~~~~~~~~~
