@@ -680,3 +680,14 @@ specification.
      - page buffer ``swept_jump``, ``swept_jump_full``, ``dl_numbering_back``,
        ``dl_numbering_forward``, ``dl_numbering_first_lock``,
        ``dl_numbering_first_lock_wide``, ``a_swept_not_ahead``
+   * - Four option-3 ports with 16 flows each (w 8, k 1, N 1, budgets of 2
+       to 6) and repeated MAC stalls: flows whose next message was already
+       complete when the previous pick resolved counted ``DEADLINE`` for
+       messages sent in time. Their deadline was the previous deadline plus
+       N, which lies a local BF early when a BF's beats come late in its 87
+       cycles.
+     - medium
+     - A complete next head takes the done tick of its own last BF, as a head
+       that the walker makes due does.
+     - scheduler ``deadline_spread``, ``a_next_deadline_own_bf``,
+       ``ul_deadline_stall_tight:2``
