@@ -124,6 +124,8 @@ module hfh_tx_scheduler_pick
   logic s3_next_cut_q;  // a later break is known, so the next head may already be cut
   logic [KEY_W-1:0] s3_next_deadline_q;  // chained from this head's deadline
   logic [UL_RING_W-1:0] s3_next_end_slot_q;
+  logic s3_next_end_write_q;  // the next head's last BF was done in the cycle of the read
+  logic [KEY_W-1:0] s3_next_end_tick_q;
   logic [BUDGET_W-1:0] s3_budget_q;
 
   // Decision outputs
@@ -222,15 +224,27 @@ module hfh_tx_scheduler_pick
   end
 
   // BF DONE TICKS
-  // Tick of each ring BF's done, written in the cycle that the walker's event takes its tick
-  logic [NUM_PORTS-1:0][UL_RING_MAX-1:0][KEY_W-1:0] done_tick_q;
+  // Tick of each ring BF's done, written in the cycle that the walker's event takes its tick.
+  // Each port needs its own RAM, because the four ports can finish a BF in the same cycle.
+  // Whole ticks are kept, because the tick stands still until local time locks and can come up
+  // to a BF late at a resync, so the previous deadline plus N does not narrow it to a few values.
+  logic [NUM_PORTS-1:0][KEY_W-1:0] done_tick_rd_data;
+  logic [UL_RING_W-1:0] s2_next_end_slot;
 
-  always_ff @(posedge clk) begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (port_valid[p]) begin
-        done_tick_q[p][port_pos[p].slot] <= tick_key;
-      end
-    end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_done_tick
+    hfh_ram_1r1w #(
+        .WIDTH(KEY_W),
+        .DEPTH(UL_RING_MAX),
+        .MACRO(1'b1)
+    ) u_done_tick_ram (
+        .clk    (clk),
+        .rd_req (s2_valid_q && (s2_port_q == PORT_W'(unsigned'(p)))),
+        .rd_addr(s2_next_end_slot),
+        .rd_data(done_tick_rd_data[p]),
+        .wr_req (port_valid[p]),
+        .wr_addr(port_pos[p].slot),
+        .wr_data(tick_key)
+    );
   end
 
   // STAGE 2
@@ -287,6 +301,7 @@ module hfh_tx_scheduler_pick
   logic           [MSG_SAMPLES_W+12:0] s2_nk_scaled;
   logic           [  BFP_BLOCKS_W-1:0] s2_blocks;
   logic           [       UL_RING_W:0] s2_next_end_sum;
+  logic                                s2_next_end_write;
   logic           [ MSG_SAMPLES_W-1:0] s2_block_samples;
 
   // Head from the mailbox when the walker placed it, sequence number from the head RAM
@@ -333,8 +348,15 @@ module hfh_tx_scheduler_pick
     end
   end
 
-  // Ring slot of the next head's last BF
+  // Ring slot of the next head's last BF, also the address of its done tick
   assign s2_next_end_sum = {1'b0, s2_next.slot} + (UL_RING_W + 1)'(s2_n - UL_BFCNT_W'('d1));
+  assign s2_next_end_slot = (s2_next_end_sum >= (UL_RING_W + 1)'(s2_ring_bfs))
+                            ? UL_RING_W'(s2_next_end_sum - (UL_RING_W + 1)'(s2_ring_bfs))
+                            : UL_RING_W'(s2_next_end_sum);
+
+  // A done tick written in the cycle of the read is not in the read data
+  assign s2_next_end_write = port_valid[s2_port_q]
+                             && (port_pos[s2_port_q].slot == s2_next_end_slot);
 
   // Compressed size, split over two stages
   assign s2_nk = MSG_SAMPLES_W'(s2_samples_q) << s2_nlog_q;
@@ -379,9 +401,9 @@ module hfh_tx_scheduler_pick
       s3_next_cut_q <= (s2_next_gen != s2_port_gen_q);
       s3_next_end_q <= END_W'(s2_next.count + s2_n - UL_BFCNT_W'('d1));
       s3_next_deadline_q <= s2_deadline_q + s2_next_delta;
-      s3_next_end_slot_q <= (s2_next_end_sum >= (UL_RING_W + 1)'(s2_ring_bfs))
-                            ? UL_RING_W'(s2_next_end_sum - (UL_RING_W + 1)'(s2_ring_bfs))
-                            : UL_RING_W'(s2_next_end_sum);
+      s3_next_end_slot_q <= s2_next_end_slot;
+      s3_next_end_write_q <= s2_next_end_write;
+      s3_next_end_tick_q <= tick_key;
       s3_budget_q <= s2_budget_q;
       for (int unsigned i = 0; i < MAX_N; i++) begin
         logic [UL_RING_W:0] sum;
@@ -437,8 +459,15 @@ module hfh_tx_scheduler_pick
   // A complete next head takes the tick of its own last BF, like a head that the walker makes
   // due. The previous deadline plus N can lie a BF early, because the beats of a BF may come
   // anywhere in its 87 cycles and so ticks and BF counts need not step together.
-  assign s3_next_tick = (port_valid[s3_port_q] && (port_pos[s3_port_q].slot == s3_next_end_slot_q))
-                        ? tick_key : done_tick_q[s3_port_q][s3_next_end_slot_q];
+  always_comb begin
+    if (port_valid[s3_port_q] && (port_pos[s3_port_q].slot == s3_next_end_slot_q)) begin
+      s3_next_tick = tick_key;
+    end else if (s3_next_end_write_q) begin
+      s3_next_tick = s3_next_end_tick_q;
+    end else begin
+      s3_next_tick = done_tick_rd_data[s3_port_q];
+    end
+  end
   assign resolve_next_deadline = s3_next_complete ? s3_next_tick + KEY_W'(s3_budget_q)
                                                   : s3_next_deadline_q;
   assign resolve_next_stale = resolve_next_due && !s3_next_age[UL_BFCNT_W-1]

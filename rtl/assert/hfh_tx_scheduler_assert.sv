@@ -65,7 +65,9 @@ module hfh_tx_scheduler_assert
     /* verilator lint_on UNUSEDSIGNAL */
     input logic s3_next_complete,
     input logic [END_W-1:0] s3_next_end_q,
-    input logic [KEY_W-1:0] resolve_next_deadline
+    input logic [KEY_W-1:0] resolve_next_deadline,
+    input logic [KEY_W-1:0] s3_next_tick,
+    input logic resolve_next_stale
 );
 
   // Flows with a pick between selection and resolution
@@ -301,6 +303,19 @@ module hfh_tx_scheduler_assert
                           ? tick_q[KEY_W-1:0] : done_tick_q[s3_pick.port][s3_next_end_q];
   assign next_slack = resolve_next_deadline - next_done_tick;
 
+  // The done tick read back from the ring slot is the one recorded for that BF, unless a
+  // later BF has taken the slot, and then the head is stale and will be dropped
+  a_next_tick_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolve_valid && s3_next_complete && !resolve_next_stale |-> s3_next_tick == next_done_tick)
+  else
+    $error(
+        "flow %0d next head done tick %0d read back, %0d recorded",
+        s3_flow_q,
+        s3_next_tick,
+        next_done_tick
+    );
+
   // A head already complete at the resolve is due from its own last BF, never earlier
   a_next_deadline_own_bf :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -373,5 +388,7 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .tick_q               (tick_q),
     .s3_next_complete     (u_pick.s3_next_complete),
     .s3_next_end_q        (s3_next_end_q),
-    .resolve_next_deadline(resolve_next_deadline)
+    .resolve_next_deadline(resolve_next_deadline),
+    .s3_next_tick         (u_pick.s3_next_tick),
+    .resolve_next_stale   (resolve_next_stale)
 );
