@@ -104,6 +104,14 @@ either decides the head or passes over a head that the break cuts, then goes
 on at the first aligned group after the break. A flow thus steps through any
 number of breaks, one pick each, and decides every complete group in BF order.
 
+A head that is already complete when the previous pick resolves takes its
+deadline from the tick at which its own last BF was reported done. Each port
+keeps these ticks by ring slot in its own 64-entry register file, which the
+pick reads at its second stage, with a bypass for a BF done in the cycle of
+the read or of the resolve. The previous deadline plus N would be cheaper but
+can lie a BF off, because a BF's beats may come anywhere in its 87 cycles and
+local time may lock, resynchronize or lose the port's sync in between.
+
 The scheduler is built from four units around its flow flags. The walker
 (``hfh_tx_scheduler_walker``) steps over the flows of each BF-done event, the
 selection tree (``hfh_tx_scheduler_select``) picks the earliest deadline, the
