@@ -2296,7 +2296,7 @@ failed hold by the whole insertion delay.
      - block ports (PCS, MAC, timing unit, APB) and ports with deep logic on
        the far side (the packetizer's ``pk_dm_desc_ready``, which passes
        through the compressor's ready logic, and the merger ports of
-       ``hfh_playout_expand``)
+       ``hfh_playout_expand``), and every unit's ``rst_n``
    * - Minimum input
      - 20 ps
      - every input, the clock to output of a flop at the fast corner
@@ -2308,8 +2308,11 @@ failed hold by the whole insertion delay.
      - 0 ps
      - every output
 
-The reset input is a false path, because its release is timed at the
-synchronizer in ``hfh_top``.
+Every unit's ``rst_n`` is the synchronized reset of ``hfh_top``, released by
+a flop of ``hfh_reset_sync``. It gets the long maximum delay, because one net
+reaches every unit from that flop, and the 20 ps minimum, and its release is
+checked as recovery and removal at both corners. Only the block's own
+``rst_n`` port is a false path, because it enters the synchronizer alone.
 
 Unit sizes
 ~~~~~~~~~~

@@ -301,8 +301,10 @@ routes here (about 30,000 cells in an hour, and 60,000 cells take 18 GB).
 `UNIT=<unit>`, from one flow configuration (`syn/pnr/config.mk`, which holds
 each unit's size parameters, floorplan and port groups) and one SDC
 (`syn/pnr/constraint.sdc`, which reads the port delays from the config), and
-`syn/pnr/pnr_report.py` prints setup and hold slack at the slow and the fast
-corner, TNS, area, utilization and DRC count. `make synth` times the whole
+`syn/pnr/pnr_report.py` prints setup, hold, recovery and removal slack at the
+slow and the fast corner, TNS, area, utilization and DRC count, and fails when
+any slack is negative, a figure is missing or a reset pin has no recovery or
+removal check. `make synth` times the whole
 netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
