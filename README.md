@@ -135,22 +135,28 @@ on, the port delays refer to the clock at one of the unit's own flops, so the
 neighbouring units' flops are taken to see this unit's insertion delay at each
 corner. Before it they referred to a virtual clock with an 80 ps latency,
 which the flow dropped once it propagated the clocks. Slack and TNS are in ps,
-TNS summed over both corners and both checks. The runs at 09bcf66 used
+TNS summed over both corners and all four checks (setup, hold, recovery and
+removal). From commit 560fea7 on, each unit's `rst_n` is timed as an input
+from a flop, with the long maximum delay and the 20 ps minimum, so the reset
+release is checked as recovery and removal at both corners. Before it,
+`rst_n` was a false path and no layout timed the release. The runs at
+560fea7, 3b7f057, df29986 and 86fa64d used `JOBS=2`, at most three at once,
+on an 8-core machine at a load average of about 11. The runs at 09bcf66 used
 `JOBS=2`, at most two at once, on a machine at a load average of about 20,
 and their times are the flow's step times summed by `pnr_report.py`. The
 packetizer run at 25f1692 also used `JOBS=2`, beside one other layout run, at
 a load average of 19 to 24.
 
-| Unit | Floorplan | Setup WC / BC | Hold WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
-|---|---|---|---|---|---|---|---|---|---|
-| `hfh_cpri_tx_mapper` | 40% | +342.6 / +773.0 | +35.1 / +27.4 | 0 | 524.8 | 45.3% | 0 | 09bcf66 | closed, 77 minutes |
-| `hfh_timing` | 40% | +1,047.2 / +1,456.4 | +16.1 / +15.0 | 0 | 740.1 | 43.2% | 0 | 09bcf66 | closed, 92 minutes |
-| `hfh_cpri_rx_framer` | 40% | +957.4 / +1,581.8 | +5.3 / +7.4 | 0 | 1,840.3 | 42.0% | 0 | 09bcf66 | closed, 77 minutes, 4.6 GB |
-| `hfh_cw_tunnel_ul` | 40%, 2 um halo | | | | | | | 95b954a | through clock-tree synthesis and global routing (390 hold endpoints, worst -47.4 ps, repaired with 909 buffers); detailed routing stopped for time at 90% of its first pass, with 1,865 violations open. Not rerun at 09bcf66, for time. Not run at 25f1692, for time |
-| `hfh_cw_tunnel_dl` | 40%, 2 um halo | | | | | | | 95b954a | through clock-tree synthesis (no hold violation) and global routing; detailed routing was killed for memory once and stopped for time on the second try. At 09bcf66 stopped after synthesis (10,907 cells), so that only one unit above 10,000 cells routed at a time. Not run at 25f1692, for time |
-| `hfh_dl_frame_buffer` | 25%, 4 um halo | | | | | | | 09bcf66 | 5,134 cells. Through clock-tree synthesis (231 hold endpoints, worst -67.7 ps, repaired with 755 buffers) and global routing (26 more hold endpoints, repaired with 40 buffers). Detailed routing stopped for time at 60% of its second pass, with 2,722 violations open after the first, at 6.8 GB. Not rerun at 25f1692, for time |
-| `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them | | | | | | | 25f1692 | 26,536 cells with 16 macros. Through clock-tree synthesis (484 hold endpoints, worst -52.7 ps, repaired with 470 buffers) and global routing (33 more hold endpoints, worst -20.9 ps, repaired with 53 buffers). The first detailed-routing pass took 57 minutes and ended with 8,031 violations, 7,639 of them on M1 to M3 and their vias and 280 on M4, the macro pin layer. Stopped for time in the second pass, at a peak of 11.7 GB |
-| `hfh_playout` | | | | | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
+| Unit | Floorplan | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hfh_cpri_tx_mapper` | 40% | +292.2 / +789.7 | +28.2 / +20.0 | +1,620.8 / +1,721.7 | +28.2 / +20.0 | 0 | 478.5 | 45.5% | 0 | 560fea7 | closed, 8.4 minutes, 1.8 GB |
+| `hfh_timing` | 40% | +1,119.3 / +1,489.7 | +13.0 / +12.0 | +1,264.9 / +1,546.6 | +13.0 / +12.0 | 0 | 785.1 | 43.5% | 0 | 86fa64d | closed, 8.9 minutes, 2.3 GB, with the held renumber pulse |
+| `hfh_cpri_rx_framer` | 40% | +906.9 / +1,503.1 | +10.8 / +11.0 | +1,350.3 / +1,585.3 | +24.2 / +18.2 | 0 | 1,743.3 | 42.4% | 0 | 560fea7 | closed, 31.7 minutes, 4.6 GB |
+| `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,227.5 / +1,515.8 | +29.7 / +4.6 | +1,227.5 / +1,515.8 | +29.7 / +31.0 | 0 | 3,844.9 | 43.8% | 0 | df29986 | closed, 28.7 minutes, 5.3 GB, hold repaired with a 10 ps margin. At 3b7f057, without the margin, 44 endpoints on RAM write data from `fr_tn_cw` failed hold at BC by up to 4.6 ps after detailed routing, which repairs no hold |
+| `hfh_cw_tunnel_dl` | 40%, 2 um halo | | |  |  | | | | | 95b954a | through clock-tree synthesis (no hold violation) and global routing; detailed routing was killed for memory once and stopped for time on the second try. At 09bcf66 stopped after synthesis (10,907 cells), so that only one unit above 10,000 cells routed at a time. Not run at 25f1692, for time |
+| `hfh_dl_frame_buffer` | 25%, 4 um halo | +1,375.0 / +1,707.7 | +30.7 / +4.6 | +1,623.2 / +1,707.7 | +37.4 / +23.7 | 0 | 4,374 | 28% | 0 | 3b7f057 | not closed. Detailed routing ended with no violation after its fifth pass (30.1 minutes, 7.0 GB), but the final report step stopped at `PSM-0069`: 97 cells in a short row pocket between two `fakeregfile_32x46` macros, a tie cell on a macro write mask among them, have no ground connection. The slacks come from `corner_report.tcl` sourced by hand on the final database and its parasitics |
+| `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them | | |  |  | | | | | 25f1692 | 26,536 cells with 16 macros. Through clock-tree synthesis (484 hold endpoints, worst -52.7 ps, repaired with 470 buffers) and global routing (33 more hold endpoints, worst -20.9 ps, repaired with 53 buffers). The first detailed-routing pass took 57 minutes and ended with 8,031 violations, 7,639 of them on M1 to M3 and their vias and 280 on M4, the macro pin layer. Stopped for time in the second pass, at a peak of 11.7 GB |
+| `hfh_playout` | | | | |  |  | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
 
 Reduced sizes, from `make pnr UNIT=<unit> BUILDS=default JOBS=2`, slack and
 TNS in ps as above. A unit past 40,000 cells in its unit-alone synthesis (the
@@ -160,7 +166,8 @@ and every test are unchanged. The scheduler and the register block were run
 at commit 402cfad with the port delays referred to the unit's own clock tree,
 and their slacks after global routing come from a timing query on the
 globally routed database at both corners. The compressor row is still from
-the earlier port delays (before 95b954a).
+the earlier port delays (before 95b954a). None of these runs timed the reset
+release, which was a false path before 560fea7.
 
 | Unit | Size | Floorplan | Setup WC / BC | Hold WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
 |---|---|---|---|---|---|---|---|---|---|---|
