@@ -98,7 +98,7 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15, 16 and 20), 480 BFs compared per width with no sample differing from the Python block model, at commit a3efed9 | `make bfp-evm` |
 | Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
-| Counter read after an event | 100 cycles | 74 cycles at most for per-flow counters and 73 for global and control-word counters (`counters_worst`, two seeds) | `make test` |
+| Counter read after an event | 100 cycles | 72 and 67 cycles at most for per-flow counters and 72 and 73 for global and control-word counters (`counters_worst`, two seeds), 4 cycles for the uplink `SENT` and `DEADLINE` word (`counters_ul_worst`). The packetizer presents an IQ message's event 2 to 162 cycles after the MAC takes its first byte, so those counters include a message in every read 262 cycles after that beat (`ul_deadline_stall_*`) | `make test` |
 | Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 58,074 + 20,962 = 79,036 um2 at commit 9f9496c, 499,580 cells, so the budget is missed by 1,036 um2 (known issues). At commit 1d332e6, before the sweep hold and the registered port check: 57,824 + 20,962 = 78,786 um2. At commit c55a237: 78,886 um2 | `make synth` |
 | Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,537 um2 of standard cells and 28,999 um2 of macros outside the pool, 670,800 cells, at commit 9f9496c (77,116 and 28,999 at c55a237). The compression option: compressor 7,035 um2, and `hfh_dl_transmit` 15,950 um2 against 7,628 in the minimal build, so 15,357 um2 against the 12,000 target | `make synth` |
 | Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 9f9496c, no failing endpoint in either build: minimal build +784.7 ps and default build +676.2 ps, so both margins are met. At commit 302c81b the default build's worst path ran from `apb_hfh_paddr[0]` through the counter read decode into a counter event FIFO of `u_regs/u_counters`, and the port configuration (`u_regs/u_config.regs_port_cfg`), worst at c55a237 with +416.9 ps, had +1,170.1 ps in an OpenSTA query of that netlist limited to its endpoints. At c55a237 the minimal build had +552.4 ps | `make synth` |
@@ -321,11 +321,18 @@ netlist before placement, with ideal clocks and data pins only.
 - A renumbering that takes effect a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as the interface states, and `a_keeps_up` exempts exactly that case. With it, `dl_resync_sweep` and `dl_offset_sweep_all` run every step, but `dl_offset_sweep_pairs` then stops on `a_commit_over_mapped_page` in the parser's checker about 190 cycles after a `TX_OFFSET` write, and `dl_offset_sweep_spread:2` ends with most messages of every flow counted `SEQUENCE` instead of `LATE`. The first was the sweep's freed-page commit of the next item, and the second a fault of the model, both now fixed. Sharing the page buffer's downlink format copy with APB, which once made `dl_renumber_inflight:32` stop on `a_keeps_up`, was not tried again.
 - The renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`, four seeds each except two for the pairs) ended with their counters off the model's figures for two testbench faults. The model skipped the sequence-window check of a flow whose first commit was of uncertain outcome, and expected `LATE` where the window check, which comes first, counts `SEQUENCE`. The tests also started a step every flush time, about 500 cycles, so the catch-up frames of each forward jump outran the 50 Gb/s line and messages queued in front of the MAC past their 12-BF lead. The model now treats the window as uncertain once such a commit has passed, and a step starts only when at most two BFs of frames are queued (`+SWEEP_LINE`). With that and the next item, all 14 runs passed on commit 1c0ebc6 (`python3 dv/run_tests.py dv/top/dl --only dl_offset_sweep,dl_offset_sweep_pairs,dl_offset_sweep_spread,dl_offset_sweep_all`). Because `dl_rx_line` marks every frame as queued, the model settles no window outcome in these tests and takes almost every message as possibly late, so their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - A commit could be accepted over a page that the release sweep freed after a renumbering (`a_commit_over_mapped_page`, data corruption). The fast flush could end inside a sweep pass whose copy of the release positions predated the renumbering, and the flushed flow's cursor restarted at the old position. The sweep now holds a renumbered port's flows until a pass copies a release position in the new numbering, then restarts them there (`doc/architecture.rst`, "Sweep after a renumbering"). The playout moves its play position to the new numbering in the cycle of the renumbering, so a commit after the flush is judged against the new numbering. Before that change, late messages of `duplex_renumber:111` were committed against the old play position after an off-schedule pulse and played a radio frame later (`doc/design_review.rst`). When a port is switched back on, its play position likewise stays at its old value until its first BF starts, up to about 87 cycles later; this was not examined or tested. An earlier hold, taken out, also started when any flow of the port was freed, so a disable in `dl_switch_move:27` held the port's other flows and they played a lap later. With the fix the sweeps pass (previous item), as do `dl_switch_move:27` and the renumbering tests, the page buffer's unit tests and seeds 101, 104, 105 and 106 of `dl_renumber_inflight`, 102 and 104 to 107 of `dl_renumber_inflight_half` and 128 of `duplex_renumber` (run on commit 1c0ebc6 from the built model), which had stopped on the same assertion or ended a few `LOST` short. Still open: a port switched off while held stays held until it begins a BF again, and the page buffer's unit test `renumber` never ends the hold, so the sweep after a renumbering is checked at the top level only.
-- `duplex_renumber:101` (listed) stops on `a_play_pos_numbering` in the playout's checker. When a renumbering brings the new numbering's first BF start inside the beats of the BF under way, the timing unit now withholds that start so that the BF under way is sent whole, and the playout, which moves its play position at the jump to the BF that the first new BF prepares, is then one BF behind until the next BF begins. In that window a message for the BF that the withheld start would have prepared can be judged not late and committed, and whether it is then counted and cleared correctly was not traced. The two fixes landed side by side in this tree and were not made to agree; the playout needs to know at the jump whether the first start will be withheld.
+- `hfh_dl_frame_buffer` routed at commit 3b7f057 with no DRC violation and met setup, hold, recovery and removal at both corners, but the flow's final report stopped at `PSM-0069`. 97 cells in a short row pocket between two `fakeregfile_32x46` macros, among them a tie cell on a macro's write mask, have no ground connection. The floorplan needs a change before the unit can close.
+- The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The unit layouts check the release as recovery and removal, but the top-level reset tree from `hfh_reset_sync` to each unit's port is never laid out and is covered only by the units' 1,197 ps input delay.
+- After `CTRL.UL_RESET` is set, a message picked in the four cycles before `STATUS.UL_CLEARED` rises has not reached the packetizer and is discarded without being sent or counted (stated in `doc/interface.rst`, "Resets"). Sequence numbers restart at 0 with the clear, so no skip is seen, but the message is lost silently. Found by reading the RTL, no test.
+- The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write of `VLAN_ENABLE` while a frame is under construction can shift its count of frame beats by one until the next uplink reset, and every later deadline is then judged one beat off. Found by reading the RTL, no test.
+- The uplink stall tests bound a `DROPPED` event by 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
+- `dl_numbering_withheld` checks the timing of every BF that is sent, but a BF that should have been sent and was not goes unflagged, because the PCS monitor restarts its continuity check at each numbering change, and its `ACCEPTED` count is checked only loosely around each pulse.
+- The packetizer recovers a tag's tick from the beats taken since the last three tick changes. The third change covers a BF cut short by a resynchronization, and that case was not tested with a large tag backlog (`ul_resync` passes).
+- New paths not yet timed in a synthesized netlist of this tree: the play position into the parser's stage-1 register through the swept position during a hold, and the read of the scheduler's BF done tick file at the pick's second stage. `make synth` was started at commit 9ac7e02, before the tick file.
 - After a port disable or enable, the discarded flows' pages stay in use until the release sweep passes them, up to 256 BFs later. The pool budget does not count them.
-- The minimal build misses the 78,000 um2 budget by 1,036 um2. `make synth` at commit 9f9496c gave 79,036 um2 (58,074 of standard cells and 20,962 of macros outside the pool), against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. The timing unit's beat counters (24 flops), the play position move at a renumbering and the simpler sweep restart came after 9f9496c and were not synthesized. The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
+- The minimal build misses the 78,000 um2 budget by 1,036 um2. `make synth` at commit 9f9496c gave 79,036 um2 (58,074 of standard cells and 20,962 of macros outside the pool), against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. The timing unit's beat counters (24 flops), the play position move at a renumbering and the simpler sweep restart came after 9f9496c, and after them the timing unit's held renumber pulse (4 flops), the sweep's hold at a first switch-on (about five flops per port), the packetizer's tick history and the counter block's paired SENT and DEADLINE word (a generic Yosys run gave 210 fewer flops in the counter block and 3 fewer in the packetizer), and the scheduler's BF done tick store (eight more `fakeregfile_32x46` tiles, about 659 um2 of macros outside the pool, by the Liberty areas). The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
 - The compression option costs 15,357 um2 of standard cells in `make synth` at commit 9f9496c (15,076 at c55a237, 15,494 at 09bcf66) against a target of 12,000. The decompression stage was restructured for timing (8,904 um2 for `hfh_playout_expand` alone, from 9,050), but its sample selection, expansion and packing were not narrowed, and the per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`). No cut of this tree was aimed at it, and the last attempt at the target was the second.
-- Layout: only `hfh_cpri_tx_mapper`, `hfh_timing` and `hfh_cpri_rx_framer` are closed. The first two were rerun at commit 09bcf66 with the port delays referred to the unit's own clock tree and met setup and hold at both corners with no hold buffer inserted at clock-tree synthesis. The frame buffer's failure at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`, the resizer's cap on inserted buffers) came from the port delays, not from the design. Its macro inputs are all fed from ports, and the ports' virtual clock lost its 80 ps latency once the flow propagated the clocks, so the inputs launched at zero while the clock reached the macros only after the whole tree. The uplink tunnel failed the same way under the earlier port delays (1,080 endpoints, worst -240.3 ps, `RSZ-0060`), and a clock-tree run on its placement put the macro clock pins at 186 ps at the fast corner and 257 ps at the slow one, to which the macros' 50 ps hold time adds. With the port delays referred to the unit's own clock tree, the frame buffer has 231 endpoints failing hold by at most 67.7 ps after clock-tree synthesis, and repair closes them with 755 buffers. What remains is the macros' hold time against a flop's clock to output of about 20 ps at the fast corner, plus the skew between the macro and register trees. The frame buffer also needed 25% utilization and a 4 um halo, because detailed placement could not legalize 188 buffers on the macro inputs between its 20 macros at 40% and 2 um.
+- Layout: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` (commit 560fea7), `hfh_timing` (commit 86fa64d, with the held renumber pulse) and `hfh_cw_tunnel_ul` (commit df29986, hold repaired 10 ps past zero) are closed, with setup, hold, recovery and removal met at both corners. The units whose RTL changed after them (page buffer, parser, packetizer, register block and scheduler) were not laid out again, and none of those has ever closed, so the new reset constraint has no routed run on them. The first two were rerun at commit 09bcf66 with the port delays referred to the unit's own clock tree and met setup and hold at both corners with no hold buffer inserted at clock-tree synthesis. The frame buffer's failure at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`, the resizer's cap on inserted buffers) came from the port delays, not from the design. Its macro inputs are all fed from ports, and the ports' virtual clock lost its 80 ps latency once the flow propagated the clocks, so the inputs launched at zero while the clock reached the macros only after the whole tree. The uplink tunnel failed the same way under the earlier port delays (1,080 endpoints, worst -240.3 ps, `RSZ-0060`), and a clock-tree run on its placement put the macro clock pins at 186 ps at the fast corner and 257 ps at the slow one, to which the macros' 50 ps hold time adds. With the port delays referred to the unit's own clock tree, the frame buffer has 231 endpoints failing hold by at most 67.7 ps after clock-tree synthesis, and repair closes them with 755 buffers. What remains is the macros' hold time against a flop's clock to output of about 20 ps at the fast corner, plus the skew between the macro and register trees. The frame buffer also needed 25% utilization and a 4 um halo, because detailed placement could not legalize 188 buffers on the macro inputs between its 20 macros at 40% and 2 um.
 - Layout, not finished: of the units with macros, none has finished detailed routing under the present port delays. The runs at 09bcf66 shared the machine with a whole-block synthesis and other builds at a load average of 10 to 20, and the tx mapper (3,476 cells) took 77 minutes, 57 of them in detailed routing. The framer (13,275 cells, no macros) closed in 77 minutes, 49 of them in detailed routing, at 4.6 GB. The frame buffer reproduced the hold repair of the earlier run (755 buffers at clock-tree synthesis, 40 after global routing) and ended its first detailed-routing pass with 2,722 violations. It was stopped for time at 60% of the second, at 6.8 GB, more than the 5 GB at which it was killed before. The uplink tunnel (12,262 cells) was not rerun, and the downlink tunnel (10,907 cells) was stopped after synthesis because only one unit above 10,000 cells can route at a time in the machine's memory. `hfh_ul_packetizer` had stopped twice at clock-tree synthesis, which could not legalize its buffers in the gaps that the macro placer left between the 16 macros. At 25f1692 its macros stand in two columns at the side edges of a tall core, pin edge towards the core, with rows cut back 10 um beside each column and the ports on the top and bottom edges (`syn/pnr/macro_columns.tcl`). Clock-tree synthesis and global routing then passed with hold repaired (523 buffers in all). The first detailed-routing pass ended with 8,031 violations, nearly all of them on M2 and M3 among the standard cells rather than at the macro pins, and the run was stopped for time in the second pass. Detailed routing peaked at 11.7 GB, so the next run needs that much free memory. A first try of that floorplan put the pins of five macros off the routing tracks, and the router could not reach the clock pin of one of them, so the macros are now aligned to the M4 and M5 tracks. The frame buffer and the two tunnels were not rerun on this tree, for time. `hfh_playout` alone is 123,529 cells and `hfh_playout_expand` alone 82,792, which leaves about 40,700 for the rest. Its only parameter, `COMPRESSION`, keeps or drops the expansion stage, so neither part shrinks while keeping every stage, and it was not laid out. Of the units past 40,000 cells, the parser and the page buffer (still 77,703 cells at a quarter of its banks and pages) were not laid out, and the demapper has no reduced size that keeps every stage (layout table). The scheduler at 16 flows was rerun at commit 402cfad under the present port delays and met setup and hold at both corners after global routing, but its detailed routing was stopped for time in the second pass (next item). The register block at 8 flows was laid out for the first time at the same commit and also met setup and hold after global routing, and its run was stopped for time at the start of detailed routing. The compressor has no run under the present port delays.
 - Layout of the reduced scheduler and register block, not finished: at commit 402cfad, under the present port delays, hold repair at clock-tree synthesis needed 170 buffers in the scheduler and 581 in the register block, and global routing left no setup or hold violation at either corner in either unit (reduced-size table). Under the earlier port delays the same unit had failed hold at 2,706 endpoints by up to 290.5 ps, with repair stopped at `RSZ-0060`, so that failure came from the constraints and not the RTL. The scheduler's detailed routing was stopped for time at 20% of its second pass, with 7,570 violations after the first, on a machine at a load average of about 20. The register block's was stopped during pin access. Scaled from the scheduler's 8.5 GB at 30,030 instances, its 48,338 instances will need about 13 GB to route, more than the 9 GB that one layout run may take on this machine beside the other builds. `FLOWS` cannot bring it under, because going from 16 to 8 flows removed only about 1,900 cells, so it can route here only on an otherwise quiet machine. The compressor (1,689 endpoints failing hold by up to 250.0 ps under the earlier port delays, repaired with 5,373 buffers) was not rerun.
 - Netlist simulation runs outside CI and takes about an hour per build on a loaded machine. The top-level test builds every unit as a Verilator library of its own, because one Verilator process for the whole default netlist reached 8,132 MB on the netlist of c55a237. The default build's reset check runs in three partitions that replay each other's unit outputs until they settle, because one Icarus process would need about 7 GB. The bound checkers of `rtl/assert` are not part of either run, because the netlist has no RTL hierarchy to bind them to.
