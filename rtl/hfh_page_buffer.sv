@@ -161,6 +161,7 @@ module hfh_page_buffer
   logic          [   NUM_FLOWS-1:0]                   flow_busy;
   logic          [   NUM_FLOWS-1:0]                   flow_freeing;  // flushed with its pages
   logic          [   NUM_PORTS-1:0]                   port_hold;
+  logic          [   NUM_PORTS-1:0]                   sweep_port_held;
   logic          [   NUM_PORTS-1:0][         X_W-1:0] restart_play_x;
   logic                                               sweep_map_valid;
   logic                                               sweep_map_ready;
@@ -443,6 +444,7 @@ module hfh_page_buffer
       .regs_dl_flow_ctl (regs_dl_flow_ctl),
       .flow_busy        (flow_busy),
       .play_pos         (pl_pb_play_pos),
+      .port_held        (sweep_port_held),
       .flush_valid      (flush_clear_valid),
       .flush_ready      (flush_clear_ready),
       .flush_flow       (flush_clear_flow),
@@ -499,7 +501,8 @@ module hfh_page_buffer
       .clear_word      (sweep_clear_word),
       .clear_low       (sweep_clear_low),
       .clear_high      (sweep_clear_high),
-      .swept_pos       (pb_rp_swept_pos)
+      .swept_pos       (pb_rp_swept_pos),
+      .port_held       (sweep_port_held)
   );
 
   // FLOW FLUSH

@@ -35,7 +35,8 @@ module hfh_pool_sweep
     output logic [       5:0] clear_low,
     output logic [       6:0] clear_high,
 
-    output hfh_bf_pos_t [NUM_PORTS-1:0] swept_pos
+    output hfh_bf_pos_t [NUM_PORTS-1:0] swept_pos,
+    output logic        [NUM_PORTS-1:0] port_held
 );
 
   typedef struct packed {
@@ -151,6 +152,7 @@ module hfh_pool_sweep
     end
   end
 
+  assign port_held     = renumbered;
   assign snapshot_take = compute && (fetch_flow == '0);
   assign pass_start    = take && computed_valid && (computed.flow == '0);
 

@@ -10,6 +10,7 @@ module hfh_pool_valid
     input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
     input logic [NUM_FLOWS-1:0] flow_busy,
     input hfh_bf_pos_t [NUM_PORTS-1:0] play_pos,
+    input logic [NUM_PORTS-1:0] port_held,  // the sweep holds the port's flows
 
     // FLUSH, WORD CLEARED AND ITS OLD VALUE RETURNED
     input  logic              flush_valid,
@@ -61,7 +62,8 @@ module hfh_pool_valid
     OP_FLUSH,
     OP_COMMIT,
     OP_SWEEP,
-    OP_QUERY
+    OP_QUERY,
+    OP_PLAYED
   } op_e;
 
   typedef struct packed {
@@ -92,6 +94,13 @@ module hfh_pool_valid
   logic      [            1:0]              vq_bank;
   logic                                     open;
   logic      [VALID_BANKS-1:0]              flush_grant;
+  logic                                     played_take;
+  logic                                     played_valid;  // clear waiting for its bank
+  logic                                     played_issue;
+  logic      [     FLOW_W-1:0]              played_flow;
+  logic      [ MSG_SLOT_W-1:0]              played_slot;
+  logic      [            1:0]              played_bank;
+  logic      [VALID_BANKS-1:0]              played_grant;
   logic      [VALID_BANKS-1:0]              vchk_take;
   logic      [VALID_BANKS-1:0]              commit_grant;
   logic      [VALID_BANKS-1:0]              sweep_grant;
@@ -160,9 +169,9 @@ module hfh_pool_valid
 
   // ARBITRATION
   // Each bank takes one operation per cycle on its main copy. Playout checks
-  // read a second copy that takes the same writes, so they never hold up the
-  // parser or the sweep. A commit compares against the play position of the
-  // cycle it is taken in. The playout moves the play position before it asks
+  // read a second copy that takes the same writes, so only the clear that a
+  // check of a held flow makes holds up the parser or the sweep. A commit
+  // compares against the play position of the cycle it is taken in. The playout moves the play position before it asks
   // for any valid bit of the BF, so a commit taken before that is seen by the
   // check and one taken later is late.
   assign flush_bank  = flush_flow[1:0];
@@ -171,18 +180,52 @@ module hfh_pool_valid
   assign sweep_bank  = sweep_flow[1:0];
   assign vq_bank     = vq_flow[1:0];
 
+  // PLAYED CLEARS
+  // A held port's flows restart their sweep cursors at a release position that
+  // can lie past a slot the playout began during the hold, so a check of such a
+  // flow clears its bit. The clear ranks below the flush only, and a check
+  // waits while the clear before it is still held up by a flush.
+  always_comb begin
+    played_bank = played_flow[1:0];
+    played_issue = played_valid && !(flush_valid && flush_ready && (flush_bank == played_bank));
+    played_take  = vchk_valid && vchk_ready && open &&
+        port_held[regs_dl_flow_ctl[vchk_flow].port] && !flow_busy[vchk_flow];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      played_valid <= 1'b0;
+    end else if (clear) begin
+      played_valid <= 1'b0;
+    end else if (played_take) begin
+      played_valid <= 1'b1;
+    end else if (played_issue) begin
+      played_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (played_take) begin
+      played_flow <= vchk_flow;
+      played_slot <= vchk_slot;
+    end
+  end
+
   always_comb begin
     flush_ready = open;
-    vchk_ready = 1'b1;
-    commit_ready = open && !(flush_valid && (flush_bank == commit_bank));
+    vchk_ready = !played_valid || played_issue;
+    commit_ready = open && !(flush_valid && (flush_bank == commit_bank)) &&
+        !(played_issue && (played_bank == commit_bank));
     sweep_ready  = open && !(flush_valid && (flush_bank == sweep_bank)) &&
+        !(played_issue && (played_bank == sweep_bank)) &&
         !(commit_valid && (commit_bank == sweep_bank));
   end
 
   always_comb begin
     for (int unsigned bank = 0; bank < VALID_BANKS; bank++) begin
       flush_grant[bank]  = flush_valid && flush_ready && (flush_bank == 2'(bank));
-      vchk_take[bank]    = vchk_valid && (vchk_bank == 2'(bank));
+      played_grant[bank] = played_issue && (played_bank == 2'(bank));
+      vchk_take[bank]    = vchk_valid && vchk_ready && (vchk_bank == 2'(bank));
       commit_grant[bank] = commit_valid && commit_ready && (commit_bank == 2'(bank));
       sweep_grant[bank]  = sweep_valid && sweep_ready && (sweep_bank == 2'(bank));
       vq_grant[bank]     = query_pick_valid && (query_pick_op.bank == 2'(bank));
@@ -201,6 +244,7 @@ module hfh_pool_valid
   always_comb begin
     for (int unsigned bank = 0; bank < VALID_BANKS; bank++) begin
       query_bank_free[bank] = open && !(flush_valid && (flush_bank == 2'(bank))) &&
+          !(played_issue && (played_bank == 2'(bank))) &&
           !(commit_valid && (commit_bank == 2'(bank))) &&
           !(sweep_valid && (sweep_bank == 2'(bank)));
     end
@@ -356,8 +400,8 @@ module hfh_pool_valid
       if (!rst_n) begin
         op_issue_valid <= 1'b0;
       end else begin
-        op_issue_valid <= flush_grant[bank] || commit_grant[bank] || sweep_grant[bank] ||
-            vq_grant[bank];
+        op_issue_valid <= flush_grant[bank] || played_grant[bank] || commit_grant[bank] ||
+            sweep_grant[bank] || vq_grant[bank];
       end
     end
 
@@ -366,6 +410,11 @@ module hfh_pool_valid
         op_issue.kind <= OP_FLUSH;
         op_issue.word <= {flush_flow[FLOW_W-1:2], flush_word};
         op_issue.flow <= flush_flow;
+      end else if (played_grant[bank]) begin
+        op_issue.kind      <= OP_PLAYED;
+        op_issue.word      <= {played_flow[FLOW_W-1:2], played_slot[7:6]};
+        op_issue.bit_index <= played_slot[5:0];
+        op_issue.flow      <= played_flow;
       end else if (commit_grant[bank]) begin
         op_issue.kind      <= OP_COMMIT;
         op_issue.word      <= {commit.flow[FLOW_W-1:2], commit.slot[7:6]};
@@ -446,6 +495,10 @@ module hfh_pool_valid
               ram_wr_req = 1'b1;
               ram_wr_data[op_decide.bit_index] = 1'b1;
             end
+          end
+          OP_PLAYED: begin
+            ram_wr_req = 1'b1;
+            ram_wr_data[op_decide.bit_index] = 1'b0;
           end
           OP_QUERY: begin
           end

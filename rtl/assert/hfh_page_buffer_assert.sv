@@ -80,6 +80,9 @@ module hfh_page_buffer_assert
     input hfh_bf_pos_t [NUM_PORTS-1:0] pb_rp_swept_pos,
     input logic [NUM_PORTS-1:0] port_restart,
     input logic [NUM_PORTS-1:0] sweep_following,  // swept position taken from the play position
+    input logic [3:0] valid_write_valid,  // main copy of each valid bank
+    input logic [3:0][5:0] valid_write_word,
+    input logic [3:0][63:0] valid_write_bits,
     input logic [1:0] pl_pb_rd_valid,
     input logic [1:0] pb_pl_rd_ready,
     input hfh_ring_addr_t [1:0] pl_pb_rd_addr,
@@ -484,6 +487,117 @@ module hfh_page_buffer_assert
   a_nopage_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) pb_rp_wr_nopage |-> pb_rp_wr_done);
 
+  // PLAYED VALID BITS
+  // A bit that a playout check found set for a message already begun must be
+  // cleared before the next lap of its slot. Answers to checks and commits come
+  // three cycles after they are taken. A check of the same message within half
+  // a ring, as after a table switch, is allowed.
+  localparam int unsigned ANSWER_CYCLES = 3;
+  localparam int unsigned FLOW_SLOTS = NUM_FLOWS * RING_BFS;
+  localparam int unsigned KEY_W = FLOW_W + MSG_SLOT_W;  // flow and message slot
+
+  logic                            slot_played        [   FLOW_SLOTS];
+  int unsigned                     slot_played_at     [   FLOW_SLOTS];
+  int unsigned                     slot_committed_at  [   FLOW_SLOTS];
+  int unsigned                     commit_stage_bf    [ANSWER_CYCLES];
+  hfh_bf_pos_t                     commit_bf;
+  logic                            check_begun;
+  logic        [ANSWER_CYCLES-1:0] check_stage_valid;
+  logic        [        KEY_W-1:0] check_stage_key    [ANSWER_CYCLES];
+  int unsigned                     check_stage_play   [ANSWER_CYCLES];
+  logic        [ANSWER_CYCLES-1:0] commit_stage_valid;
+  logic        [        KEY_W-1:0] commit_stage_key   [ANSWER_CYCLES];
+  logic        [        KEY_W-1:0] check_key;
+  int unsigned                     check_play;
+  logic                            check_repeat;
+  logic                            check_stale;
+  logic                            commit_stale;
+
+  assign commit_bf = '{rfn: rp_pb_commit.rfn, z: rp_pb_commit.z, x: rp_pb_commit.x};
+  assign check_key = check_stage_key[ANSWER_CYCLES-1];
+  assign check_begun = at_or_before(
+      slot_committed_at[check_key], check_play
+  ) && (slot_committed_at[check_key] != check_play);
+  assign check_play = check_stage_play[ANSWER_CYCLES-1];
+  assign check_repeat = at_or_before(slot_played_at[check_key], check_play);
+  assign check_stale = pb_pl_vchk_rsp_valid && pb_pl_vchk_rsp_set && check_begun &&
+      slot_played[check_key] && !check_repeat;
+  assign commit_stale = pb_rp_commit_rsp_valid && (pb_rp_commit_rsp_result == COMMIT_DUPLICATE) &&
+      slot_played[commit_stage_key[ANSWER_CYCLES-1]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_stage_valid  <= '0;
+      commit_stage_valid <= '0;
+    end else begin
+      check_stage_valid <= {
+        check_stage_valid[ANSWER_CYCLES-2:0], pl_pb_vchk_valid && pb_pl_vchk_ready
+      };
+      commit_stage_valid <= {
+        commit_stage_valid[ANSWER_CYCLES-2:0], rp_pb_commit_valid && pb_rp_commit_ready
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stage = ANSWER_CYCLES - 1; stage > 0; stage--) begin
+      check_stage_key[stage]  <= check_stage_key[stage-1];
+      check_stage_play[stage] <= check_stage_play[stage-1];
+      commit_stage_key[stage] <= commit_stage_key[stage-1];
+      commit_stage_bf[stage]  <= commit_stage_bf[stage-1];
+    end
+    commit_stage_bf[0]  <= linear_position(commit_bf);
+    check_stage_key[0]  <= {pl_pb_vchk_flow, pl_pb_vchk_slot};
+    check_stage_play[0] <= play_now[regs_dl_flow_ctl[pl_pb_vchk_flow].port];
+    commit_stage_key[0] <= {rp_pb_commit.flow, rp_pb_commit.slot};
+  end
+
+  always_ff @(posedge clk) begin
+    if (pb_pl_vchk_rsp_valid && pb_pl_vchk_rsp_set && check_begun &&
+        (!slot_played[check_key] || !check_repeat)) begin
+      slot_played_at[check_key] <= check_play;
+    end
+    if (pb_rp_commit_rsp_valid && (pb_rp_commit_rsp_result == COMMIT_ACCEPTED)) begin
+      slot_committed_at[commit_stage_key[ANSWER_CYCLES-1]] <= commit_stage_bf[ANSWER_CYCLES-1];
+    end
+  end
+
+  // A bank write that leaves a bit clear ends its slot's play, and the write of
+  // a check's own clear can meet its answer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_played <= '{default: 1'b0};
+    end else begin
+      if (pb_pl_vchk_rsp_valid && pb_pl_vchk_rsp_set && check_begun) begin
+        slot_played[check_key] <= 1'b1;
+      end
+      for (int bank = 0; bank < 4; bank++) begin
+        if (valid_write_valid[bank]) begin
+          for (int index = 0; index < 64; index++) begin
+            if (!valid_write_bits[bank][index]) begin
+              slot_played[(int'(valid_write_word[bank][5:2]) * 4 + bank) * RING_BFS +
+                  int'(valid_write_word[bank][1:0]) * 64 + index] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_vchk_answer_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_pl_vchk_rsp_valid == check_stage_valid[ANSWER_CYCLES-1]);
+
+  a_commit_answer_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_rp_commit_rsp_valid == commit_stage_valid[ANSWER_CYCLES-1]);
+
+  a_played_bit_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n) !check_stale);
+
+  a_played_bit_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_stale);
+
 endmodule
 
 // Pool events are taken from inside the page map
@@ -562,6 +676,24 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .pb_rp_swept_pos(pb_rp_swept_pos),
     .port_restart(u_flush.restart),
     .sweep_following(u_sweep.following),
+    .valid_write_valid({
+      u_valid.g_bank[3].ram_wr_req,
+      u_valid.g_bank[2].ram_wr_req,
+      u_valid.g_bank[1].ram_wr_req,
+      u_valid.g_bank[0].ram_wr_req
+    }),
+    .valid_write_word({
+      u_valid.g_bank[3].ram_wr_addr,
+      u_valid.g_bank[2].ram_wr_addr,
+      u_valid.g_bank[1].ram_wr_addr,
+      u_valid.g_bank[0].ram_wr_addr
+    }),
+    .valid_write_bits({
+      u_valid.g_bank[3].ram_wr_data,
+      u_valid.g_bank[2].ram_wr_data,
+      u_valid.g_bank[1].ram_wr_data,
+      u_valid.g_bank[0].ram_wr_data
+    }),
     .pl_pb_rd_valid(pl_pb_rd_valid),
     .pb_pl_rd_ready(pb_pl_rd_ready),
     .pl_pb_rd_addr(pl_pb_rd_addr),

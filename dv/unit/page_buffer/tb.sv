@@ -1930,9 +1930,11 @@ module tb;
 
   // A message committed after a renumbering's flush and begun before the sweep
   // restarts the flow's cursor must still have its valid bit cleared once the
-  // release position has passed it.
-  task automatic test_renumber_played_in_hold();
+  // release position has passed it. With next_lap the message of the same slot
+  // one lap later is committed and played as well.
+  task automatic test_renumber_played_in_hold(bit next_lap);
     longint unsigned bf;
+    longint unsigned message_bf;
     hfh_bf_pos_t     old_release;
     hfh_bf_pos_t     message;
     int              slot;
@@ -1954,23 +1956,42 @@ module tb;
     wait_cycles(2);
     while (pb_regs_flow_busy[8]) @(posedge clk);
     forget_port_pages(1);
-    message = bf_at(bf + 3);
-    slot    = int'(message.x);
+    message_bf = bf + 3;
+    message    = bf_at(message_bf);
+    slot       = int'(message.x);
     ring_write(8, (slot * 8) / 256, ((slot * 8) % 256) / ROW_BYTES, '1, random_row());
     commit_message(8, 1, slot, int'(message.rfn), int'(message.z), int'(message.x),
                    COMMIT_ACCEPTED);
     wait_idle();
 
     // The first BF of the new numbering begins the message, and its preparation
-    // ends before the old one's
+    // ends before the old one's. The playout reads the valid bit before any row.
     bf++;
     pl_pb_play_pos[1] <= bf_at(bf + 3);
-    wait_cycles(30);
+    @(posedge clk);
+    playout_check(8, slot, 1'b1);
+    wait_cycles(29);
     pl_pb_release_pos[1] <= bf_at(bf + 3);
     wait_cycles(57);
     bf++;
     play_bfs(1, bf, 10);
     valid_query(8, slot, 1'b0);
+    wait_idle();
+    if (!next_lap) begin
+      return;
+    end
+
+    // Next lap, committed 100 BFs ahead of its play
+    play_bfs(1, bf, int'(message_bf + 256 - 100 - bf - 3));
+    message = bf_at(message_bf + 256);
+    ring_write(8, (slot * 8) / 256, ((slot * 8) % 256) / ROW_BYTES, '1, random_row());
+    commit_message(8, 1, slot, int'(message.rfn), int'(message.z), int'(message.x),
+                   COMMIT_ACCEPTED);
+    wait_idle();
+    play_bfs(1, bf, 101);
+    pl_pb_play_pos[1] <= bf_at(bf + 3);
+    @(posedge clk);
+    playout_check(8, slot, 1'b1);
     wait_idle();
   endtask
 
@@ -2033,7 +2054,8 @@ module tb;
       "swept_jump":       test_swept_jump(1'b0);
       "swept_jump_full":  test_swept_jump(1'b1);
       "swept_reenable":   test_swept_reenable();
-      "renumber_played_in_hold": test_renumber_played_in_hold();
+      "renumber_played_in_hold": test_renumber_played_in_hold(1'b0);
+      "renumber_played_next_lap": test_renumber_played_in_hold(1'b1);
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
