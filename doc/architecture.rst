@@ -241,7 +241,8 @@ Valid bits
 The valid bits (64 flows x 256 message slots) sit in four banks chosen by
 ``flow[1:0]``, one ``fakeregfile_64x64`` each, with the 256 slots of a flow in
 four 64-bit words. Each bank takes one operation per cycle on its main copy,
-in this order of priority: flush, commit, sweep clear, parser query. An
+in this order of priority: flush, playout clear, commit, sweep clear, parser
+query. An
 operation reads its word in the issue stage, decides and writes it in the
 next, and the write of the cycle before is forwarded. A commit judges
 lateness against the play position of the cycle in which its bank takes it,
@@ -295,7 +296,7 @@ flow-to-port map, and a flow at N = 1 sends one message per BF.
      - 16
 
 The parser offers its queries and its commits in message order, one of each
-per cycle at most. A commit waits only for a flush. A sweep clear waits for a
+per cycle at most. A commit waits only for a flush or a playout clear. A sweep clear waits for a
 commit of its bank, and a query for a commit or a sweep clear of its bank.
 In a cycle at most two banks are taken that way, so the buffer sends a query
 whenever it holds queries for three banks. The sweep visits the flows in
@@ -491,11 +492,19 @@ play position, so a message for T + 262 was accepted and played a hyperframe
 early. The checker's ``a_swept_not_ahead`` asserts that the swept position
 never lies ahead of the play position.
 
-No slot behind the new release position needs clearing then. The flush has
-cleared every valid bit of the flow, a commit decided while ``FLOW_BUSY`` is
-set is answered as flushed, and the playout moves the play position to the
-new numbering in the pulse cycle, so a message committed after the flush
-lies at or after the new play position. An earlier version moved the play
+The flush has cleared every valid bit of the flow, a commit decided while
+``FLOW_BUSY`` is set is answered as flushed, and the playout moves the play
+position to the new numbering in the pulse cycle, so a message committed
+after the flush lies at or after the new play position. The playout can
+begin such a message before the hold ends, and the restarted cursor then
+starts past its slot. A playout check of a flow whose port is held therefore
+also clears the bit it reads, in the main copy of the valid bank, below the
+flush and above commits. One clear waits while a flush holds its bank, and a
+further check waits for it. Without this the bit outlived its play by a lap,
+and the next lap's message of that slot counted ``DUPLICATE``
+(``renumber_played_next_lap``). The page buffer checker's
+``a_played_bit_duplicate`` and ``a_played_bit_replayed`` assert that no bit
+found set for a begun message lasts into the next lap of its slot. An earlier version moved the play
 position only when the port began its first BF under the new numbering, and
 restarted the held flows at the old X after a jump forward so that the next
 pass cleared the slots between. It judged the direction from the change of X

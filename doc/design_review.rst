@@ -691,3 +691,13 @@ specification.
        that the walker makes due does.
      - scheduler ``deadline_spread``, ``a_next_deadline_own_bf``,
        ``ul_deadline_stall_tight:2``
+   * - A message committed after a renumbering's flush whose BF the playout
+       began before the sweep's hold ended kept its valid bit for a lap,
+       because the held flow's cursor restarted past its slot. The next lap's
+       message of that slot counted ``DUPLICATE``, or the old one could play
+       again.
+     - high
+     - While the sweep holds a port, the playout's check of a flow of that
+       port also clears the bit it reads, below the flush and above commits.
+     - page buffer ``renumber_played_in_hold``, ``renumber_played_next_lap``,
+       ``a_played_bit_duplicate``, ``a_played_bit_replayed``

@@ -694,7 +694,9 @@ of the slowest of the steps below.
        their flow (flow bits 1:0) oldest first, passing over a bank that a
        commit, a release sweep clear or a flow flush takes in that cycle.
        Answers return in message order. A commit is taken only in a cycle in
-       which no flush takes its bank. Playout checks do not use these banks
+       which no flush and no playout clear takes its bank. A playout check
+       uses these banks only to clear the bit it reads while the release
+       sweep holds the flow's port
    * - ring writes
      - one row per cycle. A message of D data bytes at ring byte b takes
        ceil(((b mod 32) + D) / 32) rows. A partial row holds its bank for
