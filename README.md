@@ -329,6 +329,8 @@ netlist before placement, with ideal clocks and data pins only.
 - `dl_numbering_withheld` checks the timing of every BF that is sent, but a BF that should have been sent and was not goes unflagged, because the PCS monitor restarts its continuity check at each numbering change, and its `ACCEPTED` count is checked only loosely around each pulse.
 - The packetizer recovers a tag's tick from the beats taken since the last three tick changes. The third change covers a BF cut short by a resynchronization, and that case was not tested with a large tag backlog (`ul_resync` passes).
 - New paths not yet timed in a synthesized netlist of this tree: the play position into the parser's stage-1 register through the swept position during a hold, and the read of the scheduler's BF done tick file at the pick's second stage. `make synth` was started at commit 9ac7e02, before the tick file.
+- The page buffer's unit test `swept_reenable` (listed) fails. A port switched on again after a switch-off is not held by the sweep, so its swept position stays at its value from before the switch-off until a sweep pass that began after the port's first BF has ended (99 cycles with two flows, longer with more flows and pages), and good messages inside the stated window count `EARLY` for that time. Holding such a port as at its first switch-on left the pages that the switch kept mapped for up to a lap (`dl_port_off_long:31` and `dl_option_change_long:29` then ended with 884 and 885 of 888 pages free). A fix needs the switch's flush to free the pages with commit protection like a renumbering's. Related and untested: after such a switch-on, a message accepted against the stale play position and then jumped over is never begun, so nothing clears its valid bit before its slot comes round again.
+- The page buffer's `renumber_played_in_hold` moved the positions past a message without the playout's valid-bit check that begins every message, and the check was added to the test for the fix that clears a held flow's bit at that check. `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - After a port disable or enable, the discarded flows' pages stay in use until the release sweep passes them, up to 256 BFs later. The pool budget does not count them.
 - The minimal build misses the 78,000 um2 budget by 1,036 um2. `make synth` at commit 9f9496c gave 79,036 um2 (58,074 of standard cells and 20,962 of macros outside the pool), against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. The timing unit's beat counters (24 flops), the play position move at a renumbering and the simpler sweep restart came after 9f9496c, and after them the timing unit's held renumber pulse (4 flops), the sweep's hold at a first switch-on (about five flops per port), the packetizer's tick history and the counter block's paired SENT and DEADLINE word (a generic Yosys run gave 210 fewer flops in the counter block and 3 fewer in the packetizer), and the scheduler's BF done tick store (eight more `fakeregfile_32x46` tiles, about 659 um2 of macros outside the pool, by the Liberty areas). The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
 - The compression option costs 15,357 um2 of standard cells in `make synth` at commit 9f9496c (15,076 at c55a237, 15,494 at 09bcf66) against a target of 12,000. The decompression stage was restructured for timing (8,904 um2 for `hfh_playout_expand` alone, from 9,050), but its sample selection, expansion and packing were not narrowed, and the per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`). No cut of this tree was aimed at it, and the last attempt at the target was the second.
