@@ -335,7 +335,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The minimal build misses the 78,000 um2 budget by 845 um2. `make synth` at commit 9ac7e02 gave 78,845 um2 (57,883 of standard cells and 20,962 of macros outside the pool). The scheduler's BF done tick files (eight `fakeregfile_32x46` tiles, about 659 um2 of macros outside the pool by the Liberty areas) and the held flow's valid-bit clear in the page buffer came after 9ac7e02 and were not synthesized, so the miss of this tree is larger. At 9f9496c it gave 79,036 um2, against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. Between 9f9496c and 9ac7e02 came the timing unit's beat counters and held renumber pulse (28 flops), the sweep's hold at a first switch-on, the packetizer's tick history and the counter block's paired `SENT` and `DEADLINE` word, which took 210 flops out of the register block (5,804 um2 of standard cells against 5,932). The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
 - The compression option costs 15,073 um2 of standard cells in `make synth` at commit 9ac7e02 (15,357 at 9f9496c, 15,076 at c55a237, 15,494 at 09bcf66) against a target of 12,000. The decompression stage was restructured for timing (8,904 um2 for `hfh_playout_expand` alone, from 9,050), but its sample selection, expansion and packing were not narrowed, and the per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`). No cut of this tree was aimed at it, and the last attempt at the target was the second.
 - Layout: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` (commit 560fea7), `hfh_timing` (commit 86fa64d, with the held renumber pulse) and `hfh_cw_tunnel_ul` (commit df29986, hold repaired 10 ps past zero) and `hfh_cw_tunnel_dl` (commit df29986) are closed, with setup, hold, recovery and removal met at both corners. The units whose RTL changed after them (page buffer, parser, packetizer, register block and scheduler) were not laid out again, and none of those has ever closed, so the new reset constraint has no routed run on them. The first two were rerun at commit 09bcf66 with the port delays referred to the unit's own clock tree and met setup and hold at both corners with no hold buffer inserted at clock-tree synthesis. The frame buffer's failure at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`, the resizer's cap on inserted buffers) came from the port delays, not from the design. Its macro inputs are all fed from ports, and the ports' virtual clock lost its 80 ps latency once the flow propagated the clocks, so the inputs launched at zero while the clock reached the macros only after the whole tree. The uplink tunnel failed the same way under the earlier port delays (1,080 endpoints, worst -240.3 ps, `RSZ-0060`), and a clock-tree run on its placement put the macro clock pins at 186 ps at the fast corner and 257 ps at the slow one, to which the macros' 50 ps hold time adds. With the port delays referred to the unit's own clock tree, the frame buffer has 231 endpoints failing hold by at most 67.7 ps after clock-tree synthesis, and repair closes them with 755 buffers. What remains is the macros' hold time against a flop's clock to output of about 20 ps at the fast corner, plus the skew between the macro and register trees. The frame buffer also needed 25% utilization and a 4 um halo, because detailed placement could not legalize 188 buffers on the macro inputs between its 20 macros at 40% and 2 um.
-- Layout, not finished: of the units with macros, none has finished detailed routing under the present port delays. The runs at 09bcf66 shared the machine with a whole-block synthesis and other builds at a load average of 10 to 20, and the tx mapper (3,476 cells) took 77 minutes, 57 of them in detailed routing. The framer (13,275 cells, no macros) closed in 77 minutes, 49 of them in detailed routing, at 4.6 GB. The frame buffer reproduced the hold repair of the earlier run (755 buffers at clock-tree synthesis, 40 after global routing) and ended its first detailed-routing pass with 2,722 violations. It was stopped for time at 60% of the second, at 6.8 GB, more than the 5 GB at which it was killed before. The uplink tunnel (12,262 cells) was not rerun, and the downlink tunnel (10,907 cells) was stopped after synthesis because only one unit above 10,000 cells can route at a time in the machine's memory. `hfh_ul_packetizer` had stopped twice at clock-tree synthesis, which could not legalize its buffers in the gaps that the macro placer left between the 16 macros. At 25f1692 its macros stand in two columns at the side edges of a tall core, pin edge towards the core, with rows cut back 10 um beside each column and the ports on the top and bottom edges (`syn/pnr/macro_columns.tcl`). Clock-tree synthesis and global routing then passed with hold repaired (523 buffers in all). The first detailed-routing pass ended with 8,031 violations, nearly all of them on M2 and M3 among the standard cells rather than at the macro pins, and the run was stopped for time in the second pass. Detailed routing peaked at 11.7 GB, so the next run needs that much free memory. A first try of that floorplan put the pins of five macros off the routing tracks, and the router could not reach the clock pin of one of them, so the macros are now aligned to the M4 and M5 tracks. The frame buffer and the two tunnels were not rerun on this tree, for time. `hfh_playout` alone is 123,529 cells and `hfh_playout_expand` alone 82,792, which leaves about 40,700 for the rest. Its only parameter, `COMPRESSION`, keeps or drops the expansion stage, so neither part shrinks while keeping every stage, and it was not laid out. Of the units past 40,000 cells, the parser and the page buffer (still 77,703 cells at a quarter of its banks and pages) were not laid out, and the demapper has no reduced size that keeps every stage (layout table). The scheduler at 16 flows was rerun at commit 402cfad under the present port delays and met setup and hold at both corners after global routing, but its detailed routing was stopped for time in the second pass (next item). The register block at 8 flows was laid out for the first time at the same commit and also met setup and hold after global routing, and its run was stopped for time at the start of detailed routing. The compressor has no run under the present port delays.
+- Layout, not finished: of the units with macros, both tunnel halves closed and the frame buffer routed at 560fea7 to df29986 (layout table), on an 8-core machine where each took about 30 minutes and at most 7.1 GB. `hfh_ul_packetizer` had stopped twice at clock-tree synthesis, which could not legalize its buffers in the gaps that the macro placer left between the 16 macros. At 25f1692 its macros stand in two columns at the side edges of a tall core, pin edge towards the core, with rows cut back 10 um beside each column and the ports on the top and bottom edges (`syn/pnr/macro_columns.tcl`). Clock-tree synthesis and global routing then passed with hold repaired (523 buffers in all). The first detailed-routing pass ended with 8,031 violations, nearly all of them on M2 and M3 among the standard cells rather than at the macro pins, and the run was stopped for time in the second pass. Detailed routing peaked at 11.7 GB, so the next run needs that much free memory. A first try of that floorplan put the pins of five macros off the routing tracks, and the router could not reach the clock pin of one of them, so the macros are now aligned to the M4 and M5 tracks. `hfh_playout` alone is 123,529 cells and `hfh_playout_expand` alone 82,792, which leaves about 40,700 for the rest. Its only parameter, `COMPRESSION`, keeps or drops the expansion stage, so neither part shrinks while keeping every stage, and it was not laid out. Of the units past 40,000 cells, the parser and the page buffer (still 77,703 cells at a quarter of its banks and pages) were not laid out, and the demapper has no reduced size that keeps every stage (layout table). The scheduler at 16 flows was rerun at commit 402cfad under the present port delays and met setup and hold at both corners after global routing, but its detailed routing was stopped for time in the second pass (next item). The register block at 8 flows was laid out for the first time at the same commit and also met setup and hold after global routing, and its run was stopped for time at the start of detailed routing. The compressor has no run under the present port delays.
 - Layout of the reduced scheduler and register block, not finished: at commit 402cfad, under the present port delays, hold repair at clock-tree synthesis needed 170 buffers in the scheduler and 581 in the register block, and global routing left no setup or hold violation at either corner in either unit (reduced-size table). Under the earlier port delays the same unit had failed hold at 2,706 endpoints by up to 290.5 ps, with repair stopped at `RSZ-0060`, so that failure came from the constraints and not the RTL. The scheduler's detailed routing was stopped for time at 20% of its second pass, with 7,570 violations after the first, on a machine at a load average of about 20. The register block's was stopped during pin access. Scaled from the scheduler's 8.5 GB at 30,030 instances, its 48,338 instances will need about 13 GB to route, more than the 9 GB that one layout run may take on this machine beside the other builds. `FLOWS` cannot bring it under, because going from 16 to 8 flows removed only about 1,900 cells, so it can route here only on an otherwise quiet machine. The compressor (1,689 endpoints failing hold by up to 250.0 ps under the earlier port delays, repaired with 5,373 buffers) was not rerun.
 - Netlist simulation runs outside CI and takes about an hour per build on a loaded machine. The top-level test builds every unit as a Verilator library of its own, because one Verilator process for the whole default netlist reached 8,132 MB on the netlist of c55a237. The default build's reset check runs in three partitions that replay each other's unit outputs until they settle, because one Icarus process would need about 7 GB. The bound checkers of `rtl/assert` are not part of either run, because the netlist has no RTL hierarchy to bind them to.
 - Coverage is not part of CI, because `dl_switch_move:27` cannot pass in the coverage build within the runner's 900 s wall-clock limit per test, and a time-out fails the run. The test must simulate three radio frames (`doc/testplan.rst`, "Long tests") and took 492 s of CPU time in the plain build of the CI run at 95558bb. `dl_switch_one:25` took 154 s of CPU time in the plain build of `dv/top/dl` and 277 s to 301 s in coverage builds of this tree, so `dl_switch_move:27` needs about 890 s even on an idle core. In the coverage run at 402cfad it reached the limit after 539 s of CPU time, and `comp_dl_switch:8` passed after 774 s of wall time (424 s of CPU time), at a load average of 13 to 24 on 8 cores.
