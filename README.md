@@ -99,9 +99,9 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
 | Counter read after an event | 100 cycles | 72 and 67 cycles at most for per-flow counters and 72 and 73 for global and control-word counters (`counters_worst`, two seeds), 4 cycles for the uplink `SENT` and `DEADLINE` word (`counters_ul_worst`). The packetizer presents an IQ message's event 2 to 162 cycles after the MAC takes its first byte, so those counters include a message in every read 262 cycles after that beat (`ul_deadline_stall_*`) | `make test` |
-| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 57,883 + 20,962 = 78,845 um2 at commit 9ac7e02, 500,045 cells, so the budget is missed by 845 um2 (known issues). The scheduler's BF done tick files and the held flow's valid-bit clear came after 9ac7e02. At commit 9f9496c: 79,036 um2 | `make synth` |
+| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 58,060 + 21,618 = 79,677 um2 at commit 7581a15, 501,505 cells, so the budget is missed by 1,677 um2 (known issues). At 9ac7e02, before the scheduler's BF done tick files: 57,883 + 20,962 = 78,845 um2. At 9f9496c: 79,036 um2 | `make synth` |
 | Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,147 um2 of standard cells and 28,999 um2 of macros outside the pool, 667,436 cells, at commit 9ac7e02. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,754 um2 against 7,723 in the minimal build, so 15,073 um2 against the 12,000 target | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 9ac7e02, no failing endpoint in either build: minimal build +767.0 ps and default build +707.2 ps, so both margins are met. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 9ac7e02, no failing endpoint in either build: minimal build +767.0 ps and default build +707.2 ps, so both margins are met, and the minimal build at 7581a15 +768.9 ps. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
 | Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` closed at commit 560fea7, `hfh_timing` at 86fa64d, and both control-word tunnel halves at df29986, with each unit's reset release timed as recovery and removal. `hfh_dl_frame_buffer` routed at 3b7f057 with no DRC violation and met every check, but the flow's final report stopped on a ground connection (known issues). The packetizer, the reduced scheduler and register block and the compressor have no routed run, and the page buffer, parser, playout and demapper were never laid out. Figures per unit in the layout table below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 listed known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, which it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
@@ -110,20 +110,21 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Mutants | 30, at most two waived | 50 rows, every unit with at least three: 48 killed, M36 and M58 waived, each with its reason in the table (CI run at 95558bb) | `make mutants` |
 | CI time | 90 minutes on two cores | 11.5 minutes in its steps on an 8-core machine with a synthesis and a layout run beside it (lint 15 s, elab 20 s, tests 494 s, formal 16 s, mutants 142 s), without coverage, at 7581a15. On two cores, `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone at commit 09bcf66 passed in 78.6 minutes (lint 37 s, elab 48 s, tests 3,180 s with 580 passed and one listed known failure, formal 38 s, mutants 1,411 s with 48 of 50 rows killed and two waived), without coverage, while other jobs kept the other six cores busy. This tree adds 51 runs to the 611 of 9e0b7cb, each of 1 to 7 s of CPU time. No two-core run was made on this tree | `bash .ci/run` |
 
-Area per unit from `make synth` at commit 9ac7e02 (unit boundaries kept,
-standard cells and macros in um2):
+Area per unit from `make synth`, the minimal build at commit 7581a15 and the
+default build at 9ac7e02 (unit boundaries kept, standard cells and macros in
+um2):
 
 | Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops | Default: macros |
 |---|---|---|---|---|---|---|
 | `hfh_regs` | 5,804 | 5,658 | 4,002 | 7,073 | 6,481 | 4,084 |
 | `hfh_timing` | 741 | 676 | 0 | 741 | 676 | 0 |
 | `hfh_cpri_rx_framer` (4) | 6,684 | 7,942 | 0 | 6,684 | 7,942 | 0 |
-| `hfh_tx_scheduler` | 5,714 | 4,388 | 1,053 | 5,766 | 4,388 | 1,053 |
-| `hfh_ul_demapper` | 6,920 | 5,182 | 1,400 | 7,053 | 5,182 | 1,400 |
+| `hfh_tx_scheduler` | 5,721 | 4,424 | 1,709 | 5,766 | 4,388 | 1,053 |
+| `hfh_ul_demapper` | 6,927 | 5,182 | 1,400 | 7,053 | 5,182 | 1,400 |
 | `hfh_bfp_compress` |  |  |  | 7,042 | 4,438 | 0 |
 | `hfh_cw_tunnel` |  |  |  | 2,514 | 1,996 | 7,865 |
-| `hfh_ul_packetizer` | 2,716 | 2,347 | 3,057 | 2,769 | 2,347 | 3,057 |
-| `hfh_page_buffer` | 13,467 | 6,789 | 93,125 | 13,436 | 6,789 | 93,125 |
+| `hfh_ul_packetizer` | 2,845 | 2,347 | 3,057 | 2,769 | 2,347 | 3,057 |
+| `hfh_page_buffer` | 13,502 | 6,812 | 93,125 | 13,436 | 6,789 | 93,125 |
 | `hfh_rx_parser` | 8,112 | 8,955 | 2,085 | 8,314 | 9,213 | 2,085 |
 | `hfh_dl_transmit` | 7,723 | 6,103 | 4,340 | 15,754 | 9,763 | 4,430 |
 
@@ -332,7 +333,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The page buffer's unit test `swept_reenable` (listed) fails. A port switched on again after a switch-off is not held by the sweep, so its swept position stays at its value from before the switch-off until a sweep pass that began after the port's first BF has ended (99 cycles with two flows, longer with more flows and pages), and good messages inside the stated window count `EARLY` for that time. Holding such a port as at its first switch-on left the pages that the switch kept mapped for up to a lap (`dl_port_off_long:31` and `dl_option_change_long:29` then ended with 884 and 885 of 888 pages free). A fix needs the switch's flush to free the pages with commit protection like a renumbering's. Related and untested: after such a switch-on, a message accepted against the stale play position and then jumped over is never begun, so nothing clears its valid bit before its slot comes round again.
 - The page buffer's `renumber_played_in_hold` moved the positions past a message without the playout's valid-bit check that begins every message, and the check was added to the test for the fix that clears a held flow's bit at that check. `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - After a port disable or enable, the discarded flows' pages stay in use until the release sweep passes them, up to 256 BFs later. The pool budget does not count them.
-- The minimal build misses the 78,000 um2 budget by 845 um2. `make synth` at commit 9ac7e02 gave 78,845 um2 (57,883 of standard cells and 20,962 of macros outside the pool). The scheduler's BF done tick files (eight `fakeregfile_32x46` tiles, about 659 um2 of macros outside the pool by the Liberty areas) and the held flow's valid-bit clear in the page buffer came after 9ac7e02 and were not synthesized, so the miss of this tree is larger. At 9f9496c it gave 79,036 um2, against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. Between 9f9496c and 9ac7e02 came the timing unit's beat counters and held renumber pulse (28 flops), the sweep's hold at a first switch-on, the packetizer's tick history and the counter block's paired `SENT` and `DEADLINE` word, which took 210 flops out of the register block (5,804 um2 of standard cells against 5,932). The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
+- The minimal build misses the 78,000 um2 budget by 1,677 um2. `make synth` at commit 7581a15 gave 79,677 um2 (58,060 of standard cells and 21,618 of macros outside the pool). At 9ac7e02 it gave 78,845 um2, and the difference is the scheduler's BF done tick files (eight `fakeregfile_32x46` tiles, 656 um2 of macros outside the pool), which mend a deadline fault, and the held flow's valid-bit clear in the page buffer (+35 um2). The packetizer came out 129 um2 larger with no change to its RTL between the two runs, the spread of the flow's mapping. At 9f9496c it gave 79,036 um2, against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. Between 9f9496c and 9ac7e02 came the timing unit's beat counters and held renumber pulse (28 flops), the sweep's hold at a first switch-on, the packetizer's tick history and the counter block's paired `SENT` and `DEADLINE` word, which took 210 flops out of the register block (5,804 um2 of standard cells against 5,932). The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
 - The compression option costs 15,073 um2 of standard cells in `make synth` at commit 9ac7e02 (15,357 at 9f9496c, 15,076 at c55a237, 15,494 at 09bcf66) against a target of 12,000. The decompression stage was restructured for timing (8,904 um2 for `hfh_playout_expand` alone, from 9,050), but its sample selection, expansion and packing were not narrowed, and the per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`). No cut of this tree was aimed at it, and the last attempt at the target was the second.
 - Layout: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` (commit 560fea7), `hfh_timing` (commit 86fa64d, with the held renumber pulse) and `hfh_cw_tunnel_ul` (commit df29986, hold repaired 10 ps past zero) and `hfh_cw_tunnel_dl` (commit df29986) are closed, with setup, hold, recovery and removal met at both corners. The units whose RTL changed after them (page buffer, parser, packetizer, register block and scheduler) were not laid out again, and none of those has ever closed, so the new reset constraint has no routed run on them. The first two were rerun at commit 09bcf66 with the port delays referred to the unit's own clock tree and met setup and hold at both corners with no hold buffer inserted at clock-tree synthesis. The frame buffer's failure at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`, the resizer's cap on inserted buffers) came from the port delays, not from the design. Its macro inputs are all fed from ports, and the ports' virtual clock lost its 80 ps latency once the flow propagated the clocks, so the inputs launched at zero while the clock reached the macros only after the whole tree. The uplink tunnel failed the same way under the earlier port delays (1,080 endpoints, worst -240.3 ps, `RSZ-0060`), and a clock-tree run on its placement put the macro clock pins at 186 ps at the fast corner and 257 ps at the slow one, to which the macros' 50 ps hold time adds. With the port delays referred to the unit's own clock tree, the frame buffer has 231 endpoints failing hold by at most 67.7 ps after clock-tree synthesis, and repair closes them with 755 buffers. What remains is the macros' hold time against a flop's clock to output of about 20 ps at the fast corner, plus the skew between the macro and register trees. The frame buffer also needed 25% utilization and a 4 um halo, because detailed placement could not legalize 188 buffers on the macro inputs between its 20 macros at 40% and 2 um.
 - Layout, not finished: of the units with macros, both tunnel halves closed and the frame buffer routed at 560fea7 to df29986 (layout table), on an 8-core machine where each took about 30 minutes and at most 7.1 GB. `hfh_ul_packetizer` had stopped twice at clock-tree synthesis, which could not legalize its buffers in the gaps that the macro placer left between the 16 macros. At 25f1692 its macros stand in two columns at the side edges of a tall core, pin edge towards the core, with rows cut back 10 um beside each column and the ports on the top and bottom edges (`syn/pnr/macro_columns.tcl`). Clock-tree synthesis and global routing then passed with hold repaired (523 buffers in all). The first detailed-routing pass ended with 8,031 violations, nearly all of them on M2 and M3 among the standard cells rather than at the macro pins, and the run was stopped for time in the second pass. Detailed routing peaked at 11.7 GB, so the next run needs that much free memory. A first try of that floorplan put the pins of five macros off the routing tracks, and the router could not reach the clock pin of one of them, so the macros are now aligned to the M4 and M5 tracks. `hfh_playout` alone is 123,529 cells and `hfh_playout_expand` alone 82,792, which leaves about 40,700 for the rest. Its only parameter, `COMPRESSION`, keeps or drops the expansion stage, so neither part shrinks while keeping every stage, and it was not laid out. Of the units past 40,000 cells, the parser and the page buffer (still 77,703 cells at a quarter of its banks and pages) were not laid out, and the demapper has no reduced size that keeps every stage (layout table). The scheduler at 16 flows was rerun at commit 402cfad under the present port delays and met setup and hold at both corners after global routing, but its detailed routing was stopped for time in the second pass (next item). The register block at 8 flows was laid out for the first time at the same commit and also met setup and hold after global routing, and its run was stopped for time at the start of detailed routing. The compressor has no run under the present port delays.
