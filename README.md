@@ -329,7 +329,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The uplink stall tests bound a `DROPPED` event by 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
 - `dl_numbering_withheld` checks the timing of every BF that is sent, but a BF that should have been sent and was not goes unflagged, because the PCS monitor restarts its continuity check at each numbering change, and its `ACCEPTED` count is checked only loosely around each pulse.
 - The packetizer recovers a tag's tick from the beats taken since the last three tick changes. The third change covers a BF cut short by a resynchronization, and that case was not tested with a large tag backlog (`ul_resync` passes).
-- New paths not yet timed in a synthesized netlist of this tree: the play position into the parser's stage-1 register through the swept position during a hold, and the read of the scheduler's BF done tick file at the pick's second stage. `make synth` was started at commit 9ac7e02, before the tick file.
+- The new paths of this tree (the play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage, the playout clear in the valid banks) are timed only before placement, in the minimal build at 7581a15 (+768.9 ps worst setup slack). The default build was synthesized at 9ac7e02, before the tick file and the playout clear.
 - The page buffer's unit test `swept_reenable` (listed) fails. A port switched on again after a switch-off is not held by the sweep, so its swept position stays at its value from before the switch-off until a sweep pass that began after the port's first BF has ended (99 cycles with two flows, longer with more flows and pages), and good messages inside the stated window count `EARLY` for that time. Holding such a port as at its first switch-on left the pages that the switch kept mapped for up to a lap (`dl_port_off_long:31` and `dl_option_change_long:29` then ended with 884 and 885 of 888 pages free). A fix needs the switch's flush to free the pages with commit protection like a renumbering's. Related and untested: after such a switch-on, a message accepted against the stale play position and then jumped over is never begun, so nothing clears its valid bit before its slot comes round again.
 - The page buffer's `renumber_played_in_hold` moved the positions past a message without the playout's valid-bit check that begins every message, and the check was added to the test for the fix that clears a held flow's bit at that check. `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - After a port disable or enable, the discarded flows' pages stay in use until the release sweep passes them, up to 256 BFs later. The pool budget does not count them.
