@@ -63,9 +63,11 @@ hfh_playout_expand_LONG_INPUTS = mg_ex_pop*
 hfh_playout_expand_LONG_OUTPUTS = ex_mg_valid* ex_mg_placed*
 
 # Detailed placement could not legalize the buffers on the macro inputs in the
-# gaps that the default floorplan leaves between its 20 macros.
-hfh_dl_frame_buffer_UTILIZATION = 25
-hfh_dl_frame_buffer_HALO = 4 4
+# gaps that the default floorplan leaves between its 20 macros. With a 4 um
+# halo, short row pockets between two macros got no ground connection, and an
+# 8 um halo leaves no room for the cells at 25%.
+hfh_dl_frame_buffer_UTILIZATION = 20
+hfh_dl_frame_buffer_HALO = 6 6
 
 # Read data comes straight from the frame buffer macros.
 hfh_cpri_tx_mapper_LONG_OUTPUTS = hfh_pcs_tx_*

@@ -102,7 +102,7 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 58,060 + 21,618 = 79,677 um2 at commit 7581a15, 501,505 cells, so the budget is missed by 1,677 um2 (known issues). At 9ac7e02, before the scheduler's BF done tick files: 57,883 + 20,962 = 78,845 um2. At 9f9496c: 79,036 um2 | `make synth` |
 | Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,147 um2 of standard cells and 28,999 um2 of macros outside the pool, 667,436 cells, at commit 9ac7e02. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,754 um2 against 7,723 in the minimal build, so 15,073 um2 against the 12,000 target | `make synth` |
 | Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 9ac7e02, no failing endpoint in either build: minimal build +767.0 ps and default build +707.2 ps, so both margins are met, and the minimal build at 7581a15 +768.9 ps. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
-| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` closed at commit 560fea7, `hfh_timing` at 86fa64d, and both control-word tunnel halves at df29986, with each unit's reset release timed as recovery and removal. `hfh_dl_frame_buffer` routed at 3b7f057 with no DRC violation and met every check, but the flow's final report stopped on a ground connection (known issues). The packetizer, the reduced scheduler and register block and the compressor have no routed run, and the page buffer, parser, playout and demapper were never laid out. Figures per unit in the layout table below | `make pnr UNIT=<unit>` |
+| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` closed at commit 560fea7, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986 and `hfh_dl_frame_buffer` at 39625e1, with each unit's reset release timed as recovery and removal. The packetizer, the reduced scheduler and register block and the compressor have no routed run, and the page buffer, parser, playout and demapper were never laid out. Figures per unit in the layout table below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 listed known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, which it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI run at 95558bb) | `make formal` |
@@ -155,7 +155,7 @@ a load average of 19 to 24.
 | `hfh_cpri_rx_framer` | 40% | +906.9 / +1,503.1 | +10.8 / +11.0 | +1,350.3 / +1,585.3 | +24.2 / +18.2 | 0 | 1,743.3 | 42.4% | 0 | 560fea7 | closed, 31.7 minutes, 4.6 GB |
 | `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,227.5 / +1,515.8 | +29.7 / +4.6 | +1,227.5 / +1,515.8 | +29.7 / +31.0 | 0 | 3,844.9 | 43.8% | 0 | df29986 | closed, 28.7 minutes, 5.3 GB, hold repaired with a 10 ps margin. At 3b7f057, without the margin, 44 endpoints on RAM write data from `fr_tn_cw` failed hold at BC by up to 4.6 ps after detailed routing, which repairs no hold |
 | `hfh_cw_tunnel_dl` | 40%, 2 um halo | +658.5 / +1,447.6 | +17.7 / +5.1 | +1,334.6 / +1,556.8 | +17.7 / +18.4 | 0 | 7,372.2 (1,581.9 of standard cells) | 41.4% | 0 | df29986 | closed, 31.0 minutes, 7.1 GB |
-| `hfh_dl_frame_buffer` | 25%, 4 um halo | +1,375.0 / +1,707.7 | +30.7 / +4.6 | +1,623.2 / +1,707.7 | +37.4 / +23.7 | 0 | 4,374 | 28% | 0 | 3b7f057 | not closed. Detailed routing ended with no violation after its fifth pass (30.1 minutes, 7.0 GB), but the final report step stopped at `PSM-0069`: 97 cells in a short row pocket between two `fakeregfile_32x46` macros, a tie cell on a macro write mask among them, have no ground connection. The slacks come from `corner_report.tcl` sourced by hand on the final database and its parasitics |
+| `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB, with the utilization and halo given on the command line as `syn/pnr/config.mk` now sets them. At 3b7f057 with 25% and a 4 um halo it routed with no violation and met every check, but the final report stopped at `PSM-0069`, because 97 cells in a short row pocket between two macros had no ground connection. An 8 um halo left no room for the cells at 25% (`MPL-0065`), and macro columns left too little edge for its 2,162 pins |
 | `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them | | |  |  | | | | | 25f1692 | 26,536 cells with 16 macros. Through clock-tree synthesis (484 hold endpoints, worst -52.7 ps, repaired with 470 buffers) and global routing (33 more hold endpoints, worst -20.9 ps, repaired with 53 buffers). The first detailed-routing pass took 57 minutes and ended with 8,031 violations, 7,639 of them on M1 to M3 and their vias and 280 on M4, the macro pin layer. Stopped for time in the second pass, at a peak of 11.7 GB |
 | `hfh_playout` | | | | |  |  | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
 
@@ -322,7 +322,6 @@ netlist before placement, with ideal clocks and data pins only.
 - A renumbering that takes effect a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as the interface states, and `a_keeps_up` exempts exactly that case. With it, `dl_resync_sweep` and `dl_offset_sweep_all` run every step, but `dl_offset_sweep_pairs` then stops on `a_commit_over_mapped_page` in the parser's checker about 190 cycles after a `TX_OFFSET` write, and `dl_offset_sweep_spread:2` ends with most messages of every flow counted `SEQUENCE` instead of `LATE`. The first was the sweep's freed-page commit of the next item, and the second a fault of the model, both now fixed. Sharing the page buffer's downlink format copy with APB, which once made `dl_renumber_inflight:32` stop on `a_keeps_up`, was not tried again.
 - The renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`, four seeds each except two for the pairs) ended with their counters off the model's figures for two testbench faults. The model skipped the sequence-window check of a flow whose first commit was of uncertain outcome, and expected `LATE` where the window check, which comes first, counts `SEQUENCE`. The tests also started a step every flush time, about 500 cycles, so the catch-up frames of each forward jump outran the 50 Gb/s line and messages queued in front of the MAC past their 12-BF lead. The model now treats the window as uncertain once such a commit has passed, and a step starts only when at most two BFs of frames are queued (`+SWEEP_LINE`). With that and the next item, all 14 runs passed on commit 1c0ebc6 (`python3 dv/run_tests.py dv/top/dl --only dl_offset_sweep,dl_offset_sweep_pairs,dl_offset_sweep_spread,dl_offset_sweep_all`). Because `dl_rx_line` marks every frame as queued, the model settles no window outcome in these tests and takes almost every message as possibly late, so their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - A commit could be accepted over a page that the release sweep freed after a renumbering (`a_commit_over_mapped_page`, data corruption). The fast flush could end inside a sweep pass whose copy of the release positions predated the renumbering, and the flushed flow's cursor restarted at the old position. The sweep now holds a renumbered port's flows until a pass copies a release position in the new numbering, then restarts them there (`doc/architecture.rst`, "Sweep after a renumbering"). The playout moves its play position to the new numbering in the cycle of the renumbering, so a commit after the flush is judged against the new numbering. Before that change, late messages of `duplex_renumber:111` were committed against the old play position after an off-schedule pulse and played a radio frame later (`doc/design_review.rst`). When a port is switched back on, its play position likewise stays at its old value until its first BF starts, up to about 87 cycles later; this was not examined or tested. An earlier hold, taken out, also started when any flow of the port was freed, so a disable in `dl_switch_move:27` held the port's other flows and they played a lap later. With the fix the sweeps pass (previous item), as do `dl_switch_move:27` and the renumbering tests, the page buffer's unit tests and seeds 101, 104, 105 and 106 of `dl_renumber_inflight`, 102 and 104 to 107 of `dl_renumber_inflight_half` and 128 of `duplex_renumber` (run on commit 1c0ebc6 from the built model), which had stopped on the same assertion or ended a few `LOST` short. Still open: a port switched off while held stays held until it begins a BF again, and the page buffer's unit test `renumber` never ends the hold, so the sweep after a renumbering is checked at the top level only.
-- `hfh_dl_frame_buffer` routed at commit 3b7f057 with no DRC violation and met setup, hold, recovery and removal at both corners, but the flow's final report stopped at `PSM-0069`. 97 cells in a short row pocket between two `fakeregfile_32x46` macros, among them a tie cell on a macro's write mask, have no ground connection. The floorplan needs a change before the unit can close.
 - The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The unit layouts check the release as recovery and removal, but the top-level reset tree from `hfh_reset_sync` to each unit's port is never laid out and is covered only by the units' 1,197 ps input delay.
 - After `CTRL.UL_RESET` is set, a message picked in the four cycles before `STATUS.UL_CLEARED` rises has not reached the packetizer and is discarded without being sent or counted (stated in `doc/interface.rst`, "Resets"). Sequence numbers restart at 0 with the clear, so no skip is seen, but the message is lost silently. Found by reading the RTL, no test.
 - The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write of `VLAN_ENABLE` while a frame is under construction can shift its count of frame beats by one until the next uplink reset, and every later deadline is then judged one beat off. Found by reading the RTL, no test.
@@ -335,8 +334,8 @@ netlist before placement, with ideal clocks and data pins only.
 - After a port disable or enable, the discarded flows' pages stay in use until the release sweep passes them, up to 256 BFs later. The pool budget does not count them.
 - The minimal build misses the 78,000 um2 budget by 1,677 um2. `make synth` at commit 7581a15 gave 79,677 um2 (58,060 of standard cells and 21,618 of macros outside the pool). At 9ac7e02 it gave 78,845 um2, and the difference is the scheduler's BF done tick files (eight `fakeregfile_32x46` tiles, 656 um2 of macros outside the pool), which mend a deadline fault, and the held flow's valid-bit clear in the page buffer (+35 um2). The packetizer came out 129 um2 larger with no change to its RTL between the two runs, the spread of the flow's mapping. At 9f9496c it gave 79,036 um2, against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. Between 9f9496c and 9ac7e02 came the timing unit's beat counters and held renumber pulse (28 flops), the sweep's hold at a first switch-on, the packetizer's tick history and the counter block's paired `SENT` and `DEADLINE` word, which took 210 flops out of the register block (5,804 um2 of standard cells against 5,932). The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
 - The compression option costs 15,073 um2 of standard cells in `make synth` at commit 9ac7e02 (15,357 at 9f9496c, 15,076 at c55a237, 15,494 at 09bcf66) against a target of 12,000. The decompression stage was restructured for timing (8,904 um2 for `hfh_playout_expand` alone, from 9,050), but its sample selection, expansion and packing were not narrowed, and the per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`). No cut of this tree was aimed at it, and the last attempt at the target was the second.
-- Layout: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` (commit 560fea7), `hfh_timing` (commit 86fa64d, with the held renumber pulse) and `hfh_cw_tunnel_ul` (commit df29986, hold repaired 10 ps past zero) and `hfh_cw_tunnel_dl` (commit df29986) are closed, with setup, hold, recovery and removal met at both corners. The units whose RTL changed after them (page buffer, parser, packetizer, register block and scheduler) were not laid out again, and none of those has ever closed, so the new reset constraint has no routed run on them. The first two were rerun at commit 09bcf66 with the port delays referred to the unit's own clock tree and met setup and hold at both corners with no hold buffer inserted at clock-tree synthesis. The frame buffer's failure at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`, the resizer's cap on inserted buffers) came from the port delays, not from the design. Its macro inputs are all fed from ports, and the ports' virtual clock lost its 80 ps latency once the flow propagated the clocks, so the inputs launched at zero while the clock reached the macros only after the whole tree. The uplink tunnel failed the same way under the earlier port delays (1,080 endpoints, worst -240.3 ps, `RSZ-0060`), and a clock-tree run on its placement put the macro clock pins at 186 ps at the fast corner and 257 ps at the slow one, to which the macros' 50 ps hold time adds. With the port delays referred to the unit's own clock tree, the frame buffer has 231 endpoints failing hold by at most 67.7 ps after clock-tree synthesis, and repair closes them with 755 buffers. What remains is the macros' hold time against a flop's clock to output of about 20 ps at the fast corner, plus the skew between the macro and register trees. The frame buffer also needed 25% utilization and a 4 um halo, because detailed placement could not legalize 188 buffers on the macro inputs between its 20 macros at 40% and 2 um.
-- Layout, not finished: of the units with macros, both tunnel halves closed and the frame buffer routed at 560fea7 to df29986 (layout table), on an 8-core machine where each took about 30 minutes and at most 7.1 GB. `hfh_ul_packetizer` had stopped twice at clock-tree synthesis, which could not legalize its buffers in the gaps that the macro placer left between the 16 macros. At 25f1692 its macros stand in two columns at the side edges of a tall core, pin edge towards the core, with rows cut back 10 um beside each column and the ports on the top and bottom edges (`syn/pnr/macro_columns.tcl`). Clock-tree synthesis and global routing then passed with hold repaired (523 buffers in all). The first detailed-routing pass ended with 8,031 violations, nearly all of them on M2 and M3 among the standard cells rather than at the macro pins, and the run was stopped for time in the second pass. Detailed routing peaked at 11.7 GB, so the next run needs that much free memory. A first try of that floorplan put the pins of five macros off the routing tracks, and the router could not reach the clock pin of one of them, so the macros are now aligned to the M4 and M5 tracks. `hfh_playout` alone is 123,529 cells and `hfh_playout_expand` alone 82,792, which leaves about 40,700 for the rest. Its only parameter, `COMPRESSION`, keeps or drops the expansion stage, so neither part shrinks while keeping every stage, and it was not laid out. Of the units past 40,000 cells, the parser and the page buffer (still 77,703 cells at a quarter of its banks and pages) were not laid out, and the demapper has no reduced size that keeps every stage (layout table). The scheduler at 16 flows was rerun at commit 402cfad under the present port delays and met setup and hold at both corners after global routing, but its detailed routing was stopped for time in the second pass (next item). The register block at 8 flows was laid out for the first time at the same commit and also met setup and hold after global routing, and its run was stopped for time at the start of detailed routing. The compressor has no run under the present port delays.
+- Layout: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` (commit 560fea7), `hfh_timing` (commit 86fa64d, with the held renumber pulse) and `hfh_cw_tunnel_ul` (commit df29986, hold repaired 10 ps past zero) and `hfh_cw_tunnel_dl` (commit df29986) and `hfh_dl_frame_buffer` (commit 39625e1, 20% and a 6 um halo) are closed, with setup, hold, recovery and removal met at both corners. The units whose RTL changed after them (page buffer, parser, packetizer, register block and scheduler) were not laid out again, and none of those has ever closed, so the new reset constraint has no routed run on them. The first two were rerun at commit 09bcf66 with the port delays referred to the unit's own clock tree and met setup and hold at both corners with no hold buffer inserted at clock-tree synthesis. The frame buffer's failure at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`, the resizer's cap on inserted buffers) came from the port delays, not from the design. Its macro inputs are all fed from ports, and the ports' virtual clock lost its 80 ps latency once the flow propagated the clocks, so the inputs launched at zero while the clock reached the macros only after the whole tree. The uplink tunnel failed the same way under the earlier port delays (1,080 endpoints, worst -240.3 ps, `RSZ-0060`), and a clock-tree run on its placement put the macro clock pins at 186 ps at the fast corner and 257 ps at the slow one, to which the macros' 50 ps hold time adds. With the port delays referred to the unit's own clock tree, the frame buffer has 231 endpoints failing hold by at most 67.7 ps after clock-tree synthesis, and repair closes them with 755 buffers. What remains is the macros' hold time against a flop's clock to output of about 20 ps at the fast corner, plus the skew between the macro and register trees. The frame buffer also needed 25% utilization and a 4 um halo, because detailed placement could not legalize 188 buffers on the macro inputs between its 20 macros at 40% and 2 um.
+- Layout, not finished: of the units with macros, both tunnel halves and the frame buffer closed (layout table), on an 8-core machine where each took 24 to 31 minutes and at most 8.7 GB. `hfh_ul_packetizer` had stopped twice at clock-tree synthesis, which could not legalize its buffers in the gaps that the macro placer left between the 16 macros. At 25f1692 its macros stand in two columns at the side edges of a tall core, pin edge towards the core, with rows cut back 10 um beside each column and the ports on the top and bottom edges (`syn/pnr/macro_columns.tcl`). Clock-tree synthesis and global routing then passed with hold repaired (523 buffers in all). The first detailed-routing pass ended with 8,031 violations, nearly all of them on M2 and M3 among the standard cells rather than at the macro pins, and the run was stopped for time in the second pass. Detailed routing peaked at 11.7 GB, so the next run needs that much free memory. A first try of that floorplan put the pins of five macros off the routing tracks, and the router could not reach the clock pin of one of them, so the macros are now aligned to the M4 and M5 tracks. `hfh_playout` alone is 123,529 cells and `hfh_playout_expand` alone 82,792, which leaves about 40,700 for the rest. Its only parameter, `COMPRESSION`, keeps or drops the expansion stage, so neither part shrinks while keeping every stage, and it was not laid out. Of the units past 40,000 cells, the parser and the page buffer (still 77,703 cells at a quarter of its banks and pages) were not laid out, and the demapper has no reduced size that keeps every stage (layout table). The scheduler at 16 flows was rerun at commit 402cfad under the present port delays and met setup and hold at both corners after global routing, but its detailed routing was stopped for time in the second pass (next item). The register block at 8 flows was laid out for the first time at the same commit and also met setup and hold after global routing, and its run was stopped for time at the start of detailed routing. The compressor has no run under the present port delays.
 - Layout of the reduced scheduler and register block, not finished: at commit 402cfad, under the present port delays, hold repair at clock-tree synthesis needed 170 buffers in the scheduler and 581 in the register block, and global routing left no setup or hold violation at either corner in either unit (reduced-size table). Under the earlier port delays the same unit had failed hold at 2,706 endpoints by up to 290.5 ps, with repair stopped at `RSZ-0060`, so that failure came from the constraints and not the RTL. The scheduler's detailed routing was stopped for time at 20% of its second pass, with 7,570 violations after the first, on a machine at a load average of about 20. The register block's was stopped during pin access. Scaled from the scheduler's 8.5 GB at 30,030 instances, its 48,338 instances will need about 13 GB to route, more than the 9 GB that one layout run may take on this machine beside the other builds. `FLOWS` cannot bring it under, because going from 16 to 8 flows removed only about 1,900 cells, so it can route here only on an otherwise quiet machine. The compressor (1,689 endpoints failing hold by up to 250.0 ps under the earlier port delays, repaired with 5,373 buffers) was not rerun.
 - Netlist simulation runs outside CI and takes about an hour per build on a loaded machine. The top-level test builds every unit as a Verilator library of its own, because one Verilator process for the whole default netlist reached 8,132 MB on the netlist of c55a237. The default build's reset check runs in three partitions that replay each other's unit outputs until they settle, because one Icarus process would need about 7 GB. The bound checkers of `rtl/assert` are not part of either run, because the netlist has no RTL hierarchy to bind them to.
 - Coverage is not part of CI, because `dl_switch_move:27` cannot pass in the coverage build within the runner's 900 s wall-clock limit per test, and a time-out fails the run. The test must simulate three radio frames (`doc/testplan.rst`, "Long tests") and took 492 s of CPU time in the plain build of the CI run at 95558bb. `dl_switch_one:25` took 154 s of CPU time in the plain build of `dv/top/dl` and 277 s to 301 s in coverage builds of this tree, so `dl_switch_move:27` needs about 890 s even on an idle core. In the coverage run at 402cfad it reached the limit after 539 s of CPU time, and `comp_dl_switch:8` passed after 774 s of wall time (424 s of CPU time), at a load average of 13 to 24 on 8 cores.
