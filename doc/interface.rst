@@ -635,7 +635,12 @@ A port disable discards every downlink message stored for the port's flows, as
 a renumbering does, and a port enable does the same. Each discarded committed
 message whose first BF the port had not begun counts ``LOST`` once. Messages
 accepted while the port is disabled are judged against the play position it
-had when it was disabled, and the enable discards them. A message of BF T+1 or
+had when it was disabled, and the enable discards them. From the cycle in
+which an enable of a port with locked local time takes effect, messages are
+judged against the port's numbering, with the play position at T+3 for the
+port's BF T under way, as after a renumbering. At a disable or an enable, a
+message of the port's flows between the receive checks and its commit is
+dropped without a count. A message of BF T+1 or
 T+2 can be discarded before the playout reads its valid bit, so it counts
 ``LOST`` at most once whether that bit was set or not. The discard of a flow
 after a renumbering, a port disable or a port enable sets its ``FLOW_BUSY``
@@ -650,9 +655,8 @@ regions overlap at most 2,627 cycles. A flow's discarded messages are added to
 its ``LOST`` counter at once when its discard is done. Around a port disable,
 a port enable or a renumbering, a flow can count ``LOST`` once more than the
 message slots that the playout begins.
-The pages of messages discarded by a port disable or enable stay in use while
-the port is disabled and until the release sweep passes them, at most 256 BFs
-after the enable.
+A port disable or enable frees the pages of the discarded messages, as a
+renumbering does.
 
 A compressed flow's message is stored compressed and decompressed as it
 plays, so lost messages and zero fill give exact zero samples for compressed
