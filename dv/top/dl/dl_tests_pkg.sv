@@ -31,6 +31,7 @@ package dl_tests_pkg;
   `include "dl_sweep_tests.svh"
   `include "dl_numbering_tests.svh"
   `include "dl_payload_size_tests.svh"
+  `include "dl_reenable_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -65,9 +66,14 @@ package dl_tests_pkg;
     dl_sweep_test sweep;
     dl_numbering_test numbering;
     dl_payload_size_test payload_size;
+    dl_reenable_test reenable;
     if (name.substr(0, 12) == "dl_numbering_") begin
       numbering = new(env, name);
       return numbering;
+    end
+    if (name.substr(0, 11) == "dl_reenable_") begin
+      reenable = new(env, name);
+      return reenable;
     end
     if (name.substr(0, 15) == "dl_payload_size_") begin
       payload_size = new(env, name);

@@ -13,10 +13,16 @@ package ul_tests_pkg;
   `include "reg_refusal_tests.svh"
   `include "ul_cover_tests.svh"
   `include "ul_deadline_stall_tests.svh"
+  `include "ul_tick_resync_tests.svh"
 
   function automatic hfh_base_test ul_create_test(string name, hfh_env env);
     ul_option_test option_test;
     ul_deadline_stall_test deadline_stall;
+    ul_tick_resync_test tick_resync;
+    if (name.substr(0, 14) == "ul_tick_resync_") begin
+      tick_resync = new(env, name);
+      return tick_resync;
+    end
     if (name.substr(0, 17) == "ul_deadline_stall_") begin
       deadline_stall = new(env, name);
       return deadline_stall;

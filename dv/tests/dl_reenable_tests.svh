@@ -1,0 +1,10 @@
+// Port disable and enable with messages near the window edges
+class dl_reenable_test extends dl_base_test;
+  function new(hfh_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    $fatal(1, "%s: not written", name);
+  endtask
+endclass
