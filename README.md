@@ -89,26 +89,26 @@ synth` and `make pnr` ran on the commits that their rows name.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | `bash .ci/run` with an empty HOME on a clean clone at commit 7581a15 (8 cores, a synthesis and a layout run beside it) passed: lint 15 s, elab 20 s, tests 494 s with 662 passed and one listed known failure (the page buffer's `swept_reenable`), formal 16 s, mutants 142 s with all 48 unwaived rows killed. Later commits change only documents and the frame buffer's layout configuration | `make test` |
+| Self-checking tests | all pass | `bash .ci/run` with an empty HOME on a clean clone at commit 7581a15 (8 cores, a synthesis and a layout run beside it) passed: lint 15 s, elab 20 s, tests 494 s with 662 passed and one listed known failure (the page buffer's `swept_reenable`), formal 16 s, mutants 142 s with all 48 unwaived rows killed. Later commits change documents, the frame buffer's layout configuration and two test classes that no test list names yet | `make test` |
 | Uplink latency, last sample in to first beat out | 3 us | 2,265.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,313.6 ns with the downlink at full load (`duplex_full_load`), 2,274.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,137.0 ns at w = 17, M = 16 and 1,529.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,250.7 ns and 1,631.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent). CI run at 95558bb | `make test` |
-| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 681 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load`); 660 pages with the downlink alone (`dl_buffer`). CI run at 95558bb | `make test` |
-| Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates, however it is grouped into frames | 0 bytes for 10,000 back-to-back minimum frames of one message (`rx_rate_min_frames`) and of three messages from 60 flows, with flow f on port f mod 4 (`rx_rate_min_frames_three`) and on port f / 16 (`rx_rate_min_frames_three_map`); 0 bytes for 16 flows at N = 1 with one message per frame for 2,000 BFs (`rx_rate_sixteen_flows`); at most 18 bytes for five random legal configurations with random flow-to-port maps and frames of one to four messages and more, over 4,000 BFs each (`rx_rate_random_groups:1` to `:5`); 0 bytes for four option-1 ports' control-word messages with IQ at the line rate behind (`rx_rate_cw_option1`), 10 bytes at Tcw = 128 (`rx_rate_cw`), 14 bytes for the full 96-unit load with the tunnel (`rx_rate_full_load`). Not at nominal rates: 416 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`). CI run at 95558bb | `make test` |
-| Ring protection | no message sent with another BF's IQ | `mac_hfh_tx_tready` low for more than R BFs at options 1 and 10, every message compared bit for bit, no sequence skip, every drop counted (`ul_ring_protect_*`); a bound checker ties every ring read to the BF count written there | `make test` |
-| Demapper rate | 8 BFs of messages within 696 cycles | 545 cycles for 44 flows of 260-bit containers (`budget_pairs`, `budget_pairs_packed`), 638 for the mixed budget (`budget_mixed`) | `make test` |
+| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 681 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load`), and 660 pages with the downlink alone (`dl_buffer`). CI run at 95558bb | `make test` |
+| Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates, however it is grouped into frames | 0 bytes for 10,000 back-to-back minimum frames of one message (`rx_rate_min_frames`) and of three messages from 60 flows, with flow f on port f mod 4 (`rx_rate_min_frames_three`) and on port f / 16 (`rx_rate_min_frames_three_map`), 0 bytes for 16 flows at N = 1 with one message per frame for 2,000 BFs (`rx_rate_sixteen_flows`), at most 18 bytes for five random legal configurations with random flow-to-port maps and frames of one to four messages and more, over 4,000 BFs each (`rx_rate_random_groups:1` to `:5`), and 0 bytes for four option-1 ports' control-word messages with IQ at the line rate behind (`rx_rate_cw_option1`), 10 bytes at Tcw = 128 (`rx_rate_cw`), 14 bytes for the full 96-unit load with the tunnel (`rx_rate_full_load`). Not at nominal rates: 416 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`). CI run at 95558bb | `make test` |
+| Ring protection | no message sent with another BF's IQ | `mac_hfh_tx_tready` low for more than R BFs at options 1 and 10, every message compared bit for bit, no sequence skip, every drop counted (`ul_ring_protect_*`), and a bound checker ties every ring read to the BF count written there | `make test` |
+| Demapper rate | 8 BFs of messages within 696 cycles | 488 cycles for 64 flows of 180-bit containers (`budget`), 544 for 44 flows of 260-bit containers (`budget_pairs`, `budget_pairs_packed`) and 637 for the mixed budget (`budget_mixed`), at commit f0f0541 | `make test` |
 | Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15, 16 and 20), 480 BFs compared per width with no sample differing from the Python block model, at commit a3efed9 | `make bfp-evm` |
 | Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
 | Counter read after an event | 100 cycles | 72 and 67 cycles at most for per-flow counters and 72 and 73 for global and control-word counters (`counters_worst`, two seeds), 4 cycles for the uplink `SENT` and `DEADLINE` word (`counters_ul_worst`). The packetizer presents an IQ message's event 2 to 162 cycles after the MAC takes its first byte, so those counters include a message in every read 262 cycles after that beat (`ul_deadline_stall_*`) | `make test` |
-| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 58,060 + 21,618 = 79,677 um2 at commit 7581a15, 501,505 cells, so the budget is missed by 1,677 um2 (known issues). At 9ac7e02, before the scheduler's BF done tick files: 57,883 + 20,962 = 78,845 um2. At 9f9496c: 79,036 um2 | `make synth` |
+| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 79,677 um2 at commit 7581a15 (58,060 of standard cells and 21,618 of macros outside the pool, 501,505 cells), 1,677 um2 over the budget (known issues). 78,845 um2 at 9ac7e02, before the scheduler's BF done tick files (656 um2 of macros), and 79,036 um2 at 9f9496c | `make synth` |
 | Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,147 um2 of standard cells and 28,999 um2 of macros outside the pool, 667,436 cells, at commit 9ac7e02. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,754 um2 against 7,723 in the minimal build, so 15,073 um2 against the 12,000 target | `make synth` |
 | Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 9ac7e02, no failing endpoint in either build: minimal build +767.0 ps and default build +707.2 ps, so both margins are met, and the minimal build at 7581a15 +768.9 ps. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
-| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` closed at commit 560fea7, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986 and `hfh_dl_frame_buffer` at 39625e1, with each unit's reset release timed as recovery and removal. The packetizer, the reduced scheduler and register block and the compressor have no routed run, and the page buffer, parser, playout and demapper were never laid out. Figures per unit in the layout table below | `make pnr UNIT=<unit>` |
+| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` at commit 560fea7, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986 and `hfh_dl_frame_buffer` at 39625e1, each with its reset release timed as recovery and removal. The packetizer, the reduced scheduler and register block and the compressor have no closed run, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
-| Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 listed known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, which it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
+| Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 tests then listed as known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, as it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI run at 95558bb) | `make formal` |
 | Downlink ring protocol | model-checked | 692,960 states without error in 201 s on two threads at a load average of about 20 (129 s of CPU time for `make model` in all), and all four variants give their counterexample: the two that restore a rejected rule, a check copy that misses the sweep's clear and a commit judged against the play position before the BF began. With the parser's query in a step apart from its write, 7,332,636 states without error in 1,028 s (`make -C model query-apart`, outside `make model` for its time). Model of commit 5455b11, which has the valid banks' check copy and the check after the play position moves | `make model` |
 | Mutants | 30, at most two waived | 50 rows, every unit with at least three: 48 killed, M36 and M58 waived, each with its reason in the table (CI run at 95558bb) | `make mutants` |
-| CI time | 90 minutes on two cores | 11.5 minutes in its steps on an 8-core machine with a synthesis and a layout run beside it (lint 15 s, elab 20 s, tests 494 s, formal 16 s, mutants 142 s), without coverage, at 7581a15. On two cores, `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone at commit 09bcf66 passed in 78.6 minutes (lint 37 s, elab 48 s, tests 3,180 s with 580 passed and one listed known failure, formal 38 s, mutants 1,411 s with 48 of 50 rows killed and two waived), without coverage, while other jobs kept the other six cores busy. This tree adds 51 runs to the 611 of 9e0b7cb, each of 1 to 7 s of CPU time. No two-core run was made on this tree | `bash .ci/run` |
+| CI time | 90 minutes on two cores | 11.5 minutes in its steps at 7581a15 on an 8-core machine with a synthesis and a layout run beside it (lint 15 s, elab 20 s, tests 494 s, formal 16 s, mutants 142 s), without coverage. The last two-core run, `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone at commit 09bcf66 while other jobs kept the other six cores busy, passed in 78.6 minutes without coverage (lint 37 s, elab 48 s, tests 3,180 s with 580 passed and one listed known failure, formal 38 s, mutants 1,411 s with 48 of 50 rows killed and two waived). The suite at 7581a15 has 662 runs, 51 more than at 9e0b7cb, each of 1 to 7 s of CPU time, and has had no two-core run | `bash .ci/run` |
 
 Area per unit from `make synth`, the minimal build at commit 7581a15 and the
 default build at 9ac7e02 (unit boundaries kept, standard cells and macros in
@@ -131,31 +131,26 @@ um2):
 The timing figures are before placement, with ideal clocks and no wires.
 
 Layout per unit from `make pnr UNIT=<unit> BUILDS=default`, each unit in its
-own work folder, at the full size that `hfh_top` gives it. From commit 95b954a
-on, the port delays refer to the clock at one of the unit's own flops, so the
-neighbouring units' flops are taken to see this unit's insertion delay at each
-corner. Before it they referred to a virtual clock with an 80 ps latency,
-which the flow dropped once it propagated the clocks. Slack and TNS are in ps,
-TNS summed over both corners and all four checks (setup, hold, recovery and
-removal). From commit 560fea7 on, each unit's `rst_n` is timed as an input
-from a flop, with the long maximum delay and the 20 ps minimum, so the reset
-release is checked as recovery and removal at both corners. Before it,
-`rst_n` was a false path and no layout timed the release. The runs at
-560fea7, 3b7f057, df29986 and 86fa64d used `JOBS=2`, at most three at once,
-on an 8-core machine at a load average of about 11. The runs at 09bcf66 used
-`JOBS=2`, at most two at once, on a machine at a load average of about 20,
-and their times are the flow's step times summed by `pnr_report.py`. The
-packetizer run at 25f1692 also used `JOBS=2`, beside one other layout run, at
-a load average of 19 to 24.
+own work folder, at the full size that `hfh_top` gives it. The port delays
+refer to the clock at one of the unit's own flops, so the neighbouring units'
+flops are taken to see this unit's insertion delay at each corner
+(`doc/architecture.rst`, "Port delays"). Each unit's `rst_n` is timed as an
+input from a flop, with the long maximum delay and the 20 ps minimum, so the
+reset release is checked as recovery and removal at both corners. Slack and
+TNS are in ps, TNS summed over both corners and all four checks (setup, hold,
+recovery and removal). The runs at 560fea7, df29986 and 86fa64d used
+`JOBS=2`, at most three at once, on an 8-core machine at a load average of
+about 11, and the packetizer run at 25f1692 used `JOBS=2` beside one other
+layout run, at a load average of 19 to 24.
 
 | Unit | Floorplan | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hfh_cpri_tx_mapper` | 40% | +292.2 / +789.7 | +28.2 / +20.0 | +1,620.8 / +1,721.7 | +28.2 / +20.0 | 0 | 478.5 | 45.5% | 0 | 560fea7 | closed, 8.4 minutes, 1.8 GB |
 | `hfh_timing` | 40% | +1,119.3 / +1,489.7 | +13.0 / +12.0 | +1,264.9 / +1,546.6 | +13.0 / +12.0 | 0 | 785.1 | 43.5% | 0 | 86fa64d | closed, 8.9 minutes, 2.3 GB, with the held renumber pulse |
 | `hfh_cpri_rx_framer` | 40% | +906.9 / +1,503.1 | +10.8 / +11.0 | +1,350.3 / +1,585.3 | +24.2 / +18.2 | 0 | 1,743.3 | 42.4% | 0 | 560fea7 | closed, 31.7 minutes, 4.6 GB |
-| `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,227.5 / +1,515.8 | +29.7 / +4.6 | +1,227.5 / +1,515.8 | +29.7 / +31.0 | 0 | 3,844.9 | 43.8% | 0 | df29986 | closed, 28.7 minutes, 5.3 GB, hold repaired with a 10 ps margin. At 3b7f057, without the margin, 44 endpoints on RAM write data from `fr_tn_cw` failed hold at BC by up to 4.6 ps after detailed routing, which repairs no hold |
+| `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,227.5 / +1,515.8 | +29.7 / +4.6 | +1,227.5 / +1,515.8 | +29.7 / +31.0 | 0 | 3,844.9 | 43.8% | 0 | df29986 | closed, 28.7 minutes, 5.3 GB. Hold is repaired with a 10 ps margin, because detailed routing repairs no hold and can take up to 4.6 ps of it at BC on the RAM write data from `fr_tn_cw` |
 | `hfh_cw_tunnel_dl` | 40%, 2 um halo | +658.5 / +1,447.6 | +17.7 / +5.1 | +1,334.6 / +1,556.8 | +17.7 / +18.4 | 0 | 7,372.2 (1,581.9 of standard cells) | 41.4% | 0 | df29986 | closed, 31.0 minutes, 7.1 GB |
-| `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB, with the utilization and halo given on the command line as `syn/pnr/config.mk` now sets them. At 3b7f057 with 25% and a 4 um halo it routed with no violation and met every check, but the final report stopped at `PSM-0069`, because 97 cells in a short row pocket between two macros had no ground connection. An 8 um halo left no room for the cells at 25% (`MPL-0065`), and macro columns left too little edge for its 2,162 pins |
+| `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB. `syn/pnr/config.mk` gives the reason for the floorplan |
 | `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them | | |  |  | | | | | 25f1692 | 26,536 cells with 16 macros. Through clock-tree synthesis (484 hold endpoints, worst -52.7 ps, repaired with 470 buffers) and global routing (33 more hold endpoints, worst -20.9 ps, repaired with 53 buffers). The first detailed-routing pass took 57 minutes and ended with 8,031 violations, 7,639 of them on M1 to M3 and their vias and 280 on M4, the macro pin layer. Stopped for time in the second pass, at a peak of 11.7 GB |
 | `hfh_playout` | | | | |  |  | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
 
@@ -163,12 +158,13 @@ Reduced sizes, from `make pnr UNIT=<unit> BUILDS=default JOBS=2`, slack and
 TNS in ps as above. A unit past 40,000 cells in its unit-alone synthesis (the
 flow's synthesis step) is laid out at a reduced size set by its parameters in
 `syn/pnr/config.mk`. The parameters default to the full size, so `hfh_top`
-and every test are unchanged. The scheduler and the register block were run
-at commit 402cfad with the port delays referred to the unit's own clock tree,
-and their slacks after global routing come from a timing query on the
-globally routed database at both corners. The compressor row is still from
-the earlier port delays (before 95b954a). None of these runs timed the reset
-release, which was a false path before 560fea7.
+and every test are unchanged. The scheduler and register block runs at
+402cfad refer the port delays to the unit's own clock, and their slacks after
+global routing come from a timing query on the globally routed database at
+both corners. The compressor run at b28411e refers them to a virtual clock
+with 80 ps of latency, which the flow drops once it propagates the clocks, so
+its hold figures are not comparable with the others. None of these commits
+times the reset release, which was a false path on them.
 
 | Unit | Size | Floorplan | Setup WC / BC | Hold WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -183,8 +179,7 @@ closed them with 170 buffers. After global routing the flow found no setup or
 hold violation. The closest hold paths run from `fr_sch_bf_done` into the
 break RAMs' write data. Detailed routing ended its first pass after 40 minutes
 with 7,570 violations, most of them end-of-line keep-out, spacing and shorts
-on M2, and we stopped it in its second pass because it could not finish
-within the session.
+on M2, and was stopped for time in its second pass.
 
 The register block has 23 macros and 48,338 instances after global routing.
 Its clock tree left 358 endpoints failing hold by at most 62.4 ps, the worst
@@ -270,22 +265,22 @@ issues).
 
 Verilator inlines a module task or function at every call, so the unit
 testbenches keep their large helpers in class methods, which stay out of
-line. The parser's frame model, reached from about 130 calls of `send`, had
-made that testbench's initial block one coroutine of 864,871 lines (65 MB) of
-C++. Entered through one class method it is 81,021 lines, and Verilator takes
-6.9 s of CPU time instead of 23.8 s. The unit's build and its 48 tests then
-took 194 s of CPU time together (`python3 dv/run_tests.py dv/unit/rx_parser
---jobs 1` under `/usr/bin/time -v` at b1c1357), and every test log matches
-the CI run at 95558bb. Before the change the 65 MB file alone had used 648 s
-of CPU time at `-O0` when its compile was stopped unfinished.
+line. The parser's frame model is reached from about 130 calls of `send`.
+Inlined, it makes that testbench's initial block one coroutine of 864,871
+lines (65 MB) of C++, whose compile at `-O0` had not finished after 648 s of
+CPU time. Entered through one class method it is 81,021 lines, and Verilator
+takes 6.9 s of CPU time instead of 23.8 s. The unit's build and its 48 tests
+take 194 s of CPU time together (`python3 dv/run_tests.py dv/unit/rx_parser
+--jobs 1` under `/usr/bin/time -v` at b1c1357).
 
 The register block's unit model is built without Verilator's gate pass
-(`-fno-gate` in `dv/unit/regs/verilator.args`), which took about 90% of the
-101 s that Verilator spent on it (`--stats`). The build then took 115 s of CPU
-time against 193 s and its 31 tests passed
-(`python3 dv/run_tests.py dv/unit/regs --jobs 1`), and the four mutants of the
-register block were still killed (`python3 scripts/mutants.py run --only
-M11,M17,M18,M22`). The mutants step builds this model five times.
+(`-fno-gate` in `dv/unit/regs/verilator.args`), because that pass takes about
+90% of the 101 s that Verilator spends on the model (`--stats`) and the
+mutants step builds it five times. The build takes 115 s of CPU time without
+the pass against 193 s with it. Built so, its 31 tests pass
+(`python3 dv/run_tests.py dv/unit/regs --jobs 1`) and the register block's
+four mutants are killed (`python3 scripts/mutants.py run --only
+M11,M17,M18,M22`).
 
 The coverage build counts lines, branch arms (`if`, `else`, `case` items and
 both sides of `?:`) and the cover points of the checkers. Toggle coverage is
@@ -303,7 +298,7 @@ per-file table and the uncovered lines and arms are written to
 `build/test/coverage.txt`, and annotated sources to `build/test/annotated/`.
 
 The whole block is not placed and routed, because its synthesized netlist
-(685,717 cells in the default build) is far beyond what the OpenROAD flow
+(667,436 cells in the default build at 9ac7e02) is far beyond what the OpenROAD flow
 routes here (about 30,000 cells in an hour, and 60,000 cells take 18 GB).
 `make pnr` lays out every unit of `hfh_top` on its own, or one with
 `UNIT=<unit>`, from one flow configuration (`syn/pnr/config.mk`, which holds
@@ -317,33 +312,37 @@ netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
 
-- After a renumbering the parser withholds the commits of every message of the port checked while any flow of the port is still being flushed, so a flow whose flush has already finished loses messages (counted `LOST` when their BFs play) until the port's last flow is free. The flush frees a port of 16 flows with `MAP_SIZE` of 7 or less within 147 cycles (1.7 BFs), so this costs a flow at N = 1 at most two messages per renumbering. A mark per flow would need the flow's freeing bit in every commit list entry and changes to three parser stages, and was not made.
-- The parser's unit test `inflight_renumber` ties the page buffer's new `pb_rp_port_freeing` low, because its pool model never drops rows, so the withheld commits are tested at the top level only (`dl_renumber_inflight`, `dl_renumber_inflight_half`).
-- A renumbering that takes effect a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as the interface states, and `a_keeps_up` exempts exactly that case. With it, `dl_resync_sweep` and `dl_offset_sweep_all` run every step, but `dl_offset_sweep_pairs` then stops on `a_commit_over_mapped_page` in the parser's checker about 190 cycles after a `TX_OFFSET` write, and `dl_offset_sweep_spread:2` ends with most messages of every flow counted `SEQUENCE` instead of `LATE`. The first was the sweep's freed-page commit of the next item, and the second a fault of the model, both now fixed. Sharing the page buffer's downlink format copy with APB, which once made `dl_renumber_inflight:32` stop on `a_keeps_up`, was not tried again.
-- The renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`, four seeds each except two for the pairs) ended with their counters off the model's figures for two testbench faults. The model skipped the sequence-window check of a flow whose first commit was of uncertain outcome, and expected `LATE` where the window check, which comes first, counts `SEQUENCE`. The tests also started a step every flush time, about 500 cycles, so the catch-up frames of each forward jump outran the 50 Gb/s line and messages queued in front of the MAC past their 12-BF lead. The model now treats the window as uncertain once such a commit has passed, and a step starts only when at most two BFs of frames are queued (`+SWEEP_LINE`). With that and the next item, all 14 runs passed on commit 1c0ebc6 (`python3 dv/run_tests.py dv/top/dl --only dl_offset_sweep,dl_offset_sweep_pairs,dl_offset_sweep_spread,dl_offset_sweep_all`). Because `dl_rx_line` marks every frame as queued, the model settles no window outcome in these tests and takes almost every message as possibly late, so their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
-- A commit could be accepted over a page that the release sweep freed after a renumbering (`a_commit_over_mapped_page`, data corruption). The fast flush could end inside a sweep pass whose copy of the release positions predated the renumbering, and the flushed flow's cursor restarted at the old position. The sweep now holds a renumbered port's flows until a pass copies a release position in the new numbering, then restarts them there (`doc/architecture.rst`, "Sweep after a renumbering"). The playout moves its play position to the new numbering in the cycle of the renumbering, so a commit after the flush is judged against the new numbering. Before that change, late messages of `duplex_renumber:111` were committed against the old play position after an off-schedule pulse and played a radio frame later (`doc/design_review.rst`). When a port is switched back on, its play position likewise stays at its old value until its first BF starts, up to about 87 cycles later; this was not examined or tested. An earlier hold, taken out, also started when any flow of the port was freed, so a disable in `dl_switch_move:27` held the port's other flows and they played a lap later. With the fix the sweeps pass (previous item), as do `dl_switch_move:27` and the renumbering tests, the page buffer's unit tests and seeds 101, 104, 105 and 106 of `dl_renumber_inflight`, 102 and 104 to 107 of `dl_renumber_inflight_half` and 128 of `duplex_renumber` (run on commit 1c0ebc6 from the built model), which had stopped on the same assertion or ended a few `LOST` short. Still open: a port switched off while held stays held until it begins a BF again, and the page buffer's unit test `renumber` never ends the hold, so the sweep after a renumbering is checked at the top level only.
-- The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The unit layouts check the release as recovery and removal, but the top-level reset tree from `hfh_reset_sync` to each unit's port is never laid out and is covered only by the units' 1,197 ps input delay.
-- After `CTRL.UL_RESET` is set, a message picked in the four cycles before `STATUS.UL_CLEARED` rises has not reached the packetizer and is discarded without being sent or counted (stated in `doc/interface.rst`, "Resets"). Sequence numbers restart at 0 with the clear, so no skip is seen, but the message is lost silently. Found by reading the RTL, no test.
-- The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write of `VLAN_ENABLE` while a frame is under construction can shift its count of frame beats by one until the next uplink reset, and every later deadline is then judged one beat off. Found by reading the RTL, no test.
-- The uplink stall tests bound a `DROPPED` event by 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
-- `dl_numbering_withheld` checks the timing of every BF that is sent, but a BF that should have been sent and was not goes unflagged, because the PCS monitor restarts its continuity check at each numbering change, and its `ACCEPTED` count is checked only loosely around each pulse.
-- The packetizer recovers a tag's tick from the beats taken since the last three tick changes. The third change covers a BF cut short by a resynchronization, and that case was not tested with a large tag backlog (`ul_resync` passes).
-- The new paths of this tree (the play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage, the playout clear in the valid banks) are timed only before placement, in the minimal build at 7581a15 (+768.9 ps worst setup slack). The default build was synthesized at 9ac7e02, before the tick file and the playout clear.
-- The page buffer's unit test `swept_reenable` (listed) fails. A port switched on again after a switch-off is not held by the sweep, so its swept position stays at its value from before the switch-off until a sweep pass that began after the port's first BF has ended (99 cycles with two flows, longer with more flows and pages), and good messages inside the stated window count `EARLY` for that time. Holding such a port as at its first switch-on left the pages that the switch kept mapped for up to a lap (`dl_port_off_long:31` and `dl_option_change_long:29` then ended with 884 and 885 of 888 pages free). A fix needs the switch's flush to free the pages with commit protection like a renumbering's. Related and untested: after such a switch-on, a message accepted against the stale play position and then jumped over is never begun, so nothing clears its valid bit before its slot comes round again.
-- The page buffer's `renumber_played_in_hold` moved the positions past a message without the playout's valid-bit check that begins every message, and the check was added to the test for the fix that clears a held flow's bit at that check. `a_played_bit_replayed` has not been seen to fire on a planted fault.
-- After a port disable or enable, the discarded flows' pages stay in use until the release sweep passes them, up to 256 BFs later. The pool budget does not count them.
-- The minimal build misses the 78,000 um2 budget by 1,677 um2. `make synth` at commit 7581a15 gave 79,677 um2 (58,060 of standard cells and 21,618 of macros outside the pool). At 9ac7e02 it gave 78,845 um2, and the difference is the scheduler's BF done tick files (eight `fakeregfile_32x46` tiles, 656 um2 of macros outside the pool), which mend a deadline fault, and the held flow's valid-bit clear in the page buffer (+35 um2). The packetizer came out 129 um2 larger with no change to its RTL between the two runs, the spread of the flow's mapping. At 9f9496c it gave 79,036 um2, against 78,786 at 1d332e6, 78,886 at c55a237 and 81,922 at 09bcf66. Between 09bcf66 and c55a237 came a round of cuts (the packetizer's frame FIFO and chunk register, the uplink service copy of the format file, paired counters, the demapper's pair register and descriptor RAM, and the playout lanes' output), the faster flush, and synthesis kept off `DFFHQx4` (`syn/config.mk`), so that flops without a reset map to `DFFHQNx1` and an inverter. After 1d332e6 the sweep hold of renumbered ports (page buffer, +100 um2) and the registered port check (+18 um2) were added, and the framers came out 179 um2 larger with no change to their RTL, which is the spread of the flow's mapping between runs. Between 9f9496c and 9ac7e02 came the timing unit's beat counters and held renumber pulse (28 flops), the sweep's hold at a first switch-on, the packetizer's tick history and the counter block's paired `SENT` and `DEADLINE` word, which took 210 flops out of the register block (5,804 um2 of standard cells against 5,932). The cuts still open are costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the two largest in the page buffer (368 and 229 um2), which together do not close the gap. The third attempt at the budget was made before this tree, and the miss stands.
-- The compression option costs 15,073 um2 of standard cells in `make synth` at commit 9ac7e02 (15,357 at 9f9496c, 15,076 at c55a237, 15,494 at 09bcf66) against a target of 12,000. The decompression stage was restructured for timing (8,904 um2 for `hfh_playout_expand` alone, from 9,050), but its sample selection, expansion and packing were not narrowed, and the per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`). No cut of this tree was aimed at it, and the last attempt at the target was the second.
-- Layout: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` (commit 560fea7), `hfh_timing` (commit 86fa64d, with the held renumber pulse) and `hfh_cw_tunnel_ul` (commit df29986, hold repaired 10 ps past zero) and `hfh_cw_tunnel_dl` (commit df29986) and `hfh_dl_frame_buffer` (commit 39625e1, 20% and a 6 um halo) are closed, with setup, hold, recovery and removal met at both corners. The units whose RTL changed after them (page buffer, parser, packetizer, register block and scheduler) were not laid out again, and none of those has ever closed, so the new reset constraint has no routed run on them. The first two were rerun at commit 09bcf66 with the port delays referred to the unit's own clock tree and met setup and hold at both corners with no hold buffer inserted at clock-tree synthesis. The frame buffer's failure at clock-tree synthesis (1,316 macro inputs failing hold by up to 246 ps, repair stopped at `RSZ-0060`, the resizer's cap on inserted buffers) came from the port delays, not from the design. Its macro inputs are all fed from ports, and the ports' virtual clock lost its 80 ps latency once the flow propagated the clocks, so the inputs launched at zero while the clock reached the macros only after the whole tree. The uplink tunnel failed the same way under the earlier port delays (1,080 endpoints, worst -240.3 ps, `RSZ-0060`), and a clock-tree run on its placement put the macro clock pins at 186 ps at the fast corner and 257 ps at the slow one, to which the macros' 50 ps hold time adds. With the port delays referred to the unit's own clock tree, the frame buffer has 231 endpoints failing hold by at most 67.7 ps after clock-tree synthesis, and repair closes them with 755 buffers. What remains is the macros' hold time against a flop's clock to output of about 20 ps at the fast corner, plus the skew between the macro and register trees. The frame buffer also needed 25% utilization and a 4 um halo, because detailed placement could not legalize 188 buffers on the macro inputs between its 20 macros at 40% and 2 um.
-- Layout, not finished: of the units with macros, both tunnel halves and the frame buffer closed (layout table), on an 8-core machine where each took 24 to 31 minutes and at most 8.7 GB. `hfh_ul_packetizer` had stopped twice at clock-tree synthesis, which could not legalize its buffers in the gaps that the macro placer left between the 16 macros. At 25f1692 its macros stand in two columns at the side edges of a tall core, pin edge towards the core, with rows cut back 10 um beside each column and the ports on the top and bottom edges (`syn/pnr/macro_columns.tcl`). Clock-tree synthesis and global routing then passed with hold repaired (523 buffers in all). The first detailed-routing pass ended with 8,031 violations, nearly all of them on M2 and M3 among the standard cells rather than at the macro pins, and the run was stopped for time in the second pass. Detailed routing peaked at 11.7 GB, so the next run needs that much free memory. A first try of that floorplan put the pins of five macros off the routing tracks, and the router could not reach the clock pin of one of them, so the macros are now aligned to the M4 and M5 tracks. `hfh_playout` alone is 123,529 cells and `hfh_playout_expand` alone 82,792, which leaves about 40,700 for the rest. Its only parameter, `COMPRESSION`, keeps or drops the expansion stage, so neither part shrinks while keeping every stage, and it was not laid out. Of the units past 40,000 cells, the parser and the page buffer (still 77,703 cells at a quarter of its banks and pages) were not laid out, and the demapper has no reduced size that keeps every stage (layout table). The scheduler at 16 flows was rerun at commit 402cfad under the present port delays and met setup and hold at both corners after global routing, but its detailed routing was stopped for time in the second pass (next item). The register block at 8 flows was laid out for the first time at the same commit and also met setup and hold after global routing, and its run was stopped for time at the start of detailed routing. The compressor has no run under the present port delays.
-- Layout of the reduced scheduler and register block, not finished: at commit 402cfad, under the present port delays, hold repair at clock-tree synthesis needed 170 buffers in the scheduler and 581 in the register block, and global routing left no setup or hold violation at either corner in either unit (reduced-size table). Under the earlier port delays the same unit had failed hold at 2,706 endpoints by up to 290.5 ps, with repair stopped at `RSZ-0060`, so that failure came from the constraints and not the RTL. The scheduler's detailed routing was stopped for time at 20% of its second pass, with 7,570 violations after the first, on a machine at a load average of about 20. The register block's was stopped during pin access. Scaled from the scheduler's 8.5 GB at 30,030 instances, its 48,338 instances will need about 13 GB to route, more than the 9 GB that one layout run may take on this machine beside the other builds. `FLOWS` cannot bring it under, because going from 16 to 8 flows removed only about 1,900 cells, so it can route here only on an otherwise quiet machine. The compressor (1,689 endpoints failing hold by up to 250.0 ps under the earlier port delays, repaired with 5,373 buffers) was not rerun.
-- Netlist simulation runs outside CI and takes about an hour per build on a loaded machine. The top-level test builds every unit as a Verilator library of its own, because one Verilator process for the whole default netlist reached 8,132 MB on the netlist of c55a237. The default build's reset check runs in three partitions that replay each other's unit outputs until they settle, because one Icarus process would need about 7 GB. The bound checkers of `rtl/assert` are not part of either run, because the netlist has no RTL hierarchy to bind them to.
-- Coverage is not part of CI, because `dl_switch_move:27` cannot pass in the coverage build within the runner's 900 s wall-clock limit per test, and a time-out fails the run. The test must simulate three radio frames (`doc/testplan.rst`, "Long tests") and took 492 s of CPU time in the plain build of the CI run at 95558bb. `dl_switch_one:25` took 154 s of CPU time in the plain build of `dv/top/dl` and 277 s to 301 s in coverage builds of this tree, so `dl_switch_move:27` needs about 890 s even on an idle core. In the coverage run at 402cfad it reached the limit after 539 s of CPU time, and `comp_dl_switch:8` passed after 774 s of wall time (424 s of CPU time), at a load average of 13 to 24 on 8 cores.
-- The two-core estimate for `.ci/run` with coverage comes from the CPU times of the coverage run at 402cfad (`build/test/times.json`). Its test step took 6,207 s of CPU time (builds 2,379 s, top-level tests 3,269 s, unit tests 559 s), or about 6,470 s with `dl_switch_move:27` at 890 s and the register block's unit model built without Verilator's gate pass. With `make coverage` (26 s), lint, elab and formal (123 s in the two-core run at 09bcf66) and the mutants step (1,411 s on two cores at 09bcf66, less about 200 s for the register block's five builds), the run needs about 77 minutes on two idle cores with perfect packing. On a loaded machine that margin is gone: the test step of the coverage run took 6,858 s on two jobs, 2.2 times its CPU time over two. The mutants step with `COVERAGE=1`, which builds the copies with the coverage flags so that each baseline is a cache hit on the test step's objects, was tried on M04 and the register block's four rows only, and no whole `.ci/run` with coverage was made.
-- The playout unit's `renumber_after_start:1` fails in the coverage build (`flow 18 lost 9 expected 11`) and passes in the plain build. With the same test seed it failed in the coverage build for seven of eight `+verilator+seed` values and passed in the plain build for all eight, so the difference is not only the random initial state. Built with `--coverage-line` alone the test fails, and with `--coverage-user` alone it passes, so the line and branch counters change how the unit's model behaves. It was not traced further.
-- Most of the coverage build's extra run time goes to counters on loop bodies. In `dl_switch_one:25` the line and branch counters were incremented about 11,400 times a cycle, 72% of that on lines that run more than 20 times a cycle: the per-bit loops of `hfh_ul_demapper_lane.sv` (`piece_mask`) and `hfh_playout_lane.sv` (`wrapped`) at 517 a cycle each, the global counter hits of `hfh_regs_counters.sv` at 291, the group ranking of `hfh_tx_scheduler_select.sv` at 258, and loops over banks and flows in the page buffer, the parser and the register block. The checkers carried 9% and are now left uninstrumented, which gave no gain clear of this machine's noise. Writing those loops as vector expressions, or an exclusion rule for the bodies of loops of constant bound, would remove most of the rest. Neither was done.
-- Two test faults were seen on new seeds (seeds 101 to 139 of 61 top-level tests, run from the built models at commit 402cfad) and were not fixed. `comp_rst_n` seeds 107 and 121 reach the 1,000,000-cycle watchdog, because the downlink traffic runs out before the test's wait for an uplink and a downlink frame in flight together is met, while the design keeps running. `ul_random:123` configures a 65th uplink flow (writes to 0x1400 and 0x1404), which the block correctly refuses with `PSLVERR`, so the test's flow numbering is wrong. Neither seed is in the test lists.
-- The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These stay software rules, and a checker asserts that enabled rings do not overlap.
-- At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped (`cw_design_review`), because control-word messages use only the room that IQ leaves. Every drop is counted. With every flow compressed, all 64 are sent.
-- The uplink tunnel reads one staged word per cycle, so a message takes up to 64 cycles to hand over while the uplink stream waits behind it.
-- Two mutants are waived, the most allowed: M36 on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor), which no test kills, including `compressed_block_edges`, written to reach it; it is not shown equivalent.
+- The minimal build misses its area budget with 79,677 um2 against 78,000 (`make synth` at 7581a15). The open cuts costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the largest being 368 and 229 um2 in the page buffer, do not close the gap together, and runs of unchanged RTL differ by up to about 180 um2 per unit.
+- The compression option takes 15,073 um2 of standard cells against a target of 12,000 (`make synth` at 9ac7e02), 7,042 in the compressor and 8,031 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
+- The page buffer, parser, packetizer, register block and scheduler have never closed a layout, and their RTL changed after their last runs, so their reset release has no routed timing.
+- The packetizer's layout (25f1692) was stopped for time in its second detailed-routing pass, after 8,031 violations in the first, nearly all on M1 to M3 among the standard cells. Its routing peaked at 11.7 GB, so a run needs that much free memory.
+- The reduced scheduler (16 flows) and register block (8 flows) met setup and hold at both corners after global routing at 402cfad, and their detailed routing was stopped for time. The register block needs about 13 GB to route, more than one layout run may take here beside other builds, and halving its flows removes only about 1,900 cells.
+- The compressor has no layout run under the present port delays. Its run at b28411e, under the earlier ones, needed 5,373 hold buffers and its routing was stopped unfinished.
+- The page buffer, parser and playout have no layout run, and the demapper has no reduced size that keeps every stage. The page buffer is still 77,703 cells at a quarter of its banks and pages, the parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, and the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter.
+- The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
+- The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage and the playout clear in the valid banks are timed only before placement, in the minimal build at 7581a15 (+768.9 ps worst setup slack). The default build's synthesis (9ac7e02) predates the last two.
+- The page buffer's unit test `swept_reenable` fails (listed). A port switched on again after a switch-off is not held by the sweep, so its swept position keeps its old value until a sweep pass that began after the port's first BF has ended (99 cycles with two flows, longer with more), and good messages inside the stated window count `EARLY` meanwhile. Holding the port as at its first switch-on would leave the pages that the switch's flush keeps mapped for up to a lap, so the fix needs that flush to free them as a renumbering's does.
+- After such a switch-on the play position keeps its old value until the port's first BF starts (up to about 87 cycles). A message accepted against it whose slot the jump passes is never begun, so its valid bit stays set until the slot comes round a lap later, and no test covers this.
+- A port switched off while its flows are held keeps them held until it begins a BF again, so the pages that the switch's flush leaves to the sweep stay mapped for up to a lap.
+- A port disable or enable leaves the pages of the discarded messages mapped until the release sweep passes them, up to 256 BFs after the enable, although `doc/interface.rst` ("Commit and playout") states that they are freed as at a renumbering. The pool budget does not count them.
+- The playout unit's `renumber_after_start:1` fails in the coverage build (`flow 18 lost 9 expected 11`) and passes in the plain build. It fails with `--coverage-line` alone and passes with `--coverage-user` alone, so the line and branch counters change how the unit's model behaves, and the cause is not traced.
+- `comp_rst_n` seeds 107 and 121 reach the 1,000,000-cycle watchdog, because the downlink traffic runs out before the test's wait for an uplink and a downlink frame in flight together is met. Neither seed is in the test list.
+- `ul_random:123` configures a 65th uplink flow (writes to 0x1400 and 0x1404), which the block correctly refuses with `PSLVERR`, so the test's flow numbering is wrong. The seed is not in the test list.
+- After a renumbering the parser withholds the commits of every message of the port checked while any flow of the port is being flushed, so a flow already flushed loses messages (counted `LOST`), two at most for a flow at N = 1 when the port has 16 flows with `MAP_SIZE` of 7 or less (147 cycles). A mark per flow would need a freeing bit in every commit list entry and changes to three parser stages.
+- A message picked in the four cycles before `STATUS.UL_CLEARED` rises after `CTRL.UL_RESET` is set is discarded without being sent or counted (`doc/interface.rst`, "Resets"). Sequence numbers restart at 0 with the clear, so no skip shows, and no test covers it.
+- The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write during a frame can shift its beat count by one until the next uplink reset and judge every later deadline a beat off. No test covers it.
+- A renumbering a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as `doc/interface.rst` states, and the playout checker's `a_keeps_up` exempts exactly that case.
+- The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These are software rules, and a checker asserts that enabled rings do not overlap.
+- At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped and counted (`cw_design_review`), because control-word messages use only the room that IQ leaves. With every flow compressed all 64 are sent.
+- The uplink tunnel reads one staged word per cycle, so a control-word message takes up to 64 cycles to hand over while the uplink stream waits behind it.
+- The parser's unit test `inflight_renumber` ties `pb_rp_port_freeing` low, because its pool model never drops rows, so the withheld commits are tested at the top level only (`dl_renumber_inflight`, `dl_renumber_inflight_half`).
+- In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
+- The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
+- `dl_numbering_withheld` does not flag a BF that should have been sent and was not, because the PCS monitor restarts its continuity check at each numbering change, and its `ACCEPTED` count is checked only loosely around each pulse.
+- The packetizer recovers a tag's tick from the beats taken since the last three tick changes. The third change covers a BF cut short by a resynchronization, which no test reaches with a large tag backlog.
+- The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
+- Two mutants are waived, the most allowed. M36 rests on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor) is killed by no test, `compressed_block_edges` included, and is not shown equivalent.
+- Coverage is not part of CI, because `dl_switch_move:27`, which simulates three radio frames (`doc/testplan.rst`, "Long tests"), needs about 890 s of CPU time in the coverage build against the runner's 900 s wall-clock limit per test. It takes 492 s in the plain build (CI run at 95558bb), and `comp_dl_switch:8` took 774 s of wall time in the coverage run at 402cfad.
+- No whole `.ci/run` with coverage has been made, and `make mutants COVERAGE=1` has run on five rows only. By the CPU times of the coverage run at 402cfad it needs about 77 minutes on two idle cores with perfect packing, and its test step took 6,858 s on two jobs of a loaded machine, which leaves no margin.
+- The coverage build spends most of its extra run time on counters in loop bodies (72% of about 11,400 counts a cycle in `dl_switch_one:25`), such as the per-bit loops of `hfh_ul_demapper_lane.sv` and `hfh_playout_lane.sv` at 517 a cycle each. Writing those loops as vector expressions, or excluding the bodies of loops of constant bound, would remove most of it.
+- Netlist simulation runs outside CI and takes about an hour per build on a loaded machine, and the bound checkers of `rtl/assert` are not part of it, because the netlist has no RTL hierarchy to bind them to.
