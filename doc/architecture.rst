@@ -305,24 +305,24 @@ the flows of one bank makes a run of commits to it, and those 16 flows send
 at most 16 messages per BF, so their queries and commits take at most 32 of
 the bank's 87 cycles. With the checks on their own copy the top-level test
 ``rx_rate_min_frames_three`` (60 flows at N = 1, flow f on port f mod 4,
-three messages per minimum frame) leaves no backlog in the MAC, where the
-shared banks left 41,312 bytes.
+three messages per minimum frame) leaves no backlog in the MAC, against
+41,312 bytes with the checks on the main copy.
 
 Sent strictly in order, about one query in three would meet a commit or a
 sweep clear at its bank when the flows come in random order, which leaves the
 queries barely faster than the 0.67 messages a cycle of the line. The buffer
 lets later queries pass such a query.
 
-Before the check copy, the checks shared the main copy and ranked above
-everything else. With flow f on port f mod 4, a port's checks came as a run of
-up to 16 cycles on one bank, and the parser's query at the head of its
-in-order queue waited for the run while the line delivered 0.67 messages a
-cycle. The parser's page buffer model shows the same when it lets the checks
+The checks get a copy of their own because, on a shared copy that they
+rank first on, a port's checks come as a run of up to 16 cycles on one bank
+when flow f is on port f mod 4. The parser's query at the head of its
+in-order queue then waits out the run while the line delivers 0.67 messages
+a cycle. The parser's page buffer model shows this when it lets the checks
 hold the banks and takes queries only when their bank is free
-(``sustain_three`` with ``+SHARED_BANKS``): the parser then takes 0.32
+(``sustain_three`` with ``+SHARED_BANKS``). The parser then takes 0.32
 messages a cycle and the backlog reaches 112,997 bytes, against 60 bytes with
-the checks on their own copy. We costed these ways of removing
-that wait:
+the checks on their own copy. We costed these ways of removing that
+wait:
 
 .. list-table:: Options for the parser's valid-bit rate
    :header-rows: 1
@@ -365,10 +365,8 @@ By these estimates the copy and the query buffer cost about 300 um2 more
 than the queue route. We chose them all the same, because their bound does
 not depend on the playout's check order or the table layout, because the
 queue route's figure rests on a guessed queue depth, and because the parser's
-pipeline stays as it is. The queue route is the one to revisit if area is
-short. These areas come from the macro table and a count of the added flops.
-``make synth`` was not run for this change, so the page buffer figures under
-`Area`_ do not include the copy.
+pipeline needs no change. The queue route is the one to revisit if area is
+short. These areas come from the macro table and a count of the flops.
 
 Flush
 ~~~~~
@@ -404,17 +402,17 @@ of ``MAP_SIZE`` 4, a resynchronization every 80 BFs) the test reads
 ``FLOW_BUSY`` clear 546 cycles after every pulse, against a bound of 507
 cycles and the APB reads that poll the bits.
 
-The previous flush walked a flow in fixed steps and raised one event per lost
-message. In ``dl_renumber_inflight_resync`` its walks took about 141 cycles
-per flow (7,900 cycles for 56 flows, 91 BFs, longer than the 80 BFs between
-the pulses). By count of its states, 22 of them were fixed: two for the pick
-and the format read, four page frees (``MAP_SIZE`` 4) and four cycles per
-valid word for the clear, its answer and the count. The flush ranks first at
-the page map and at the valid banks, so the parser and the playout cost it
-nothing. The other 119 or so went to the counting of about 30 lost messages
-per flow, one event at a time through a queue that held one, on the ``LOST``
-RAM that serves the playout's own ``LOST`` events first, and the playout
-counted every message of the busy flows as lost.
+The lost count decides the flush rate. A walk in fixed steps that raises one
+event per lost message takes about 141 cycles per flow in
+``dl_renumber_inflight_resync`` (7,900 cycles for 56 flows, 91 BFs, longer
+than the 80 BFs between the pulses). Only 22 of them are fixed steps: two for
+the pick and the format read, four page frees (``MAP_SIZE`` 4) and four
+cycles per valid word for the clear, its answer and the count. The flush
+ranks first at the page map and at the valid banks, so the parser and the
+playout cost it nothing. The other 119 or so go to about 30 lost messages per
+flow, counted one event at a time through a one-entry queue on the ``LOST``
+RAM, which serves the playout's own ``LOST`` events first, while the playout
+counts every message of the busy flows as lost.
 
 We costed these ways to shorten the flush, counting about 0.47 um2 per flop
 with its enable and 0.2 um2 per full adder:
@@ -593,8 +591,7 @@ decisions. A message takes a commit list entry at check 4, and the entry
 number (7 bits) names it in the writer, the write tags, the no-page bits and
 the duplicate filter. The decision stage takes one list entry per cycle in
 message order, and a frame end with decided entries costs it no cycle of its
-own. The parser's ports and the page buffer's interfaces are those of the
-two-frame parser that this pipeline replaced.
+own.
 
 .. list-table:: Stages of the frame pipeline
    :header-rows: 1
@@ -1041,13 +1038,16 @@ in the cycle of its format read does not play, so a format that the register
 block may be rewriting is never used.
 
 Descriptors wait for their valid bits in a 16-entry queue held in two
-``fakeregfile_32x46`` macros (three with compression). It replaced an
-8-entry queue of about 650 flops, and the depth costs no macro area.
+``fakeregfile_32x46`` macros (three with compression). Eight entries in flops
+would take about 650 flops, and the macros hold 16 at no extra area.
+
+The table gives ``hfh_dl_transmit`` of the minimal build with each way of
+holding the configuration and the queue, each row including the one above.
 
 .. list-table:: ``hfh_dl_transmit`` of the minimal build (Yosys and ABC on the slow-corner cells, macros not included)
    :header-rows: 1
 
-   * - Step
+   * - Storage
      - Flops
      - Cells (um2)
      - Register-file macros
@@ -1101,13 +1101,14 @@ position is also multiplied out, and the next stage shifts the piece to its
 place in the BF rows. A bound checker compares each lane's block position
 with what the piece before it left unfinished.
 
-The link used to work out the block position from the previous piece's
-sample count, so the second link of a cycle waited for the first one's count
-and multiply-add, and the decompressor shifted the window once more past the
-skipped samples. ``make synth`` of the default build kept +322.8 ps on these
-paths, less than the 449 ps margin that the synthesized netlists keep before
-placement. Synthesized alone, the unit gave +175.7 ps from ``order_q`` to
-``state_q`` and +477.8 ps from ``link_q`` to ``entry_q``.
+The lanes rather than the link work out the block position. Worked out in
+the link from the previous piece's sample count, the second link of a cycle
+waits for the first one's count and multiply-add, and the decompressor shifts
+the window once more past the skipped samples. That form keeps +322.8 ps on
+these paths in ``make synth`` of the default build, less than the 449 ps
+margin that the synthesized netlists keep before placement, and synthesized
+alone +175.7 ps from ``order_q`` to ``state_q`` and +477.8 ps from ``link_q``
+to ``entry_q``.
 
 .. list-table:: ``hfh_playout_expand`` alone, default parameters, slow corner before placement
    :header-rows: 1
@@ -1173,25 +1174,22 @@ containers of one piece would then go one per cycle, so 64 of them take 64 of
 the 87 cycles of a BF instead of 32, and we did not want to spend the piece
 budget on it.
 
-The decompression stage shrank only a little. In ``hfh_playout_expand`` the
-shift past the skipped samples and two exponent extractions per lane are
-gone, two sample lanes per decompressor are dropped, and the link's shift
-from the first played sample is added. Most of the remaining cells are in
-the decompressors' field selection over nine mantissa widths, the sample
-expansion with saturation and the joining over thirteen sample widths, which
-keep two pieces of up to 14 samples per cycle. The flops are mostly rows in
-flight (the link, decode and place registers of both lanes) and stay as
-they were.
+The position from the lanes saves little area. It needs neither the shift
+past the skipped samples nor two of the exponent extractions per lane, and it
+has 14 sample lanes per decompressor instead of 16, but it adds the link's
+shift from the first played sample. Most of the stage's cells are in the decompressors'
+field selection over nine mantissa widths, the sample expansion with
+saturation and the joining over thirteen sample widths, which keep two pieces
+of up to 14 samples per cycle. The flops are mostly rows in flight (the link,
+decode and place registers of both lanes).
 
-``hfh_dl_transmit`` was synthesized the same way with its default
-parameters, which leave out compression as the minimal build does. Its
-standard cells went from 7,960 um2 to 7,840 um2, beside 5,557 um2 of
-register-file macros in both. With ``VERILOG_TOP_PARAMS="COMPRESSION 1"``,
-which gives the default build's figure, the unit after the change has
-16,252 um2 of standard cells and 5,639 um2 of macros, and keeps +832.9 ps from
-register to register (the cutter's ``head_q``). The same run before the change
-did not finish on this machine, so the default build's saving in
-``hfh_dl_transmit`` is not measured.
+``hfh_dl_transmit`` synthesized the same way with its default parameters,
+which leave out compression as the minimal build does, has 7,840 um2 of
+standard cells (7,960 um2 with the position worked out in the link) and
+5,557 um2 of register-file macros. With ``VERILOG_TOP_PARAMS="COMPRESSION
+1"``, as in the default build, it has 16,252 um2 of standard cells and
+5,639 um2 of macros, and keeps +832.9 ps from register to register (the
+cutter's ``head_q``).
 
 Rows read per BF grow with 2M per sample while the block count does not depend
 on M, so the playout's worst case is the largest M. A compressed format is
@@ -1201,7 +1199,7 @@ The unit tests ``compressed_budget_w17`` (N = 8) and
 ``compressed_budget_w17_n1`` (N = 1, a valid bit in every BF) run all 64
 flows at 96 units at that format and require every BF in time.
 ``compressed_budget_matched`` runs the same load at w = M = 9, which the
-register block now refuses but the playout still handles.
+register block refuses and the playout handles.
 
 Control-word tunnel
 -------------------
@@ -1240,8 +1238,8 @@ its own length to the wait of IQ messages that become due after it
 
 Staging holds two messages per port (4 x 2 x 64 words of 128 bits,
 64 kbit). A message that is still waiting when its port's next quarter
-begins is dropped and counted, which is exactly the case the review found
-(row 9 of ``design_review.rst``): at 96 units IQ leaves about 39 bytes per
+begins is dropped and counted, which is the case of row 9 of
+``design_review.rst``. At 96 units IQ leaves about 39 bytes per
 BF, and all subchannels of four option-9 ports need about 64 bytes per BF.
 
 Downlink, the parser forwards control-word messages to the tunnel, which
@@ -1393,8 +1391,8 @@ The model follows the valid banks with their check copy:
   (``make -C model query-apart``). That run explores 7,332,636 states
   without error in 1,028 s, which is why it is not part of ``make model``.
 
-Each of four variants must give a counterexample. The first two restore
-rules that the model rejected, and the other two break the check copy and
+Each of four variants must give a counterexample. The first two apply
+rules that the design rejects, and the other two break the check copy and
 the order of check and commit:
 
 - Measuring the early limit from the play position (``EARLY_FROM_PLAY``) lets
@@ -1414,19 +1412,9 @@ the order of check and commit:
 In the RTL the page buffer checker ``a_checked_commit_late`` asserts the
 rule that the last variant breaks. Every commit taken in or after the cycle of the playout's check
 of its slot, within half a ring of the play position at that check, must be
-answered late or flushed. It held in every top-level test that was run with
-it:
-
-- minimal build (``dv/top/dl``): ``dl_late_early:6``, ``dl_tlast_sweep:9``,
-  ``dl_buffer:18``, ``rx_rate_min_frames:1``, ``dl_renumber_inflight:32`` and
-  ``:33``, and the disable, reset and renumbering tests ``dl_resync:23``,
-  ``dl_flow_reenable:22``, ``dl_port_off_long:31``,
-  ``dl_option_change_quick:30``, ``dl_dl_reset:19`` and ``dl_tx_offset:21``,
-- default build (``dv/top/comp``): ``comp_dl_flows:2`` and ``:12``,
-  ``comp_dl_reset:6`` and ``dl_reorder:3``.
-
-With the playout's play position set one BF short, in a build made for that
-run only, it stops ``dl_tlast_sweep:9`` before any scoreboard check fails.
+answered late or flushed. The checker is bound in every test. With the
+playout's play position set one BF short, in a build made for that purpose
+only, it stops ``dl_tlast_sweep:9`` before any scoreboard check fails.
 
 The model leaves out the bank queues, the read-modify-write of shared rows,
 the sequence window, the table walk and the flush. It holds one message in
@@ -1487,7 +1475,8 @@ touches. The cutter gives first place to the other lane after a lone piece and
 after the pair that ends each BF of a container over 256 bits. The 256-bit
 pieces, which usually touch two rows, therefore alternate between the lanes.
 The demapper tests ``budget``, ``budget_mixed``, ``budget_pairs`` and
-``budget_pairs_packed`` measure 489, 638, 545 and 545 cycles.
+``budget_pairs_packed`` hold the rate to the 696 cycles (figures in the
+README).
 
 Area
 ----
@@ -1501,11 +1490,11 @@ flow at once or because two pieces can write one flow in a cycle.
 
 Most flops of the receive framers, and a third of the page buffer's, hold
 uplink rows on their way to the banks. Each framer keeps four rows in its FIFO and one in
-assembly, and has two more in its page buffer queue. We checked that depth
-against the worst case we could construct in a cycle-level estimate of the
-bank arbitration: four ports at one option with BF-aligned beats back to back,
-rings on the same bank phase, and read-modify-write write-backs on top. The
-lowest-priority framer then holds up to six rows, so the depth was kept.
+assembly, and has two more in its page buffer queue. That depth is needed
+for the worst case we could construct in a cycle-level estimate of the bank
+arbitration (four ports at one option with BF-aligned beats back to back,
+rings on the same bank phase, and read-modify-write write-backs on top), in
+which the lowest-priority framer holds up to six rows.
 Handing the FIFO head straight to the banks saves no rows, because a taken row
 must stay in its slot for the cycle after the grant. The framer places a beat
 into its row in the cycle it tracks it, so it keeps no second copy of the beat.
@@ -1530,8 +1519,8 @@ into its row in the cycle it tracks it, so it keeps no second copy of the beat.
    * - Its row FIFO of four rows
      - 1,076
 
-In ``make synth`` of the minimal build the page buffer takes 15,275 um2 of
-standard cells and the four framers 7,063 um2.
+In ``make synth`` of the minimal build at 7581a15 the page buffer takes
+13,502 um2 of standard cells and the four framers 6,684 um2.
 
 The register block keeps the flow configuration in register files wherever a
 reader can wait a cycle for it. Only the fields that a unit needs for every
@@ -1571,8 +1560,8 @@ message. The pick goes first, and the shared port retries in the next cycle.
      - 1 ``fakeregfile_128x64``
      - 276
 
-We costed every file at its macro area before moving it. The downlink
-formats alone took 3,904 flops with a 64-way multiplexer per reader, against
+We costed every file at its macro area against flops. The downlink formats
+alone take 3,904 flops with a 64-way multiplexer per reader, against
 1,380 um2 for six macros, and the uplink formats, offsets and table entries
 come out the same way. ``MAP_BASE`` is left out of the downlink file because
 it must be broadcast anyway, which also lets a copy fit one 64 x 64 macro.
@@ -1590,13 +1579,13 @@ rules carry concurrent assertions. APB accesses to the flow registers read the
 file through the copy that the table check also uses, with the check first,
 and on the uplink both wait for the scheduler's pick.
 
-Every reader uses the read ports and broadcasts, so the block no longer
-drives the full flow arrays. Only the testbenches keep whole formats, in a
-package of their own.
+Every reader uses the read ports and broadcasts, so the block drives no full
+flow arrays. Only the testbenches keep whole formats, in a package of their
+own.
 
-We measured the block alone with Yosys (minimal build parameters, the macros
-as black boxes, no full flow arrays). The last ``make synth`` of the minimal
-build before this change is given for comparison.
+The table compares the register block with the flow configuration in flops
+(``make synth`` of the minimal build) and in register files (Yosys on the
+block alone, minimal build parameters, the macros as black boxes).
 
 .. list-table:: Register block, minimal build
    :header-rows: 1
@@ -1615,16 +1604,16 @@ The standard-cell area of the block alone was not measured, because ABC
 failed on the quick Yosys run. The README gives the block's figure from
 ``make synth`` of the whole design.
 
-The receive parser held 10,364 flops in a Yosys count by module (generic
-gates, default build) before its beat queue moved into a register file. The
-table gives what holds them, with the widths from the RTL.
+The table gives what holds the receive parser's flops in a Yosys count by
+module (generic gates, default build), with the writer's beat queue in flops
+and in a register file, and with the widths from the RTL.
 
 .. list-table:: Flops of the receive parser
    :header-rows: 1
 
    * - Part
-     - Before
-     - After
+     - Queue in flops
+     - Queue in a register file
    * - Writer in all
      - 3,874
      - 1,823
@@ -1650,32 +1639,32 @@ table gives what holds them, with the widths from the RTL.
      - 1,320
      - 1,338 (the walker's end of listed data)
 
-The beat queue is read at its three oldest beats only, so the rest moved into
-a register file that is read one beat ahead. The duplicate filter is searched
+The beat queue is read at its three oldest beats only, so the rest sit in a
+register file that is read one beat ahead. The duplicate filter is searched
 by every message in one cycle and stays in flops. The queue of checked
-messages is written and read once per cycle at most, so it can move into a
+messages is written and read once per cycle at most, so it could move into a
 register file with a two-entry head (about 800 flops for three
-``fakeregfile_32x46``), which is not done yet. The stage and beat registers
-are pipeline state. The read ports also remove the 64-way format multiplexers
-of the checks and the commit stage, and of the sweep and the flush in the page
-buffer. In the same count the parser went from 55,492 to 37,174 cells and the
-page buffer from 159,175 to 152,319, with the multiplexers now in the register
-block's read ports.
+``fakeregfile_32x46``), which is not done. The stage and beat registers are
+pipeline state. The read ports also remove the 64-way format multiplexers of
+the checks and the commit stage, and of the sweep and the flush in the page
+buffer. In the same count they take the parser from 55,492 to 37,174 cells
+and the page buffer from 159,175 to 152,319, with the multiplexers in the
+register block's read ports instead.
 
-The smaller cuts of this release are in the parser (a 12-beat writer queue
-and a one-beat walker, 12,081 to 10,533 flops), the downlink transmit side
-(two prefetched rows per mapper, no decompression fields in the minimal
-build's playout FIFOs, a two-entry walker queue and no second merger write
-register, 8,954 to 6,281 flops), the page buffer and framers (above), and the
-register block's event inputs (205 flops).
+Smaller savings are in the parser (a 12-beat writer queue and a one-beat
+walker, 10,533 flops against 12,081), on the downlink transmit side (two
+prefetched rows per mapper, no decompression fields in the minimal build's
+playout FIFOs, a two-entry walker queue and no second merger write register,
+6,281 flops against 8,954), in the page buffer and framers (above), and in
+the register block's event inputs (205 flops).
 
 Minimal build against its budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` of the minimal build before the first round of cuts below gave
-60,826 um2 of standard cells and 22,430 um2 of macros outside the pool,
-83,256 um2 against the budget of 78,000 um2. We costed each cut on the unit
-alone, before and after, with the unit flow of the layout config::
+The minimal build must stay within 78,000 um2 of standard cells and macros
+outside the pool, and it does not yet (README, "Known issues"). Every cut
+below is in the design. We costed each on the unit alone, without and with
+the cut, with the unit flow of the layout config::
 
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
        HFH_UNIT=<unit> HFH_BUILD=minimal WORK_HOME=$PWD/build/unit_<unit> \
@@ -1685,29 +1674,33 @@ Units without an SDC of their own in ``syn/pnr`` (the register block and the
 frame buffer) were given ``syn/constraint.sdc`` with the unit as current
 design, through ``SDC_FILE``. Areas are the cell counts of ``synth_stat.txt``
 times the Liberty cell areas. The pool's 32 ``fakeram7_256x256`` are left out.
+The unit runs agree with the per-unit figures that ``syn/synth_report.py``
+prints for a ``make synth`` of the same RTL (14,742 um2 of standard cells for
+the page buffer and 6,439 um2 for the register block without the cuts, with
+the same flop counts).
 
-The cuts of the first round, largest first:
+The largest cuts are in the pool, the frame buffer and the format copies:
 
-- Bank write data. Each of the 16 banks chose its write data through a
-  priority chain over all nine clients, four of which only read, so every row
-  bit of every bank paid for nine multiplexer stages. The bank now registers a
-  one-hot source over the writing clients (the four framers and the parser)
-  and takes an AND-OR of their data and the write-back.
+- Bank write data. Each of the 16 banks registers a one-hot source over the
+  writing clients (the four framers and the parser) and takes an AND-OR of
+  their data and the write-back. A priority chain over all nine clients, four
+  of which only read, would put nine multiplexer stages on every row bit of
+  every bank.
 - Frame buffer banks. A bank holds 150 rows (three slots of 25 rows for each
-  of four ports), 22 more than a 128-deep macro holds, so it was tiled as two
-  rows of four ``fakeregfile_128x64``. The bank is now split at row 128,
-  and the 22 rows above sit in six ``fakeregfile_32x46``. A register per bank
-  remembers which part the last read went to and selects its data.
-- Pool read data. The banks' read data went to the two demapper lanes and the
-  two playout lanes through a 256-bit response register each (1,024 flops).
-  Both readers write the row into a register file of their own in the cycle
-  it arrives, so the data now goes from the bank's read multiplexer straight
-  to them. A read is therefore answered two cycles after its grant and a write
-  three. The readers count responses, not cycles, so neither changed.
-- Map base of the format copies. Every copy of the downlink format file
-  added ``MAP_BASE`` through a 64-way multiplexer of the broadcast bases. Only
-  the sweep, the flush and the APB copy read it, so the parser's and the
-  playout's copies return zero in that field.
+  of four ports), 22 more than a 128-deep macro holds. The bank is split at
+  row 128, and the 22 rows above sit in six ``fakeregfile_32x46`` rather than
+  a second row of four ``fakeregfile_128x64``. A register per bank remembers
+  which part the last read went to and selects its data.
+- Pool read data. The banks' read data go from the bank's read multiplexer
+  straight to the two demapper lanes and the two playout lanes, which write
+  the row into a register file of their own in the cycle it arrives, so no
+  256-bit response register per reader (1,024 flops) is needed. A read is
+  answered two cycles after its grant and a write three, and the readers
+  count responses, not cycles.
+- Map base of the format copies. Only the sweep, the flush and the APB copy
+  read ``MAP_BASE``, so the parser's and the playout's copies of the downlink
+  format file return zero in that field and need no 64-way multiplexer of the
+  broadcast bases.
 
 .. list-table:: Cuts measured on the unit alone (areas in um2)
    :header-rows: 1
@@ -1718,7 +1711,7 @@ The cuts of the first round, largest first:
      - Flops
      - Macros outside the pool
    * - ``hfh_page_buffer``
-     - before
+     - without the cuts
      - 14,785
      - 7,444
      - 4,109
@@ -1733,109 +1726,77 @@ The cuts of the first round, largest first:
      - 6,352
      - 4,109
    * - ``hfh_dl_frame_buffer``
-     - before
+     - without
      - 488
      - 41
      - 4,403
    * -
-     - after
+     - with
      - 473
      - 41
      - 3,191
    * - ``hfh_regs``
-     - before
+     - without
      - 6,433
      - 5,995
      - 4,484
    * -
-     - after
+     - with
      - 6,054
      - 5,977
      - 4,484
 
-The four cuts take 3,820 um2 off the paid area (2,213 in the page buffer,
-1,228 in the frame buffer and 379 in the register block). We therefore expect
-``make synth`` of the minimal build to give about 79,440 um2, still about
-1,440 um2 over the budget. That figure is a sum of unit runs, not a synthesis
-of the whole design, which was not run after the cuts. The unit runs before
-the cuts agree with the per-unit figures that ``syn/synth_report.py`` prints
-for that ``make synth`` (14,742 um2 of standard cells for the page buffer and
-6,439 um2 for the register block, with the same flop counts).
+These four cuts take 3,820 um2 off the paid area (2,213 in the page buffer,
+1,228 in the frame buffer and 379 in the register block).
 
-Two further cuts were costed by calculation only and are not made:
+Further cuts are in the uplink units, the counters and the playout lanes:
 
-- The valid bits in two banks of one ``fakeregfile_128x64`` each instead of
-  four ``fakeregfile_64x64`` (368 um2), if the valid checks, commits and
-  clears keep their rate on two banks.
-- One format copy shared by the sweep and the flush, with the sweep giving up
-  its read in the cycle of a flush read (229 um2 and one 64-way multiplexer of
-  the map bases).
-
-The unit tests of the page buffer, the register block and the mapper (whose
-testbench holds the frame buffer) pass after the cuts, as do ``make lint`` and
-``make elab`` of both builds, the mutant rows of the changed files, and the
-top-level ``dl``, ``ul`` and ``duplex`` folders of the minimal build and
-``cw`` and ``comp`` of the default build. Only the two listed known failures
-(``ul_rfn_wrap_frame`` and ``cw_ul_concat``) failed. ``make formal`` was not
-run again, because the page map and free list did not change.
-
-``make synth`` of the minimal build at commit a3efed9, after the four cuts
-above, gave 59,406 um2 of standard cells and 21,220 um2 of macros outside the
-pool, 80,626 um2. The valid-bit check copy and the parser's renumbering marks
-came after it and add about 1,100 um2 by estimate, so about 3,700 um2 had to
-go. The page buffer and the parser were not changed in the second round. Each
-changed unit was synthesized alone with the same unit flow, once from commit
-09bcf66 and once with the cuts. The register block ran at its full size
-(``hfh_regs_PARAMS="COMPRESSION 0 CW_TUNNEL 0"``, which overrides the reduced
-size of the layout config), and every unit ran under ``syn/pnr/constraint.sdc``.
-
-The cuts of the second round, largest first:
-
-- Packetizer frame FIFO. The FIFO held 384 beats in three rows of four
-  ``fakeregfile_128x64``. The largest frame, a 9,000-byte data field behind a
-  VLAN tag, is 282 beats, so 288 beats still hold every frame whole. The first
-  256 beats stay in two rows of those macros and the last 32 sit in six
+- Packetizer frame FIFO. The largest frame, a 9,000-byte data field behind a
+  VLAN tag, is 282 beats, so the FIFO holds 288 beats. The first 256 sit in
+  two rows of four ``fakeregfile_128x64`` and the last 32 in six
   ``fakeregfile_32x46``, with a flop that remembers which part the last read
-  went to. That is 606 um2 of macros less. While ``tready`` is low, six frames
-  of 45 beats now wait in the FIFO instead of eight.
-- Appender pair register. The demapper's appender registered the two pieces
-  of a pair (512 bits) before its accumulator shifted them in. Both pieces
-  now go into the accumulator straight from the lanes' output FIFOs.
-  The second piece's shift is computed from the fill for each outcome of the
-  emit decision in parallel with it, so the decision does not lengthen the
-  shift path. The demapper budget tests take one cycle less (488, 637 and 544
-  cycles).
-- Counter RAMs. A per-flow counter is 32 bits and the macros are 64 bits wide,
-  so the downlink bank (six counters per flow, 384 x 32) filled half of three
-  ``fakeregfile_128x64``. A bank with an even number of counters per flow now
-  keeps two counters per word, which puts the downlink bank in two macros and
-  the uplink error bank (two counters per flow) in one ``fakeregfile_64x64``
-  instead of a ``fakeregfile_128x64``. Every write carries the whole word, with
-  the other counter taken from the newest copy in the pipeline. A stale flag
-  now covers a word (256 flags instead of 512), because the first write of a
+  went to. A third row of ``fakeregfile_128x64`` (384 beats) would cost
+  606 um2 of macros more. While ``tready`` is low, six frames of 45 beats
+  wait in the FIFO.
+- Appender pair register. Both pieces of a demapper pair go into the
+  appender's accumulator straight from the lanes' output FIFOs, without a
+  512-bit pair register. The second piece's shift is computed from the fill
+  for each outcome of the emit decision in parallel with it, so the decision
+  does not lengthen the shift path.
+- Counter RAMs. A per-flow counter is 32 bits and the macros are 64 bits
+  wide, so a bank with an even number of counters per flow keeps two
+  counters per word. The downlink bank (six counters per flow, 384 x 32)
+  then fits two ``fakeregfile_128x64`` instead of half filling three, and the
+  uplink error bank (two counters per flow) one ``fakeregfile_64x64`` instead
+  of a ``fakeregfile_128x64``. Every write carries the whole word, with the
+  other counter taken from the newest copy in the pipeline. A stale flag
+  covers a word (256 flags instead of 512), because the first write of a
   stale word writes zero to its other counter.
-- Packetizer chunk register. The packetizer had the same stage. Its builder
-  registered each chunk (header bytes and a data beat, 512 bits) before the
-  realigner shifted it into its accumulator. The builder could not step while
-  that register was full, so it added latency but no throughput. The
-  realigner now takes the chunk in the cycle it is built.
-- Uplink format copy for APB and the table check. The uplink format file had a
-  copy for APB and its table check alone. They now share the copy of the
-  scheduler's pick, which goes first. The pick reads once per message, so a
-  flow register access or a check step rarely waits, and one that meets a pick
-  retries in the next cycle (the check reads its entry again, because the
-  entry RAM's data lasts one cycle). Two ``fakeregfile_32x46`` go.
-- Playout lane output. Each lane kept its placed piece in the two-row form
-  (512 bits). It now keeps the piece rotated within one row, and the two-row
-  form is rebuilt at the output with a mask of the bits below the piece's
-  start bit. This saves 494 flops, but the mask and the rotation give back
-  about half of it.
-- Demapper descriptor RAM. The RAM kept the whole pick (157 bits, four
-  ``fakeregfile_32x46``) for the packetizer. The ring position, BF count,
-  port, offset and ring layout are not read past the demapper, so they go out
-  as zero and the other 100 bits fit three macros.
+- Packetizer chunk register. The realigner takes each chunk of the builder
+  (header bytes and a data beat, 512 bits) in the cycle it is built. A
+  register between them would add latency but no throughput, because the
+  builder cannot step while that register is full.
+- Uplink format copy for APB and the table check. APB and the uplink table
+  check share the copy of the scheduler's pick, which goes first. The pick
+  reads once per message, so a flow register access or a check step rarely
+  waits, and one that meets a pick retries in the next cycle (the check
+  reads its entry again, because the entry RAM's data lasts one cycle). A
+  copy of their own would take two ``fakeregfile_32x46``.
+- Playout lane output. Each lane keeps its placed piece rotated within one
+  row, and the two-row form is rebuilt at the output with a mask of the bits
+  below the piece's start bit. That saves 494 flops against the two-row form
+  (512 bits), and the mask and the rotation give back about half of it.
+- Demapper descriptor RAM. The ring position, BF count, port, offset and
+  ring layout of a pick are not read past the demapper, so they go out as
+  zero, and the other 100 bits fit three ``fakeregfile_32x46`` where the
+  whole pick (157 bits) needs four.
+- Flop cells. Synthesis keeps off ``DFFHQx4`` (``syn/config.mk``), so a flop
+  without a reset maps to ``DFFHQNx1`` (0.2916 um2 against 0.3645 um2) and an
+  inverter that the logic mostly absorbs. The demapper alone gave 6,921.7 um2
+  of standard cells this way against 7,290.8, 369 um2 less for its 3,830 such
+  flops.
 
-.. list-table:: Second round, units alone (areas in um2)
+.. list-table:: Uplink, counter and playout cuts, units alone (areas in um2)
    :header-rows: 1
 
    * - Unit
@@ -1844,113 +1805,79 @@ The cuts of the second round, largest first:
      - Flops
      - Macros outside the pool
    * - ``hfh_ul_packetizer``
-     - before
+     - without
      - 3,055.5
      - 2,863
      - 3,659.9
    * -
-     - after
+     - with
      - 2,843.1
      - 2,350
      - 3,053.6
    * - ``hfh_regs``
-     - before
+     - without
      - 6,066.8
      - 5,977
      - 4,484.0
    * -
-     - after
+     - with
      - 5,993.4
      - 5,842
      - 3,998.1
    * - ``hfh_ul_demapper``
-     - before
+     - without
      - 7,626.0
      - 5,706
      - 1,483.4
    * -
-     - after
+     - with
      - 7,290.8
      - 5,182
      - 1,401.0
    * - ``hfh_playout``
-     - before
+     - without
      - 5,813.0
      - 4,364
      - 1,153.8
    * -
-     - after
+     - with
      - 5,723.0
      - 3,870
      - 1,153.8
 
-The runs before are of commit 09bcf66. The runs after are of commit 87c5a8d
-for the playout (the one cut that changes it), 2a9f17a for the packetizer and
-the demapper, and 919b872 for the register block. The second round takes
-1,886 um2 off the four units (711 um2 of standard cells and 1,175 um2 of
-macros). Added to the ``make synth`` figure of a3efed9 and the estimate for
-the later commits, that gives about 80,626 + 1,100 - 1,886 = 79,840 um2,
-still about 1,840 um2 over the budget. This is a sum of unit runs
-and estimates, not a synthesis of the whole design, and ``make synth`` was not
-run after the cuts. The unit runs before the cuts agree with the per-unit
-figures of ``make synth`` at a3efed9 (the demapper 7,626 against 7,534 um2 of
-standard cells, the packetizer and the register block closer).
+The runs without the cuts are of commit 09bcf66. The runs with them are of
+commit 87c5a8d for the playout, 2a9f17a for the packetizer and the demapper,
+and 919b872 for the register block, which ran at its full size
+(``hfh_regs_PARAMS="COMPRESSION 0 CW_TUNNEL 0"``, overriding the reduced size
+of the layout config). Every unit ran under ``syn/pnr/constraint.sdc``. These
+cuts take 1,886 um2 off the four units (711 um2 of standard cells and
+1,175 um2 of macros), not counting the flop cells. The appender and the
+chunk register each take a register stage out of the uplink path, which
+takes about 6 ns off the uplink latency. On commits 2a9f17a to 9b1f3ae,
+which differ only in the downlink format copy and in casts, ``ul_latency``
+gives 2,259.7 ns, ``duplex_full_load`` 2,307.6 ns, ``comp_ul_latency_w17m16``
+2,131.0 ns and ``cw_design_review`` 2,268.7 ns, each about 6 ns below the CI
+run at 95558bb.
 
 Costed and not made:
 
+- Valid bits. Two banks of one ``fakeregfile_128x64`` each instead of four
+  ``fakeregfile_64x64`` would save 368 um2, if the valid checks, commits and
+  clears keep their rate on two banks. This is a calculation only.
+- Sweep and flush format copy. One copy shared by the sweep and the flush,
+  with the sweep giving up its read in the cycle of a flush read, would save
+  229 um2 and one 64-way multiplexer of the map bases. This is a calculation
+  only.
+- Downlink format copy for APB and the table check. Sharing the flush copy,
+  as on the uplink, would save one ``fakeregfile_64x64`` (229 um2). A flow
+  register read then waits for the flush, which moves the polling of the
+  renumbering tests by a few cycles, and the cut has not been tested against
+  the present playout.
 - Mapper prefetch. Each mapper holds two 256-bit rows (512 flops, about 230
   um2 for the four mappers in flops alone). Holding a row and a half would
   do, but only if every read were timed to land in the cycle the head row's
   first beat leaves, and the frame buffer's read schedule and the start rule
   of a BF are built around two held rows.
-- Flop cells. Synthesis maps every flop without a reset to ``DFFHQx4`` (0.3645
-  um2), although ``DFFHQNx1`` takes 0.2916 um2 and its inverted output is
-  mostly absorbed by the logic. The demapper alone with ``DFFHQx4*`` added to
-  ``DONT_USE_CELLS`` gave 6,921.7 um2 of standard cells against 7,290.8, 369
-  um2 less for its 3,830 such flops. The minimal build has 32,707 of them in
-  ``make synth`` at a3efed9, so at that rate about 3,150 um2 would go, more
-  than the rest of the gap. It is a setting of the flow configuration, not of
-  the RTL, and its effect on setup timing was not measured.
-- Downlink format copy for APB and the table check. Sharing the flush copy,
-  as on the uplink, saves one ``fakeregfile_64x64`` (229 um2) and was made and
-  taken back. A flow register read that waits for the flush shifts the
-  polling of ``dl_renumber_inflight:32`` by a few cycles, and the test then
-  stops on ``a_keeps_up`` in the playout's checker. The test passes again
-  with the copy back. That stop was later traced to a BF start of the new
-  numbering that replaces a waiting preparation of the old one ("Port
-  renumbering" in ``doc/interface.rst``), but the cut was not tried again.
-
-The unit tests of the packetizer, the demapper, the playout and the register
-block pass after the second round, and so do ``make lint`` and ``make elab``
-of both builds and the mutant rows of the changed files (M01, M11, M17, M20,
-M26, M42, M55 and M56, all killed). These top-level tests of the minimal build
-pass:
-
-- ``dv/top/ul``: ``ul_latency``, ``ul_flows64``, ``ul_backpressure_bursts``,
-  ``ul_backpressure_random``, ``ul_aligned_opt9``, ``ul_concat_length``,
-  ``ul_concat_messages``, ``ul_min_frames``, ``ul_pick_rate``, ``ul_reset``,
-  ``ul_reset_random`` (six seeds), ``ul_table_switch``, ``ul_deadline``,
-  ``ul_flow_toggle``, ``ul_late_config``, ``ul_option_change``,
-  ``ul_option_change_flows_on``, ``ul_random`` (six seeds), ``ul_overrun``,
-  ``ul_ring_protect_opt10`` and ``ul_mixed_ports``.
-- ``dv/top/dl``: ``dl_one_flow``, ``dl_many_flows``, ``dl_option10``,
-  ``dl_late_early``, ``dl_dl_reset``, ``dl_renumber_inflight`` (both seeds),
-  ``dl_option_change``, ``dl_jumbo``, ``dl_buffer``, ``dl_flow_reenable`` and
-  ``dl_resync``.
-- ``dv/top/duplex``: ``duplex_full_load`` (681 pool pages at peak, as
-  before), ``duplex_reset_at_zero``, ``duplex_counter_clear`` and
-  ``duplex_renumber``.
-
-In the default build, ``comp_mixed``, ``comp_ul_latency_w17m16``,
-``comp_format_switch``, ``comp_ul_flows`` (both seeds) and ``comp_dl_reset``
-pass in ``dv/top/comp``, and ``cw_counters`` (both seeds),
-``cw_design_review`` and ``rx_rate_full_load`` in ``dv/top/cw``. The tests
-ran on commits 2a9f17a to 9b1f3ae, which differ only in the downlink format
-copy and in casts. Two register stages left the uplink path, so the uplink
-latency drops by 6 ns against the CI run of 95558bb (``ul_latency`` 2,259.7
-ns, ``duplex_full_load`` 2,307.6 ns, ``comp_ul_latency_w17m16`` 2,131.0 ns,
-``cw_design_review`` 2,268.7 ns).
-The rest of the suite, ``make formal`` and ``make synth`` were not run.
 
 Netlist simulation
 ------------------
@@ -2024,11 +1951,12 @@ applies the whole check (block outputs, ``ID`` read and every kept unit's
 outputs), and all must pass. The minimal build is still checked as one
 connected netlist.
 
-On the minimal netlist of a3efed9, two partitions over 300 cycles gave the
-connected run's result exactly: every block output known, the ``ID`` read
-correct, and only the page buffer's two parser readies unknown from cycle 224.
-They settled after five runs of about 120 s and 940 MB each, with every
-replayed output starting at X.
+The partitions reproduce the connected run. On the minimal netlist of
+a3efed9, two partitions over 300 cycles gave its result exactly, with every
+block output known, the ``ID`` read correct and the same two page buffer
+readies unknown from cycle 224 (`Page buffer readies after reset`_). They
+settled after five runs of about 120 s and 940 MB each, with every replayed
+output starting at X.
 
 Every tool process is limited to ``NETLIST_MEMORY_GB`` of address space (6 by
 default), so that a netlist too large for the machine fails its check instead
@@ -2042,177 +1970,48 @@ one-bit outputs named idle, room, busy, done or start. Its other inputs are
 held at 0, or at X where named in ``--x-inputs`` (for example request fields
 that come from another unit's unreset flops).
 
-Unknown page buffer readies
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Page buffer readies after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the minimal netlist of commit a3efed9, ``u_page_buffer.pb_rp_vq_ready``
-and ``pb_rp_commit_ready`` are known for 223 cycles after reset and X from
-cycle 224 to the end. Cycle 224 is the first in which the pool's
-initialization no longer holds both at 0. The X comes from the gates, not from
-the RTL.
+The page buffer's readies to the parser (``pb_rp_vq_ready`` and
+``pb_rp_commit_ready``) compare no field of a request that comes from
+unreset flops. ``vq_ready`` depends only on ``open`` and the query buffer's
+count, and ``commit_ready`` compares the commit's bank only with that of a
+flush. A ready that compares a requester's bank with other requests is known
+in the RTL, but synthesis can turn it into a choice on one bit of the
+requester's own flow, whose two terms are both 1 when no other request is
+valid. That bit comes from parser flops without reset that no frame has
+written yet, and the cell models give X for ``x | !x``, so the netlist's
+ready goes unknown once the pool's initialization stops holding it at 0
+(cycle 224). In the minimal netlist of a3efed9, whose readies compared banks,
+``pb_rp_vq_ready`` was an ``AND2x2`` of ``open`` and an ``OA211x2`` whose
+``A1`` and ``A2`` were ``AND3x1`` terms of ``rp_pb_vq_flow[1]`` and of its
+inverse, and ``pb_rp_commit_ready`` went the same way through
+``rp_pb_commit[35]`` (``commit.flow[1]``). The X reached no block output and
+would not exist in silicon, where the flow bit has a value.
 
-- The RTL stays known. ``hfh_pool_valid`` of a3efed9 and of this tree, run
-  alone in Icarus from X with every request valid low, every flow, slot, bank
-  and commit field at X and ``hold`` released in cycle 224, keeps every ready
-  and response valid known in the 1,000 cycles after reset. Icarus does not
-  compile the page buffer or ``hfh_top``, so the module ran alone, and this
-  tree's version ran from a copy with its two named assignment patterns
-  written out by field.
-- In the netlist, synthesis turned the bank comparisons of a3efed9's readies
-  (such as ``!(vchk_valid && (vchk_bank == vq_bank))``) into a choice on one
-  bit of the requester's own flow. ``pb_rp_vq_ready`` is an ``AND2x2`` of
-  ``open`` and net ``_027842_``, an ``OA211x2`` whose ``A1`` and ``A2`` are
-  ``AND3x1`` terms of ``rp_pb_vq_flow[1]`` and of its inverse. With no other
-  request valid both terms are 1 whatever the bit, but ``rp_pb_vq_flow``
-  comes from parser flops without reset that no frame has written yet, and
-  the cell models give X for ``x | !x``. ``pb_rp_commit_ready`` goes the same
-  way through net ``_027864_``, an ``OA21x2`` of two ``OA211x2`` terms of
-  ``rp_pb_commit[35]`` (``commit.flow[1]``) and of its inverse.
-
-The default netlist of a3efed9, checked in three partitions, has the same two
-readies unknown from cycle 224 and every other control output of its 14 kept
-units known. The check settled after seven runs of 93 to 197 s (at most
-958 MB) following compiles of at most 70 s and 2,738 MB. An earlier version
-that started every replay at X and split the units by size alone needed 12
-runs, and ended with the same recordings of all 14 units in every cycle. The X does not reach any block output and would not exist in
-silicon, where the flow bit has a value.
-
-This tree no longer has the split. ``vq_ready`` depends only on ``open`` and
-the query buffer's count, and ``commit_ready`` compares the commit's bank only
-with that of a flush. We synthesized this tree's page buffer alone with the
-unit flow (``HFH_UNIT=hfh_page_buffer HFH_BUILD=minimal``, which builds it
-with ``ARRAY_BANKS 4`` and ``ARRAY_PAGES 256``, 74,199 cells) and ran its
-reset check with the request fields of every client at X::
+The page buffer synthesized alone with the unit flow
+(``HFH_UNIT=hfh_page_buffer HFH_BUILD=minimal``, which builds it with
+``ARRAY_BANKS 4`` and ``ARRAY_PAGES 256``, 74,199 cells) keeps all 15 control
+outputs known in the 1,000 cycles after reset with the request fields of
+every client at X::
 
     syn/netlist/netlist_sim.py <netlist> --steps reset --x-inputs \
       fr_pb_wr,dm_pb_rd_addr,rp_pb_wr,rp_pb_vq_flow,rp_pb_vq_slot,rp_pb_commit,\
     pl_pb_vchk_flow,pl_pb_vchk_slot,pl_pb_rd_addr,regs_pb_sweep_fmt,regs_pb_flush_fmt
 
-All 15 control outputs stayed known in the 1,000 cycles after reset. Its
-``pb_rp_commit_ready`` is an ``AND2x2`` of ``open`` and an ``OR3x1`` of the
-inverted flush state flop ``u_flush.state[5]`` and the two bank ``XOR2x2``
-terms, so the flush's reset state decides it. The same check on the page
-buffer of the a3efed9 minimal netlist (``--module``) fails on the two readies
-from cycle 222, as the connected run does. We made no RTL change for it.
+Its ``pb_rp_commit_ready`` is an ``AND2x2`` of ``open`` and an ``OR3x1`` of
+the inverted flush state flop ``u_flush.state[5]`` and the two bank
+``XOR2x2`` terms, so the flush's reset state decides it.
 
-The default netlist of this tree's commit 09bcf66 (660,752 cells) passes the
-whole reset check in three partitions (``make netlist-sim BUILDS=default
-NETLIST_STEPS=reset``). Every block control output and all 66 control
-outputs of its 14 kept units were known in each of the 1,000 cycles after
-reset, and the ``ID`` read returned its value. The compiles took 32 to 35 s
-and at most 2,791 MB, and the check settled after seven runs of 85 to 167 s
-and at most 980 MB. Its ``pb_rp_commit_ready`` and ``pb_rp_vq_ready`` have
-the structure of the unit netlist above. The minimal netlist of 09bcf66 was
-not yet synthesized, and the top-level test did not run on either.
+Unit netlists
+~~~~~~~~~~~~~
 
-Results
-~~~~~~~
-
-The results of this tree's netlists are in the README. The figures below are
-from the earlier method (one Verilator library per unit, reset check of the
-block outputs only) on the netlists of commit ebeca1c.
-
-We ran ``make netlist-sim BUILDS=default NETLIST_DIR=<make synth folder>`` on
-the default build's netlist of this release (685,717 cells, 198 of them
-macros), and the reset check alone (``syn/netlist/netlist_sim.py <netlist>
---steps reset``) on the minimal build's netlist (509,922 cells, 170 of them
-macros). Only the minimal build's reset check passed on a whole netlist.
-
-- Minimal build, reset from X: passed. Every listed control output was known
-  in each of the 1,000 cycles after reset, and the ID read returned its
-  value. The compile took 94 s and 5,323 MB, and the 1,000 cycles 347 s and
-  1,911 MB (about 3 cycles a second).
-- Default build, reset from X: ``iverilog`` ran out of its 6 GB after 215 s of
-  compiling (6,135 MB resident). At the 10 KB per cell of the units below, it
-  needs about 7 GB.
-- Default build, top-level test (``comp_mixed``): the first unit library,
-  the compressor (60,360 cells), took 479 s and 1,434 MB to build. At that rate the 14
-  libraries take about 90 minutes on two jobs before the testbench is built,
-  and we stopped the run there. From the demapper's rate below we estimate
-  about 100 cycles a second for the whole netlist, so the test itself would
-  take minutes.
-- Minimal build, top-level test: not run, because its libraries would take
-  about 65 minutes to build at the same rate.
-
-Each kept unit of the default build's netlist then went through the reset
-check on its own (``syn/netlist/netlist_sim.py <netlist> --module <unit>
---steps reset``). Its inputs other than clock and reset are held at zero, so
-this covers every unit's reset tree but not an X that one unit passes to
-another after reset. Every unit passed. The timing unit has no output that the
-name rule counts as control.
-
-.. list-table:: Reset from X of each kept unit, default build netlist
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Control outputs
-     - Compile
-     - 1,000 cycles
-   * - ``hfh_dl_transmit``
-     - 147,037
-     - 3
-     - 42 s, 1,495 MB
-     - 123 s, 530 MB
-   * - ``hfh_page_buffer``
-     - 139,786
-     - 15
-     - 52 s, 1,409 MB
-     - 112 s, 487 MB
-   * - ``hfh_ul_demapper``
-     - 64,766
-     - 8
-     - 12 s, 657 MB
-     - 33 s, 238 MB
-   * - ``hfh_regs``
-     - 61,290
-     - 4
-     - 31 s, 756 MB
-     - 113 s, 284 MB
-   * - ``hfh_bfp_compress``
-     - 60,360
-     - 4
-     - 23 s, 654 MB
-     - 71 s, 240 MB
-   * - ``hfh_rx_parser``
-     - 58,011
-     - 6
-     - 6 s, 603 MB
-     - 28 s, 217 MB
-   * - ``hfh_tx_scheduler``
-     - 47,293
-     - 2
-     - 6 s, 540 MB
-     - 34 s, 199 MB
-   * - ``hfh_ul_packetizer``
-     - 24,538
-     - 5
-     - 4 s, 279 MB
-     - 17 s, 101 MB
-   * - ``hfh_cw_tunnel``
-     - 23,960
-     - 3
-     - 11 s, 307 MB
-     - 47 s, 114 MB
-   * - ``hfh_cpri_rx_framer``, each of four
-     - 13,296 to 13,423
-     - 4
-     - 3 to 5 s, 151 MB
-     - 14 to 21 s, 54 MB
-   * - ``hfh_timing``
-     - 5,100
-     - 0
-     - 1 s, 86 MB
-     - 2 s, 32 MB
-
-The top-level test has run on no netlist. The units' own testbenches stand in
-for it on unit netlists from the unit flow, below.
-
-We ran the checks on unit netlists from the unit flow with two jobs on the
-shared machine, so the times depend on its load. The script ran the first test
-of each unit folder, and the folder's other tests ran on the same build. Every
-run passed. The framer was synthesized with ``PORT = 2``, the value its
-testbench uses.
+The results of both builds' whole netlists are in the README. The units'
+own testbenches also run on unit netlists from the unit flow. The script runs
+the first test of each unit folder, and the folder's other tests run on the
+same build. The framer was synthesized with ``PORT = 2``, the value its
+testbench uses. The times come from two jobs on a shared machine.
 
 .. list-table:: Unit netlists (``syn/netlist/netlist_sim.py``)
    :header-rows: 1
@@ -2243,15 +2042,15 @@ testbench uses.
      - 544 s, verilation 1,427 MB
      - 18 of 18
 
-Verilator ran the demapper's netlist at about 1,000 cycles a second, with the
-C++ compiled at ``-O0``. Icarus
-takes about 10 KB per cell to compile and 4 KB per cell to run, and Verilator
+Verilator runs the demapper's netlist at about 1,000 cycles a second, with
+the C++ compiled at ``-O0``. Icarus takes about 10 KB per cell to compile and 4 KB per cell to run, and Verilator
 about 22 KB per cell to verilate.
 
 Layout
 ------
 
-The whole block synthesizes to about 800,000 cells, far beyond what the
+The whole block synthesizes to about 670,000 cells in the default build,
+far beyond what the
 OpenROAD flow routes on the machines we use, so ``make pnr`` lays out every
 unit of ``hfh_top`` on its own with the stock flow on ASAP7. All units share
 one flow configuration (``syn/pnr/config.mk``) and one SDC
@@ -2263,17 +2062,18 @@ out one unit in every build of ``BUILDS`` that contains it, and
 section or corner.
 
 A unit is closed when every net is routed, the detailed router ends with no
-DRC violation, and neither setup nor hold slack is negative at the slow (WC)
-or the fast (BC) corner, at the 2,993 ps clock. Every unit is placed at 40%
-utilization with a 2 um halo around its macros, except the packetizer and the
-frame buffer. The frame buffer gets 25% and a 4 um halo. The packetizer gets
+DRC violation, and no setup, hold, recovery or removal slack is negative at
+the slow (WC) or the fast (BC) corner, at the 2,993 ps clock. Every unit is
+placed at 40% utilization with a 2 um halo around its macros, except the
+packetizer and the frame buffer. The frame buffer gets 20% and a 6 um halo,
+which leave no short row pocket between two macros. The packetizer gets
 25% in a core 2.4 times as tall as it is wide, and ``syn/pnr/macro_columns.tcl``
 stands its 16 macros in one column at each side edge, with the pin edge
 towards the core and the pins on the routing tracks. Rows are cut back 10 um
 beside a column and 1 um above and below each macro, and the ports are placed
-on the top and bottom edges. No cell then sits between two macros, which is
-where clock-tree synthesis could not legalize its buffers when the macro
-placer chose the positions. A replicated unit (framer, mapper) is laid out
+on the top and bottom edges. No cell then sits between two macros, where
+clock-tree synthesis cannot legalize its buffers in the gaps that the macro
+placer leaves. A replicated unit (framer, mapper) is laid out
 once. Units without a build parameter give the same netlist in both builds
 and are laid out once, under the default build. The register block, the
 receive parser and the playout take build parameters and are laid out in both
@@ -2285,10 +2085,10 @@ Port delays
 Every port has its own minimum and maximum delay. They refer to the clock at
 one of the unit's own flops (``-reference_pin``), because the neighbouring
 units hang on the same balanced tree, so their flops are taken to see this
-unit's insertion delay at each corner once the clocks propagate. An earlier
-SDC referred them to a virtual clock with 80 ps of latency. The flow drops
-that latency when it propagates every clock, and inputs into macros then
-failed hold by the whole insertion delay.
+unit's insertion delay at each corner once the clocks propagate. A virtual
+clock with a fixed latency would not do, because the flow drops that latency
+when it propagates every clock, and inputs into macros would then fail hold
+by the whole insertion delay.
 
 .. list-table::
    :header-rows: 1
@@ -2390,77 +2190,13 @@ stage of the full size.
      - both
      - 48,352
      - f9c7df5
+   * - ``hfh_playout``
+     - default
+     - 123,529
+     - 95b954a
 
-The playout and the minimal build's register block, parser and playout were
-not synthesized on their own.
+The minimal build's register block, parser and playout were not synthesized
+on their own.
 
-Results
-~~~~~~~
-
-Figures from ``make pnr UNIT=<unit>`` as ``syn/pnr/pnr_report.py`` printed
-them. The run time is the sum of the flow's steps, synthesis included, on a
-machine shared with other jobs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Size
-     - Setup slack WC / BC (ps)
-     - Hold slack WC / BC (ps)
-     - TNS (ps)
-     - Cell area (um2)
-     - Utilization
-     - DRC
-     - RTL commit
-     - Run time (min)
-   * - ``hfh_cpri_tx_mapper``
-     - both
-     - full
-     - +244.4 / +752.4
-     - +23.0 / +14.9
-     - 0
-     - 530.8
-     - 45.8%
-     - 0
-     - ebeca1c
-     - 143
-   * - ``hfh_timing``
-     - both
-     - full
-     - +1,160.3 / +1,518.2
-     - +21.9 / +10.5
-     - 0
-     - 776.5
-     - 45.3%
-     - 0
-     - ebeca1c
-     - 148
-
-Units past 40,000 cells were not laid out, because none has a size parameter
-that brings it under the limit while keeping its macros and stages:
-
-- ``hfh_ul_demapper`` has its two lanes fixed by the appender, which joins
-  exactly one piece from each lane per cycle.
-- ``hfh_regs``, ``hfh_rx_parser`` and ``hfh_tx_scheduler`` are sized by the
-  64 flows of ``hfh_pkg``, which every port of theirs carries.
-- ``hfh_bfp_compress`` is sized by its 12-sample block datapath, which has one
-  lane already.
-- ``hfh_page_buffer`` has bank and page count parameters (``ARRAY_BANKS``,
-  ``ARRAY_PAGES``, full size by default). Four banks and 256 pages still give
-  77,703 cells, so most of the pool's logic does not scale with the banks.
-
-The other units under the limit did not reach a result:
-
-- ``hfh_dl_frame_buffer`` stopped at clock-tree synthesis after 90 minutes.
-  Its write data go from the ports through a two-way multiplexer straight
-  into the macros. After clock-tree synthesis 1,316 macro data inputs failed
-  hold by up to 246 ps against the 80 ps of launch latency that the port
-  delays assume, and the repair reached the resizer's buffer limit
-  (``RSZ-0060``) after 1,715 hold buffers. A second attempt was not run.
-- ``hfh_ul_packetizer`` (with the wider floorplan above), ``hfh_cw_tunnel_ul``
-  and ``hfh_cw_tunnel_dl`` were stopped during placement, because they could
-  not finish in the time left.
-- ``hfh_cpri_rx_framer`` was stopped in its first detailed-routing pass, with
-  no violation reported so far.
+The layout results per unit, and the reduced sizes with the reasons for
+them, are in the README.
