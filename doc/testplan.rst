@@ -104,7 +104,7 @@ that port within the last 16 BFs.
      - ``dl_tlast_sweep``
    * - ``cp_dl_table_switch_traffic``
      - a port flips to the new downlink table copy while it has commits
-     - none yet
+     - ``dl_switch_one``, ``dl_switch_all``
    * - ``cp_dl_rfn_wrap``
      - a transmit port wraps Z from 149 to 0 and the radio frame number from
        4,095 to 0 while it has commits
@@ -535,16 +535,14 @@ instead of on a radio frame start seen at 4,095, which only a port running
 through all of that radio frame could reach.
 
 ``ul_rfn_wrap_frame`` simulates 3,368,066 cycles, and the testbench's cycle
-watchdog (``cycle_limit`` in ``hfh_env``) fails it at 3,500,000. We profiled
-the earlier version of the test (three flows at N = 1 on an option-3 port)
-with ``perf``. During traffic the design's model took about 90% of the time
-and the testbench classes under a tenth, but the scoreboard's end-of-test count of
-messages sure to be late compared every sent message with every other (about
-116,000 messages) and had not finished after the simulation itself was done.
-The count now sorts the messages once and sums their bytes in a tree by
-deadline rank. For the run of both folders below, a build that also ran the
-old double loop on every test of fewer than 20,000 messages found the two
-counts equal in all of them.
+watchdog (``cycle_limit`` in ``hfh_env``) fails it at 3,500,000. A ``perf``
+profile of a shorter variant puts about 90% of the time during traffic in the
+design's model. The scoreboard's
+end-of-test count of messages sure to be late sorts the messages once and sums
+their bytes in a tree by deadline rank, because comparing every sent message
+with every other takes longer than the simulation at about 116,000 messages.
+The sorted count equals the pairwise one on every test of the ``ul`` and
+``dl`` folders with fewer than 20,000 messages.
 
 The runs below were made on a machine shared with other jobs (load average
 about 30 on 8 cores), so the wall times are two to three times the CPU times.
@@ -562,40 +560,22 @@ about 30 on 8 cores), so the wall times are two to three times the CPU times.
    * - ``cp_dl_rfn_wrap`` in ``dl_z_wrap`` (seed 16)
      - the same coverage build
      - 2 hits, one per port
-   * - earlier ``ul_rfn_wrap_frame``, non-coverage build
-     - the test binary run alone
-     - the late count still running at 715 s wall and 287 s CPU, when the
-       run was stopped
    * - ``ul_rfn_wrap_frame``, non-coverage build
-     - ``python3 dv/run_tests.py dv/top/ul dv/top/dl --jobs 2``
-     - passes, 354 s wall, 133 s CPU
-   * - the same, as committed
      - ``python3 dv/run_tests.py dv/top/ul --only ul_rfn_wrap_frame
        --jobs 2``
      - passes, 181 s wall, 141 s CPU
    * - ``ul_rfn_wrap_frame``, coverage build
      - the coverage build above, test run alone
      - passes, 922 s wall, 354 s CPU, so at this load the runner's 900 s
-       wall-clock limit would have stopped it
-   * - ``dv/top/ul`` and ``dv/top/dl`` whole
-     - ``python3 dv/run_tests.py dv/top/ul dv/top/dl --jobs 2``
-     - 2,192 s on 2 jobs, 92 of 93 pass. ``dl_switch_move`` (seed 27), which
-       simulates three radio frames, reached the 900 s wall-clock limit. Run
-       alone from the same binary it passes in 1,209 s wall and 461 s CPU
-   * - ``dv/top/cw``, ``dv/top/comp`` and ``dv/top/duplex`` whole, as
-       committed
-     - ``python3 dv/run_tests.py dv/top/cw dv/top/comp dv/top/duplex
-       --jobs 2``
-     - 1,811 s on 2 jobs, 56 pass and ``cw_ul_concat`` fails as listed in
-       the known failures
+       wall-clock limit would stop it
 
 Long tests
 ----------
 
 Five tests simulate a whole radio frame (3,340,800 cycles) or more, and they
 took 1,363 s of the 2,269 s that the top-level tests ran in the CI run at
-95558bb. We looked for waits that could start nearer their event and found
-none, because in each test the radio frame is the event itself:
+95558bb. None of their waits can start nearer its event, because in each test
+the radio frame is the event itself:
 
 * ``dl_switch_one`` and ``dl_switch_all`` have the switch accepted about 25
   BFs after local time locks, and each port flips at its first boundary, 60 +
@@ -700,116 +680,24 @@ test fails.
        subchannels, which fills 98.9% of the line
      - 4 KB
 
-Results
--------
+Running the receive backlog tests
+---------------------------------
 
-Before the RTL fixes, ``ul_ring_protect_opt1`` (data of later BFs in the N = 8
-flows after a stall), ``ul_deadline_first_beat`` (``DEADLINE`` read 0),
-``ul_reset_in_bf`` (``PORTn_SEQUENCE`` read 3), ``ul_option_change_flows_on``
-(sequence numbers restarted at 0), ``cw_renumber_lost`` (``CW0_LOST``
-unchanged) and ``reg_compressed_refusal`` (no ``PSLVERR``) failed, and the
-others passed. With the fixes every one of them passes in ``make test``.
-
-``duplex_renumber`` (seed 8), ``comp_options`` (seed 1) and
-``cw_window_renumber`` (seed 1) pass on the present RTL, each run alone with
-``python3 dv/run_tests.py dv/top/<folder> --only <test>``, and the other
-tests of their three folders passed again after them. Each runs in under
-20 s of wall time. They needed changes to the downlink models that other
-folders share, so the ``dl`` folder was run again too.
-
-The receive-rate figures below come from ``python3 dv/run_tests.py
-dv/top/dl --only <test>`` and ``dv/top/cw --only <test>`` on seed 1. The
-three tests of the minimal build fail on this RTL and are listed as known
-failures. Their growth was also measured over the whole run by giving the
-simulation ``+RX_CUT=100000000``, which moves the 64 KB stop out of reach.
-To check the test itself, ``rx_rate_sixteen_flows`` was run with
-``+RX_FLOWS=5 +RX_BFS=300``, five flows that the present parser keeps up
-with. It passed with all 1,500 messages accepted, 1,469 BFs compared and no
-backlog. With seven flows (``+RX_FLOWS=7 +RX_BFS=600``) the backlog grew to
-13,860 bytes and messages went late.
-
-.. list-table:: Receive backlog
-   :header-rows: 1
-
-   * - Test
-     - Maximum backlog
-     - Notes
-   * - ``rx_rate_min_frames``
-     - over 64 KB, stopped after 2,060 frames
-     - in the first 4,490 cycles the block took 342 frames, one per 13
-       cycles against one per 4.5 on the line. Over the whole run the backlog was 39,480 bytes at the end
-       of the first tenth and 256,740 bytes at the end, growing in every
-       tenth, and 9,684 of the 10,000 messages went late
-   * - ``rx_rate_min_frames_three``
-     - over 64 KB, stopped after 1,722 frames
-     - 6,152 bytes in the first tenth of the run and 5 to 8 KB more in
-       each later tenth. 556 of the 5,166 messages were accepted and the
-       rest went late
-   * - ``rx_rate_sixteen_flows``
-     - over 64 KB, stopped after 208 BFs
-     - the backlog grows by about 520 bytes per BF (15,540 bytes after
-       30 BFs) until the messages go late. Over 300 BFs it reached
-       85,740 bytes
-   * - ``rx_rate_short_messages``
-     - 4,538 bytes
-     -
-   * - ``rx_rate_cw``
-     - 266 bytes
-     - within 4 KB
-   * - ``rx_rate_cw_option1``
-     - 2,650 bytes
-     - within 4 KB. The four messages hold the parser about 264 cycles and
-       the ingress FIFO takes 2 KB of the IQ behind them
-   * - ``rx_rate_full_load``
-     - 64 bytes
-     - within 4 KB, line busy for 99.5% of the run
-   * - ``rx_rate_min_frames_three_map``
-     - 18,932 bytes at the end of the 10,000 frames
-     - growing in every tenth of the run (8,160 bytes in the first half),
-       and 84 of the 30,000 messages went late
-   * - ``rx_rate_random_groups``, seeds 1 to 5
-     - 18 bytes on every seed, at the middle and at the end
-     - 28 to 48 flows, four seeds with short messages only, up to 1,463
-       bytes per BF in frames of two (90% of the line). Every message was
-       accepted and every sample compared, in 28 to 45 s of CPU time per
-       seed (4,000 BFs)
-
-The random configurations are drawn from the seed alone, so a seed that
-fails can be run again as it was. The whole configuration is printed at the
-start of the log.
+The backlog figures are in the README ("Measured results"). The random
+configurations of ``rx_rate_random_groups`` are drawn from the seed alone, so
+a seed that fails can be run again as it was, and the whole configuration is
+printed at the start of the log. ``+RX_CUT=<bytes>`` moves the 64 KB stop, so
+that a growing backlog can be followed over the whole run
+(``+RX_CUT=100000000``). ``+RX_FLOWS=<flows>`` and ``+RX_BFS=<BFs>`` run
+``rx_rate_sixteen_flows`` with fewer flows or BFs, which checks the test
+itself on a load that the parser keeps up with.
 
 Renumbering in flight
 ---------------------
 
-``dl_renumber_inflight`` (seeds 32 and 33) and ``dl_renumber_inflight_half``
-(seed 32) pass, and ``dl_renumber_inflight_resync`` (seed 34) fails and is
-listed as a known failure. The figures come from ``python3 dv/run_tests.py
-dv/top/dl --jobs 2 --only <test>``, and the half-load and resynchronization
-runs used the model that this command built. None of the runs had a receive
-backlog.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-   * - ``dl_renumber_inflight``, seeds 32 and 33
-     - every counter matched the model and no container held samples of a
-       message never sent. 35 s of CPU time each
-   * - ``dl_renumber_inflight_half``, seed 32
-     - the same, in 16 s of CPU time
-   * - ``dl_renumber_inflight_resync``, seed 34
-     - no foreign samples, but ``FLOW_BUSY`` of every flow clears only about
-       7,900 cycles after each pulse, because the flush frees the 56 flows
-       one at a time, and the pulses come 80 BFs apart. Fewer than a third
-       of the messages of port 3's flows played (1,324 to 1,330 of 4,180),
-       and ``CNT_DL_SEQUENCE`` read 72 on flows where the model expected
-       1,397 or more. 67 s of CPU time
-
-Before the fix, the first three stopped on ``a_commit_over_mapped_page``
-about 750 cycles after a renumbering, at a commit of a message looked up
-after the pulse whose rows the page buffer had dropped while its flow was
-being freed, and the half-load run played samples of no message sent.
+``dl_renumber_inflight`` (seeds 32 and 33), ``dl_renumber_inflight_half``
+(seed 32) and ``dl_renumber_inflight_resync`` (seed 34) pass in ``make test``
+(CI run at 7581a15). ``+RX_FLOWS=<flows>`` runs them with fewer flows.
 
 Renumbering swept over the BF
 -----------------------------
@@ -828,127 +716,14 @@ adds p times the given cycles to every offset of port p.
 it, with the cycle its frame was queued, its ``tlast`` and the begin of its
 BF, and every change of the flow's counters. The counters are read without
 pause, so a step's write can end a few cycles later than without the trace.
-The model was built with
-``python3 dv/run_tests.py dv/top/dl --jobs 2 --only dl_option_sweep``, and
-the seeds of the other sweeps in ``tests.txt`` were then run from that
-binary, two at a time, on a machine loaded to about 20 on 8 cores.
-``dl_offset_sweep_spread`` was run with ``--only dl_offset_sweep_spread``. A run that continued past an
-assertion was given ``+verilator+error+limit+1000``.
+A run that should continue past an assertion takes
+``+verilator+error+limit+1000``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test and seeds
-     - Result
-   * - ``dl_option_sweep``, seeds 1 and 2
-     - pass, every BF and counter as the model, 8 s of CPU time each
-   * - ``dl_offset_sweep``, seeds 1 to 4
-     - all 88 steps run without an assertion, then fail on ``LATE`` of 9
-       to 21 flows, each short by 1 to 8 messages, 16 to 18 s of CPU time
-   * - ``dl_offset_sweep_spread``, seeds 1, 3 and 4
-     - all 88 steps run without an assertion, then fail on ``LATE`` of 17
-       to 22 flows, each short by 1 to 10 messages, 16 to 18 s of CPU time
-   * - ``dl_offset_sweep_spread``, seed 2
-     - stops on ``a_keeps_up`` at step 53
-   * - ``dl_offset_sweep_pairs``, seeds 1 and 2
-     - stop on ``a_keeps_up`` at step 71 and step 4
-   * - ``dl_offset_sweep_all``, seeds 1 to 4
-     - stop on ``a_keeps_up`` at step 12, 12, 10 and 11
-   * - ``dl_resync_sweep``, seeds 1 to 4
-     - stop on ``a_keeps_up`` at step 3, 3, 2 and 2
-
-The eleven runs that stop on the assertion all stop in the same way. A port begins the last BF of its
-old numbering about 30 cycles after the write or pulse, and 2 to 6 cycles
-later, once the new numbering has taken effect, the first BF of the new one.
-The playout then prepares two BFs for the port within those cycles, and its
-checker reports ``playout fell a BF behind`` within 40 cycles of the write.
-
-The table gives the runs on commit 09bcf66. After the playout's fix for a
-BF start that replaces a waiting preparation ("Port renumbering" in
-``doc/interface.rst``) and with the fast flush, no sweep
-stops on ``a_keeps_up``. ``dl_option_sweep``, ``dl_resync_sweep`` and
-``dl_offset_sweep_all`` seeds 1, 2 and 4 pass. ``dl_offset_sweep:2`` and
-``dl_offset_sweep_pairs`` seeds 1 and 2 stop on ``a_commit_over_mapped_page``
-(the README's known issues). ``dl_offset_sweep_all:3`` ended one flow short of
-``LATE``. The other seeds of ``dl_offset_sweep`` and ``dl_offset_sweep_spread`` ended with
-far fewer ``LATE`` than the model expected, ``SEQUENCE`` counted instead, and
-about 100 of 619 messages played per flow. `Steps paced by the line`_ traces
-these runs and gives the results since.
-
-.. list-table:: Failing steps
-   :header-rows: 1
-
-   * - Run
-     - Renumbering
-     - Assertion
-   * - ``dl_offset_sweep_spread`` seed 2, ``+SWEEP_FIRST=53
-       +SWEEP_STEPS=1``
-     - ``TX_OFFSET`` of port 1 from 1,239 to 633, the move of the reported
-       1,210 to 604, the write ending in cycle 4,441, 57 cycles after the
-       start of BF 200/0/13. Ports 0, 2 and 3 stay at 604, 1,268 and 1,297
-     - ``g_port[1].a_keeps_up`` in cycle 4,474
-   * - ``dl_offset_sweep_pairs`` seed 2, ``+SWEEP_FIRST=4 +SWEEP_STEPS=1``
-     - ``TX_OFFSET`` of port 0 from 1,998 to 3,340,799, the write ending in
-       cycle 4,416, 56 cycles after the start of BF 200/0/4. The new BFs
-       start 2 cycles later in the BF than the old ones
-     - ``g_port[0].a_keeps_up`` in cycle 4,449
-   * - ``dl_offset_sweep_pairs`` seed 1, step 71
-     - the same move of port 3, ending in cycle 74,712, 56 cycles after the
-       start of BF 200/3/44
-     - ``g_port[3].a_keeps_up`` in cycle 74,745
-   * - ``dl_offset_sweep_all`` seed 1, step 12
-     - ports 0 and 2 from 604 to 1,210 and ports 1 and 3 from 1,210 to 604,
-       in writes ending in cycles 115,247 to 115,256. Port 1's ends 57
-       cycles after the start of its BF 200/5/7
-     - ``g_port[1].a_keeps_up`` in cycle 115,283
-   * - ``dl_resync_sweep`` seed 1, ``+SWEEP_FIRST=3 +SWEEP_STEPS=1``
-     - a pulse off schedule in cycle 4,455, 57 cycles after the start of
-       port 2's BF 200/0/13 (``TX_OFFSET`` 1,253), whose new BFs begin 35
-       cycles after the pulse
-     - ``g_port[2].a_keeps_up`` in cycle 4,490
-
-The reported case, one port moved from 1,210 to 604, ran at every cycle of
-the BF in both directions in ``dl_offset_sweep`` seeds 1 to 4, where every
-port sits at 1,210 or 604, and never fired, also with the write ending 56 to
-59 cycles after a BF start in seed 2. It fired with the same move when the
-other three ports were written in the same cycles (``dl_offset_sweep_all``
-seeds 1 to 4, at 56 to 58 cycles), and alone when the other ports begin
-their BFs elsewhere in the BF (``dl_offset_sweep_spread`` seed 2, step 53,
-at 57 cycles), so the other ports' BF starts decide whether a gap of 3
-cycles is too short. In the runs
-that went on past the assertion, no container held a sample that the model
-did not expect. The renumbered port's flows were still being flushed, so its
-BFs could only play zeros, and in ``dl_offset_sweep_pairs`` seed 1 the other
-three ports went on playing their messages correctly for the remaining 16
-steps. A jump never leaves the renumbered port with stored messages, so we
-cannot say which data a port that fell behind would send in other cases.
-
-The two runs that went on to the end, ``dl_offset_sweep_pairs`` and
-``dl_offset_sweep_all`` seed 1 with ``+verilator+error+limit+1000``, also
-failed their counter checks, and these were not traced. In the first,
-``LOST`` of every flow read 686 to 708 where the model expected at least
-722 to 876, while the test's own count of accepted messages not played and
-BFs sent empty agreed with it. In the second, 46 flows counted
-``SEQUENCE`` 30 or 66 where the model expected no window failure, and 47
-flows counted ``LATE`` 0 or 1 where it expected 1 to 7. Part of this may be
-the skipped window check described below. These runs were not repeated.
-
-
-On commit 09bcf66, ``dl_offset_sweep`` and the spread sweeps that reach the end failed on
-``LATE`` alone. After a jump forward by 7 BFs,
-a message sent for the old numbering reaches the parser while its flow is
-being flushed, with ``tlast`` after the start of BF a-2 in the new numbering,
-so the specification makes it late. With ``+SWEEP_STEPS=4 +SWEEP_SHOW=41``
-on seed 1, port 3 moves from 1,210 to 604 in a write ending in cycle 7,232,
-and the messages of flow 41 for BFs 200/0/57 to 59 have ``tlast`` in cycles
-7,433, 7,590 and 7,658, 30, 100 and 81 cycles after the start of their BF
-a-2. ``FLOW_BUSY`` cleared in cycle 7,808. The flow counted ``LATE`` 2 and
-the model expected 3, and nine other flows of ports 1 to 3 were short by
-one or two. With ``+SWEEP_TAIL=300`` the traffic ran on for more than a
-ring lap, and no slot played a stale sample or counted ``DUPLICATE``, so the
-message was dropped without a count rather than stored. The total counted
-for each flow stayed within the messages that may have been accepted while
-their flow was being flushed.
+Every seed of the sweeps in ``tests.txt`` passes in ``make test`` (CI run at
+7581a15). A message sent for the old numbering can reach the parser while its
+flow is being flushed, with ``tlast`` after the start of its BF a-2 in the new
+numbering. The specification makes it late, and the flush may drop it without
+a count, so the sweeps accept either.
 
 A step is run alone from the binary that the runner builds, for example
 ``build/test/dv/top/dl/obj/sim +SUITE=dl +TEST=dl_offset_sweep_pairs +SEED=2
@@ -957,128 +732,25 @@ A step is run alone from the binary that the runner builds, for example
 Steps paced by the line
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-With the fast flush a ``dl_offset_sweep`` step took about 500 cycles. A
-forward jump of 7 BFs makes the sender catch up at once on the 7 BFs that
+A forward jump of 7 BFs makes the sender catch up at once on the 7 BFs that
 each of the port's 13 flows skipped, about 30 minimum frames or 136 cycles of
-the line on top of the 89% that the flows use. Half of the steps jump
-forward, so the sender offered more than the line carries and the line's
-queue grew from step to step. The block had no backlog, because the frames
-waited before the MAC. By step 26 of ``dl_offset_sweep`` seed 4 a frame spent
-about 930 cycles on the line, more than the lead of 12 BFs, and from then on
-most messages reached the block after their BF a-2 had begun.
+the line on top of the 89% that the flows use. Steps started one flush time
+apart (about 500 cycles) would make the line's queue grow from step to step,
+because half of the steps jump forward. The block would show no backlog,
+because the frames wait before the MAC, but with ``+SWEEP_LINE=1000`` a frame
+of ``dl_offset_sweep`` seed 4 spends about 930 cycles on the line by step 26,
+more than the lead of 12 BFs, and from then on most messages reach the block
+after their BF a-2 has begun. A step therefore begins only when the line holds
+at most two BFs of queued frames, which spaces the steps of
+``dl_offset_sweep`` about 950 cycles apart.
 
-Late messages leave a flow's highest accepted number A behind. Those up to
-16 numbers past A count ``LATE``. From the 17th on the window check, which
-comes first in the message checks, fails, so the block counts ``SEQUENCE``
-("Downlink operation" and "Sequence window" in ``doc/interface.rst``). Every
-such message is also late, so the window never restarts. The model gives
-every frame of the line model the wide commit band, so the first commit of
-each flow was uncertain. It then left the flow without a number and skipped
-the window check, and expected ``LATE`` for all of these messages and
-``SEQUENCE`` 0. The block was right. We changed the testbench:
-
-* the model takes the window as uncertain once a commit of unsettled outcome
-  has passed, also before the flow has a known number
-* a step begins only when the line holds at most two BFs of queued frames,
-  which spaces the steps of ``dl_offset_sweep`` about 950 cycles apart
-
-No single step shows the fault, because the queue builds up over about 20
-steps. We traced flow 0 of ``dl_offset_sweep`` seed 4 over the whole run
-with ``+SWEEP_LINE=1000 +SWEEP_TRACE=0``, which keeps the old pacing. Port 0
-jumped back 7 BFs in a write ending in cycle 17,003 (step 24) and forward
-7 BFs in one ending in cycle 19,179 (step 28). The sender restarted at the
-lead after the jump back, so messages 190 to 196 went to BFs 171 to 177,
-which already held messages 183 to 189. The table compares ``tlast`` with
-the start of BF a-2 in the numbering in force when the frame was judged.
-The model's column is its outcome before the change.
-
-.. list-table:: Flow 0 of ``dl_offset_sweep`` seed 4 around step 26
-   :header-rows: 1
-
-   * - Sequence numbers
-     - BFs (200/0/x)
-     - Frames queued in cycles
-     - ``tlast`` against BF a-2
-     - Specification
-     - Model
-     - Block
-   * - 184 to 189
-     - 172 to 177
-     - 16,549 to 16,984
-     - 501 to 570 cycles before
-     - accepted, and A becomes 189
-     - accepted or late
-     - ``ACCEPTED`` for each, played, no ``LOST`` at their BFs
-   * - 190 to 198
-     - 171 to 179
-     - 17,071 to 17,767
-     - 10 to 89 cycles after
-     - late (d of 1 to 9)
-     - late
-     - ``LATE`` for each
-   * - 199 to 203
-     - 180 to 184
-     - 17,854 to 18,202
-     - 10 to 30 cycles before
-     - accepted or late
-     - accepted or late
-     - ``LATE`` for each
-   * - 204
-     - 185
-     - 18,289
-     - 4 cycles after
-     - late
-     - late
-     - ``LATE``
-   * - 205
-     - 186
-     - 18,376
-     - ``tlast`` 2 cycles after the step 28 write
-     - late, or dropped without a count by the flush
-     - accepted, late or early
-     - nothing counted
-   * - 206 to 214
-     - 187 to 195
-     - 18,463 to 19,159
-     - 486 to 587 cycles after
-     - ``SEQUENCE`` (d of 17 to 25)
-     - late
-     - ``SEQUENCE`` for each
-
-Over the run the flow sent 625 messages and counted 174 ``ACCEPTED``, 63
-``LATE``, 367 ``SEQUENCE`` and 10 ``DUPLICATE``, and 125 played. The other flows and runs
-looked the same. ``dl_offset_sweep_all:3`` passes with the model changed
-alone, also at the old pacing, so its missing ``LATE`` was a message that
-the block counted ``SEQUENCE``.
-
-The sweeps below were run with ``python3 dv/run_tests.py dv/top/dl --jobs 2
---only <test>`` at commit 5d57bc4 on a machine loaded to about 15 on 8 cores.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test and seeds
-     - Result
-   * - ``dl_offset_sweep``, seeds 1 and 3
-     - pass. Flow 0 of seed 1 sent 1,057 messages, counted 1,002 ``ACCEPTED``
-       and one ``LATE``, and played 782. 15 to 16 s of CPU time
-   * - ``dl_offset_sweep_spread``, seeds 1 and 4
-     - pass, 20 and 21 s of CPU time
-   * - ``dl_offset_sweep_all``, seeds 1 to 4
-     - pass, steps about 3,700 cycles apart
-   * - ``dl_resync_sweep``, seeds 1 to 4, and ``dl_option_sweep``, seeds 1
-       and 2
-     - pass
-   * - ``dl_offset_sweep``, seeds 2 and 4
-     - stop on ``a_commit_over_mapped_page`` at steps 58 and 35
-   * - ``dl_offset_sweep_spread``, seeds 2 and 3
-     - stop on ``a_commit_over_mapped_page`` at steps 58 and 39
-   * - ``dl_offset_sweep_pairs``, seeds 1 and 2
-     - stop on ``a_commit_over_mapped_page`` at steps 62 and 42
-
-``dl_renumber_inflight`` (seeds 32 and 33), ``dl_renumber_inflight_resync``
-(seed 34), ``dl_renumber_inflight_half`` (seed 32), ``dl_tx_offset`` and
-``dl_resync`` pass with the changed model, and so do the other 39 tests of
-``dv/top/dl`` and the eight of ``dv/top/duplex``. The ``comp`` folder, whose
-tests use the same model, was not run. The runs that stop on the assertion are listed in
-``dv/known_failures.txt``.
+Late messages leave a flow's highest accepted number A behind. Those up to 16
+numbers past A count ``LATE``. From the 17th on the window check, which comes
+first in the message checks, fails, so the block counts ``SEQUENCE``
+("Downlink operation" and "Sequence window" in ``doc/interface.rst``), and
+because each such message is also late, the window never restarts. The model
+takes the window as uncertain once a commit of unsettled outcome has passed,
+also before the flow has a known number. The line model marks every frame as
+queued, so the model gives every frame the wide commit band, settles no window
+outcome in these tests and takes almost every message as possibly late. The
+sweeps' count checks therefore hold but are not exact.
