@@ -248,8 +248,9 @@ module tb;
     $fclose(fd);
   endtask
 
-  // Module functions are inlined at every call, and the two thousand lookups
-  // made the test coroutine 130,000 lines of C++. A class method stays out of line.
+  // The lookup is a class method, which stays out of line. Verilator inlines a
+  // module function at every call, which for two thousand lookups gives a test
+  // coroutine of about 130,000 lines of C++.
   class header_lookup;
     static function int unsigned value(input string name);
       if (!header.exists(name)) begin
