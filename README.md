@@ -260,8 +260,7 @@ mutant copy and its unit's baseline. After `make test COVERAGE=1` the mutants
 are run with `COVERAGE=1` as well, because a plain baseline finds none of the
 instrumented objects in the cache. The runner writes the wall and CPU time of
 every build and test to `build/test/times.json`, and the CPU time is the
-figure to compare on a shared machine. Coverage is not part of CI yet (known
-issues).
+figure to compare on a shared machine. Coverage is not part of CI (known issues).
 
 Verilator inlines a module task or function at every call, so the unit
 testbenches keep their large helpers in class methods, which stay out of
@@ -316,8 +315,8 @@ netlist before placement, with ideal clocks and data pins only.
 - The compression option takes 15,073 um2 of standard cells against a target of 12,000 (`make synth` at 9ac7e02), 7,042 in the compressor and 8,031 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
 - The page buffer, parser, packetizer, register block and scheduler have never closed a layout, and their RTL changed after their last runs, so their reset release has no routed timing.
 - The packetizer's layout (25f1692) was stopped for time in its second detailed-routing pass, after 8,031 violations in the first, nearly all on M1 to M3 among the standard cells. Its routing peaked at 11.7 GB, so a run needs that much free memory.
-- The reduced scheduler (16 flows) and register block (8 flows) met setup and hold at both corners after global routing at 402cfad, and their detailed routing was stopped for time. The register block needs about 13 GB to route, more than one layout run may take here beside other builds, and halving its flows removes only about 1,900 cells.
-- The compressor has no layout run under the present port delays. Its run at b28411e, under the earlier ones, needed 5,373 hold buffers and its routing was stopped unfinished.
+- The reduced scheduler (16 flows) and register block (8 flows) met setup and hold at both corners after global routing at 402cfad, and their detailed routing was stopped for time. The register block needs about 13 GB to route, more than the 9 GB that one layout run may take here beside other builds, and halving its flows removes only about 1,900 cells.
+- The compressor has no layout run under the present port delays. Its run at b28411e, under a virtual clock with 80 ps of latency, needed 5,373 hold buffers and its routing was stopped unfinished.
 - The page buffer, parser and playout have no layout run, and the demapper has no reduced size that keeps every stage. The page buffer is still 77,703 cells at a quarter of its banks and pages, the parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, and the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter.
 - The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
 - The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage and the playout clear in the valid banks are timed only before placement, in the minimal build at 7581a15 (+768.9 ps worst setup slack). The default build's synthesis (9ac7e02) predates the last two.
