@@ -205,6 +205,8 @@ module tb #(
   bit lost_seen[NUM_FLOWS][longint];
   int unsigned lost_count[NUM_FLOWS];
   int unsigned lost_expected[NUM_FLOWS];
+  int unsigned lost_begun[NUM_FLOWS];  // counted by the last BF start of the flow's port
+  int unsigned lost_optional[NUM_FLOWS];  // counted by a preparation that may be dropped
   bf_bits_t expect_bf[NUM_PORTS];
   bit expect_exact[NUM_PORTS];
   bf_bits_t got_bf[NUM_PORTS];
@@ -343,6 +345,7 @@ module tb #(
         if (count_lost && !lost_seen[entry.flow].exists(key)) begin
           lost_seen[entry.flow][key] = 1'b1;
           lost_expected[entry.flow]++;
+          lost_begun[entry.flow]++;
         end
         continue;
       end
@@ -449,6 +452,7 @@ module tb #(
         int unsigned m = mult_of(port);
         if (timed && dut_renumber[port] && port_cfg[port].enable) begin
           jumped[port] = 1'b1;
+          drop_waiting(port);
           forget_lost(port);
         end
         if (port_time[port].bf_start) begin
@@ -501,6 +505,9 @@ module tb #(
 
           // Preparation of BF T+2 starts now and counts its lost messages
           advance(frame, hyper, basic, LEAD);
+          for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+            if (flow_cfg[flow].port == PORT_W'(port)) lost_begun[flow] = 0;
+          end
           void'(model_bf(port, frame, hyper, basic, 1'b1));
 
           // Registers flip the table at the start of BF Z=0, X=0
@@ -772,9 +779,23 @@ module tb #(
     end
   endfunction
 
+  // The preparation that the old numbering's last BF start began may still
+  // wait when the new numbering's first BF starts, and is then dropped
+  // without counting its lost messages. Whether it waits depends on the other
+  // ports' jobs, so those counts may or may not come.
+  function automatic void drop_waiting(int unsigned port);
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (flow_cfg[flow].port == PORT_W'(port)) begin
+        lost_optional[flow] += lost_begun[flow];
+        lost_begun[flow] = 0;
+      end
+    end
+  endfunction
+
   // The timing unit's renumbering event, in the cycle the new numbering
   // applies
   task automatic pulse_renumber(int unsigned port);
+    drop_waiting(port);
     forget_lost(port);
     renumber[port] = 1'b1;
     @(negedge clk);
@@ -859,6 +880,8 @@ module tb #(
       lost_seen[flow].delete();
       lost_count[flow]    = 0;
       lost_expected[flow] = 0;
+      lost_begun[flow]    = 0;
+      lost_optional[flow] = 0;
     end
     clear_seen = 1'b0;
     last_clear = 0;
@@ -877,9 +900,15 @@ module tb #(
     repeat (3 * BF_CYCLES) @(posedge clk);
     if (check_lost) begin
       for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
-        if (lost_count[flow] != lost_expected[flow]) begin
+        if (lost_count[flow] > lost_expected[flow] ||
+            lost_count[flow] + lost_optional[flow] < lost_expected[flow]) begin
           report($sformatf(
-                 "flow %0d lost %0d expected %0d", flow, lost_count[flow], lost_expected[flow]));
+                 "flow %0d lost %0d expected %0d, %0d of them possibly dropped",
+                 flow,
+                 lost_count[flow],
+                 lost_expected[flow],
+                 lost_optional[flow]
+                 ));
         end
       end
     end
