@@ -234,8 +234,9 @@ module tb #(
                                    timed_port_time[port].bf_start;
       end
 
-      // The timing unit gives the BF in progress with a renumbering
-      if (renumber[port]) begin
+      // The timing unit gives the BF in progress with a renumbering, which is
+      // the starting one when the port begins a BF in that cycle
+      if (renumber[port] && !port_time[port].bf_start) begin
         if (x[port] != '0) begin
           port_time[port].x = x[port] - 1'b1;
         end else begin
