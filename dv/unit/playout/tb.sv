@@ -140,6 +140,30 @@ module tb #(
 
   assign dut_renumber = timed ? timed_renumber : renumber;
 
+  // MODEL RANDOM STREAMS
+  // The register file and page buffer models draw from streams of their own.
+  // Every process shares $urandom, and Verilator runs the processes woken by
+  // one clock edge in an order that changes with the build (coverage
+  // instrumentation changes it), so shared draws would give one seed
+  // different stimulus in each build.
+  longint unsigned regs_stream;
+  longint unsigned pool_stream;
+
+  // SplitMix64
+  function automatic int unsigned draw(inout longint unsigned state);
+    longint unsigned mixed;
+    state = state + 64'h9e3779b97f4a7c15;
+    mixed = state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58476d1ce4e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d049bb133111eb;
+    return 32'(mixed ^ (mixed >> 31));
+  endfunction
+
+  function automatic int unsigned draw_range(inout longint unsigned state, input int unsigned high,
+                                             input int unsigned low = 0);
+    return low + draw(state) % (high - low + 1);
+  endfunction
+
   // REGISTER FILE MODEL
   // Read data is valid only in the cycle after the request and random in
   // every other cycle.
@@ -162,10 +186,12 @@ module tb #(
       fmt_data.map_size   <= flow_cfg[fmt_flow].map_size;
       fmt_data.seq_window <= flow_cfg[fmt_flow].seq_window;
     end else begin
-      fmt_data <= {$urandom, $urandom, $urandom};
+      logic [95:0] noise;
+      for (int word = 0; word < 3; word++) noise[32*word+:32] = draw(regs_stream);
+      fmt_data <= noise[$bits(fmt_data)-1:0];
     end
     if (entry_req) entry_data <= table_entry[entry_copy][entry_index];
-    else entry_data <= hfh_table_entry_t'($urandom);
+    else entry_data <= hfh_table_entry_t'(draw(regs_stream));
   end
 
   // TEST STATE
@@ -397,7 +423,7 @@ module tb #(
     end else begin
       if (vchk_valid && vchk_ready) begin
         vchk_rsp_t rsp;
-        rsp.due = cycle + $urandom_range(latency_max, 1);
+        rsp.due = cycle + draw_range(pool_stream, latency_max, 1);
         if (vchk_queue.size() != 0 && vchk_queue[$].due > rsp.due) rsp.due = vchk_queue[$].due;
         // A disabled flow is being flushed and reports no valid bit
         rsp.set = msg_valid[vchk_flow][vchk_slot] && flow_cfg[vchk_flow].enable;
@@ -410,14 +436,14 @@ module tb #(
         vrsp_valid <= 1'b1;
         vrsp_set   <= rsp.set;
       end
-      vchk_ready <= ($urandom_range(
-          99
+      vchk_ready <= (draw_range(
+          pool_stream, 99
       ) < ((vchk_ready_percent != 0) ? vchk_ready_percent : ready_percent));
 
       for (int lane = 0; lane < PL_LANES; lane++) begin
         if (rd_valid[lane] && rd_ready[lane]) begin
           read_rsp_t rsp;
-          rsp.due = cycle + $urandom_range(latency_max, 1);
+          rsp.due = cycle + draw_range(pool_stream, latency_max, 1);
           if (read_queue[lane].size() != 0 && read_queue[lane][$].due > rsp.due) begin
             rsp.due = read_queue[lane][$].due;
           end
@@ -430,7 +456,7 @@ module tb #(
           rsp_valid[lane] <= 1'b1;
           rsp_data[lane]  <= rsp.data;
         end
-        rd_ready[lane] <= ($urandom_range(99) < ready_percent);
+        rd_ready[lane] <= (draw_range(pool_stream, 99) < ready_percent);
       end
     end
   endtask
@@ -929,6 +955,8 @@ module tb #(
     if (!$value$plusargs("TEST=%s", name)) name = "basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
+    regs_stream = {32'(seed), 32'd1};
+    pool_stream = {32'(seed), 32'd2};
 
     // A compressed_ test runs its base test with most flows compressed
     compress_percent = 0;
