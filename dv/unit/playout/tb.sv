@@ -140,6 +140,30 @@ module tb #(
 
   assign dut_renumber = timed ? timed_renumber : renumber;
 
+  // MODEL RANDOM STREAMS
+  // The register file and page buffer models draw from streams of their own.
+  // Every process shares $urandom, and Verilator runs the processes woken by
+  // one clock edge in an order that changes with the build (coverage
+  // instrumentation changes it), so shared draws would give one seed
+  // different stimulus in each build.
+  longint unsigned regs_stream;
+  longint unsigned pool_stream;
+
+  // SplitMix64
+  function automatic int unsigned draw(inout longint unsigned state);
+    longint unsigned mixed;
+    state = state + 64'h9e3779b97f4a7c15;
+    mixed = state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58476d1ce4e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d049bb133111eb;
+    return 32'(mixed ^ (mixed >> 31));
+  endfunction
+
+  function automatic int unsigned draw_range(inout longint unsigned state, input int unsigned high,
+                                             input int unsigned low = 0);
+    return low + draw(state) % (high - low + 1);
+  endfunction
+
   // REGISTER FILE MODEL
   // Read data is valid only in the cycle after the request and random in
   // every other cycle.
@@ -162,10 +186,12 @@ module tb #(
       fmt_data.map_size   <= flow_cfg[fmt_flow].map_size;
       fmt_data.seq_window <= flow_cfg[fmt_flow].seq_window;
     end else begin
-      fmt_data <= {$urandom, $urandom, $urandom};
+      logic [95:0] noise;
+      for (int word = 0; word < 3; word++) noise[32*word+:32] = draw(regs_stream);
+      fmt_data <= noise[$bits(fmt_data)-1:0];
     end
     if (entry_req) entry_data <= table_entry[entry_copy][entry_index];
-    else entry_data <= hfh_table_entry_t'($urandom);
+    else entry_data <= hfh_table_entry_t'(draw(regs_stream));
   end
 
   // TEST STATE
@@ -205,6 +231,8 @@ module tb #(
   bit lost_seen[NUM_FLOWS][longint];
   int unsigned lost_count[NUM_FLOWS];
   int unsigned lost_expected[NUM_FLOWS];
+  int unsigned lost_begun[NUM_FLOWS];  // counted by the last BF start of the flow's port
+  int unsigned lost_optional[NUM_FLOWS];  // counted by a preparation that may be dropped
   bf_bits_t expect_bf[NUM_PORTS];
   bit expect_exact[NUM_PORTS];
   bf_bits_t got_bf[NUM_PORTS];
@@ -232,8 +260,9 @@ module tb #(
                                    timed_port_time[port].bf_start;
       end
 
-      // The timing unit gives the BF in progress with a renumbering
-      if (renumber[port]) begin
+      // The timing unit gives the BF in progress with a renumbering, which is
+      // the starting one when the port begins a BF in that cycle
+      if (renumber[port] && !port_time[port].bf_start) begin
         if (x[port] != '0) begin
           port_time[port].x = x[port] - 1'b1;
         end else begin
@@ -343,6 +372,7 @@ module tb #(
         if (count_lost && !lost_seen[entry.flow].exists(key)) begin
           lost_seen[entry.flow][key] = 1'b1;
           lost_expected[entry.flow]++;
+          lost_begun[entry.flow]++;
         end
         continue;
       end
@@ -393,7 +423,7 @@ module tb #(
     end else begin
       if (vchk_valid && vchk_ready) begin
         vchk_rsp_t rsp;
-        rsp.due = cycle + $urandom_range(latency_max, 1);
+        rsp.due = cycle + draw_range(pool_stream, latency_max, 1);
         if (vchk_queue.size() != 0 && vchk_queue[$].due > rsp.due) rsp.due = vchk_queue[$].due;
         // A disabled flow is being flushed and reports no valid bit
         rsp.set = msg_valid[vchk_flow][vchk_slot] && flow_cfg[vchk_flow].enable;
@@ -406,14 +436,14 @@ module tb #(
         vrsp_valid <= 1'b1;
         vrsp_set   <= rsp.set;
       end
-      vchk_ready <= ($urandom_range(
-          99
+      vchk_ready <= (draw_range(
+          pool_stream, 99
       ) < ((vchk_ready_percent != 0) ? vchk_ready_percent : ready_percent));
 
       for (int lane = 0; lane < PL_LANES; lane++) begin
         if (rd_valid[lane] && rd_ready[lane]) begin
           read_rsp_t rsp;
-          rsp.due = cycle + $urandom_range(latency_max, 1);
+          rsp.due = cycle + draw_range(pool_stream, latency_max, 1);
           if (read_queue[lane].size() != 0 && read_queue[lane][$].due > rsp.due) begin
             rsp.due = read_queue[lane][$].due;
           end
@@ -426,7 +456,7 @@ module tb #(
           rsp_valid[lane] <= 1'b1;
           rsp_data[lane]  <= rsp.data;
         end
-        rd_ready[lane] <= ($urandom_range(99) < ready_percent);
+        rd_ready[lane] <= (draw_range(pool_stream, 99) < ready_percent);
       end
     end
   endtask
@@ -449,6 +479,7 @@ module tb #(
         int unsigned m = mult_of(port);
         if (timed && dut_renumber[port] && port_cfg[port].enable) begin
           jumped[port] = 1'b1;
+          drop_waiting(port);
           forget_lost(port);
         end
         if (port_time[port].bf_start) begin
@@ -501,6 +532,9 @@ module tb #(
 
           // Preparation of BF T+2 starts now and counts its lost messages
           advance(frame, hyper, basic, LEAD);
+          for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+            if (flow_cfg[flow].port == PORT_W'(port)) lost_begun[flow] = 0;
+          end
           void'(model_bf(port, frame, hyper, basic, 1'b1));
 
           // Registers flip the table at the start of BF Z=0, X=0
@@ -772,9 +806,23 @@ module tb #(
     end
   endfunction
 
+  // The preparation that the old numbering's last BF start began may still
+  // wait when the new numbering's first BF starts, and is then dropped
+  // without counting its lost messages. Whether it waits depends on the other
+  // ports' jobs, so those counts may or may not come.
+  function automatic void drop_waiting(int unsigned port);
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (flow_cfg[flow].port == PORT_W'(port)) begin
+        lost_optional[flow] += lost_begun[flow];
+        lost_begun[flow] = 0;
+      end
+    end
+  endfunction
+
   // The timing unit's renumbering event, in the cycle the new numbering
   // applies
   task automatic pulse_renumber(int unsigned port);
+    drop_waiting(port);
     forget_lost(port);
     renumber[port] = 1'b1;
     @(negedge clk);
@@ -859,6 +907,8 @@ module tb #(
       lost_seen[flow].delete();
       lost_count[flow]    = 0;
       lost_expected[flow] = 0;
+      lost_begun[flow]    = 0;
+      lost_optional[flow] = 0;
     end
     clear_seen = 1'b0;
     last_clear = 0;
@@ -877,9 +927,15 @@ module tb #(
     repeat (3 * BF_CYCLES) @(posedge clk);
     if (check_lost) begin
       for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
-        if (lost_count[flow] != lost_expected[flow]) begin
+        if (lost_count[flow] > lost_expected[flow] ||
+            lost_count[flow] + lost_optional[flow] < lost_expected[flow]) begin
           report($sformatf(
-                 "flow %0d lost %0d expected %0d", flow, lost_count[flow], lost_expected[flow]));
+                 "flow %0d lost %0d expected %0d, %0d of them possibly dropped",
+                 flow,
+                 lost_count[flow],
+                 lost_expected[flow],
+                 lost_optional[flow]
+                 ));
         end
       end
     end
@@ -899,6 +955,8 @@ module tb #(
     if (!$value$plusargs("TEST=%s", name)) name = "basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
+    regs_stream = {32'(seed), 32'd1};
+    pool_stream = {32'(seed), 32'd2};
 
     // A compressed_ test runs its base test with most flows compressed
     compress_percent = 0;
