@@ -54,6 +54,11 @@ def split_test(test):
     return name, seed or "1"
 
 
+def selected(test, wanted):
+    """A listed test is selected by its name alone or by name:seed."""
+    return test in wanted or split_test(test)[0] in wanted
+
+
 def run_counted(cmd, timeout=None, **kwargs):
     """subprocess.run that gives the exit status, the CPU seconds of the process
     and the children it waited for, and whether the wall-clock limit stopped it.
@@ -406,8 +411,10 @@ class Suite:
         for folder in folders:
             tests = read_list(ROOT / folder / "tests.txt")
             if opts.only:
-                tests = [t for t in tests if split_test(t)[0] in opts.only.split(",")]
+                tests = [t for t in tests if selected(t, opts.only.split(","))]
             self.tests[folder] = tests
+        if opts.only and not any(self.tests.values()):
+            sys.exit(f"--only {opts.only}: no listed test matches")
         self.builds = [b for b in plan_builds(folders, self.build_root)
                        if not opts.only or any(self.tests[f] for f in b.folders)]
         self.lock = threading.Lock()
@@ -534,7 +541,7 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--only", default="", help="test names, comma separated")
+    parser.add_argument("--only", default="", help="test names or name:seed entries, comma separated")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage and keep a .dat per test")
     parser.add_argument("--cxx-opt", default="", help="C++ optimization for every build, e.g. -O1")
