@@ -62,6 +62,7 @@ module hfh_page_buffer
     output logic                                pb_rp_commit_rsp_valid,
     output hfh_commit_result_e                  pb_rp_commit_rsp_result,
     output hfh_bf_pos_t        [ NUM_PORTS-1:0] pb_rp_swept_pos,
+    output logic               [ NUM_PORTS-1:0] pb_rp_port_restart,
     output logic               [ NUM_PORTS-1:0] pb_rp_port_freeing,
 
     // PLAYOUT
@@ -159,8 +160,7 @@ module hfh_page_buffer
   logic          [   NUM_LANES-1:0][ARRAY_PAGE_W-1:0] lookup_page;
 
   logic          [   NUM_FLOWS-1:0]                   flow_busy;
-  logic          [   NUM_FLOWS-1:0]                   flow_freeing;  // flushed with its pages
-  logic          [   NUM_PORTS-1:0]                   port_hold;
+  logic          [   NUM_PORTS-1:0]                   port_restart;
   logic          [   NUM_PORTS-1:0]                   sweep_port_held;
   logic          [   NUM_PORTS-1:0][         X_W-1:0] restart_play_x;
   logic                                               sweep_map_valid;
@@ -326,8 +326,7 @@ module hfh_page_buffer
       map_op_entry = sweep_map_entry;
     end else begin
       map_op_alloc = 1'b1;
-      map_op_drop  = flow_freeing[rp_pb_wr.addr.flow] ||
-          !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;
+      map_op_drop  = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;
       map_op_entry = regs_dl_map_base[rp_pb_wr.addr.flow] + rp_pb_wr.addr.page_slot;
     end
   end
@@ -477,8 +476,6 @@ module hfh_page_buffer
   );
 
   // RELEASE SWEEP
-  // A flush that keeps the pages keeps the flow's cursor too, so that the sweep still frees
-  // the pages behind the release position.
   hfh_pool_sweep u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -487,10 +484,10 @@ module hfh_page_buffer
       .fmt_req         (pb_regs_sweep_fmt_req),
       .fmt_flow        (pb_regs_sweep_fmt_flow),
       .fmt             (regs_pb_sweep_fmt),
-      .flow_busy       (flow_freeing),
+      .flow_busy       (flow_busy),
       .release_pos     (pl_pb_release_pos),
       .play_pos        (pl_pb_play_pos),
-      .hold_start      (port_hold),
+      .hold_start      (port_restart),
       .restart_play_x  (restart_play_x),
       .map_valid       (sweep_map_valid),
       .map_ready       (sweep_map_ready),
@@ -519,9 +516,8 @@ module hfh_page_buffer
       .play_pos        (pl_pb_play_pos),
       .swept_pos       (pb_rp_swept_pos),
       .flow_busy       (flow_busy),
-      .flow_freeing    (flow_freeing),
       .port_freeing    (pb_rp_port_freeing),
-      .port_hold       (port_hold),
+      .port_restart    (port_restart),
       .restart_play_x  (restart_play_x),
       .map_valid       (flush_map_valid),
       .map_ready       (flush_map_ready),
@@ -537,6 +533,7 @@ module hfh_page_buffer
   );
 
   assign pb_regs_flow_busy  = flow_busy;
+  assign pb_rp_port_restart = port_restart;
   assign pb_regs_global_evt = '0;
 
 endmodule

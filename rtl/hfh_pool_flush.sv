@@ -1,4 +1,4 @@
-// Flush of disabled or renumbered downlink flows, with the next flow's format read during a walk.
+// Flush of disabled, switched or renumbered downlink flows, with the next flow's format read during a walk.
 module hfh_pool_flush
   import hfh_pkg::*;
 (
@@ -19,9 +19,8 @@ module hfh_pool_flush
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] play_pos,
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] swept_pos,
     output logic             [NUM_FLOWS-1:0] flow_busy,
-    output logic             [NUM_FLOWS-1:0] flow_freeing,
     output logic             [NUM_PORTS-1:0] port_freeing,     // a flow of the port drops its rows
-    output logic [NUM_PORTS-1:0]             port_hold,        // restarted with no page kept
+    output logic [NUM_PORTS-1:0]             port_restart,     // renumbered, switched off or on
     output logic [NUM_PORTS-1:0][X_W-1:0]    restart_play_x,   // play position at the last restart
 
     // PAGE SLOT FREE
@@ -46,8 +45,6 @@ module hfh_pool_flush
   logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
   logic [NUM_PORTS-1:0]               switched;  // switched off or on
   logic [NUM_PORTS-1:0]               restart;  // renumbered, switched off or on
-  logic [NUM_PORTS-1:0]               kept_none;  // no switch-off since reset or downlink reset
-  logic [NUM_FLOWS-1:0]               keep_pages;  // flush of a port switch only
   logic [NUM_FLOWS-1:0]               pending;
   logic [NUM_FLOWS-1:0]               count_lost;
   logic [NUM_FLOWS-1:0]               enabled;
@@ -64,7 +61,6 @@ module hfh_pool_flush
   logic                               walk_valid;
   logic [FLOW_W-1:0]                  flow;
   logic                               flow_count_lost;
-  logic                               flow_keep_pages;
   logic [MAP_W-1:0]                   map_base;
   logic [MAP_W:0]                     map_size;
   logic [MAP_W:0]                     entry_index;
@@ -115,82 +111,46 @@ module hfh_pool_flush
     end
   end
 
-  // A renumbering frees the port's pages, and so does a downlink reset. A switch-off keeps
-  // them for the sweep, so a switch-on after one leaves the flows' cursors running, while
-  // the first switch-on of a port starts the sweep's hold as a renumbering does.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kept_none <= '1;
-    end else if (busy) begin
-      kept_none <= '1;
-    end else begin
-      for (int unsigned index = 0; index < NUM_PORTS; index++) begin
-        if (switched[index] && !port_on[index]) begin
-          kept_none[index] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned index = 0; index < NUM_PORTS; index++) begin
-      port_hold[index] = tim_tx_renumber[index] ||
-          (switched[index] && port_on[index] && kept_none[index]);
-    end
-  end
-
   // REQUESTS
   // A port that is renumbered, switched off or switched on loses every committed message not
-  // yet begun, so its flows are flushed with lost counting. Without the flush on a port
-  // that was off for a lap or more, its valid bits would pass for the new lap's.
-  // The flush of a port switch clears the valid bits only and leaves the pages to the sweep,
-  // because a frame whose rows straddle the flush can still commit once it is done. A flow
-  // disabled or renumbered during such a flush stays pending for one that frees its pages.
+  // yet begun, so its flows are flushed with lost counting and their pages freed. Without the
+  // flush on a port that was off for a lap or more, its valid bits would pass for the new lap's.
+  // A flow flagged again during its walk is walked once, because FLOW_BUSY has kept every
+  // commit and row of it out since the first flag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled    <= '0;
       pending    <= '0;
       count_lost <= '0;
-      keep_pages <= '0;
     end else begin
       for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
         enabled[index] <= regs_dl_flow_ctl[index].enable;
-        if (finish && (flow == FLOW_W'(index)) && (!flow_keep_pages || keep_pages[index])) begin
+        if (finish && (flow == FLOW_W'(index))) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
-          keep_pages[index] <= 1'b0;
-        end
-        if (regs_dl_flow_ctl[index].enable && switched[regs_dl_flow_ctl[index].port] &&
-            (!pending[index] || keep_pages[index])) begin
-          pending[index]    <= 1'b1;
-          count_lost[index] <= 1'b1;
-          keep_pages[index] <= 1'b1;
         end
         if (enabled[index] && !regs_dl_flow_ctl[index].enable) begin
-          pending[index]    <= 1'b1;
-          keep_pages[index] <= 1'b0;
+          pending[index] <= 1'b1;
         end
-        if (regs_dl_flow_ctl[index].enable && tim_tx_renumber[regs_dl_flow_ctl[index].port]) begin
+        if (regs_dl_flow_ctl[index].enable && restart[regs_dl_flow_ctl[index].port]) begin
           pending[index]    <= 1'b1;
           count_lost[index] <= 1'b1;
-          keep_pages[index] <= 1'b0;
         end
         if (busy) begin
           pending[index]    <= 1'b0;
           count_lost[index] <= 1'b0;
-          keep_pages[index] <= 1'b0;
         end
       end
     end
   end
 
   assign flow_busy    = pending;
-  assign flow_freeing = pending & ~keep_pages;
+  assign port_restart = restart;
 
   always_comb begin
     port_freeing = '0;
     for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
-      if (flow_freeing[index]) begin
+      if (pending[index]) begin
         port_freeing[regs_dl_flow_ctl[index].port] = 1'b1;
       end
     end
@@ -257,7 +217,7 @@ module hfh_pool_flush
   // hides the flow until both are done, so their order does not matter. The walk ends no
   // earlier than the page map's decision on its last free, so that the free count is up to
   // date when FLOW_BUSY falls.
-  assign map_more  = !flow_keep_pages && (entry_index < map_size);
+  assign map_more  = entry_index < map_size;
   assign map_done  = !map_more && !map_taken;
   assign walk_done = walk_valid && map_done && (rsp_word == 3'd4) && !lost_valid;
   assign stall     = walk_done && (lost_sum != '0) && !evt_ready;
@@ -287,7 +247,6 @@ module hfh_pool_flush
     if (start) begin
       flow            <= ahead_flow;
       flow_count_lost <= count_lost[ahead_flow];
-      flow_keep_pages <= keep_pages[ahead_flow];
       n_log2          <= regs_dl_flow_ctl[ahead_flow].n_log2;
       port            <= regs_dl_flow_ctl[ahead_flow].port;
       map_base        <= ahead_map_base;

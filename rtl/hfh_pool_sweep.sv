@@ -19,7 +19,7 @@ module hfh_pool_sweep
 
     // RESTARTS
     input hfh_bf_pos_t [NUM_PORTS-1:0] play_pos,
-    input logic [NUM_PORTS-1:0] hold_start,  // renumbered, or switched on with no page kept
+    input logic [NUM_PORTS-1:0] hold_start,  // holding, switched off or on
     input logic [NUM_PORTS-1:0][X_W-1:0] restart_play_x,  // play position in the restart cycle
 
     // PAGE SLOT FREE
@@ -66,7 +66,7 @@ module hfh_pool_sweep
   hfh_bf_pos_t [NUM_PORTS-1:0] pass_pos;  // release positions of the pass being swept
   logic snapshot_take;
   logic pass_start;
-  logic [NUM_PORTS-1:0] renumbered;  // flows held until a pass takes a target for them
+  logic [NUM_PORTS-1:0] holding;  // flows held until a pass takes a target for them
   logic [NUM_PORTS-1:0] settled;  // the pass being computed holds that target
   logic [NUM_PORTS-1:0] following;  // swept position taken from the play position
   logic [NUM_PORTS-1:0] release_new;  // release position under the new numbering
@@ -132,13 +132,14 @@ module hfh_pool_sweep
   end
 
   // HELD PORTS
-  // Hold a renumbered port's flows until the release position is in the new
-  // numbering, because a cursor restarted at an old target would free the ring
-  // round to the new one after a jump back. A port's first switch-on is held
-  // the same way, because its first BF moves the play position from wherever
-  // it stood, and its rings hold no page to free. The release position must
-  // lie in the play position's hyperframe, so that a job begun before the jump
-  // never passes for one of the new numbering by its X alone.
+  // Every restart of a port holds its flows until the release position is in
+  // the numbering that the play position took, because a cursor restarted at
+  // an old target would free the ring round to the new one after a jump back.
+  // The flush has freed the flows' pages, so nothing waits for the sweep
+  // meanwhile. A port that is off or not yet numbered keeps its play position
+  // and stays held. The release position must lie in the play position's
+  // hyperframe, so that a job begun before the jump never passes for one of
+  // the new numbering by its X alone.
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       release_new[port] = (play_pos[port].x != restart_play_x[port]) &&
@@ -148,11 +149,11 @@ module hfh_pool_sweep
           (play_pos[port].x - release_pos[port].x <= X_W'(2'd2));  // playout lead
     end
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
-      held[flow] = renumbered[regs_dl_flow_ctl[flow].port];
+      held[flow] = holding[regs_dl_flow_ctl[flow].port];
     end
   end
 
-  assign port_held     = renumbered;
+  assign port_held     = holding;
   assign snapshot_take = compute && (fetch_flow == '0);
   assign pass_start    = take && computed_valid && (computed.flow == '0);
 
@@ -160,17 +161,17 @@ module hfh_pool_sweep
   // no BF since the hold started still has its play position to move.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      renumbered <= '0;
-      settled    <= '0;
+      holding <= '0;
+      settled <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (hold_start[port]) begin
-          renumbered[port] <= 1'b1;
-          settled[port]    <= 1'b0;
+          holding[port] <= 1'b1;
+          settled[port] <= 1'b0;
         end else if (pass_start && settled[port]) begin
-          renumbered[port] <= 1'b0;
-          settled[port]    <= 1'b0;
-        end else if (snapshot_take && renumbered[port] && release_new[port]) begin
+          holding[port] <= 1'b0;
+          settled[port] <= 1'b0;
+        end else if (snapshot_take && holding[port] && release_new[port]) begin
           settled[port] <= 1'b1;
         end
       end
@@ -228,15 +229,16 @@ module hfh_pool_sweep
   end
 
   // SWEPT POSITION
-  // A held port's rings are empty and no cursor of them runs, so the swept
-  // position follows the play position from the cycle after the hold starts.
+  // A held port's rings hold only messages committed since its flush, and no
+  // cursor of them runs, so the swept position follows the play position from
+  // the cycle after the hold starts.
   // The target that restarts them is the release position copied at settling,
   // which is at most 2 BFs behind the play position in its hyperframe, so the
   // swept position never passes a restarted cursor. Passes that began before
   // the settling carry old positions and are not taken.
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      following[port] = renumbered[port] && !settled[port];
+      following[port] = holding[port] && !settled[port];
       play_behind[port] = play_pos[port];
       play_behind[port].x = (play_pos[port].x >= X_W'(2'd3)) ? play_pos[port].x - X_W'(2'd3) : '0;
       swept_pos[port] = following[port] ? play_behind[port] : swept_q[port];
@@ -250,7 +252,7 @@ module hfh_pool_sweep
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (snapshot_take && following[port] && release_new[port]) begin
           swept_q[port] <= release_pos[port];
-        end else if (pass_end && !renumbered[port]) begin
+        end else if (pass_end && !holding[port]) begin
           swept_q[port] <= pass_pos[port];
         end
       end

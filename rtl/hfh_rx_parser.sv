@@ -28,7 +28,7 @@ module hfh_rx_parser
 
     input hfh_bf_pos_t [NUM_PORTS-1:0] pl_rp_play_pos,
     input hfh_bf_pos_t [NUM_PORTS-1:0] pb_rp_swept_pos,
-    input logic        [NUM_PORTS-1:0] tim_rp_renumber,
+    input logic        [NUM_PORTS-1:0] pb_rp_port_restart,
     input logic        [NUM_PORTS-1:0] pb_rp_port_freeing,
 
     output logic         rp_pb_wr_valid,
@@ -151,7 +151,7 @@ module hfh_rx_parser
       .regs_dl_flow_ctl      (regs_dl_flow_ctl),
       .pl_rp_play_pos        (pl_rp_play_pos),
       .pb_rp_swept_pos       (pb_rp_swept_pos),
-      .tim_rp_renumber       (tim_rp_renumber),
+      .pb_rp_port_restart    (pb_rp_port_restart),
       .rp_regs_check_fmt_req (rp_regs_check_fmt_req),
       .rp_regs_check_fmt_flow(rp_regs_check_fmt_flow),
       .regs_rp_check_fmt     (regs_rp_check_fmt),
@@ -248,7 +248,7 @@ module hfh_rx_parser
       .ck_cm_disable_valid    (ck_cm_disable_valid),
       .ck_cm_disable_flow     (ck_cm_disable_flow),
       .ck_cm_entry_next       (ck_cm_entry_next),
-      .tim_rp_renumber        (tim_rp_renumber),
+      .pb_rp_port_restart     (pb_rp_port_restart),
       .pb_rp_port_freeing     (pb_rp_port_freeing),
       .rp_pb_commit_valid     (rp_pb_commit_valid),
       .pb_rp_commit_ready     (pb_rp_commit_ready),

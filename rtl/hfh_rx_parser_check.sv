@@ -15,7 +15,7 @@ module hfh_rx_parser_check
     input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
-    input logic             [NUM_PORTS-1:0] tim_rp_renumber,
+    input logic             [NUM_PORTS-1:0] pb_rp_port_restart,
 
     output logic                          rp_regs_check_fmt_req,
     output logic             [FLOW_W-1:0] rp_regs_check_fmt_flow,
@@ -269,12 +269,13 @@ module hfh_rx_parser_check
   logic s4_full;
   logic s4_hold;
 
-  // FLOW DISABLE AND PORT RENUMBERING
+  // FLOW DISABLE AND PORT RESTART
   // Entries of a flow disabled while they are in flight are marked and never
   // counted or committed. The register block disables one flow per write, so one
-  // flow number is compared against every entry. A renumbering marks the messages
-  // of the port's flows in stages 2 to 4 here, and the commit list marks those
-  // that already hold an entry.
+  // flow number is compared against every entry. A restart of a port (a
+  // renumbering, or the port switched off or on) marks the messages of its flows
+  // in stages 2 to 4 here, and the commit list marks those that already hold an
+  // entry.
   logic [NUM_FLOWS-1:0] enabled_q;
   logic disable_valid;
   logic [FLOW_W-1:0] disable_flow;
@@ -299,7 +300,7 @@ module hfh_rx_parser_check
   endfunction
 
   function automatic logic gone_now(input logic [FLOW_W-1:0] flow, input logic [PORT_W-1:0] port);
-    return disabled_now(flow) || tim_rp_renumber[port];
+    return disabled_now(flow) || pb_rp_port_restart[port];
   endfunction
 
   assign ck_cm_discard = discard;
@@ -442,9 +443,9 @@ module hfh_rx_parser_check
         s5_query <= s4_valid && !s4_hold && !s4.end_marker && (status4 == RP_OK);
       end
 
-      // Stage marks for messages checked before a disable or a renumbering
+      // Stage marks for messages checked before a disable or a restart
       if (advance_front) begin
-        s2_gone <= tim_rp_renumber[cfg1.port];
+        s2_gone <= pb_rp_port_restart[cfg1.port];
         s3_gone <= s2_gone || gone_now(s2.header.flow_byte[FLOW_W-1:0], s2_cfg.port);
         s4_gone <= s3_gone || gone_now(s3.header.flow_byte[FLOW_W-1:0], s3_port);
       end else begin

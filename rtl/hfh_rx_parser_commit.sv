@@ -38,7 +38,7 @@ module hfh_rx_parser_commit
     input  logic                         ck_cm_disable_valid,
     input  logic        [    FLOW_W-1:0] ck_cm_disable_flow,
     input  logic        [  LIST_IDX_W:0] ck_cm_entry_next,
-    input  logic        [ NUM_PORTS-1:0] tim_rp_renumber,
+    input  logic        [ NUM_PORTS-1:0] pb_rp_port_restart,
     input  logic        [ NUM_PORTS-1:0] pb_rp_port_freeing,
 
     output logic               rp_pb_commit_valid,
@@ -295,53 +295,54 @@ module hfh_rx_parser_commit
   assign judged = (entry.status == RP_OK) || (entry.status == RP_LATE)
                   || (entry.status == RP_EARLY) || (entry.status == RP_DUPLICATE);
 
-  // PORT RENUMBERING
-  // A renumbering marks every entry handed out before it, and an entry of the
-  // port's flows below the mark is dropped like one of a disabled flow. The mark
-  // is compared from the release pointer and lapses once the release passes it.
-  // A commit offered in the cycle of the renumbering can still be taken, and the
-  // page buffer answers it as flushed.
+  // PORT RESTART
+  // A restart of a port (a renumbering, or the port switched off or on) marks
+  // every entry handed out before it, and an entry of the port's flows below the
+  // mark is dropped like one of a disabled flow. The mark is compared from the
+  // release pointer and lapses once the release passes it. A commit offered in
+  // the cycle of the restart can still be taken, and the page buffer answers it
+  // as flushed.
   // A second mark follows the entries handed out until the flush has freed every
   // flow of the port, and such an entry is decided as usual but never committed.
   // The page buffer drops the rows of a freed flow without a no-page answer, so
   // a message whose rows met the flush would otherwise commit over a free page
   // once its flow is done.
-  logic [NUM_PORTS-1:0]               renumber_valid;
-  logic [NUM_PORTS-1:0][LIST_IDX_W:0] renumber_mark;
-  logic [NUM_PORTS-1:0][LIST_IDX_W:0] renumber_span;  // entries from the release to the mark
+  logic [NUM_PORTS-1:0]               restart_valid;
+  logic [NUM_PORTS-1:0][LIST_IDX_W:0] restart_mark;
+  logic [NUM_PORTS-1:0][LIST_IDX_W:0] restart_span;  // entries from the release to the mark
   logic [NUM_PORTS-1:0][LIST_IDX_W:0] freeing_mark;
   logic [NUM_PORTS-1:0][LIST_IDX_W:0] freeing_span;
   logic [ LIST_IDX_W:0]               entry_age;
-  logic                               entry_renumbered;
+  logic                               entry_restarted;
   logic                               entry_freeing;  // handed out while the flush ran
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      renumber_span[port] = renumber_mark[port] - release_ptr;
-      freeing_span[port]  = freeing_mark[port] - release_ptr;
+      restart_span[port] = restart_mark[port] - release_ptr;
+      freeing_span[port] = freeing_mark[port] - release_ptr;
     end
   end
 
   assign entry_age = {1'b0, LIST_IDX_W'(p1.index - release_ptr[LIST_IDX_W-1:0])};
-  assign entry_renumbered = renumber_valid[entry.port]
-                            && (renumber_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
-                            && (entry_age < renumber_span[entry.port]);
-  assign entry_freeing = renumber_valid[entry.port]
+  assign entry_restarted = restart_valid[entry.port]
+                            && (restart_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
+                            && (entry_age < restart_span[entry.port]);
+  assign entry_freeing = restart_valid[entry.port]
                          && (freeing_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
                          && (entry_age < freeing_span[entry.port]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      renumber_valid <= '0;
+      restart_valid <= '0;
     end else if (regs_dl_clear) begin
-      renumber_valid <= '0;
+      restart_valid <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (tim_rp_renumber[port]) begin
-          renumber_valid[port] <= 1'b1;
+        if (pb_rp_port_restart[port]) begin
+          restart_valid[port] <= 1'b1;
         end else if (!pb_rp_port_freeing[port] && ((freeing_span[port] == '0)
                      || (freeing_span[port] > (LIST_IDX_W + 1)'(LIST_DEPTH)))) begin
-          renumber_valid[port] <= 1'b0;
+          restart_valid[port] <= 1'b0;
         end
       end
     end
@@ -349,18 +350,18 @@ module hfh_rx_parser_commit
 
   always_ff @(posedge clk) begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (tim_rp_renumber[port]) begin
-        renumber_mark[port] <= ck_cm_entry_next;
+      if (pb_rp_port_restart[port]) begin
+        restart_mark[port] <= ck_cm_entry_next;
       end
-      if (tim_rp_renumber[port] || (renumber_valid[port] && pb_rp_port_freeing[port])) begin
+      if (pb_rp_port_restart[port] || (restart_valid[port] && pb_rp_port_freeing[port])) begin
         freeing_mark[port] <= ck_cm_entry_next;
       end
     end
   end
 
   // A commit already offered stays valid, and a disable that comes while it waits
-  // marks it in the in-flight queue instead. A renumbering withdraws it.
-  assign entry_discard = ((ck_cm_discard[p1.index] && !commit_held) || entry_renumbered)
+  // marks it in the in-flight queue instead. A restart of its port withdraws it.
+  assign entry_discard = ((ck_cm_discard[p1.index] && !commit_held) || entry_restarted)
                          && (judged || (entry.status == RP_FORMAT));
 
   always_comb begin

@@ -171,6 +171,7 @@ module hfh_top
   logic                                          pb_rp_commit_rsp_valid;
   hfh_commit_result_e                            pb_rp_commit_rsp_result;
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pb_rp_swept_pos;
+  logic             [NUM_PORTS-1:0]              pb_rp_port_restart;
   logic             [NUM_PORTS-1:0]              pb_rp_port_freeing;
 
   logic                                          pl_pb_vchk_valid;
@@ -483,6 +484,7 @@ module hfh_top
     .pb_rp_commit_rsp_valid  (pb_rp_commit_rsp_valid),
     .pb_rp_commit_rsp_result (pb_rp_commit_rsp_result),
     .pb_rp_swept_pos         (pb_rp_swept_pos),
+    .pb_rp_port_restart      (pb_rp_port_restart),
     .pb_rp_port_freeing      (pb_rp_port_freeing),
     .pl_pb_vchk_valid        (pl_pb_vchk_valid),
     .pb_pl_vchk_ready        (pb_pl_vchk_ready),
@@ -530,8 +532,8 @@ module hfh_top
     .mac_hfh_rx_tuser        (mac_hfh_rx_tuser),
     .pl_rp_play_pos          (pl_play_pos),
     .pb_rp_swept_pos         (pb_rp_swept_pos),
+    .pb_rp_port_restart      (pb_rp_port_restart),
     .pb_rp_port_freeing      (pb_rp_port_freeing),
-    .tim_rp_renumber         (tim_tx_renumber),
     .rp_pb_wr_valid          (rp_pb_wr_valid),
     .pb_rp_wr_ready          (pb_rp_wr_ready),
     .rp_pb_wr                (rp_pb_wr),

@@ -7,7 +7,7 @@ module hfh_rx_parser_assert
     input logic                             rst_n,
     input logic                             regs_dl_clear,
     input logic                             pb_busy,
-    input logic            [ NUM_PORTS-1:0] tim_rp_renumber,
+    input logic            [ NUM_PORTS-1:0] pb_rp_port_restart,
     input logic                             mac_hfh_rx_tvalid,
     input logic                             hfh_mac_rx_tready,
     input logic                             rp_pb_wr_valid,
@@ -92,10 +92,10 @@ module hfh_rx_parser_assert
       rp_pb_vq_slot
   )));
 
-  // A renumbering of the commit's port withdraws it
+  // A restart of the commit's port withdraws it
   a_commit_stable :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
-    (rp_pb_commit_valid && !pb_rp_commit_ready && !tim_rp_renumber[rp_pb_commit.port])
+    (rp_pb_commit_valid && !pb_rp_commit_ready && !pb_rp_port_restart[rp_pb_commit.port])
     |=> (rp_pb_commit_valid && $stable(
       rp_pb_commit
   )));

@@ -46,6 +46,7 @@ module tb;
   logic                                           pb_rp_commit_rsp_valid;
   hfh_commit_result_e                             pb_rp_commit_rsp_result;
   hfh_bf_pos_t        [ NUM_PORTS-1:0]            pb_rp_swept_pos;
+  logic               [ NUM_PORTS-1:0]            pb_rp_port_restart;
   logic               [ NUM_PORTS-1:0]            pb_rp_port_freeing;
   logic                                           pl_pb_vchk_valid;
   logic                                           pb_pl_vchk_ready;
@@ -152,6 +153,7 @@ module tb;
       .pb_rp_commit_rsp_valid (pb_rp_commit_rsp_valid),
       .pb_rp_commit_rsp_result(pb_rp_commit_rsp_result),
       .pb_rp_swept_pos        (pb_rp_swept_pos),
+      .pb_rp_port_restart     (pb_rp_port_restart),
       .pb_rp_port_freeing     (pb_rp_port_freeing),
       .pl_pb_vchk_valid       (pl_pb_vchk_valid),
       .pb_pl_vchk_ready       (pb_pl_vchk_ready),
@@ -1224,7 +1226,8 @@ module tb;
 
   // A port switched off and on again 266 BFs later: the messages stored at the switch-off are
   // discarded and count LOST once, and none of their valid bits passes for the next lap. The
-  // pages stay mapped until the sweep passes them.
+  // switch-off frees their pages, and the switch-on those of messages accepted while the port
+  // was off.
   task automatic test_lap_jump();
     regs_port_cfg[2].option <= OPTION_W'(3);
     regs_port_cfg[2].enable <= 1'b1;
@@ -1243,25 +1246,35 @@ module tb;
 
     // Off, with the positions frozen
     regs_port_cfg[2].enable <= 1'b0;
-    wait_cycles(2);
-    while (pb_regs_flow_busy[3]) @(posedge clk);
+    forget_port_pages(2);
     check_free_pages("after the switch-off");
     if (lost_events[3] != 20) begin
       fail($sformatf("%0d messages counted lost at the switch-off, expected 20", lost_events[3]));
     end
 
+    // Accepted while off, against the frozen play position
+    for (int page_slot = 11; page_slot < 13; page_slot++) begin
+      ring_write(3, page_slot, 0, '1, random_row());
+    end
+    for (int slot = 45; slot < 50; slot++) begin
+      commit_message(3, 2, slot, 0, 0, slot, COMMIT_ACCEPTED);
+    end
+    wait_idle();
+    check_free_pages("with the port off");
+
     // On again, and the playout jumps to hyperframe 1, BF 10
     regs_port_cfg[2].enable <= 1'b1;
-    wait_cycles(2);
+    forget_port_pages(2);
+    check_free_pages("after the switch-on");
     set_positions(2, 12, 10, 1);
     wait_sweep_passes(2);
     while (pb_regs_flow_busy[3]) @(posedge clk);
-    for (int slot = 20; slot < 40; slot++) begin
+    for (int slot = 20; slot < 50; slot++) begin
       playout_check(3, slot, 1'b0);
     end
     wait_idle();
-    if (lost_events[3] != 20) begin
-      fail($sformatf("%0d messages counted lost in all, expected 20", lost_events[3]));
+    if (lost_events[3] != 25) begin
+      fail($sformatf("%0d messages counted lost in all, expected 25", lost_events[3]));
     end
 
     // The new lap's messages are accepted and play
