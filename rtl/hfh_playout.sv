@@ -61,6 +61,9 @@ module hfh_playout
 
   // PORT JOBS
   logic [NUM_PORTS-1:0] port_on;
+  logic [NUM_PORTS-1:0] port_on_q;
+  logic [NUM_PORTS-1:0] switch_on;  // first cycle on after a switch-off or an option change
+  logic [NUM_PORTS-1:0] numbering_q;  // the port's numbering has started a BF since reset
   logic [NUM_PORTS-1:0] bf_begin;
   hfh_bf_pos_t [NUM_PORTS-1:0] bf_now;
   logic [NUM_PORTS-1:0] pending_q;
@@ -94,6 +97,7 @@ module hfh_playout
       bf_now[port].z = tim_tx_port_time[port].z;
       bf_now[port].x = tim_tx_port_time[port].x;
       jump[port] = port_on[port] && tim_tx_renumber[port];
+      switch_on[port] = port_on[port] && !port_on_q[port];
       restart[port] = jump[port] || !port_on[port];
       pl_tx_discard[port] = bf_begin[port] && (jump[port] || renumbered_q[port]);
     end
@@ -170,10 +174,16 @@ module hfh_playout
   // out for the old option is sent under the new one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      option_q <= '0;
+      option_q   <= '0;
+      port_on_q  <= '0;
+      numbering_q <= '0;
     end else begin
+      port_on_q <= port_on;
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         option_q[port] <= regs_port_cfg[port].option;
+        if (tim_tx_port_time[port].bf_start) begin
+          numbering_q[port] <= 1'b1;
+        end
       end
     end
   end
@@ -245,6 +255,12 @@ module hfh_playout
         if (jump[port] && !bf_begin[port]) begin
           renumbered_q[port] <= 1'b1;
           pl_play_pos[port]  <= pos_add(bf_now[port], 2'd3);
+        end
+        // The same holds from the cycle a port comes on. Before its numbering
+        // has started a BF the port time gives no BF, and the first start moves
+        // the play position as at the first lock.
+        if (switch_on[port] && numbering_q[port] && !bf_begin[port]) begin
+          pl_play_pos[port] <= pos_add(bf_now[port], 2'd3);
         end
         if (!port_on[port]) begin
           pl_tx_slot_ready[port] <= '0;

@@ -232,8 +232,9 @@ module tb #(
                                    timed_port_time[port].bf_start;
       end
 
-      // The timing unit gives the BF in progress with a renumbering
-      if (renumber[port]) begin
+      // Between its starts the timing unit gives the BF in progress, which the
+      // playout reads with a renumbering and when the port comes on
+      if (!timed && !port_time[port].bf_start) begin
         if (x[port] != '0) begin
           port_time[port].x = x[port] - 1'b1;
         end else begin
@@ -1301,6 +1302,50 @@ module tb #(
           msg_valid[flow][basic>>flow_cfg[flow].n_log2] = 1'($urandom);
         end
         expect_compared(56);
+      end
+      "reenable_position": begin
+        // A port switched off while its numbering runs on and switched on again
+        // 20 to 400 BFs later, between two of its BFs. From the cycle after the
+        // switch-on the play position is T+3 for the BF T in progress, before the
+        // port begins any BF.
+        random_ports(85);
+        start_traffic();
+        repeat (8) begin
+          int unsigned      port;
+          logic [RFN_W-1:0] frame;
+          logic [  Z_W-1:0] hyper;
+          logic [  X_W-1:0] basic;
+          repeat ($urandom_range(900, 300)) @(posedge clk);
+          do port = $urandom_range(NUM_PORTS - 1); while (!port_cfg[port].enable);
+          wait_between_bfs(port);
+          port_cfg[port].enable = 1'b0;
+          bf_count[port] = 0;
+          forget_lost(port);
+          repeat ($urandom_range(400, 20)) @(posedge clk);
+          advance(rfn[port], z[port], x[port], $urandom_range(400, 20));
+          wait_between_bfs(port);
+          port_cfg[port].enable = 1'b1;
+          frame = rfn[port];
+          hyper = z[port];
+          basic = x[port];
+          advance(frame, hyper, basic, LEAD);
+          @(negedge clk);
+          if (play_pos[port].x != basic || play_pos[port].z != hyper ||
+              play_pos[port].rfn != frame[7:0]) begin
+            report($sformatf(
+                   "port %0d play position %0d/%0d/%0d after the switch-on, expected %0d/%0d/%0d",
+                   port,
+                   play_pos[port].rfn,
+                   play_pos[port].z,
+                   play_pos[port].x,
+                   frame[7:0],
+                   hyper,
+                   basic
+                   ));
+          end
+        end
+        run_bfs(6);
+        expect_compared(30);
       end
       "port_toggle": begin
         // A port switched off between BFs and on again starts over
