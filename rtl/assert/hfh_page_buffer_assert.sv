@@ -33,6 +33,7 @@ module hfh_page_buffer_assert
     input logic flush_finish,
     input logic flush_stall,
     input logic [MAP_W:0] flush_map_size,
+    input logic [MAP_W-1:0] flush_map_base,
     input logic flush_map_valid,
     input logic [MAP_W:0] flush_entry_index,
     input logic sweep_visit,  // first cycle of an active visit of a flow
@@ -79,6 +80,7 @@ module hfh_page_buffer_assert
     input hfh_bf_pos_t [NUM_PORTS-1:0] pl_pb_play_pos,
     input hfh_bf_pos_t [NUM_PORTS-1:0] pb_rp_swept_pos,
     input logic [NUM_PORTS-1:0] port_restart,
+    input logic [NUM_PORTS-1:0] sweep_port_held,
     input logic [NUM_PORTS-1:0] sweep_following,  // swept position taken from the play position
     input logic [3:0] valid_write_valid,  // main copy of each valid bank
     input logic [3:0][5:0] valid_write_word,
@@ -239,6 +241,47 @@ module hfh_page_buffer_assert
   a_flush_next_walk :
   assert property (@(posedge clk) disable iff (!rst_n || busy)
       !flush_walk_valid && (flow_busy != '0) |-> ##[1:3] flush_walk_valid);
+
+  // FLUSH FREES ITS REGION
+  // Every flush frees the pages of its flow, for a port switch as for a
+  // renumbering. Rows of a busy flow are dropped, so no entry of the region is
+  // mapped once the decision on the last free has been taken, which the walk
+  // waits for.
+  logic             region_due;
+  logic [MAP_W-1:0] region_base;
+  logic [  MAP_W:0] region_size;
+  logic             region_mapped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_due <= 1'b0;
+    end else begin
+      region_due <= flush_finish && !busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_finish) begin
+      region_base <= flush_map_base;
+      region_size <= flush_map_size;
+    end
+  end
+
+  always_comb begin
+    region_mapped = 1'b0;
+    if (region_due) begin
+      for (int unsigned index = 0; index < MAP_ENTRIES; index++) begin
+        if ((index < int'(region_size)) &&
+            entry_mapped[MAP_W'(int'(region_base) + int'(index))]) begin
+          region_mapped = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_flush_frees_region :
+  assert property (@(posedge clk) disable iff (!rst_n || busy) !region_mapped)
+  else $error("a flush left a page of its flow mapped");
 
   // RESTARTED SWEEP CURSORS
   // A cursor restarts at the target of the visit that finds its flow idle, and
@@ -482,6 +525,22 @@ module hfh_page_buffer_assert
         play_trusted[port] && !play_unexpected[port] && !port_restart[port] |->
         ((play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS) <
         PLAY_POSITIONS / 2);
+
+    // Every restart holds the port's flows from the next cycle, and until the
+    // hold takes a target the swept position is the play position less three
+    // BFs, or the first BF of its hyperframe
+    a_restart_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) port_restart[port] |=> sweep_port_held[port])
+    else $error("port %0d restarted without a hold", port);
+
+    a_held_swept_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sweep_following[port] |->
+        ((pl_pb_play_pos[port].x >= 8'd3) ? (play_now[port] - swept_now[port] == 3) :
+        ((pb_rp_swept_pos[port].x == '0) &&
+         (pb_rp_swept_pos[port].z == pl_pb_play_pos[port].z) &&
+         (pb_rp_swept_pos[port].rfn == pl_pb_play_pos[port].rfn))))
+    else $error("port %0d is held with its swept position off the play position", port);
   end
 
   a_nopage_with_done :
@@ -631,6 +690,7 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .flush_finish(u_flush.finish),
     .flush_stall(u_flush.stall),
     .flush_map_size(u_flush.map_size),
+    .flush_map_base(u_flush.map_base),
     .flush_map_valid(flush_map_valid),
     .flush_entry_index(u_flush.entry_index),
     .sweep_visit(u_sweep.cursor_fresh && u_sweep.active),
@@ -675,6 +735,7 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .pl_pb_play_pos(pl_pb_play_pos),
     .pb_rp_swept_pos(pb_rp_swept_pos),
     .port_restart(u_flush.restart),
+    .sweep_port_held(sweep_port_held),
     .sweep_following(u_sweep.following),
     .valid_write_valid({
       u_valid.g_bank[3].ram_wr_req,

@@ -18,6 +18,8 @@ module hfh_playout_assert
     input logic           [   NUM_PORTS-1:0]      pending_stale_q,
     input logic           [   NUM_PORTS-1:0]      jump,
     input logic           [   NUM_PORTS-1:0]      port_on,
+    input logic           [   NUM_PORTS-1:0]      switch_on,
+    input logic           [   NUM_PORTS-1:0]      numbering_q,
     input hfh_bf_pos_t    [   NUM_PORTS-1:0]      bf_now,
     input hfh_bf_pos_t    [   NUM_PORTS-1:0]      pl_play_pos,
     input logic           [   NUM_PORTS-1:0]      pl_tx_discard,
@@ -97,19 +99,30 @@ module hfh_playout_assert
   else $error("job finished for an idle port");
 
   // PLAY POSITION
-  // Every BF start of a port that has begun a BF or been renumbered since it
-  // came on begins preparing its play position.
+  // Every BF start of a port that has begun a BF, been renumbered or come on
+  // with its numbering running since it came on begins preparing its play
+  // position.
   logic [NUM_PORTS-1:0] numbered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       numbered_q <= '0;
     end else begin
-      numbered_q <= port_on & (numbered_q | bf_begin | jump);
+      numbered_q <= port_on & (numbered_q | bf_begin | jump | (switch_on & numbering_q));
     end
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_play
+    // From the cycle after a port comes on with its numbering running, the
+    // play position is T+3 for the BF T in progress, as after a renumbering
+    a_play_pos_switch_on :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      switch_on[port] && numbering_q[port] && !bf_begin[port] |=>
+        pl_play_pos[port] == pos_add(
+        $past(bf_now[port]), 2'd3
+    ))
+    else $error("port %0d came on with its play position outside its numbering", port);
+
     a_play_pos_numbering :
     assert property (@(posedge clk) disable iff (!rst_n)
       numbered_q[port] && bf_begin[port] && !jump[port] |->
@@ -153,6 +166,8 @@ bind hfh_playout hfh_playout_assert u_assert (
     .pending_stale_q(pending_stale_q),
     .jump(jump),
     .port_on(port_on),
+    .switch_on(switch_on),
+    .numbering_q(numbering_q),
     .bf_now(bf_now),
     .pl_play_pos(pl_play_pos),
     .pl_tx_discard(pl_tx_discard),

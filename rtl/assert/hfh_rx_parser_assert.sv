@@ -8,6 +8,7 @@ module hfh_rx_parser_assert
     input logic                             regs_dl_clear,
     input logic                             pb_busy,
     input logic            [ NUM_PORTS-1:0] pb_rp_port_restart,
+    input logic            [ NUM_PORTS-1:0] pb_rp_port_freeing,
     input logic                             mac_hfh_rx_tvalid,
     input logic                             hfh_mac_rx_tready,
     input logic                             rp_pb_wr_valid,
@@ -99,6 +100,34 @@ module hfh_rx_parser_assert
     |=> (rp_pb_commit_valid && $stable(
       rp_pb_commit
   )));
+
+  // COMMITS WITHHELD AT A RESTART
+  // From the cycle after a port restarts until its flows are freed, no commit of
+  // the port is taken, because its rows may have met the flush and its pages
+  // may be free. A commit taken in the cycle of the restart is answered as
+  // flushed.
+  logic [NUM_PORTS-1:0] freeing_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freeing_open <= '0;
+    end else if (regs_dl_clear) begin
+      freeing_open <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (pb_rp_port_restart[port]) begin
+          freeing_open[port] <= 1'b1;
+        end else if (!pb_rp_port_freeing[port]) begin
+          freeing_open[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_no_commit_while_freeing :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    (rp_pb_commit_valid && pb_rp_commit_ready) |-> !freeing_open[rp_pb_commit.port])
+  else $error("commit taken for port %0d while its flows are freed", rp_pb_commit.port);
 
   a_write_has_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
