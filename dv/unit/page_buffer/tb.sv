@@ -1941,6 +1941,83 @@ module tb;
     checks += bound_cycles;
   endtask
 
+  // A port renumbered and switched off before its hold ends, then switched on
+  // again 300 BFs later. The switch-off frees the pages of a message committed
+  // after the renumbering and counts it lost, the swept position stays within 3
+  // BFs of the play position throughout, and a message at the edge of the early
+  // window of the new numbering is kept until it has been read.
+  task automatic test_disable_in_hold();
+    longint unsigned bf;
+    hfh_bf_pos_t     old_release;
+    hfh_bf_pos_t     message;
+    int              slot;
+    regs_port_cfg[1].option <= OPTION_W'(3);
+    regs_port_cfg[1].enable <= 1'b1;
+    configure_flow(8, 1, 0, 64, 0, 64);
+    configure_flow(9, 1, 3, 200, 64, 25);
+    wait_sweep_passes(1);
+    bound_port  = 1;
+    bound_flow  = 8;
+    bound_phase = "running";
+    bf          = linear_bf('{rfn: 8'd7, z: 8'd40, x: 8'd200});
+    play_bfs(1, bf, 8);
+
+    // Back 100 BFs, with the preparation begun before the jump still under way
+    bound_phase = "renumbering";
+    bound_phase_misses = 0;
+    old_release = pl_pb_release_pos[1];
+    tim_tx_renumber[1] <= 1'b1;
+    @(posedge clk);
+    tim_tx_renumber[1]   <= 1'b0;
+    bf -= 100;
+    pl_pb_play_pos[1]    <= bf_at(bf + 3);
+    pl_pb_release_pos[1] <= old_release;
+    forget_port_pages(1);
+    message = bf_at(bf + 8);
+    slot    = int'(message.x);
+    ring_write(8, slot / 4, (slot % 4) * 2, '1, random_row());
+    commit_message(8, 1, slot, int'(message.rfn), int'(message.z), int'(message.x),
+                   COMMIT_ACCEPTED);
+    wait_idle();
+    check_free_pages("after the commit in the hold");
+
+    // Off before the port begins a BF of the new numbering
+    bound_phase = "switched off in the hold";
+    bound_phase_misses = 0;
+    lost_events[8] = 0;
+    regs_port_cfg[1].enable <= 1'b0;
+    forget_port_pages(1);
+    check_free_pages("after the switch-off in the hold");
+    if (lost_events[8] != 1) begin
+      fail($sformatf("%0d messages counted lost at the switch-off, expected 1", lost_events[8]));
+    end
+    valid_query(8, slot, 1'b0);
+    pl_pb_release_pos[1] <= bf_at(bf + 3);
+    wait_sweep_passes(2);
+
+    // On again 300 BFs later, where the playout moves the play position in the
+    // cycle the port comes on
+    bound_phase = "switch-on";
+    bound_phase_misses = 0;
+    bf += 300;
+    regs_port_cfg[1].enable <= 1'b1;
+    @(posedge clk);
+    pl_pb_play_pos[1]    <= bf_at(bf + 3);
+    pl_pb_release_pos[1] <= bf_at(bf + 3);
+    forget_port_pages(1);
+    check_free_pages("after the switch-on");
+    bf++;
+    play_bfs(1, bf, 8);
+    write_edge_message(8, 1, slot);
+    play_bfs(1, bf, 8);
+    read_edge_message(8, slot);
+
+    bound_port = -1;
+    $display("swept position checked in %0d cycles, %0d of them out of bounds, at most %0d BFs",
+             bound_cycles, bound_misses, bound_worst_lag);
+    checks += bound_cycles;
+  endtask
+
   // A message committed after a renumbering's flush and begun before the sweep
   // restarts the flow's cursor must still have its valid bit cleared once the
   // release position has passed it. With next_lap the message of the same slot
@@ -2067,6 +2144,7 @@ module tb;
       "swept_jump":       test_swept_jump(1'b0);
       "swept_jump_full":  test_swept_jump(1'b1);
       "swept_reenable":   test_swept_reenable();
+      "disable_in_hold":  test_disable_in_hold();
       "renumber_played_in_hold": test_renumber_played_in_hold(1'b0);
       "renumber_played_next_lap": test_renumber_played_in_hold(1'b1);
       default:            fail($sformatf("unknown test %s", test_name));
