@@ -307,42 +307,42 @@ module hfh_rx_parser_commit
   // The page buffer drops the rows of a freed flow without a no-page answer, so
   // a message whose rows met the flush would otherwise commit over a free page
   // once its flow is done.
-  logic [NUM_PORTS-1:0]               restart_valid;
-  logic [NUM_PORTS-1:0][LIST_IDX_W:0] restart_mark;
-  logic [NUM_PORTS-1:0][LIST_IDX_W:0] restart_span;  // entries from the release to the mark
+  logic [NUM_PORTS-1:0]               port_restart_valid;
+  logic [NUM_PORTS-1:0][LIST_IDX_W:0] port_restart_mark;
+  logic [NUM_PORTS-1:0][LIST_IDX_W:0] port_restart_span;  // entries from the release to the mark
   logic [NUM_PORTS-1:0][LIST_IDX_W:0] freeing_mark;
   logic [NUM_PORTS-1:0][LIST_IDX_W:0] freeing_span;
   logic [ LIST_IDX_W:0]               entry_age;
-  logic                               entry_restarted;
+  logic                               entry_port_restarted;
   logic                               entry_freeing;  // handed out while the flush ran
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      restart_span[port] = restart_mark[port] - release_ptr;
+      port_restart_span[port] = port_restart_mark[port] - release_ptr;
       freeing_span[port] = freeing_mark[port] - release_ptr;
     end
   end
 
   assign entry_age = {1'b0, LIST_IDX_W'(p1.index - release_ptr[LIST_IDX_W-1:0])};
-  assign entry_restarted = restart_valid[entry.port]
-                            && (restart_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
-                            && (entry_age < restart_span[entry.port]);
-  assign entry_freeing = restart_valid[entry.port]
+  assign entry_port_restarted = port_restart_valid[entry.port]
+                            && (port_restart_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
+                            && (entry_age < port_restart_span[entry.port]);
+  assign entry_freeing = port_restart_valid[entry.port]
                          && (freeing_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
                          && (entry_age < freeing_span[entry.port]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restart_valid <= '0;
+      port_restart_valid <= '0;
     end else if (regs_dl_clear) begin
-      restart_valid <= '0;
+      port_restart_valid <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (pb_rp_port_restart[port]) begin
-          restart_valid[port] <= 1'b1;
+          port_restart_valid[port] <= 1'b1;
         end else if (!pb_rp_port_freeing[port] && ((freeing_span[port] == '0)
                      || (freeing_span[port] > (LIST_IDX_W + 1)'(LIST_DEPTH)))) begin
-          restart_valid[port] <= 1'b0;
+          port_restart_valid[port] <= 1'b0;
         end
       end
     end
@@ -351,9 +351,9 @@ module hfh_rx_parser_commit
   always_ff @(posedge clk) begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (pb_rp_port_restart[port]) begin
-        restart_mark[port] <= ck_cm_entry_next;
+        port_restart_mark[port] <= ck_cm_entry_next;
       end
-      if (pb_rp_port_restart[port] || (restart_valid[port] && pb_rp_port_freeing[port])) begin
+      if (pb_rp_port_restart[port] || (port_restart_valid[port] && pb_rp_port_freeing[port])) begin
         freeing_mark[port] <= ck_cm_entry_next;
       end
     end
@@ -361,7 +361,7 @@ module hfh_rx_parser_commit
 
   // A commit already offered stays valid, and a disable that comes while it waits
   // marks it in the in-flight queue instead. A restart of its port withdraws it.
-  assign entry_discard = ((ck_cm_discard[p1.index] && !commit_held) || entry_restarted)
+  assign entry_discard = ((ck_cm_discard[p1.index] && !commit_held) || entry_port_restarted)
                          && (judged || (entry.status == RP_FORMAT));
 
   always_comb begin
