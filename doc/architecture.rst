@@ -458,82 +458,94 @@ with its enable and 0.2 um2 per full adder:
 Sweep after a renumbering
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A flush that frees a flow's pages also clears its sweep cursor, and the
-sweep restarts the cursor at the flow's target on its next visit. The targets
-of a pass come from the release positions that the sweep copies when flow 0
-opens the pass. The flush of a renumbered port ends about 160 cycles after
-the pulse, inside a pass, and the release position can stay in the old
-numbering until the port begins its first BF under the new one. Restarted
-from an old target, a cursor that then meets a jump back makes the next pass
-free the ring from the old position round to the new one, over pages that
-messages checked after the flush have written and committed.
+A renumbering, a port switch-off and a port switch-on restart the port in
+the same way. The restart pulse is the timing unit's renumber pulse or a
+change of the port's on state, which is the playout's own (enabled, a valid
+option, and the same option as in the cycle before, so that an option change
+is one cycle off). The page buffer sends the pulse to the parser as
+``pb_rp_port_restart``. The flush walks every enabled flow of the port, frees
+its pages, clears its valid bits and its sweep cursor, and the sweep restarts
+the cursor at the flow's target on its next visit.
 
-The sweep therefore holds every flow of a renumbered port from the cycle
-after the pulse, and the flush starts the same hold at a port's first
-switch-on after reset or a downlink reset. A held flow is neither swept nor restarted. The hold ends
-with the first pass whose copy is taken once the port's release position is
-in the new numbering, which we take to be so when the play position's X
-differs from its X in the pulse cycle (the flush keeps that for its ``LOST``
-count) and the release position lies in the play position's hyperframe, at
-most two BFs behind it. An earlier version compared X alone, which a
-preparation of the old numbering meets after a jump of 256k ± 1 BFs. The
-second condition waits for a preparation that the playout began
-before the pulse, whose BF is still the release position while it runs. In
-that pass the held flows restart at the new release position, whichever way
-the port jumped.
+The targets of a pass come from the release positions that the sweep copies
+when flow 0 opens the pass. A flush ends inside a pass, and the release
+position can stay in the old numbering while a preparation begun before the
+restart runs. Restarted from an old target, a cursor that then meets a jump
+back would make the next pass free the ring from the old position round to
+the new one, over pages that messages checked after the flush have written
+and committed.
 
-While the hold waits for that copy, the swept position is the play position
+The sweep therefore holds every flow of a restarted port from the cycle after
+the pulse. A held flow is neither swept nor restarted. The hold ends with the
+first pass whose copy is taken once the port's release position is in the
+numbering of the play position, which we take to be so when both of these
+hold:
+
+- the play position's X differs from its X in the pulse cycle, which the
+  flush keeps for its ``LOST`` count, and
+- the release position lies in the play position's hyperframe, at most two
+  BFs behind it.
+
+The second condition waits for a preparation that the playout began before
+the pulse, whose BF is still the release position while it runs, and it
+keeps a preparation of the old numbering from passing after a jump of 256k ±
+1 BFs. In that pass the held flows restart at the new release position,
+whichever way the port jumped.
+
+The playout moves the play position to T+3, for the port's BF T in progress,
+in the pulse cycle of a renumbering and in the cycle a port comes on, once
+the port's numbering has started a BF since reset. The port time gives the BF
+in progress in every cycle from then on. A port that is off keeps its play
+position, so it stays held until it comes on again. A port that comes on
+before its numbering has started also keeps its play position, and its first
+BF start moves it, as at the first lock. A port enabled before the first lock
+is therefore held from its switch-on until its first BF has begun.
+
+While the hold waits for the copy, the swept position is the play position
 less three BFs, or the start of its hyperframe when X is below three. With
 the copy it becomes the copied release position, the target at which the
 held flows restart, so it never lies beyond a cursor. Passes that began
-before the copy do not load it. An earlier version loaded it only at the end
-of a pass, and after a jump back the early limit lay a whole ring beyond the
-play position, so a message for T + 262 was accepted and played a hyperframe
-early. The checker's ``a_swept_not_ahead`` asserts that the swept position
-never lies ahead of the play position.
+before the copy do not load it. The page buffer checker asserts that every
+restart holds the port from the next cycle (``a_restart_holds``), that a held
+port's swept position follows the play position as above
+(``a_held_swept_follows``) and that the swept position never lies ahead of
+the play position (``a_swept_not_ahead``).
+
+Nothing waits for the sweep while a port is held, because the flush has freed
+every page of its flows. Their rings hold only messages committed after the
+flush and pages that rows of messages never committed have allocated since,
+which the sweep frees once the hold ends. A downlink reset frees every page
+and leaves the hold in place. A flow disable alone does not hold the port,
+because the port's other flows keep playing and must keep being swept.
+
+The frees depend on the parser's protection described under `Port
+renumbering`_, because a frame whose rows straddle the flush must never
+commit over a freed page. The parser checker's
+``a_no_commit_while_freeing`` asserts that no commit of a port is taken from
+the cycle after its restart until its flows are freed, and
+``a_commit_over_mapped_page`` that every accepted commit finds its page
+mapped. The page buffer checker's ``a_flush_frees_region`` asserts that a
+flush leaves no entry of its flow's region mapped.
 
 The flush has cleared every valid bit of the flow, a commit decided while
-``FLOW_BUSY`` is set is answered as flushed, and the playout moves the play
-position to the new numbering in the pulse cycle, so a message committed
-after the flush lies at or after the new play position. The playout can
-begin such a message before the hold ends, and the restarted cursor then
-starts past its slot. A playout check of a flow whose port is held therefore
-also clears the bit it reads, in the main copy of the valid bank, below the
-flush and above commits. One clear waits while a flush holds its bank, and a
-further check waits for it. Without this the bit outlived its play by a lap,
-and the next lap's message of that slot counted ``DUPLICATE``
-(``renumber_played_next_lap``). The page buffer checker's
+``FLOW_BUSY`` is set is answered as flushed, and the play position is in the
+port's numbering from the cycle after the pulse, so a message committed
+after the flush lies at or after the play position. The playout can begin
+such a message before the hold ends, and the restarted cursor then starts
+past its slot. A playout check of a flow whose port is held therefore also
+clears the bit it reads, in the main copy of the valid bank, below the flush
+and above commits. One clear waits while a flush holds its bank, and a
+further check waits for it. The page buffer checker's
 ``a_played_bit_duplicate`` and ``a_played_bit_replayed`` assert that no bit
-found set for a begun message lasts into the next lap of its slot. An earlier version moved the play
-position only when the port began its first BF under the new numbering, and
-restarted the held flows at the old X after a jump forward so that the next
-pass cleared the slots between. It judged the direction from the change of X
-over half a ring, and in ``duplex_renumber:111`` port 0 went from X = 119 to
-X = 4, which it took for a jump back. Flow 0's messages for BFs 200/0/125
-and 200/0/126, committed against 200/0/119 after the flush, then played in
-BFs 207/0/125 and 207/0/126.
+found set for a begun message lasts into the next lap of its slot, and the
+playout checker's ``a_play_pos_switch_on`` that a port coming on with its
+numbering running has its play position at T+3 in the next cycle.
 
-Only the renumber pulse and a port's first switch-on start the hold. A later
-switch-on is not held, because restarting at the new target would leave the
-pages that the switch kept mapped for up to a lap. A downlink reset leaves
-the hold in place. A renumbering flushes every
-enabled flow of its port with its pages, so every held flow restarts from an
-empty ring. An earlier version also started the hold in every cycle in which
-a flow of the port was being freed, which a flow disable does. In
-``dl_switch_move`` flow 1 is disabled on port 0 before it moves to port 1,
-and that hold kept the running flows of port 0 from the sweep for a pass or
-two and restarted their cursors at the new target. The slots released
-meanwhile were never cleared, so the playout later found their valid bits
-still set and played a previous lap's samples, and the message accepted for
-such a slot counted ``DUPLICATE``. A rerun of ``dl_switch_move:27`` on that
-version shows this on flows 0, 2, 3 and 6, the flows that stayed on port 0,
-at BF 201/2/104 to 111.
-
-The hold costs about five flops per port (three in the sweep and, for the
-first switch-on, one in the flush) with the hyperframe and X compares and a
-3-BF subtraction. It was not synthesized. A port switched off while held keeps its flows held until it
-begins a BF again, so pages that the switch's flush leaves to the sweep stay
-mapped for up to a lap.
+The hold costs two flops per port in the sweep with the hyperframe and X
+compares and a 3-BF subtraction, and the move of the play position at a
+switch-on two flops per port in the playout. Because every flush frees its
+pages, the flush keeps no flag per flow for a switch and none per port for a
+first switch-on, 68 flops fewer. This was not synthesized.
 
 The page buffer checker's ``a_sweep_restart_run`` asserts that the first run
 of a restarted cursor covers at most three quarters of the ring. In a build
@@ -800,8 +812,11 @@ until the release sweep frees it, like the pages of a dropped frame.
 Port renumbering
 ~~~~~~~~~~~~~~~~
 
-The renumber pulse of the timing unit (``tim_tx_renumber``) reaches the
-parser as well as the flush. In the cycle t of the pulse, every message of
+A port switch-off and switch-on are handled as a renumbering. The page
+buffer's restart pulse (``pb_rp_port_restart``), which is the timing unit's
+renumber pulse or a change of the port's on state (see `Sweep after a
+renumbering`_), reaches the parser in the cycle in which the flush takes it.
+In the cycle t of the pulse, every message of
 the port's flows that has passed the flow lookup of check 1 is dropped unless
 its commit was taken before t, without a count, as a commit while
 ``FLOW_BUSY`` is set. Checks 2 to 4 mark their messages by the port they
@@ -838,26 +853,29 @@ sets from t+1:
   flow of the port is done is counted as usual when a check fails, but it is
   never committed, which the playout then counts as ``LOST``. Rows are
   written only after their entry is handed out, so the rows of later entries
-  are never dropped. A withheld restart leaves the run of window failures at
-  three, so while a flow's commits are withheld it counts ``SEQUENCE`` for
-  three messages at most, and the first restart that commits moves A.
+  are never dropped. A withheld window restart leaves the run of window
+  failures at three, so while a flow's commits are withheld it counts
+  ``SEQUENCE`` for three messages at most, and the first window restart that
+  commits moves A.
 
 A flow cannot change port while enabled, and a disable marks its messages
 first, so the port a message looked up is its flow's port at the pulse, the
 same that the flush uses. A message looked up after t is judged against the
-play position of its port, which the playout moves to the new numbering in
-cycle t. The port's current BF T is already in the new numbering then, and
-the play position becomes T+3, the BF that the port's next BF start begins to
-prepare. The port time that the timing unit sends with the renumbering gives
-this BF T, where at other times only a BF start carries a valid position.
-When the new numbering's first BF start falls within the beats of the BF
+play position of its port. At a renumbering, and at a switch-on once the
+port's numbering has started a BF since reset, the playout moves the play
+position to the port's numbering in cycle t. The port's current BF T is
+already in that numbering then, and the play position becomes T+3, the BF
+that the port's next BF start begins to prepare. The port time gives this BF
+T in every cycle once the numbering runs. At a switch-off the play position
+stays where it is. When the new numbering's first BF start falls within the beats of the BF
 under way, the timing unit withholds it and holds the renumber pulse until
 the cycle of that start, so T is then the withheld BF and the next start
 still begins T+1. The timing checker's ``a_renumber_next_bf`` asserts that
 the first BF start after every renumber pulse begins T+1. The
 playout checker's ``a_play_pos_numbering`` asserts that every BF start of a
 port begins preparing the play position (BF U+2 at the start of BF U), once
-the port has begun a BF or been renumbered since it came on. The assertion ``a_commit_over_mapped_page``,
+the port has begun a BF, been renumbered or come on with its numbering
+running since it came on. The assertion ``a_commit_over_mapped_page``,
 bound into ``hfh_top``, checks that every accepted commit finds the page of
 its message's first byte mapped.
 

@@ -701,3 +701,48 @@ specification.
        port also clears the bit it reads, below the flush and above commits.
      - page buffer ``renumber_played_in_hold``, ``renumber_played_next_lap``,
        ``a_played_bit_duplicate``, ``a_played_bit_replayed``
+   * - A port switched off and on again 300 BFs later was not held by the
+       sweep. Its swept position stayed at its value from before the
+       switch-off until a sweep pass begun after the port's first BF had
+       ended (99 cycles with two flows, longer with more), and good messages
+       inside the window counted ``EARLY`` meanwhile.
+     - medium
+     - Every restart of a port (renumbering, switch-off, switch-on) holds its
+       flows in the sweep, with the swept position at the play position less
+       three BFs until the hold takes a target.
+     - page buffer ``swept_reenable``, ``disable_in_hold``,
+       ``a_restart_holds``, ``a_held_swept_follows``
+   * - The flush of a port switch cleared the valid bits and left the pages to
+       the sweep, because a frame whose rows straddle the flush could still
+       commit after it. With the switched port held, those pages stayed mapped
+       for up to a lap (``dl_port_off_long:31`` and
+       ``dl_option_change_long:29`` ended with 884 and 885 of 888 pages free).
+     - medium
+     - The flush of a switch frees the pages as a renumbering's does. The
+       switch reaches the parser as the renumber pulse does, so the port's
+       messages between the checks and their commit are dropped and commits
+       are withheld while its flows are freed. The per-flow and per-port flags
+       of the kept pages go (68 flops).
+     - page buffer ``lap_jump``, ``dl_port_off_long:31``,
+       ``dl_option_change_long:29``, ``a_flush_frees_region``,
+       ``a_no_commit_while_freeing``, ``a_commit_over_mapped_page``
+   * - At a switch-on the play position kept its old value until the port's
+       first BF started, up to about 87 cycles. A message accepted against it
+       whose slot that start passed over was never begun, so its valid bit
+       lasted until the slot came round a lap later, where a lap-old message
+       would play.
+     - high
+     - The playout moves the play position to T+3 for the BF T in progress in
+       the cycle the port comes on, once the port's numbering has started a
+       BF since reset (two flops per port).
+     - playout ``reenable_position``, ``a_play_pos_switch_on``,
+       ``a_play_pos_numbering``. Not reproduced at the top level.
+   * - A port switched off while held stayed held until it began a BF again.
+       The switch's flush left the pages of messages committed since the
+       hold began mapped, and after the switch-on they stayed mapped until
+       the restarted cursor came round, up to a lap.
+     - medium
+     - The switch-off restarts the hold and its flush frees the pages, so the
+       port stays held while off with nothing left to sweep, and the switch-on
+       restarts the hold with the play position in the port's numbering.
+     - page buffer ``disable_in_hold``

@@ -636,12 +636,15 @@ a renumbering does, and a port enable does the same. Each discarded committed
 message whose first BF the port had not begun counts ``LOST`` once. Messages
 accepted while the port is disabled are judged against the play position it
 had when it was disabled, and the enable discards them. From the cycle in
-which an enable of a port with locked local time takes effect, messages are
-judged against the port's numbering, with the play position at T+3 for the
-port's BF T under way, as after a renumbering. At a disable or an enable, a
-message of the port's flows between the receive checks and its commit is
-dropped without a count. A message of BF T+1 or
-T+2 can be discarded before the playout reads its valid bit, so it counts
+which an enable of a port takes effect, messages are judged against the
+port's numbering, with the play position at T+3 for the port's BF T under
+way, as after a renumbering. This holds once local time is locked and the
+port's numbering has reached its first BF start, at most 120 cycles after
+the first pulse. An enable before that leaves the play position where it
+was until the port's first BF starts, as at the first lock. At a disable or
+an enable, a message of the port's flows between the receive checks and its
+commit is dropped without a count. A message of BF T+1 or T+2 can be
+discarded before the playout reads its valid bit, so it counts
 ``LOST`` at most once whether that bit was set or not. The discard of a flow
 after a renumbering, a port disable or a port enable sets its ``FLOW_BUSY``
 bit. Until the bit clears, a commit for the flow is dropped without a count
