@@ -543,9 +543,7 @@ numbering running has its play position at T+3 in the next cycle.
 
 The hold costs two flops per port in the sweep with the hyperframe and X
 compares and a 3-BF subtraction, and the move of the play position at a
-switch-on two flops per port in the playout. Because every flush frees its
-pages, the flush keeps no flag per flow for a switch and none per port for a
-first switch-on, 68 flops fewer. This was not synthesized.
+switch-on two flops per port in the playout. This was not synthesized.
 
 The page buffer checker's ``a_sweep_restart_run`` asserts that the first run
 of a restarted cursor covers at most three quarters of the ring. In a build
