@@ -174,8 +174,8 @@ module hfh_playout
   // out for the old option is sent under the new one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      option_q   <= '0;
-      port_on_q  <= '0;
+      option_q <= '0;
+      port_on_q <= '0;
       numbering_q <= '0;
     end else begin
       port_on_q <= port_on;

@@ -115,8 +115,8 @@ module hfh_pool_flush
   // A port that is renumbered, switched off or switched on loses every committed message not
   // yet begun, so its flows are flushed with lost counting and their pages freed. Without the
   // flush on a port that was off for a lap or more, its valid bits would pass for the new lap's.
-  // A flow flagged again during its walk is walked once, because FLOW_BUSY has kept every
-  // commit and row of it out since the first flag.
+  // A flow flagged again during its walk needs no second walk, because FLOW_BUSY has kept
+  // every commit and row of it out since the first flag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled    <= '0;
