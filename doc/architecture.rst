@@ -442,7 +442,7 @@ with its enable and 0.2 um2 per full adder:
      - about 825 for a fourth ``fakeregfile_128x64`` in each of the three map
        copies, and the allocation must free a stale page when it meets one
      - nine cycles per flow whatever ``MAP_SIZE``
-   * - page frees left to the release sweep, as for a port switch
+   * - page frees left to the release sweep
      - none
      - after a jump back the sweep's cursor lies ahead of the new release
        position and would free the pages of new messages, and the old pages

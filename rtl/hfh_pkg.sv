@@ -197,8 +197,8 @@ package hfh_pkg;
     logic [CYCLE_W-1:0] cycle;  // 0 to 86 within the BF
   } hfh_time_t;
 
-  // Per transmit port, valid in the BF's start cycle, and with a renumbering,
-  // where it gives the BF in progress
+  // Per transmit port, valid in the BF's start cycle, and between starts,
+  // where it gives the BF in progress (read at a renumbering and a switch-on)
   typedef struct packed {
     logic               bf_start;
     logic [RFN_W-1:0]   rfn;

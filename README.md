@@ -320,11 +320,10 @@ netlist before placement, with ideal clocks and data pins only.
 - The page buffer, parser and playout have no layout run, and the demapper has no reduced size that keeps every stage. The page buffer is still 77,703 cells at a quarter of its banks and pages, the parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, and the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter.
 - The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
 - The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage and the playout clear in the valid banks are timed only before placement, in the minimal build at 7581a15 (+768.9 ps worst setup slack). The default build's synthesis (9ac7e02) predates the last two.
-- The page buffer's unit test `swept_reenable` fails (listed). A port switched on again after a switch-off is not held by the sweep, so its swept position keeps its old value until a sweep pass that began after the port's first BF has ended (99 cycles with two flows, longer with more), and good messages inside the stated window count `EARLY` meanwhile. Holding the port as at its first switch-on would leave the pages that the switch's flush keeps mapped for up to a lap, so the fix needs that flush to free them as a renumbering's does.
-- After such a switch-on the play position keeps its old value until the port's first BF starts (up to about 87 cycles). A message accepted against it whose slot the jump passes is never begun, so its valid bit stays set until the slot comes round a lap later, and no test covers this.
-- A port switched off while its flows are held keeps them held until it begins a BF again, so the pages that the switch's flush leaves to the sweep stay mapped for up to a lap.
-- A port disable or enable leaves the pages of the discarded messages mapped until the release sweep passes them, up to 256 BFs after the enable, although `doc/interface.rst` ("Commit and playout") states that they are freed as at a renumbering. The pool budget does not count them.
-- The playout unit's `renumber_after_start:1` fails in the coverage build (`flow 18 lost 9 expected 11`) and passes in the plain build. It fails with `--coverage-line` alone and passes with `--coverage-user` alone, so the line and branch counters change how the unit's model behaves, and the cause is not traced.
+- A port enabled within about 120 cycles of the first lock, before its numbering has reached its first BF start, keeps its reset play position until that start, as a port enabled before the lock does. A message accepted against that position whose slot the first BF then passes over keeps its valid bit until the slot comes round again, and no test covers it.
+- The restart pulse into the parser (`pb_rp_port_restart`) passes through the page buffer without a register, from the port registers and the renumber pulse, and the layout port delays were not revisited for it.
+- The playout unit testbench cannot tell a preparation dropped at a renumbering from one that ran, so it accepts up to the messages counted at the port's last BF start before the pulse as missing from `LOST`, and a fault that lost those counts when the preparation did run would pass it.
+- The testbenches of the framer, compressor, demapper, packetizer and scheduler draw `$urandom` in several processes on the same clock edge, so their coverage builds can run other stimulus than their plain builds, as the playout's did before it gave each bus model its own stream. This was not checked.
 - `comp_rst_n` seeds 107 and 121 reach the 1,000,000-cycle watchdog, because the downlink traffic runs out before the test's wait for an uplink and a downlink frame in flight together is met. Neither seed is in the test list.
 - `ul_random:123` configures a 65th uplink flow (writes to 0x1400 and 0x1404), which the block correctly refuses with `PSLVERR`, so the test's flow numbering is wrong. The seed is not in the test list.
 - After a renumbering the parser withholds the commits of every message of the port checked while any flow of the port is being flushed, so a flow already flushed loses messages (counted `LOST`), two at most for a flow at N = 1 when the port has 16 flows with `MAP_SIZE` of 7 or less (147 cycles). A mark per flow would need a freeing bit in every commit list entry and changes to three parser stages.
