@@ -78,6 +78,10 @@ hfh_cpri_tx_mapper_MACRO_INPUTS = fb_tx_rd_rsp_data*
 # repair aims 10 ps past zero. Sign-off still takes zero slack.
 hfh_cw_tunnel_ul_HOLD_MARGIN = 10
 
+# The same holds for the packetizer's frame FIFO write data from the realigner,
+# which came back up to 3.6 ps short at the fast corner after detailed routing.
+hfh_ul_packetizer_HOLD_MARGIN = 10
+
 # Reduced to 16 flows, four selection groups, with the head and mailbox RAMs,
 # the break RAMs, the event walk and the three pick stages at full size.
 hfh_tx_scheduler_PARAMS = FLOWS 16
