@@ -31,6 +31,7 @@ class dl_message;
   bit pool_empty;  // must find the pool empty
   bit restart;  // accepted as the fourth window failure
   bit window_only;  // failed the sequence window and nothing else
+  bit played;  // its samples were seen in its first BF
   longint event_from;  // span of cycles in which its counter events are raised
   longint event_to;
 

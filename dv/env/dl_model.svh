@@ -54,7 +54,16 @@ class dl_model;
   longint lost_base_hi[hfh_pkg::NUM_FLOWS];
   longint paused_at[hfh_pkg::NUM_FLOWS];
   bit lost_counting[hfh_pkg::NUM_FLOWS];
-  longint port_switches[hfh_pkg::NUM_PORTS][$];  // cycles of port disables and enables
+
+  // Port disables and enables, by the cycle the test saw the write end
+  longint switch_at[hfh_pkg::NUM_PORTS][$];
+  longint switch_busy[hfh_pkg::NUM_PORTS][$];  // last cycle FLOW_BUSY may drop a commit
+  longint off_from[hfh_pkg::NUM_PORTS][$];
+  longint off_until[hfh_pkg::NUM_PORTS][$];  // the enable, far ahead while still off
+  longint frozen_lo[hfh_pkg::NUM_PORTS][$];  // play position kept while off
+  longint frozen_hi[hfh_pkg::NUM_PORTS][$];
+  int switch_margin = 4;  // write end to effect, either way
+  int busy_slack = 16;  // FLOW_BUSY beyond its bound, for LOST counter waits
 
   int errors;
   hfh_rng rng;
@@ -330,7 +339,70 @@ class dl_model;
     first_sent_bf[port] = (first_start < beats_end) ? first + 1 : first;
   endfunction
 
+  // Checks against the port's numbering, or against the play position kept
+  // while the port is off. A frame that meets a disable or an enable may be
+  // judged either way.
   function dl_check_e late_check(dl_message message, dl_frame frame);
+    int off = off_index(message.port, frame);
+    dl_check_e running = running_late(message, frame);
+    dl_check_e frozen;
+    if (off < 0) return running;
+    frozen = frozen_late(message, frozen_lo[message.port][off], frozen_hi[message.port][off]);
+    return either(frozen, running, !off_inside(message.port, off, frame));
+  endfunction
+
+  function dl_check_e early_check(dl_message message, dl_frame frame);
+    int off = off_index(message.port, frame);
+    dl_check_e running = running_early(message, frame);
+    dl_check_e frozen;
+    if (off < 0) return running;
+    frozen = frozen_early(message, frozen_lo[message.port][off], frozen_hi[message.port][off]);
+    return either(frozen, running, !off_inside(message.port, off, frame));
+  endfunction
+
+  function dl_check_e frozen_late(dl_message message, longint low, longint high);
+    if (message.abs_bf < low) return DL_CHECK_YES;
+    if (message.abs_bf >= high) return DL_CHECK_NO;
+    return DL_CHECK_MAYBE;
+  endfunction
+
+  // The swept position trails the kept play position by up to 3 BFs
+  function dl_check_e frozen_early(dl_message message, longint low, longint high);
+    dl_flow_setup flow = flows[message.flow];
+    longint last_byte = ring_position(flow, message.abs_bf) + message.data.size() - 1;
+    longint bf_bytes = (flow.slot_bytes + flow.n() - 1) / flow.n();
+    if (last_byte >= early_limit(flow, high) + bf_bytes) return DL_CHECK_YES;
+    if (last_byte < early_limit(flow, low - 3) - bf_bytes) return DL_CHECK_NO;
+    return DL_CHECK_MAYBE;
+  endfunction
+
+  function dl_check_e either(dl_check_e frozen, dl_check_e running, bit both);
+    if (!both || frozen == running) return frozen;
+    return DL_CHECK_MAYBE;
+  endfunction
+
+  // Cycles in which a frame's messages can be checked or committed
+  function longint judged_from(dl_frame frame);
+    return frame.first_cycle - switch_margin;
+  endfunction
+
+  function longint judged_until(dl_frame frame);
+    return frame.last_cycle + slack_of(frame) + switch_margin;
+  endfunction
+
+  // Index of the off span that the frame's judgement meets, -1 for none
+  function int off_index(int port, dl_frame frame);
+    foreach (off_from[port][i])
+      if (judged_until(frame) >= off_from[port][i] && judged_from(frame) <= off_until[port][i])
+        return i;
+    return -1;
+  endfunction
+
+  function bit off_inside(int port, int off, dl_frame frame);
+    return judged_from(frame) > off_from[port][off] && judged_until(frame) < off_until[port][off];
+  endfunction
+
+  function dl_check_e running_late(dl_message message, dl_frame frame);
     longint start = begin_cycle(message.port, message.abs_bf);
     if (first_sent_bf[message.port] >= 0 &&
         frame.first_cycle >= first_sent_from[message.port] + 4 &&
@@ -341,7 +413,7 @@ class dl_model;
     return DL_CHECK_NO;
   endfunction
 
-  function dl_check_e early_check(dl_message message, dl_frame frame);
+  function dl_check_e running_early(dl_message message, dl_frame frame);
     dl_flow_setup flow = flows[message.flow];
     longint last_byte = ring_position(flow, message.abs_bf) + message.data.size() - 1;
     longint bf_bytes = (flow.slot_bytes + flow.n() - 1) / flow.n();
@@ -601,6 +673,7 @@ class dl_model;
     end
     group.played.mask = dl_mask_t'(1) << DL_ACCEPTED;
     group.played.discard = DL_CHECK_NO;
+    group.played.played = 1'b1;
     foreach (group.candidates[i]) begin
       dl_message message = group.candidates[i];
       if (message == group.played || !message.mask[DL_ACCEPTED]) continue;
@@ -703,6 +776,12 @@ class dl_model;
       blackout_zero[p].delete();
       renumbered_at[p].delete();
       first_sent_bf[p] = -1;
+      switch_at[p].delete();
+      switch_busy[p].delete();
+      off_from[p].delete();
+      off_until[p].delete();
+      frozen_lo[p].delete();
+      frozen_hi[p].delete();
     end
     time_base.locked = 1'b0;
     time_base.resyncs = 0;
@@ -841,39 +920,110 @@ class dl_model;
     end
   endfunction
 
-  // A port disable or enable discards the port's stored messages as a
-  // renumbering does. A commit racing an earlier switch may have been dropped
-  // uncounted, so it stays uncertain.
+  // PORT DISABLE AND ENABLE
+  // Call after the write of ENABLE, with ports[port].enable already set to
+  // the value written. A disable keeps the play position of the BF under way
+  // for the messages judged while the port is off. Either write discards the
+  // port's stored messages, and each one committed for a BF not yet begun
+  // counts LOST. The BFs begun last (T+1 and T+2) may count LOST once.
   function void port_switched(int port, longint cycle);
-    port_switches[port].push_back(cycle);
-    discard(port, -1, cycle, 4 * DL_BF_CYCLES, DL_CHECK_YES, 1'b1);
+    longint low;
+    longint high;
+    if (!ports[port].enable) begin
+      low = time_base.port_bf_at(port, cycle - switch_margin - begin_cycles) + 3;
+      high = time_base.port_bf_at(port, cycle + switch_margin) + 3;
+      off_from[port].push_back(cycle);
+      off_until[port].push_back(64'h7fff_ffff_ffff_ffff);
+      frozen_lo[port].push_back(low);
+      frozen_hi[port].push_back(high);
+    end else begin
+      if (off_from[port].size() == 0) return;
+      off_until[port][$] = cycle;
+      low = frozen_lo[port][$];
+      high = frozen_hi[port][$];
+    end
+    switch_at[port].push_back(cycle);
+    switch_busy[port].push_back(cycle + 1 + busy_bound(port) + busy_slack);
 
-    // A frame judged before the switch can still be committing when the flush
-    // begins, and that commit is dropped uncounted
+    // Each flow may count LOST once more than the slots begun around the write
+    foreach (flows[f])
+      if (flows[f].enable && flows[f].port == port && lost_counting[f]) lost_base_hi[f]++;
+
+    // A frame judged before the write may have had its checks after it
+    foreach (frames[i]) begin
+      dl_frame frame = frames[i];
+      if (judged_until(frame) < cycle) continue;
+      foreach (frame.messages[j]) begin
+        dl_message message = frame.messages[j];
+        dl_check_e late;
+        dl_check_e early;
+        if (message.port != port) continue;
+        if (!(message.mask[DL_ACCEPTED] || message.mask[DL_LATE] || message.mask[DL_EARLY])) continue;
+        if (ports[port].enable) begin
+          late = running_late(message, frame);
+          early = running_early(message, frame);
+        end else begin
+          late = frozen_late(message, low, high);
+          early = frozen_early(message, low, high);
+        end
+        if (late != DL_CHECK_NO) message.mask[DL_LATE] = 1'b1;
+        if (late != DL_CHECK_YES && early != DL_CHECK_NO) message.mask[DL_EARLY] = 1'b1;
+        if (late != DL_CHECK_YES && early != DL_CHECK_YES) message.mask[DL_ACCEPTED] = 1'b1;
+      end
+    end
+
     foreach (messages[i]) begin
       dl_message message = messages[i];
       dl_frame frame = frames_by_id(message.frame_id);
       if (message.port != port || !message.mask[DL_ACCEPTED] || frame == null) continue;
-      if (frame.last_cycle < cycle - 4 * DL_BF_CYCLES && frame.last_cycle + slack_of(frame) < cycle)
-        continue;
+      if (message.discard == DL_CHECK_YES) continue;
+
+      // A commit at or after the write is dropped uncounted, one before it
+      // is discarded
+      if (judged_until(frame) >= cycle) begin
+        message.mask[DL_DISCARDED] = 1'b1;
+        message.discard = DL_CHECK_MAYBE;
+        message.discard_lost = DL_CHECK_MAYBE;
+      end else if (message.abs_bf >= high) begin
+        if (message.discard == DL_CHECK_NO) message.discard_lost = DL_CHECK_YES;
+        message.discard = DL_CHECK_YES;
+      end else if (message.abs_bf >= low - 2) begin
+        message.discard = DL_CHECK_MAYBE;
+        message.discard_lost = DL_CHECK_MAYBE;
+      end
+    end
+  endfunction
+
+  // FLOW_BUSY bound of a discard of the port's flows
+  function longint busy_bound(int port);
+    longint total = 3;
+    foreach (flows[f]) begin
+      if (!flows[f].enable || flows[f].port != port) continue;
+      total += (flows[f].map_size + 2 > 9) ? flows[f].map_size + 2 : 9;
+    end
+    return total;
+  endfunction
+
+  // A commit from the write until FLOW_BUSY clears is dropped uncounted, and
+  // so is one whose checks came before the write. The rest are exact.
+  function void switch_race(dl_message message, dl_frame frame);
+    if (!message.mask[DL_ACCEPTED]) return;
+    foreach (switch_at[message.port][i]) begin
+      longint at = switch_at[message.port][i];
+      if (judged_until(frame) < at) continue;
+      if (frame.last_cycle > switch_busy[message.port][i] && judged_from(frame) > at) continue;
       message.mask[DL_DISCARDED] = 1'b1;
       message.discard = DL_CHECK_MAYBE;
       message.discard_lost = DL_CHECK_MAYBE;
     end
   endfunction
 
-  // A commit while the switch's flush runs is dropped uncounted, one before
-  // it is discarded and counts LOST, and one after it plays
-  function void switch_race(dl_message message, dl_frame frame);
-    if (!message.mask[DL_ACCEPTED]) return;
-    foreach (port_switches[message.port][i]) begin
-      longint at = port_switches[message.port][i];
-      if (frame.last_cycle >= at - 4 * DL_BF_CYCLES && frame.last_cycle <= at + 4 * DL_BF_CYCLES) begin
-        message.mask[DL_DISCARDED] = 1'b1;
-        message.discard = DL_CHECK_MAYBE;
-        message.discard_lost = DL_CHECK_MAYBE;
-      end
-    end
+  // No BF of the message is prepared while the port is on
+  function bit off_throughout(int port, longint from_cycle, longint to_cycle);
+    foreach (off_from[port][i])
+      if (from_cycle > off_from[port][i] + switch_margin &&
+          to_cycle < off_until[port][i] - switch_margin) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void renumber_all(longint cycle);
@@ -929,6 +1079,7 @@ class dl_model;
       if (at > read_cycle) break;
       if (at + begin_cycles < lost_from_maybe[flow]) continue;
       if (!in_table_at(flow, a)) continue;
+      if (off_throughout(port, at, begin_cycle(port, a + setup.n() - 1))) continue;
       time_sure = at >= lost_from_definite[flow] && at + begin_cycles + counter_cycles < read_cycle;
       lost_sure = 1'b1;
       lost_possible = 1'b1;
