@@ -19,6 +19,16 @@ class dl_traffic;
   int max_field;
   int messages_made;
 
+  // Groups left to the test, by the model's group key
+  bit reserved[longint];
+
+  // Spans of due cycles kept free of frames. A message of the span's port is
+  // not sent, and one of another port (every port for -1) goes before it.
+  longint quiet_from[$];
+  longint quiet_to[$];
+  int quiet_port[$];
+  longint quiet_lead = 400;  // cycles before the span
+
   function new(dl_model model, dl_mac_driver driver, int unsigned seed);
     this.model = model;
     this.driver = driver;
@@ -44,9 +54,13 @@ class dl_traffic;
       longint a = model.time_base.port_bf_at(setup.port, from_cycle) + 2;
       a = a - (a % setup.n()) + setup.n();
       for (; model.begin_cycle(setup.port, a) < to_cycle; a += setup.n()) begin
-        dl_message message = model.new_message(f, a, next_seq[f]);
+        dl_message message;
+        longint lead = random_lead();
+        if (reserved.exists(model.group_key(f, a))) continue;
+        if (!clear_of_quiet(setup.port, model.begin_cycle(setup.port, a), lead)) continue;
+        message = model.new_message(f, a, next_seq[f]);
         next_seq[f] = (next_seq[f] + 1) & 'hffff;
-        message.lead_cycles = random_lead();
+        message.lead_cycles = lead;
         message.pool_maybe = pool_maybe;
         made.push_back(message);
         if (duplicate_percent > 0 && rng.chance(duplicate_percent)) begin
@@ -60,6 +74,24 @@ class dl_traffic;
     if (burst_due >= 0) made.sort() with (model.begin_cycle(item.port, item.abs_bf));
     else made.sort() with (model.begin_cycle(item.port, item.abs_bf) - item.lead_cycles);
     pack(made);
+  endfunction
+
+  function void add_quiet(longint from_cycle, longint to_cycle, int port);
+    quiet_from.push_back(from_cycle);
+    quiet_to.push_back(to_cycle);
+    quiet_port.push_back(port);
+  endfunction
+
+  // False when the message is not to be sent, else the lead moved past
+  // every quiet span it falls in
+  function bit clear_of_quiet(int port, longint begin_at, ref longint lead);
+    foreach (quiet_from[i]) begin
+      longint due = begin_at - lead;
+      if (due < quiet_from[i] - quiet_lead / 2 || due >= quiet_to[i]) continue;
+      if (quiet_port[i] == port) return 1'b0;
+      if (quiet_port[i] < 0) lead = begin_at - (quiet_from[i] - quiet_lead);
+    end
+    return 1'b1;
   endfunction
 
   function longint due_of(dl_message message);
