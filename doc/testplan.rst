@@ -1082,3 +1082,143 @@ The sweeps below were run with ``python3 dv/run_tests.py dv/top/dl --jobs 2
 ``dv/top/dl`` and the eight of ``dv/top/duplex``. The ``comp`` folder, whose
 tests use the same model, was not run. The runs that stop on the assertion are listed in
 ``dv/known_failures.txt``.
+
+Port disable and enable
+-----------------------
+
+A port disable or enable discards the messages stored for the port's flows
+and frees their pages. While the port is off, messages are judged against
+the play position it had when it was disabled. From the enable on they are
+judged against the port's numbering, with P at T+3 for its BF T under way
+and the swept position at most 3 BFs behind ("Commit and playout" and "Ring
+and positions" in ``doc/interface.rst``). The ``dl_reenable`` tests place a
+disable or an enable at a chosen cycle of a port's BF and send messages
+whose outcome the model is sure of, so that every probe has one outcome
+only:
+
+* window probes, sent from the cycle ``FLOW_BUSY`` reads clear after an
+  enable, for the first BF past the late bound, the last BF before the
+  early limit and one between. Each must count ``ACCEPTED`` and play in
+  its own BF
+* stale probes, sent between an enable and the port's first BF, for BFs
+  from the old play position up to the new one. Each must count ``LATE``
+  and never play, also a lap later
+* probes while off, for BFs that the kept play position accepts and one
+  past its early limit. Those inside must count ``ACCEPTED`` and never
+  play, because the enable discards them, and the one past ``EARLY``
+
+Probes go out alone on the line, one frame at a time, so the ingress FIFO is
+empty when each frame arrives. The traffic of the switched port keeps away
+from both writes, and the other ports' frames due near an enable go out
+400 cycles earlier. Each write must clear ``FLOW_BUSY`` of every flow of the
+port within 3 + Σ max(``MAP_SIZE`` + 2, 9) cycles, with 16 cycles more for
+waits on the ``LOST`` counter, and twice the sum when a disable follows a
+``TX_OFFSET`` write within that time.
+
+The model judges a frame that lies wholly inside an off span against the
+kept play position and one that meets a disable or an enable either way.
+The enable discards what was accepted while off, each message counting
+``LOST`` once, and a message whose BFs all fall while the port is off is
+never begun, so its slot counts no ``LOST``. A
+commit may be dropped uncounted only when its checks may have come before
+the write or it may come before ``FLOW_BUSY`` clears. The earlier model
+dropped every commit within 4 BFs of either write and judged a disabled
+port against its running numbering, so it could not require anything of
+the first 300 cycles after an enable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``dl_reenable_window``, seeds 61 and 62
+     - port 0 at option 3 with a flow of w = 15, k = 2 and N = 1 and one of
+       N = 8, port 1 at option 2 with two flows, traffic on both. Port 0 is
+       disabled 20 to 60 cycles into a BF and enabled 8 to 24 cycles into a
+       BF, after 2 to 8 BFs, 257 to 300 BFs, 5 to 8 BFs across a page slot
+       boundary of the N = 1 flow, and 257 to 300 BFs again. Window probes
+       run until 320 cycles after each enable, six to a frame
+     - every window probe counts ``ACCEPTED`` and plays in its BF, every
+       BF and counter matches the model, and ``FLOW_BUSY`` clears within
+       its bound
+   * - ``dl_reenable_many``, seed 63
+     - four option-9 ports of 16 flows (N = 8). Port 0's flows have w = 15
+       and k = 2, the 48 others full 180-bit containers with traffic
+       throughout. Port 0 is off for 5 to 8 BFs across a page slot boundary
+       and then for 257 to 300 BFs. Window probes, one per flow and frame,
+       run until 200 cycles after ``FLOW_BUSY`` reads clear
+     - as above
+   * - ``dl_reenable_option``, seed 67
+     - the ports and flows of ``dl_reenable_window``. Port 0 goes from
+       option 3 to 5 after 5 to 8 BFs off and from 5 to 2 after 257 to 300
+       BFs off
+     - as above
+   * - ``dl_reenable_stale``, seeds 64 and 65
+     - the ports and flows of ``dl_reenable_window``. Port 0 is off for 270
+       to 300, 12 to 16 and 3 to 5 BFs and gets no traffic after the first
+       disable. Probes while off go out after each disable and, in the long
+       span, 60 BFs before the enable. Stale probes follow each enable.
+       The run goes a lap past the last enable
+     - every probe has its outcome, port 0 plays no sample after its first
+       disable, and every counter matches the model
+   * - ``dl_reenable_pages``, seed 66
+     - port 0 at option 2 with flows of N = 1, 8 and 4 under traffic, port 1
+       with an enabled flow that gets no message. Four disables and enables
+       at any cycle of the BF with probes while off, and three ``TX_OFFSET``
+       writes each followed by a disable 0, 8 to 30 and 34 to 90 cycles
+       later. Last, a disable with messages stored and every flow disabled
+     - ``FREE_PAGES`` reads 888 after each write once ``FLOW_BUSY`` is
+       clear, and 888 less the page slots of the probes while they are
+       stored
+
+The runs below used ``python3 dv/run_tests.py dv/top/dl --build build/test
+--jobs 2 --only <test>`` on the RTL at f0f0541. All seven fail and are
+listed in ``dv/known_failures.txt``. None took more than 6.3 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - CPU time
+     - Result
+   * - ``dl_reenable_window:61``
+     - 4.9 s
+     - After 282 BFs off, window probes sent 34 to 161 cycles after the
+       enable counted ``EARLY`` and played zeros, the first of them for
+       P+3. After 8 BFs off across a page slot boundary, probes for BFs near
+       the early limit counted ``EARLY``. Flow 0 counted 80 ``EARLY``
+       against 57 to 61
+   * - ``dl_reenable_window:62``
+     - 6.3 s
+     - the same after 271 BFs off
+   * - ``dl_reenable_many:63``
+     - 4.4 s
+     - after 290 BFs off, the probes of flows 0 to 5 in the first probe
+       frame (``tlast`` 189 cycles after the enable) played zeros, and flow
+       0 counted its probe ``EARLY``. The later frame and the short span
+       passed
+   * - ``dl_reenable_option:67``
+     - 2.7 s
+     - as ``dl_reenable_window``, in both spans
+   * - ``dl_reenable_stale:64``
+     - 2.7 s
+     - stale probes counted ``ACCEPTED`` instead of ``LATE`` (``LATE`` 0
+       against 9 and 4). One for BF 104 after 272 BFs off played a lap
+       later, and one for BF T-1 after 15 BFs off played from BF T+3 on
+   * - ``dl_reenable_stale:65``
+     - 2.6 s
+     - stale probes counted ``ACCEPTED`` (``LATE`` 4 against 13)
+   * - ``dl_reenable_pages:66``
+     - 2.3 s
+     - ``FREE_PAGES`` read 874 to 885 after a plain disable and 869 to 875
+       after an enable, against 888. After each ``TX_OFFSET`` write and
+       disable it read 888, and ``FLOW_BUSY`` cleared within the bound
+
+With the changed model the other 85 tests of ``dv/top/dl`` pass, and so do
+the 30 of ``dv/top/duplex`` and ``dv/top/comp``. The eight that switch ports
+under traffic (``dl_option_change`` in its four runs, ``dl_port_off_long``,
+``dl_option_sweep`` and ``dl_flow_reenable``) were run again after the last
+change to the model's ``LOST`` bound and pass. ``dv/top/ul`` and
+``dv/top/cw``, which share the environment but never disable a downlink
+port, were not run.
