@@ -1216,9 +1216,10 @@ listed in ``dv/known_failures.txt``. None took more than 6.3 s of CPU time.
        disable it read 888, and ``FLOW_BUSY`` cleared within the bound
 
 With the changed model the other 85 tests of ``dv/top/dl`` pass, and so do
-the 30 of ``dv/top/duplex`` and ``dv/top/comp``. The eight that switch ports
-under traffic (``dl_option_change`` in its four runs, ``dl_port_off_long``,
-``dl_option_sweep`` and ``dl_flow_reenable``) were run again after the last
+the 30 of ``dv/top/duplex`` and ``dv/top/comp``. The tests that disable a
+port or a flow under traffic (``dl_option_change`` and its ``_long`` and
+``_quick`` forms, ``dl_port_off_long``, ``dl_option_sweep`` and
+``dl_flow_reenable``, eight runs in all) were run again after the last
 change to the model's ``LOST`` bound and pass. ``dv/top/ul`` and
 ``dv/top/cw``, which share the environment but never disable a downlink
 port, were not run.
