@@ -32,6 +32,7 @@ package dl_tests_pkg;
   `include "dl_numbering_tests.svh"
   `include "dl_payload_size_tests.svh"
   `include "dl_reenable_tests.svh"
+  `include "dl_prelock_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -67,9 +68,14 @@ package dl_tests_pkg;
     dl_numbering_test numbering;
     dl_payload_size_test payload_size;
     dl_reenable_test reenable;
+    dl_prelock_test prelock;
     if (name.substr(0, 12) == "dl_numbering_") begin
       numbering = new(env, name);
       return numbering;
+    end
+    if (name.substr(0, 10) == "dl_prelock_") begin
+      prelock = new(env, name);
+      return prelock;
     end
     if (name.substr(0, 11) == "dl_reenable_") begin
       reenable = new(env, name);
