@@ -26,10 +26,11 @@ module hfh_rx_parser
     input  logic                   mac_hfh_rx_tlast,
     input  logic                   mac_hfh_rx_tuser,
 
-    input hfh_bf_pos_t [NUM_PORTS-1:0] pl_rp_play_pos,
-    input hfh_bf_pos_t [NUM_PORTS-1:0] pb_rp_swept_pos,
-    input logic        [NUM_PORTS-1:0] pb_rp_port_restart,
-    input logic        [NUM_PORTS-1:0] pb_rp_port_freeing,
+    input hfh_port_time_t [NUM_PORTS-1:0] tim_tx_port_time,
+    input hfh_bf_pos_t    [NUM_PORTS-1:0] pl_rp_play_pos,
+    input hfh_bf_pos_t    [NUM_PORTS-1:0] pb_rp_swept_pos,
+    input logic           [NUM_PORTS-1:0] pb_rp_port_restart,
+    input logic           [NUM_PORTS-1:0] pb_rp_port_freeing,
 
     output logic         rp_pb_wr_valid,
     input  logic         pb_rp_wr_ready,
@@ -149,6 +150,7 @@ module hfh_rx_parser
       .regs_dl_clear         (regs_dl_clear),
       .regs_eth_cfg          (regs_eth_cfg),
       .regs_dl_flow_ctl      (regs_dl_flow_ctl),
+      .tim_tx_port_time      (tim_tx_port_time),
       .pl_rp_play_pos        (pl_rp_play_pos),
       .pb_rp_swept_pos       (pb_rp_swept_pos),
       .pb_rp_port_restart    (pb_rp_port_restart),

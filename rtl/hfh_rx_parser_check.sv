@@ -13,6 +13,10 @@ module hfh_rx_parser_check
     input hfh_eth_cfg_t                     regs_eth_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input hfh_dl_flow_ctl_t [NUM_FLOWS-1:0] regs_dl_flow_ctl,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the BF start is used here
+    input hfh_port_time_t   [NUM_PORTS-1:0] tim_tx_port_time,
+    // verilator lint_on UNUSEDSIGNAL
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
     input logic             [NUM_PORTS-1:0] pb_rp_port_restart,
@@ -147,6 +151,7 @@ module hfh_rx_parser_check
   logic signed [9:0] s2_play_x_diff;
   logic signed [8:0] s2_swept_rfn_diff;
   logic signed [9:0] s2_swept_z_diff;
+  logic s2_unnumbered;
 
   typedef struct packed {
     logic                  enable;
@@ -161,10 +166,31 @@ module hfh_rx_parser_check
 
   check_cfg_t cfg1;
   hfh_bf_pos_t play1;
+  logic numbering1;
   hfh_bf_pos_t swept1;
   logic [FLOW_W-1:0] flow1;
   logic [4:0] n1;
   logic [WIDTH_W-1:0] format_width1;  // w, or M when compressed
+
+  // PORT NUMBERING
+  // No BF of a port has a number until the port's numbering starts its first
+  // BF, so until then every message of its flows is late. The playout moves the
+  // play position of a port that is on at that same start, and both are taken
+  // here in the same cycle. A downlink reset keeps the flag, as it keeps the
+  // numbering.
+  logic [NUM_PORTS-1:0] numbering_q;  // the port's numbering has started a BF since reset
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      numbering_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (tim_tx_port_time[port].bf_start) begin
+          numbering_q[port] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // FORMAT READ
   // The format of the flow in stage 1 is read in every cycle, for the descriptor
@@ -188,6 +214,7 @@ module hfh_rx_parser_check
   end
 
   assign play1 = pl_rp_play_pos[cfg1.port];
+  assign numbering1 = numbering_q[cfg1.port];
   assign swept1 = pb_rp_swept_pos[cfg1.port];
   assign n1 = 5'd1 << cfg1.n_log2;
   assign format_width1 = cfg1.compressed ? cfg1.mantissa : cfg1.width;
@@ -217,6 +244,7 @@ module hfh_rx_parser_check
   logic [RING_BYTE_W-9:0] s3_swept_page;
   logic signed [DIST_W-1:0] s3_play_dist;
   logic signed [HF_DIST_W-1:0] s3_swept_hf_dist;
+  logic s3_unnumbered;
 
   // STAGE 4: LIMITS
   logic s4_valid;
@@ -523,6 +551,7 @@ module hfh_rx_parser_check
       s2_play_x_diff <= signed'(10'(s1.header.x)) - signed'(10'(play1.x));
       s2_swept_rfn_diff <= 9'(signed'(s1.header.rfn - swept1.rfn));
       s2_swept_z_diff <= signed'(10'(s1.header.z)) - signed'(10'(swept1.z));
+      s2_unnumbered <= !numbering1;
 
       // STAGE 3
       s3 <= s2;
@@ -544,6 +573,7 @@ module hfh_rx_parser_check
                             + DIST_W'(s2_play_z_diff) * BFS_PER_HF
                             + DIST_W'(s2_play_x_diff);
       s3_swept_hf_dist <= HF_DIST_W'(s2_swept_rfn_diff) * HFS_PER_RF + HF_DIST_W'(s2_swept_z_diff);
+      s3_unnumbered <= s2_unnumbered;
 
       // STAGE 4
       s4 <= s3;
@@ -563,7 +593,8 @@ module hfh_rx_parser_check
       s4_ring_end         <= (RING_BYTE_W + 1)'(s3_ring_byte)
                              + (RING_BYTE_W + 1)'(s3.header.payload_size - 16'(MSG_HDR_BYTES));
       s4_swept_page_start <= {s3_swept_page, 8'd0};
-      s4_late             <= ((s3_play_dist < 0) && (s3_play_dist >= -HALF_RF_SPAN))
+      s4_late             <= s3_unnumbered
+                             || ((s3_play_dist < 0) && (s3_play_dist >= -HALF_RF_SPAN))
                              || (s3_play_dist >= HALF_RF_SPAN);
       if (s3_swept_hf_dist < -HALF_HF_SPAN) begin
         s4_hf_ahead <= s3_swept_hf_dist + FULL_HF_SPAN;

@@ -530,6 +530,7 @@ module hfh_top
     .mac_hfh_rx_tkeep        (mac_hfh_rx_tkeep),
     .mac_hfh_rx_tlast        (mac_hfh_rx_tlast),
     .mac_hfh_rx_tuser        (mac_hfh_rx_tuser),
+    .tim_tx_port_time        (tim_tx_port_time),
     .pl_rp_play_pos          (pl_play_pos),
     .pb_rp_swept_pos         (pb_rp_swept_pos),
     .pb_rp_port_restart      (pb_rp_port_restart),

@@ -38,6 +38,9 @@ module tb;
   logic [AXIS_KEEP_W-1:0]           tkeep = '0;
   logic                             tlast = 1'b0;
   logic                             tuser = 1'b0;
+  hfh_port_time_t [NUM_PORTS-1:0]   port_time;
+  logic [NUM_PORTS-1:0]             numbering_on = '1;  // ports whose numbering starts BFs
+  logic [NUM_PORTS-1:0]             bf_start_now = '0;  // a BF start in this cycle as well
   hfh_bf_pos_t [NUM_PORTS-1:0]      play_pos;
   hfh_bf_pos_t [NUM_PORTS-1:0]      swept_pos;
   logic [NUM_PORTS-1:0]             renumber = '0;
@@ -163,6 +166,7 @@ module tb;
     .mac_hfh_rx_tkeep        (tkeep),
     .mac_hfh_rx_tlast        (tlast),
     .mac_hfh_rx_tuser        (tuser),
+    .tim_tx_port_time        (port_time),
     .pl_rp_play_pos          (play_pos),
     .pb_rp_swept_pos         (swept_pos),
     .pb_rp_port_restart      (renumber),
@@ -212,6 +216,7 @@ module tb;
     .mac_hfh_rx_tkeep        (tkeep),
     .mac_hfh_rx_tlast        (tlast),
     .mac_hfh_rx_tuser        (tuser),
+    .tim_tx_port_time        (port_time),
     .pl_rp_play_pos          (play_pos),
     .pb_rp_swept_pos         (swept_pos),
     .pb_rp_port_restart      (renumber),
@@ -241,6 +246,32 @@ module tb;
     .rp_tn_frame_valid       (out_base.tn_frame_valid),
     .rp_tn_frame_good        (out_base.tn_frame_good)
   );
+
+  // PORT NUMBERING
+  // A running port starts a BF every 87 cycles, port p in cycle p of each
+  // period counted from the end of reset, so that every port is numbered before
+  // a message reaches the checks. The parser reads only the start, so the BF
+  // numbers are junk.
+  int bf_phase = 0;
+  logic [NUM_PORTS-1:0][$bits(hfh_port_time_t)-2:0] time_junk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_phase <= 0;
+    end else begin
+      bf_phase <= (bf_phase + 1) % 87;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) time_junk[p] <= ($bits(hfh_port_time_t) - 1)'($urandom);
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_time[p] = {(numbering_on[p] && (bf_phase == p)) || bf_start_now[p], time_junk[p]};
+    end
+  end
 
   function automatic void fail(string text);
     $display("[%0d] ERROR %s", cycle, text);

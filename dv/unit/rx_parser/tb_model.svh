@@ -122,7 +122,12 @@ function automatic int bf_distance(int rfn, int z, int x, hfh_bf_pos_t pos);
   return wrap_signed(a - b, POS_SPAN);
 endfunction
 
+// No BF of a port has a number until its numbering starts its first BF, so
+// every message of the port's flows is late until then
+bit model_unnumbered[NUM_PORTS];
+
 function automatic bit is_late(int flow, int rfn, int z, int x);
+  if (model_unnumbered[flow_cfg[flow].port]) return 1'b1;
   return bf_distance(rfn, z, x, play_pos[flow_cfg[flow].port]) < 0;
 endfunction
 
