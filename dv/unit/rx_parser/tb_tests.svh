@@ -1702,6 +1702,143 @@ task automatic test_long_payload();
   end
 endtask
 
+// MESSAGES BEFORE A PORT'S NUMBERING
+// The play position of a port keeps its reset value until the port's numbering
+// starts its first BF, so a message for a BF just past it would pass the window.
+localparam hfh_bf_pos_t RESET_POS = '{rfn: 8'd0, z: 8'd0, x: 8'd0};
+localparam hfh_bf_pos_t FIRST_PLAY_POS = '{rfn: 8'd0, z: 8'd0, x: 8'd4};
+localparam int FIRST_START_ROUNDS = 13;
+
+longint first_start_cycle[NUM_PORTS];
+
+always @(posedge clk) begin
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!rst_n) first_start_cycle[p] = -1;
+    else if (port_time[p].bf_start && first_start_cycle[p] < 0) first_start_cycle[p] = cycle;
+  end
+end
+
+// Reset with the numbering of the given ports stopped and every position at
+// its reset value
+task automatic reset_unnumbered(logic [NUM_PORTS-1:0] ports);
+  wait_idle();
+  rst_n <= 1'b0;
+  pb_busy <= 1'b1;
+  numbering_on <= ~ports;
+  model_clear();
+  slot_used.delete();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    model_unnumbered[p] = ports[p];
+    play_pos[p] = RESET_POS;
+    swept_pos[p] = RESET_POS;
+  end
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (8) @(posedge clk);
+  pb_busy <= 1'b0;
+endtask
+
+function automatic tb_msg first_frame_msg(int flow, int x);
+  tb_msg m = at(flow, next_seq[flow], 0, 0, x);
+  next_seq[flow]++;
+  return m;
+endfunction
+
+// Ports 0 and 2 not numbered, 1 and 3 numbered, all at the reset play
+// position. Only the numbered ports' flows are accepted, and port 2's from its
+// first BF start on.
+task automatic test_numbering_static();
+  tb_frame fr = new();
+  reset_unnumbered(4'b0101);
+  fr.msgs.push_back(first_frame_msg(FLOW_A, 8));
+  fr.msgs.push_back(first_frame_msg(FLOW_B, 8));
+  fr.msgs.push_back(first_frame_msg(FLOW_C, 16));
+  fr.msgs.push_back(first_frame_msg(RATE_FLOWS[3], 3));
+  send(fr);
+  one(first_frame_msg(FLOW_A, 0));
+  one(first_frame_msg(51, 200));
+  random_first_frames(20);
+  wait_idle();
+
+  // Port 2 starts its numbering, port 0 stays without
+  @(negedge clk);
+  bf_start_now[2] = 1'b1;
+  @(negedge clk);
+  bf_start_now[2] = 1'b0;
+  play_pos[2] = FIRST_PLAY_POS;
+  model_unnumbered[2] = 1'b0;
+  random_first_frames(20);
+endtask
+
+// Frames of one to four messages of any port, for BFs just past the reset
+// play position
+task automatic random_first_frames(int count);
+  int flows[$] = '{FLOW_A, FLOW_B, FLOW_C, 30, 31, 32, 33, 50, 51, 52, 53};
+  repeat (count) begin
+    tb_frame fr = new();
+    int msgs = $urandom_range(4, 1);
+    for (int i = 0; i < msgs; i++) begin
+      int flow = flows[$urandom_range(flows.size() - 1)];
+      int n = flow_n(flow);
+      int x = $urandom_range(120 / n) * n;
+      if (slot_used.exists(flow * 256 + x / n)) continue;
+      slot_used[flow * 256 + x / n] = 1'b1;
+      fr.msgs.push_back(first_frame_msg(flow, x));
+    end
+    if (fr.msgs.size() != 0) send(fr);
+  end
+endtask
+
+// The first BF start of port 0 meets messages between the flow lookup and the
+// commit, after a different number of lookups in each round. A message looked
+// up in the cycle of the start or before it is late, and one looked up after
+// it is judged against the new play position, which is set in the cycle after
+// the start as the playout sets it. Slot 0 is late under the new position.
+task automatic test_numbering_first_start();
+  for (int round = 0; round < FIRST_START_ROUNDS; round++) begin
+    tb_frame frames[$];
+    tb_msg firsts[$];  // the message of port 0 in each frame
+    reset_unnumbered(4'b0001);
+    lookup_cycle.delete();
+    commit_take_cycle.delete();
+    commit_stall_pct = (round % 2 == 1) ? 40 : 0;
+    for (int i = 0; i < 12; i++) begin
+      tb_frame fr = new();
+      fr.msgs.push_back(first_frame_msg(FLOW_A, 4 * ((i + round) % 12)));
+      if (i % 3 == 1) fr.msgs.push_back(first_frame_msg(FLOW_B, 8 + i));
+      send(fr, 1'b0);
+      frames.push_back(fr);
+      firsts.push_back(fr.msgs[0]);
+    end
+    while (lookup_cycle.size() < round) @(posedge clk);
+    @(negedge clk);
+    bf_start_now[0] = 1'b1;
+    @(negedge clk);
+    bf_start_now[0] = 1'b0;
+    play_pos[0] = FIRST_PLAY_POS;
+    wait_idle();
+
+    foreach (frames[i]) begin
+      tb_msg m = firsts[i];
+      int key = (m.flow << 16) | m.seq;
+      int slot_key = m.flow * 256 + m.x / flow_n(m.flow);
+      if (!lookup_cycle.exists(key)) begin
+        fail($sformatf("flow %0d sequence %0d never reached the flow lookup", m.flow, m.seq));
+        continue;
+      end
+      model_unnumbered[0] = (lookup_cycle[key] <= first_start_cycle[0]);
+      if (model_unnumbered[0] && commit_take_cycle.exists(slot_key)) begin
+        fail($sformatf("flow %0d slot %0d looked up in cycle %0d committed, before the first BF start in cycle %0d",
+                       m.flow, m.x / flow_n(m.flow), lookup_cycle[key], first_start_cycle[0]));
+      end
+      model_frame(frames[i].bytes, 1'b0);
+    end
+    model_unnumbered[0] = 1'b0;
+    $display("round %0d: first BF start of port 0 in cycle %0d", round, first_start_cycle[0]);
+  end
+  commit_stall_pct = 0;
+endtask
+
 function automatic void clear_counts();
   for (int id = 0; id < NUM_FLOW_CNT; id++) begin
     for (int f = 0; f < NUM_FLOWS; f++) begin
@@ -1759,6 +1896,8 @@ task automatic run_test(string name);
     "keep_zero": test_keep_zero();
     "short_payload": test_short_payload();
     "long_payload": test_long_payload();
+    "numbering_static": test_numbering_static();
+    "numbering_first_start": test_numbering_first_start();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
