@@ -7,6 +7,9 @@ module hfh_rx_parser_assert
     input logic                             rst_n,
     input logic                             regs_dl_clear,
     input logic                             pb_busy,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_port_time_t  [ NUM_PORTS-1:0] tim_tx_port_time,        // only the BF start
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic            [ NUM_PORTS-1:0] pb_rp_port_restart,
     input logic            [ NUM_PORTS-1:0] pb_rp_port_freeing,
     input logic                             mac_hfh_rx_tvalid,
@@ -128,6 +131,28 @@ module hfh_rx_parser_assert
   assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
     (rp_pb_commit_valid && pb_rp_commit_ready) |-> !freeing_open[rp_pb_commit.port])
   else $error("commit taken for port %0d while its flows are freed", rp_pb_commit.port);
+
+  // COMMITS BEFORE THE NUMBERING
+  // No BF of a port has a number before its numbering starts a BF, so no
+  // message of its flows may commit until then.
+  logic [NUM_PORTS-1:0] port_numbered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_numbered <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (tim_tx_port_time[port].bf_start) begin
+          port_numbered[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_commit_unnumbered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_pb_commit_valid |-> port_numbered[rp_pb_commit.port])
+  else $error("commit offered for port %0d before its numbering started a BF", rp_pb_commit.port);
 
   a_write_has_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -518,4 +543,100 @@ bind hfh_top hfh_rx_parser_page_assert u_rx_parser_page_assert (
     .map_write_entry        (u_page_buffer.u_dl_map.op_decide.entry),
     .map_write_mapped       (u_page_buffer.u_dl_map.entry_next.mapped),
     .map_write_page         (u_page_buffer.u_dl_map.entry_next.page)
+);
+
+// Valid bits set before a port's numbering has begun, bound into hfh_top
+// because the check ties the parser's commits to the page buffer's answers
+// and the parser's numbering flags to the playout's.
+module hfh_rx_parser_numbering_assert
+  import hfh_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               pb_busy,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_port_time_t     [NUM_PORTS-1:0] tim_tx_port_time,         // only the BF start
+    input hfh_commit_t                        rp_pb_commit,             // only the port
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                               rp_pb_commit_valid,
+    input logic                               pb_rp_commit_ready,
+    input logic                               pb_rp_commit_rsp_valid,
+    input hfh_commit_result_e                 pb_rp_commit_rsp_result,
+    input logic               [NUM_PORTS-1:0] parser_numbering,
+    input logic               [NUM_PORTS-1:0] playout_numbering
+);
+
+  localparam int unsigned QUEUE_DEPTH = 16;
+
+  logic [NUM_PORTS-1:0] port_numbered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_numbered <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (tim_tx_port_time[port].bf_start) begin
+          port_numbered[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The parser keeps its own copy of the flag that the playout keeps
+  a_numbering_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) parser_numbering == playout_numbering)
+  else $error("parser and playout disagree on which ports are numbered");
+
+  // COMMITS IN FLIGHT
+  logic [QUEUE_DEPTH-1:0] queue_unnumbered;
+  logic [            3:0] queue_wr;
+  logic [            3:0] queue_rd;
+  logic [            4:0] queue_count;
+  logic                   take;
+  logic                   answer;
+
+  assign take   = rp_pb_commit_valid && pb_rp_commit_ready;
+  assign answer = pb_rp_commit_rsp_valid && (queue_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr    <= '0;
+      queue_rd    <= '0;
+      queue_count <= '0;
+    end else if (pb_busy) begin
+      queue_wr    <= '0;
+      queue_rd    <= '0;
+      queue_count <= '0;
+    end else begin
+      if (take) begin
+        queue_unnumbered[queue_wr] <= !port_numbered[rp_pb_commit.port];
+        queue_wr                   <= queue_wr + 1'b1;
+      end
+      if (answer) begin
+        queue_rd <= queue_rd + 1'b1;
+      end
+      queue_count <= queue_count + 5'(take) - 5'(answer);
+    end
+  end
+
+  // An accepted commit is the one that sets its message's valid bit
+  a_no_valid_bit_unnumbered :
+  assert property (@(posedge clk) disable iff (!rst_n || pb_busy)
+    (answer && (pb_rp_commit_rsp_result == COMMIT_ACCEPTED)) |-> !queue_unnumbered[queue_rd])
+  else $error("valid bit set for a commit taken before its port's numbering started a BF");
+
+endmodule
+
+bind hfh_top hfh_rx_parser_numbering_assert u_rx_parser_numbering_assert (
+    .clk                    (clk),
+    .rst_n                  (rst_n_sync),
+    .pb_busy                (pb_busy),
+    .tim_tx_port_time       (tim_tx_port_time),
+    .rp_pb_commit           (rp_pb_commit),
+    .rp_pb_commit_valid     (rp_pb_commit_valid),
+    .pb_rp_commit_ready     (pb_rp_commit_ready),
+    .pb_rp_commit_rsp_valid (pb_rp_commit_rsp_valid),
+    .pb_rp_commit_rsp_result(pb_rp_commit_rsp_result),
+    .parser_numbering       (u_rx_parser.u_check.numbering_q),
+    .playout_numbering      (u_dl_transmit.u_playout.numbering_q)
 );
