@@ -497,7 +497,9 @@ in progress in every cycle from then on. A port that is off keeps its play
 position, so it stays held until it comes on again. A port that comes on
 before its numbering has started also keeps its play position, and its first
 BF start moves it, as at the first lock. A port enabled before the first lock
-is therefore held from its switch-on until its first BF has begun.
+is therefore held from its switch-on until its first BF has begun. The parser
+counts every message of such a port late meanwhile (see `Port renumbering`_),
+so nothing is committed against that play position.
 
 While the hold waits for the copy, the swept position is the play position
 less three BFs, or the start of its hyperframe when X is below three. With
@@ -873,6 +875,27 @@ the port has begun a BF, been renumbered or come on with its numbering
 running since it came on. The assertion ``a_commit_over_mapped_page``,
 bound into ``hfh_top``, checks that every accepted commit finds the page of
 its message's first byte mapped.
+
+Until a port's numbering has started its first BF since reset, no BF of the
+port has a number, and its play position is the reset value (BF 0/0/0) or
+one that a renumbering in the first cycles after the lock gave. The checks
+therefore keep one flag per port, set by the port's BF start in the port
+time and cleared only by ``rst_n``, and a message whose port has no flag at
+the flow lookup counts ``LATE``. The flag is looked up together with the
+play position, and the playout moves the play position of a port that is on
+at that same BF start, so a message looked up after the start is judged
+against the new play position and one looked up before it never commits.
+The playout keeps the same flag (``numbering_q``) for its switch-on. The
+parser keeps a copy of its own, set from the timing unit's port time, rather
+than taking the playout's through ``hfh_dl_transmit``. The copy costs four
+flops, and two more carry the flag to check 4. A downlink reset keeps the
+flags, as it keeps the numbering.
+
+The parser checker's ``a_no_commit_unnumbered`` asserts that no commit of a
+port is offered before the port's first BF start. The checker bound into
+``hfh_top`` asserts that no commit taken before that start is accepted
+(``a_no_valid_bit_unnumbered``), so its valid bit is never set, and that the
+parser's flags equal the playout's (``a_numbering_agrees``).
 
 Cases for review
 ~~~~~~~~~~~~~~~~

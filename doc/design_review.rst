@@ -746,3 +746,18 @@ specification.
        port stays held while off with nothing left to sweep, and the switch-on
        restarts the hold with the play position in the port's numbering.
      - page buffer ``disable_in_hold``
+   * - From reset until a port's numbering started its first BF (at most 120
+       cycles after the first pulse), the play position kept its reset value,
+       also for a port enabled meanwhile. A message for radio frame 0, Z = 0
+       and a small X was accepted against it. The first BF start passed over
+       its slot, so its valid bit stayed set and the message played in the
+       next BF of the new numbering whose X fell in that slot, in another
+       radio frame.
+     - high
+     - The parser keeps a flag per port, set by the port's first BF start
+       since reset, and counts every message of a port without it ``LATE``.
+       The flag is taken with the play position at the flow lookup, so a
+       message looked up before the start never commits (six flops).
+     - parser ``numbering_static``, ``numbering_first_start``,
+       ``a_no_commit_unnumbered``, ``a_no_valid_bit_unnumbered``,
+       ``a_numbering_agrees``. Not reproduced at the top level.
