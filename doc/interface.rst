@@ -640,8 +640,8 @@ which an enable of a port takes effect, messages are judged against the
 port's numbering, with the play position at T+3 for the port's BF T under
 way, as after a renumbering. This holds once local time is locked and the
 port's numbering has reached its first BF start, at most 120 cycles after
-the first pulse. Until then, every message of the port's flows counts
-``LATE``, because no BF of the port has a number yet. At a disable or
+the first pulse. Until then, every message of the port's flows is late,
+because no BF of the port has a number yet. At a disable or
 an enable, a message of the port's flows between the receive checks and its
 commit is dropped without a count. A message of BF T+1 or T+2 can be
 discarded before the playout reads its valid bit, so it counts
