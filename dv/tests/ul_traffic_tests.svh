@@ -32,7 +32,12 @@ class ul_mixed_ports_test extends ul_base_test;
     setup_eth(env.rng.chance(50), env.cfg.eth.max_data_field);
     for (int unsigned port = 0; port < ports_used; port++)
       setup_port(port, options[port], ring_least);
+
+    // The first flow moves down where the ports' full shares would run past
+    // flow 63. The draw itself stays, so other seeds run as before.
     next_flow = env.rng.range(0, 3);
+    if (next_flow + ports_used * flows_per_port > NUM_FLOWS)
+      next_flow = NUM_FLOWS - ports_used * flows_per_port;
     for (int unsigned port = 0; port < ports_used; port++)
       setup_random_flows(port, next_flow, flows_per_port, max_n_log2, next_flow);
     flexible = NUM_PORTS'(env.rng.next());
