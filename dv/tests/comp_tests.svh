@@ -365,6 +365,10 @@ endclass
 
 // rst_n in mid-traffic in both directions, then everything again
 class comp_rst_n_test extends comp_base_test;
+  longint traffic_end;  // playout begin that the downlink traffic reaches
+  int wait_bfs = 2_000;  // for both directions in flight together
+  int stall_bfs = 20;  // a direction that moves nothing for this long has stopped
+
   function new(hfh_env env, string name);
     super.new(env, name);
   endfunction
@@ -392,10 +396,9 @@ class comp_rst_n_test extends comp_base_test;
     start();
     start_shaped_port(0, 8'd10, 8'd0);
     down.traffic.use_enabled_flows();
-    dl_traffic_ahead(150);
+    more_traffic(150);
     down.run_bfs(50);
-    while (!(env.mac_tx.in_frame() && dl.driver.current != null && dl.driver.beat_index > 0))
-      env.wait_cycles(1);
+    wait_both_in_flight();
 
     // The CPRI link keeps running through the reset. The first BF after the
     // port enable may arrive cut, so its discontinuity count is left open.
@@ -414,6 +417,56 @@ class comp_rst_n_test extends comp_base_test;
     down.finish_traffic();
     stop_sources();
     ul.stop_and_drain();
+  endtask
+
+  // Downlink traffic for count more BFs of playout, from where the last ended
+  function void more_traffic(int count);
+    longint soonest = env.cycle + down.traffic.lead_max + 4 * BF_CYCLES;
+    longint from_cycle = traffic_end > soonest ? traffic_end : soonest;
+    traffic_end = from_cycle + longint'(count) * BF_CYCLES;
+    dl_traffic(from_cycle, traffic_end);
+  endfunction
+
+  // When both directions are in flight together depends on how their frames
+  // fall, so the downlink traffic is topped up until it happens. Each
+  // direction must keep moving meanwhile, and the wait is bounded.
+  task automatic wait_both_in_flight();
+    longint since = env.cycle;
+    longint ul_bytes = longint'(env.mac_tx.bytes);
+    longint dl_beats = dl.driver.beats_sent;
+    longint ul_moved = env.cycle;
+    longint dl_moved = env.cycle;
+    while (!(env.mac_tx.in_frame() && dl.driver.current != null && dl.driver.beat_index > 0)) begin
+      if (traffic_end - longint'(env.cycle) < down.traffic.lead_max + 8 * BF_CYCLES) more_traffic(50);
+      if (longint'(env.mac_tx.bytes) != ul_bytes) begin
+        ul_bytes = longint'(env.mac_tx.bytes);
+        ul_moved = env.cycle;
+      end
+      if (dl.driver.beats_sent != dl_beats ||
+          !(dl.driver.current != null || (dl.driver.pending.size() > 0 &&
+                                           dl.driver.pending[0].due_cycle <= longint'(env.cycle)))) begin
+        dl_beats = dl.driver.beats_sent;
+        dl_moved = env.cycle;
+      end
+      if (env.cycle - ul_moved > stall_bfs * BF_CYCLES) begin
+        hfh_log::error($sformatf("uplink sent nothing from cycle %0d on, while waiting for frames in flight both ways",
+                                 ul_moved));
+        return;
+      end
+      if (env.cycle - dl_moved > stall_bfs * BF_CYCLES) begin
+        hfh_log::error($sformatf("downlink took no beat of a due frame from cycle %0d on, while waiting for frames in flight both ways",
+                                 dl_moved));
+        return;
+      end
+      if (env.cycle - since > wait_bfs * BF_CYCLES) begin
+        hfh_log::error($sformatf("no uplink and downlink frames in flight together within %0d BFs",
+                                 wait_bfs));
+        return;
+      end
+      env.wait_cycles(1);
+    end
+    hfh_log::info($sformatf("frames in flight both ways after %0d cycles of waiting",
+                            env.cycle - since));
   endtask
 endclass
 
