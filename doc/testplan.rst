@@ -425,19 +425,29 @@ comparison by accident.
    * - ``dl_numbering_withheld``
      - ``dl``
      - an option-10 and an option-7A port with three flows each (N = 1, 2
-       and 4) and traffic 6 BFs ahead. 24 radio frame pulses off schedule,
-       5 to 15 BFs apart at random cycles, carry the present frame number.
+       and 4). Every message is sent 6 BFs ahead, more than 200 cycles
+       before the playout begins its BF. 24 radio frame pulses off
+       schedule, 5 to 15 BFs apart at random cycles, carry the present
+       frame number. Sending stops 4 BFs before each pulse, the pulse waits
+       until the last frame has surely committed, and sending starts again
+       once ``FLOW_BUSY`` of every flow has cleared and the line is empty.
        Each port's BFs start 36 to 60 (option 10) or 36 to 44 (option 7A)
        cycles after a pulse, so the first start of the new numbering often
        falls inside the beats of the BF under way. After each pulse a
        message for T + 2 of each port's N = 1 flow ends where it is sure to
        be late: from 51 cycles after the pulse when T is withheld, otherwise
        from 4 cycles after T begins
-     - no assertion fires, at least one pulse withholds T on the option-10
-       port, every BF start has the cycle, Z and X of the numbering in
+     - no assertion fires and at least one pulse withholds T on the
+       option-10 port. Around each pulse the BFs sent are exactly those that
+       the Time section of the interface specification gives: the old
+       numbering up to the cycle before the new one takes effect, with its
+       BF under way sent whole, then the new numbering from T, or from T + 1
+       when T starts inside the beats of that BF. A missing or extra BF
+       fails. Every BF start has the cycle, Z and X of the numbering in
        effect, every container is zero or holds the samples of a message
        accepted for that BF in that numbering, each T + 2 message counts
-       ``LATE``, and every counter matches the model
+       ``LATE``, every other message has a single outcome, so ``ACCEPTED``
+       is exact for every flow, and every counter matches the model
    * - ``reg_compressed_refusal``
      - ``comp``
      - ``UL_FLOW`` and ``DL_FLOW`` writes with ``COMPRESSED`` set and M = w,

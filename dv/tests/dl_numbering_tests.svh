@@ -15,6 +15,7 @@ class dl_numbering_test extends dl_base_test;
   bit paused;
   int withheld_starts[NUM_PORTS];
   int plain_starts[NUM_PORTS];
+  localparam longint RENUMBER_CYCLES = 33;  // pulse to the new numbering
 
   function new(hfh_env env, string name);
     super.new(env, name);
@@ -296,7 +297,6 @@ class dl_numbering_test extends dl_base_test;
       add_entry(f / 3, f);
       flow_list.push_back(f);
     end
-    dl.time_base.keep_history = 1'b1;
     dl.model.renumber_blackout = 1'b0;
     start();
 
@@ -308,10 +308,18 @@ class dl_numbering_test extends dl_base_test;
     previous = now();
     for (int i = 0; i < pulses; i++) begin
       longint at;
-      env.wait_until(previous + longint'(draw.range(5 * BF_CYCLES, 15 * BF_CYCLES)));
+      longint target = previous + longint'(draw.range(5 * BF_CYCLES, 15 * BF_CYCLES));
+      env.wait_until(target - 4 * BF_CYCLES);
       paused = 1'b1;
+      commits_done();
+
+      // A pulse that had to wait for a commit gets a random phase again
+      if (now() >= target) target = now() + longint'(draw.range(0, BF_CYCLES - 1));
+      env.wait_until(target);
       pulse_and_probe(at);
       flows_free(at);
+      stored_discarded(at);
+      line_idle();
       paused = 1'b0;
       previous = at;
     end
@@ -327,7 +335,8 @@ class dl_numbering_test extends dl_base_test;
   endtask
 
   // Once per BF, every flow's messages up to lead_bfs ahead in one frame.
-  // After a jump a flow starts again at the lead.
+  // After a jump or a pause a flow starts again at the lead, so every
+  // message ends more than 200 cycles before its BF begins and is never late.
   task automatic send_loop();
     while (sending) begin
       dl_message due[$];
@@ -336,7 +345,7 @@ class dl_numbering_test extends dl_base_test;
           int f = flow_list[i];
           int n = dl.model.flows[f].n();
           longint bf = port_bf(dl.model.flows[f].port);
-          if (next_bf[f] < bf + 3 || next_bf[f] > bf + lead_bfs + n)
+          if (next_bf[f] < bf + lead_bfs || next_bf[f] > bf + lead_bfs + n)
             next_bf[f] = ((bf + lead_bfs + n - 1) / n) * n;
           while (next_bf[f] <= bf + lead_bfs) begin
             due.push_back(dl.model.new_message(f, next_bf[f], traffic.next_seq[f]));
@@ -395,10 +404,44 @@ class dl_numbering_test extends dl_base_test;
     for (int p = 0; p < 2; p++) dl.model.forget_played(p);
   endtask
 
-  // Commits are dropped uncounted until FLOW_BUSY clears
+  // AROUND EACH PULSE
+  // The pulse waits until every frame sent has surely committed and lies
+  // outside the model's band around a renumbering. No message is then
+  // between its checks and its commit at the jump, and its outcome is exact.
+  task automatic commits_done();
+    while (!dl.driver.idle()) env.wait_cycles(1);
+    if (dl.model.frames.size() != 0) begin
+      dl_frame last = dl.model.frames[$];
+      env.wait_until(last.last_cycle + dl.model.slack_of(last) + 41);
+    end
+  endtask
+
+  // Traffic resumes once the probes have gone and the line is empty, so the
+  // next frame never queues behind them
+  task automatic line_idle();
+    while (!dl.driver.idle()) env.wait_cycles(1);
+    env.wait_until(dl.driver.previous_tlast + 2 * dl.driver.previous_beats + 33);
+  endtask
+
+  // Every message stored at the jump was discarded without being played, so
+  // none of them can make a later message for the same BF number a duplicate
+  function void stored_discarded(longint renumbered);
+    foreach (dl.model.messages[i]) begin
+      dl_message message = dl.model.messages[i];
+      dl_frame frame = dl.model.frames_by_id(message.frame_id);
+      if (frame == null || frame.last_cycle >= renumbered) continue;
+      if (message.mask[DL_ACCEPTED] && message.discard == DL_CHECK_MAYBE)
+        message.discard = DL_CHECK_YES;
+    end
+  endfunction
+
+  // Commits are dropped uncounted from the jump until FLOW_BUSY clears. A
+  // frame that surely committed before the new numbering took effect, or
+  // that ended after the bit cleared, counts as judged.
   task automatic flows_free(longint renumbered);
     bit [31:0] value;
     longint cleared;
+    longint effective = renumbered + RENUMBER_CYCLES;
     foreach (flow_list[i]) begin
       do dl.read(HFH_DL_FLOW(flow_list[i]), value);
       while ((value & HFH_FLOW_BUSY_MASK) != 0 && now() - renumbered < 20_000);
@@ -410,7 +453,7 @@ class dl_numbering_test extends dl_base_test;
     foreach (dl.model.messages[i]) begin
       dl_message message = dl.model.messages[i];
       dl_frame frame = dl.model.frames_by_id(message.frame_id);
-      if (frame == null || frame.last_cycle + dl.model.slack_of(frame) < renumbered ||
+      if (frame == null || frame.last_cycle + dl.model.slack_of(frame) < effective ||
           frame.last_cycle > cleared) continue;
       if (!message.mask[DL_ACCEPTED]) continue;
       message.mask[DL_DISCARDED] = 1'b1;
@@ -420,10 +463,31 @@ class dl_numbering_test extends dl_base_test;
   endtask
 
   // CHECKS
+  // With no frame near a pulse, every message of the withheld test has one
+  // outcome, so ACCEPTED must match the model exactly
+  function void accepted_exact();
+    foreach (flow_list[i]) begin
+      int f = flow_list[i];
+      longint lo;
+      longint hi;
+      dl.model.expected_flow(f, DL_ACCEPTED, lo, hi);
+      if (lo == hi) continue;
+      dl.model.error($sformatf("flow %0d: ACCEPTED left open from %0d to %0d", f, lo, hi));
+      foreach (dl.model.messages[j]) begin
+        dl_message message = dl.model.messages[j];
+        if (message.flow == f && message.mask[DL_ACCEPTED] &&
+            message.mask != (dl_mask_t'(1) << DL_ACCEPTED))
+          hfh_log::info($sformatf("%s judged %s", message.describe(),
+                                  dl_outcome_names(message.mask)));
+      end
+    end
+  endfunction
+
   virtual task final_checks();
     expect_outcome(in_window, DL_ACCEPTED);
     expect_outcome(outside, DL_EARLY);
     expect_outcome(late_probes, DL_LATE);
+    if (name == "dl_numbering_withheld") accepted_exact();
     super.final_checks();
   endtask
 endclass
