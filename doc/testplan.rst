@@ -311,7 +311,7 @@ comparison by accident.
        time and every port go back to X = 0. ``dl_renumber_inflight_half``
        has 28 flows, seven per port, which leaves the parser no backlog
      - every BF start has the cycle, Z and X of the numbering in effect, the
-       old one until 33 cycles after the write or pulse (within 3 cycles).
+       old one until 33 cycles after the write or pulse, to the cycle.
        Every container is zero or holds the samples of a message accepted
        for that BF in that numbering, and a message that the model must play
        plays. Per flow, the counters other than ``LOST`` add up to the

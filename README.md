@@ -321,10 +321,10 @@ netlist before placement, with ideal clocks and data pins only.
 - The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
 - The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage and the playout clear in the valid banks are timed only before placement, in the minimal build at 7581a15 (+768.9 ps worst setup slack). The default build's synthesis (9ac7e02) predates the last two.
 - The restart pulse into the parser (`pb_rp_port_restart`) passes through the page buffer without a register, from the port registers and the renumber pulse, and the layout port delays were not revisited for it.
+- `ul_random:136` (not in the test list) fails: after one sync loss on port 0, uplink messages from Z = 46, X = 192 on carry radio frame 0 where the model expects 100. Whether the design or the model is wrong was not decided.
+- `ul_random:140` (not in the test list) configures no flow, because port 0 at option 1 is given more flows than fit and the generator stops, so the seed checks nothing. Mending the generator would change the stimulus of the listed seeds.
 - The playout unit testbench cannot tell a preparation dropped at a renumbering from one that ran, so it accepts up to the messages counted at the port's last BF start before the pulse as missing from `LOST`, and a fault that lost those counts when the preparation did run would pass it.
 - The testbenches of the framer, compressor, demapper, packetizer and scheduler draw `$urandom` in several processes on the same clock edge, so their coverage builds can run other stimulus than their plain builds, as the playout's did before it gave each bus model its own stream. This was not checked.
-- `comp_rst_n` seeds 107 and 121 reach the 1,000,000-cycle watchdog, because the downlink traffic runs out before the test's wait for an uplink and a downlink frame in flight together is met. Neither seed is in the test list.
-- `ul_random:123` configures a 65th uplink flow (writes to 0x1400 and 0x1404), which the block correctly refuses with `PSLVERR`, so the test's flow numbering is wrong. The seed is not in the test list.
 - After a renumbering the parser withholds the commits of every message of the port checked while any flow of the port is being flushed, so a flow already flushed loses messages (counted `LOST`), two at most for a flow at N = 1 when the port has 16 flows with `MAP_SIZE` of 7 or less (147 cycles). A mark per flow would need a freeing bit in every commit list entry and changes to three parser stages.
 - A message picked in the four cycles before `STATUS.UL_CLEARED` rises after `CTRL.UL_RESET` is set is discarded without being sent or counted (`doc/interface.rst`, "Resets"). Sequence numbers restart at 0 with the clear, so no skip shows, and no test covers it.
 - The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write during a frame can shift its beat count by one until the next uplink reset and judge every later deadline a beat off. No test covers it.
@@ -335,7 +335,6 @@ netlist before placement, with ideal clocks and data pins only.
 - The parser's unit test `inflight_renumber` ties `pb_rp_port_freeing` low, because its pool model never drops rows, so the withheld commits are tested at the top level only (`dl_renumber_inflight`, `dl_renumber_inflight_half`).
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
-- `dl_numbering_withheld` does not flag a BF that should have been sent and was not, because the PCS monitor restarts its continuity check at each numbering change, and its `ACCEPTED` count is checked only loosely around each pulse.
 - The packetizer recovers a tag's tick from the beats taken since the last three tick changes. The third change covers a BF cut short by a resynchronization, which no test reaches with a large tag backlog.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - Two mutants are waived, the most allowed. M36 rests on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor) is killed by no test, `compressed_block_edges` included, and is not shown equivalent.
