@@ -90,6 +90,23 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   int unsigned     held_past_ring;
   string           held_example;
 
+  // ETHERNET REGISTER WRITES
+  // A write applies to the frames built after it takes effect, and a frame is
+  // built after its first message is due and no later than the first offer of
+  // its first beat. A frame therefore carries one setting of that span, no
+  // older than the previous frame's. Appends and later message headers may
+  // follow any newer setting up to the frame's last beat. Until a test starts
+  // tracking the writes, cfg.eth applies to every frame.
+  hfh_eth_cfg_t    eth_setting[$];
+  longint unsigned eth_from[$];  // first access cycle of the write, the setting applies after it
+  longint unsigned offered[$];  // first offer of each frame's first beat, when a test records it
+  hfh_eth_cfg_t    eth;  // setting of the frame being checked
+  int unsigned     eth_index;  // setting of the frame, kept for the next
+  int unsigned     eth_last;
+  longint unsigned message_due;  // of the message just checked, 0 when unknown
+  int unsigned     eth_changes;  // frames whose setting differs from the frame before
+  int unsigned     eth_open;  // frames whose span held more than one setting
+
   // FRAME STATISTICS
   int unsigned     frames;
   int unsigned     messages;
@@ -157,36 +174,39 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     bit more;
     string line;
     string prefix;
+    longint unsigned previous_beat;
 
     prefix = $sformatf("uplink frame %0d", frame.index);
     length = frame.data.size();
     frames++;
 
     // ETHERNET HEADER
-    header = cfg.eth_header_bytes();
+    eth = cfg.eth;
+    if (eth_setting.size() != 0) pick_setting(frame, prefix);
+    header = eth.vlan_enable ? 18 : 14;
     if (length < header + MIN_DATA_FIELD) begin
       hfh_log::error($sformatf("%s: %0d bytes, below the minimum", prefix, length));
       return;
     end
     for (int unsigned i = 0; i < 6; i++) begin
-      if (frame.data[i] != cfg.eth.dest_mac[8*(5-i)+:8])
+      if (frame.data[i] != eth.dest_mac[8*(5-i)+:8])
         hfh_log::error($sformatf("%s: destination MAC byte %0d is %02x", prefix, i,
                                  frame.data[i]));
-      if (frame.data[6+i] != cfg.eth.src_mac[8*(5-i)+:8])
+      if (frame.data[6+i] != eth.src_mac[8*(5-i)+:8])
         hfh_log::error($sformatf("%s: source MAC byte %0d is %02x", prefix, i, frame.data[6+i]));
     end
-    if (cfg.eth.vlan_enable) begin
-      if (get16(frame, 12) != 16'h8100 || get16(frame, 14) != cfg.eth.vlan_tci)
+    if (eth.vlan_enable) begin
+      if (get16(frame, 12) != 16'h8100 || get16(frame, 14) != eth.vlan_tci)
         hfh_log::error($sformatf("%s: VLAN tag %04x %04x", prefix, get16(frame, 12),
                                  get16(frame, 14)));
     end
-    if (get16(frame, header - 2) != cfg.eth.ethertype)
+    if (get16(frame, header - 2) != eth.ethertype)
       hfh_log::error($sformatf("%s: EtherType %04x", prefix, get16(frame, header - 2)));
 
     field_end = length;
-    if (length - header > cfg.eth.max_data_field)
+    if (length - header > largest_data_field())
       hfh_log::error($sformatf("%s: data field of %0d bytes over the maximum %0d", prefix,
-                               length - header, cfg.eth.max_data_field));
+                               length - header, largest_data_field()));
     if (length - header > longest_data_field) longest_data_field = length - header;
 
     // MESSAGE CHAIN
@@ -214,9 +234,13 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
       if (frame.data[at][0] != more)
         hfh_log::error($sformatf("%s: message %0d has C=%0d", prefix, count, frame.data[at][0]));
       if (count != 0) line = {line, ", "};
-      if (cw != null && frame.data[at+1] == cfg.eth.type_cw)
+      message_due = 0;
+      if (cw != null && frame.data[at+1] == eth.type_cw)
         line = {line, cw.check(frame, at, prefix, count, more)};
       else line = {line, check_message(frame, at, prefix, count, more)};
+      if (eth_setting.size() != 0 && count != 0)
+        check_append(prefix, count, at + ECPRI_HDR_BYTES + size - header, previous_beat);
+      previous_beat = frame.byte_cycle(at);
       at += ECPRI_HDR_BYTES + size;
       count++;
       if (more) begin
@@ -255,20 +279,26 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     hfh_ul_message message;
     string where;
     int unsigned model_size;
+    int unsigned model_revision;  // as the model expects it, for the tshark comparison
+    int unsigned model_type;
 
     flow = frame.data[at+4];
     size = get16(frame, at + 2);
     where = $sformatf("%s message %0d", prefix, position);
 
     // COMMON HEADER
-    if (frame.data[at][7:4] != cfg.eth.revision)
-      hfh_log::error($sformatf("%s: revision %0d", where, frame.data[at][7:4]));
+    model_revision = frame.data[at][7:4];
+    model_type = frame.data[at+1];
+    if (!header_allowed(frame.data[at][7:4], frame.data[at+1])) begin
+      hfh_log::error($sformatf("%s: revision %0d, type %02x", where, frame.data[at][7:4],
+                               frame.data[at+1]));
+      model_revision = eth.revision;
+      model_type = eth.type_iq;
+    end
     if (frame.data[at][3:1] != 0) hfh_log::error($sformatf("%s: reserved bits set", where));
-    if (frame.data[at+1] != cfg.eth.type_iq)
-      hfh_log::error($sformatf("%s: type %02x", where, frame.data[at+1]));
     if (flow >= NUM_FLOWS) begin
       hfh_log::error($sformatf("%s: flow byte %02x", where, flow));
-      return common_header(cfg.eth.revision, c_bit, frame.data[at+1], size);
+      return common_header(eth.revision, c_bit, frame.data[at+1], size);
     end
 
     // MODEL MATCH
@@ -281,6 +311,7 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
                                model_size, message.describe()));
 
     // MESSAGE HEADER
+    message_due = message.due_cycle;
     if (message.epoch != flow_epoch[flow] || message.generation != flow_generation[flow]) begin
       flow_epoch[flow] = message.epoch;
       flow_generation[flow] = message.generation;
@@ -337,7 +368,128 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
     check_pick_order(message, where);
     sent[flow]++;
     total_sent[flow]++;
-    return common_header(cfg.eth.revision, c_bit, cfg.eth.type_iq, model_size);
+    return common_header(model_revision, c_bit, model_type, model_size);
+  endfunction
+
+  // SETTING OF A FRAME
+  // The tag decides where the first message starts, and that message's due
+  // time bounds the oldest setting the frame can carry
+  local function void pick_setting(hfh_eth_frame frame, string prefix);
+    int unsigned first;
+    int unsigned latest;
+    int unsigned found;
+    longint unsigned due;
+    longint unsigned offer;
+    bit has_tag;
+
+    offer = offered.size() != 0 ? offered.pop_front() : frame.beat_cycle[0];
+    has_tag = frame.data.size() >= 18 && get16(frame, 12) == 16'h8100;
+    due = first_due(frame, has_tag ? 18 : 14);
+    first = eth_index;
+    while (first + 1 < eth_setting.size() && eth_from[first+1] <= due) first++;
+    latest = first;
+    while (latest + 1 < eth_setting.size() && eth_from[latest+1] < offer) latest++;
+    if (latest > first) eth_open++;
+
+    found = latest + 1;
+    for (int unsigned i = first; i <= latest; i++)
+      if (header_matches(frame, eth_setting[i])) begin
+        found = i;
+        break;
+      end
+    if (found > latest) begin
+      hfh_log::error($sformatf("%s: Ethernet header matches no setting from %0d to %0d (first message due in cycle %0d, first beat offered in cycle %0d)",
+                               prefix, first, latest, due, offer));
+      found = latest;
+    end
+    if (found != eth_index) eth_changes++;
+    eth_index = found;
+    eth = eth_setting[found];
+
+    // Appends and message headers up to the last beat
+    eth_last = found;
+    while (eth_last + 1 < eth_setting.size() && eth_from[eth_last+1] < frame.beat_cycle[$])
+      eth_last++;
+  endfunction
+
+  // A message joins the frame once it is due and before the header ahead of
+  // it leaves, under the MAX_DATA_FIELD of that moment
+  local function void check_append(string prefix, int unsigned position, int unsigned length,
+                                   longint unsigned previous_beat);
+    int unsigned first;
+    int unsigned latest;
+    int unsigned largest;
+    if (message_due >= previous_beat) begin
+      hfh_log::error($sformatf("%s message %0d: due in cycle %0d, appended after the header before it left in cycle %0d",
+                               prefix, position, message_due, previous_beat));
+      return;
+    end
+    first = eth_index;
+    while (first + 1 < eth_setting.size() && eth_from[first+1] <= message_due) first++;
+    latest = first;
+    while (latest + 1 < eth_setting.size() && eth_from[latest+1] < previous_beat) latest++;
+    largest = 0;
+    for (int unsigned i = first; i <= latest; i++)
+      if (eth_setting[i].max_data_field > largest) largest = eth_setting[i].max_data_field;
+    if (length > largest)
+      hfh_log::error($sformatf("%s message %0d: ends at data byte %0d, over MAX_DATA_FIELD %0d (settings %0d to %0d, due in cycle %0d, header before it in cycle %0d)",
+                               prefix, position, length, largest, first, latest, message_due,
+                               previous_beat));
+  endfunction
+
+  local function bit header_matches(hfh_eth_frame frame, hfh_eth_cfg_t setting);
+    int unsigned header;
+    header = setting.vlan_enable ? 18 : 14;
+    if (frame.data.size() < header) return 1'b0;
+    if ({frame.data[0], frame.data[1], frame.data[2], frame.data[3], frame.data[4],
+         frame.data[5]} != setting.dest_mac) return 1'b0;
+    if ({frame.data[6], frame.data[7], frame.data[8], frame.data[9], frame.data[10],
+         frame.data[11]} != setting.src_mac) return 1'b0;
+    if (setting.vlan_enable && (get16(frame, 12) != 16'h8100 ||
+                                get16(frame, 14) != setting.vlan_tci)) return 1'b0;
+    return get16(frame, header - 2) == setting.ethertype;
+  endfunction
+
+  // Last beat of the last BF of the frame's first message, 0 when unknown
+  local function longint unsigned first_due(hfh_eth_frame frame, int unsigned header);
+    int unsigned flow;
+    if (frame.data.size() < header + ECPRI_HDR_BYTES + MSG_HDR_BYTES) return 0;
+    flow = frame.data[header+4];
+    if (flow >= NUM_FLOWS) return 0;
+    foreach (model.expected[flow][i])
+      if (model.expected[flow][i].z == frame.data[header+8] &&
+          model.expected[flow][i].x == frame.data[header+9])
+        return model.expected[flow][i].due_cycle;
+    return 0;
+  endfunction
+
+  local function int unsigned largest_data_field();
+    int unsigned largest;
+    largest = eth.max_data_field;
+    for (int unsigned i = eth_index; i <= eth_last && i < eth_setting.size(); i++)
+      if (eth_setting[i].max_data_field > largest) largest = eth_setting[i].max_data_field;
+    return largest;
+  endfunction
+
+  local function bit header_allowed(bit [3:0] revision, bit [7:0] kind);
+    if (eth_setting.size() == 0) return revision == eth.revision && kind == eth.type_iq;
+    for (int unsigned i = eth_index; i <= eth_last; i++)
+      if (eth_setting[i].revision == revision && eth_setting[i].type_iq == kind) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Ethernet writes from here on are tracked, the present setting first
+  function void eth_track();
+    eth_setting = {cfg.eth};
+    eth_from = {0};
+    eth_index = 0;
+    eth_last = 0;
+  endfunction
+
+  // cfg.eth after a write whose first access cycle is given
+  function void eth_written(longint unsigned cycle);
+    eth_setting.push_back(cfg.eth);
+    eth_from.push_back(cycle);
   endfunction
 
   local function void count_rfn(int unsigned flow, hfh_ul_message message, bit [7:0] field);
