@@ -588,12 +588,20 @@ class hfh_ul_scoreboard extends hfh_frame_listener;
   endfunction
 
   // A message sent after another must not have been due earlier with an earlier
-  // deadline, or the scheduler passed it over.
+  // deadline, or the scheduler passed it over. A flow's next message is picked
+  // five cycles after the flow's previous pick at the earliest, so the four
+  // messages picked next after that pick, one a cycle, may pass it whatever
+  // their deadlines.
   local function void check_pick_order(hfh_ul_message message, string where);
-    if (!check_order || message.fate != UL_SEND) return;
-    foreach (recent[i]) begin
+    int previous;
+    if (!check_order) return;
+    previous = -1;
+    foreach (recent[i]) if (recent[i].flow == message.flow) previous = i;
+    if (message.fate == UL_SEND) foreach (recent[i]) begin
       hfh_ul_message earlier;
       earlier = recent[i];
+      if (earlier.fate != UL_SEND) continue;
+      if (previous >= 0 && i > previous && i - previous <= 4) continue;
       if (message.due_cycle + order_tolerance < earlier.due_cycle &&
           message.deadline_cycle + order_tolerance < earlier.deadline_cycle) begin
         order_errors++;
