@@ -19,9 +19,14 @@ package ul_tests_pkg;
     ul_option_test option_test;
     ul_deadline_stall_test deadline_stall;
     ul_tick_resync_test tick_resync;
+    ul_eth_write_test eth_write;
     if (name.substr(0, 14) == "ul_tick_resync_") begin
       tick_resync = new(env, name);
       return tick_resync;
+    end
+    if (name.substr(0, 12) == "ul_eth_write_") begin
+      eth_write = new(env, name);
+      return eth_write;
     end
     if (name.substr(0, 17) == "ul_deadline_stall_") begin
       deadline_stall = new(env, name);
