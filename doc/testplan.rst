@@ -1082,3 +1082,111 @@ The sweeps below were run with ``python3 dv/run_tests.py dv/top/dl --jobs 2
 ``dv/top/dl`` and the eight of ``dv/top/duplex``. The ``comp`` folder, whose
 tests use the same model, was not run. The runs that stop on the assertion are listed in
 ``dv/known_failures.txt``.
+
+Deadlines across a resynchronization and Ethernet writes
+--------------------------------------------------------
+
+The packetizer judges an IQ message's deadline when the MAC takes the beat
+that carries the message's first byte, and presents the ``SENT`` and
+``DEADLINE`` event up to 162 cycles later. Two events can fall between a
+message's due time and that judgement. An off-schedule ``tu_hfh_rf_start``
+begins a new local BF and cuts the one under way short. A write to an
+Ethernet register changes the header of the frames built after it, while
+frames already built keep theirs, so the beat that carries a message's first
+byte follows the frame and not the register. The tests below drive both
+while a backlog of short messages waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``ul_tick_resync_start``, ``_middle``, ``_pair``, ``_before``,
+       ``_after``, ``_end``, ``_mixed``
+     - four option-3 ports with 16 flows each (w = 8, k = 1, N = 1, 14-byte
+       messages, ``BUDGET`` 1 to 8), ``MAX_DATA_FIELD`` 9,000, a beat taken
+       in every cycle that ``tready`` is high. ``tready`` is held low for 2 to
+       5 BFs, 40 times, and a pulse with a random frame number lands as
+       ``tready`` returns, when half the backlog has left, twice 2 to 8
+       cycles apart, one cycle before or after a local BF boundary, or as
+       the last message of the backlog leaves (``_mixed`` draws one per
+       stall). ``SENT``, ``DEADLINE`` and ``DROPPED`` of every flow are read
+       back to back during every other drain
+     - every frame matches the model, every read lies between the messages
+       sure to be counted by then and those that may be, and
+       ``TIMING_RESYNC`` equals the pulses sent
+   * - ``ul_eth_write_vlan``
+     - four ports (options 3, 3, 5 and 3) with 64 flows of 14, 24 and
+       16-byte messages and ``BUDGET`` 0 to 2, the MAC at 50 Gb/s with
+       ``tready`` held low for 40 to 300 cycles every 5 to 15 BFs.
+       ``VLAN_ENABLE`` toggles, with a new VID, every 30 to 600 cycles for
+       1,500 BFs, and the counters are read back to back throughout
+     - every frame carries one Ethernet setting that applied between the
+       due time of its first message and the first offer of its first beat,
+       no older than the previous frame's, and every read is in range as
+       above
+   * - ``ul_eth_write_size``
+     - as ``ul_eth_write_vlan``, with one write in four setting
+       ``MAX_DATA_FIELD`` to 100, 300, 1,500 or 9,000
+     - as above, and each appended message fits a ``MAX_DATA_FIELD`` that
+       applied between its due time and the header before it
+
+We number local BFs across the pulses seen at the pins. Every pulse begins
+a local BF, so a pulse inside a BF adds one and a pulse one cycle before a
+boundary adds none. A message is due in the local BF of its last beat or the
+next one, so it must count ``DEADLINE`` when its first byte is taken after
+the later of its two possible deadlines and may count when taken after the
+earlier. A read includes every message whose first-byte beat was taken 262
+cycles or more before its access phase and none taken within the 2 cycles
+before it. The tests report how many messages were taken across a pulse and
+how many would change their outcome if the BF that a pulse cut short ran on.
+In ``ul_eth_write_vlan`` about 2,000 messages per run change their outcome
+when judged one beat earlier or later, and 800 to 1,100 of them start in the
+first four bytes of a beat, where the tag decides the beat.
+
+Three plusargs help with a failing run:
+
+* ``+RESYNC_SHOW=<flow>`` lists the flow's messages with their local BFs
+  and outcomes.
+* ``+UL_TRACE=<from>:<to>`` prints the uplink stream, the APB bus and the
+  pulse in every cycle of the span.
+* ``+UL_VERBOSE`` logs every Ethernet write and every hold of ``tready``.
+
+The runs below used ``python3 dv/run_tests.py dv/top/ul --jobs 2 --only
+<tests>``. CPU times are per test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - Result
+     - CPU time
+   * - ``ul_tick_resync_before``, ``_after``, ``_end`` and ``_mixed``
+       seed 1
+     - pass, with 19 to 482 messages late only because a pulse cut a BF
+       short
+     - 4.4 to 4.6 s
+   * - ``ul_tick_resync_start``, ``_middle``, ``_pair`` and ``_mixed``
+       seed 2
+     - fail, 723, 7, 385 and 499 ``DEADLINE`` reads below the messages sure
+       to count. Every read is in range if a pulse inside a BF is taken to
+       begin no new BF
+     - 4.5 to 4.7 s
+   * - ``ul_eth_write_vlan``, seeds 1 and 2
+     - fail, 3 and 141 reads above range. ``SENT`` counts a message of a
+       frame built before a ``VLAN_ENABLE`` write before the MAC takes the
+       beat with its first byte, while the frame waits for ``tready``
+     - 7.6 and 7.2 s
+   * - ``ul_eth_write_size``, seed 1
+     - fails on the packetizer's ``a_length_limit`` assertion in the cycle
+       after ``MAX_DATA_FIELD`` is lowered to 100 below a frame under
+       construction. With ``+verilator+noassert`` every frame passes the
+       scoreboard and 13 ``SENT`` reads are above range as in
+       ``ul_eth_write_vlan``
+     - 0.3 s to the assertion, 7.5 s without it
+
+The four failing tick tests, both ``ul_eth_write_vlan`` seeds and
+``ul_eth_write_size`` are listed in ``dv/known_failures.txt``. The other
+tests of ``dv/top/ul`` and every test of ``dv/top/cw``, ``dv/top/comp`` and
+``dv/top/duplex`` pass with the scoreboard changed for these tests.
