@@ -14,12 +14,18 @@ package ul_tests_pkg;
   `include "ul_cover_tests.svh"
   `include "ul_deadline_stall_tests.svh"
   `include "ul_tick_resync_tests.svh"
+  `include "ul_rfn_gap_tests.svh"
 
   function automatic hfh_base_test ul_create_test(string name, hfh_env env);
     ul_option_test option_test;
     ul_deadline_stall_test deadline_stall;
     ul_tick_resync_test tick_resync;
+    ul_rfn_gap_test rfn_gap;
     ul_eth_write_test eth_write;
+    if (name.substr(0, 11) == "ul_rfn_gap_") begin
+      rfn_gap = new(env, name);
+      return rfn_gap;
+    end
     if (name.substr(0, 14) == "ul_tick_resync_") begin
       tick_resync = new(env, name);
       return tick_resync;
