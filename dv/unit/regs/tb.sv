@@ -2208,6 +2208,26 @@ module tb;
     pb_busy = 1'b0;
   endtask
 
+  // UPLINK CLEAR AFTER LATE PICKS
+  // With every unit idle the clear still waits for a pick made in the third cycle after
+  // the write to reach the pick queue, so it comes five cycles after the stop.
+  task automatic test_ul_clear_in_flight();
+    int unsigned stop_seen;
+    pk_idle = 1'b1;
+    fork
+      write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_RESET_MASK"));
+    join_none
+    do @(negedge clk); while (!ul_stop);
+    stop_seen = cycle;
+    while (!ul_clear && (cycle < stop_seen + 50)) @(negedge clk);
+    expect_eq("cycles from the stop to the clear", cycle - stop_seen, 5);
+    wait fork;
+    check_reg("cleared", 16'(h("HFH_STATUS")), h("HFH_STATUS_UL_CLEARED_MASK"),
+              h("HFH_STATUS_UL_CLEARED_MASK"));
+    write_reg(16'(h("HFH_CTRL")), 0);
+    expect_eq("released", {ul_stop, ul_clear}, 0);
+  endtask
+
   // RESET IN MID-OPERATION
   task automatic test_reset_mid_operation();
     logic [31:0] status;
@@ -2628,6 +2648,7 @@ module tb;
       "cw_error":            test_cw_error();
       "datapath_resets":     test_datapath_resets();
       "reset_mid_operation": test_reset_mid_operation();
+      "ul_clear_in_flight":  test_ul_clear_in_flight();
       default:               fail({"unknown test ", name});
     endcase
   endtask
