@@ -57,6 +57,9 @@ module hfh_regs
   output logic                                               regs_ul_stop,
   output logic                                               regs_ul_clear,
   output logic                                               regs_dl_clear,
+  input  logic                                               sch_regs_pick_valid,  // pick queue not empty
+  input  logic                                               dm_regs_idle,
+  input  logic                                               dm_regs_desc_valid,   // descriptor at the packetizer
   input  logic                                               pk_regs_idle,
 
   // STATUS INPUTS
@@ -200,6 +203,8 @@ module hfh_regs
   // CONTROL
   logic ul_reset_q;
   logic dl_reset_q;
+  logic [1:0] ul_stop_age_q;  // cycles of stop before this one, held at 3
+  logic ul_path_idle_q;
   logic ul_idle_seen_q;
   logic ctrl_write;
   logic ul_reset_next;
@@ -223,12 +228,24 @@ module hfh_regs
     end
   end
 
-  // The packetizer's idle flag only counts once it can see the stop.
+  // UPLINK CLEAR
+  // The scheduler can still push a pick into its queue in the third cycle of the stop. From
+  // the fourth on, every picked message is in the queue, the demapper, the descriptor stage
+  // or the packetizer and nothing new enters, so one sample of all four empty allows the clear.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ul_stop_age_q  <= '0;
+      ul_path_idle_q <= 1'b0;
       ul_idle_seen_q <= 1'b0;
     end else begin
-      ul_idle_seen_q <= ul_reset_next && (ul_idle_seen_q || (ul_reset_q && pk_regs_idle));
+      if (!ul_reset_q) begin
+        ul_stop_age_q <= '0;
+      end else if (ul_stop_age_q != 2'd3) begin
+        ul_stop_age_q <= ul_stop_age_q + 2'd1;
+      end
+      ul_path_idle_q <= ul_reset_q && (ul_stop_age_q == 2'd3) && !sch_regs_pick_valid
+                        && dm_regs_idle && !dm_regs_desc_valid && pk_regs_idle;
+      ul_idle_seen_q <= ul_reset_next && (ul_idle_seen_q || (ul_reset_q && ul_path_idle_q));
     end
   end
 

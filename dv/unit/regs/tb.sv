@@ -35,6 +35,9 @@ module tb;
   logic                                         ul_stop;
   logic                                         ul_clear;
   logic                                         dl_clear;
+  logic                                         pick_queued = 1'b0;
+  logic                                         dm_idle = 1'b1;
+  logic                                         desc_valid = 1'b0;
   logic                                         pk_idle = 1'b0;
   logic                                         pb_busy = 1'b0;
   logic             [NUM_FLOWS-1:0]             pb_flow_busy = '0;
@@ -118,6 +121,9 @@ module tb;
     .regs_ul_stop        (ul_stop),
     .regs_ul_clear       (ul_clear),
     .regs_dl_clear       (dl_clear),
+    .sch_regs_pick_valid (pick_queued),
+    .dm_regs_idle        (dm_idle),
+    .dm_regs_desc_valid  (desc_valid),
     .pk_regs_idle        (pk_idle),
     .pb_regs_busy        (pb_busy),
     .pb_regs_flow_busy   (pb_flow_busy),
@@ -174,6 +180,9 @@ module tb;
     .regs_ul_stop        (),
     .regs_ul_clear       (),
     .regs_dl_clear       (),
+    .sch_regs_pick_valid (1'b0),
+    .dm_regs_idle        (1'b1),
+    .dm_regs_desc_valid  (1'b0),
     .pk_regs_idle        (1'b0),
     .pb_regs_busy        (1'b0),
     .pb_regs_flow_busy   ('0),
@@ -2199,7 +2208,7 @@ module tb;
     pk_idle = 1'b1;
     write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_RESET_MASK"));
     expect_eq("dl clear released", dl_clear, 0);
-    wait_cycles(2);
+    wait_cycles(6);
     expect_eq("ul clear from idle", ul_clear, 1);
     write_reg(16'(h("HFH_CTRL")), 0);
     expect_eq("all released", {ul_stop, ul_clear, dl_clear}, 0);
@@ -2211,6 +2220,13 @@ module tb;
   // UPLINK CLEAR AFTER LATE PICKS
   // With every unit idle the clear still waits for a pick made in the third cycle after
   // the write to reach the pick queue, so it comes five cycles after the stop.
+  task automatic hold_clear(input int unsigned count);
+    repeat (count) begin
+      @(negedge clk);
+      if (ul_clear) fail("uplink clear while a message is on its way");
+    end
+  endtask
+
   task automatic test_ul_clear_in_flight();
     int unsigned stop_seen;
     pk_idle = 1'b1;
@@ -2226,6 +2242,43 @@ module tb;
               h("HFH_STATUS_UL_CLEARED_MASK"));
     write_reg(16'(h("HFH_CTRL")), 0);
     expect_eq("released", {ul_stop, ul_clear}, 0);
+
+    // each unit between the pick and the line holds the clear back on its own
+    for (int unsigned unit = 0; unit < 4; unit++) begin
+      {pick_queued, dm_idle, desc_valid, pk_idle} = 4'b0101 ^ (4'b1000 >> unit);
+      write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_RESET_MASK"));
+      wait_cycles(20);
+      expect_eq($sformatf("clear held by unit %0d", unit), ul_clear, 0);
+      {pick_queued, dm_idle, desc_valid, pk_idle} = 4'b0101;
+      wait_cycles(1);
+      expect_eq($sformatf("clear one cycle after unit %0d", unit), ul_clear, 0);
+      wait_cycles(1);
+      expect_eq($sformatf("clear two cycles after unit %0d", unit), ul_clear, 1);
+      write_reg(16'(h("HFH_CTRL")), 0);
+    end
+
+    // the last possible pick shows in the queue in the fourth cycle of the stop, then
+    // passes through the demapper and the descriptor stage into the packetizer
+    fork
+      write_reg(16'(h("HFH_CTRL")), h("HFH_CTRL_UL_RESET_MASK"));
+    join_none
+    do @(negedge clk); while (!ul_stop);
+    wait_cycles(3);
+    pick_queued = 1'b1;
+    hold_clear(1);
+    {pick_queued, dm_idle} = 2'b00;
+    hold_clear(3);
+    {dm_idle, desc_valid} = 2'b11;
+    hold_clear(1);
+    {desc_valid, pk_idle} = 2'b00;
+    hold_clear(5);
+    pk_idle = 1'b1;
+    wait_cycles(1);
+    expect_eq("clear one cycle after the path", ul_clear, 0);
+    wait_cycles(1);
+    expect_eq("clear two cycles after the path", ul_clear, 1);
+    wait fork;
+    write_reg(16'(h("HFH_CTRL")), 0);
   endtask
 
   // RESET IN MID-OPERATION
