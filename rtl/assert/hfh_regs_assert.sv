@@ -403,3 +403,55 @@ bind hfh_regs hfh_regs_assert #(
   .pl_regs_table_copy      (pl_regs_table_copy),
   .pl_regs_table_index     (pl_regs_table_index)
 );
+
+// Checks of the uplink reset against the units that carry picked messages, bound into hfh_top.
+module hfh_regs_ul_reset_assert (
+  input logic clk,
+  input logic rst_n,
+  input logic regs_ul_stop,
+  input logic regs_ul_clear,
+  input logic select_valid,
+  input logic s1_valid,
+  input logic s2_valid,
+  input logic s3_valid,
+  input logic pick_push,
+  input logic sch_dm_pick_valid,
+  input logic dm_sch_idle,
+  input logic dm_pk_desc_valid,
+  input logic pk_regs_idle
+);
+
+  logic in_flight;
+
+  assign in_flight = select_valid || s1_valid || s2_valid || s3_valid || sch_dm_pick_valid
+                     || !dm_sch_idle || dm_pk_desc_valid || !pk_regs_idle;
+
+  // The stop starts in the cycle after the write, so its fourth cycle is the fourth after it
+  a_picks_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_ul_stop && $past(regs_ul_stop) && $past(regs_ul_stop, 2) && $past(regs_ul_stop, 3)
+    |-> !pick_push)
+  else $error("message picked more than three cycles after UL_RESET was set");
+
+  a_clear_after_picks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(regs_ul_clear) |-> !in_flight && !pick_push)
+  else $error("uplink clear rose with a picked message not yet sent");
+
+endmodule
+
+bind hfh_top hfh_regs_ul_reset_assert u_regs_ul_reset_assert (
+  .clk               (clk),
+  .rst_n             (rst_n_sync),
+  .regs_ul_stop      (regs_ul_stop),
+  .regs_ul_clear     (regs_ul_clear),
+  .select_valid      (u_tx_scheduler.select_valid),
+  .s1_valid          (u_tx_scheduler.s1_valid_q),
+  .s2_valid          (u_tx_scheduler.s2_valid_q),
+  .s3_valid          (u_tx_scheduler.s3_valid_q),
+  .pick_push         (u_tx_scheduler.u_queue.pick_push),
+  .sch_dm_pick_valid (sch_dm_pick_valid),
+  .dm_sch_idle       (dm_sch_idle),
+  .dm_pk_desc_valid  (dm_pk_desc_valid),
+  .pk_regs_idle      (pk_regs_idle)
+);
