@@ -178,6 +178,34 @@ the demapper protects a BF of the port, because those picks count BFs of the
 numbering before the disable. The picks carry the port's option and ring, so
 the demapper reads them with the layout they were received in.
 
+An uplink reset stops the framers' intake and the selection in the cycle
+after the write, and every picked message must still be sent before the
+clear. The path from the selection to the packetizer has these depths:
+
+- A selection takes three cycles through the pick pipeline, so the last pick
+  enters the pick queue in the third cycle of the stop and shows in the
+  queue's count from the fourth. A control-word pick needs the stop low in
+  its own cycle.
+- The demapper counts a message as open from the cycle after it takes the
+  pick until its last beat has left. That beat leaves only after the
+  message's descriptor has gone on, because the compressor and the
+  packetizer take no data before its descriptor.
+- The descriptor waits in one register at the packetizer input (the
+  compressor's output in the default build, the demapper's in the minimal
+  build), and the packetizer is busy from the cycle after it takes the
+  descriptor until the MAC has taken the frame's last beat and the message
+  is counted.
+
+The register block counts three cycles of stop. From the fourth it
+registers in every cycle whether the pick queue, the demapper, the
+descriptor register and the packetizer are all empty, and ``UL_CLEARED``
+rises in the cycle after that register is set. The clear therefore comes two
+cycles after a cycle in which the path is empty, and at the earliest in the
+sixth cycle after the write. Nothing can enter the path once the stop has
+lasted four cycles, so the sample cannot go stale. This takes three flops
+(the two-bit stop count and the sample), and the four flags reach the
+register block's logic only through that register.
+
 Page buffer
 -----------
 

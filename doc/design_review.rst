@@ -746,3 +746,17 @@ specification.
        port stays held while off with nothing left to sweep, and the switch-on
        restarts the hold with the play position in the port's numbering.
      - page buffer ``disable_in_hold``
+   * - ``CTRL.UL_RESET`` written while the packetizer is idle and a flow is
+       picked in the write's cycle. ``STATUS.UL_CLEARED`` rose in the cycle
+       after the stop, following the packetizer's idle flag alone, while the
+       pick was still in the scheduler's pipeline. The clear then discarded
+       the message without sending or counting it. A message in the pick
+       queue, the demapper or the descriptor register was lost the same way.
+     - medium
+     - The register block counts three cycles of stop, after which every
+       pick shows in the pick queue, and raises the clear two cycles after
+       the pick queue, the demapper, the descriptor register and the
+       packetizer are all empty (three flops).
+     - register block ``ul_clear_in_flight``, ``datapath_resets``,
+       ``a_picks_stop``, ``a_clear_after_picks``, ``ul_reset``,
+       ``ul_reset_random``, ``duplex_ul_reset``

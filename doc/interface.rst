@@ -1073,15 +1073,16 @@ Resets
        received BFs are not good.
    * - ``CTRL.UL_RESET``
      - intake stops at once and no message is picked after the third cycle
-       after the write takes effect. Messages picked before then are still
-       read and sent, so whole frames can follow the frame in progress, more
-       of them while ``tready`` is low. Once the packetizer holds nothing
-       (the MAC has taken the last ``tlast``), ``STATUS.UL_CLEARED`` rises
-       and every uplink state is cleared (rings invalid, staged control
-       words dropped without being counted, sequence numbers 0) and held
-       clear while the bit is set. A message picked in the four cycles
-       before ``UL_CLEARED`` rises has not reached the packetizer yet and
-       is discarded without being sent or counted. Software keeps the bit
+       after the write takes effect. Every message picked before then is
+       still read, sent and counted as usual, so whole frames can follow the
+       frame in progress, more of them while ``tready`` is low.
+       ``STATUS.UL_CLEARED`` rises two cycles after the first cycle, from the
+       fourth after the write takes effect, in which every picked message
+       has been sent and counted (the MAC has taken the last ``tlast``). It
+       therefore rises in the sixth cycle after the write takes effect at
+       the earliest. Every uplink state is then cleared (rings invalid,
+       staged control words dropped without being counted, sequence numbers
+       0) and held clear while the bit is set. Software keeps the bit
        set until ``UL_CLEARED`` reads 1, because a bit cleared earlier ends
        the stop and clears nothing. After the bit is cleared, each port
        starts at its next BF start, and the rest of a BF under way counts

@@ -172,8 +172,8 @@ Global registers
      - 1
      - RO
      - 0
-     - ``UL_RESET`` is set and the packetizer has run empty since it was
-       set, so uplink state is held clear
+     - ``UL_RESET`` is set and every message picked before the stop has
+       been sent, so uplink state is held clear
    * -
      -
      - ``PORT_RULE``
