@@ -757,6 +757,6 @@ specification.
        pick shows in the pick queue, and raises the clear two cycles after
        the pick queue, the demapper, the descriptor register and the
        packetizer are all empty (three flops).
-     - register block ``ul_clear_in_flight``, ``datapath_resets``,
-       ``a_picks_stop``, ``a_clear_after_picks``, ``ul_reset``,
-       ``ul_reset_random``, ``duplex_ul_reset``
+     - register block ``ul_clear_in_flight``, ``datapath_resets``, and
+       ``a_picks_stop`` and ``a_clear_after_picks`` in every top-level test.
+       Not reproduced at the top level.
