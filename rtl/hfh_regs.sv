@@ -57,9 +57,9 @@ module hfh_regs
   output logic                                               regs_ul_stop,
   output logic                                               regs_ul_clear,
   output logic                                               regs_dl_clear,
-  input  logic                                               sch_regs_pick_valid,  // pick queue not empty
+  input  logic                                               sch_regs_pick_valid,  // queue not empty
   input  logic                                               dm_regs_idle,
-  input  logic                                               dm_regs_desc_valid,   // descriptor at the packetizer
+  input  logic                                               dm_regs_desc_valid,   // at the packetizer
   input  logic                                               pk_regs_idle,
 
   // STATUS INPUTS
@@ -203,7 +203,8 @@ module hfh_regs
   // CONTROL
   logic ul_reset_q;
   logic dl_reset_q;
-  logic [1:0] ul_stop_age_q;  // cycles of stop before this one, held at 3
+  localparam logic [1:0] UL_PICK_STAGES = 2'd3;  // selection to pick queue
+  logic [1:0] ul_stop_age_q;  // cycles of stop before this one, held at UL_PICK_STAGES
   logic ul_path_idle_q;
   logic ul_idle_seen_q;
   logic ctrl_write;
@@ -240,10 +241,10 @@ module hfh_regs
     end else begin
       if (!ul_reset_q) begin
         ul_stop_age_q <= '0;
-      end else if (ul_stop_age_q != 2'd3) begin
+      end else if (ul_stop_age_q != UL_PICK_STAGES) begin
         ul_stop_age_q <= ul_stop_age_q + 2'd1;
       end
-      ul_path_idle_q <= ul_reset_q && (ul_stop_age_q == 2'd3) && !sch_regs_pick_valid
+      ul_path_idle_q <= ul_reset_q && (ul_stop_age_q == UL_PICK_STAGES) && !sch_regs_pick_valid
                         && dm_regs_idle && !dm_regs_desc_valid && pk_regs_idle;
       ul_idle_seen_q <= ul_reset_next && (ul_idle_seen_q || (ul_reset_q && ul_path_idle_q));
     end
