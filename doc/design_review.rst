@@ -1,6 +1,5 @@
 Design review
-=============
-
+======
 The plan was reviewed before design by readers who had only the requirements
 and the plan, and who worked concrete cases through it. A second set of cases
 came later from a reading of the plan. Every case that held is listed here
@@ -53,7 +52,7 @@ First review
      - medium
      - Intake stops at once and picks within three cycles. Picked messages
        are still sent, each frame finishes to ``tlast``, and the uplink
-       clears once the packetizer has run empty. A downlink reset discards input to the next
+       clears once no picked message is left on its way. A downlink reset discards input to the next
        ``tlast`` and the mappers keep sending BFs with zero IQ.
      - ``ul_reset``, ``dl_dl_reset``
    * - The pool overflows at the target load (about 1,068 pages against
@@ -761,3 +760,18 @@ specification.
      - parser ``numbering_static``, ``numbering_first_start``,
        ``a_no_commit_unnumbered``, ``a_no_valid_bit_unnumbered``,
        ``a_numbering_agrees``. Not reproduced at the top level.
+=======
+   * - ``CTRL.UL_RESET`` written while the packetizer is idle and a flow is
+       picked in the write's cycle. ``STATUS.UL_CLEARED`` rose in the cycle
+       after the stop, following the packetizer's idle flag alone, while the
+       pick was still in the scheduler's pipeline. The clear then discarded
+       the message without sending or counting it. A message in the pick
+       queue, the demapper or the descriptor register was lost the same way.
+     - medium
+     - The register block counts three cycles of stop, after which every
+       pick shows in the pick queue, and raises the clear two cycles after
+       the pick queue, the demapper, the descriptor register and the
+       packetizer are all empty (three flops).
+     - register block ``ul_clear_in_flight``, ``datapath_resets``, and
+       ``a_picks_stop`` and ``a_clear_after_picks`` in every top-level test.
+       Not reproduced at the top level.
