@@ -325,7 +325,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The playout unit testbench cannot tell a preparation dropped at a renumbering from one that ran, so it accepts up to the messages counted at the port's last BF start before the pulse as missing from `LOST`, and a fault that lost those counts when the preparation did run would pass it.
 - The testbenches of the framer, compressor, demapper, packetizer and scheduler draw `$urandom` in several processes on the same clock edge, so their coverage builds can run other stimulus than their plain builds, as the playout's did before it gave each bus model its own stream. This was not checked.
 - After a renumbering the parser withholds the commits of every message of the port checked while any flow of the port is being flushed, so a flow already flushed loses messages (counted `LOST`), two at most for a flow at N = 1 when the port has 16 flows with `MAP_SIZE` of 7 or less (147 cycles). A mark per flow would need a freeing bit in every commit list entry and changes to three parser stages.
-- A message picked in the four cycles before `STATUS.UL_CLEARED` rises after `CTRL.UL_RESET` is set is discarded without being sent or counted (`doc/interface.rst`, "Resets"). Sequence numbers restart at 0 with the clear, so no skip shows, and no test covers it.
+- The uplink model takes every message owed at `CTRL.UL_RESET` as either sent or discarded, so no top-level test would see a picked message lost at the clear. The register block's unit test `ul_clear_in_flight` and the checkers `a_picks_stop` and `a_clear_after_picks` cover it.
 - The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write during a frame can shift its beat count by one until the next uplink reset and judge every later deadline a beat off. No test covers it.
 - A renumbering a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as `doc/interface.rst` states, and the playout checker's `a_keeps_up` exempts exactly that case.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These are software rules, and a checker asserts that enabled rings do not overlap.
