@@ -1,5 +1,5 @@
 Design review
-======
+=============
 The plan was reviewed before design by readers who had only the requirements
 and the plan, and who worked concrete cases through it. A second set of cases
 came later from a reading of the plan. Every case that held is listed here
