@@ -760,7 +760,6 @@ specification.
      - parser ``numbering_static``, ``numbering_first_start``,
        ``a_no_commit_unnumbered``, ``a_no_valid_bit_unnumbered``,
        ``a_numbering_agrees``. Not reproduced at the top level.
-=======
    * - ``CTRL.UL_RESET`` written while the packetizer is idle and a flow is
        picked in the write's cycle. ``STATUS.UL_CLEARED`` rose in the cycle
        after the stop, following the packetizer's idle flag alone, while the
