@@ -99,9 +99,9 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
 | Counter read after an event | 100 cycles | 72 and 67 cycles at most for per-flow counters and 72 and 73 for global and control-word counters (`counters_worst`, two seeds), 4 cycles for the uplink `SENT` and `DEADLINE` word (`counters_ul_worst`). The packetizer presents an IQ message's event 2 to 162 cycles after the MAC takes its first byte, so those counters include a message in every read 262 cycles after that beat (`ul_deadline_stall_*`) | `make test` |
-| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 79,677 um2 at commit 7581a15 (58,060 of standard cells and 21,618 of macros outside the pool, 501,505 cells), 1,677 um2 over the budget (known issues). 78,845 um2 at 9ac7e02, before the scheduler's BF done tick files (656 um2 of macros), and 79,036 um2 at 9f9496c | `make synth` |
-| Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,147 um2 of standard cells and 28,999 um2 of macros outside the pool, 667,436 cells, at commit 9ac7e02. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,754 um2 against 7,723 in the minimal build, so 15,073 um2 against the 12,000 target | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 9ac7e02, no failing endpoint in either build: minimal build +767.0 ps and default build +707.2 ps, so both margins are met, and the minimal build at 7581a15 +768.9 ps. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
+| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 79,264 um2 at commit 8d02759 (57,646 of standard cells and 21,618 of macros outside the pool, 496,654 cells), 1,264 um2 over the budget (known issues). 79,677 um2 at 7581a15, before the port switch mend took the page buffer's keep-pages flags out | `make synth` |
+| Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,095 um2 of standard cells and 29,655 um2 of macros outside the pool, 667,825 cells, at commit 8d02759. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,961 um2 against 7,610 in the minimal build, so 15,393 um2 against the 12,000 target | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 8d02759, no failing endpoint in either build: minimal build +768.9 ps and default build +742.3 ps, so both margins are met. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
 | Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` at commit 560fea7, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986, `hfh_dl_frame_buffer` at 39625e1 and `hfh_ul_packetizer` at 84c4f98, each with its reset release timed as recovery and removal. The reduced scheduler and register block and the compressor have no closed run, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 tests then listed as known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, as it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
@@ -110,23 +110,22 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Mutants | 30, at most two waived | 50 rows, every unit with at least three: 48 killed, M36 and M58 waived, each with its reason in the table (CI run at 95558bb) | `make mutants` |
 | CI time | 90 minutes on two cores | 11.5 minutes in its steps at 7581a15 on an 8-core machine with a synthesis and a layout run beside it (lint 15 s, elab 20 s, tests 494 s, formal 16 s, mutants 142 s), without coverage. The last two-core run, `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone at commit 09bcf66 while other jobs kept the other six cores busy, passed in 78.6 minutes without coverage (lint 37 s, elab 48 s, tests 3,180 s with 580 passed and one listed known failure, formal 38 s, mutants 1,411 s with 48 of 50 rows killed and two waived). The suite at 7581a15 has 662 runs, 51 more than at 9e0b7cb, each of 1 to 7 s of CPU time, and has had no two-core run | `bash .ci/run` |
 
-Area per unit from `make synth`, the minimal build at commit 7581a15 and the
-default build at 9ac7e02 (unit boundaries kept, standard cells and macros in
-um2):
+Area per unit from `make synth`, both builds at commit 8d02759 (unit
+boundaries kept, standard-cell and macro area in um2, and flop counts):
 
 | Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops | Default: macros |
 |---|---|---|---|---|---|---|
-| `hfh_regs` | 5,804 | 5,658 | 4,002 | 7,073 | 6,481 | 4,084 |
+| `hfh_regs` | 5,756 | 5,658 | 4,002 | 7,073 | 6,481 | 4,084 |
 | `hfh_timing` | 741 | 676 | 0 | 741 | 676 | 0 |
-| `hfh_cpri_rx_framer` (4) | 6,684 | 7,942 | 0 | 6,684 | 7,942 | 0 |
-| `hfh_tx_scheduler` | 5,721 | 4,424 | 1,709 | 5,766 | 4,388 | 1,053 |
-| `hfh_ul_demapper` | 6,927 | 5,182 | 1,400 | 7,053 | 5,182 | 1,400 |
+| `hfh_cpri_rx_framer` (4) | 6,645 | 7,942 | 0 | 6,684 | 7,942 | 0 |
+| `hfh_tx_scheduler` | 5,721 | 4,424 | 1,709 | 5,684 | 4,424 | 1,709 |
+| `hfh_ul_demapper` | 6,995 | 5,182 | 1,400 | 6,960 | 5,182 | 1,400 |
 | `hfh_bfp_compress` |  |  |  | 7,042 | 4,438 | 0 |
-| `hfh_cw_tunnel` |  |  |  | 2,514 | 1,996 | 7,865 |
-| `hfh_ul_packetizer` | 2,845 | 2,347 | 3,057 | 2,769 | 2,347 | 3,057 |
-| `hfh_page_buffer` | 13,502 | 6,812 | 93,125 | 13,436 | 6,789 | 93,125 |
+| `hfh_cw_tunnel` |  |  |  | 2,560 | 1,996 | 7,865 |
+| `hfh_ul_packetizer` | 2,708 | 2,347 | 3,057 | 2,725 | 2,347 | 3,057 |
+| `hfh_page_buffer` | 13,357 | 6,743 | 93,125 | 13,347 | 6,743 | 93,125 |
 | `hfh_rx_parser` | 8,112 | 8,955 | 2,085 | 8,314 | 9,213 | 2,085 |
-| `hfh_dl_transmit` | 7,723 | 6,103 | 4,340 | 15,754 | 9,763 | 4,430 |
+| `hfh_dl_transmit` | 7,610 | 6,111 | 4,340 | 15,961 | 9,771 | 4,430 |
 
 The timing figures are before placement, with ideal clocks and no wires.
 
@@ -297,7 +296,7 @@ per-file table and the uncovered lines and arms are written to
 `build/test/coverage.txt`, and annotated sources to `build/test/annotated/`.
 
 The whole block is not placed and routed, because its synthesized netlist
-(667,436 cells in the default build at 9ac7e02) is far beyond what the OpenROAD flow
+(667,825 cells in the default build at 8d02759) is far beyond what the OpenROAD flow
 routes here (about 30,000 cells in an hour, and 60,000 cells take 18 GB).
 `make pnr` lays out every unit of `hfh_top` on its own, or one with
 `UNIT=<unit>`, from one flow configuration (`syn/pnr/config.mk`, which holds
@@ -311,14 +310,14 @@ netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
 
-- The minimal build misses its area budget with 79,677 um2 against 78,000 (`make synth` at 7581a15). The open cuts costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the largest being 368 and 229 um2 in the page buffer, do not close the gap together, and runs of unchanged RTL differ by up to about 180 um2 per unit.
-- The compression option takes 15,073 um2 of standard cells against a target of 12,000 (`make synth` at 9ac7e02), 7,042 in the compressor and 8,031 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
+- The minimal build misses its area budget with 79,264 um2 against 78,000 (`make synth` at 8d02759). The open cuts costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the largest being 368 and 229 um2 in the page buffer, do not close the gap together, and runs of unchanged RTL differ by up to about 180 um2 per unit.
+- The compression option takes 15,393 um2 of standard cells against a target of 12,000 (`make synth` at 8d02759), 7,042 in the compressor and 8,351 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
 - The page buffer, parser, register block and scheduler have never closed a layout, and their RTL changed after their last runs, so their reset release has no routed timing. The packetizer closed at 84c4f98 (`make pnr UNIT=hfh_ul_packetizer`, 52 minutes and 12.4 GB on four cores).
 - The reduced scheduler (16 flows) and register block (8 flows) met setup and hold at both corners after global routing at 402cfad, and their detailed routing was stopped for time. The register block needs about 13 GB to route, more than the 9 GB that one layout run may take here beside other builds, and halving its flows removes only about 1,900 cells.
 - The compressor has no layout run under the present port delays. Its run at b28411e, under a virtual clock with 80 ps of latency, needed 5,373 hold buffers and its routing was stopped unfinished.
 - The page buffer, parser and playout have no layout run, and the demapper has no reduced size that keeps every stage. The page buffer is still 77,703 cells at a quarter of its banks and pages, the parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, and the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter.
 - The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
-- The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage and the playout clear in the valid banks are timed only before placement, in the minimal build at 7581a15 (+768.9 ps worst setup slack). The default build's synthesis (9ac7e02) predates the last two.
+- The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage, the playout clear in the valid banks and the restart pulse through the page buffer are timed only before placement (`make synth` at 8d02759, +768.9 and +742.3 ps worst setup slack), because their units have no closed layout. The parser's numbering flags and the register block's uplink clear came after that synthesis.
 - The restart pulse into the parser (`pb_rp_port_restart`) passes through the page buffer without a register, from the port registers and the renumber pulse, and the layout port delays were not revisited for it.
 - `ul_random:136` (not in the test list) fails: after one sync loss on port 0, uplink messages from Z = 46, X = 192 on carry radio frame 0 where the model expects 100. Whether the design or the model is wrong was not decided.
 - `ul_random:140` (not in the test list) configures no flow, because port 0 at option 1 is given more flows than fit and the generator stops, so the seed checks nothing. Mending the generator would change the stimulus of the listed seeds.
