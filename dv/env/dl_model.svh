@@ -344,8 +344,16 @@ class dl_model;
   // judged either way.
   function dl_check_e late_check(dl_message message, dl_frame frame);
     int off = off_index(message.port, frame);
-    dl_check_e running = running_late(message, frame);
+    longint first_bf;
+    int side = start_side(message.port, frame, first_bf);
+    dl_check_e running;
     dl_check_e frozen;
+    if (side < 0) return DL_CHECK_YES;
+    if (!time_base.locked) return DL_CHECK_MAYBE;
+    running = running_late(message, frame);
+    if (side == 0)
+      running = (message.abs_bf <= first_bf + 2 || running == DL_CHECK_YES) ? DL_CHECK_YES :
+          DL_CHECK_MAYBE;
     if (off < 0) return running;
     frozen = frozen_late(message, frozen_lo[message.port][off], frozen_hi[message.port][off]);
     return either(frozen, running, !off_inside(message.port, off, frame));
@@ -353,11 +361,36 @@ class dl_model;
 
   function dl_check_e early_check(dl_message message, dl_frame frame);
     int off = off_index(message.port, frame);
-    dl_check_e running = running_early(message, frame);
+    dl_check_e running;
     dl_check_e frozen;
+    if (!time_base.locked) return DL_CHECK_MAYBE;
+    running = running_early(message, frame);
     if (off < 0) return running;
     frozen = frozen_early(message, frozen_lo[message.port][off], frozen_hi[message.port][off]);
     return either(frozen, running, !off_inside(message.port, off, frame));
+  endfunction
+
+  // NUMBERING NOT BEGUN
+  // Every message of a port's flows is late until the port's numbering
+  // reaches its first BF start. Returns -1 when the frame's checks all come
+  // before that start, 1 when they all come after it and 0 when they may fall
+  // on either side, with the first BF T under the earlier possible start.
+  // Across the start a message is late, or judged against the numbering with
+  // the play position at T+3. Before the lock the start lies at least 32
+  // cycles after the earliest cycle the first pulse can come.
+  function int start_side(int port, dl_frame frame, output longint first_bf);
+    longint low;
+    longint high;
+    first_bf = -1;
+    if (!time_base.locked) begin
+      low = (time_base.pulse_not_before > frame.last_cycle) ? time_base.pulse_not_before :
+          frame.last_cycle;
+      return (judged_until(frame) - 32 < low) ? -1 : 0;
+    end
+    time_base.first_start_span(port, low, high, first_bf);
+    if (judged_until(frame) < low) return -1;
+    if (judged_from(frame) > high) return 1;
+    return 0;
   endfunction
 
   function dl_check_e frozen_late(dl_message message, longint low, longint high);
@@ -925,10 +958,13 @@ class dl_model;
   // the value written. A disable keeps the play position of the BF under way
   // for the messages judged while the port is off. Either write discards the
   // port's stored messages, and each one committed for a BF not yet begun
-  // counts LOST. The BFs begun last (T+1 and T+2) may count LOST once.
+  // counts LOST. The BFs begun last (T+1 and T+2) may count LOST once. A
+  // port enabled for the first time was judged against its running
+  // numbering, which then stands in for the kept play position.
   function void port_switched(int port, longint cycle);
     longint low;
     longint high;
+    bit first_enable;  // judged against the running numbering while off
     if (!ports[port].enable) begin
       low = time_base.port_bf_at(port, cycle - switch_margin - begin_cycles) + 3;
       high = time_base.port_bf_at(port, cycle + switch_margin) + 3;
@@ -936,8 +972,11 @@ class dl_model;
       off_until[port].push_back(64'h7fff_ffff_ffff_ffff);
       frozen_lo[port].push_back(low);
       frozen_hi[port].push_back(high);
+    end else if (off_from[port].size() == 0) begin
+      first_enable = 1'b1;
+      low = time_base.port_bf_at(port, cycle - switch_margin - begin_cycles) + 3;
+      high = time_base.port_bf_at(port, cycle + switch_margin) + 3;
     end else begin
-      if (off_from[port].size() == 0) return;
       off_until[port][$] = cycle;
       low = frozen_lo[port][$];
       high = frozen_hi[port][$];
@@ -952,7 +991,7 @@ class dl_model;
     // A frame judged before the write may have had its checks after it
     foreach (frames[i]) begin
       dl_frame frame = frames[i];
-      if (judged_until(frame) < cycle) continue;
+      if (first_enable || judged_until(frame) < cycle) continue;
       foreach (frame.messages[j]) begin
         dl_message message = frame.messages[j];
         dl_check_e late;

@@ -12,6 +12,10 @@ class dl_time;
   longint lock_bf;  // absolute local BF at lock_cycle
   longint tx_offset[4];
   int resyncs;
+  longint first_lock_cycle;  // pulse that started the numbering
+  longint first_lock_bf;
+  longint first_tx_offset[4];  // offsets at that pulse
+  longint pulse_not_before = -1;  // no first pulse earlier, when the test knows it
 
   // Earlier numberings, kept only by tests that check BFs across a jump
   bit keep_history;
@@ -31,13 +35,30 @@ class dl_time;
     if (locked && !jumps(now, rfn)) return;
     expected_bf = locked ? local_bf(now) : dl_abs_bf(rfn, 0, 0);
     if (locked) resyncs++;
-    locked = 1'b1;
     lock_cycle = now;
 
     // Keep the new frame number near the old one
     lock_bf = dl_abs_bf(rfn, 0, 0);
     while (lock_bf < expected_bf - 2048 * DL_BF_PER_RF) lock_bf += 4096 * DL_BF_PER_RF;
     while (lock_bf > expected_bf + 2048 * DL_BF_PER_RF) lock_bf -= 4096 * DL_BF_PER_RF;
+    if (!locked) begin
+      first_lock_cycle = now;
+      first_lock_bf = lock_bf;
+      first_tx_offset = tx_offset;
+    end
+    locked = 1'b1;
+  endfunction
+
+  // FIRST BF START
+  // The first start more than 31 cycles after the first pulse, and its BF. A
+  // start within 33 cycles of the pulse is withheld, so one 32 to 35 cycles
+  // after it may go either way and the first start is one of two.
+  function void first_start_span(int port, output longint low, output longint high,
+                                 output longint first_bf);
+    longint offset = first_tx_offset[port];
+    first_bf = first_lock_bf + dl_floor_div(31 - offset, DL_BF_CYCLES) + 1;
+    low = first_lock_cycle + (first_bf - first_lock_bf) * DL_BF_CYCLES + offset;
+    high = (low - first_lock_cycle <= 35) ? low + DL_BF_CYCLES : low;
   endfunction
 
   function longint local_bf(longint cycle);
