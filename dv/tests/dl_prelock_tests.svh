@@ -13,11 +13,10 @@ class dl_prelock_test extends dl_base_test;
   dl_message probes[$];
   int kinds[$];
   dl_frame probe_frames[$];  // alone on the line
-  dl_frame close_frames[$];  // close behind another frame
   bit taken[longint];
 
   localparam int KIND_BEHIND = 0;  // before T+3, late whenever judged
-  localparam int KIND_NEAR = 1;  // T+3 to T+8
+  localparam int KIND_NEAR = 1;  // T+3 to T+8, rounded up to N
   localparam int KIND_INSIDE = 2;  // T+20 to T+100, inside the window once T has begun
   localparam int KIND_BEYOND = 3;  // past the early limit once T has begun
   localparam int KIND_BEFORE_LOCK = 4;  // sent before the pulse
@@ -192,7 +191,6 @@ class dl_prelock_test extends dl_base_test;
     env.wait_cycles(longint'(draw.range(0, 8)));
     frame = frame_of(made, now() + 1);
     dl.driver.push(frame);
-    close_frames.push_back(frame);
     env.wait_cycles(1);
   endtask
 
