@@ -895,3 +895,121 @@ port or a flow under traffic (``dl_option_change`` and its ``_long`` and
 change to the model's ``LOST`` bound and pass. ``dv/top/ul`` and
 ``dv/top/cw``, which share the environment but never disable a downlink
 port, were not run.
+
+Messages before the first BF start
+----------------------------------
+
+After the first pulse a port's numbering begins with its first BF start,
+the first start more than 33 cycles after the pulse and at most 120 cycles
+after it. Until then every message of the port's flows counts ``LATE``, and
+from that start on messages are judged against the numbering with P at T+3
+for the first BF T ("Time" and "Commit and playout" in
+``doc/interface.rst``). The ``dl_prelock`` tests send messages before the
+pulse and between the pulse and each port's first start.
+
+The model judges a message by the cycles in which its checks can fall,
+from its frame's first beat to the commit bound (200 cycles after ``tlast``
+for a frame that finds the ingress FIFO empty, 1,200 for one that may wait
+behind another), widened by 4 cycles on each side:
+
+* a frame whose span ends before the first start counts every message
+  ``LATE``
+* a frame whose span begins after it is judged against the numbering
+* for a frame whose span contains the start, each message counts ``LATE``
+  or gets the outcome it would have after the start, so a message for T+2
+  or earlier is ``LATE`` either way.
+
+The model takes the first start 32 to 35 cycles after the pulse as either
+sent or withheld, and the tests keep clear of that edge. Before the lock
+the test gives the model the earliest cycle of the pulse. A port's first
+enable discards what its flows stored and sets ``FLOW_BUSY`` like any
+other enable, so a commit until ``FLOW_BUSY`` clears may be dropped
+uncounted.
+
+Note that every frame that arrives between the pulse and a port's first
+start lies across that start, because the commit bound is longer than the
+120 cycles. For a message that the numbering would accept, the tests can
+then require only that it counts ``LATE`` or is accepted and plays in its
+BF. Since messages are checked in arrival order, no ``LATE`` one of a port
+may follow an accepted one. An exact ``LATE`` is required of messages for
+T+2 or earlier and of messages whose frames end more than 204 cycles before
+the first start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``dl_prelock_before``, seeds 81 to 83
+     - four ports at options 2, 3, 1 and 5 with nine flows of N = 1 to 16,
+       all enabled. The ports' first starts lie 36 to 55, 56 to 70, 71 to
+       86 and 87 to 117 cycles after the pulse, in an order drawn per seed.
+       Before the pulse each flow gets eleven messages in frames of one to
+       four alone on the line: five for radio frame 0, Z = 0 (three with X
+       up to 40), four for T+3 to T+200 of the coming lock, one past the
+       early limit and one for a random BF. The pulse comes 300 to 500
+       cycles after the last frame, at a radio frame whose low byte is not
+       0, and every flow then gets traffic for 400 BFs
+     - every message sent before the pulse counts ``LATE`` and no BF
+       carries its samples, every BF sent from the lock on and every
+       counter matches the model, and each port's first start is where
+       ``TX_OFFSET`` puts it
+   * - ``dl_prelock_window``, seeds 81 to 86
+     - the ports and flows of ``dl_prelock_before``, with one port drawn
+       per seed kept disabled and enabled between the cycle after the
+       pulse and 16 cycles before its first start. From 0 to 20 cycles
+       after the pulse to the last port's first start, frames of one or two
+       probes follow each other 0 to 8 cycles apart. Then frames of one to
+       three probes go out alone on the line for 400 cycles. A probe is
+       for T-2 to T+2, T+3 to T+8, T+20 to T+100 or T+290 to T+320 of its
+       port
+     - as above for every probe by the rule of the model, the enabled port's
+       flows clear ``FLOW_BUSY`` within its bound, and the port starts its
+       first BF at T
+
+The runs below used ``python3 dv/run_tests.py dv/top/dl --build build/full
+--jobs 2`` with the changed model on the RTL at 672b5ac. The CPU time is
+that of the simulation and the capture check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - CPU time
+     - Result
+   * - ``dl_prelock_before:81``
+     - 2.8 s
+     - fails. Of the eleven messages of each flow sent before the pulse,
+       the five for radio frame 0, Z = 0 count ``ACCEPTED`` and play in BFs
+       0 to 200 of Z = 0 after the lock at radio frame 1,427, where the
+       traffic's messages for the same slots count ``DUPLICATE`` (3 to 5
+       per flow). The other six count ``LATE``, or ``EARLY`` in two flows
+   * - ``dl_prelock_before:82``
+     - 2.0 s
+     - fails in the same way, lock at radio frame 2,279
+   * - ``dl_prelock_before:83``
+     - 2.6 s
+     - fails in the same way, lock at radio frame 3,432 (low byte 104).
+       The six that are not accepted count ``EARLY`` instead of ``LATE``
+   * - ``dl_prelock_window:81``, ``:82``, ``:84``
+     - 1.2 to 1.4 s
+     - pass, locks at radio frames 1,427, 2,279 and 2,500 (low bytes 147,
+       231 and 196)
+   * - ``dl_prelock_window:83``, ``:85``, ``:86``
+     - 1.3 to 1.4 s
+     - fail, locks at radio frames 3,432, 328 and 2,644 (low bytes 104, 72
+       and 84). Probes that arrive before their port's first start count
+       ``EARLY`` instead of ``LATE``, among them probes for T-1 and T+7 of
+       port 1 in seed 86, whose frames ended 58 and 16 cycles before T
+       started
+
+The failures are listed in ``dv/known_failures.txt``. They fit messages
+judged against a play position near radio frame 0, Z = 0, X = 0 until the
+port's first start. ``dl_numbering_first_lock`` (seeds 41 to 43) and
+``dl_numbering_first_lock_wide`` (seeds 41 and 42) pass with the changed
+model, and so do the other 87 tests of ``dv/top/dl``, among them the seven
+``dl_reenable`` runs that ``dv/known_failures.txt`` still lists as failing.
+They pass with the model before this change as well.
+The 30 tests of ``dv/top/duplex`` and ``dv/top/comp``, which use the same
+model, pass too. ``dv/top/ul`` and ``dv/top/cw`` were not run.
