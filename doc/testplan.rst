@@ -854,48 +854,13 @@ the first 300 cycles after an enable.
        clear, and 888 less the page slots of the probes while they are
        stored
 
-The runs below used ``python3 dv/run_tests.py dv/top/dl --build build/test
---jobs 2 --only <test>`` on the RTL at f0f0541. All seven fail and are
-listed in ``dv/known_failures.txt``. None took more than 6.3 s of CPU time.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test and seed
-     - CPU time
-     - Result
-   * - ``dl_reenable_window:61``
-     - 4.9 s
-     - After 282 BFs off, window probes sent 34 to 161 cycles after the
-       enable counted ``EARLY`` and played zeros, the first of them for
-       P+3. After 8 BFs off across a page slot boundary, probes for BFs near
-       the early limit counted ``EARLY``. Flow 0 counted 80 ``EARLY``
-       against 57 to 61
-   * - ``dl_reenable_window:62``
-     - 6.3 s
-     - the same after 271 BFs off
-   * - ``dl_reenable_many:63``
-     - 4.4 s
-     - after 290 BFs off, the probes of flows 0 to 5 in the first probe
-       frame (``tlast`` 189 cycles after the enable) played zeros, and flow
-       0 counted its probe ``EARLY``. The later frame and the short span
-       passed
-   * - ``dl_reenable_option:67``
-     - 2.7 s
-     - as ``dl_reenable_window``, in both spans
-   * - ``dl_reenable_stale:64``
-     - 2.7 s
-     - stale probes counted ``ACCEPTED`` instead of ``LATE`` (``LATE`` 0
-       against 9 and 4). One for BF 104 after 272 BFs off played a lap
-       later, and one for BF T-1 after 15 BFs off played from BF T+3 on
-   * - ``dl_reenable_stale:65``
-     - 2.6 s
-     - stale probes counted ``ACCEPTED`` (``LATE`` 4 against 13)
-   * - ``dl_reenable_pages:66``
-     - 2.3 s
-     - ``FREE_PAGES`` read 874 to 885 after a plain disable and 869 to 875
-       after an enable, against 888. After each ``TX_OFFSET`` write and
-       disable it read 888, and ``FLOW_BUSY`` cleared within the bound
+The seven runs (``dl_reenable_window:61`` and ``:62``, ``dl_reenable_many:63``,
+``dl_reenable_option:67``, ``dl_reenable_stale:64`` and ``:65``,
+``dl_reenable_pages:66``) pass at commit d460092, with 3 to 9 s each on three
+jobs (``python3 dv/run_tests.py dv/top/dl --only <test>``). Before the RTL
+held the sweep and freed the pages at every port switch, all seven failed:
+window probes counted ``EARLY``, stale probes were accepted and played a lap
+later, and ``FREE_PAGES`` stayed below 888 after a disable or an enable.
 
 With the changed model the other 85 tests of ``dv/top/dl`` pass, and so do
 the 30 of ``dv/top/duplex`` and ``dv/top/comp``. The tests that disable a
