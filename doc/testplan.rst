@@ -1051,48 +1051,15 @@ the first start.
        flows clear ``FLOW_BUSY`` within its bound, and the port starts its
        first BF at T
 
-The runs below used ``python3 dv/run_tests.py dv/top/dl --build build/full
---jobs 2`` with the changed model on the RTL at 672b5ac. The CPU time is
-that of the simulation and the capture check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test and seed
-     - CPU time
-     - Result
-   * - ``dl_prelock_before:81``
-     - 2.8 s
-     - fails. Of the eleven messages of each flow sent before the pulse,
-       the five for radio frame 0, Z = 0 count ``ACCEPTED`` and play in BFs
-       0 to 200 of Z = 0 after the lock at radio frame 1,427, where the
-       traffic's messages for the same slots count ``DUPLICATE`` (3 to 5
-       per flow). The other six count ``LATE``, or ``EARLY`` in two flows
-   * - ``dl_prelock_before:82``
-     - 2.0 s
-     - fails in the same way, lock at radio frame 2,279
-   * - ``dl_prelock_before:83``
-     - 2.6 s
-     - fails in the same way, lock at radio frame 3,432 (low byte 104).
-       The six that are not accepted count ``EARLY`` instead of ``LATE``
-   * - ``dl_prelock_window:81``, ``:82``, ``:84``
-     - 1.2 to 1.4 s
-     - pass, locks at radio frames 1,427, 2,279 and 2,500 (low bytes 147,
-       231 and 196)
-   * - ``dl_prelock_window:83``, ``:85``, ``:86``
-     - 1.3 to 1.4 s
-     - fail, locks at radio frames 3,432, 328 and 2,644 (low bytes 104, 72
-       and 84). Probes that arrive before their port's first start count
-       ``EARLY`` instead of ``LATE``, among them probes for T-1 and T+7 of
-       port 1 in seed 86, whose frames ended 58 and 16 cycles before T
-       started
-
-The failures are listed in ``dv/known_failures.txt``. They fit messages
-judged against a play position near radio frame 0, Z = 0, X = 0 until the
-port's first start. ``dl_numbering_first_lock`` (seeds 41 to 43) and
+The nine runs (``dl_prelock_before:81`` to ``:83`` and ``dl_prelock_window:81``
+to ``:86``) pass at the merge of these tests (``python3 dv/run_tests.py
+dv/top/dl --only dl_prelock_before,dl_prelock_window``), with 1 to 3 s each.
+Before the parser held a port's messages late until its numbering began,
+``dl_prelock_before`` failed on every seed, with the messages for radio frame
+0, Z = 0 accepted and played in the Z = 0 BFs after the lock, and
+``dl_prelock_window`` failed on seeds 83, 85 and 86, whose lock's radio frame
+number has a low byte below 128, with early probes counted ``EARLY``. The
+window seeds that passed then did so because their low byte made the wrong
+judgement come out ``LATE``. ``dl_numbering_first_lock`` (seeds 41 to 43) and
 ``dl_numbering_first_lock_wide`` (seeds 41 and 42) pass with the changed
-model, and so do the other 87 tests of ``dv/top/dl``, among them the seven
-``dl_reenable`` runs that ``dv/known_failures.txt`` still lists as failing.
-They pass with the model before this change as well.
-The 30 tests of ``dv/top/duplex`` and ``dv/top/comp``, which use the same
-model, pass too. ``dv/top/ul`` and ``dv/top/cw`` were not run.
+model.
