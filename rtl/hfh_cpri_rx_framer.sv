@@ -181,7 +181,8 @@ module hfh_cpri_rx_framer
   logic      [RING_BYTE_W-1:0] next_base_q;
   logic      [RING_BYTE_W-1:0] chunk_ptr_q;  // ring byte of the next IQ byte
   logic      [      RFN_W-1:0] rfn_q;
-  logic                        rfn_started_q;
+  logic                        rfn_loaded_q;  // a BFN load since the port was enabled
+  logic      [        Z_W-1:0] rfn_z_q;  // Z of the last BF start
   logic      [  RFN_LOW_W-1:0] bfn_low_q;
   logic      [        Z_W-1:0] bfn_low_z_q;
   logic                        bfn_low_valid_q;
@@ -204,6 +205,7 @@ module hfh_cpri_rx_framer
   logic      [        X_W-1:0] succ_x;
   logic      [      RFN_W-1:0] start_rfn;
   logic                        bfn_load;
+  logic                        frame_step;
   logic      [  UL_RING_W-1:0] slot_after;
   logic                        slot_wrap;
   logic      [ BEAT_IDX_W-1:0] beat_idx;
@@ -256,11 +258,16 @@ module hfh_cpri_rx_framer
   // Radio frame number of a starting BF
   assign bfn_load = bfn_low_valid_q && (in_x_q == X_W'('d192)) && (in_z_q == bfn_low_z_q);
 
+  // A new radio frame begins at any BF start whose Z is below that of the start before, so a
+  // lost Z=0, X=0 BF does not hold the number back. The Z is cleared with the port, so the
+  // first start after an enable never steps.
+  assign frame_step = (in_z_q < rfn_z_q);
+
   always_comb begin
     start_rfn = rfn_q;
     if (bfn_load) begin
       start_rfn = {control_byte[3:0], bfn_low_q};
-    end else if ((in_z_q == '0) && (in_x_q == '0) && rfn_started_q) begin
+    end else if (frame_step && rfn_loaded_q) begin
       start_rfn = rfn_q + RFN_W'('d1);
     end
   end
@@ -363,18 +370,23 @@ module hfh_cpri_rx_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rfn_q           <= '0;
-      rfn_started_q   <= 1'b0;
+      rfn_loaded_q    <= 1'b0;
+      rfn_z_q         <= '0;
       bfn_low_q       <= '0;
       bfn_low_z_q     <= '0;
       bfn_low_valid_q <= 1'b0;
     end else if (!cfg_enable_q) begin
       rfn_q           <= '0;
-      rfn_started_q   <= 1'b0;
+      rfn_loaded_q    <= 1'b0;
+      rfn_z_q         <= '0;
       bfn_low_valid_q <= 1'b0;
     end else begin
       if (in_valid_q && in_start_q) begin
-        rfn_q         <= start_rfn;
-        rfn_started_q <= 1'b1;
+        rfn_q   <= start_rfn;
+        rfn_z_q <= in_z_q;
+        if (bfn_load) begin
+          rfn_loaded_q <= 1'b1;
+        end
         if ((in_x_q == X_W'('d128)) && in_sync_q) begin
           bfn_low_q       <= control_byte;
           bfn_low_z_q     <= in_z_q;
@@ -389,12 +401,12 @@ module hfh_cpri_rx_framer
     end
   end
 
+  // The table flip follows the same radio frame starts as the number
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fr_regs_rf_start <= 1'b0;
     end else begin
-      fr_regs_rf_start <= cfg_enable_q && in_valid_q && in_start_q
-                          && (in_z_q == '0) && (in_x_q == '0);
+      fr_regs_rf_start <= cfg_enable_q && in_valid_q && in_start_q && frame_step;
     end
   end
 

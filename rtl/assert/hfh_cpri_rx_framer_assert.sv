@@ -32,7 +32,14 @@ module hfh_cpri_rx_framer_assert
     input hfh_ul_bf_done_t                   fr_sch_bf_done,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic            [UL_RING_MAX-1:0] fr_sch_ring_good,
-    input logic            [  UL_RING_W-1:0] cfg_ring_bfs_q
+    input logic            [  UL_RING_W-1:0] cfg_ring_bfs_q,
+    input logic                              cfg_enable_q,
+    input logic                              in_valid_q,
+    input logic                              in_start_q,
+    input logic            [        Z_W-1:0] in_z_q,
+    input logic                              bfn_load,
+    input logic            [      RFN_W-1:0] rfn_q,
+    input logic                              fr_regs_rf_start
 );
 
   // ROW FIFO
@@ -87,6 +94,61 @@ module hfh_cpri_rx_framer_assert
     fr_sch_bf_done_valid && fr_sch_bf_done.good |-> fr_sch_ring_good[fr_sch_bf_done.ring_idx])
   else $error("good BF reported without its ring slot marked");
 
+  // RADIO FRAME NUMBER
+  // The checker keeps its own Z of the last BF start and its own record of a BFN load.
+  logic             rfn_start;
+  logic             rfn_lower_z;
+  logic             rfn_have_z_q;
+  logic [  Z_W-1:0] rfn_last_z_q;
+  logic             rfn_loaded_q;
+  logic             rfn_step_due_q;
+  logic [RFN_W-1:0] rfn_plus_one_q;
+  logic             rfn_frame_start_q;
+
+  assign rfn_start   = cfg_enable_q && in_valid_q && in_start_q;
+  assign rfn_lower_z = rfn_have_z_q && (in_z_q < rfn_last_z_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfn_have_z_q <= 1'b0;
+      rfn_last_z_q <= '0;
+      rfn_loaded_q <= 1'b0;
+    end else if (!cfg_enable_q) begin
+      rfn_have_z_q <= 1'b0;
+      rfn_loaded_q <= 1'b0;
+    end else if (rfn_start) begin
+      rfn_have_z_q <= 1'b1;
+      rfn_last_z_q <= in_z_q;
+      if (bfn_load) begin
+        rfn_loaded_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfn_step_due_q    <= 1'b0;
+      rfn_plus_one_q    <= '0;
+      rfn_frame_start_q <= 1'b0;
+    end else begin
+      rfn_step_due_q    <= rfn_start && rfn_lower_z && rfn_loaded_q && !bfn_load;
+      rfn_plus_one_q    <= rfn_q + RFN_W'('d1);
+      rfn_frame_start_q <= rfn_start && rfn_lower_z;
+    end
+  end
+
+  a_rfn_step_at_lower_z :
+  assert property (@(posedge clk) disable iff (!rst_n) rfn_step_due_q |-> rfn_q == rfn_plus_one_q)
+  else $error("BF start with a lower Z did not add one to the radio frame number");
+
+  a_rfn_zero_until_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !rfn_loaded_q |-> rfn_q == '0)
+  else $error("radio frame number predicted before the first BFN load");
+
+  a_rf_start_at_lower_z :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_regs_rf_start == rfn_frame_start_q)
+  else $error("radio frame start pulse not at a BF start with a lower Z");
+
 endmodule
 
 bind hfh_cpri_rx_framer hfh_cpri_rx_framer_assert #(
@@ -116,5 +178,12 @@ bind hfh_cpri_rx_framer hfh_cpri_rx_framer_assert #(
     .fr_sch_bf_done_valid(fr_sch_bf_done_valid),
     .fr_sch_bf_done      (fr_sch_bf_done),
     .fr_sch_ring_good    (fr_sch_ring_good),
-    .cfg_ring_bfs_q      (cfg_ring_bfs_q)
+    .cfg_ring_bfs_q      (cfg_ring_bfs_q),
+    .cfg_enable_q        (cfg_enable_q),
+    .in_valid_q          (in_valid_q),
+    .in_start_q          (in_start_q),
+    .in_z_q              (in_z_q),
+    .bfn_load            (bfn_load),
+    .rfn_q               (rfn_q),
+    .fr_regs_rf_start    (fr_regs_rf_start)
 );

@@ -149,7 +149,8 @@ module tb;
   int unsigned bf_serial = 0;
   int unsigned model_count = 0;
   int unsigned model_rfn = 0;
-  bit          model_rfn_started = 0;
+  bit          model_rfn_loaded = 0;
+  int          model_start_z = -1;  // Z of the last BF start the framer saw
   int unsigned model_bfn_low = 0;
   int          model_bfn_low_z = -1;
   int          model_prev_z = -1;
@@ -160,6 +161,7 @@ module tb;
   int unsigned bfs_good = 0;
   int unsigned rf_starts_seen = 0;
   int unsigned rf_starts_expected = 0;
+  int unsigned rf_start_rfn_q         [             $];
 
   function automatic logic [7:0] iq_byte(input int unsigned serial, input int unsigned index);
     int unsigned value;
@@ -201,6 +203,10 @@ module tb;
     port_cfg.option = OPTION_W'(option);
     port_cfg.ul_ring_base = PAGE_W'(base);
     port_cfg.ul_ring_bfs = UL_RING_W'(ring_bfs);
+    model_rfn = 0;
+    model_rfn_loaded = 0;
+    model_start_z = -1;
+    model_bfn_low_z = -1;
   endtask
 
   // PCS DRIVER
@@ -225,6 +231,7 @@ module tb;
     int unsigned       drop_at;
     bf_expect_t        expect_entry;
     bit                continuity;
+    bit                frame_step;
 
     bytes = new[16 * mult];
     foreach (bytes[j]) bytes[j] = 8'($urandom);
@@ -241,9 +248,11 @@ module tb;
     continuity = (model_prev_z < 0)
                  || ((bf.x == ((model_prev_x + 1) % 256))
                      && (bf.z == ((model_prev_x == 255) ? (model_prev_z + 1) % 150 : model_prev_z)));
-    if ((bf.z == 0) && (bf.x == 0) && model_rfn_started) model_rfn = (model_rfn + 1) % 4096;
+    frame_step = (model_start_z >= 0) && (int'(bf.z) < model_start_z);
+    if (frame_step && model_rfn_loaded) model_rfn = (model_rfn + 1) % 4096;
     if ((bf.x == 192) && (model_bfn_low_z == int'(bf.z))) begin
       model_rfn = {bf.rfn >> 8, model_bfn_low[7:0]} & 12'hFFF;
+      model_rfn_loaded = 1;
     end
     if (bf.x == 128) begin
       model_bfn_low   = bf.rfn & 8'hFF;
@@ -251,8 +260,11 @@ module tb;
     end else if (bf.x == 192) begin
       model_bfn_low_z = -1;
     end
-    model_rfn_started = 1;
-    if ((bf.z == 0) && (bf.x == 0)) rf_starts_expected++;
+    model_start_z = bf.z;
+    if (frame_step) begin
+      rf_starts_expected++;
+      rf_start_rfn_q.push_back(model_rfn);
+    end
     if (!continuity) events_expected[GCNT_PORT0_SEQUENCE+PORT]++;
     model_prev_z = bf.z;
     model_prev_x = bf.x;
@@ -386,7 +398,15 @@ module tb;
       end
     end
     if (rst_n && evt.valid) events_seen[evt.id]++;
-    if (rst_n && rf_start) rf_starts_seen++;
+    if (rst_n && rf_start) begin
+      rf_starts_seen++;
+      if (rf_start_rfn_q.size() == 0) begin
+        fail($sformatf("radio frame start with rfn %0d not expected", rfn));
+      end else if (rfn != RFN_W'(rf_start_rfn_q[0])) begin
+        fail($sformatf("radio frame start with rfn %0d, expected %0d", rfn, rf_start_rfn_q[0]));
+      end
+      if (rf_start_rfn_q.size() != 0) void'(rf_start_rfn_q.pop_front());
+    end
   end
 
   // The previous slot of a good BF must still hold its bytes while the next BF is written
@@ -734,6 +754,116 @@ module tb;
     send_stream(z, x, rfn_tx, 3 * ring_bfs);
   endtask
 
+  task automatic expect_rfn(input int unsigned value);
+    if (rfn != RFN_W'(value)) fail($sformatf("rfn %0d, expected %0d", rfn, value));
+  endtask
+
+  // Sync is low for whole BF periods, so those BFs never start and the next one is not
+  // checked for continuity
+  task automatic lose_bfs_to_sync(input int unsigned count);
+    for (int unsigned c = 0; c < count * BF_CYCLES; c++) begin
+      @(posedge clk);
+      pcs_valid <= 1'b0;
+      pcs_bf_start <= 1'b0;
+      if (c == 0) pcs_sync <= 1'b0;
+      if (c == count * BF_CYCLES - 4) pcs_sync <= 1'b1;
+    end
+    events_expected[GCNT_PORT0_SYNC_LOSS+PORT]++;
+    model_bfn_low_z = -1;
+    model_prev_z = -1;
+  endtask
+
+  // The Z = 0, X = 0 BF is lost while sync is down and sync returns for X = 1
+  task automatic test_rfn_lost_sync(input int unsigned option);
+    int unsigned z = 149;
+    int unsigned x = 120;
+    int unsigned rfn_tx = 511;
+    configure(option, 70);
+    repeat (4) @(posedge clk);
+    send_stream(z, x, rfn_tx, 136);
+    expect_rfn(511);
+
+    lose_bfs_to_sync(1);
+    z = 0;
+    x = 1;
+    rfn_tx = 512;
+    send_stream(z, x, rfn_tx, 1);
+    expect_rfn(512);
+
+    // The load at X = 192 agrees with the prediction
+    send_stream(z, x, rfn_tx, 193);
+    expect_rfn(512);
+
+    // Forward to the end of the radio frame, then sync is down over X = 255 and Z = 0, X = 0
+    z = 149;
+    x = 250;
+    send_stream(z, x, rfn_tx, 5);
+    lose_bfs_to_sync(2);
+    z = 0;
+    x = 1;
+    rfn_tx = 513;
+    send_stream(z, x, rfn_tx, 4);
+    expect_rfn(513);
+  endtask
+
+  // BFs skipped by discontinuities, before and after the first BFN load
+  task automatic test_rfn_lost_jump(input int unsigned option);
+    int unsigned z = 149;
+    int unsigned x = 230;
+    int unsigned rfn_tx = 767;
+    bf_send_t bf;
+    configure(option, 120);
+    repeat (4) @(posedge clk);
+
+    // Nothing is loaded before the wrap, so the number stays 0 over it
+    send_stream(z, x, rfn_tx, 26);
+    expect_rfn(0);
+    send_stream(z, x, rfn_tx, 193);
+    expect_rfn(768);
+
+    // Forward to Z = 149, X = 250, then over X = 255 and Z = 0, X = 0 to X = 1
+    z = 149;
+    x = 250;
+    rfn_tx = 768;
+    bf = '{z: z, x: x, rfn: rfn_tx, beats: mult, sync_drop: 0, expect_good: 1, expect_overrun: 0};
+    send_bf(bf);
+    x++;
+    send_stream(z, x, rfn_tx, 4);
+    z = 0;
+    x = 1;
+    rfn_tx = 769;
+    bf = '{z: z, x: x, rfn: rfn_tx, beats: mult, sync_drop: 0, expect_good: 1, expect_overrun: 0};
+    send_bf(bf);
+    expect_rfn(769);
+    x++;
+    send_stream(z, x, rfn_tx, 8);
+
+    // Back to X = 0 of the same Z, which starts no radio frame
+    x = 0;
+    bf = '{z: z, x: x, rfn: rfn_tx, beats: mult, sync_drop: 0, expect_good: 1, expect_overrun: 0};
+    send_bf(bf);
+    expect_rfn(769);
+    x++;
+    send_stream(z, x, rfn_tx, 4);
+
+    // Forward to Z = 5, then back to Z = 3, whose lower Z adds one
+    z = 5;
+    x = 0;
+    bf = '{z: z, x: x, rfn: rfn_tx, beats: mult, sync_drop: 0, expect_good: 1, expect_overrun: 0};
+    send_bf(bf);
+    x++;
+    send_stream(z, x, rfn_tx, 3);
+    z = 3;
+    x = 120;
+    rfn_tx = 770;
+    bf = '{z: z, x: x, rfn: rfn_tx, beats: mult, sync_drop: 0, expect_good: 1, expect_overrun: 0};
+    send_bf(bf);
+    expect_rfn(770);
+    x++;
+    send_stream(z, x, rfn_tx, 80);
+    expect_rfn(770);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "option_1";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -785,6 +915,10 @@ module tb;
       "clear_mid_bf_2": test_clear_mid_bf(2);
       "backpressure": test_backpressure();
       "busy_gap": test_busy_gap();
+      "rfn_lost_sync": test_rfn_lost_sync(1);
+      "rfn_lost_sync_9": test_rfn_lost_sync(9);
+      "rfn_lost_jump": test_rfn_lost_jump(1);
+      "rfn_lost_jump_10": test_rfn_lost_jump(10);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
