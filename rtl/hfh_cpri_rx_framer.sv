@@ -181,7 +181,6 @@ module hfh_cpri_rx_framer
   logic      [RING_BYTE_W-1:0] next_base_q;
   logic      [RING_BYTE_W-1:0] chunk_ptr_q;  // ring byte of the next IQ byte
   logic      [      RFN_W-1:0] rfn_q;
-  logic                        rfn_loaded_q;  // a BFN load since the port was enabled
   logic      [        Z_W-1:0] rfn_z_q;  // Z of the last BF start
   logic      [  RFN_LOW_W-1:0] bfn_low_q;
   logic      [        Z_W-1:0] bfn_low_z_q;
@@ -267,7 +266,7 @@ module hfh_cpri_rx_framer
     start_rfn = rfn_q;
     if (bfn_load) begin
       start_rfn = {control_byte[3:0], bfn_low_q};
-    end else if (frame_step && rfn_loaded_q) begin
+    end else if (frame_step) begin
       start_rfn = rfn_q + RFN_W'('d1);
     end
   end
@@ -370,23 +369,18 @@ module hfh_cpri_rx_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rfn_q           <= '0;
-      rfn_loaded_q    <= 1'b0;
       rfn_z_q         <= '0;
       bfn_low_q       <= '0;
       bfn_low_z_q     <= '0;
       bfn_low_valid_q <= 1'b0;
     end else if (!cfg_enable_q) begin
       rfn_q           <= '0;
-      rfn_loaded_q    <= 1'b0;
       rfn_z_q         <= '0;
       bfn_low_valid_q <= 1'b0;
     end else begin
       if (in_valid_q && in_start_q) begin
         rfn_q   <= start_rfn;
         rfn_z_q <= in_z_q;
-        if (bfn_load) begin
-          rfn_loaded_q <= 1'b1;
-        end
         if ((in_x_q == X_W'('d128)) && in_sync_q) begin
           bfn_low_q       <= control_byte;
           bfn_low_z_q     <= in_z_q;

@@ -95,12 +95,11 @@ module hfh_cpri_rx_framer_assert
   else $error("good BF reported without its ring slot marked");
 
   // RADIO FRAME NUMBER
-  // The checker keeps its own Z of the last BF start and its own record of a BFN load.
+  // Own record of the last BF start
   logic             rfn_start;
   logic             rfn_lower_z;
   logic             rfn_have_z_q;
   logic [  Z_W-1:0] rfn_last_z_q;
-  logic             rfn_loaded_q;
   logic             rfn_step_due_q;
   logic [RFN_W-1:0] rfn_plus_one_q;
   logic             rfn_frame_start_q;
@@ -112,16 +111,11 @@ module hfh_cpri_rx_framer_assert
     if (!rst_n) begin
       rfn_have_z_q <= 1'b0;
       rfn_last_z_q <= '0;
-      rfn_loaded_q <= 1'b0;
     end else if (!cfg_enable_q) begin
       rfn_have_z_q <= 1'b0;
-      rfn_loaded_q <= 1'b0;
     end else if (rfn_start) begin
       rfn_have_z_q <= 1'b1;
       rfn_last_z_q <= in_z_q;
-      if (bfn_load) begin
-        rfn_loaded_q <= 1'b1;
-      end
     end
   end
 
@@ -131,7 +125,7 @@ module hfh_cpri_rx_framer_assert
       rfn_plus_one_q    <= '0;
       rfn_frame_start_q <= 1'b0;
     end else begin
-      rfn_step_due_q    <= rfn_start && rfn_lower_z && rfn_loaded_q && !bfn_load;
+      rfn_step_due_q    <= rfn_start && rfn_lower_z && !bfn_load;
       rfn_plus_one_q    <= rfn_q + RFN_W'('d1);
       rfn_frame_start_q <= rfn_start && rfn_lower_z;
     end
@@ -140,10 +134,6 @@ module hfh_cpri_rx_framer_assert
   a_rfn_step_at_lower_z :
   assert property (@(posedge clk) disable iff (!rst_n) rfn_step_due_q |-> rfn_q == rfn_plus_one_q)
   else $error("BF start with a lower Z did not add one to the radio frame number");
-
-  a_rfn_zero_until_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !rfn_loaded_q |-> rfn_q == '0)
-  else $error("radio frame number predicted before the first BFN load");
 
   a_rf_start_at_lower_z :
   assert property (@(posedge clk) disable iff (!rst_n) fr_regs_rf_start == rfn_frame_start_q)

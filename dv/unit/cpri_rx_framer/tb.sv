@@ -149,7 +149,6 @@ module tb;
   int unsigned bf_serial = 0;
   int unsigned model_count = 0;
   int unsigned model_rfn = 0;
-  bit          model_rfn_loaded = 0;
   int          model_start_z = -1;  // Z of the last BF start the framer saw
   int unsigned model_bfn_low = 0;
   int          model_bfn_low_z = -1;
@@ -204,7 +203,6 @@ module tb;
     port_cfg.ul_ring_base = PAGE_W'(base);
     port_cfg.ul_ring_bfs = UL_RING_W'(ring_bfs);
     model_rfn = 0;
-    model_rfn_loaded = 0;
     model_start_z = -1;
     model_bfn_low_z = -1;
   endtask
@@ -249,10 +247,9 @@ module tb;
                  || ((bf.x == ((model_prev_x + 1) % 256))
                      && (bf.z == ((model_prev_x == 255) ? (model_prev_z + 1) % 150 : model_prev_z)));
     frame_step = (model_start_z >= 0) && (int'(bf.z) < model_start_z);
-    if (frame_step && model_rfn_loaded) model_rfn = (model_rfn + 1) % 4096;
+    if (frame_step) model_rfn = (model_rfn + 1) % 4096;
     if ((bf.x == 192) && (model_bfn_low_z == int'(bf.z))) begin
       model_rfn = {bf.rfn >> 8, model_bfn_low[7:0]} & 12'hFFF;
-      model_rfn_loaded = 1;
     end
     if (bf.x == 128) begin
       model_bfn_low   = bf.rfn & 8'hFF;
@@ -815,10 +812,12 @@ module tb;
     configure(option, 120);
     repeat (4) @(posedge clk);
 
-    // Nothing is loaded before the wrap, so the number stays 0 over it
+    // Nothing is loaded before the wrap, which still adds one
     send_stream(z, x, rfn_tx, 26);
     expect_rfn(0);
-    send_stream(z, x, rfn_tx, 193);
+    send_stream(z, x, rfn_tx, 1);
+    expect_rfn(1);
+    send_stream(z, x, rfn_tx, 192);
     expect_rfn(768);
 
     // Forward to Z = 149, X = 250, then over X = 255 and Z = 0, X = 0 to X = 1
