@@ -761,3 +761,17 @@ specification.
      - parser ``numbering_static``, ``numbering_first_start``,
        ``a_no_commit_unnumbered``, ``a_no_valid_bit_unnumbered``,
        ``a_numbering_agrees``. Not reproduced at the top level.
+   * - Sync fell over the BF Z = 0, X = 0 and returned for X = 1. The
+       framer added one to the radio frame number only when that BF
+       started, so 50 uplink messages from X = 1 to the load at X = 192
+       carried radio frame 100 where 101 was due. A discontinuity over that
+       BF did the same and also withheld the radio frame start, so a waiting
+       uplink table flip waited another radio frame. A jump back to Z = 0,
+       X = 0 added one and pulsed a second time in the radio frame, which
+       ended the pending copy early.
+     - high
+     - The framer keeps the Z of the last BF start in place of its started
+       flag (seven flops more per port) and adds one at every start with a
+       lower Z. The radio frame start pulse marks the same starts.
+     - framer ``rfn_lost_sync``, ``rfn_lost_jump``, ``a_rfn_step_at_lower_z``,
+       ``a_rf_start_at_lower_z``
