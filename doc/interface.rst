@@ -243,10 +243,10 @@ X = Ns + 64·Xs. We use byte 0 of each control word:
      - zero on transmit, ignored on receive
 
 The receive side predicts the radio frame number and loads the BFN decoded
-from X=128 and X=192 of each hyperframe from X=192 on. The prediction is 0
-until the first load, and it adds one at each BF start whose Z is lower than
-that of the BF start before it, so BFs lost to a fall of sync or skipped by a
-discontinuity do not hold it back. A fall of sync between the X=128 and X=192 BFs discards the
+from X=128 and X=192 of each hyperframe from X=192 on. The prediction starts
+at 0 when the port is enabled and adds one at each BF start whose Z is lower
+than that of the BF start before it, also before the first load, so BFs lost
+to a fall of sync or skipped by a discontinuity do not hold it back. A fall of sync between the X=128 and X=192 BFs discards the
 byte taken from X=128, and the predicted number goes on.
 
 A received BF is good when sync was held through it, its Z and X follow the

@@ -722,8 +722,8 @@ We switch a direction's table in these steps:
 The check takes at most 4 cycles per entry in the ranges plus 8, so under 270
 cycles.
 
-Uplink port p flips when the framer signals the start of received BF Z=0,
-X=0. The new copy applies to every message whose first BF lies in that radio
+Uplink port p flips at the first received BF start of a radio frame, a BF
+start whose Z is lower than that of the BF start before it. The new copy applies to every message whose first BF lies in that radio
 frame or later. Downlink port p flips at the start of its transmit BF Z=0,
 X=0 and the new copy applies from the following radio frame on, because the
 playout prepares BFs ahead of their start. After a flip the port sets its

@@ -327,6 +327,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The uplink model takes every message owed at `CTRL.UL_RESET` as either sent or discarded, so no top-level test would see a picked message lost at the clear. The register block's unit test `ul_clear_in_flight` and the checkers `a_picks_stop` and `a_clear_after_picks` cover it.
 - The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write during a frame can shift its beat count by one until the next uplink reset and judge every later deadline a beat off. No test covers it.
 - A renumbering a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as `doc/interface.rst` states, and the playout checker's `a_keeps_up` exempts exactly that case.
+- An uplink table flip made before the port's first BFN load records the predicted radio frame number, which counts from 0, while messages after the load carry the radio's number. The pending-copy check compares the two as a signed 8-bit distance, so when their low bytes lie 128 or more apart, messages of the flip's radio frame or later take the old copy while it is pending. A load that jumps away from the prediction has the same effect. `ul_table_switch` passes because its numbers lie close to the count. Found by reading the RTL, no test.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These are software rules, and a checker asserts that enabled rings do not overlap.
 - At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped and counted (`cw_design_review`), because control-word messages use only the room that IQ leaves. With every flow compressed all 64 are sent.
 - The uplink tunnel reads one staged word per cycle, so a control-word message takes up to 64 cycles to hand over while the uplink stream waits behind it.
