@@ -339,6 +339,7 @@ module hfh_top
     .regs_ul_stop         (regs_ul_stop),
     .regs_ul_clear        (regs_ul_clear),
     .tim_local_time       (tim_local_time),
+    .tu_hfh_rf_start      (tu_hfh_rf_start),
     .fr_sch_bf_done_valid (fr_sch_bf_done_valid),
     .fr_sch_bf_done       (fr_sch_bf_done),
     .fr_sch_ring_good     (fr_sch_ring_good),

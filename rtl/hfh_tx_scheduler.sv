@@ -18,6 +18,7 @@ module hfh_tx_scheduler
     /* verilator lint_off UNUSEDSIGNAL */  // only the cycle within the BF is needed
     input hfh_time_t                        tim_local_time,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                             tu_hfh_rf_start,
 
     // FLOW FORMAT AND OFFSET READS
     output logic                [UL_FMT_READERS-1:0]             sch_regs_ul_fmt_req,
@@ -59,9 +60,17 @@ module hfh_tx_scheduler
 
   // BF TICKS
   // The tick counts local BF starts, so no deadline passes while local time is unlocked.
-  logic [UL_TICK_W-1:0] tick_q;  // the low KEY_W bits order the deadlines
-  logic [    KEY_W-1:0] tick_key;
+  // A pulse off schedule begins a local BF in its own cycle, while local time shows the
+  // old cycle there and cycle 1 after it, so the pulse itself is counted.
+  logic [UL_TICK_W-1:0] tick_q;  // local BFs begun before this cycle
+  logic [UL_TICK_W-1:0] tick_next;
+  logic [    KEY_W-1:0] tick_key;  // orders the deadlines
   logic [  CYCLE_W-1:0] cycle_prev_q;
+  logic                 local_bf_start;
+
+  assign local_bf_start = ((tim_local_time.cycle == '0) && (cycle_prev_q != '0))
+                          || (tu_hfh_rf_start && (tim_local_time.cycle != '0));
+  assign tick_next = tick_q + UL_TICK_W'(local_bf_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,14 +78,14 @@ module hfh_tx_scheduler
       cycle_prev_q <= '0;
     end else begin
       cycle_prev_q <= tim_local_time.cycle;
-      if ((tim_local_time.cycle == '0) && (cycle_prev_q != '0)) begin
-        tick_q <= tick_q + UL_TICK_W'('d1);
-      end
+      tick_q       <= tick_next;
     end
   end
 
+  // Due times take the registered tick, which stays within the BF of the last beat or the
+  // next one. The packetizer judges a beat by the tick of its own cycle.
   assign tick_key = tick_q[KEY_W-1:0];
-  assign sch_pk_tick = tick_q;
+  assign sch_pk_tick = tick_next;
 
   // PORT TRACKING
   logic      [NUM_PORTS-1:0]                 port_valid;

@@ -63,6 +63,9 @@ module hfh_tx_scheduler_assert
     input hfh_ul_bf_done_t [NUM_PORTS-1:0] fr_sch_bf_done,
     input logic [UL_TICK_W-1:0] tick_q,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [CYCLE_W-1:0] local_cycle,
+    input logic tu_hfh_rf_start,
+    input logic [UL_TICK_W-1:0] sch_pk_tick,
     input logic s3_next_complete,
     input logic [END_W-1:0] s3_next_end_q,
     input logic [KEY_W-1:0] resolve_next_deadline,
@@ -285,6 +288,31 @@ module hfh_tx_scheduler_assert
                                             && !sch_dm_pick.compressed)
   else $error("control-word pick with a flow other than its port or compressed");
 
+  // LOCAL BF TICKS
+  // Once a pulse has locked local time, every cycle 0 of local time and every pulse begins a
+  // local BF, and the tick of that cycle is one above the tick before it.
+  logic locked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+    end else if (tu_hfh_rf_start) begin
+      locked_q <= 1'b1;
+    end
+  end
+
+  a_tick_local_bf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_pk_tick - tick_q == UL_TICK_W'(locked_q && (tu_hfh_rf_start || (local_cycle == '0))))
+  else
+    $error(
+        "tick %0d after %0d in local cycle %0d with pulse %b",
+        sch_pk_tick,
+        tick_q,
+        local_cycle,
+        tu_hfh_rf_start
+    );
+
   // Tick of each BF done, kept by BF count
   logic [NUM_PORTS-1:0][(1 << END_W)-1:0][KEY_W-1:0] done_tick_q;
   logic [KEY_W-1:0] next_done_tick;
@@ -386,6 +414,9 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .sch_fr_protect_count (sch_fr_protect_count),
     .fr_sch_bf_done       (fr_sch_bf_done),
     .tick_q               (tick_q),
+    .local_cycle          (tim_local_time.cycle),
+    .tu_hfh_rf_start      (tu_hfh_rf_start),
+    .sch_pk_tick          (sch_pk_tick),
     .s3_next_complete     (u_pick.s3_next_complete),
     .s3_next_end_q        (s3_next_end_q),
     .resolve_next_deadline(resolve_next_deadline),

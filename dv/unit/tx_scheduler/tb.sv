@@ -26,6 +26,7 @@ module tb;
   logic                                              ul_stop;
   logic                                              ul_clear;
   hfh_time_t                                         local_time;
+  logic                                              rf_start;
   logic             [NUM_PORTS-1:0]                  done_valid;
   hfh_ul_bf_done_t  [NUM_PORTS-1:0]                  done;
   logic             [NUM_PORTS-1:0][UL_RING_MAX-1:0] ring_good;
@@ -59,6 +60,7 @@ module tb;
       .regs_ul_stop        (ul_stop),
       .regs_ul_clear       (ul_clear),
       .tim_local_time      (local_time),
+      .tu_hfh_rf_start     (rf_start),
       .fr_sch_bf_done_valid(done_valid),
       .fr_sch_bf_done      (done),
       .fr_sch_ring_good    (ring_good),
@@ -151,17 +153,38 @@ module tb;
   end
 
   // LOCAL TIME AND BF TICKS
+  // The timing unit's pulse locks local time in the first cycle after reset, where local time
+  // shows cycle 0. A later pulse shows the old local time in its own cycle and cycle 1 of Z=0,
+  // X=0 in the next. Every pulse after the lock and every cycle 0 begin a local BF. The
+  // scheduler's tick output counts the local BFs begun up to and in its cycle, and the model's
+  // tick those begun before it.
   int unsigned tick = 0;
   int unsigned tick_prev = 0;
-  logic [CYCLE_W-1:0] cycle_prev = '0;
+  bit          time_locked = 1'b0;
+  bit          pulse_request = 1'b0;  // off-schedule pulse at the next cycle
+  int unsigned pulses_sent = 0;
+  int unsigned starts_seen = 0;  // local BF starts the tick was checked at
+  bit          local_bf_start;
+
+  assign rf_start = rst_n && (!time_locked || pulse_request);
+  assign local_bf_start = rst_n && time_locked && (rf_start || (local_time.cycle == '0));
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     tick_prev <= tick;
-    cycle_prev <= local_time.cycle;
-    if ((local_time.cycle == 0) && (cycle_prev != 0)) tick <= tick + 1;
-    if (rst_n) begin
-      if (local_time.cycle == CYCLE_W'(BF_CYCLES - 1)) begin
+    if (local_bf_start) tick <= tick + 1;
+    if (!rst_n) begin
+      time_locked <= 1'b0;
+      local_time <= '0;
+    end else begin
+      if (rf_start) begin
+        time_locked <= 1'b1;
+        pulse_request <= 1'b0;
+        if (time_locked) pulses_sent++;
+        local_time.cycle <= CYCLE_W'(1);
+        local_time.x <= '0;
+        local_time.z <= '0;
+      end else if (local_time.cycle == CYCLE_W'(BF_CYCLES - 1)) begin
         local_time.cycle <= '0;
         local_time.x <= local_time.x + 1'b1;
       end else begin
@@ -171,9 +194,11 @@ module tb;
   end
 
   always @(posedge clk) begin
-    if (rst_n && (sch_tick != UL_TICK_W'(tick))) begin
-      fail($sformatf("BF tick %0d, expected %0d", sch_tick, UL_TICK_W'(tick)));
+    if (rst_n && (sch_tick != UL_TICK_W'(tick + int'(local_bf_start)))) begin
+      fail($sformatf("BF tick %0d in local cycle %0d with pulse %b, expected %0d", sch_tick,
+                     local_time.cycle, rf_start, UL_TICK_W'(tick + int'(local_bf_start))));
     end
+    if (rst_n && local_bf_start) starts_seen++;
   end
 
   // PORT MODEL
@@ -875,6 +900,36 @@ module tb;
     if (total_late != 0) fail("deadline missed without load");
   endtask
 
+  // Pulses off schedule at every cycle of a BF, in two cycles in a row and around cycle 0.
+  // Each pulse begins a local BF in its own cycle, also inside a BF. The ports stay idle,
+  // because the port model takes its BF phase from local time.
+  task automatic pulse_at(input int unsigned local_cycle);
+    while (local_time.cycle != CYCLE_W'(local_cycle)) @(negedge clk);
+    pulse_request = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic test_tick_resync();
+    int unsigned starts_before;
+    run_bfs(3);
+    starts_before = starts_seen;
+    for (int unsigned c = 0; c < BF_CYCLES; c++) begin
+      pulse_at((c * 37 + $urandom % 3) % BF_CYCLES);
+      repeat ($urandom % 200) @(negedge clk);
+    end
+    pulse_at(BF_CYCLES - 1);
+    pulse_at(1);
+    pulse_at(2);
+    pulse_at(0);
+    pulse_request = 1'b1;
+    @(negedge clk);
+    pulse_request = 1'b1;
+    @(negedge clk);
+    run_bfs(3);
+    $display("%0d pulses, %0d local BF starts", pulses_sent, starts_seen - starts_before);
+    if (pulses_sent != BF_CYCLES + 6) fail("pulses missing");
+  endtask
+
   // Messages piled up under stop leave in deadline order, ties to the lower flow
   task automatic test_edf_order(input bit ties);
     int unsigned expected[$];
@@ -1568,6 +1623,7 @@ module tb;
 
     case (test_name)
       "basic": test_basic();
+      "tick_resync": test_tick_resync();
       "edf_order": test_edf_order(0);
       "ties": test_edf_order(1);
       "drops": test_drops();
