@@ -17,7 +17,7 @@ module hfh_ul_packetizer
     input hfh_eth_cfg_t                 regs_eth_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         regs_ul_clear,
-    input logic         [UL_TICK_W-1:0] sch_pk_tick,
+    input logic         [UL_TICK_W-1:0] sch_pk_tick,    // local BF of this cycle
 
     // DEMAPPER
     // One descriptor per message in pick order, then its data beats, last on the final one.
@@ -818,10 +818,11 @@ module hfh_ul_packetizer
   // TICK OF EACH BEAT
   // Tags wait while the counters have no room, which register reads of their RAM cause in at most
   // one cycle in five, so a tag can wait up to 161 cycles after its beat is taken. The beats taken
-  // since each of the last three tick changes are counted, held at 511. The tick only steps by
+  // since each of the last four tick changes are counted, held at 511. The tick only steps by
   // one, so the tick of a tag's beat is the current one less the changes that came after the beat.
-  // Two changes cover the longest wait, and the third a BF cut short by a resynchronization.
-  localparam int unsigned TICK_HISTORY = 3;
+  // BF starts on schedule make at most two changes in the longest wait, and every resynchronizing
+  // pulse adds one, so the history is exact while no more than two pulses fall within 161 cycles.
+  localparam int unsigned TICK_HISTORY = 4;
   localparam int unsigned SINCE_W = STREAM_W - 1;
   localparam int unsigned BACK_W = unsigned'($clog2(TICK_HISTORY + 1));
 

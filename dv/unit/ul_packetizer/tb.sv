@@ -105,13 +105,22 @@ module tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // BF TICKS
-  // One tick per 87 cycles, from a random start so the count wraps in some seeds
+  // One tick per 87 cycles, from a random start so the count wraps in some seeds. A
+  // resynchronizing pulse steps the tick in the cycle it is requested for and restarts the
+  // 87 cycles from there. The value seen in a cycle is the tick of that cycle.
   int unsigned tick_phase = 0;
+  bit          tick_pulse = 1'b0;
+  int unsigned tick_pulses = 0;
 
   initial tick = UL_TICK_W'($urandom);
 
   always @(posedge clk) begin
-    if (tick_phase == BF_CYCLES - 1) begin
+    if (tick_pulse) begin
+      tick_pulse <= 1'b0;
+      tick_pulses++;
+      tick_phase <= 0;
+      tick <= tick + 1'b1;
+    end else if (tick_phase == BF_CYCLES - 1) begin
       tick_phase <= 0;
       tick <= tick + 1'b1;
     end else begin
@@ -745,6 +754,13 @@ module tb;
     end
   endtask
 
+  // Pulse in the cycle after the tick's given phase
+  task automatic pulse_after(input int unsigned phase);
+    while (tick_phase != phase) keep_fed(1);
+    @(negedge clk);
+    tick_pulse = 1'b1;
+  endtask
+
   // LINE ROOM
   // Frames of one message each, so the beats held follow from the frame layout. The flag is
   // checked where the packetizer has settled and, while it drains, in every cycle.
@@ -1142,6 +1158,30 @@ module tb;
         end
         tready_pct = 100;
         wait_drained(200_000);
+        if (deadline_total == 0) fail("no message was late at the MAC");
+      end
+      "deadline_resync": begin
+        // Backlogs as in deadline_backlog, with a pair of resynchronizing pulses 2 to 8 cycles
+        // apart just after a BF start in every drain, so up to four tick changes follow a
+        // beat whose tag is still waiting
+        short_flows();
+        cw_pct = 0;
+        read_gap = 5;
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        deadline_ahead_max = 8;
+        for (int round = 0; round < 60; round++) begin
+          tready_pct = 0;
+          keep_fed(BF_CYCLES * $urandom_range(4, 2));
+          tready_pct = 100;
+          keep_fed($urandom_range(60, 1));
+          pulse_after($urandom_range(3, 0));
+          keep_fed($urandom_range(8, 2));
+          @(negedge clk);
+          tick_pulse = 1'b1;
+          keep_fed(BF_CYCLES * $urandom_range(6, 3));
+        end
+        wait_drained(200_000);
+        $display("%0d pulses", tick_pulses);
         if (deadline_total == 0) fail("no message was late at the MAC");
       end
       "room": test_room(1'b0);
