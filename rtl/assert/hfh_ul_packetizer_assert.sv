@@ -34,6 +34,8 @@ module hfh_ul_packetizer_assert
     input logic          [QUEUE_CNT_W-1:0] queue_count,
     input logic          [            6:0] frame_msgs,
     input logic          [      LEN_W-1:0] frame_len,
+    input logic          [        LEN_W:0] next_end,
+    input logic                            concat,
     input logic          [            1:0] bld_state,
     input logic          [            6:0] realign_fill,
     input logic                            global_sent_valid,
@@ -208,10 +210,28 @@ module hfh_ul_packetizer_assert
   assert property (@(posedge clk) disable iff (!rst_n) frame_msgs <= 7'(MAX_MSGS_PER_FRAME))
   else $error("more than 64 messages in a frame");
 
+  // A message joins a frame only while the frame then fits the MAX_DATA_FIELD of that cycle. A
+  // frame under construction keeps the messages it has when the value is lowered, so its length
+  // is held to the value at its latest append.
+  logic [FRAME_LEN_W-1:0] append_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_limit_q <= '0;
+    end else if (header_step && concat) begin
+      append_limit_q <= max_data_field;
+    end
+  end
+
+  a_append_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    header_step && concat |-> next_end <= (LEN_W + 1)'(max_data_field))
+  else $error("message appended past the maximum data field");
+
   a_length_limit :
   assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
-    (bld_state != 2'd0) && (frame_msgs > 7'd1) |-> frame_len <= LEN_W'(max_data_field))
-  else $error("chained frame over the maximum data field");
+    (bld_state != 2'd0) && (frame_msgs > 7'd1) |-> frame_len <= LEN_W'(append_limit_q))
+  else $error("chained frame over the maximum data field of its latest append");
 
   a_realign_fill :
   assert property (@(posedge clk) disable iff (!rst_n) realign_fill <= 7'd96)
@@ -272,6 +292,8 @@ bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
     .queue_count      (queue_count),
     .frame_msgs       (frame_msgs),
     .frame_len        (frame_len),
+    .next_end         (next_end),
+    .concat           (concat),
     .bld_state        (bld_state),
     .realign_fill     (u_realign.fill),
     .global_sent_valid(pk_regs_global_evt.valid),
