@@ -175,6 +175,7 @@ module hfh_ul_packetizer
   logic       [          1:0] gap_bytes;  // zero bytes before the next header
   logic       [          5:0] pad_bytes;  // minimum-size padding
   logic                       concat_held;  // C of the message in BLD_DATA
+  logic                       frame_vlan;  // tag present in the open frame's header
   logic                       chunk_valid;
   logic                       chunk_accept;
   logic                       bld_step;
@@ -343,6 +344,7 @@ module hfh_ul_packetizer
       gap_bytes   <= '0;
       pad_bytes   <= '0;
       concat_held <= 1'b0;
+      frame_vlan  <= 1'b0;
     end else if (clear) begin
       bld_state   <= BLD_IDLE;
       frame_len   <= '0;
@@ -350,11 +352,15 @@ module hfh_ul_packetizer
       gap_bytes   <= '0;
       pad_bytes   <= '0;
       concat_held <= 1'b0;
+      frame_vlan  <= 1'b0;
     end else begin
       // Message start
       if (header_step) begin
         frame_msgs  <= msgs_with_this;
         concat_held <= concat;
+        if (bld_state == BLD_IDLE) begin
+          frame_vlan <= regs_eth_cfg.vlan_enable;
+        end
         if (concat) begin
           frame_len <= next_start;
           gap_bytes <= 2'(desc_head.len_aligned - desc_head.len);
@@ -710,6 +716,7 @@ module hfh_ul_packetizer
 
   logic [ STREAM_W-1:0] frame_base;  // stream beat of the open frame's first byte
   logic [ STREAM_W-1:0] sent_beats;  // beats taken by the MAC
+  logic                 eth_vlan;
   logic [    LEN_W-1:0] eth_bytes;
   logic [    LEN_W-1:0] header_offset;
   logic [    LEN_W-1:0] close_bytes;
@@ -730,7 +737,10 @@ module hfh_ul_packetizer
   logic [ STREAM_W-1:0] tag_age;
 
   assign tag_room = (tag_count < TAG_CNT_W'(TAG_DEPTH));
-  assign eth_bytes = regs_eth_cfg.vlan_enable ? LEN_W'(ETH_BYTES + VLAN_BYTES) : LEN_W'(ETH_BYTES);
+  // Header offsets and the frame end take the VLAN setting of the frame's own Ethernet header,
+  // because a write can come before the frame closes.
+  assign eth_vlan = (bld_state == BLD_IDLE) ? regs_eth_cfg.vlan_enable : frame_vlan;
+  assign eth_bytes = eth_vlan ? LEN_W'(ETH_BYTES + VLAN_BYTES) : LEN_W'(ETH_BYTES);
   assign header_offset = eth_bytes + msg_start;
   assign frame_close = bld_step && chunk_end_in;
   assign close_bytes = eth_bytes + ((bld_state == BLD_PAD) ? LEN_W'(MIN_DATA_FIELD) : end_len);

@@ -37,6 +37,11 @@ module hfh_ul_packetizer_assert
     input logic          [        LEN_W:0] next_end,
     input logic                            concat,
     input logic          [            1:0] bld_state,
+    input logic          [            5:0] prefix_bytes,
+    input logic          [      LEN_W-1:0] eth_bytes,
+    input logic                            fifo_write,
+    input logic                            beat_last,
+    input logic          [ FIFO_CNT_W-1:0] frame_base,
     input logic          [            6:0] realign_fill,
     input logic                            global_sent_valid,
     input logic          [  TAG_CNT_W-1:0] tag_count,
@@ -233,6 +238,53 @@ module hfh_ul_packetizer_assert
     (bld_state != 2'd0) && (frame_msgs > 7'd1) |-> frame_len <= LEN_W'(append_limit_q))
   else $error("chained frame over the maximum data field of its latest append");
 
+  // FRAME POSITIONS
+  // Tags find their beat from the Ethernet header length and the beats of the frames before. A
+  // frame uses the header length it was built with up to its close, and the stream beat after
+  // each frame's close is the count of beats written when its last beat is written.
+  localparam int unsigned HDR_BYTES = ECPRI_HDR_BYTES + MSG_HDR_BYTES;
+
+  logic [     LEN_W-1:0] frame_eth_bytes_q;
+  logic [FIFO_CNT_W-1:0] beats_written;  // since the last clear
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_eth_bytes_q <= '0;
+    end else if (header_step && (bld_state == 2'd0)) begin
+      frame_eth_bytes_q <= LEN_W'(prefix_bytes) - LEN_W'(HDR_BYTES);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_written <= '0;
+    end else if (regs_ul_clear) begin
+      beats_written <= '0;
+    end else if (fifo_write) begin
+      beats_written <= beats_written + 1'b1;
+    end
+  end
+
+  a_frame_eth_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    (bld_state != 2'd0) |-> eth_bytes == frame_eth_bytes_q)
+  else
+    $error(
+        "frame positions taken with %0d Ethernet header bytes, the frame has %0d",
+        eth_bytes,
+        frame_eth_bytes_q
+    );
+
+  a_frame_base :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+    fifo_write && beat_last |-> beats_written + 1'b1 == frame_base)
+  else
+    $error(
+        "frame ends at stream beat %0d, the builder placed its end at %0d",
+        beats_written + 1'b1,
+        frame_base
+    );
+
   a_realign_fill :
   assert property (@(posedge clk) disable iff (!rst_n) realign_fill <= 7'd96)
   else $error("realigner overflow");
@@ -295,6 +347,11 @@ bind hfh_ul_packetizer hfh_ul_packetizer_assert #(
     .next_end         (next_end),
     .concat           (concat),
     .bld_state        (bld_state),
+    .prefix_bytes     (prefix_bytes),
+    .eth_bytes        (eth_bytes),
+    .fifo_write       (fifo_write),
+    .beat_last        (beat_last),
+    .frame_base       (frame_base),
     .realign_fill     (u_realign.fill),
     .global_sent_valid(pk_regs_global_evt.valid),
     .tag_count        (tag_count),

@@ -128,6 +128,33 @@ module tb;
     end
   end
 
+  // ETHERNET WRITES
+  // Each write applies from the cycle stamp it is made in. A frame is checked against the
+  // setting of the cycle its first header was built, and each append against the setting of
+  // the cycle its decision was made, the header of the message before.
+  hfh_eth_cfg_t eth_history[$];
+  longint       eth_history_from[$];
+  bit           eth_writes = 1'b0;
+  int unsigned  eth_write_count = 0;
+  int unsigned  frames_vlan = 0;
+  int unsigned  frames_mixed = 0;  // frames with a write between their first and last data beat
+
+  function automatic hfh_eth_cfg_t eth_at(input longint at);
+    if (!eth_writes) return regs_eth_cfg;
+    for (int i = eth_history.size() - 1; i >= 0; i--) begin
+      if (eth_history_from[i] <= at) return eth_history[i];
+    end
+    return eth_history[0];
+  endfunction
+
+  task automatic eth_write(input hfh_eth_cfg_t value);
+    @(negedge clk);
+    regs_eth_cfg = value;
+    eth_history.push_back(value);
+    eth_history_from.push_back(cycle);
+    eth_write_count++;
+  endtask
+
   // COUNTER QUEUE
   // The register block's queue for the packetizer's events holds four, has room while it holds
   // two or fewer, and counts one event per cycle except in the cycles that register reads of
@@ -477,24 +504,36 @@ module tb;
     int unsigned msgs;
     int unsigned data_field;
     bit more;
+    hfh_eth_cfg_t frame_eth;
+    hfh_eth_cfg_t append_eth;  // setting of the latest decision to append
+    longint frame_first_header;
+    longint last_data_cycle;
     frames_seen++;
+    if (sent_q.size() == 0) begin
+      fail("frame without a message handed over");
+      return;
+    end
+    frame_eth = eth_at(sent_q[0].first_cycle);
+    append_eth = frame_eth;
+    frame_first_header = sent_q[0].first_cycle;
     pos = 0;
     for (int unsigned b = 0; b < 6; b++) begin
-      if (frame_bytes[b] != regs_eth_cfg.dest_mac[47-8*b-:8]) begin
+      if (frame_bytes[b] != frame_eth.dest_mac[47-8*b-:8]) begin
         fail($sformatf("destination MAC byte %0d", b));
       end
-      if (frame_bytes[6+b] != regs_eth_cfg.src_mac[47-8*b-:8]) begin
+      if (frame_bytes[6+b] != frame_eth.src_mac[47-8*b-:8]) begin
         fail($sformatf("source MAC byte %0d", b));
       end
     end
     pos = 12;
-    if (regs_eth_cfg.vlan_enable) begin
-      if (get16(12) != 16'h8100 || get16(14) != regs_eth_cfg.vlan_tci) begin
+    if (frame_eth.vlan_enable) begin
+      if (get16(12) != 16'h8100 || get16(14) != frame_eth.vlan_tci) begin
         fail($sformatf("VLAN tag %04x %04x", get16(12), get16(14)));
       end
       pos = 16;
+      frames_vlan++;
     end
-    if (get16(pos) != regs_eth_cfg.ethertype) begin
+    if (get16(pos) != frame_eth.ethertype) begin
       fail($sformatf("EtherType %04x", get16(pos)));
     end
     pos += 2;
@@ -515,6 +554,7 @@ module tb;
         return;
       end
       want = sent_q.pop_front();
+      last_data_cycle = want.last_cycle;
       // Late when the MAC takes the beat with the message's first byte after its deadline
       if (!want.desc.cw) begin
         logic [UL_TICK_W-1:0] late_by;
@@ -589,11 +629,14 @@ module tb;
       if (sent_q.size() > 0 || data_q.size() > 0 || feed_q.size() > 0) begin
         msg_t next;
         int unsigned next_start;
+        hfh_eth_cfg_t decision_eth;
+        decision_eth = eth_at(want.first_cycle);
         next = (sent_q.size() > 0) ? sent_q[0] : (data_q.size() > 0) ? data_q[0] : feed_q[0];
         next_start = ((pos - data_start) + 3) / 4 * 4;
         want_c = (next.desc_cycle >= 0) && (next.desc_cycle < want.first_cycle)
-                 && (next_start + 12 + next.data.size() <= regs_eth_cfg.max_data_field)
+                 && (next_start + 12 + next.data.size() <= decision_eth.max_data_field)
                  && (msgs < MAX_MSGS_PER_FRAME);
+        if (want_c) append_eth = decision_eth;
       end
       if (c_bit != int'(want_c)) begin
         fail($sformatf("flow %0d seq %0d: C %0d, expected %0d (message %0d of the frame)",
@@ -612,10 +655,18 @@ module tb;
       end
     end
     data_field = pos - data_start;
+    if (eth_writes) begin
+      foreach (eth_history_from[i]) begin
+        if (eth_history_from[i] > frame_first_header && eth_history_from[i] <= last_data_cycle) begin
+          frames_mixed++;
+          break;
+        end
+      end
+    end
     if (msgs == MAX_MSGS_PER_FRAME) begin
       full_count_seen++;
     end
-    if (data_field > regs_eth_cfg.max_data_field && msgs > 1) begin
+    if (data_field > append_eth.max_data_field && msgs > 1) begin
       fail($sformatf("data field %0d over the maximum with %0d messages", data_field, msgs));
     end
     if (data_field < MIN_DATA_FIELD) begin
@@ -750,6 +801,14 @@ module tb;
         feed_q.push_back(make_msg(next_flow, wire_bytes(next_flow)));
         next_flow = (next_flow + 1) % NUM_FLOWS;
       end
+      @(posedge clk);
+    end
+  endtask
+
+  // Keeps descriptors of random flows and sizes waiting for the given cycles
+  task automatic keep_fed_random(input int unsigned cycles, input int unsigned max_bytes);
+    repeat (cycles) begin
+      while (feed_q.size() < 8) queue_msgs(1, 2, max_bytes);
       @(posedge clk);
     end
   endtask
@@ -1182,6 +1241,53 @@ module tb;
         end
         wait_drained(200_000);
         $display("%0d pulses", tick_pulses);
+        if (deadline_total == 0) fail("no message was late at the MAC");
+      end
+      "eth_write": begin
+        // Messages of 2 to 80 bytes in frames up to 9,000 bytes, the MAC stalling for 60 to 300
+        // cycles between bursts, with VLAN_ENABLE toggled under a new TCI and MAX_DATA_FIELD
+        // set to 100, 300, 1,500 or 9,000 every 5 to 150 cycles, so writes land in frames
+        // under construction and in frames waiting whole for tready
+        bit writes_done;
+        int unsigned sizes[4] = '{100, 300, 1500, 9000};
+        cw_pct = 5;
+        read_gap = 5;
+        deadline_ahead_max = 8;
+        regs_eth_cfg.max_data_field = FRAME_LEN_W'(9000);
+        eth_history.push_back(regs_eth_cfg);
+        eth_history_from.push_back(0);
+        eth_writes = 1'b1;
+        writes_done = 1'b0;
+        fork
+          begin
+            while (!writes_done) begin
+              hfh_eth_cfg_t value;
+              value = regs_eth_cfg;
+              repeat ($urandom_range(150, 5)) @(posedge clk);
+              if ($urandom_range(3) == 0) begin
+                value.max_data_field = FRAME_LEN_W'(sizes[$urandom_range(3)]);
+              end else begin
+                value.vlan_enable = !value.vlan_enable;
+                value.vlan_tci = 16'($urandom);
+              end
+              eth_write(value);
+            end
+          end
+          begin
+            for (int round = 0; round < 60; round++) begin
+              tready_pct = 0;
+              keep_fed_random($urandom_range(300, 60), 80);
+              tready_pct = (round % 3 == 0) ? 50 : 100;
+              keep_fed_random($urandom_range(600, 100), 80);
+            end
+            writes_done = 1'b1;
+          end
+        join
+        tready_pct = 100;
+        wait_drained(200_000);
+        $display("%0d writes, %0d frames with a tag, %0d frames with a write while they were built",
+                 eth_write_count, frames_vlan, frames_mixed);
+        if (frames_mixed == 0) fail("no write during a frame");
         if (deadline_total == 0) fail("no message was late at the MAC");
       end
       "room": test_room(1'b0);
