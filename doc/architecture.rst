@@ -155,23 +155,40 @@ While the pick queue is full only stale heads are eligible. Their picks are
 counted ``DROPPED`` and take no queue place, so a waiting head stays within
 about R BFs, and so within 64 breaks, of the port's newest BF.
 
+The scheduler's BF tick counts local BF starts. A local BF begins in every
+cycle 0 of local time and in the cycle of every ``tu_hfh_rf_start`` pulse
+after the lock. Local time shows an off-schedule pulse only from the next
+cycle, as cycle 1, and the scheduler therefore counts the pulse itself. It
+stamps due times with the registered count, the BF of the cycle before the
+BF-done event, which still lies in the BF of the last beat or the next one.
+The packetizer gets the count that includes the current cycle
+(``sch_pk_tick``). A beat taken in cycle 0 or in the cycle of a pulse thus
+belongs to the BF that begins there.
+
 The packetizer judges ``DEADLINE``. Each IQ message leaves a tag (flow, wide
 deadline and the stream beat of its first byte) in a 128-entry RAM, and the
-tag is judged once the MAC has taken that beat, against the scheduler's BF
-tick of the cycle the beat was taken. Frames start on a beat, so the builder
-knows each header's beat from the lengths of the frames before it. A
-judgement raises the message's ``SENT`` event, which carries ``DEADLINE``
-when the message is late, and the two counters share a word of one counter
-RAM. Tags are judged one per cycle while the packetizer's counter queue has
-room, which register reads of that RAM take away at most once in five
-cycles, so a tag waits at most 161 cycles after its beat, longer than a BF.
-The packetizer therefore counts the beats taken since each of the last three
-tick changes and takes the tick of a tag's beat as the current tick less the
-changes after it (a checker compares it with the recorded tick of every
-beat). The scheduler
-widens the 9-bit deadline to 16 bits at the pick, taking a slack of up to 256
-ticks as ahead and more as overdue. The 128 tags cap the IQ messages between header and MAC, which is
-twice the 64 of a frame, so a whole frame can always be sent.
+tag is judged once the MAC has taken that beat, against the tick of the cycle
+the beat was taken. Frames start on a beat, so the builder knows each header's
+beat from the lengths of the frames before it. Each frame keeps the
+``VLAN_ENABLE`` value that its Ethernet header was built with for all its
+header offsets and for its length. A write while the frame is built then moves
+neither its own tags nor the stream beats of the frames after it.
+``MAX_DATA_FIELD`` is read at every decision to append. A lower value applies
+to the appends after the write, and the frame keeps the messages it has. A
+judgement raises the message's ``SENT`` event, which carries ``DEADLINE`` when
+the message is late, and the two counters share a word of one counter RAM.
+Tags are judged one per cycle while the packetizer's counter queue has room,
+which register reads of that RAM take away at most once in five cycles, so a
+tag waits at most 161 cycles after its beat, longer than a BF. The packetizer
+therefore counts the beats taken since each of the last four tick changes and
+takes the tick of a tag's beat as the current tick less the changes after it
+(a checker compares it with the recorded tick of every beat). BF starts on
+schedule make at most two changes in 161 cycles and every pulse adds one. The
+recovered tick is exact while no more than two pulses fall within 161 cycles.
+The scheduler widens the 9-bit deadline to 16 bits at the pick, taking a slack
+of up to 256 ticks as ahead and more as overdue. The 128 tags cap the IQ
+messages between header and MAC, which is twice the 64 of a frame, so a whole
+frame can always be sent.
 
 A framer whose port is enabled again waits until neither the scheduler nor
 the demapper protects a BF of the port, because those picks count BFs of the

@@ -761,3 +761,40 @@ specification.
      - parser ``numbering_static``, ``numbering_first_start``,
        ``a_no_commit_unnumbered``, ``a_no_valid_bit_unnumbered``,
        ``a_numbering_agrees``. Not reproduced at the top level.
+   * - An off-schedule pulse in cycle 3 of local BF 39, as ``tready`` returned
+       after a stall, began no local BF for the deadline tick, because local
+       time shows cycle 1 after a pulse and the scheduler counted only cycle
+       0. A message of flow 6 (``BUDGET`` 3) whose first byte was taken in
+       the BF the pulse began was not counted ``DEADLINE``. A beat taken in
+       cycle 0 of any local BF was also judged in the BF before, because the
+       tick stepped a cycle late.
+     - medium
+     - The scheduler counts every pulse after the lock as a local BF start
+       and gives the packetizer the tick of the current cycle. The
+       packetizer keeps four tick changes instead of three, which covers two
+       pulses within the 161 cycles a tag can wait.
+     - scheduler ``tick_resync``, packetizer ``deadline_resync``,
+       ``ul_tick_resync_start:1``, ``_middle:1``, ``_pair:1``, ``_mixed:2``,
+       ``a_tick_local_bf``, ``a_tag_tick``
+   * - ``VLAN_ENABLE`` cleared while frame 502 was built with a tag. The
+       packetizer placed the later headers and the frame end with the new
+       header length, so flow 50's message at byte 674 was judged at the beat
+       of byte 670 and ``SENT`` and ``DEADLINE`` counted before the MAC took
+       its first byte. Where the 4 bytes changed the frame's beat count,
+       every later frame was judged one beat early until the next uplink
+       reset, as flow 16 in ``ul_eth_write_size:1`` with no write nearby.
+     - medium
+     - Each frame keeps the ``VLAN_ENABLE`` of its Ethernet header in a flop
+       for its header offsets and its length.
+     - packetizer ``eth_write``, ``ul_eth_write_vlan:1``, ``:2``,
+       ``ul_eth_write_size:1``, ``a_frame_eth_bytes``, ``a_frame_base``
+   * - A write of 100 to ``MAX_DATA_FIELD`` while a longer frame was built
+       stopped the run on ``a_length_limit`` in the next cycle. The frame may
+       keep the messages appended before the write, so the checker was wrong
+       and the RTL right.
+     - low
+     - The checker holds a frame to the ``MAX_DATA_FIELD`` of its latest
+       append, and a new assertion checks every append against the value of
+       its cycle.
+     - packetizer ``eth_write``, ``ul_eth_write_size:1``,
+       ``a_append_fits``, ``a_length_limit``
