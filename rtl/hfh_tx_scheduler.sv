@@ -70,7 +70,9 @@ module hfh_tx_scheduler
 
   assign local_bf_start = ((tim_local_time.cycle == '0) && (cycle_prev_q != '0))
                           || (tu_hfh_rf_start && (tim_local_time.cycle != '0));
-  assign tick_next = tick_q + UL_TICK_W'(local_bf_start);
+
+  // A select rather than a carry-in keeps the path from the pulse pin short
+  assign tick_next = local_bf_start ? tick_q + UL_TICK_W'('d1) : tick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
