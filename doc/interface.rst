@@ -424,7 +424,10 @@ when their deadlines are later. The deadline is judged when the MAC takes
 the beat that carries the message's first byte (byte 0 of its common header).
 A message counts ``DEADLINE`` when that beat is taken in a later local BF than
 its deadline, and it is still sent. Local BFs begin at cycle 0 of local
-time, and the deadline is a local BF.
+time, so a resynchronizing pulse inside a BF begins one, and the deadline is a
+local BF. The judging is exact while at most two pulses fall within any 161
+cycles. With more, a message queued behind a stall can be judged against a
+local BF up to one BF off.
 
 Ring protection
 ~~~~~~~~~~~~~~~

@@ -941,43 +941,16 @@ Three plusargs help with a failing run:
   pulse in every cycle of the span.
 * ``+UL_VERBOSE`` logs every Ethernet write and every hold of ``tready``.
 
-The runs below used ``python3 dv/run_tests.py dv/top/ul --jobs 2 --only
-<tests>``. CPU times are per test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test and seed
-     - Result
-     - CPU time
-   * - ``ul_tick_resync_before``, ``_after``, ``_end`` and ``_mixed``
-       seed 1
-     - pass, with 19 to 482 messages late only because a pulse cut a BF
-       short
-     - 4.4 to 4.6 s
-   * - ``ul_tick_resync_start``, ``_middle``, ``_pair`` and ``_mixed``
-       seed 2
-     - fail, 723, 7, 385 and 499 ``DEADLINE`` reads below the messages sure
-       to count. Every read is in range if a pulse inside a BF is taken to
-       begin no new BF
-     - 4.5 to 4.7 s
-   * - ``ul_eth_write_vlan``, seeds 1 and 2
-     - fail, 3 and 141 reads above range. ``SENT`` counts a message of a
-       frame built before a ``VLAN_ENABLE`` write before the MAC takes the
-       beat with its first byte, while the frame waits for ``tready``
-     - 7.6 and 7.2 s
-   * - ``ul_eth_write_size``, seed 1
-     - fails on the packetizer's ``a_length_limit`` assertion in the cycle
-       after ``MAX_DATA_FIELD`` is lowered to 100 below a frame under
-       construction. With ``+verilator+noassert`` every frame passes the
-       scoreboard and 13 ``SENT`` reads are above range as in
-       ``ul_eth_write_vlan``
-     - 0.3 s to the assertion, 7.5 s without it
-
-The four failing tick tests, both ``ul_eth_write_vlan`` seeds and
-``ul_eth_write_size`` are listed in ``dv/known_failures.txt``. The other
-tests of ``dv/top/ul`` and every test of ``dv/top/cw``, ``dv/top/comp`` and
-``dv/top/duplex`` pass with the scoreboard changed for these tests.
+The eleven runs pass at commit 8d612c4, in 4 to 8 s of CPU time each
+(``python3 dv/run_tests.py dv/top/ul --only <tests>``), with 19 to 482
+messages per tick run late only because a pulse cut a BF short. Before the
+scheduler counted a pulse inside a BF as a local BF start and the packetizer
+took each frame's Ethernet setting once, ``ul_tick_resync_start``,
+``_middle``, ``_pair`` and ``_mixed:2`` read ``DEADLINE`` below the messages
+sure to count, ``ul_eth_write_vlan`` read ``SENT`` above range, and
+``ul_eth_write_size`` stopped on the checker's frame length check, which
+held a frame to the ``MAX_DATA_FIELD`` of its end instead of its latest
+append.
 
 Messages before the first BF start
 ----------------------------------

@@ -325,16 +325,15 @@ netlist before placement, with ideal clocks and data pins only.
 - The testbenches of the framer, compressor, demapper, packetizer and scheduler draw `$urandom` in several processes on the same clock edge, so their coverage builds can run other stimulus than their plain builds, as the playout's did before it gave each bus model its own stream. This was not checked.
 - After a renumbering the parser withholds the commits of every message of the port checked while any flow of the port is being flushed, so a flow already flushed loses messages (counted `LOST`), two at most for a flow at N = 1 when the port has 16 flows with `MAP_SIZE` of 7 or less (147 cycles). A mark per flow would need a freeing bit in every commit list entry and changes to three parser stages.
 - The uplink model takes every message owed at `CTRL.UL_RESET` as either sent or discarded, so no top-level test would see a picked message lost at the clear. The register block's unit test `ul_clear_in_flight` and the checkers `a_picks_stop` and `a_clear_after_picks` cover it.
-- The packetizer builds a frame's Ethernet header with the `VLAN_ENABLE` of its first beat and closes the frame with the value at its end, so a write during a frame can shift its beat count by one until the next uplink reset and judge every later deadline a beat off. No test covers it.
 - A renumbering a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as `doc/interface.rst` states, and the playout checker's `a_keeps_up` exempts exactly that case.
 - An uplink table flip made before the port's first BFN load records the predicted radio frame number, which counts from 0, while messages after the load carry the radio's number. The pending-copy check compares the two as a signed 8-bit distance, so when their low bytes lie 128 or more apart, messages of the flip's radio frame or later take the old copy while it is pending. A load that jumps away from the prediction has the same effect. `ul_table_switch` passes because its numbers lie close to the count. Found by reading the RTL, no test.
+- `hfh_tx_scheduler` has a path without a register from `tu_hfh_rf_start` and the local cycle into its `sch_pk_tick` output, which its unit layout would time with both port delays, and no layout or timing run has been made on it.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These are software rules, and a checker asserts that enabled rings do not overlap.
 - At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped and counted (`cw_design_review`), because control-word messages use only the room that IQ leaves. With every flow compressed all 64 are sent.
 - The uplink tunnel reads one staged word per cycle, so a control-word message takes up to 64 cycles to hand over while the uplink stream waits behind it.
 - The parser's unit test `inflight_renumber` ties `pb_rp_port_freeing` low, because its pool model never drops rows, so the withheld commits are tested at the top level only (`dl_renumber_inflight`, `dl_renumber_inflight_half`).
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
-- The packetizer recovers a tag's tick from the beats taken since the last three tick changes. The third change covers a BF cut short by a resynchronization, which no test reaches with a large tag backlog.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - Two mutants are waived, the most allowed. M36 rests on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor) is killed by no test, `compressed_block_edges` included, and is not shown equivalent.
 - Coverage is not part of CI, because `dl_switch_move:27`, which simulates three radio frames (`doc/testplan.rst`, "Long tests"), needs about 890 s of CPU time in the coverage build against the runner's 900 s wall-clock limit per test. It takes 492 s in the plain build (CI run at 95558bb), and `comp_dl_switch:8` took 774 s of wall time in the coverage run at 402cfad.
