@@ -426,8 +426,8 @@ A message counts ``DEADLINE`` when that beat is taken in a later local BF than
 its deadline, and it is still sent. Local BFs begin at cycle 0 of local
 time, so a resynchronizing pulse inside a BF begins one, and the deadline is a
 local BF. The judging is exact while at most two pulses fall within any 161
-cycles. With more, a message queued behind a stall can be judged against a
-local BF up to one BF off.
+cycles. With more, a message queued behind a stall can be judged against
+another local BF than the one of its beat.
 
 Ring protection
 ~~~~~~~~~~~~~~~
