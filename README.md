@@ -102,7 +102,7 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 79,264 um2 at commit 8d02759 (57,646 of standard cells and 21,618 of macros outside the pool, 496,654 cells), 1,264 um2 over the budget (known issues). 79,677 um2 at 7581a15, before the port switch mend took the page buffer's keep-pages flags out | `make synth` |
 | Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,095 um2 of standard cells and 29,655 um2 of macros outside the pool, 667,825 cells, at commit 8d02759. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,961 um2 against 7,610 in the minimal build, so 15,393 um2 against the 12,000 target | `make synth` |
 | Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 8d02759, no failing endpoint in either build: minimal build +768.9 ps and default build +742.3 ps, so both margins are met. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
-| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` at commit 560fea7, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986, `hfh_dl_frame_buffer` at 39625e1 and `hfh_ul_packetizer` at 84c4f98, each with its reset release timed as recovery and removal. The reduced scheduler and register block and the compressor have no closed run, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
+| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` at commit 560fea7, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986, `hfh_dl_frame_buffer` at 39625e1 and `hfh_ul_packetizer` at 84c4f98 (its RTL changed after), each with its reset release timed as recovery and removal. The reduced scheduler and register block and the compressor have no closed run, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 tests then listed as known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, as it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI run at 95558bb) | `make formal` |
@@ -312,7 +312,7 @@ netlist before placement, with ideal clocks and data pins only.
 
 - The minimal build misses its area budget with 79,264 um2 against 78,000 (`make synth` at 8d02759). The open cuts costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the largest being 368 and 229 um2 in the page buffer, do not close the gap together, and runs of unchanged RTL differ by up to about 180 um2 per unit.
 - The compression option takes 15,393 um2 of standard cells against a target of 12,000 (`make synth` at 8d02759), 7,042 in the compressor and 8,351 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
-- The page buffer, parser, register block and scheduler have never closed a layout, and their RTL changed after their last runs, so their reset release has no routed timing. The packetizer closed at 84c4f98 (`make pnr UNIT=hfh_ul_packetizer`, 52 minutes and 12.4 GB on four cores).
+- The page buffer, parser, register block and scheduler have never closed a layout, and their RTL changed after their last runs, so their reset release has no routed timing. The packetizer closed at 84c4f98 (`make pnr UNIT=hfh_ul_packetizer`, 52 minutes and 12.4 GB on four cores), before its per-frame `VLAN_ENABLE` flop and fourth tick counter, which have no layout run.
 - The reduced scheduler (16 flows) and register block (8 flows) met setup and hold at both corners after global routing at 402cfad, and their detailed routing was stopped for time. The register block needs about 13 GB to route, more than the 9 GB that one layout run may take here beside other builds, and halving its flows removes only about 1,900 cells.
 - The compressor has no layout run under the present port delays. Its run at b28411e, under a virtual clock with 80 ps of latency, needed 5,373 hold buffers and its routing was stopped unfinished.
 - The page buffer, parser and playout have no layout run, and the demapper has no reduced size that keeps every stage. The page buffer is still 77,703 cells at a quarter of its banks and pages, the parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, and the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter.
