@@ -22,7 +22,7 @@ package ul_tests_pkg;
     ul_tick_resync_test tick_resync;
     ul_rfn_gap_test rfn_gap;
     ul_eth_write_test eth_write;
-    if (name.substr(0, 11) == "ul_rfn_gap_") begin
+    if (name.substr(0, 10) == "ul_rfn_gap_") begin
       rfn_gap = new(env, name);
       return rfn_gap;
     end
