@@ -104,20 +104,20 @@ class hfh_cw_ul_model extends hfh_bf_listener;
   bit               quarter_bad[NUM_PORTS];
   bit               quarter_unsure[NUM_PORTS];
   hfh_cpri_bf       previous[NUM_PORTS];
-  bit               rfn_known[NUM_PORTS];
-  bit               bfn_low_seen[NUM_PORTS];
-  bit [Z_W-1:0]     bfn_low_z[NUM_PORTS];
-  longint unsigned  rfn_known_from[NUM_PORTS];
+  bit [RFN_W-1:0]   quarter_rfn[NUM_PORTS];
+  bit               quarter_rfn_known[NUM_PORTS];
+
+  // The framer numbers every BF of an enabled port, tunneled or not
+  hfh_rfn_predictor predictor;
 
   function new(hfh_cw_cfg cw_cfg);
     this.cw_cfg = cw_cfg;
+    predictor = new(cw_cfg.cfg);
   endfunction
 
   function void forget_port(int unsigned port);
     quarter_bfs[port].delete();
     previous[port] = null;
-    rfn_known[port] = 1'b0;
-    bfn_low_seen[port] = 1'b0;
   endfunction
 
   function void reset();
@@ -125,8 +125,13 @@ class hfh_cw_ul_model extends hfh_bf_listener;
       expected[p].delete();
       forget_port(p);
     end
+    predictor.clear_all();
     intake_stopped = 1'b0;
     epoch++;
+  endfunction
+
+  virtual function void sync_changed(int unsigned port, bit sync);
+    if (!sync) predictor.sync_fell(port);
   endfunction
 
   function void port_enabled(int unsigned port, longint unsigned cycle);
@@ -147,6 +152,7 @@ class hfh_cw_ul_model extends hfh_bf_listener;
         end
       forget_port(p);
     end
+    predictor.forget_all();
   endfunction
 
   function void ul_reset_cleared(longint unsigned cycle);
@@ -172,9 +178,14 @@ class hfh_cw_ul_model extends hfh_bf_listener;
     bit good;
     bit unsure;
     bit joined;
+    bit [RFN_W-1:0] rfn;
+    bit rfn_known;
     port = bf.port;
-    if (intake_stopped || !cw_cfg.active(port)) return;
-    if (bf.beat_cycle.size() == 0 || bf.beat_cycle[0] < cw_cfg.active_at[port]) return;
+    if (intake_stopped || !cw_cfg.cfg.port[port].enable || bf.beat_cycle.size() == 0) return;
+    predictor.start(bf, bf.beat_cycle[0] < unsure_until[port]);
+    rfn = predictor.value[port];
+    rfn_known = predictor.known[port];
+    if (!cw_cfg.active(port) || bf.beat_cycle[0] < cw_cfg.active_at[port]) return;
 
     // Goodness as the receive side judges it
     gap = previous[port] == null;
@@ -182,23 +193,13 @@ class hfh_cw_ul_model extends hfh_bf_listener;
     good = bf.complete && joined;
     unsure = bf.beat_cycle[0] < unsure_until[port];
 
-    // Frame number decoded from the BFN words
-    if (!bf.complete || !joined) begin
-      rfn_known[port] = 1'b0;
-      bfn_low_seen[port] = 1'b0;
-    end else if (bf.x == 8'd128) begin
-      bfn_low_seen[port] = 1'b1;
-      bfn_low_z[port] = bf.z;
-    end else if (bf.x == 8'd192 && bfn_low_seen[port] && bfn_low_z[port] == bf.z &&
-                 !rfn_known[port]) begin
-      rfn_known[port] = 1'b1;
-      rfn_known_from[port] = bf.index;
-    end
     previous[port] = bf.complete ? bf : null;
 
     // Quarters
     if (bf.x % CW_MSG_BFS == 0) begin
       quarter_bfs[port].delete();
+      quarter_rfn[port] = rfn;
+      quarter_rfn_known[port] = rfn_known;
       quarter_bad[port] = !good && !gap;
       quarter_unsure[port] = unsure || gap;
     end else if (quarter_bfs[port].size() == 0 || !follows(quarter_bfs[port][$], bf)) begin
@@ -224,10 +225,10 @@ class hfh_cw_ul_model extends hfh_bf_listener;
     message = new();
     message.port = port;
     message.epoch = epoch;
-    message.rfn = first.rfn;
+    message.rfn = quarter_rfn[port];
+    message.rfn_known = quarter_rfn_known[port];
     message.z = first.z;
     message.x = first.x;
-    message.rfn_known = rfn_known[port] && first.index >= rfn_known_from[port];
     message.due_cycle = bfs[$].beat_cycle[$];
     message.fate = UL_SEND;
     message.drop_sure = 1'b1;

@@ -36,9 +36,157 @@ endclass
 
 // Receive-side verdict on one BF
 class hfh_ul_bf_record;
-  hfh_cpri_bf   bf;
-  hfh_ul_fate_e fate;
-  string        reason;
+  hfh_cpri_bf     bf;
+  hfh_ul_fate_e   fate;
+  string          reason;
+  bit [RFN_W-1:0] rfn;  // framer's number from this BF start on
+  bit             rfn_known;
+endclass
+
+// Radio frame number that each port's framer holds. Where the outcome of an
+// event is not specified and the outcomes differ, the number stays unknown
+// until the next load whose outcome is.
+class hfh_rfn_predictor;
+  hfh_cfg          cfg;
+  int unsigned     margin = 8;  // cycles before an enable in which a BF may start the port
+  int unsigned     enable_window = 2 * BF_CYCLES;  // port writes before the enable takes effect
+
+  // PER PORT
+  bit [RFN_W-1:0]  value[NUM_PORTS];
+  bit              known[NUM_PORTS];
+  bit              loaded[NUM_PORTS];
+  bit              fresh[NUM_PORTS];  // no BF start since the framer was cleared
+  longint unsigned first_start[NUM_PORTS];  // first beat of the first BF start since the clear
+  longint unsigned enabled_at[NUM_PORTS];
+  hfh_cpri_bf      previous[NUM_PORTS];  // BF start before the next one
+  bit              previous_unsure[NUM_PORTS];  // the port may not have taken it
+  bit              after_fall[NUM_PORTS];  // next BF start is not checked for continuity
+  bit              low_held[NUM_PORTS];
+  bit              low_unsure[NUM_PORTS];  // the framer may or may not still hold it
+  bit [7:0]        low_byte[NUM_PORTS];
+  bit [Z_W-1:0]    low_z[NUM_PORTS];
+
+  function new(hfh_cfg cfg);
+    this.cfg = cfg;
+    clear_all();
+  endfunction
+
+  // rst_n
+  function void clear_all();
+    foreach (value[p]) clear(p);
+  endfunction
+
+  // Whether the uplink reset clears the number is not specified
+  function void forget_all();
+    foreach (value[p]) begin
+      known[p] = 1'b0;
+      previous[p] = null;
+      previous_unsure[p] = 1'b0;
+      low_held[p] = 1'b0;
+      low_unsure[p] = 1'b0;
+    end
+  endfunction
+
+  function void clear(int unsigned port);
+    value[port] = '0;
+    known[port] = 1'b1;
+    loaded[port] = 1'b0;
+    fresh[port] = 1'b1;
+    previous[port] = null;
+    previous_unsure[port] = 1'b0;
+    after_fall[port] = 1'b0;
+    low_held[port] = 1'b0;
+    low_unsure[port] = 1'b0;
+  endfunction
+
+  // A fall of sync discards the byte taken from X=128
+  function void sync_fell(int unsigned port);
+    low_held[port] = 1'b0;
+    low_unsure[port] = 1'b0;
+    after_fall[port] = 1'b1;
+  endfunction
+
+  // Whether an enable again restarts the number is not specified. BFs fed
+  // while the enable writes were under way are undone.
+  local function void enable(int unsigned port);
+    hfh_cpri_bf edge_bf;
+    edge_bf = previous[port];
+    enabled_at[port] = cfg.port_enabled_at[port];
+    if (fresh[port] || first_start[port] + enable_window >= enabled_at[port]) begin
+      clear(port);
+    end else begin
+      known[port] = 1'b0;
+      previous[port] = null;
+      previous_unsure[port] = 1'b0;
+      low_held[port] = 1'b0;
+      low_unsure[port] = 1'b0;
+    end
+    if (edge_bf != null && edge_bf.beat_cycle[0] + margin >= enabled_at[port]) start(edge_bf, 1'b1);
+  endfunction
+
+  local function bit follows(hfh_cpri_bf earlier, hfh_cpri_bf bf);
+    bit [RFN_W-1:0] rfn;
+    bit [Z_W-1:0] z;
+    bit [X_W-1:0] x;
+    rfn = earlier.rfn;
+    z = earlier.z;
+    x = earlier.x;
+    hfh_next_bf(rfn, z, x);
+    return z == bf.z && x == bf.x;
+  endfunction
+
+  // A BF with at least one beat on an enabled port with intake running. An
+  // unsure BF may or may not start the port.
+  function void start(hfh_cpri_bf bf, bit unsure);
+    int unsigned port;
+    bit gap;
+    bit [RFN_W-1:0] decoded;
+    port = bf.port;
+    if (cfg.port_enabled_at[port] != enabled_at[port]) enable(port);
+    if (bf.beat_cycle[0] < enabled_at[port]) begin
+      if (bf.beat_cycle[0] + margin < enabled_at[port]) return;
+      unsure = 1'b1;
+    end
+    if (fresh[port]) begin
+      fresh[port] = 1'b0;
+      first_start[port] = bf.beat_cycle[0];
+    end
+
+    // One more at every BF start with a lower Z than the one before. The
+    // number is also 0 until the first load, which conflicts with a wrap
+    // before that load, so such a wrap leaves it unknown.
+    if (previous[port] != null && bf.z < previous[port].z) begin
+      if (unsure || previous_unsure[port] || !loaded[port]) known[port] = 1'b0;
+      value[port]++;
+    end
+
+    // Whether a discontinuity discards the X=128 byte is not specified
+    gap = previous[port] != null && !after_fall[port] && !follows(previous[port], bf);
+    if (gap && low_held[port]) low_unsure[port] = 1'b1;
+
+    // BFN words. Whether a BF after a discontinuity gives its byte is not
+    // specified either.
+    if (bf.x == 8'd128) begin
+      low_held[port] = 1'b1;
+      low_unsure[port] = unsure || gap;
+      low_byte[port] = bf.word0[0];
+      low_z[port] = bf.z;
+    end else if (bf.x == 8'd192 && low_held[port]) begin
+      decoded = {bf.word0[0][3:0], low_byte[port]};
+      if (low_z[port] == bf.z && !low_unsure[port] && !unsure) begin
+        value[port] = decoded;
+        known[port] = 1'b1;
+        loaded[port] = 1'b1;
+      end else if (decoded != value[port] || !loaded[port]) begin
+        known[port] = 1'b0;
+      end
+      low_held[port] = 1'b0;
+    end
+
+    previous[port] = bf;
+    previous_unsure[port] = unsure;
+    after_fall[port] = 1'b0;
+  endfunction
 endclass
 
 // Transaction-level model of the uplink: from the BFs that the PCS models sent
@@ -52,10 +200,6 @@ class hfh_ul_model extends hfh_bf_listener;
 
   // PER PORT
   hfh_ul_bf_record history[NUM_PORTS][$];
-  bit              rfn_known[NUM_PORTS];
-  bit              bfn_low_seen[NUM_PORTS];
-  bit [Z_W-1:0]    bfn_low_z[NUM_PORTS];
-  longint unsigned rfn_known_from[NUM_PORTS];  // first BF index with a decoded rfn
   bit              port_sync[NUM_PORTS];
   bit              tracking_fresh[NUM_PORTS];  // sync fell, so tracking starts afresh
   longint unsigned unsure_until[NUM_PORTS];  // BFs starting before this are unsure
@@ -66,6 +210,9 @@ class hfh_ul_model extends hfh_bf_listener;
   longint unsigned switch_requested_at[NUM_PORTS];
   longint unsigned switch_armed_at[NUM_PORTS];
   int unsigned     flips[NUM_PORTS];
+
+  // RADIO FRAME NUMBER
+  hfh_rfn_predictor predictor;
 
   // RELAXED SPAN
   longint unsigned relax_from;
@@ -82,6 +229,7 @@ class hfh_ul_model extends hfh_bf_listener;
 
   function new(hfh_cfg cfg);
     this.cfg = cfg;
+    predictor = new(cfg);
     verbose = $test$plusargs("UL_VERBOSE");
   endfunction
 
@@ -89,9 +237,8 @@ class hfh_ul_model extends hfh_bf_listener;
   function void reset();
     foreach (expected[f]) expected[f].delete();
     foreach (history[p]) history[p].delete();
-    foreach (rfn_known[p]) begin
-      rfn_known[p] = 1'b0;
-      bfn_low_seen[p] = 1'b0;
+    predictor.clear_all();
+    foreach (active_copy[p]) begin
       active_copy[p] = 0;
       switch_armed[p] = 1'b0;
     end
@@ -103,8 +250,6 @@ class hfh_ul_model extends hfh_bf_listener;
   // The register helper calls these at the cycle an APB write completes
   function void port_enabled(int unsigned port, longint unsigned cycle);
     history[port].delete();
-    rfn_known[port] = 1'b0;
-    bfn_low_seen[port] = 1'b0;
     unsure_until[port] = cycle + unsure_margin;
   endfunction
 
@@ -134,11 +279,8 @@ class hfh_ul_model extends hfh_bf_listener;
           expected[f][i].drop_counted = 1'b0;
           expected[f][i].reason = "uplink reset before it was sent";
         end
-    foreach (history[p]) begin
-      history[p].delete();
-      rfn_known[p] = 1'b0;
-      bfn_low_seen[p] = 1'b0;
-    end
+    foreach (history[p]) history[p].delete();
+    predictor.forget_all();
     foreach (group_open[f]) group_open[f] = 1'b0;
   endfunction
 
@@ -168,7 +310,10 @@ class hfh_ul_model extends hfh_bf_listener;
 
   virtual function void sync_changed(int unsigned port, bit sync);
     port_sync[port] = sync;
-    if (!sync) tracking_fresh[port] = 1'b1;
+    if (!sync) begin
+      tracking_fresh[port] = 1'b1;
+      predictor.sync_fell(port);
+    end
     if (!sync && switch_armed[port]) begin
       active_copy[port] = switch_copy[port];
       switch_armed[port] = 1'b0;
@@ -188,11 +333,14 @@ class hfh_ul_model extends hfh_bf_listener;
     port = bf.port;
     if (!cfg.port[port].enable || intake_stopped) return;
     if (bf.beat_cycle.size() == 0) return;
+    predictor.start(bf, bf.beat_cycle[0] < unsure_until[port]);
     if (bf.beat_cycle[0] < cfg.port_enabled_at[port]) return;
 
     record = new();
     record.bf = bf;
     record.fate = UL_SEND;
+    record.rfn = predictor.value[port];
+    record.rfn_known = predictor.known[port];
     if (bf.beat_cycle[0] < unsure_until[port]) begin
       record.fate = UL_EITHER;
       record.reason = "BF at an enable or reset edge";
@@ -208,19 +356,6 @@ class hfh_ul_model extends hfh_bf_listener;
     end else if (!bf.in_sequence || !follows(history[port][$].bf, bf)) begin
       record.fate = UL_DROP;
       record.reason = "Z or X discontinuity";
-    end
-
-    // Radio frame number as the framer decodes it
-    if (!bf.complete || !bf.in_sequence) begin
-      rfn_known[port] = 1'b0;
-      bfn_low_seen[port] = 1'b0;
-    end else if (bf.x == 8'd128) begin
-      bfn_low_seen[port] = 1'b1;
-      bfn_low_z[port] = bf.z;
-    end else if (bf.x == 8'd192 && bfn_low_seen[port] && bfn_low_z[port] == bf.z &&
-                 !rfn_known[port]) begin
-      rfn_known[port] = 1'b1;
-      rfn_known_from[port] = bf.index;
     end
 
     // Table flip at the port's radio frame boundary
@@ -315,12 +450,12 @@ class hfh_ul_model extends hfh_bf_listener;
       end
     end
 
-    message.rfn = records[0].bf.rfn;
+    message.rfn = records[0].rfn;
+    message.rfn_known = records[0].rfn_known;
     message.z = records[0].bf.z;
     message.x = records[0].bf.x;
     message.first_index = records[0].bf.index;
     message.first_cycle = records[0].bf.beat_cycle[0];
-    message.rfn_known = rfn_known[port] && records[0].bf.index >= rfn_known_from[port];
 
     // Groups before the flow was enabled are owed nothing. A group whose first
     // BF was still arriving, or waiting for its last ring row, at the enable may
