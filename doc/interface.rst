@@ -1091,7 +1091,8 @@ Resets
        set until ``UL_CLEARED`` reads 1, because a bit cleared earlier ends
        the stop and clears nothing. After the bit is cleared, each port
        starts at its next BF start, and the rest of a BF under way counts
-       nothing. Configuration is kept.
+       nothing. Configuration and each port's predicted radio frame
+       number are kept.
    * - ``CTRL.DL_RESET``
      - ``hfh_mac_rx_tready`` falls at once. Every mapped downlink page is
        freed, valid bits, stored control words and sequence state are
