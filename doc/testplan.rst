@@ -533,8 +533,8 @@ A receive port learns its radio frame number from the BFN words at X = 128
 and X = 192, so a port started at Z = 148 or 149 of radio frame 4,095, before
 X = 128, wraps to radio frame 0 within a few hundred BFs with its number
 known. ``ul_rfn_wrap`` does this on three ports. The scoreboard compares the
-radio frame number of every message that begins after the port's BFN words,
-and counts per flow the messages numbered 255 at Z = 149 that are directly
+radio frame number of every message whose number the documents fix (see
+"Radio frame number across lost BFs"), and counts per flow the messages numbered 255 at Z = 149 that are directly
 followed by one numbered 0 at Z = 0, X = 0. The test requires exactly one
 such pair in every flow, and at most as many unchecked messages as groups
 that begin before X = 192 of the first hyperframe.
