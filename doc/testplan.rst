@@ -1103,33 +1103,14 @@ sent messages between the fault and the next X = 192 and after it.
 ``SYNC_LOSS`` must be 1 after a fall and ``SEQUENCE`` 1 after the jump and 0
 otherwise.
 
-The factory in ``dv/top/ul/ul_tests_pkg.sv`` compares the first 12
-characters of a test name with the 11-character prefix ``ul_rfn_gap_``, so it
-creates none of these tests and each run stops as an unknown test. The
-results below were taken with that comparison made over 11 characters.
-Runs used ``python3 dv/run_tests.py dv/top/ul --jobs 2 --only <tests>`` and
-took about 1.2 s of CPU time each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test and seeds
-     - Result
-   * - ``ul_rfn_gap_between``, seeds 1 and 2
-     - pass
-   * - ``ul_rfn_gap_before_beat``, ``_across_wrap`` and ``_jump``, seeds 1
-       and 2
-     - fail on all four ports. Messages from the first BF after the fault
-       up to X = 191 of Z = 0 carry 100 instead of 101, about 190 of 395
-       per N = 1 flow and 23 of 48 per N = 8 flow. From X = 192 the number
-       is right again. Listed in ``dv/known_failures.txt``
-   * - ``ul_random``, seed 136
-     - passes. It failed on the earlier model, which kept the X = 128 byte
-       across a fall of sync between BFs and expected 100 where the design
-       carries 0
-
-Every other test of ``dv/top/ul`` and every test of ``dv/top/cw`` gives the
-same result with the new model as before it. 109 pass and the 7 listed
-failures fail as before.
+The eight runs and ``ul_random:136`` pass at commit 1ad7bba, in about 1.2 s
+of CPU time each (``python3 dv/run_tests.py dv/top/ul --only <tests>``).
+Before the framer added one at any BF start with a lower Z, the
+``_before_beat``, ``_across_wrap`` and ``_jump`` runs failed on all four
+ports: messages from the first BF after the fault up to X = 191 of Z = 0
+carried 100 instead of 101, about 190 of 395 per N = 1 flow and 23 of 48 per
+N = 8 flow. ``ul_random:136`` failed on the earlier model, which kept the
+X = 128 byte across a fall of sync between BFs and expected 100 where the
+design carries 0.
 In ``ul_rfn_wrap`` the scoreboard now checks every message, 600, 150 and 300
 in flows 0 to 2 where it checked 408, 102 and 249.

@@ -319,7 +319,6 @@ netlist before placement, with ideal clocks and data pins only.
 - The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
 - The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage, the playout clear in the valid banks and the restart pulse through the page buffer are timed only before placement (`make synth` at 8d02759, +768.9 and +742.3 ps worst setup slack), because their units have no closed layout. The parser's numbering flags and the register block's uplink clear came after that synthesis.
 - The restart pulse into the parser (`pb_rp_port_restart`) passes through the page buffer without a register, from the port registers and the renumber pulse, and the layout port delays were not revisited for it.
-- `ul_random:136` (not in the test list) fails: after one sync loss on port 0, uplink messages from Z = 46, X = 192 on carry radio frame 0 where the model expects 100. Whether the design or the model is wrong was not decided.
 - `ul_random:140` (not in the test list) configures no flow, because port 0 at option 1 is given more flows than fit and the generator stops, so the seed checks nothing. Mending the generator would change the stimulus of the listed seeds.
 - The playout unit testbench cannot tell a preparation dropped at a renumbering from one that ran, so it accepts up to the messages counted at the port's last BF start before the pulse as missing from `LOST`, and a fault that lost those counts when the preparation did run would pass it.
 - The testbenches of the framer, compressor, demapper, packetizer and scheduler draw `$urandom` in several processes on the same clock edge, so their coverage builds can run other stimulus than their plain builds, as the playout's did before it gave each bus model its own stream. This was not checked.
