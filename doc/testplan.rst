@@ -1103,7 +1103,7 @@ sent messages between the fault and the next X = 192 and after it.
 ``SYNC_LOSS`` must be 1 after a fall and ``SEQUENCE`` 1 after the jump and 0
 otherwise.
 
-The eight runs and ``ul_random:136`` pass at commit 1ad7bba, in about 1.2 s
+The eight runs and ``ul_random:136`` pass at commit 121f0cd, in about 1.2 s
 of CPU time each (``python3 dv/run_tests.py dv/top/ul --only <tests>``).
 Before the framer added one at any BF start with a lower Z, the
 ``_before_beat``, ``_across_wrap`` and ``_jump`` runs failed on all four
