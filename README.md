@@ -102,7 +102,7 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 79,264 um2 at commit 8d02759 (57,646 of standard cells and 21,618 of macros outside the pool, 496,654 cells), 1,264 um2 over the budget (known issues). 79,677 um2 at 7581a15, before the port switch mend took the page buffer's keep-pages flags out | `make synth` |
 | Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,095 um2 of standard cells and 29,655 um2 of macros outside the pool, 667,825 cells, at commit 8d02759. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,961 um2 against 7,610 in the minimal build, so 15,393 um2 against the 12,000 target | `make synth` |
 | Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 8d02759, no failing endpoint in either build: minimal build +768.9 ps and default build +742.3 ps, so both margins are met. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
-| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` and `hfh_cpri_rx_framer` at commit 560fea7, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986, `hfh_dl_frame_buffer` at 39625e1 and `hfh_ul_packetizer` at 84c4f98 (its RTL changed after), each with its reset release timed as recovery and removal. The reduced scheduler and register block and the compressor have no closed run, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
+| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` at commit 560fea7, `hfh_cpri_rx_framer` at c776509, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986, `hfh_dl_frame_buffer` at 39625e1 and `hfh_ul_packetizer` at 84c4f98 (its RTL changed after), each with its reset release timed as recovery and removal. The reduced scheduler and register block and the compressor have no closed run, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 tests then listed as known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, as it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI run at 95558bb) | `make formal` |
@@ -139,14 +139,15 @@ reset release is checked as recovery and removal at both corners. Slack and
 TNS are in ps, TNS summed over both corners and all four checks (setup, hold,
 recovery and removal). The runs at 560fea7, df29986 and 86fa64d used
 `JOBS=2`, at most three at once, on an 8-core machine at a load average of
-about 11. The packetizer runs at b7144b3 and 84c4f98 used `JOBS=4` beside a
-synthesis and the testbench builds, at a load average of 6 to 12.
+about 11. The packetizer runs at b7144b3 and 84c4f98 used `JOBS=4` and the
+framer run at c776509 `JOBS=2`, beside a synthesis, other layouts and the
+testbench builds, at a load average of 5 to 12.
 
 | Unit | Floorplan | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hfh_cpri_tx_mapper` | 40% | +292.2 / +789.7 | +28.2 / +20.0 | +1,620.8 / +1,721.7 | +28.2 / +20.0 | 0 | 478.5 | 45.5% | 0 | 560fea7 | closed, 8.4 minutes, 1.8 GB |
 | `hfh_timing` | 40% | +1,119.3 / +1,489.7 | +13.0 / +12.0 | +1,264.9 / +1,546.6 | +13.0 / +12.0 | 0 | 785.1 | 43.5% | 0 | 86fa64d | closed, 8.9 minutes, 2.3 GB, with the held renumber pulse |
-| `hfh_cpri_rx_framer` | 40% | +906.9 / +1,503.1 | +10.8 / +11.0 | +1,350.3 / +1,585.3 | +24.2 / +18.2 | 0 | 1,743.3 | 42.4% | 0 | 560fea7 | closed, 31.7 minutes, 4.6 GB |
+| `hfh_cpri_rx_framer` | 40% | +885.0 / +1,555.6 | +7.7 / +10.7 | +1,335.6 / +1,573.5 | +15.4 / +13.0 | 0 | 1,760.6 | 42.5% | 0 | c776509 | closed, 20.7 minutes on `JOBS=2`, 4.5 GB, with the radio frame step at any BF start with a lower Z |
 | `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,227.5 / +1,515.8 | +29.7 / +4.6 | +1,227.5 / +1,515.8 | +29.7 / +31.0 | 0 | 3,844.9 | 43.8% | 0 | df29986 | closed, 28.7 minutes, 5.3 GB. Hold is repaired with a 10 ps margin, because detailed routing repairs no hold and can take up to 4.6 ps of it at BC on the RAM write data from `fr_tn_cw` |
 | `hfh_cw_tunnel_dl` | 40%, 2 um halo | +658.5 / +1,447.6 | +17.7 / +5.1 | +1,334.6 / +1,556.8 | +17.7 / +18.4 | 0 | 7,372.2 (1,581.9 of standard cells) | 41.4% | 0 | df29986 | closed, 31.0 minutes, 7.1 GB |
 | `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB. `syn/pnr/config.mk` gives the reason for the floorplan |
