@@ -124,6 +124,7 @@ class comp_iq_source extends hfh_component;
       default: line.push_back(rng.byte_value());
     endcase
     for (int unsigned i = 1; i < 16 * mult; i++) line.push_back(rng.byte_value());
+    for (int unsigned i = 0; i < mult; i++) current.word0.push_back(line[i]);
 
     // Containers over the random IQ bytes
     foreach (containers[c]) begin
