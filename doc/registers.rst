@@ -1068,7 +1068,7 @@ begins within 2 cycles of it.
 No event is lost. The scheduler and the parser hold back their next event
 while their queue has fewer than 5 free entries, and the parser then slows
 the receive stream through ``hfh_mac_rx_tready``. The page buffer holds back
-while its queue holds any event. The playout cannot wait, but it raises at
+while its queue holds two events. The playout cannot wait, but it raises at
 most 64 events in any 87 cycles and is served first, so its queue never
 fills. The packetizer is served first and judges a message only while its
 queue holds two events or fewer, so its queue never fills either. Its
@@ -1087,7 +1087,7 @@ back-to-back counter reads:
   cycle goes to a read.
 - In the ``LOST`` RAM, the playout's events and reads can take every cycle
   for at most 81 cycles in a row (64 events and 17 reads). The page buffer's
-  single queued event is counted at the end of such a run.
+  queued events, two at most, are counted at the end of such a run.
 - Global and control-word counter reads take at most one cycle in four, so
   the sweep reaches each of its 24 counters within 32 cycles, or each of its
   60 counters within 80 cycles in a build with the tunnel. An event is in the

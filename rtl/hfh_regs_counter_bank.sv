@@ -41,7 +41,7 @@ module hfh_regs_counter_bank
   // read in 5 cycles. A run of cycles taken by its events and reads therefore ends
   // within 81 cycles (64 + ceil(81/5) = 81), which bounds both its backlog (13, or
   // 14 with the cycle a pushed entry needs to become visible) and the wait of the
-  // page buffer's single event. The packetizer holds back while its queue has
+  // page buffer's two events. The packetizer holds back while its queue has
   // fewer than two free entries, so it only ever waits for the reads.
   logic [NUM_SOURCES-1:0] urgent_requests;
   logic [NUM_SOURCES-1:0] class_requests;
