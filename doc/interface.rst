@@ -485,9 +485,7 @@ message's header is sent, and the frame then stays within ``MAX_DATA_FIELD``
 and 64 messages. From the first beat of a frame to ``tlast``, ``tvalid``
 stays high except while ``tready`` is low. Every message sent counts
 ``SENT``. An IQ message counts it, and ``DEADLINE`` if late, when its
-deadline is judged (see `Counters`_). While ``SENT`` or ``DEADLINE`` counters
-are read back to back, the uplink judges at most four IQ messages in any five
-cycles, which limits only the drain of a backlog of short messages.
+deadline is judged (see `Counters`_ for when a read includes it).
 
 Downlink operation
 ------------------
@@ -704,7 +702,8 @@ of the slowest of the steps below.
      - one query and one commit taken per cycle, each in message order. Up to
        eight queries wait in the page buffer and go to the valid-bit bank of
        their flow (flow bits 1:0) oldest first, passing over a bank that a
-       commit, a release sweep clear or a flow flush takes in that cycle.
+       flow flush, a playout clear, a commit or a release sweep clear takes
+       in that cycle.
        Answers return in message order. A commit is taken only in a cycle in
        which no flush and no playout clear takes its bank. A playout check
        uses these banks only to clear the bit it reads while the release
@@ -753,12 +752,6 @@ words at its rate.
 For the two cases at the flows' nominal rates, the control-word messages and
 the full load, the backlog must stay at or below 4,096 bytes, and a top-level
 test with the same MAC checks this.
-The top-level tests ``rx_rate_min_frames_three`` (flow f on port f mod 4) and
-``rx_rate_min_frames_three_map`` (flow f on port f / 16) send 10,000 frames of
-three messages through the whole block, and both left no backlog. In the
-second, the parser's 30,000 row writes waited 479 cycles in all for the page
-buffer, against 13,677 cycles when the same row of every page sat in one of
-two banks.
 
 .. list-table:: Largest backlog of a 50 Gb/s MAC
    :header-rows: 1
