@@ -183,8 +183,9 @@ tag waits at most 161 cycles after its beat, longer than a BF. The packetizer
 therefore counts the beats taken since each of the last four tick changes and
 takes the tick of a tag's beat as the current tick less the changes after it
 (a checker compares it with the recorded tick of every beat). BF starts on
-schedule make at most two changes in 161 cycles and every pulse adds one. The
-recovered tick is exact while no more than two pulses fall within 161 cycles.
+schedule make at most two changes in 161 cycles and every pulse adds one,
+which gives the bound on pulses stated in ``interface.rst`` ("Uplink
+operation").
 The scheduler widens the 9-bit deadline to 16 bits at the pick, taking a slack
 of up to 256 ticks as ahead and more as overdue. The 128 tags cap the IQ
 messages between header and MAC, which is twice the 64 of a frame, so a whole
@@ -542,7 +543,7 @@ in progress in every cycle from then on. A port that is off keeps its play
 position, so it stays held until it comes on again. A port that comes on
 before its numbering has started also keeps its play position, and its first
 BF start moves it, as at the first lock. A port enabled before the first lock
-is therefore held from its switch-on until its first BF has begun. The parser
+is therefore held from its switch-on at least until its first BF has begun. The parser
 counts every message of such a port late meanwhile (see `Port renumbering`_),
 so nothing is committed against that play position.
 
@@ -588,13 +589,10 @@ numbering running has its play position at T+3 in the next cycle.
 
 The hold costs two flops per port in the sweep with the hyperframe and X
 compares and a 3-BF subtraction, and the move of the play position at a
-switch-on two flops per port in the playout. This was not synthesized.
+switch-on two flops per port in the playout.
 
 The page buffer checker's ``a_sweep_restart_run`` asserts that the first run
-of a restarted cursor covers at most three quarters of the ring. In a build
-made without the hold, it stops ``dl_offset_sweep_pairs:1`` and ``:2`` at
-23.1 and 16.8 us of simulated time, where the parser's
-``a_commit_over_mapped_page`` stopped them at 109.0 and 78.0 us.
+of a restarted cursor covers at most three quarters of the ring.
 
 Receive parser
 --------------
@@ -1445,7 +1443,9 @@ the valid bit. The playout reads the valid bit before any data. The release
 sweep frees page slots only behind the release position, which trails the
 last completed read, and the early limit is measured from the position the
 sweep has finished, so a message of the next lap can never be written into a
-page that is about to be freed.
+page that is about to be freed. While a restarted port is held, the flush has
+freed its pages and the limit is measured from the play position less three
+BFs instead (see `Sweep after a renumbering`_).
 
 The protocol was model-checked in Murphi (``model/dl_ring.m``, run by
 ``make model``) at two flows on one port, four pages and a four-slot ring of

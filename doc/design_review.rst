@@ -662,7 +662,8 @@ specification.
      - high
      - ``SENT`` and ``DEADLINE`` share one counter word and one event, the
        judge waits for counter room, and each tag's tick is recovered from
-       the beats taken since the last three tick changes.
+       the beats taken since the recent tick changes (how many is in the
+       pulse row below).
      - packetizer ``deadline_backlog``, ``deadline_jitter``, register block
        ``counters_ul_worst``, ``ul_deadline_stall_long``,
        ``ul_deadline_stall_bursts``, ``ul_deadline_stall_short``
@@ -720,8 +721,8 @@ specification.
      - The flush of a switch frees the pages as a renumbering's does. The
        switch reaches the parser as the renumber pulse does, so the port's
        messages between the checks and their commit are dropped and commits
-       are withheld while its flows are freed. The per-flow and per-port flags
-       of the kept pages go (68 flops).
+       are withheld while its flows are freed, so no pages are kept and
+       their per-flow and per-port flags are not needed (68 flops).
      - page buffer ``lap_jump``, ``dl_port_off_long:31``,
        ``dl_option_change_long:29``, ``a_flush_frees_region``,
        ``a_no_commit_while_freeing``, ``a_commit_over_mapped_page``
@@ -798,8 +799,8 @@ specification.
      - medium
      - The scheduler counts every pulse after the lock as a local BF start
        and gives the packetizer the tick of the current cycle. The
-       packetizer keeps four tick changes instead of three, which covers two
-       pulses within the 161 cycles a tag can wait.
+       packetizer keeps four tick changes, which covers two pulses within the
+       161 cycles a tag can wait.
      - scheduler ``tick_resync``, packetizer ``deadline_resync``,
        ``ul_tick_resync_start:1``, ``_middle:1``, ``_pair:1``, ``_mixed:2``,
        ``a_tick_local_bf``, ``a_tag_tick``
