@@ -2202,9 +2202,9 @@ by the whole insertion delay.
      - every output
 
 Every unit's ``rst_n`` is the synchronized reset of ``hfh_top``, released by
-a flop of ``hfh_reset_sync``. It gets the long maximum delay, because one net
-reaches every unit from that flop, and the 20 ps minimum, and its release is
-checked as recovery and removal at both corners. Only the block's own
+a flop of ``hfh_reset_sync``. It gets the long maximum delay, because it
+leaves the synchronizer as one net to every unit, and the 20 ps minimum, and
+its release is checked as recovery and removal at both corners. Only the block's own
 ``rst_n`` port is a false path, because it enters the synchronizer alone.
 
 Unit sizes

@@ -12,9 +12,10 @@ set_input_delay -clock core_clock -min $io_min_delay [all_inputs -no_clocks]
 set_output_delay -clock core_clock -max [expr {$clock_period * $io_max_fraction}] [all_outputs]
 set_output_delay -clock core_clock -min $io_min_delay [all_outputs]
 
-# The block's rst_n only enters hfh_reset_sync. A rising edge on it releases no
-# flop, because the synchronized reset rises two clock edges later from the
-# synchronizer's own flop, and the port's path through the synchronizer's
-# output gate only asserts the reset. The release from that flop carries no
-# exception, and the unit layouts time it as recovery and removal.
+# The block's rst_n only enters hfh_reset_sync, so its rising edge releases
+# only the synchronizer's two flops. The first can go metastable, which is what
+# the second is for, and the second still takes a 0 at that edge. The port's
+# path through the synchronizer's output gate only asserts the reset. The
+# release from the second flop carries no exception in this file, and the unit
+# layouts time it as recovery and removal.
 set_false_path -from [get_ports rst_n]

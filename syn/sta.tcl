@@ -9,10 +9,10 @@ read_verilog $netlist
 link_design hfh_top
 read_sdc $::env(HFH_SDC)
 
-# Reset pins are left out because the synchronized reset is still one
-# unbuffered net to every reset flop of the block. Its delay and slew here are
-# nanoseconds, far off the library tables, and say nothing about the buffered
-# tree. Recovery and removal are timed in the unit layouts instead, where each
+# Reset pins are left out because before placement the synchronized reset is
+# one unbuffered net to every reset flop of the block. Its delay and slew here
+# are nanoseconds, far off the library tables, and say nothing about the
+# buffered tree. Recovery and removal are timed in the unit layouts instead, where each
 # unit takes the synchronized reset as an input from a flop.
 set reset_pins [get_pins -hierarchical -filter "name =~ RESETN || name =~ SETN"]
 if {[llength $reset_pins] == 0} {

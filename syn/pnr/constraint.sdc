@@ -62,9 +62,9 @@ if {[llength $long_outputs]} {
 }
 
 # A unit's rst_n is the synchronized reset of hfh_top, released by a flop of
-# hfh_reset_sync, so its release is timed here as recovery and removal. It is
-# one net from that flop to every unit in the block, so its top-level buffer
-# tree gets the long maximum delay.
+# hfh_reset_sync, so its release is timed here as recovery and removal. It
+# leaves hfh_reset_sync as one net to every unit in the block, so its top-level
+# buffer tree gets the long maximum delay.
 set reset_port [get_ports rst_n]
 if {[llength $reset_port] == 0} {
   error "$::env(DESIGN_NAME) has no rst_n port"
