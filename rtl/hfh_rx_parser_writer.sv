@@ -50,8 +50,8 @@ module hfh_rx_parser_writer
   } near_beat_t;
 
   // Deep enough to cover the check latency at the line rate with 32-byte messages,
-  // which eight beats are not. Only the four oldest beats sit in flops, where rows
-  // are cut from them, and the rest wait in a register file.
+  // which eight beats are not. The four oldest beats sit in flops, rows are cut
+  // from the three oldest of them, and the rest wait in a register file.
   localparam int unsigned BEAT_DEPTH = 12;
   localparam int unsigned WINDOW_DEPTH = 4;
   localparam int unsigned RAM_DEPTH = BEAT_DEPTH - WINDOW_DEPTH;
