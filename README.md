@@ -133,9 +133,9 @@ Layout per unit from `make pnr UNIT=<unit> BUILDS=default`, each unit in its
 own work folder, at the full size that `hfh_top` gives it. The port delays
 refer to the clock at one of the unit's own flops, so the neighbouring units'
 flops are taken to see this unit's insertion delay at each corner
-(`doc/architecture.rst`, "Port delays"). Each unit's `rst_n` is timed as an
-input from a flop, with the long maximum delay and the 20 ps minimum, so the
-reset release is checked as recovery and removal at both corners. Slack and
+(`doc/architecture.rst`, "Port delays"). Each unit's reset release is checked
+as recovery and removal at both corners, with `rst_n` delayed as that section
+states. Slack and
 TNS are in ps, TNS summed over both corners and all four checks (setup, hold,
 recovery and removal). The runs at 560fea7, df29986 and 86fa64d used
 `JOBS=2`, at most three at once, on an 8-core machine at a load average of
