@@ -1068,9 +1068,9 @@ begins within 2 cycles of it.
 No event is lost. The scheduler and the parser hold back their next event
 while their queue has fewer than 5 free entries, and the parser then slows
 the receive stream through ``hfh_mac_rx_tready``. The page buffer holds back
-while its queue holds any event. The playout cannot wait, but it raises at
-most 64 events in any 87 cycles and is served first, so its queue never
-fills. The packetizer is served first and judges a message only while its
+while both entries of its queue are taken. The playout cannot wait, but it
+raises at most 64 events in any 87 cycles and is served first, so its queue
+never fills. The packetizer is served first and judges a message only while its
 queue holds two events or fewer, so its queue never fills either. Its
 messages wait for their judgement only in the cycles that reads of the
 ``SENT`` RAM take, at most one in five. An event that still finds its queue full is dropped,
@@ -1086,8 +1086,9 @@ back-to-back counter reads:
   three events, so they are counted within 5 cycles even when every fifth
   cycle goes to a read.
 - In the ``LOST`` RAM, the playout's events and reads can take every cycle
-  for at most 81 cycles in a row (64 events and 17 reads). The page buffer's
-  single queued event is counted at the end of such a run.
+  for at most 81 cycles in a row (64 events and 17 reads). Any 83 cycles
+  after the playout's queue was empty leave at least two cycles free, so
+  both of the page buffer's queued events are counted within 83 cycles.
 - Global and control-word counter reads take at most one cycle in four, so
   the sweep reaches each of its 24 counters within 32 cycles, or each of its
   60 counters within 80 cycles in a build with the tunnel. An event is in the

@@ -39,10 +39,11 @@ module hfh_regs_counter_bank
   // pointer orders the queues within whichever class is served. The playout raises
   // at most 64 events in any 87 cycles, and APB allows at most one flow counter
   // read in 5 cycles. A run of cycles taken by its events and reads therefore ends
-  // within 81 cycles (64 + ceil(81/5) = 81), which bounds both its backlog (13, or
-  // 14 with the cycle a pushed entry needs to become visible) and the wait of the
-  // page buffer's single event. The packetizer holds back while its queue has
-  // fewer than two free entries, so it only ever waits for the reads.
+  // within 81 cycles (64 + ceil(81/5) = 81), which bounds its backlog (13, or 14
+  // with the cycle a pushed entry needs to become visible). Any 83 cycles leave two
+  // free, so the page buffer's two queued events wait at most that long. The
+  // packetizer holds back while its queue has fewer than two free entries, so it
+  // only ever waits for the reads.
   logic [NUM_SOURCES-1:0] urgent_requests;
   logic [NUM_SOURCES-1:0] class_requests;
   logic [   SOURCE_W-1:0] rr_ptr;
