@@ -1702,6 +1702,59 @@ task automatic test_long_payload();
   end
 endtask
 
+// A payload size of 8 or less on the last message, whose 12 header bytes begin in
+// one beat and run past the frame end in the next. A good message and a message of
+// a disabled flow put the header at data byte 32i + 24 or 32i + 28. Below 8 the
+// frame carries 4 + size bytes of the message, at 8 it is cut inside the header.
+function automatic tb_frame header_cut_frame(int target, int size, int pad, int lead, int place);
+  tb_frame fr = new();
+  tb_msg m;
+  tb_msg filler;
+  if (target < 0) begin
+    m = cw_msg(size % 4, 4, 0);
+    m.seq = 800 + size;
+  end else begin
+    m = at(target, 800 + size, 10, 5, 0);
+  end
+  m.payload = size;
+  m.sent_bytes = (size < 8) ? 4 + size : 9 + pad;
+  filler = at(5, 0, 10, 5, 0);
+  filler.format = 'h08;
+  filler.n_byte = 0;
+  filler.data_len = place - (12 + flow_data_bytes(lead) + 3) / 4 * 4 - 12;
+  fr.msgs.push_back(fresh(lead));
+  fr.msgs.push_back(filler);
+  fr.msgs.push_back(m);
+  if (size < 8) fr.extra_pad = pad;
+  return fr;
+endfunction
+
+task automatic test_short_payload_cut();
+  int targets[4] = '{FLOW_B, RATE_FLOWS[1], 5, -1};  // -1 for a control-word message
+  int leads[5] = '{FLOW_D, FLOW_B, RATE_FLOWS[0], RATE_FLOWS[2], FLOW_A};
+  int places[5] = '{60, 88, 92, 120, 124};
+  int count = 0;
+
+  foreach (targets[t]) begin
+    if (targets[t] < 0) tunnel_alone();
+    for (int pass = 0; pass < 2; pass++) begin
+      gap_pct = pass ? 20 : 0;
+      wr_stall_pct = pass ? 40 : 0;
+      tn_stall_pct = pass ? 30 : 0;
+      for (int size = 0; size <= 8; size++) begin
+        for (int pad = 0; pad <= 2; pad += 2) begin
+          send(header_cut_frame(targets[t], size, pad, leads[count % 5],
+                                places[(count / 5 + size) % 5]));
+          count++;
+          one(fresh(leads[(count + 2) % 5]));
+        end
+      end
+      wait_idle();
+    end
+  end
+  random_frames(6, '{FLOW_A, FLOW_B, FLOW_C, FLOW_D}, 6);
+endtask
+
 // MESSAGES BEFORE A PORT'S NUMBERING
 // The play position of a port keeps its reset value until the port's numbering
 // starts its first BF, so a message for a BF just past it would pass the window.
@@ -1896,6 +1949,7 @@ task automatic run_test(string name);
     "keep_zero": test_keep_zero();
     "short_payload": test_short_payload();
     "long_payload": test_long_payload();
+    "short_payload_cut": test_short_payload_cut();
     "numbering_static": test_numbering_static();
     "numbering_first_start": test_numbering_first_start();
     default: fail($sformatf("unknown test %s", name));

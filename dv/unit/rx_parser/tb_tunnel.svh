@@ -129,15 +129,15 @@ function automatic void model_tunnel(byte unsigned d[$], int visible, int last_b
           n_log2: d[off+11],
           payload_size: 16'(payload)
       };
-      item.dropped = over;
+      item.dropped = over || cut;
       item.header_cut = cut;
-      if (!over) begin
+      if (!item.dropped) begin
         for (int i = off + 12; i < msg_end; i++) item.data.push_back(d[i]);
       end
       tn_expected.push_back(item);
       any = 1'b1;
     end
-    if (over) break;
+    if (over || cut) break;
     count++;
     if (d[off][0] == 1'b0) break;
     off = (msg_end + 3) / 4 * 4;
