@@ -653,6 +653,20 @@ specification.
        message that the walker passes with the writer's load of it.
      - parser ``short_payload``, ``long_payload``, ``a_message_end_agrees``,
        ``a_data_not_released``
+   * - The last message of a frame, with payload size 0 to 7, begins at
+       data byte 60 and the frame ends at byte 66, so its 12 header bytes
+       run into a last beat that ends inside them. The walker took the
+       message end from the payload size alone, so the message counted
+       ``FORMAT`` or ``RX_UNKNOWN`` and ``RX_CHAIN_OVERRUN`` did not count.
+       A control-word message of payload size 8 or less in that place went
+       to the tunnel as a whole message.
+     - medium
+     - When the frame ends inside a header that spans two beats, the
+       walker ends the message at its header end and stops the chain. A
+       control-word message without data whose header spans two beats
+       waits for the next checked item, which drops it when that item is
+       the frame end.
+     - parser ``short_payload_cut``
    * - Two option-2 ports with 14 flows each (w 8, k 1, N 1, ``BUDGET`` 4)
        and ``tready`` low for 80 BFs overflowed the packetizer's
        ``DEADLINE`` queue, which shared a counter RAM with the scheduler's

@@ -64,6 +64,8 @@ module hfh_rx_parser_walker
   logic [OFFSET_W-1:0] next_end;
   logic [OFFSET_W-1:0] next_header;
   logic next_here;
+  logic [OFFSET_W-1:0] next_length;
+  logic header_over;
   logic end_frame;
   logic message_over;
   logic past_limit;
@@ -101,6 +103,12 @@ module hfh_rx_parser_walker
   assign next_end = header_offset + OFFSET_W'(ECPRI_HDR_BYTES) + OFFSET_W'(header.payload_size);
   assign next_header = {next_end[OFFSET_W-1:2] + (OFFSET_W - 2)'(next_end[1:0] != 2'd0), 2'd0};
   assign next_here = header.concat && (next_header[OFFSET_W-1:5] == beat_index);
+
+  // A header can be parsed while the frame ends inside its second beat. Below a
+  // payload size of 8 its message then ends before its header does, so the message
+  // end is taken from the header and the walk stops there.
+  assign next_length = {beat_index + 1'b1, 5'd0} + OFFSET_W'(fc_wk_beat.nbytes);
+  assign header_over = !cur_last && fc_wk_beat.last && (header_end > next_length);
 
   // The current beat moves on when no header is left in it. A last beat waits for a
   // cycle without a parse so that the end of frame has the descriptor port alone.
@@ -171,9 +179,9 @@ module hfh_rx_parser_walker
       cur_valid <= fill || (cur_valid && !advance);
 
       if (parse) begin
-        header_pending <= header.concat;
+        header_pending <= header.concat && !header_over;
         header_offset  <= next_header;
-        message_end    <= next_end;
+        message_end    <= header_over ? header_end : next_end;
         last_listed    <= listed;
         if (listed) begin
           message_count <= message_count + 1'b1;

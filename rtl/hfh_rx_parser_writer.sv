@@ -137,6 +137,7 @@ module hfh_rx_parser_writer
   logic [4:0] msg_delta;
   logic msg_tunnel;  // control-word message, streamed to the tunnel
   logic msg_empty;  // control-word message without data
+  logic msg_split;  // its header spans two beats
   logic w1_valid;
   logic w1_tunnel;
   logic tunnel_valid;
@@ -182,11 +183,13 @@ module hfh_rx_parser_writer
 
   // The last row of a control-word message that reaches the last beat of the frame
   // waits for the next checked item. Only the end of frame can follow it, and that
-  // tells whether the message ran past the frame end.
+  // tells whether the message ran past the frame end. A message without data whose
+  // header spans two beats waits likewise, because the frame can end inside its
+  // header.
   assign tail_row = ((window_count >= 3'd1) && near[0].last && (rel_last == 0))
                     || ((window_count >= 3'd2) && near[1].last && (rel_last == 1))
                     || ((window_count >= 3'd3) && near[2].last && (rel_last == 2));
-  assign tunnel_ready = msg_empty || abandon
+  assign tunnel_ready = (msg_empty && (!msg_split || ck_wr_valid)) || abandon
                         || (row_ready && (!(last_row && tail_row) || ck_wr_valid));
   assign fire = (state == WR_ROWS) && w1_free
                 && (msg_tunnel ? tunnel_ready : (row_ready && !cm_wr_tag_full));
@@ -352,6 +355,8 @@ module hfh_rx_parser_writer
       msg_row_last <= ring_end[RING_BYTE_W-1:5];
       msg_first <= 1'b1;
       msg_empty <= load_tunnel && (load_bytes == '0);
+      msg_split <= (ck_wr_msg.data_offset[4:0] != '0)
+                   && (ck_wr_msg.data_offset[4:0] < 5'(MSG_ALL_HDR_BYTES));
       msg_lane_first <= load_place[4:0];
       msg_lane_last <= ring_end[4:0];
       msg_row_base    <= (OFFSET_W + 1)'(ck_wr_msg.data_offset) + (OFFSET_W + 1)'(AXIS_BYTES)
@@ -465,12 +470,14 @@ module hfh_rx_parser_writer
     logic                        frame_valid;
     logic                        frame_good;
     logic                        tunnel_cut;
+    logic                        tunnel_tail;  // waits for the next checked item
+    logic                        tunnel_cut_end;  // that item ends the frame without it
     logic        [MSG_IDX_W-1:0] msg_index;
 
-    assign tunnel_cut = !msg_empty
-                        && (abandon
-                            || (last_row && tail_row && ck_wr_msg.end_marker
-                                && (ck_wr_msg.frame_end.keep <= MSG_CNT_W'(msg_index))));
+    assign tunnel_tail = msg_empty ? msg_split : (last_row && tail_row);
+    assign tunnel_cut_end = tunnel_tail && ck_wr_msg.end_marker
+                            && (ck_wr_msg.frame_end.keep <= MSG_CNT_W'(msg_index));
+    assign tunnel_cut = msg_empty ? tunnel_cut_end : (abandon || tunnel_cut_end);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
