@@ -787,7 +787,10 @@ only:
   and never play, also a lap later
 * probes while off, for BFs that the kept play position accepts and one
   past its early limit. Those inside must count ``ACCEPTED`` and never
-  play, because the enable discards them, and the one past ``EARLY``
+  play, because the enable discards them, and the one past ``EARLY``.
+  This holds only for a frame whose checks and commit lie wholly inside
+  the off span. After a span of 3 BFs the commit bound reaches past the
+  enable, and such probes are left to the model
 
 Probes go out alone on the line, one frame at a time, so the ingress FIFO is
 empty when each frame arrives. The traffic of the switched port keeps away
@@ -801,7 +804,10 @@ The model judges a frame that lies wholly inside an off span against the
 kept play position and one that meets a disable or an enable either way.
 The enable discards what was accepted while off, each message counting
 ``LOST`` once, and a message whose BFs all fall while the port is off is
-never begun, so its slot counts no ``LOST``. A
+never begun, so its slot counts no ``LOST``. When the first BF prepared
+after an enable falls inside a message that began to play before the
+disable, the rest of that message plays zeros, because the disable
+discarded it. A
 commit may be dropped uncounted only when its checks may have come before
 the write or it may come before ``FLOW_BUSY`` clears. The earlier model
 dropped every commit within 4 BFs of either write and judged a disabled
@@ -814,7 +820,7 @@ the first 300 cycles after an enable.
    * - Test
      - Stimulus
      - Pass condition
-   * - ``dl_reenable_window``, seeds 61 and 62
+   * - ``dl_reenable_window``, seeds 61, 62 and 201
      - port 0 at option 3 with a flow of w = 15, k = 2 and N = 1 and one of
        N = 8, port 1 at option 2 with two flows, traffic on both. Port 0 is
        disabled 20 to 60 cycles into a BF and enabled 8 to 24 cycles into a
@@ -836,7 +842,7 @@ the first 300 cycles after an enable.
        option 3 to 5 after 5 to 8 BFs off and from 5 to 2 after 257 to 300
        BFs off
      - as above
-   * - ``dl_reenable_stale``, seeds 64 and 65
+   * - ``dl_reenable_stale``, seeds 64, 65 and 201
      - the ports and flows of ``dl_reenable_window``. Port 0 is off for 270
        to 300, 12 to 16 and 3 to 5 BFs and gets no traffic after the first
        disable. Probes while off go out after each disable and, in the long
@@ -870,6 +876,18 @@ port or a flow under traffic (``dl_option_change`` and its ``_long`` and
 change to the model's ``LOST`` bound and pass. ``dv/top/ul`` and
 ``dv/top/cw``, which share the environment but never disable a downlink
 port, were not run.
+
+Seed 201 of ``dl_reenable_window`` and ``dl_reenable_stale`` failed on the
+testbench, not on the design. In ``dl_reenable_window:201`` port 0 is off for
+3 BFs from inside BF 40, so the first BF prepared after the enable (BF 46)
+falls inside the N = 8 message of BFs 40 to 47, which the design then plays
+as zeros. The model expected the rest of that message. In
+``dl_reenable_stale:201`` (and seeds 202, 203 and 208) the short span is
+3 BFs, and the probes while off had a commit bound past the enable. With
+the model and test mended, both seeds pass, and so do seeds 202 to 210 of
+every ``dl_reenable`` and ``dl_prelock`` test, the listed seeds of both
+groups, and ``dl_option_change`` (seeds 28 and 105), ``_long``, ``_quick``,
+``dl_port_off_long`` and ``dl_option_sweep`` (seeds 1 and 2).
 
 Deadlines across a resynchronization and Ethernet writes
 --------------------------------------------------------

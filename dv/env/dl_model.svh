@@ -1031,6 +1031,11 @@ class dl_model;
         message.discard_lost = DL_CHECK_MAYBE;
       end
     end
+
+    // The disable discarded the messages that had begun to play, so when the
+    // first BF prepared after the enable falls inside one of them, it plays
+    // zeros from there on.
+    if (ports[port].enable && !first_enable) forget_played(port);
   endfunction
 
   // FLOW_BUSY bound of a discard of the port's flows

@@ -708,8 +708,25 @@ class dl_reenable_test extends dl_base_test;
     end
   endfunction
 
+  // A probe while off has one outcome only when its frame's checks and commit
+  // lie wholly inside the off span. After a short span the commit bound can
+  // reach past the enable, so such a probe is left to the model's checks.
+  function int drop_unsure(ref dl_message list[$]);
+    dl_message kept[$];
+    int dropped;
+    foreach (list[i]) begin
+      dl_frame frame = dl.model.frames_by_id(list[i].frame_id);
+      int off = dl.model.off_index(port, frame);
+      if (off >= 0 && dl.model.off_inside(port, off, frame)) kept.push_back(list[i]);
+    end
+    dropped = list.size() - kept.size();
+    list = kept;
+    return dropped;
+  endfunction
+
   virtual task final_checks();
     int unplayed;
+    int unsure;
     foreach (probe_frames[i]) begin
       dl_frame frame = probe_frames[i];
       if (frame.queued || frame.first_cycle > frame.due_cycle + 2)
@@ -719,6 +736,7 @@ class dl_reenable_test extends dl_base_test;
     end
     expect_outcome(must_play, DL_ACCEPTED, "window probe");
     expect_outcome(must_late, DL_LATE, "stale probe");
+    unsure = drop_unsure(must_early) + drop_unsure(must_vanish);
     expect_outcome(must_early, DL_EARLY, "early probe while off");
     expect_outcome(must_vanish, DL_ACCEPTED, "probe while off");
     foreach (must_play[i]) begin
@@ -729,9 +747,9 @@ class dl_reenable_test extends dl_base_test;
     end
     foreach (must_vanish[i])
       if (must_vanish[i].played) dl.model.error($sformatf("%s played after the enable", must_vanish[i].describe()));
-    hfh_log::info($sformatf("probes: %0d in the window (%0d unplayed), %0d stale, %0d early and %0d accepted while off",
+    hfh_log::info($sformatf("probes: %0d in the window (%0d unplayed), %0d stale, %0d early and %0d accepted while off, %0d while off left to the model",
                             must_play.size(), unplayed, must_late.size(), must_early.size(),
-                            must_vanish.size()));
+                            must_vanish.size(), unsure));
     super.final_checks();
   endtask
 endclass
