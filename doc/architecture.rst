@@ -553,8 +553,12 @@ held flows restart, so it never lies beyond a cursor. Passes that began
 before the copy do not load it. The page buffer checker asserts that every
 restart holds the port from the next cycle (``a_restart_holds``), that a held
 port's swept position follows the play position as above
-(``a_held_swept_follows``) and that the swept position never lies ahead of
-the play position (``a_swept_not_ahead``).
+(``a_held_swept_follows``), that the swept position never lies ahead of
+the play position (``a_swept_not_ahead``) and that it trails the play
+position by at most 3 BFs in every cycle, held or not (``a_swept_trails``).
+The last holds only while the play position steps one BF at a time after its
+first move since a restart, as a transmit port moves it, so a unit testbench
+that moves it otherwise is checked again from the port's next restart.
 
 Nothing waits for the sweep while a port is held, because the flush has freed
 every page of its flows. Their rings hold only messages committed after the

@@ -709,6 +709,22 @@ Renumbering in flight
 (seed 32) and ``dl_renumber_inflight_resync`` (seed 34) pass in ``make test``
 (CI run at 7581a15). ``+RX_FLOWS=<flows>`` runs them with fewer flows.
 
+Renumbering at every cycle of a BF
+----------------------------------
+
+The timing unit's ``renumber_every_cycle`` puts the jump of a renumbering
+in each of the 87 cycles of a BF of an option-10 port and of an option-7A
+port. For ``TX_OFFSET`` writes the new numbering's first start falls k
+cycles after that BF's start for every k from 0 to m + 1 and three random k
+beyond, and for off-schedule pulses for eight values of k (0, 1, 2, m - 2 to
+m + 1 and one beyond). The testbench requires one renumber pulse per jump,
+that the first start after it begins the BF after the one the pulse gives,
+and that every other start begins the BF after the last start. These are
+the two conditions under which the playout's ``a_play_pos_numbering``
+holds, because the playout moves its play position at the renumber pulse
+and at each start. The seed in ``tests.txt`` gives 7,830 renumberings with
+1,648 withheld first starts and passes.
+
 Renumbering swept over the BF
 -----------------------------
 

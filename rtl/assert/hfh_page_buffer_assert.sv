@@ -543,6 +543,44 @@ module hfh_page_buffer_assert
     else $error("port %0d is held with its swept position off the play position", port);
   end
 
+  // SWEPT POSITION AT MOST THREE BFS BEHIND
+  // The early window rests on this bound in every cycle, held or not. It
+  // assumes that the play position steps one BF at a time after its first move
+  // since a restart, as a transmit port moves it, so a unit testbench that
+  // moves it otherwise is not checked until the port's next restart.
+  logic [NUM_PORTS-1:0] play_paced;
+  logic [NUM_PORTS-1:0] play_leap;  // moved by more than one BF without a restart
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      play_leap[port] = !play_jump_due[port] && (play_now[port] != play_last[port]) &&
+          (((play_now[port] + PLAY_POSITIONS - play_last[port]) % PLAY_POSITIONS) != 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      play_paced <= '1;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_restart[port]) begin
+          play_paced[port] <= 1'b1;
+        end else if (play_leap[port]) begin
+          play_paced[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_swept_trails
+    a_swept_trails :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        play_paced[port] && !play_leap[port] && !port_restart[port] |->
+        ((play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS) <= 3)
+    else $error("port %0d swept position %0d BFs behind the play position", port,
+                (play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS);
+  end
+
   a_nopage_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) pb_rp_wr_nopage |-> pb_rp_wr_done);
 

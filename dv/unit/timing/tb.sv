@@ -62,6 +62,9 @@ module tb;
   int          last_renumber [NUM_PORTS];
   bit          after_renumber [NUM_PORTS];
   longint      renumber_bf [NUM_PORTS];  // BF given with the last renumbering
+  bit          started [NUM_PORTS];  // a BF start since reset
+  longint      start_bf [NUM_PORTS];  // BF of the last start
+  int unsigned unannounced = 0;  // starts out of sequence without a renumbering
   logic [TX_OFFSET_W-1:0] last_offset [NUM_PORTS];
 
   always @(posedge clk) begin
@@ -108,12 +111,28 @@ module tb;
 
   // The first BF start after a renumbering must begin the BF after the one given
   // with the renumbering, whatever the numbering, so that a unit can set its
-  // position at the renumbering.
+  // position at the renumbering. Every other start must begin the BF after the
+  // last start, because the playout prepares its play position at each start.
   always @(negedge clk) begin
-    if (rst_n && locked) begin
+    if (!rst_n) begin
+      foreach (started[port]) started[port] = 1'b0;
+    end else if (locked) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         int port_pos;
         bit sending;
+        if (port_time[port].bf_start && !renumber[port] && !after_renumber[port] &&
+            started[port] &&
+            (bf_index(port_time[port]) != (start_bf[port] + 1) % (longint'(4096) * Z_COUNT * 256)))
+        begin
+          unannounced++;
+          fail($sformatf("port %0d began BF %0d/%0d/%0d after BF %0d without a renumbering",
+                         port, port_time[port].rfn, port_time[port].z, port_time[port].x,
+                         start_bf[port]));
+        end
+        if (port_time[port].bf_start) begin
+          started[port]  = 1'b1;
+          start_bf[port] = bf_index(port_time[port]);
+        end
         port_pos = (int'(model_pos) - int'(port_cfg[port].tx_offset) + RF_CYCLES) % RF_CYCLES;
         sending = (last_start[port] >= 0) &&
             (int'(cycle) - last_start[port] < int'(option_mult(port_cfg[port].option)));
@@ -479,6 +498,72 @@ module tb;
     $display("%0d first starts withheld after a jump", held_total);
   endtask
 
+  // A TX_OFFSET write or an off-schedule pulse whose jump takes effect in each
+  // cycle j of a BF of an option-10 or option-7A port, with the new numbering's
+  // first start k cycles after that BF's start. Writes take every k up to m + 1
+  // and three more, pulses eight values of k. The monitors above check each
+  // renumbering and every start after it.
+  task automatic test_renumber_every_cycle();
+    int unsigned offsets [NUM_PORTS] = '{1000, 2000, 3000, 4000};
+    int unsigned rounds = 0;
+    int unsigned held_total = 0;
+    port_cfg[0].option = 4'd10;
+    port_cfg[1].option = 4'd11;
+    port_cfg[2].option = 4'd7;
+    port_cfg[3].option = 4'd1;
+    set_offsets(offsets);
+    pulse(12'd9);
+    wait_cycles(4 * BF_CYCLES);
+    for (int port = 0; port < 2; port++) begin
+      int unsigned m;
+      m = option_mult(port_cfg[port].option);
+      for (int unsigned j = 0; j < BF_CYCLES; j++) begin
+        int unsigned ks[$];
+        ks = {};
+        for (int unsigned k = 0; k <= m + 1; k++) ks.push_back(k);
+        repeat (3) ks.push_back($urandom_range(BF_CYCLES - 1, m + 2));
+        foreach (ks[index]) begin
+          longint offset;
+          int unsigned earlier;
+          do @(negedge clk); while (!port_time[port].bf_start);
+          wait_cycles(BF_CYCLES + j - 32);
+          offset = longint'(port_cfg[port].tx_offset) + longint'(ks[index])
+                 + longint'(BF_CYCLES) * longint'($urandom_range(2000, 1));
+          if ($urandom_range(1) == 0) offset -= longint'(BF_CYCLES) * 4000;
+          if (offset < 0) offset += longint'(RF_CYCLES);
+          earlier = renumbers[port];
+          port_cfg[port].tx_offset = 22'(offset % longint'(RF_CYCLES));
+          wait_cycles(2 * BF_CYCLES);
+          expect_count($sformatf("port %0d renumbers after a write, j %0d, k %0d", port, j,
+                                 ks[index]), renumbers[port] - earlier, 1);
+          rounds++;
+        end
+        ks = {0, 1, 2, m - 2, m - 1, m, m + 1, $urandom_range(BF_CYCLES - 1, m + 2)};
+        foreach (ks[index]) begin
+          int unsigned earlier;
+          offsets[port] = (ks[index] + BF_CYCLES + 33 - j) % BF_CYCLES
+                        + BF_CYCLES * $urandom_range(RF_CYCLES / BF_CYCLES - 1);
+          set_offsets(offsets);
+          wait_cycles(2 * BF_CYCLES);
+          do @(negedge clk); while (!port_time[port].bf_start);
+          // The pulse cycle is local position 0, and the jump comes 33 cycles later.
+          wait_cycles(BF_CYCLES + j - 34);
+          earlier = renumbers[port];
+          pulse($urandom_range(4095));
+          wait_cycles(2 * BF_CYCLES);
+          expect_count($sformatf("port %0d renumbers after a pulse, j %0d, k %0d", port, j,
+                                 ks[index]), renumbers[port] - earlier, 1);
+          rounds++;
+        end
+      end
+    end
+    foreach (held_renumbers[port]) held_total += held_renumbers[port];
+    if (held_total < 2 * BF_CYCLES) fail($sformatf("%0d first starts withheld after a jump",
+                                                   held_total));
+    $display("%0d renumberings, %0d first starts withheld, %0d starts out of sequence", rounds,
+             held_total, unannounced);
+  endtask
+
   task automatic run_test(input string name);
     unique case (name)
       "lock":                test_lock();
@@ -490,6 +575,7 @@ module tb;
       "offset_within_bf":    test_offset_within_bf();
       "renumber_in_beats":   test_renumber_in_beats();
       "resync_within_bf":    test_resync_within_bf();
+      "renumber_every_cycle": test_renumber_every_cycle();
       default:               fail({"unknown test ", name});
     endcase
   endtask
