@@ -40,6 +40,7 @@ module hfh_cpri_rx_framer
     input  logic            [ UL_BFCNT_W-1:0] sch_fr_protect_count,
     input  logic                              dm_fr_protect_valid,
     input  logic            [ UL_BFCNT_W-1:0] dm_fr_protect_count,
+    input  logic            [ UL_STAMP_W-1:0] sch_fr_tick,
 
     // CONTROL-WORD TUNNEL
     output logic         fr_tn_cw_valid,
@@ -630,10 +631,13 @@ module hfh_cpri_rx_framer
   // BF DONE QUEUE
   // Slot and BF count are left out because BFs close in the order they start, so the
   // queue output counts them again.
+  // The scheduler's tick is taken as the BF closes, one cycle after its last beat, because
+  // two resynchronizing pulses can begin local BFs before its rows are written.
   typedef struct packed {
-    logic [TAG_W-1:0] tag;    // write count that completes the BF
-    logic             good;
-    bf_stamp_t        stamp;
+    logic [TAG_W-1:0]      tag;    // write count that completes the BF
+    logic                  good;
+    bf_stamp_t             stamp;
+    logic [UL_STAMP_W-1:0] tick;
   } done_entry_t;
 
   localparam int unsigned DONE_PTR_W = $clog2(DONE_FIFO_DEPTH);
@@ -660,6 +664,7 @@ module hfh_cpri_rx_framer
     done_push_entry.tag   = push_total_next;
     done_push_entry.good  = close_good && !overflow_now && !pb_busy;
     done_push_entry.stamp = close_info;
+    done_push_entry.tick  = sch_fr_tick;
   end
 
   assign done_head = done_fifo_q[done_rd_ptr_q];
@@ -718,6 +723,7 @@ module hfh_cpri_rx_framer
         fr_sch_bf_done.rfn      <= done_head.stamp.rfn;
         fr_sch_bf_done.z        <= done_head.stamp.z;
         fr_sch_bf_done.x        <= done_head.stamp.x;
+        fr_sch_bf_done.stamp    <= done_head.tick;
         if (done_head.good) begin
           fr_sch_ring_good[head_slot_q] <= 1'b1;
         end

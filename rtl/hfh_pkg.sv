@@ -67,6 +67,7 @@ package hfh_pkg;
   localparam int unsigned UL_RING_W = 6;
   localparam int unsigned UL_BFCNT_W = 16;  // running BF count per port
   localparam int unsigned UL_TICK_W = 16;  // uplink deadlines in local BF ticks
+  localparam int unsigned UL_STAMP_W = 2;  // low tick bits kept from a BF's last beat
 
   // TABLES
   localparam int unsigned TABLE_ENTRIES = 64;
@@ -368,6 +369,7 @@ package hfh_pkg;
     logic [RFN_LOW_W-1:0]  rfn;
     logic [Z_W-1:0]        z;
     logic [X_W-1:0]        x;
+    logic [UL_STAMP_W-1:0] stamp;  // local BF of the last beat, modulo 4
   } hfh_ul_bf_done_t;
 
   typedef struct packed {

@@ -35,6 +35,7 @@ module tb;
   logic            [      RFN_W-1:0] rfn;
   logic                              in_sync;
   hfh_global_evt_t                   evt;
+  logic            [ UL_STAMP_W-1:0] sch_tick;
 
   hfh_cpri_rx_framer #(
       .PORT(PORT)
@@ -63,6 +64,7 @@ module tb;
       .sch_fr_protect_count(protect_count),
       .dm_fr_protect_valid (protect_valid && !protect_by_pick),
       .dm_fr_protect_count (protect_count),
+      .sch_fr_tick         (sch_tick),
       .fr_regs_rf_start    (rf_start),
       .fr_regs_rfn         (rfn),
       .fr_regs_in_sync     (in_sync),
@@ -128,6 +130,24 @@ module tb;
     end else begin
       wr_ready <= 1'b1;
     end
+  end
+
+  // SCHEDULER TICK
+  // The low bits of the scheduler's tick step at an irregular pattern, up to once per cycle. A
+  // BF done carries the value seen in the cycle after the BF's last beat.
+  bit                      pcs_last = 0;
+  int unsigned             pcs_serial = 0;
+  bit                      last_seen_q = 0;
+  int unsigned             last_serial_q = 0;
+  logic [UL_STAMP_W-1:0]   stamp_of         [int unsigned];
+  int unsigned             stamps_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) sch_tick <= '0;
+    else if (((cycle % 7) == 0) || ((cycle % 11) == 3) || ((cycle % 29) < 4)) sch_tick <= sch_tick + 1'b1;
+    last_seen_q   <= pcs_valid && pcs_last;
+    last_serial_q <= pcs_serial;
+    if (last_seen_q && !stamp_of.exists(last_serial_q)) stamp_of[last_serial_q] = sch_tick;
   end
 
   // REFERENCE MODEL
@@ -303,11 +323,14 @@ module tb;
       @(posedge clk);
       pcs_valid <= 1'b0;
       pcs_bf_start <= 1'b0;
+      pcs_last <= 1'b0;
       if (c == drop_at) pcs_sync <= 1'b0;
       if (c == drop_at + 2) pcs_sync <= 1'b1;
       if ((next_beat < bf.beats) && (slots[next_beat] == c)) begin
         pcs_valid <= 1'b1;
         pcs_bf_start <= (next_beat == 0);
+        pcs_last <= (next_beat == mult - 1);
+        pcs_serial <= expect_entry.serial;
         pcs_z <= (next_beat == 0) ? Z_W'(bf.z) : Z_W'($urandom);
         pcs_x <= (next_beat == 0) ? X_W'(bf.x) : X_W'($urandom);
         for (int unsigned k = 0; k < 16; k++) pcs_data[8*k+:8] <= bytes[16*next_beat+k];
@@ -373,6 +396,13 @@ module tb;
         end
         if (done.good) begin
           bfs_good++;
+          if (!stamp_of.exists(e.serial)) begin
+            fail($sformatf("BF count %0d done without a last beat", e.count));
+          end else if (done.stamp != stamp_of[e.serial]) begin
+            fail($sformatf("BF count %0d stamp %0d, expected %0d", e.count, done.stamp, stamp_of[e.serial]));
+          end else begin
+            stamps_checked++;
+          end
           for (int unsigned i = 0; i < iq_bytes; i++) begin
             int unsigned rb;
             logic [7:0] got;
@@ -423,7 +453,8 @@ module tb;
     if (rf_starts_seen != rf_starts_expected) begin
       fail($sformatf("%0d radio frame starts, expected %0d", rf_starts_seen, rf_starts_expected));
     end
-    $display("%0d BFs checked, %0d good, %0d rows written", bfs_checked, bfs_good, rows_written);
+    $display("%0d BFs checked, %0d good, %0d stamps, %0d rows written", bfs_checked, bfs_good,
+             stamps_checked, rows_written);
   endtask
 
   task automatic reset_model();
