@@ -99,6 +99,7 @@ module hfh_top
   logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] fr_sch_next_count;
   logic             [NUM_PORTS-1:0]              sch_fr_protect_valid;
   logic             [NUM_PORTS-1:0][UL_BFCNT_W-1:0] sch_fr_protect_count;
+  logic             [UL_STAMP_W-1:0]             sch_fr_tick;
   logic             [NUM_PORTS-1:0]              fr_regs_rf_start;
   logic             [NUM_PORTS-1:0][RFN_W-1:0]   fr_regs_rfn;
   logic             [NUM_PORTS-1:0]              fr_regs_in_sync;
@@ -317,6 +318,7 @@ module hfh_top
       .sch_fr_protect_count (sch_fr_protect_count[port]),
       .dm_fr_protect_valid  (dm_fr_protect_valid[port]),
       .dm_fr_protect_count  (dm_fr_protect_count[port]),
+      .sch_fr_tick          (sch_fr_tick),
       .fr_tn_cw_valid       (fr_tn_cw_valid[port]),
       .fr_tn_cw             (fr_tn_cw[port]),
       .fr_regs_rf_start     (fr_regs_rf_start[port]),
@@ -349,6 +351,7 @@ module hfh_top
     .fr_sch_next_count    (fr_sch_next_count),
     .sch_fr_protect_valid (sch_fr_protect_valid),
     .sch_fr_protect_count (sch_fr_protect_count),
+    .sch_fr_tick          (sch_fr_tick),
     .sch_dm_pick_valid    (sch_dm_pick_valid),
     .dm_sch_pick_ready    (dm_sch_pick_ready),
     .sch_dm_pick          (sch_dm_pick),

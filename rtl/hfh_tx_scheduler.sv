@@ -36,6 +36,7 @@ module hfh_tx_scheduler
     input  logic            [NUM_PORTS-1:0][ UL_BFCNT_W-1:0] fr_sch_next_count,
     output logic            [NUM_PORTS-1:0]                  sch_fr_protect_valid,
     output logic            [NUM_PORTS-1:0][ UL_BFCNT_W-1:0] sch_fr_protect_count,
+    output logic            [ UL_STAMP_W-1:0]                sch_fr_tick,
 
     // CONTROL-WORD TUNNEL
     input  logic         [NUM_PORTS-1:0] tn_sch_cw_due,
@@ -84,10 +85,25 @@ module hfh_tx_scheduler
     end
   end
 
-  // Due times take the registered tick, which stays within the BF of the last beat or the
-  // next one. The packetizer judges a beat by the tick of its own cycle.
+  // The framers keep the low bits of the registered tick from the cycle after a BF's last
+  // beat, which is the BF of that beat. The packetizer judges a beat by the tick of its own cycle.
   assign tick_key = tick_q[KEY_W-1:0];
+  assign sch_fr_tick = tick_q[UL_STAMP_W-1:0];
   assign sch_pk_tick = tick_next;
+
+  // DUE TICKS
+  // Two pulses between a BF's last beat and its done would move the tick on by two, so each
+  // port steps back by the local BF starts since the beat. At most three fit in the few cycles
+  // of its row writes while pulses keep to two in 161 cycles.
+  logic [NUM_PORTS-1:0][KEY_W-1:0] port_tick;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic [UL_STAMP_W-1:0] starts_since;
+      starts_since = tick_q[UL_STAMP_W-1:0] - fr_sch_bf_done[p].stamp;
+      port_tick[p] = tick_key - KEY_W'(starts_since);
+    end
+  end
 
   // PORT TRACKING
   logic      [NUM_PORTS-1:0]                 port_valid;
@@ -142,7 +158,7 @@ module hfh_tx_scheduler
       port_event[p].pos = port_pos[p];
       port_event[p].run = port_run[p];
       port_event[p].gen = port_gen[p];
-      port_event[p].tick = tick_key;
+      port_event[p].tick = port_tick[p];
       port_event_bits[p] = port_event[p];
       port_newest[p] = port_valid[p] ? fr_sch_bf_done[p].bf_count : port_newest_q[p];
     end
@@ -513,6 +529,7 @@ module hfh_tx_scheduler
       .break_write            (break_write),
       .port_gen               (port_gen),
       .port_pos               (port_pos),
+      .port_tick              (port_tick),
       .flow_mailbox_q         (flow_mailbox_q),
       .flow_started_q         (flow_started_q),
       .flow_deadline_q        (flow_deadline_q),

@@ -37,6 +37,7 @@ module hfh_tx_scheduler_pick
     input logic    [NUM_PORTS-1:0]                 break_write,
     input logic    [NUM_PORTS-1:0][     GEN_W-1:0] port_gen,
     input bf_pos_t [NUM_PORTS-1:0]                 port_pos,
+    input logic    [NUM_PORTS-1:0][     KEY_W-1:0] port_tick,  // due tick of the port's BF done
     input logic    [    FLOWS-1:0]                 flow_mailbox_q,
     input logic    [    FLOWS-1:0]                 flow_started_q,
     input logic    [    FLOWS-1:0][     KEY_W-1:0] flow_deadline_q,
@@ -224,7 +225,7 @@ module hfh_tx_scheduler_pick
   end
 
   // BF DONE TICKS
-  // Tick of each ring BF's done, written in the cycle that the walker's event takes its tick.
+  // Due tick of each ring BF, written in the cycle that the walker's event takes it.
   // Each port needs its own RAM, because the four ports can finish a BF in the same cycle.
   // Whole ticks are kept, because the tick stands still until local time locks and can come up
   // to a BF late at a resync, so the previous deadline plus N does not narrow it to a few values.
@@ -243,7 +244,7 @@ module hfh_tx_scheduler_pick
         .rd_data(done_tick_rd_data[p]),
         .wr_req (port_valid[p]),
         .wr_addr(port_pos[p].slot),
-        .wr_data(tick_key)
+        .wr_data(port_tick[p])
     );
   end
 
@@ -403,7 +404,7 @@ module hfh_tx_scheduler_pick
       s3_next_deadline_q <= s2_deadline_q + s2_next_delta;
       s3_next_end_slot_q <= s2_next_end_slot;
       s3_next_end_write_q <= s2_next_end_write;
-      s3_next_end_tick_q <= tick_key;
+      s3_next_end_tick_q <= port_tick[s2_port_q];
       s3_budget_q <= s2_budget_q;
       for (int unsigned i = 0; i < MAX_N; i++) begin
         logic [UL_RING_W:0] sum;
@@ -461,7 +462,7 @@ module hfh_tx_scheduler_pick
   // anywhere in its 87 cycles and so ticks and BF counts need not step together.
   always_comb begin
     if (port_valid[s3_port_q] && (port_pos[s3_port_q].slot == s3_next_end_slot_q)) begin
-      s3_next_tick = tick_key;
+      s3_next_tick = port_tick[s3_port_q];
     end else if (s3_next_end_write_q) begin
       s3_next_tick = s3_next_end_tick_q;
     end else begin

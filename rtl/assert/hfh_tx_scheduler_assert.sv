@@ -63,6 +63,7 @@ module hfh_tx_scheduler_assert
     input hfh_ul_bf_done_t [NUM_PORTS-1:0] fr_sch_bf_done,
     input logic [UL_TICK_W-1:0] tick_q,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_PORTS-1:0][KEY_W-1:0] port_tick,
     input logic [CYCLE_W-1:0] local_cycle,
     input logic tu_hfh_rf_start,
     input logic [UL_TICK_W-1:0] sch_pk_tick,
@@ -313,7 +314,7 @@ module hfh_tx_scheduler_assert
         tu_hfh_rf_start
     );
 
-  // Tick of each BF done, kept by BF count
+  // Due tick of each BF done, kept by BF count
   logic [NUM_PORTS-1:0][(1 << END_W)-1:0][KEY_W-1:0] done_tick_q;
   logic [KEY_W-1:0] next_done_tick;
   logic [KEY_W-1:0] next_slack;
@@ -321,14 +322,14 @@ module hfh_tx_scheduler_assert
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (event_push[p]) begin
-        done_tick_q[p][fr_sch_bf_done[p].bf_count[END_W-1:0]] <= tick_q[KEY_W-1:0];
+        done_tick_q[p][fr_sch_bf_done[p].bf_count[END_W-1:0]] <= port_tick[p];
       end
     end
   end
 
   assign next_done_tick = (event_push[s3_pick.port]
                            && (fr_sch_bf_done[s3_pick.port].bf_count[END_W-1:0] == s3_next_end_q))
-                          ? tick_q[KEY_W-1:0] : done_tick_q[s3_pick.port][s3_next_end_q];
+                          ? port_tick[s3_pick.port] : done_tick_q[s3_pick.port][s3_next_end_q];
   assign next_slack = resolve_next_deadline - next_done_tick;
 
   // The done tick read back from the ring slot is the one recorded for that BF, unless a
@@ -414,6 +415,7 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .sch_fr_protect_count (sch_fr_protect_count),
     .fr_sch_bf_done       (fr_sch_bf_done),
     .tick_q               (tick_q),
+    .port_tick            (port_tick),
     .local_cycle          (tim_local_time.cycle),
     .tu_hfh_rf_start      (tu_hfh_rf_start),
     .sch_pk_tick          (sch_pk_tick),
@@ -422,4 +424,144 @@ bind hfh_tx_scheduler hfh_tx_scheduler_assert #(
     .resolve_next_deadline(resolve_next_deadline),
     .s3_next_tick         (u_pick.s3_next_tick),
     .resolve_next_stale   (resolve_next_stale)
+);
+
+// Due tick of every BF done against the local BF of its last beat.
+module hfh_ul_due_assert
+  import hfh_pkg::*;
+#(
+    parameter int unsigned DONE_FIFO_DEPTH = 4,
+    parameter int unsigned KEY_W = 9,
+    localparam int unsigned DONE_PTR_W = $clog2(DONE_FIFO_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic regs_ul_clear,
+    input logic tu_hfh_rf_start,
+    input logic [UL_TICK_W-1:0] tick_q,
+
+    // FRAMER DONE QUEUES
+    input logic [NUM_PORTS-1:0] done_push,
+    input logic [NUM_PORTS-1:0] beat_close,  // the push closes a BF at its last beat
+    input logic [NUM_PORTS-1:0][DONE_PTR_W-1:0] done_wr_ptr,
+    input logic [NUM_PORTS-1:0] done_pop,
+    input logic [NUM_PORTS-1:0][DONE_PTR_W-1:0] done_rd_ptr,
+
+    // SCHEDULER EVENTS
+    input logic [NUM_PORTS-1:0] event_push,
+    input logic [NUM_PORTS-1:0][KEY_W-1:0] port_tick
+);
+
+  localparam int unsigned PULSE_SPAN = 161;
+
+  typedef struct packed {
+    logic                 exact;
+    logic [UL_TICK_W-1:0] tick;   // local BF of the last beat
+    logic [31:0]          cycle;
+  } close_t;
+
+  logic   [31:0] cycle_q;
+  logic   [31:0] pulse_cycle_q       [2];
+  logic   [ 1:0] pulse_seen_q;
+  logic   [31:0] dense_cycle_q;  // third pulse within the span
+  logic          dense_seen_q;
+
+  // PULSE SPACING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q      <= '0;
+      pulse_seen_q <= '0;
+      dense_seen_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_q + 32'd1;
+      if (tu_hfh_rf_start) begin
+        pulse_cycle_q[0] <= cycle_q;
+        pulse_cycle_q[1] <= pulse_cycle_q[0];
+        pulse_seen_q     <= {pulse_seen_q[0], 1'b1};
+        if (pulse_seen_q[1] && (cycle_q - pulse_cycle_q[1] < 32'(PULSE_SPAN))) begin
+          dense_seen_q  <= 1'b1;
+          dense_cycle_q <= cycle_q;
+        end
+      end
+    end
+  end
+
+  // SHADOW OF THE DONE QUEUES
+  close_t [NUM_PORTS-1:0][DONE_FIFO_DEPTH-1:0] close_q;
+  close_t [NUM_PORTS-1:0]                      popped_q;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (done_push[p]) begin
+        close_q[p][done_wr_ptr[p]] <= '{exact: beat_close[p], tick: tick_q, cycle: cycle_q};
+      end
+      if (done_pop[p]) begin
+        popped_q[p] <= close_q[p][done_rd_ptr[p]];
+      end
+    end
+  end
+
+  // DUE TICK
+  // The judging is promised exact only while pulses keep to two in any 161 cycles
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [KEY_W-1:0] due_after;
+    logic             spaced;
+
+    assign due_after = port_tick[p] - popped_q[p].tick[KEY_W-1:0];
+    assign spaced = !dense_seen_q || (dense_cycle_q + 32'(PULSE_SPAN) < popped_q[p].cycle);
+
+    a_due_tick_of_last_beat :
+    assert property (@(posedge clk) disable iff (!rst_n || regs_ul_clear)
+      event_push[p] && popped_q[p].exact && spaced |-> (due_after <= KEY_W'('d1)))
+    else
+      $error(
+          "port %0d BF done due in tick %0d, last beat in local BF %0d",
+          p,
+          port_tick[p],
+          popped_q[p].tick[KEY_W-1:0]
+      );
+  end
+
+endmodule
+
+bind hfh_top hfh_ul_due_assert #(
+    .KEY_W(hfh_tx_scheduler_pkg::KEY_W)
+) u_ul_due_assert (
+    .clk(clk),
+    .rst_n(rst_n_sync),
+    .regs_ul_clear(regs_ul_clear),
+    .tu_hfh_rf_start(tu_hfh_rf_start),
+    .tick_q(u_tx_scheduler.tick_q),
+    .done_push({
+      g_rx_framer[3].u_rx_framer.done_push,
+      g_rx_framer[2].u_rx_framer.done_push,
+      g_rx_framer[1].u_rx_framer.done_push,
+      g_rx_framer[0].u_rx_framer.done_push
+    }),
+    .beat_close({
+      g_rx_framer[3].u_rx_framer.beat_close,
+      g_rx_framer[2].u_rx_framer.beat_close,
+      g_rx_framer[1].u_rx_framer.beat_close,
+      g_rx_framer[0].u_rx_framer.beat_close
+    }),
+    .done_wr_ptr({
+      g_rx_framer[3].u_rx_framer.done_wr_ptr_q,
+      g_rx_framer[2].u_rx_framer.done_wr_ptr_q,
+      g_rx_framer[1].u_rx_framer.done_wr_ptr_q,
+      g_rx_framer[0].u_rx_framer.done_wr_ptr_q
+    }),
+    .done_pop({
+      g_rx_framer[3].u_rx_framer.done_pop,
+      g_rx_framer[2].u_rx_framer.done_pop,
+      g_rx_framer[1].u_rx_framer.done_pop,
+      g_rx_framer[0].u_rx_framer.done_pop
+    }),
+    .done_rd_ptr({
+      g_rx_framer[3].u_rx_framer.done_rd_ptr_q,
+      g_rx_framer[2].u_rx_framer.done_rd_ptr_q,
+      g_rx_framer[1].u_rx_framer.done_rd_ptr_q,
+      g_rx_framer[0].u_rx_framer.done_rd_ptr_q
+    }),
+    .event_push(u_tx_scheduler.port_valid),
+    .port_tick(u_tx_scheduler.port_tick)
 );

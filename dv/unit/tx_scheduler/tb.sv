@@ -209,6 +209,7 @@ module tb;
     int unsigned z;
     int unsigned x;
     int unsigned rfn;
+    int unsigned due_tick;  // local BF of the last beat
   } bf_rec_t;
 
   int unsigned port_phase      [NUM_PORTS];
@@ -231,6 +232,8 @@ module tb;
   int unsigned bf_tick = 0;
   int unsigned done_spread = 0;  // BF done up to this many cycles after the window start
   int unsigned done_wait       [NUM_PORTS];  // cycles to a pending BF done, 0 when none
+  int unsigned done_lag = 0;  // BF done this many cycles after its last beat when set
+  int unsigned port_beat_tick  [NUM_PORTS];  // local BF of the pending BF's last beat
 
   function automatic int unsigned ring_of(input int unsigned p);
     return port_cfg[p].ul_ring_bfs;
@@ -246,11 +249,18 @@ module tb;
       bit done_now;
       done_valid[p] <= 1'b0;
 
-      // The last beat and the ring write can come late in the BF's window
+      // The last beat and the ring write can come late in the BF's window. Without a lag the
+      // last beat is taken to lie in the cycle before the done.
       done_now = 0;
       if (rst_n && port_running[p] && (local_time.cycle == CYCLE_W'(port_phase[p]))) begin
-        if (done_spread == 0) done_now = 1;
-        else done_wait[p] = 1 + ($urandom % done_spread);
+        if (done_lag != 0) begin
+          done_wait[p] = done_lag;
+          port_beat_tick[p] = tick + int'(local_bf_start);
+        end else if (done_spread == 0) begin
+          done_now = 1;
+        end else begin
+          done_wait[p] = 1 + ($urandom % done_spread);
+        end
       end else if (done_wait[p] != 0) begin
         done_wait[p]--;
         done_now = (done_wait[p] == 0) && rst_n && port_running[p];
@@ -276,6 +286,7 @@ module tb;
         r.z = port_z[p];
         r.x = port_x[p];
         r.rfn = port_rfn[p];
+        r.due_tick = (done_lag != 0) ? port_beat_tick[p] : tick + int'(local_bf_start);
         port_bfs[p][port_count[p]] = r;
         d.port = PORT_W'(p);
         d.good = r.good;
@@ -284,6 +295,7 @@ module tb;
         d.rfn = RFN_LOW_W'(port_rfn[p]);
         d.z = Z_W'(port_z[p]);
         d.x = X_W'(port_x[p]);
+        d.stamp = UL_STAMP_W'(r.due_tick);
         done[p] <= d;
         done_valid[p] <= 1'b1;
         ring_good[p][slot] <= r.good;
@@ -368,7 +380,7 @@ module tb;
           m.z = r.z;
           m.x = r.x;
           m.rfn = r.rfn;
-          m.deadline = tick + flow_cfg[f].budget;
+          m.deadline = port_bfs[p][done[p].bf_count].due_tick + flow_cfg[f].budget;
           flow_msgs[f].push_back(m);
           due_cycle[f].push_back(cycle);
           flow_start[f] = -1;
@@ -928,6 +940,31 @@ module tb;
     run_bfs(3);
     $display("%0d pulses, %0d local BF starts", pulses_sent, starts_seen - starts_before);
     if (pulses_sent != BF_CYCLES + 6) fail("pulses missing");
+  endtask
+
+  // Two pulses 1 to 10 cycles after a BF's last beat and before its done. Every BF ends a
+  // message, which is due in the local BF of that beat.
+  task automatic test_tick_resync_done();
+    setup_ports(1, 0);
+    port_phase[0] = 20 + $urandom % 40;
+    for (int f = 0; f < 8; f++) setup_flow(f, 0, 0, 1 + f % 3);
+    done_lag = 9 + $urandom % 3;
+    start_ports();
+    run_bfs(4);
+    for (int i = 0; i < 16; i++) begin
+      int unsigned first;
+      int unsigned second;
+      first  = 1 + $urandom % 9;
+      second = first + 1 + $urandom % (10 - first);
+      while (local_time.cycle != CYCLE_W'(port_phase[0])) @(negedge clk);
+      pulse_at(port_phase[0] + first);
+      pulse_at(second - first);
+      run_bfs(3);
+    end
+    drain();
+    final_checks(1);
+    if (pulses_sent != 32) fail($sformatf("%0d pulses sent", pulses_sent));
+    if (total_sent < 300) fail("too few messages sent");
   endtask
 
   // Messages piled up under stop leave in deadline order, ties to the lower flow
@@ -1624,6 +1661,7 @@ module tb;
     case (test_name)
       "basic": test_basic();
       "tick_resync": test_tick_resync();
+      "tick_resync_done": test_tick_resync_done();
       "edf_order": test_edf_order(0);
       "ties": test_edf_order(1);
       "drops": test_drops();
