@@ -158,9 +158,23 @@ about R BFs, and so within 64 breaks, of the port's newest BF.
 The scheduler's BF tick counts local BF starts. A local BF begins in every
 cycle 0 of local time and in the cycle of every ``tu_hfh_rf_start`` pulse
 after the lock. Local time shows an off-schedule pulse only from the next
-cycle, as cycle 1, and the scheduler therefore counts the pulse itself. It
-stamps due times with the registered count, the BF of the cycle before the
-BF-done event, which still lies in the BF of the last beat or the next one.
+cycle, as cycle 1, and the scheduler therefore counts the pulse itself.
+
+A message is due in the local BF of its last BF's last beat. The BF-done
+event reaches the scheduler 8 cycles after that beat when the BF's last rows
+take one pool write, and 9 when they take two (input register, row FIFO,
+pool queue, grant, three cycles to the write response, done count and output
+register). Every cycle that a row waits for its bank adds one. Two pulses in
+that time would move the registered count on by two, so the count alone does
+not give the due time. Each framer therefore keeps the low two bits of the
+registered count from the cycle after the last beat with the BF in its done
+queue (``sch_fr_tick``) and passes them on with the BF done. The scheduler
+subtracts the local BF starts since then, the difference of the low bits,
+from its count. The result is exact while at most three local BFs begin
+between the beat and the event. This holds because the event comes far less
+than 87 cycles after the beat, and such a window holds one start on schedule
+and the two pulses that the pulse rule allows. The cost is ten flops per port.
+
 The packetizer gets the count that includes the current cycle
 (``sch_pk_tick``). A beat taken in cycle 0 or in the cycle of a pulse thus
 belongs to the BF that begins there.

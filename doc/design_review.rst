@@ -818,6 +818,20 @@ specification.
      - scheduler ``tick_resync``, packetizer ``deadline_resync``,
        ``ul_tick_resync_start:1``, ``_middle:1``, ``_pair:1``, ``_mixed:2``,
        ``a_tick_local_bf``, ``a_tag_tick``
+   * - Two off-schedule pulses 3 and 7 cycles after the last beat of Z=111,
+       X=91 on port 1 (local BF 63) each began a local BF before the BF's
+       rows were written. The scheduler stamped the BF done, 9 cycles after
+       the beat, with local BF 65, so the messages of flows 22, 23 and 26
+       (``BUDGET`` 2) whose first bytes were taken in local BF 67 did not
+       count ``DEADLINE`` (``ul_tick_resync_pair:201``).
+     - medium
+     - Each framer keeps the low two bits of the scheduler's tick from the
+       cycle after a BF's last beat in its done queue and passes them with
+       the BF done (ten flops per port). The scheduler steps its tick back
+       by the local BF starts since the beat, so a message is due in the
+       local BF of its last beat.
+     - scheduler ``tick_resync_done``, framer unit tests,
+       ``ul_tick_resync_pair:201``, ``a_due_tick_of_last_beat``
    * - ``VLAN_ENABLE`` cleared while frame 502 was built with a tag. The
        packetizer placed the later headers and the frame end with the new
        header length, so flow 50's message at byte 674 was judged at the beat
