@@ -85,6 +85,9 @@ hfh_ul_packetizer_HOLD_MARGIN = 10
 # Reduced to 16 flows, four selection groups, with the head and mailbox RAMs,
 # the break RAMs, the event walk and the three pick stages at full size.
 hfh_tx_scheduler_PARAMS = FLOWS 16
+# At 40% the first detailed routing pass ended with 7,570 violations, most
+# of them end-of-line, spacing and shorts on M2, so the cells get more room.
+hfh_tx_scheduler_UTILIZATION = 30
 
 # The compressor has one block lane, so it is reduced in the sample and
 # mantissa widths it takes (8 to 11 bits), with the descriptor FIFO, bit
