@@ -334,7 +334,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The parser's unit test `inflight_renumber` ties `pb_rp_port_freeing` low, because its pool model never drops rows, so the withheld commits are tested at the top level only (`dl_renumber_inflight`, `dl_renumber_inflight_half`).
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
-- The swept position can fall 4 BFs behind the play position, one more than `doc/interface.rst` allows, and the page buffer checker's `a_swept_trails` then fires (`dl_buffer:18`). It is loaded only at the end of a sweep pass, from release positions copied when that pass began, so it can be two passes old. With 64 flows a pass takes 64 cycles plus one for each further page freed, 96 to 112 cycles when every flow crosses a page slot in the same BF, and the release position of the last port served is two BFs behind the play position for the first cycles of each BF. A message whose last byte lies up to a page slot below the early limit measured from P-3 can then count `EARLY`. The early window stays above 150 BFs and no sample is misplaced. Keeping the bound needs a fresher swept position than a whole pass gives, which is an architecture change.
+- The swept position can fall 4 BFs behind the play position, one more than `doc/interface.rst` allows, and the page buffer checker's `a_swept_trails` then fires in four full-load top-level tests (`dl_buffer:18`, `duplex_full_load:1`, `duplex_pool_burst:2` and `rx_rate_full_load:1`), which stop there, so their scoreboards no longer finish in CI. It is loaded only at the end of a sweep pass, from release positions copied when that pass began, so it can be two passes old. With 64 flows a pass takes 64 cycles plus one for each further page freed, 96 to 112 cycles when every flow crosses a page slot in the same BF, and the release position of the last port served is two BFs behind the play position for the first cycles of each BF. A message whose last byte lies up to a page slot below the early limit measured from P-3 can then count `EARLY`. The early window stays above 150 BFs and no sample is misplaced. Keeping the bound needs a fresher swept position than a whole pass gives, which is an architecture change.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - Two mutants are waived, the most allowed. M36 rests on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor) is killed by no test, `compressed_block_edges` included, and is not shown equivalent.
 - Coverage is not part of CI, because `dl_switch_move:27`, which simulates three radio frames (`doc/testplan.rst`, "Long tests"), needs about 890 s of CPU time in the coverage build against the runner's 900 s wall-clock limit per test. It takes 492 s in the plain build (CI run at 95558bb), and `comp_dl_switch:8` took 774 s of wall time in the coverage run at 402cfad.
