@@ -657,10 +657,11 @@ test fails.
      - as ``rx_rate_min_frames_three`` with the 60 flows on four option-3
        ports, flow f on port f / 16
      - 4 KB, not growing
-   * - ``rx_rate_random_groups`` (``dl``), seeds 1 to 5
+   * - ``rx_rate_random_groups`` (``dl``), seeds 1 to 5 and 301
      - each seed draws four ports at random options within 96 units, packed
-       or flexible, and 24 to 64 flows with random IDs, ports, w of 8 to 20,
-       k up to 12 and N of 1 to 16 (in half of the seeds k and N at most 2),
+       or flexible, with uplink rings of the smallest legal size, and 24 to
+       64 flows with random IDs, ports, w of 8 to 20, k up to 12 and N of 1
+       to 16 (in half of the seeds k and N at most 2),
        fewer when the ports are full or the flows' messages sent two to a
        frame would pass 90% of the line. In every local BF each message that
        falls 40 BFs ahead of its port's BF is sent, in random order, in

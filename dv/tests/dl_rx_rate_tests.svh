@@ -259,6 +259,11 @@ class dl_rx_rate_random_test extends dl_rx_rate_test;
     super.new(env, name, DL_RATE_RANDOM_GROUPS);
     draw = new(env.seed, 311);
     void'($value$plusargs("RX_BFS=%d", group_bfs));
+
+    // Rings of 24 BFs can end past page 136 at 96 units, because each port
+    // rounds up to whole pages, and the port enable is then refused. The
+    // uplink carries nothing here, so the smallest legal rings are used.
+    ring_least = 20;
   endfunction
 
   // Wire bytes of a message in a frame of two, half the header, preamble, FCS
