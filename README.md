@@ -90,9 +90,9 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Item | Target | Result | Measured by |
 |---|---|---|---|
 | Self-checking tests | all pass | `bash .ci/run` with an empty HOME on a clean clone at commit 7581a15 (8 cores, a synthesis and a layout run beside it) passed: lint 15 s, elab 20 s, tests 494 s with 662 passed and one listed known failure (the page buffer's `swept_reenable`), formal 16 s, mutants 142 s with all 48 unwaived rows killed. Later commits change documents, the frame buffer's layout configuration and two test classes that no test list names yet | `make test` |
-| Uplink latency, last sample in to first beat out | 3 us | 2,265.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,313.6 ns with the downlink at full load (`duplex_full_load`), 2,274.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,137.0 ns at w = 17, M = 16 and 1,529.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,250.7 ns and 1,631.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent). CI run at 95558bb | `make test` |
-| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 681 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load`), and 660 pages with the downlink alone (`dl_buffer`). CI run at 95558bb | `make test` |
-| Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates, however it is grouped into frames | 0 bytes for 10,000 back-to-back minimum frames of one message (`rx_rate_min_frames`) and of three messages from 60 flows, with flow f on port f mod 4 (`rx_rate_min_frames_three`) and on port f / 16 (`rx_rate_min_frames_three_map`), 0 bytes for 16 flows at N = 1 with one message per frame for 2,000 BFs (`rx_rate_sixteen_flows`), at most 18 bytes for five random legal configurations with random flow-to-port maps and frames of one to four messages and more, over 4,000 BFs each (`rx_rate_random_groups:1` to `:5`), and 0 bytes for four option-1 ports' control-word messages with IQ at the line rate behind (`rx_rate_cw_option1`), 10 bytes at Tcw = 128 (`rx_rate_cw`), 14 bytes for the full 96-unit load with the tunnel (`rx_rate_full_load`). Not at nominal rates: 416 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`). CI run at 95558bb | `make test` |
+| Uplink latency, last sample in to first beat out | 3 us | 2,259.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,268.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,131.0 ns at w = 17, M = 16 and 1,523.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,253.7 ns and 1,634.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent). CI run at eaf8b79. With the downlink at full load, 2,313.6 ns (`duplex_full_load`) in the CI run at 95558bb. That test stops on `a_swept_trails` at eaf8b79 (known issues) | `make test` |
+| Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 681 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load`), and 660 pages with the downlink alone (`dl_buffer`). CI run at 95558bb. Both tests stop on `a_swept_trails` at eaf8b79, and the swept position can trail the play position by one BF more than `doc/interface.rst` allows (known issues) | `make test` |
+| Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates, however it is grouped into frames | 0 bytes for 10,000 back-to-back minimum frames of one message (`rx_rate_min_frames`) and of three messages from 60 flows, with flow f on port f mod 4 (`rx_rate_min_frames_three`) and on port f / 16 (`rx_rate_min_frames_three_map`), 0 bytes for 16 flows at N = 1 with one message per frame for 2,000 BFs (`rx_rate_sixteen_flows`), at most 18 bytes for five random legal configurations with random flow-to-port maps and frames of one to four messages and more, over 4,000 BFs each (`rx_rate_random_groups:1` to `:5`), and 0 bytes for four option-1 ports' control-word messages with IQ at the line rate behind (`rx_rate_cw_option1`), 10 bytes at Tcw = 128 (`rx_rate_cw`). Not at nominal rates: 416 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`). CI run at eaf8b79. The full 96-unit load with the tunnel had 14 bytes (`rx_rate_full_load`) in the CI run at 95558bb, and the test stops on `a_swept_trails` at eaf8b79 (known issues) | `make test` |
 | Ring protection | no message sent with another BF's IQ | `mac_hfh_tx_tready` low for more than R BFs at options 1 and 10, every message compared bit for bit, no sequence skip, every drop counted (`ul_ring_protect_*`), and a bound checker ties every ring read to the BF count written there | `make test` |
 | Demapper rate | 8 BFs of messages within 696 cycles | 488 cycles for 64 flows of 180-bit containers (`budget`), 544 for 44 flows of 260-bit containers (`budget_pairs`, `budget_pairs_packed`) and 637 for the mixed budget (`budget_mixed`), at commit f0f0541 | `make test` |
 | Compression accuracy, 9-bit mantissas | EVM at most 1% | 0.389% (w = 12), 0.374% (w = 15, 16 and 20), 480 BFs compared per width with no sample differing from the Python block model, at commit a3efed9 | `make bfp-evm` |
@@ -139,19 +139,19 @@ states. Slack and
 TNS are in ps, TNS summed over both corners and all four checks (setup, hold,
 recovery and removal). The runs at 560fea7, df29986 and 86fa64d used
 `JOBS=2`, at most three at once, on an 8-core machine at a load average of
-about 11. The packetizer runs at b7144b3 and 84c4f98 used `JOBS=4` and the
-framer run at c776509 `JOBS=2`, beside a synthesis, other layouts and the
-testbench builds, at a load average of 5 to 12.
+about 11. The packetizer run at 1c6375a used `JOBS=4` and the framer run at
+eaf8b79 `JOBS=2`, beside another layout and test runs, at a load average of
+7 to 18. The packetizer's RTL has not changed since 1c6375a.
 
 | Unit | Floorplan | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hfh_cpri_tx_mapper` | 40% | +292.2 / +789.7 | +28.2 / +20.0 | +1,620.8 / +1,721.7 | +28.2 / +20.0 | 0 | 478.5 | 45.5% | 0 | 560fea7 | closed, 8.4 minutes, 1.8 GB |
 | `hfh_timing` | 40% | +1,119.3 / +1,489.7 | +13.0 / +12.0 | +1,264.9 / +1,546.6 | +13.0 / +12.0 | 0 | 785.1 | 43.5% | 0 | 86fa64d | closed, 8.9 minutes, 2.3 GB, with the held renumber pulse |
-| `hfh_cpri_rx_framer` | 40% | +885.0 / +1,555.6 | +7.7 / +10.7 | +1,335.6 / +1,573.5 | +15.4 / +13.0 | 0 | 1,760.6 | 42.5% | 0 | c776509 | closed, 20.7 minutes on `JOBS=2`, 4.5 GB, with the radio frame step at any BF start with a lower Z |
+| `hfh_cpri_rx_framer` | 40% | +934.8 / +1,502.1 | +6.1 / +9.4 | +1,217.1 / +1,502.1 | +8.0 / +12.7 | 0 | 1,772.7 | 42.4% | 0 | eaf8b79 | closed, 25.4 minutes on `JOBS=2`, 4.4 GB, with the tick stamp of each BF's last beat in the done queue |
 | `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,227.5 / +1,515.8 | +29.7 / +4.6 | +1,227.5 / +1,515.8 | +29.7 / +31.0 | 0 | 3,844.9 | 43.8% | 0 | df29986 | closed, 28.7 minutes, 5.3 GB. Hold is repaired with a 10 ps margin, because detailed routing repairs no hold and can take up to 4.6 ps of it at BC on the RAM write data from `fr_tn_cw` |
 | `hfh_cw_tunnel_dl` | 40%, 2 um halo | +658.5 / +1,447.6 | +17.7 / +5.1 | +1,334.6 / +1,556.8 | +17.7 / +18.4 | 0 | 7,372.2 (1,581.9 of standard cells) | 41.4% | 0 | df29986 | closed, 31.0 minutes, 7.1 GB |
 | `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB. `syn/pnr/config.mk` gives the reason for the floorplan |
-| `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them, hold repaired 10 ps past zero | +879.5 / +1,063.0 | +35.3 / +1.7 | +974.0 / +1,359.8 | +51.3 / +42.6 | 0 | 6,306.8 (3,063.7 of standard cells) | 26.3% | 0 | 84c4f98 | closed, 52.0 minutes on `JOBS=4`, 12.4 GB, 29,188 instances with 16 macros. The same floorplan without the hold margin (b7144b3) routed with no violation and met every check but hold at BC, where nine frame FIFO write data inputs from the realigner ended up to 3.6 ps short after detailed routing |
+| `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them, hold repaired 10 ps past zero | +920.4 / +1,044.3 | +31.2 / +1.2 | +1,056.7 / +1,401.3 | +32.9 / +25.3 | 0 | 6,306.0 (3,062.9 of standard cells) | 26.3% | 0 | 1c6375a | closed, 49.3 minutes on `JOBS=4`, 12.5 GB, 29,158 instances with 16 macros, with the four tick changes and the per-frame `VLAN_ENABLE`. The same floorplan without the hold margin (b7144b3) routed with no violation and met every check but hold at BC, where nine frame FIFO write data inputs from the realigner ended up to 3.6 ps short after detailed routing |
 | `hfh_playout` | | | | |  |  | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
 
 Reduced sizes, from `make pnr UNIT=<unit> BUILDS=default JOBS=2`, slack and
@@ -334,7 +334,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The parser's unit test `inflight_renumber` ties `pb_rp_port_freeing` low, because its pool model never drops rows, so the withheld commits are tested at the top level only (`dl_renumber_inflight`, `dl_renumber_inflight_half`).
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
-- The swept position can fall 4 BFs behind the play position, one more than `doc/interface.rst` allows, and the page buffer checker's `a_swept_trails` then fires in four full-load top-level tests (`dl_buffer:18`, `duplex_full_load:1`, `duplex_pool_burst:2` and `rx_rate_full_load:1`), which stop there, so their scoreboards no longer finish in CI. It is loaded only at the end of a sweep pass, from release positions copied when that pass began, so it can be two passes old. With 64 flows a pass takes 64 cycles plus one for each further page freed, 96 to 112 cycles when every flow crosses a page slot in the same BF, and the release position of the last port served is two BFs behind the play position for the first cycles of each BF. A message whose last byte lies up to a page slot below the early limit measured from P-3 can then count `EARLY`. The early window stays above 150 BFs and no sample is misplaced. Keeping the bound needs a fresher swept position than a whole pass gives, which is an architecture change.
+- The swept position trails the play position by more than the 3 BFs that `doc/interface.rst` allows. The page buffer checker's `a_swept_trails` stops four top-level tests on it (`dl_buffer:18`, `duplex_full_load:1`, `duplex_pool_burst:2` and `rx_rate_full_load:1`) and the page buffer unit's `random_pool`, so their scoreboards no longer finish in CI. The swept position is loaded only at the end of a sweep pass, from release positions copied when that pass began, so it is up to two passes old, and a pass takes 64 cycles plus one for each further page it frees. With every flow crossing a page slot in the same BF it trails by 4 BFs (`dl_buffer:18`). Run past the checker (`+verilator+error+limit+100000000`), `duplex_full_load:1` trails by up to 7 BFs and `duplex_pool_burst:301` by up to 18, falling one BF further behind per BF for about 14 BFs while page frees lengthen the passes. The early limit moves down with it, so a message up to that many BFs below the stated early limit can count `EARLY`, and the early window is shorter by as much. Those runs passed every other check, with no sample misplaced. Keeping the bound needs a fresher swept position or a faster sweep, which is an architecture change.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - Two mutants are waived, the most allowed. M36 rests on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor) is killed by no test, `compressed_block_edges` included, and is not shown equivalent.
 - Coverage is not part of CI, because `dl_switch_move:27`, which simulates three radio frames (`doc/testplan.rst`, "Long tests"), needs about 890 s of CPU time in the coverage build against the runner's 900 s wall-clock limit per test. It takes 492 s in the plain build (CI run at 95558bb), and `comp_dl_switch:8` took 774 s of wall time in the coverage run at 402cfad.
