@@ -102,7 +102,7 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 79,264 um2 at commit 8d02759 (57,646 of standard cells and 21,618 of macros outside the pool, 496,654 cells), 1,264 um2 over the budget (known issues). 79,677 um2 at 7581a15, before the port switch mend took the page buffer's keep-pages flags out | `make synth` |
 | Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,095 um2 of standard cells and 29,655 um2 of macros outside the pool, 667,825 cells, at commit 8d02759. The compression option: compressor 7,042 um2, and `hfh_dl_transmit` 15,961 um2 against 7,610 in the minimal build, so 15,393 um2 against the 12,000 target | `make synth` |
 | Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit 8d02759, no failing endpoint in either build: minimal build +768.9 ps and default build +742.3 ps, so both margins are met. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
-| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` at commit 560fea7, `hfh_cpri_rx_framer` at c776509, `hfh_timing` at 86fa64d, both control-word tunnel halves at df29986, `hfh_dl_frame_buffer` at 39625e1 and `hfh_ul_packetizer` at 84c4f98 (its RTL changed after), each with its reset release timed as recovery and removal. The reduced scheduler and register block and the compressor have no closed run, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
+| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` at commit 560fea7, `hfh_timing` at 86fa64d, `hfh_cw_tunnel_dl` at df29986, `hfh_dl_frame_buffer` at 39625e1, `hfh_ul_packetizer` at 1c6375a, `hfh_cpri_rx_framer` and the 16-flow `hfh_tx_scheduler` at eaf8b79, and `hfh_cw_tunnel_ul` at bce11a5, each with its reset release timed as recovery and removal. The reduced register block and compressor failed to close in two runs each, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 tests then listed as known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, as it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI run at 95558bb) | `make formal` |
@@ -139,47 +139,50 @@ states. Slack and
 TNS are in ps, TNS summed over both corners and all four checks (setup, hold,
 recovery and removal). The runs at 560fea7, df29986 and 86fa64d used
 `JOBS=2`, at most three at once, on an 8-core machine at a load average of
-about 11. The packetizer run at 1c6375a used `JOBS=4` and the framer run at
-eaf8b79 `JOBS=2`, beside another layout and test runs, at a load average of
-7 to 18. The packetizer's RTL has not changed since 1c6375a.
+about 11. The packetizer run at 1c6375a used `JOBS=4`, and the framer run at
+eaf8b79 and the uplink tunnel run at bce11a5 `JOBS=2`, beside another layout,
+a synthesis and test runs, at a load average of 5 to 18. No closed unit's
+RTL has changed since its run, apart from comments.
 
 | Unit | Floorplan | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hfh_cpri_tx_mapper` | 40% | +292.2 / +789.7 | +28.2 / +20.0 | +1,620.8 / +1,721.7 | +28.2 / +20.0 | 0 | 478.5 | 45.5% | 0 | 560fea7 | closed, 8.4 minutes, 1.8 GB |
 | `hfh_timing` | 40% | +1,119.3 / +1,489.7 | +13.0 / +12.0 | +1,264.9 / +1,546.6 | +13.0 / +12.0 | 0 | 785.1 | 43.5% | 0 | 86fa64d | closed, 8.9 minutes, 2.3 GB, with the held renumber pulse |
 | `hfh_cpri_rx_framer` | 40% | +934.8 / +1,502.1 | +6.1 / +9.4 | +1,217.1 / +1,502.1 | +8.0 / +12.7 | 0 | 1,772.7 | 42.4% | 0 | eaf8b79 | closed, 25.4 minutes on `JOBS=2`, 4.4 GB, with the tick stamp of each BF's last beat in the done queue |
-| `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,227.5 / +1,515.8 | +29.7 / +4.6 | +1,227.5 / +1,515.8 | +29.7 / +31.0 | 0 | 3,844.9 | 43.8% | 0 | df29986 | closed, 28.7 minutes, 5.3 GB. Hold is repaired with a 10 ps margin, because detailed routing repairs no hold and can take up to 4.6 ps of it at BC on the RAM write data from `fr_tn_cw` |
+| `hfh_cw_tunnel_ul` | 40%, 2 um halo | +1,070.7 / +1,426.0 | +23.3 / +1.0 | +1,070.7 / +1,426.0 | +32.2 / +28.3 | 0 | 3,838.4 (1,591.2 of standard cells) | 43.7% | 0 | bce11a5 | closed, 27.8 minutes on `JOBS=2`, 5.2 GB, with the framer's BF done carrying its tick stamp. Hold is repaired with a 10 ps margin, because detailed routing repairs no hold and can take up to 4.6 ps of it at BC on the RAM write data from `fr_tn_cw` |
 | `hfh_cw_tunnel_dl` | 40%, 2 um halo | +658.5 / +1,447.6 | +17.7 / +5.1 | +1,334.6 / +1,556.8 | +17.7 / +18.4 | 0 | 7,372.2 (1,581.9 of standard cells) | 41.4% | 0 | df29986 | closed, 31.0 minutes, 7.1 GB |
 | `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB. `syn/pnr/config.mk` gives the reason for the floorplan |
 | `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them, hold repaired 10 ps past zero | +920.4 / +1,044.3 | +31.2 / +1.2 | +1,056.7 / +1,401.3 | +32.9 / +25.3 | 0 | 6,306.0 (3,062.9 of standard cells) | 26.3% | 0 | 1c6375a | closed, 49.3 minutes on `JOBS=4`, 12.5 GB, 29,158 instances with 16 macros, with the four tick changes and the per-frame `VLAN_ENABLE`. The same floorplan without the hold margin (b7144b3) routed with no violation and met every check but hold at BC, where nine frame FIFO write data inputs from the realigner ended up to 3.6 ps short after detailed routing |
 | `hfh_playout` | | | | |  |  | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
 
-Reduced sizes, from `make pnr UNIT=<unit> BUILDS=default JOBS=2`, slack and
-TNS in ps as above. A unit past 40,000 cells in its unit-alone synthesis (the
-flow's synthesis step) is laid out at a reduced size set by its parameters in
+Reduced sizes, from `make pnr UNIT=<unit> BUILDS=default`, slack and TNS in
+ps as above. A unit past 40,000 cells in its unit-alone synthesis (the flow's
+synthesis step) is laid out at a reduced size set by its parameters in
 `syn/pnr/config.mk`. The parameters default to the full size, so `hfh_top`
-and every test are unchanged. The scheduler and register block runs at
-402cfad refer the port delays to the unit's own clock, and their slacks after
-global routing come from a timing query on the globally routed database at
-both corners. The compressor run at b28411e refers them to a virtual clock
-with 80 ps of latency, which the flow drops once it propagates the clocks, so
-its hold figures are not comparable with the others. None of these commits
-times the reset release, which was a false path on them.
+and every test are unchanged. The runs at 402cfad and b28411e do not time the
+reset release, which was a false path on them, and the compressor run at
+b28411e refers the port delays to a virtual clock with 80 ps of latency, which
+the flow drops once it propagates the clocks, so its hold figures are not
+comparable with the others. Slack of a run stopped after global routing comes
+from a timing query on the globally routed database at both corners. The
+scheduler run at eaf8b79 used `JOBS=4` beside the framer's layout and a CI
+run, the others `JOBS=2`.
 
-| Unit | Size | Floorplan | Setup WC / BC | Hold WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `hfh_tx_scheduler` | 16 flows, 26,366 cells (48,352 whole) | 40%, 2 um halo | +432.5 / +1,147.2 | +8.0 / +8.3 | 0 | 4,534.1 | 42.6% | 7,570 after the first pass | 402cfad | not closed. Slack after global routing. Detailed routing stopped for time at 20% of its second pass, 111 minutes into the run, at 8.5 GB |
-| `hfh_bfp_compress` | 8- to 11-bit samples and mantissas, 38,446 cells (60,995 whole) | 40% | +604.6 / +1,223.8 | -250.0 / -173.7 | -105,352 and -129,576 (hold, before repair) | | | | b28411e | earlier port delays, not closed. Slack after the clock tree, before hold repair. Repair met hold with 5,373 buffers (8.2% of the area), and routing was stopped at the end of the session |
-| `hfh_regs` | 8 flows, 4 global event sources, 37,791 cells (57,752 whole) | 40%, 2 um halo | +233.7 / +1,017.6 | +13.3 / +7.4 | 0 | 9,837.3 | 43.0% | | 402cfad | not closed. Slack after global routing, 48 minutes into the run, at 1.4 GB. Stopped for time at the start of detailed routing |
-| `hfh_ul_demapper` | whole, 65,380 cells | | | | | | | | | not laid out |
+| Unit | Size | Floorplan | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | TNS | Cell area (um2) | Utilization | DRC | Commit | Run |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hfh_tx_scheduler` | 16 flows, 26,840 cells | 30%, 2 um halo | +394.7 / +1,145.9 | +7.4 / +4.9 | +1,118.9 / +1,473.0 | +33.4 / +21.7 | 0 | 5,469.7 (3,499.1 of standard cells) | 32.0% | 0 | eaf8b79 | closed, 42.8 minutes, 11.7 GB, 31,935 instances |
+| `hfh_bfp_compress` | 8- to 11-bit samples and mantissas, 38,446 cells (60,995 whole) | 40% | +604.6 / +1,223.8 | -250.0 / -173.7 | | | -105,352 and -129,576 (hold, before repair) | | | | b28411e | earlier port delays, not closed. Slack after the clock tree, before hold repair. Repair met hold with 5,373 buffers (8.2% of the area), and routing was stopped unfinished |
+| `hfh_bfp_compress` | as above | 40% | | | | | | | | 1,457 when stopped | 34bcf87 | not closed. Detailed routing had brought its violations from 12,924 after the first pass down to 1,457, at about 12 GB, when the machine it ran on was shut down, so no routed timing was reported |
+| `hfh_regs` | 8 flows, 4 global event sources, 37,791 cells (57,752 whole) | 40%, 2 um halo | +233.7 / +1,017.6 | +13.3 / +7.4 | | | 0 | 9,837.3 | 43.0% | | 402cfad | not closed. Slack after global routing, 48 minutes into the run, at 1.4 GB. Stopped for time at the start of detailed routing |
+| `hfh_regs` | as above | 40%, 2 um halo | +90.0 / | | | | | | | | 84b8369 | not closed. Setup at the slow corner after global routing (+197.7 after the clock tree). The clock tree left 122 endpoints failing hold, repaired with 204 buffers, and global routing 5 more, repaired with 9. Stopped at the start of detailed routing for memory |
+| `hfh_ul_demapper` | whole, 65,380 cells | | | | | | | | | | | not laid out |
 
-The scheduler's clock tree left 117 endpoints failing hold by at most
-34.4 ps, the worst on the write data of the break RAM macros, and repair
-closed them with 170 buffers. After global routing the flow found no setup or
-hold violation. The closest hold paths run from `fr_sch_bf_done` into the
-break RAMs' write data. Detailed routing ended its first pass after 40 minutes
-with 7,570 violations, most of them end-of-line keep-out, spacing and shorts
-on M2, and was stopped for time in its second pass.
+The scheduler's clock tree left 85 endpoints failing hold, repaired with 110
+buffers, and global routing 28 more, repaired with 28. Detailed routing went
+from 7,875 violations after its first pass to none. The worst setup path at
+the slow corner runs through the unit without a register, from
+`fr_sch_ring_good` to `sch_fr_protect_count`, and the path from
+`tu_hfh_rf_start` into `sch_pk_tick` is timed with the same port delays.
 
 The register block has 23 macros and 48,338 instances after global routing.
 Its clock tree left 358 endpoints failing hold by at most 62.4 ps, the worst
@@ -313,12 +316,11 @@ netlist before placement, with ideal clocks and data pins only.
 
 - The minimal build misses its area budget with 79,264 um2 against 78,000 (`make synth` at 8d02759). The open cuts costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the largest being 368 and 229 um2 in the page buffer, do not close the gap together, and runs of unchanged RTL differ by up to about 180 um2 per unit.
 - The compression option takes 15,393 um2 of standard cells against a target of 12,000 (`make synth` at 8d02759), 7,042 in the compressor and 8,351 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
-- The page buffer, parser, register block and scheduler have never closed a layout, and their RTL changed after their last runs, so their reset release has no routed timing. The packetizer closed at 84c4f98 (`make pnr UNIT=hfh_ul_packetizer`, 52 minutes and 12.4 GB on four cores), before its per-frame `VLAN_ENABLE` flop and fourth tick counter, which have no layout run.
-- The reduced scheduler (16 flows) and register block (8 flows) met setup and hold at both corners after global routing at 402cfad, and their detailed routing was stopped for time. The register block needs about 13 GB to route, more than the 9 GB that one layout run may take here beside other builds, and halving its flows removes only about 1,900 cells.
-- The compressor has no layout run under the present port delays. Its run at b28411e, under a virtual clock with 80 ps of latency, needed 5,373 hold buffers and its routing was stopped unfinished.
-- The page buffer, parser and playout have no layout run, and the demapper has no reduced size that keeps every stage. The page buffer is still 77,703 cells at a quarter of its banks and pages, the parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, and the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter.
-- The block's pre-placement timing (`make synth`) leaves reset pins out, because the synchronized reset is still one unbuffered net there. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
-- The play position into the parser's stage-1 register through the swept position during a hold, the read of the scheduler's BF done tick file at the pick's second stage, the playout clear in the valid banks and the restart pulse through the page buffer are timed only before placement (`make synth` at 8d02759, +768.9 and +742.3 ps worst setup slack), because their units have no closed layout. The parser's numbering flags and the register block's uplink clear came after that synthesis.
+- The page buffer, parser, playout, demapper, register block and compressor have no closed layout, so their reset release and their paths have no routed timing. The page buffer, parser, playout and demapper have had no layout run, because they are beyond what the flow routes here (about 30,000 cells in an hour, and 18 GB for 60,000). The page buffer is still 77,703 cells at a quarter of its banks and pages, the parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter, and the demapper (65,380 cells) has no reduced size that keeps every stage.
+- The reduced register block (8 flows) did not close in two runs. At 402cfad it met setup and hold at both corners after global routing and was stopped for time at the start of detailed routing, and at 84b8369, with the reset release timed, it had +90.0 ps of setup at the slow corner after global routing and was stopped at the start of detailed routing for memory. It needs about 13 GB to route, and halving its flows removes only about 1,900 cells.
+- The reduced compressor did not close in two runs. At b28411e, under earlier port delays, it needed 5,373 hold buffers and its routing was stopped unfinished. At 34bcf87 detailed routing had brought its violations from 12,924 down to 1,457 when the machine it ran on was shut down, so it has no routed timing.
+- The block's pre-placement timing (`make synth`) leaves reset pins out, because before placement the synchronized reset is one unbuffered net. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
+- The play position into the parser's stage-1 register through the swept position during a hold, the playout clear in the valid banks and the restart pulse through the page buffer are timed only before placement (`make synth` at 8d02759, +768.9 and +742.3 ps worst setup slack), because their units have no closed layout. The parser's numbering flags and the register block's uplink clear came after that synthesis.
 - The restart pulse into the parser (`pb_rp_port_restart`) passes through the page buffer without a register, from the port registers and the renumber pulse, and the layout port delays were not revisited for it.
 - `ul_random:140` (not in the test list) configures no flow, because port 0 at option 1 is given more flows than fit and the generator stops, so the seed checks nothing. Mending the generator would change the stimulus of the listed seeds.
 - The playout unit testbench cannot tell a preparation dropped at a renumbering from one that ran, so it accepts up to the messages counted at the port's last BF start before the pulse as missing from `LOST`, and a fault that lost those counts when the preparation did run would pass it.
@@ -327,7 +329,6 @@ netlist before placement, with ideal clocks and data pins only.
 - The uplink model takes every message owed at `CTRL.UL_RESET` as either sent or discarded, so no top-level test would see a picked message lost at the clear. The register block's unit test `ul_clear_in_flight` and the checkers `a_picks_stop` and `a_clear_after_picks` cover it.
 - A renumbering a few cycles after a port began the last BF of its old numbering can find that BF's T+2 preparation still waiting when the new numbering's first BF starts. That preparation is dropped without a count, as `doc/interface.rst` states, and the playout checker's `a_keeps_up` exempts exactly that case.
 - An uplink table flip made before the port's first BFN load records the predicted radio frame number, which counts from 0, while messages after the load carry the radio's number. The pending-copy check compares the two as a signed 8-bit distance, so when their low bytes lie 128 or more apart, messages of the flip's radio frame or later take the old copy while it is pending. A load that jumps away from the prediction has the same effect. `ul_table_switch` passes because its numbers lie close to the count. Found by reading the RTL, no test.
-- `hfh_tx_scheduler` has a path without a register from `tu_hfh_rf_start` and the local cycle into its `sch_pk_tick` output, which its unit layout would time with both port delays, and no layout or timing run has been made on it.
 - The hardware does not refuse overlapping uplink rings, a ring of fewer than 20 BFs or one with R·m not a multiple of 32. These are software rules, and a checker asserts that enabled rings do not overlap.
 - At the full 96 units with every subchannel tunneled on four option-9 ports and uncompressed IQ, 60 of 64 control-word messages are dropped and counted (`cw_design_review`), because control-word messages use only the room that IQ leaves. With every flow compressed all 64 are sent.
 - The uplink tunnel reads one staged word per cycle, so a control-word message takes up to 64 cycles to hand over while the uplink stream waits behind it.
