@@ -337,7 +337,7 @@ netlist before placement, with ideal clocks and data pins only.
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
 - The swept position trails the play position by more than the 3 BFs that `doc/interface.rst` allows. The page buffer checker's `a_swept_trails` stops four top-level tests on it (`dl_buffer:18`, `duplex_full_load:1`, `duplex_pool_burst:2` and `rx_rate_full_load:1`) and the page buffer unit's `random_pool`, so their scoreboards no longer finish in CI. The swept position is loaded only at the end of a sweep pass, from release positions copied when that pass began, so it is up to two passes old, and a pass takes 64 cycles plus one for each further page it frees. With every flow crossing a page slot in the same BF it trails by 4 BFs (`dl_buffer:18`). Run past the checker (`+verilator+error+limit+100000000`), `duplex_full_load:1` trails by up to 7 BFs and `duplex_pool_burst:301` by up to 18, falling one BF further behind per BF for about 14 BFs while page frees lengthen the passes. The early limit moves down with it, so a message up to that many BFs below the stated early limit can count `EARLY`, and the early window is shorter by as much. Those runs passed every other check, with no sample misplaced. Keeping the bound needs a fresher swept position or a faster sweep, which is an architecture change.
 - The uplink scoreboard takes a message as due in the local BF of its last beat or the next one, as `doc/interface.rst` allows, so no top-level test would notice the due time move to the later BF. The scheduler's unit test `tick_resync_done` and the checker `a_due_tick_of_last_beat` cover the due stamp.
-- With the per-beat tag judging of the packetizer taken out on a copy, the top-level stall tests caught it only through the packetizer checker's `a_tag_within_tick`, and `ul_deadline_stall_bursts:2` and `ul_deadline_stall_slow:1` passed. Their scoreboards allow the one BF that the due time leaves open. The packetizer's unit tests `deadline_backlog`, `deadline_jitter` and `deadline_resync` fail on it.
+- With the per-beat tag judging of the packetizer taken out on a copy, the top-level stall tests caught it only through the packetizer checker's `a_tag_within_tick`, and `ul_deadline_stall_bursts:2` and `ul_deadline_stall_slow:1` passed. Their scoreboards allow the one BF that the due time leaves open. The packetizer's unit tests `deadline_backlog`, `deadline_jitter` and `deadline_resync` stop on the same checker.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
 - Two mutants are waived, the most allowed. M36 rests on a written argument, not an eqy or mcy proof, and M58 (a bit after a piece's second exponent byte in the decompressor) is killed by no test, `compressed_block_edges` included, and is not shown equivalent.
 - Coverage is not part of CI, because `dl_switch_move:27`, which simulates three radio frames (`doc/testplan.rst`, "Long tests"), needs about 890 s of CPU time in the coverage build against the runner's 900 s wall-clock limit per test. It takes 492 s in the plain build (CI run at 95558bb), and `comp_dl_switch:8` took 774 s of wall time in the coverage run at 402cfad.
