@@ -89,7 +89,7 @@ synth` and `make pnr` ran on the commits that their rows name.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone at commit bce11a5 passed: lint, elab, formal and mutants, and tests with 720 passed and the 7 listed known failures (`a_swept_trails` in four full-load top-level tests and three seeds of the page buffer's `random_pool`, known issues). Later commits change documents, layout figures and one test's uplink ring sizes (`rx_rate_random_groups`, with its seed 301 added) | `make test` |
+| Self-checking tests | all pass | `HOME=$(mktemp -d) bash .ci/run` on a clean clone at commit c5e7df4 (8 cores) passed: lint, elab, formal, mutants, and tests with 721 passed and the 7 listed known failures (`a_swept_trails` in four full-load top-level tests and three seeds of the page buffer's `random_pool`, known issues). Later commits change the README only | `make test` |
 | Uplink latency, last sample in to first beat out | 3 us | 2,259.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,268.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,131.0 ns at w = 17, M = 16 and 1,523.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,253.7 ns and 1,634.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent). CI run at eaf8b79. With the downlink at full load, 2,307.6 ns (`duplex_full_load:1`, which stops on `a_swept_trails` in CI, run past it at 9bce35e with `+verilator+error+limit+100000000`, every other check passing, known issues) | `make test` |
 | Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 681 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load:1`), and 660 pages with the downlink alone (`dl_buffer:18`). Both tests stop on `a_swept_trails` in CI, because the swept position trails the play position by more than `doc/interface.rst` allows (known issues). These figures are from runs past the checker at 9bce35e with `+verilator+error+limit+100000000`, in which every other check passed | `make test` |
 | Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates, however it is grouped into frames | 0 bytes for 10,000 back-to-back minimum frames of one message (`rx_rate_min_frames`) and of three messages from 60 flows, with flow f on port f mod 4 (`rx_rate_min_frames_three`) and on port f / 16 (`rx_rate_min_frames_three_map`), 0 bytes for 16 flows at N = 1 with one message per frame for 2,000 BFs (`rx_rate_sixteen_flows`), at most 18 bytes for five random legal configurations with random flow-to-port maps and frames of one to four messages and more, over 4,000 BFs each (`rx_rate_random_groups:1` to `:5`), and 0 bytes for four option-1 ports' control-word messages with IQ at the line rate behind (`rx_rate_cw_option1`), 10 bytes at Tcw = 128 (`rx_rate_cw`). Not at nominal rates: 416 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`). CI run at eaf8b79. 14 bytes for the full 96-unit load with the tunnel (`rx_rate_full_load:1`, which stops on `a_swept_trails` in CI, run past it at 9bce35e as above) | `make test` |
@@ -105,10 +105,10 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` at commit 560fea7, `hfh_timing` at 86fa64d, `hfh_cw_tunnel_dl` at df29986, `hfh_dl_frame_buffer` at 39625e1, `hfh_ul_packetizer` at 1c6375a, `hfh_cpri_rx_framer` and the 16-flow `hfh_tx_scheduler` at eaf8b79, and `hfh_cw_tunnel_ul` at bce11a5, each with its reset release timed as recovery and removal. The reduced register block and compressor failed to close in two runs each, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 tests then listed as known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, as it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
-| Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI run at bce11a5) | `make formal` |
+| Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI runs at bce11a5 and c5e7df4) | `make formal` |
 | Downlink ring protocol | model-checked | 692,960 states without error in 201 s on two threads at a load average of about 20 (129 s of CPU time for `make model` in all), and all four variants give their counterexample: the two that restore a rejected rule, a check copy that misses the sweep's clear and a commit judged against the play position before the BF began. With the parser's query in a step apart from its write, 7,332,636 states without error in 1,028 s (`make -C model query-apart`, outside `make model` for its time). Model of commit 5455b11, which has the valid banks' check copy and the check after the play position moves | `make model` |
-| Mutants | 30, at most two waived | 50 rows, every unit with at least three: 48 killed, M36 and M58 waived, each with its reason in the table (CI run at bce11a5) | `make mutants` |
-| CI time | 90 minutes on two cores | 31.2 minutes in its steps with `taskset -c 0,1` on a clean clone at bce11a5 (lint 15 s, elab 23 s, tests 1,461 s, formal 14 s, mutants 361 s), without coverage, while layouts, syntheses and test runs of other work used the other six cores. On eight cores at eaf8b79, beside two layouts: lint 14 s, elab 19 s, tests 634 s, formal 13 s, mutants 171 s | `bash .ci/run` |
+| Mutants | 30, at most two waived | 50 rows, every unit with at least three: 48 killed, M36 and M58 waived, each with its reason in the table (CI runs at bce11a5 and c5e7df4) | `make mutants` |
+| CI time | 90 minutes on two cores | 31.2 minutes in its steps with `taskset -c 0,1` on a clean clone at bce11a5 (lint 15 s, elab 23 s, tests 1,461 s, formal 14 s, mutants 361 s), without coverage, while layouts, syntheses and test runs of other work used the other six cores. Commits after bce11a5 add one test seed. On eight cores at c5e7df4: lint 15 s, elab 19 s, tests 533 s, formal 18 s and mutants 149 s, 12.2 minutes | `bash .ci/run` |
 
 Area per unit from `make synth`, both builds at commit 74fab57 (unit
 boundaries kept, standard-cell and macro area in um2, and flop counts):
