@@ -308,9 +308,10 @@ module hfh_page_buffer
   end
 
   // MAP OPERATIONS
-  // Flushes come first, then the sweep, then parser writes.
-  assign flush_map_ready = map_op_ready;
-  assign sweep_map_ready = map_op_ready && !flush_map_valid;
+  // The sweep comes first, so that a flush never holds up the swept position,
+  // then flushes, then parser writes.
+  assign sweep_map_ready = map_op_ready;
+  assign flush_map_ready = map_op_ready && !sweep_map_valid;
   assign pb_rp_wr_ready  = map_op_ready && !flush_map_valid && !sweep_map_valid &&
       (queue_count[CLIENT_PARSER] < 3'(DEEP_DEPTH));
   assign parser_accept = rp_pb_wr_valid && pb_rp_wr_ready;
@@ -319,11 +320,11 @@ module hfh_page_buffer
     map_op_valid = flush_map_valid || sweep_map_valid || rp_pb_wr_valid;
     map_op_alloc = 1'b0;
     map_op_drop  = 1'b0;
-    map_op_entry = flush_map_entry;
-    if (flush_map_valid) begin
-      map_op_entry = flush_map_entry;
-    end else if (sweep_map_valid) begin
+    map_op_entry = sweep_map_entry;
+    if (sweep_map_valid) begin
       map_op_entry = sweep_map_entry;
+    end else if (flush_map_valid) begin
+      map_op_entry = flush_map_entry;
     end else begin
       map_op_alloc = 1'b1;
       map_op_drop  = flow_busy[rp_pb_wr.addr.flow] || !regs_dl_flow_ctl[rp_pb_wr.addr.flow].enable;

@@ -62,15 +62,23 @@ module hfh_pool_sweep
   logic [21:0] fetch_byte;  // only the page slot bits are used
   /* verilator lint_on UNUSEDSIGNAL */
   logic [21:0] fetch_ring_bytes;
-  hfh_bf_pos_t [NUM_PORTS-1:0] snapshot;  // release positions of the pass being computed
-  hfh_bf_pos_t [NUM_PORTS-1:0] pass_pos;  // release positions of the pass being swept
+  // The flows are swept in GROUPS groups, and the release position's X is
+  // copied as each group's first flow takes its target
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned IN_GROUP_W = FLOW_W - GROUP_W;
+  logic [GROUPS-1:0][NUM_PORTS-1:0][X_W-1:0] group_x;  // at the group's last target
+  logic [NUM_PORTS-1:0][X_W-1:0] lap_x;  // group_x of the group now starting, one lap old
+  logic group_compute;  // first flow of a group takes its target
+  logic group_take;  // first flow of a group enters the sweep
+  logic [GROUP_W-1:0] compute_group;
   logic snapshot_take;
   logic pass_start;
+  logic [NUM_PORTS-1:0] rolling;  // a whole lap swept since the hold ended
   logic [NUM_PORTS-1:0] holding;  // flows held until a pass takes a target for them
   logic [NUM_PORTS-1:0] settled;  // the pass being computed holds that target
   logic [NUM_PORTS-1:0] following;  // swept position taken from the play position
   logic [NUM_PORTS-1:0] release_new;  // release position under the new numbering
-  logic pass_end;
   hfh_bf_pos_t [NUM_PORTS-1:0] swept_q;
   hfh_bf_pos_t [NUM_PORTS-1:0] play_behind;  // play position less 3 BFs, within its hyperframe
   logic [NUM_FLOWS-1:0] held;
@@ -154,6 +162,9 @@ module hfh_pool_sweep
   end
 
   assign port_held     = holding;
+  assign group_compute = compute && (fetch_flow[IN_GROUP_W-1:0] == '0);
+  assign compute_group = fetch_flow[FLOW_W-1-:GROUP_W];
+  assign group_take    = take && computed_valid && (computed.flow[IN_GROUP_W-1:0] == '0);
   assign snapshot_take = compute && (fetch_flow == '0);
   assign pass_start    = take && computed_valid && (computed.flow == '0);
 
@@ -179,10 +190,12 @@ module hfh_pool_sweep
   end
 
   // TARGETS
-  // Flow 0 opens a pass and takes a fresh snapshot of the release positions.
+  // Each flow takes its port's release position of the cycle its target is
+  // computed. Within a numbering the release position never moves back, so
+  // every target of a group lies at or past the group's copy.
   assign fetch_port       = regs_dl_flow_ctl[fetch_flow].port;
   assign fetch_n_log2     = regs_dl_flow_ctl[fetch_flow].n_log2;
-  assign fetch_x          = (fetch_flow == '0) ? release_pos[fetch_port].x : snapshot[fetch_port].x;
+  assign fetch_x          = release_pos[fetch_port].x;
   assign fetch_slot       = fetch_x >> fetch_n_log2;
   assign fetch_byte       = 22'(fetch_slot) * 22'(fmt.slot_bytes);
   assign fetch_ring_bytes = (22'(fmt.slot_bytes) << 8) >> fetch_n_log2;
@@ -190,14 +203,25 @@ module hfh_pool_sweep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       computed_valid <= 1'b0;
-      snapshot       <= '0;
     end else if (compute) begin
       computed_valid <= 1'b1;
-      if (fetch_flow == '0) begin
-        snapshot <= release_pos;
-      end
     end else if (take) begin
       computed_valid <= 1'b0;
+    end
+  end
+
+  // A group's first flow takes the group's copy of a lap ago out before its
+  // own copy replaces it. The next group's first target is computed only
+  // after this flow enters the sweep, so the copy out waits there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_x <= '0;
+      lap_x   <= '0;
+    end else if (group_compute) begin
+      lap_x <= group_x[compute_group];
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        group_x[compute_group][port] <= release_pos[port].x;
+      end
     end
   end
 
@@ -213,29 +237,60 @@ module hfh_pool_sweep
     end
   end
 
-  // PASS BOOKKEEPING
-  assign pass_end = sweeping_valid && done && (sweeping.flow == FLOW_W'(NUM_FLOWS - 1));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweeping_valid <= 1'b0;
-      pass_pos       <= '0;
     end else if (take) begin
       sweeping_valid <= computed_valid;
-      if (pass_start) begin
-        pass_pos <= snapshot;
-      end
     end
   end
 
   // SWEPT POSITION
+  // When a group's first flow enters the sweep, the flows of the groups before
+  // it have been swept in this lap and those from it on in the last lap, each
+  // to a target at or past the group's copy of a lap ago, so that copy becomes
+  // the swept position. The position is at most one lap and one group old, and
+  // a lap takes one cycle a flow and one a page freed past the first, with the
+  // sweep first on the page map.
   // A held port's rings hold only messages committed since its flush, and no
   // cursor of them runs, so the swept position follows the play position from
   // the cycle after the hold starts.
   // The target that restarts them is the release position copied at settling,
   // which is at most 2 BFs behind the play position in its hyperframe, so the
-  // swept position never passes a restarted cursor. Passes that began before
-  // the settling carry old positions and are not taken.
+  // swept position never passes a restarted cursor. Copies taken before the
+  // settling carry old positions, so the swept position stays at the settling
+  // copy until the lap after the hold has ended has begun.
+  // Only X is copied. The swept position moves forward by less than a
+  // hyperframe, so a smaller X lies in the next hyperframe.
+  function automatic hfh_bf_pos_t swept_next(input hfh_bf_pos_t pos, input logic [X_W-1:0] x);
+    hfh_bf_pos_t result;
+    result   = pos;
+    result.x = x;
+    if (x < pos.x) begin
+      if (pos.z == Z_W'(Z_COUNT - 1)) begin
+        result.z   = '0;
+        result.rfn = pos.rfn + 1'b1;
+      end else begin
+        result.z = pos.z + 1'b1;
+      end
+    end
+    swept_next = result;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rolling <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (hold_start[port]) begin
+          rolling[port] <= 1'b0;
+        end else if (pass_start && !holding[port]) begin
+          rolling[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       following[port] = holding[port] && !settled[port];
@@ -252,8 +307,9 @@ module hfh_pool_sweep
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (snapshot_take && following[port] && release_new[port]) begin
           swept_q[port] <= release_pos[port];
-        end else if (pass_end && !holding[port]) begin
-          swept_q[port] <= pass_pos[port];
+        end else if (group_take && !holding[port] && !hold_start[port] &&
+                     (rolling[port] || pass_start)) begin
+          swept_q[port] <= swept_next(swept_q[port], lap_x[port]);
         end
       end
     end

@@ -35,6 +35,7 @@ module hfh_page_buffer_assert
     input logic [MAP_W:0] flush_map_size,
     input logic [MAP_W-1:0] flush_map_base,
     input logic flush_map_valid,
+    input logic flush_map_ready,
     input logic [MAP_W:0] flush_entry_index,
     input logic sweep_visit,  // first cycle of an active visit of a flow
     input logic [FLOW_W-1:0] sweep_flow,
@@ -42,6 +43,13 @@ module hfh_page_buffer_assert
     input logic [MSG_SLOT_W-1:0] sweep_cursor_slot,
     input logic [MSG_SLOT_W-1:0] sweep_target_slot,
     input logic [MSG_SLOT_W:0] sweep_ring_slots,
+    input logic sweep_lap_start,  // flow 0 enters the sweep
+    input logic sweep_compute,  // a flow's target is computed from its port's release position
+    input logic [FLOW_W-1:0] sweep_compute_flow,
+    input logic sweep_take,  // the computed target enters the sweep
+    input logic sweep_reached,  // the flow being swept has its cursor at its target
+    input logic [NUM_FLOWS-1:0] sweep_cursor_runs,
+    input hfh_bf_pos_t [NUM_PORTS-1:0] pl_pb_release_pos,
     input logic [NUM_PORTS-1:0] fr_pb_wr_valid,
     input logic [NUM_PORTS-1:0] pb_fr_wr_ready,
     input hfh_pool_wr_t [NUM_PORTS-1:0] fr_pb_wr,
@@ -216,7 +224,8 @@ module hfh_page_buffer_assert
 
   // FLUSH BOUND
   // A walk takes at most max(MAP_SIZE + 2, 9) cycles besides those it waits for the counter
-  // queue, and the next pending flow is walked at most three cycles after a walk ends.
+  // queue or for the sweep's frees at the page map, and the next pending flow is walked at
+  // most three cycles after a walk ends.
   logic [MAP_W+1:0] flush_walk_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,7 +233,7 @@ module hfh_page_buffer_assert
       flush_walk_cycles <= '0;
     end else if (flush_start) begin
       flush_walk_cycles <= (MAP_W + 2)'(1);
-    end else if (flush_walk_valid && !flush_stall) begin
+    end else if (flush_walk_valid && !flush_stall && !(flush_map_valid && !flush_map_ready)) begin
       flush_walk_cycles <= flush_walk_cycles + 1'b1;
     end
   end
@@ -572,6 +581,48 @@ module hfh_page_buffer_assert
     end
   end
 
+  // The largest trail seen outside holds where the bound is checked, for the test log
+  int unsigned swept_trail_max;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swept_trail_max <= 0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (play_paced[port] && !play_leap[port] && !port_restart[port] &&
+            !sweep_following[port] && ((play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS) < 256 &&
+            ((play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS) >
+            swept_trail_max) begin
+          swept_trail_max <= (play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS;
+        end
+      end
+    end
+  end
+
+  // The longest sweep lap outside downlink resets, from one start of flow 0 to the next
+  int unsigned sweep_lap_cycles;
+  int unsigned sweep_lap_max;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_lap_cycles <= 0;
+      sweep_lap_max    <= 0;
+    end else if (busy) begin
+      sweep_lap_cycles <= 0;
+    end else if (sweep_lap_start) begin
+      sweep_lap_cycles <= 1;
+      if (sweep_lap_cycles > sweep_lap_max) begin
+        sweep_lap_max <= sweep_lap_cycles;
+      end
+    end else if (sweep_lap_cycles != 0) begin
+      sweep_lap_cycles <= sweep_lap_cycles + 1;
+    end
+  end
+
+  final begin
+    $display("METRIC pb_swept_trail_max=%0d pb_sweep_lap_max=%0d", swept_trail_max, sweep_lap_max);
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_swept_trails
     a_swept_trails :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -583,6 +634,51 @@ module hfh_page_buffer_assert
 
   a_nopage_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) pb_rp_wr_nopage |-> pb_rp_wr_done);
+
+  // SWEPT POSITION NEVER PAST A CURSOR
+  // Each flow's target is the release position of its port in the cycle the
+  // target is computed. A flow whose cursor has reached its target has freed
+  // every page and cleared every valid bit before it, so the swept position of
+  // a port that is not held may not lie past it.
+  hfh_bf_pos_t computed_target;
+  hfh_bf_pos_t sweeping_target;
+  hfh_bf_pos_t reached_target[NUM_FLOWS];
+  logic [NUM_FLOWS-1:0] target_reached;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_reached <= '0;
+    end else begin
+      if (sweep_compute) begin
+        computed_target <= pl_pb_release_pos[regs_dl_flow_ctl[sweep_compute_flow].port];
+      end
+      if (sweep_take) begin
+        sweeping_target <= computed_target;
+      end
+      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+        if (!sweep_cursor_runs[flow]) begin
+          target_reached[flow] <= 1'b0;
+        end
+      end
+      if (sweep_reached) begin
+        target_reached[sweep_flow] <= 1'b1;
+        reached_target[sweep_flow] <= sweeping_target;
+      end
+    end
+  end
+
+  for (genvar flow = 0; flow < NUM_FLOWS; flow++) begin : g_swept_cursor
+    a_swept_behind_cursor :
+    assert property (@(posedge clk) disable iff (!rst_n || busy)
+        target_reached[flow] && sweep_cursor_runs[flow] &&
+        !sweep_port_held[regs_dl_flow_ctl[flow].port] |->
+        ((linear_position(reached_target[flow]) + PLAY_POSITIONS -
+          linear_position(pb_rp_swept_pos[regs_dl_flow_ctl[flow].port])) % PLAY_POSITIONS) <
+        PLAY_POSITIONS / 2)
+    else $error("flow %0d cursor at BF %0d behind the swept position BF %0d", flow,
+                linear_position(reached_target[flow]),
+                linear_position(pb_rp_swept_pos[regs_dl_flow_ctl[flow].port]));
+  end
 
   // PLAYED VALID BITS
   // A bit that a playout check found set for a message already begun must be
@@ -730,6 +826,7 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .flush_map_size(u_flush.map_size),
     .flush_map_base(u_flush.map_base),
     .flush_map_valid(flush_map_valid),
+    .flush_map_ready(flush_map_ready),
     .flush_entry_index(u_flush.entry_index),
     .sweep_visit(u_sweep.cursor_fresh && u_sweep.active),
     .sweep_flow(u_sweep.sweeping.flow),
@@ -737,6 +834,13 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .sweep_cursor_slot(u_sweep.slot),
     .sweep_target_slot(u_sweep.sweeping.slot),
     .sweep_ring_slots(u_sweep.sweeping.ring_slots),
+    .sweep_lap_start(u_sweep.pass_start),
+    .sweep_compute(u_sweep.compute),
+    .sweep_compute_flow(u_sweep.fetch_flow),
+    .sweep_take(u_sweep.take && u_sweep.computed_valid),
+    .sweep_reached(u_sweep.sweeping_valid && u_sweep.active && u_sweep.done),
+    .sweep_cursor_runs(u_sweep.started),
+    .pl_pb_release_pos(pl_pb_release_pos),
     .fr_pb_wr_valid(fr_pb_wr_valid),
     .pb_fr_wr_ready(pb_fr_wr_ready),
     .fr_pb_wr(fr_pb_wr),
