@@ -443,20 +443,22 @@ population count. The flow's ``LOST`` count then goes to the counters as one
 event that carries the number, in the last cycle of the walk. The next flow's
 format is read during the walk, so the walks follow each other without a gap.
 
-A walk takes max(``MAP_SIZE`` + 2, 9) cycles. The four clears take four
+A walk takes max(``MAP_SIZE`` + 2, 9) cycles, and one more for each cycle in
+which the sweep takes the page map while the walk has a free to send. The four clears take four
 cycles, the last answer comes three cycles after its clear, the count takes
 one more and the walk ends in the cycle after. The page map decides a free two
 cycles after taking it, and the walk waits for the decision on its last free,
 so that the free page count is up to date when ``FLOW_BUSY`` falls.
 ``FLOW_BUSY`` is set in the cycle after the pulse, and the first walk begins
 three cycles later. A flush of n flows is therefore done within 3 + Σ
-max(``MAP_SIZE`` + 2, 9) cycles, plus any cycles in which a walk has finished
-while the counter queue, which holds two events, is still full with earlier
+max(``MAP_SIZE`` + 2, 9) cycles, plus the sweep's frees meanwhile, plus any
+cycles in which a walk has finished while the counter queue, which holds two events, is still full with earlier
 flows' events that wait for the ``LOST`` counter RAM. For 64 flows with
 ``MAP_SIZE`` of 7 or less that is 579 cycles (6.7 BFs), and for any layout of
 regions that do not overlap, which then hold at most 2,048 entries in all, it
-is at most 2,627 cycles (30.2 BFs). The checker asserts both parts, the walk
-length (``a_flush_walk_bound``) and the start of the next walk within three
+is at most 2,627 cycles (30.2 BFs), each before the sweep's frees. The
+checker asserts both parts, the walk length without the cycles the sweep
+takes (``a_flush_walk_bound``) and the start of the next walk within three
 cycles (``a_flush_next_walk``). In ``dl_renumber_inflight_resync`` (56 flows
 of ``MAP_SIZE`` 4, a resynchronization every 80 BFs) the test reads
 ``FLOW_BUSY`` clear 546 cycles after every pulse, against a bound of 507
@@ -468,8 +470,8 @@ event per lost message takes about 141 cycles per flow in
 than the 80 BFs between the pulses). Only 22 of them are fixed steps: two for
 the pick and the format read, four page frees (``MAP_SIZE`` 4) and four
 cycles per valid word for the clear, its answer and the count. The flush
-ranks first at the page map and at the valid banks, so the parser and the
-playout cost it nothing. The other 119 or so go to about 30 lost messages per
+ranks first at the valid banks and second at the page map, after the sweep's
+frees, so the parser and the playout cost it nothing. The other 119 or so go to about 30 lost messages per
 flow, counted one event at a time through a one-entry queue on the ``LOST``
 RAM, which serves the playout's own ``LOST`` events first, while the playout
 counts every message of the busy flows as lost.
@@ -513,6 +515,52 @@ with its enable and 0.2 um2 per full adder:
      - a walk already clears 64 slots per access, and the map frees take at
        least as long
 
+Swept position
+~~~~~~~~~~~~~~
+
+The parser's early check reads each port's swept position F, the BF before
+which every flow of the port has freed its pages and cleared its valid bits.
+F must trail the play position P by at most 3 BFs in every cycle. The
+release position trails P by one BF while the playout prepares BF T+2, so F
+may lag the release position by two BF starts, which a copy of the release
+position stays within for 174 cycles at least.
+
+The sweep visits the 64 flows in order, lap after lap. Each flow takes as
+its target its port's release position in the cycle its target is computed.
+The flows form eight groups of eight. When a group's first target is
+computed, the sweep copies the X of every port's release position for the
+group, and takes out the group's copy of the lap before. When that flow
+enters the sweep, the flows of the groups before it have been swept in this
+lap and the others in the last lap, all to targets at or past that old copy,
+so the copy becomes F. F is therefore at most one lap, one group and three
+cycles of pipeline old. Only X is kept, because F moves forward by less than
+a hyperframe between two copies, and a smaller X than F's lies in the next
+hyperframe.
+
+A flow takes one cycle, and one more for each page that it frees past the
+first, because its valid-bit clear goes out beside its first free. Waits at a
+valid bank add to that. The sweep ranks first at the page map, above
+flushes and parser writes, so a flush walk of up to 2,048 entries never
+holds it. F is within the bound as long as a lap takes at most 152 cycles
+(1.125 laps and three cycles within 174). The regions of all flows hold at
+most 2,048 entries, and at N = 8 a step of the release position by one
+message slot passes a 32nd of a ring, so the flows free at most 64 pages in a
+lap besides one each where a slot straddles a page slot. That gives
+128 cycles with every flow crossing two pages in one lap, which
+``dl_buffer:18`` and ``duplex_full_load:1`` reach (``make test``), and leaves 24 cycles for
+waits at the valid banks, where a sweep clear ranks below flushes, playout
+clears and commits of its bank.
+
+Eight groups cost 256 flops for the copies and 32 for the copy taken out,
+against 192 for the two full copies that the sweep kept before, which loaded
+F once per pass from a copy taken at the pass start. That F was up to two
+passes old and trailed P by up to 18 BFs in pool bursts, because every page
+freed lengthened a pass and a flush held the sweep off the page map while it
+walked. The page buffer checker asserts the bound in every cycle
+(``a_swept_trails``), that F never lies past a flow whose cursor has reached
+its target (``a_swept_behind_cursor``), and prints the largest trail outside
+holds and the longest lap of each test.
+
 Sweep after a renumbering
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -525,19 +573,18 @@ is one cycle off). The page buffer sends the pulse to the parser as
 its pages, clears its valid bits and its sweep cursor, and the sweep restarts
 the cursor at the flow's target on its next visit.
 
-The targets of a pass come from the release positions that the sweep copies
-when flow 0 opens the pass. A flush ends inside a pass, and the release
-position can stay in the old numbering while a preparation begun before the
-restart runs. Restarted from an old target, a cursor that then meets a jump
+A flow's target comes from the release position of the cycle its target is
+computed. A flush ends inside a lap, and the release position can stay in the
+old numbering while a preparation begun before the restart runs. Restarted from an old target, a cursor that then meets a jump
 back would make the next pass free the ring from the old position round to
 the new one, over pages that messages checked after the flush have written
 and committed.
 
 The sweep therefore holds every flow of a restarted port from the cycle after
-the pulse. A held flow is neither swept nor restarted. The hold ends with the
-first pass whose copy is taken once the port's release position is in the
-numbering of the play position, which we take to be so when both of these
-hold:
+the pulse. A held flow is neither swept nor restarted. The hold ends when flow 0
+enters the sweep after its target was computed once the port's release
+position is in the numbering of the play position, which we take to be so
+when both of these hold:
 
 - the play position's X differs from its X in the pulse cycle, which the
   flush keeps for its ``LOST`` count, and
@@ -563,9 +610,10 @@ so nothing is committed against that play position.
 
 While the hold waits for the copy, the swept position is the play position
 less three BFs, or the start of its hyperframe when X is below three. With
-the copy it becomes the copied release position, the target at which the
-held flows restart, so it never lies beyond a cursor. Passes that began
-before the copy do not load it. The page buffer checker asserts that every
+the copy it becomes the copied release position, at or behind every target
+at which the held flows restart, so it never lies beyond a cursor. Group
+copies taken before it carry old positions, so the swept position stays at
+it until flow 0 enters the sweep in the next lap. The page buffer checker asserts that every
 restart holds the port from the next cycle (``a_restart_holds``), that a held
 port's swept position follows the play position as above
 (``a_held_swept_follows``), that the swept position never lies ahead of

@@ -532,7 +532,8 @@ case fails on the RTL before its fix.
        number, its page frees and valid clears go out together, and the next
        flow's format is read during the walk. A walk takes
        max(``MAP_SIZE`` + 2, 9) cycles, so 64 flows of ``MAP_SIZE`` 7 or
-       less are free within 579 cycles of the pulse.
+       less are free within 579 cycles of the pulse, plus the cycles in
+       which the release sweep frees pages.
      - ``dl_renumber_inflight_resync``, and the assertions
        ``a_flush_walk_bound`` and ``a_flush_next_walk`` in the page buffer's
        checker

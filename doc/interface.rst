@@ -598,6 +598,10 @@ as signed BF distances modulo 256 radio frames.
   message of the same frame with the same flow and slot passed every check
   but the window.
 
+The late and early checks read P and F in a cycle between the frame's first
+beat and the message's commit, so a message whose frame arrives around a
+renumbering may be judged against either numbering.
+
 A message whose last byte lies between the early limit measured from P-3
 and the one measured from P, widened by one BF on each side, may be accepted
 or counted early. When a page slot boundary falls between P-3 and P, that band
@@ -655,9 +659,10 @@ and the playout finds its valid bits clear. The bit is set from the cycle
 after the event, and the bits of all flows discarded then clear within 3 + Σ
 max(``MAP_SIZE`` + 2, 9) cycles, summed over those flows, plus any cycles in
 which the discard waits for the ``LOST`` counter, which serves the playout's
-``LOST`` counts and APB counter reads first. For 64 flows with ``MAP_SIZE`` of
+``LOST`` counts and APB counter reads first, or for the page map, which serves
+the release sweep's page frees first. For 64 flows with ``MAP_SIZE`` of
 7 or less that is 579 cycles, and for any map layout in which no two flows'
-regions overlap at most 2,627 cycles. A flow's discarded messages are added to
+regions overlap at most 2,627 cycles, each before those waits. A flow's discarded messages are added to
 its ``LOST`` counter at once when its discard is done. Around a port disable,
 a port enable or a renumbering, a flow can count ``LOST`` once more than the
 message slots that the playout begins.
@@ -712,7 +717,9 @@ of the slowest of the steps below.
      - one row per cycle. A message of D data bytes at ring byte b takes
        ceil(((b mod 32) + D) / 32) rows. A partial row holds its bank for
        two cycles, and the flows of a port writing the same row in turn
-       spread over the banks by page number
+       spread over the banks by page number. A flow flush and the release
+       sweep take the page map first, and a row waits while a flush walks its
+       flow's map entries or the sweep frees a page
    * - control-word messages (``HFH_CW_TUNNEL``)
      - one beat per cycle and two cycles more per message header. A beat
        also waits in a cycle in which a port begins a BF while a header
