@@ -162,6 +162,7 @@ module hfh_page_buffer
   logic          [   NUM_FLOWS-1:0]                   flow_busy;
   logic          [   NUM_PORTS-1:0]                   port_restart;
   logic          [   NUM_PORTS-1:0]                   sweep_port_held;
+  logic          [   NUM_FLOWS-1:0]                   sweep_cursor_runs;
   logic          [   NUM_PORTS-1:0][         X_W-1:0] restart_play_x;
   logic                                               sweep_map_valid;
   logic                                               sweep_map_ready;
@@ -445,6 +446,7 @@ module hfh_page_buffer
       .flow_busy        (flow_busy),
       .play_pos         (pl_pb_play_pos),
       .port_held        (sweep_port_held),
+      .cursor_runs      (sweep_cursor_runs),
       .flush_valid      (flush_clear_valid),
       .flush_ready      (flush_clear_ready),
       .flush_flow       (flush_clear_flow),
@@ -500,7 +502,8 @@ module hfh_page_buffer
       .clear_low       (sweep_clear_low),
       .clear_high      (sweep_clear_high),
       .swept_pos       (pb_rp_swept_pos),
-      .port_held       (sweep_port_held)
+      .port_held       (sweep_port_held),
+      .cursor_runs     (sweep_cursor_runs)
   );
 
   // FLOW FLUSH

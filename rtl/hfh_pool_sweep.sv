@@ -36,7 +36,8 @@ module hfh_pool_sweep
     output logic [       6:0] clear_high,
 
     output hfh_bf_pos_t [NUM_PORTS-1:0] swept_pos,
-    output logic        [NUM_PORTS-1:0] port_held
+    output logic        [NUM_PORTS-1:0] port_held,
+    output logic        [NUM_FLOWS-1:0] cursor_runs
 );
 
   typedef struct packed {
@@ -162,6 +163,7 @@ module hfh_pool_sweep
   end
 
   assign port_held     = holding;
+  assign cursor_runs   = started;
   assign group_compute = compute && (fetch_flow[IN_GROUP_W-1:0] == '0);
   assign compute_group = fetch_flow[FLOW_W-1-:GROUP_W];
   assign group_take    = take && computed_valid && (computed.flow[IN_GROUP_W-1:0] == '0);
@@ -253,11 +255,11 @@ module hfh_pool_sweep
   // a lap takes one cycle a flow and one a page freed past the first, with the
   // sweep first on the page map.
   // A held port's rings hold only messages committed since its flush, and no
-  // cursor of them runs, so the swept position follows the play position from
-  // the cycle after the hold starts.
-  // The target that restarts them is the release position copied at settling,
-  // which is at most 2 BFs behind the play position in its hyperframe, so the
-  // swept position never passes a restarted cursor. Copies taken before the
+  // cursor of them runs, so the swept position follows the play position less
+  // three BFs from the cycle after the hold starts.
+  // The held flows restart at targets at or past the release position copied
+  // at settling, which is at most 2 BFs behind the play position in its
+  // hyperframe, so the swept position never passes a restarted cursor. Copies taken before the
   // settling carry old positions, so the swept position stays at the settling
   // copy until the lap after the hold has ended has begun.
   // Only X is copied. The swept position moves forward by less than a
@@ -295,7 +297,15 @@ module hfh_pool_sweep
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       following[port] = holding[port] && !settled[port];
       play_behind[port] = play_pos[port];
-      play_behind[port].x = (play_pos[port].x >= X_W'(2'd3)) ? play_pos[port].x - X_W'(2'd3) : '0;
+      play_behind[port].x = play_pos[port].x - X_W'(2'd3);
+      if (play_pos[port].x < X_W'(2'd3)) begin
+        if (play_pos[port].z == '0) begin
+          play_behind[port].z   = Z_W'(Z_COUNT - 1);
+          play_behind[port].rfn = play_pos[port].rfn - 1'b1;
+        end else begin
+          play_behind[port].z = play_pos[port].z - 1'b1;
+        end
+      end
       swept_pos[port] = following[port] ? play_behind[port] : swept_q[port];
     end
   end

@@ -11,6 +11,7 @@ module hfh_pool_valid
     input logic [NUM_FLOWS-1:0] flow_busy,
     input hfh_bf_pos_t [NUM_PORTS-1:0] play_pos,
     input logic [NUM_PORTS-1:0] port_held,  // the sweep holds the port's flows
+    input logic [NUM_FLOWS-1:0] cursor_runs,  // the flow's sweep cursor has started
 
     // FLUSH, WORD CLEARED AND ITS OLD VALUE RETURNED
     input  logic              flush_valid,
@@ -96,6 +97,7 @@ module hfh_pool_valid
   logic      [VALID_BANKS-1:0]              flush_grant;
   logic                                     played_take;
   logic                                     played_valid;  // clear waiting for its bank
+  logic                                     sweep_waited;  // refused the cycle before
   logic                                     played_issue;
   logic      [     FLOW_W-1:0]              played_flow;
   logic      [ MSG_SLOT_W-1:0]              played_slot;
@@ -181,15 +183,17 @@ module hfh_pool_valid
   assign vq_bank     = vq_flow[1:0];
 
   // PLAYED CLEARS
-  // A held port's flows restart their sweep cursors at a release position that
-  // can lie past a slot the playout began during the hold, so a check of such a
-  // flow clears its bit. The clear ranks below the flush only, and a check
-  // waits while the clear before it is still held up by a flush.
+  // A sweep cursor that starts after a hold or an enable starts at a release
+  // position that can lie past a slot the playout began before, so a check of
+  // a flow whose port is held or whose cursor has not started clears its bit.
+  // The clear ranks below the flush only, and a check waits while the clear
+  // before it is still held up by a flush.
   always_comb begin
     played_bank = played_flow[1:0];
     played_issue = played_valid && !(flush_valid && flush_ready && (flush_bank == played_bank));
     played_take  = vchk_valid && vchk_ready && open &&
-        port_held[regs_dl_flow_ctl[vchk_flow].port] && !flow_busy[vchk_flow];
+        (port_held[regs_dl_flow_ctl[vchk_flow].port] || !cursor_runs[vchk_flow]) &&
+        !flow_busy[vchk_flow];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,14 +215,25 @@ module hfh_pool_valid
     end
   end
 
+  // A sweep clear that has waited a cycle goes ahead of a commit, because a run
+  // of commits to one bank could otherwise hold the sweep for a whole frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_waited <= 1'b0;
+    end else begin
+      sweep_waited <= sweep_valid && !sweep_ready;
+    end
+  end
+
   always_comb begin
     flush_ready = open;
     vchk_ready = !played_valid || played_issue;
     commit_ready = open && !(flush_valid && (flush_bank == commit_bank)) &&
-        !(played_issue && (played_bank == commit_bank));
+        !(played_issue && (played_bank == commit_bank)) &&
+        !(sweep_valid && sweep_waited && (sweep_bank == commit_bank));
     sweep_ready  = open && !(flush_valid && (flush_bank == sweep_bank)) &&
         !(played_issue && (played_bank == sweep_bank)) &&
-        !(commit_valid && (commit_bank == sweep_bank));
+        !(commit_valid && !sweep_waited && (commit_bank == sweep_bank));
   end
 
   always_comb begin

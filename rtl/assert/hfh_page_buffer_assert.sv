@@ -537,7 +537,7 @@ module hfh_page_buffer_assert
 
     // Every restart holds the port's flows from the next cycle, and until the
     // hold takes a target the swept position is the play position less three
-    // BFs, or the first BF of its hyperframe
+    // BFs
     a_restart_holds :
     assert property (@(posedge clk) disable iff (!rst_n) port_restart[port] |=> sweep_port_held[port])
     else $error("port %0d restarted without a hold", port);
@@ -545,10 +545,7 @@ module hfh_page_buffer_assert
     a_held_swept_follows :
     assert property (@(posedge clk) disable iff (!rst_n)
         sweep_following[port] |->
-        ((pl_pb_play_pos[port].x >= 8'd3) ? (play_now[port] - swept_now[port] == 3) :
-        ((pb_rp_swept_pos[port].x == '0) &&
-         (pb_rp_swept_pos[port].z == pl_pb_play_pos[port].z) &&
-         (pb_rp_swept_pos[port].rfn == pl_pb_play_pos[port].rfn))))
+        (((play_now[port] + PLAY_POSITIONS - swept_now[port]) % PLAY_POSITIONS) == 3))
     else $error("port %0d is held with its swept position off the play position", port);
   end
 
