@@ -1038,14 +1038,28 @@ class dl_model;
     if (ports[port].enable && !first_enable) forget_played(port);
   endfunction
 
-  // FLOW_BUSY bound of a discard of the port's flows
+  // FLOW_BUSY bound of a discard of the port's flows, with the cycles in
+  // which the page map serves the release sweep's frees first
   function longint busy_bound(int port);
     longint total = 3;
     foreach (flows[f]) begin
       if (!flows[f].enable || flows[f].port != port) continue;
       total += (flows[f].map_size + 2 > 9) ? flows[f].map_size + 2 : 9;
     end
-    return total;
+    return total + sweep_frees_within(total + busy_slack);
+  endfunction
+
+  // Most page slots that the sweep's cursors can pass in a span of cycles. The
+  // release position moves one BF per BF start, the sweep can still owe a lap
+  // of moves, and each slot step passes at most ceil(M / 256) + 1 page slots.
+  function longint sweep_frees_within(longint cycles);
+    longint bfs = cycles / DL_BF_CYCLES + 3;
+    longint frees = 0;
+    foreach (flows[f]) begin
+      if (!flows[f].enable) continue;
+      frees += (bfs / flows[f].n() + 1) * ((flows[f].slot_bytes + 255) / 256 + 1);
+    end
+    return frees;
   endfunction
 
   // A commit from the write until FLOW_BUSY clears is dropped uncounted, and

@@ -86,6 +86,11 @@ class duplex_full_load_test extends duplex_base_test;
     dl.driver.line_rate = 1'b1;
     start();
     start_uplink();
+    // The port enables of the set-up discard the flows, whose commits are
+    // dropped uncounted until FLOW_BUSY clears
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      env.regs.poll(HFH_DL_FLOW(f), HFH_FLOW_BUSY_MASK, 0, $sformatf("release of flow %0d", f));
+    end
     traffic.use_enabled_flows();
     bfs = 320;
     standard_traffic(bfs);

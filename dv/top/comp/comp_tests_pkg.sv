@@ -22,6 +22,7 @@ package comp_tests_pkg;
   `include "ul_traffic_tests.svh"
   `include "dl_base_test.svh"
   `include "dl_traffic_tests.svh"
+  `include "dl_swept_load_tests.svh"
 
   // COMPRESSION TESTS
   `include "comp_env.svh"
@@ -60,6 +61,19 @@ package comp_tests_pkg;
       "ul_random": begin ul_random_test test = new(env, name); return test; end
       "dl_one_flow": begin dl_one_flow_test test = new(env, name); return test; end
       "dl_reorder": begin dl_reorder_test test = new(env, name); return test; end
+      "dl_swept_port_toggle": begin dl_swept_port_toggle_test test = new(env, name); return test; end
+      "dl_swept_pool_exhausted": begin
+        dl_swept_pool_exhausted_test test = new(env, name);
+        return test;
+      end
+      "dl_swept_early_edge_full": begin
+        dl_swept_early_edge_test test = new(env, name, DL_SWEPT_FULL);
+        return test;
+      end
+      "dl_swept_early_edge_pool": begin
+        dl_swept_early_edge_test test = new(env, name, DL_SWEPT_POOL);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -33,6 +33,7 @@ package dl_tests_pkg;
   `include "dl_payload_size_tests.svh"
   `include "dl_reenable_tests.svh"
   `include "dl_prelock_tests.svh"
+  `include "dl_swept_load_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -69,6 +70,9 @@ package dl_tests_pkg;
     dl_payload_size_test payload_size;
     dl_reenable_test reenable;
     dl_prelock_test prelock;
+    dl_swept_port_toggle_test swept_toggle;
+    dl_swept_pool_exhausted_test swept_pool;
+    dl_swept_early_edge_test swept_edge;
     if (name.substr(0, 12) == "dl_numbering_") begin
       numbering = new(env, name);
       return numbering;
@@ -152,6 +156,16 @@ package dl_tests_pkg;
       "dl_offset_sweep_all": begin sweep = new(env, name, DL_SWEEP_EVERY_PORT); return sweep; end
       "dl_resync_sweep": begin sweep = new(env, name, DL_SWEEP_RESYNC); return sweep; end
       "dl_option_sweep": begin sweep = new(env, name, DL_SWEEP_OPTION); return sweep; end
+      "dl_swept_port_toggle": begin swept_toggle = new(env, name); return swept_toggle; end
+      "dl_swept_pool_exhausted": begin swept_pool = new(env, name); return swept_pool; end
+      "dl_swept_early_edge_full": begin
+        swept_edge = new(env, name, DL_SWEPT_FULL);
+        return swept_edge;
+      end
+      "dl_swept_early_edge_pool": begin
+        swept_edge = new(env, name, DL_SWEPT_POOL);
+        return swept_edge;
+      end
       default: return null;
     endcase
   endfunction

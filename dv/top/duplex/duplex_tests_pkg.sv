@@ -22,6 +22,11 @@ package duplex_tests_pkg;
   `include "duplex_tests.svh"
   `include "duplex_reset_tests.svh"
 
+  // The duplex variant of the swept-position tests needs the uplink test base
+  `define HFH_SWEPT_DUPLEX
+  `include "dl_swept_load_tests.svh"
+  `undef HFH_SWEPT_DUPLEX
+
   function automatic hfh_base_test duplex_create_test(string name, hfh_env env);
     duplex_full_load_test full_load;
     duplex_pool_burst_test pool_burst;
@@ -29,6 +34,7 @@ package duplex_tests_pkg;
     duplex_counter_clear_test counter_clear;
     duplex_reset_at_zero_test reset_at_zero;
     duplex_renumber_test renumber;
+    dl_swept_duplex_test swept;
     case (name)
       "duplex_full_load": begin full_load = new(env, name); return full_load; end
       "duplex_pool_burst": begin pool_burst = new(env, name); return pool_burst; end
@@ -38,6 +44,7 @@ package duplex_tests_pkg;
       "duplex_dl_reset": begin reset_test = new(env, name, DUPLEX_DL_RESET); return reset_test; end
       "duplex_reset_at_zero": begin reset_at_zero = new(env, name); return reset_at_zero; end
       "duplex_renumber": begin renumber = new(env, name); return renumber; end
+      "dl_swept_port_toggle_duplex": begin swept = new(env, name); return swept; end
       default: return null;
     endcase
   endfunction

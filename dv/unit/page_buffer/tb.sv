@@ -2085,6 +2085,666 @@ module tb;
     wait_idle();
   endtask
 
+  // PORT TIME FOR THE SWEEP TESTS
+  // With drive_on set, every port begins a BF each drive_gap cycles. P then
+  // moves one BF, and the release position stays one BF behind it until the
+  // preparation is done, 20 to 55 cycles later, and meets it after, as the
+  // playout moves them. A jump request renumbers a port as renumber_port does:
+  // the pulse goes out, P jumps in the next cycle, the old release position
+  // stays for jump_stale cycles, and the new numbering begins its first BF
+  // jump_phase cycles after the jump.
+  localparam int unsigned HISTORY_CYCLES = 400;  // oldest release position kept for the swept position
+
+  bit          drive_on = 1'b0;
+  int unsigned drive_gap = BF_CYCLES;
+  int unsigned prep_shortest = 20;
+  int unsigned prep_longest = 55;
+  int unsigned jump_stale = 20;
+  int unsigned jump_phase = 40;
+  longint      drive_play        [NUM_PORTS];  // P in BFs, not wrapped
+  bit          drive_fresh       [NUM_PORTS];  // not yet jumped, so the release position stays at BF 0 or later
+  int unsigned drive_wait        [NUM_PORTS];  // cycles to the next BF start
+  int unsigned drive_prep_left   [NUM_PORTS];
+  bit          port_started      [NUM_PORTS];
+  bit          jump_request      [NUM_PORTS];
+  longint      jump_target       [NUM_PORTS];  // P after the jump, not wrapped
+  int unsigned jump_stage        [NUM_PORTS];  // 1 with the pulse out, 2 with the release position stale
+  int unsigned jump_stale_left   [NUM_PORTS];
+  hfh_bf_pos_t release_seen      [NUM_PORTS][$];
+  int unsigned release_until     [NUM_PORTS][$];  // last cycle each release position was driven
+
+  function automatic hfh_bf_pos_t wrapped_bf(longint linear);
+    longint span;
+    span = longint'(POS_SPAN);
+    return bf_at(longint'(((linear % span) + span) % span));
+  endfunction
+
+  task automatic drive_release(int port, int unsigned behind);
+    longint      linear;
+    hfh_bf_pos_t position;
+    linear = drive_play[port] - longint'(behind);
+    if (drive_fresh[port] && (linear < 0)) begin
+      linear = 0;
+    end
+    position = wrapped_bf(linear);
+    if (position != release_seen[port][release_seen[port].size()-1]) begin
+      release_until[port][release_until[port].size()-1] = cycle + 1;
+      release_seen[port].push_back(position);
+      release_until[port].push_back('1);
+    end
+    pl_pb_release_pos[port] <= position;
+  endtask
+
+  task automatic jump_port(int port, longint target);
+    jump_target[port]  = target;
+    jump_request[port] = 1'b1;
+  endtask
+
+  // SWEEP TEST TRAFFIC
+  // At each BF start of its port, a flow writes the rows of the message that
+  // begins flow_lead BFs ahead of P and the playout checks the message that
+  // begins at P - 1. The rows written are the first, the last and each one
+  // that opens a page slot, so every page under the message is allocated.
+  // Commits wait until every row queued before them is done, and a quiet port
+  // gets no rows or commits, which keeps its flows' messages off a restart.
+  // Rows are done in the order they are queued, so a commit goes once as many
+  // rows are done as had been queued when its message was written.
+  typedef struct {
+    commit_request_t request;
+    int unsigned     rows;  // rows queued up to its message's last
+  } traffic_commit_t;
+
+  bit              traffic_on = 1'b0;
+  bit              traffic_quiet  [NUM_PORTS];
+  int unsigned     flow_lead      [NUM_FLOWS];
+  traffic_commit_t traffic_commits[$];
+  int unsigned     rows_queued = 0;
+  int unsigned     rows_done = 0;
+
+  function automatic bit traffic_open(int flow);
+    return regs_dl_flow_cfg[flow].enable && !pb_regs_flow_busy[flow] &&
+        !traffic_quiet[regs_dl_flow_cfg[flow].port];
+  endfunction
+
+  task automatic queue_message(int flow, longint linear);
+    hfh_bf_pos_t     message;
+    int              n_log2;
+    int              slot;
+    int              slot_bytes;
+    int              first;
+    int              last;
+    commit_request_t request;
+    n_log2  = int'(regs_dl_flow_cfg[flow].n_log2);
+    message = wrapped_bf(linear);
+    if ((int'(message.x) % (1 << n_log2)) != 0) begin
+      return;
+    end
+    slot       = int'(message.x) >> n_log2;
+    slot_bytes = int'(regs_dl_flow_cfg[flow].slot_bytes);
+    first      = slot * slot_bytes;
+    last       = first + slot_bytes - 1;
+    for (int row = first / ROW_BYTES; row <= last / ROW_BYTES; row++) begin
+      if ((row == first / ROW_BYTES) || (row == last / ROW_BYTES) || (row % ROWS_PER_PAGE == 0)) begin
+        logic [31:0] byte_enable;
+        for (int index = 0; index < ROW_BYTES; index++) begin
+          byte_enable[index] = (row * ROW_BYTES + index >= first) && (row * ROW_BYTES + index <= last);
+        end
+        ring_write(flow, row / ROWS_PER_PAGE, row % ROWS_PER_PAGE, byte_enable, random_row());
+        rows_queued++;
+      end
+    end
+    request.commit.flow   = FLOW_W'(flow);
+    request.commit.port   = regs_dl_flow_cfg[flow].port;
+    request.commit.slot   = MSG_SLOT_W'(slot);
+    request.commit.rfn    = message.rfn;
+    request.commit.z      = message.z;
+    request.commit.x      = message.x;
+    request.expect_result = COMMIT_ACCEPTED;
+    traffic_commits.push_back('{request: request, rows: rows_queued});
+  endtask
+
+  task automatic port_traffic(int port);
+    hfh_bf_pos_t begun;
+    begun = wrapped_bf(drive_play[port] - 1);
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      if (regs_dl_flow_cfg[flow].enable && (int'(regs_dl_flow_cfg[flow].port) == port)) begin
+        int n_log2;
+        n_log2 = int'(regs_dl_flow_cfg[flow].n_log2);
+        if ((int'(begun.x) % (1 << n_log2)) == 0) begin
+          playout_check(flow, int'(begun.x) >> n_log2, 1'b0);
+        end
+        if (traffic_open(flow)) begin
+          queue_message(flow, drive_play[port] + longint'(flow_lead[flow]));
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (drive_on) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_started[port] = 1'b0;
+        if (jump_stage[port] == 1) begin
+          tim_tx_renumber[port] <= 1'b0;
+          drive_play[port] = jump_target[port];
+          drive_fresh[port] = 1'b0;
+          pl_pb_play_pos[port] <= wrapped_bf(drive_play[port]);
+          jump_stage[port]      = 2;
+          jump_stale_left[port] = jump_stale;
+          drive_wait[port]      = jump_phase;
+          drive_prep_left[port] = 0;
+        end else if (jump_request[port]) begin
+          jump_request[port] = 1'b0;
+          tim_tx_renumber[port] <= 1'b1;
+          jump_stage[port] = 1;
+        end else begin
+          if (jump_stage[port] == 2) begin
+            jump_stale_left[port]--;
+            if (jump_stale_left[port] == 0) begin
+              jump_stage[port] = 0;
+              drive_release(port, 0);
+            end
+          end
+          if (drive_prep_left[port] != 0) begin
+            drive_prep_left[port]--;
+            if ((drive_prep_left[port] == 0) && (jump_stage[port] == 0)) begin
+              drive_release(port, 0);
+            end
+          end
+          drive_wait[port]--;
+          if (drive_wait[port] == 0) begin
+            drive_play[port]++;
+            pl_pb_play_pos[port] <= wrapped_bf(drive_play[port]);
+            if (jump_stage[port] == 0) begin
+              drive_release(port, 1);
+            end
+            drive_prep_left[port] = $urandom_range(prep_shortest, prep_longest);
+            drive_wait[port]      = drive_gap;
+            port_started[port]    = 1'b1;
+          end
+        end
+      end
+
+      if (traffic_on) begin
+        rows_done += int'(pb_rp_wr_done);
+        while ((traffic_commits.size() != 0) && (traffic_commits[0].rows <= rows_done)) begin
+          traffic_commit_t pending;
+          pending = traffic_commits.pop_front();
+          if (traffic_open(int'(pending.request.commit.flow))) begin
+            commit_queue.push_back(pending.request);
+          end
+        end
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (port_started[port]) begin
+            port_traffic(port);
+          end
+        end
+      end
+    end
+  end
+
+  // SWEPT POSITION AGAINST THE DRIVEN RELEASE POSITIONS
+  // The sweep copies only X of the release position, so the swept position
+  // must equal, hyperframe and radio frame number included, one of the
+  // release positions driven in the last HISTORY_CYCLES cycles, or be the
+  // play position less three BFs within its hyperframe while the port is
+  // held. It trails P by at most 3 BFs except in the cycle of a restart.
+  bit          swept_check_on = 1'b0;
+  int unsigned swept_misses = 0;
+  int unsigned swept_trail_seen = 0;
+  int unsigned swept_carries[NUM_PORTS];  // the swept position entered the next hyperframe
+  int unsigned swept_z_wraps = 0;
+  int unsigned swept_rfn_wraps = 0;
+  hfh_bf_pos_t swept_last[NUM_PORTS];
+
+  always @(negedge clk) begin
+    if (rst_n && swept_check_on) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        hfh_bf_pos_t     swept;
+        hfh_bf_pos_t     play;
+        hfh_bf_pos_t     expected;
+        hfh_bf_pos_t     behind;
+        longint unsigned trail;
+        bit              found;
+        bit              held;
+        swept = pb_rp_swept_pos[port];
+        play  = pl_pb_play_pos[port];
+        held  = u_dut.sweep_port_held[port];
+        trail = (linear_bf(play) + POS_SPAN - linear_bf(swept)) % POS_SPAN;
+        while ((release_seen[port].size() > 1) && (release_until[port][0] + HISTORY_CYCLES < cycle)) begin
+          void'(release_seen[port].pop_front());
+          void'(release_until[port].pop_front());
+        end
+        found    = 1'b0;
+        expected = swept;
+        for (int index = 0; index < release_seen[port].size(); index++) begin
+          if (release_seen[port][index] == swept) begin
+            found = 1'b1;
+          end else if (release_seen[port][index].x == swept.x) begin
+            expected = release_seen[port][index];
+          end
+        end
+        behind = bf_at(linear_bf(play) + POS_SPAN - 3);
+        if (!found && held && (swept == behind)) begin
+          found = 1'b1;
+        end
+        checks++;
+        if (!found) begin
+          swept_misses++;
+          if (swept_misses <= 10) begin
+            fail($sformatf(
+                 "port %0d swept position %0d/%0d/%0d is no recent release position (expected %0d/%0d/%0d), play position %0d/%0d/%0d",
+                 port, swept.rfn, swept.z, swept.x, expected.rfn, expected.z, expected.x,
+                 play.rfn, play.z, play.x));
+          end
+        end else if (!pb_rp_port_restart[port] && (trail > 3)) begin
+          swept_misses++;
+          if (swept_misses <= 10) begin
+            fail($sformatf("port %0d swept position %0d/%0d/%0d %0d BFs behind the play position %0d/%0d/%0d",
+                           port, swept.rfn, swept.z, swept.x, trail, play.rfn, play.z, play.x));
+          end
+        end
+        if (!pb_rp_port_restart[port] && (trail < POS_SPAN / 2) && (trail > swept_trail_seen)) begin
+          swept_trail_seen = int'(trail);
+        end
+        if (found && !held && (swept.x < swept_last[port].x)) begin
+          swept_carries[port]++;
+          if ((swept_last[port].z == 8'(Z_COUNT - 1)) && (swept.z == 8'd0)) begin
+            swept_z_wraps++;
+            if ((swept_last[port].rfn == 8'd255) && (swept.rfn == 8'd0)) begin
+              swept_rfn_wraps++;
+            end
+          end
+        end
+        swept_last[port] = swept;
+      end
+    end
+  end
+
+  // SWEEP LAPS AND FLUSH LENGTH
+  bit                   lap_measure_on = 1'b0;
+  int unsigned          lap_cycles = 0;
+  int unsigned          lap_longest = 0;
+  logic [NUM_FLOWS-1:0] flush_watch = '0;
+  int unsigned          flush_busy_cycles = 0;
+  int unsigned          flush_sweep_cycles = 0;  // the sweep takes the page map while a walk has a free
+
+  always @(negedge clk) begin
+    if (!rst_n || pb_busy) begin
+      lap_cycles = 0;
+    end else if (u_dut.u_sweep.pass_start) begin
+      if (lap_measure_on && (lap_cycles > lap_longest)) begin
+        lap_longest = lap_cycles;
+      end
+      lap_cycles = 1;
+    end else if (lap_cycles != 0) begin
+      lap_cycles++;
+    end
+    if (rst_n && ((pb_regs_flow_busy & flush_watch) != '0)) begin
+      flush_busy_cycles++;
+      flush_sweep_cycles += int'(u_dut.sweep_map_valid && u_dut.sweep_map_ready &&
+                                 u_dut.flush_map_valid);
+    end
+  end
+
+  // The ports' written messages are never committed, and the task returns
+  // once none of their commits is queued or offered. Rows still queued may
+  // land after a restart, as those of a bad frame do.
+  task automatic quiet_ports(logic [NUM_PORTS-1:0] ports);
+    traffic_commit_t kept[$];
+    int              quiet;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (ports[port]) begin
+        traffic_quiet[port] = 1'b1;
+      end
+    end
+    foreach (traffic_commits[index]) begin
+      if (!ports[traffic_commits[index].request.commit.port]) begin
+        kept.push_back(traffic_commits[index]);
+      end
+    end
+    traffic_commits = kept;
+    quiet = 0;
+    while (quiet < 2) begin
+      bit pending;
+      @(negedge clk);
+      pending = rp_pb_commit_valid && ports[rp_pb_commit.port];
+      foreach (commit_queue[index]) begin
+        if (ports[commit_queue[index].commit.port]) begin
+          pending = 1'b1;
+        end
+      end
+      quiet = pending ? 0 : quiet + 1;
+    end
+  endtask
+
+  function automatic logic [NUM_FLOWS-1:0] port_flows(int port);
+    logic [NUM_FLOWS-1:0] flows;
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      flows[flow] = regs_dl_flow_cfg[flow].enable && (int'(regs_dl_flow_cfg[flow].port) == port);
+    end
+    return flows;
+  endfunction
+
+  task automatic wait_flush(logic [NUM_FLOWS-1:0] flows);
+    wait_cycles(4);
+    while ((pb_regs_flow_busy & flows) != '0) @(posedge clk);
+  endtask
+
+  // A flush is done within 3 + sum of max(MAP_SIZE + 2, 9) cycles, plus the
+  // cycles in which the sweep takes the page map from a walk with a free.
+  task automatic check_flush_bound(string what, logic [NUM_FLOWS-1:0] flows);
+    int unsigned bound;
+    bound = 3;
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      if (flows[flow]) begin
+        bound += (int'(regs_dl_flow_cfg[flow].map_size) + 2 > 9) ?
+            int'(regs_dl_flow_cfg[flow].map_size) + 2 : 9;
+      end
+    end
+    $display("%s: FLOW_BUSY for %0d cycles, bound %0d plus %0d cycles of sweep frees", what,
+             flush_busy_cycles, bound, flush_sweep_cycles);
+    if (flush_busy_cycles > bound + flush_sweep_cycles) begin
+      fail($sformatf("%s: flush took %0d cycles, bound %0d", what, flush_busy_cycles,
+                     bound + flush_sweep_cycles));
+    end
+    if (flush_sweep_cycles == 0) begin
+      fail($sformatf("%s: the sweep freed no page while the flush walked", what));
+    end
+    checks++;
+  endtask
+
+  task automatic release_all_flows();
+    traffic_on = 1'b0;
+    traffic_commits.delete();
+    wait_idle();
+    rows_queued = 0;
+    rows_done   = 0;
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      regs_dl_flow_cfg[flow].enable <= 1'b0;
+    end
+    wait_cycles(3);
+    while (pb_regs_flow_busy != '0) @(posedge clk);
+    wait_cycles(10);
+    if (pb_regs_free_pages != POOL_PAGES) begin
+      fail($sformatf("%0d pages lost", POOL_PAGES - pb_regs_free_pages));
+    end
+    checks++;
+  endtask
+
+  task automatic report_sweep();
+    $display("swept position checked against the release positions, at most %0d BFs behind P, %0d misses",
+             swept_trail_seen, swept_misses);
+    $display("longest sweep lap %0d cycles", lap_longest);
+  endtask
+
+  task automatic start_drive(bit aligned);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      drive_play[port]      = 0;
+      drive_fresh[port]     = 1'b1;
+      drive_wait[port]      = aligned ? drive_gap : drive_gap - 19 * port;
+      drive_prep_left[port] = 0;
+      jump_stage[port]      = 0;
+      release_seen[port].delete();
+      release_until[port].delete();
+      release_seen[port].push_back(pl_pb_release_pos[port]);
+      release_until[port].push_back('1);
+      jump_request[port]  = 1'b0;
+      traffic_quiet[port] = 1'b0;
+      rows_queued         = 0;
+      rows_done           = 0;
+      swept_carries[port] = 0;
+      swept_last[port]    = pb_rp_swept_pos[port];
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      flow_lead[flow] = 12;
+    end
+    drive_on = 1'b1;
+  endtask
+
+  // Every flow on port flow mod 4 at N = 2^(flow mod 5), with slot bytes 12N + 4
+  // so that slots straddle page slots.
+  task automatic configure_mixed_flows();
+    int base;
+    base = 0;
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      int n_log2;
+      int slot_bytes;
+      int entries;
+      n_log2     = flow % 5;
+      slot_bytes = 12 * (1 << n_log2) + 4;
+      entries    = ((256 >> n_log2) * slot_bytes + 255) / 256;
+      configure_flow(flow, flow % 4, n_log2, slot_bytes, base, entries);
+      flow_lead[flow] = 10 + flow % 8;
+      base += entries;
+    end
+  endtask
+
+  // A flow whose ring fills 600 map entries is disabled, and later a port with
+  // 16 flows of 37 entries is renumbered, while the flows of the other ports
+  // free pages in every BF. Each flush must end within its bound plus the
+  // sweep's frees, and the swept positions must stay within 3 BFs of P.
+  task automatic test_sweep_flush_priority();
+    int base;
+    logic [NUM_FLOWS-1:0] flows;
+    predict = 1'b0;
+    start_drive(1'b0);
+
+    // Ports 1 to 3: three rings of one page per BF and 45 small ones
+    base = 600;
+    for (int flow = 16; flow < NUM_FLOWS; flow++) begin
+      int slot_bytes;
+      slot_bytes = (flow < 19) ? 256 : 8 + flow % 8;
+      configure_flow(flow, 1 + flow % 3, 0, slot_bytes, base, slot_bytes);
+      flow_lead[flow] = 12;
+      base += slot_bytes;
+    end
+    if (base > MAP_ENTRIES) begin
+      fail($sformatf("regions take %0d map entries", base));
+    end
+
+    // Port 0: one flow with 600 entries, filled 112 BFs ahead
+    configure_flow(0, 0, 0, 600, 0, 600);
+    flow_lead[0] = 112;
+    traffic_on     = 1'b1;
+    swept_check_on = 1'b1;
+    lap_measure_on = 1'b1;
+    for (int ahead = 12; ahead < 112; ahead++) begin
+      queue_message(0, drive_play[0] + ahead);
+    end
+    wait_cycles(10 * BF_CYCLES);
+    $display("%0d free pages before the disable", pb_regs_free_pages);
+
+    // Flush of the large region
+    flush_watch        = '0;
+    flush_watch[0]     = 1'b1;
+    flush_busy_cycles  = 0;
+    flush_sweep_cycles = 0;
+    regs_dl_flow_cfg[0].enable <= 1'b0;
+    wait_flush(flush_watch);
+    check_flush_bound("flow 0 disabled with 600 map entries", flush_watch);
+    wait_cycles(3 * BF_CYCLES);
+
+    // No row of the old flow 0 may reach the new format
+    while ((rp_queue.size() != 0) || rp_pb_wr_valid) @(posedge clk);
+    for (int flow = 0; flow < 16; flow++) begin
+      configure_flow(flow, 0, 0, 37, 37 * flow, 37);
+      flow_lead[flow] = 40;
+      for (int ahead = 12; ahead < 40; ahead++) begin
+        queue_message(flow, drive_play[0] + ahead);
+      end
+    end
+    wait_cycles(6 * BF_CYCLES);
+    $display("%0d free pages before the renumbering", pb_regs_free_pages);
+
+    // Restart of port 0 with its 16 flows
+    flows = port_flows(0);
+    quiet_ports(4'b0001);
+    flush_watch        = flows;
+    flush_busy_cycles  = 0;
+    flush_sweep_cycles = 0;
+    jump_port(0, drive_play[0] + 100);
+    wait_flush(flows);
+    check_flush_bound("port 0 renumbered with 16 flows of 37 entries", flows);
+    traffic_quiet[0] = 1'b0;
+    wait_cycles(8 * BF_CYCLES);
+    if (u_dut.sweep_port_held[0]) begin
+      fail("port 0 still held 8 BFs after its renumbering");
+    end
+
+    release_all_flows();
+    report_sweep();
+  endtask
+
+  // Every flow at N = 8 with the release positions of all ports aligned. Slot
+  // 31 of a 264-byte slot straddles page slots 31 and 32, so when the release
+  // position enters the next hyperframe 61 flows free two pages each, which
+  // fills one lap when the release position moves between the targets of the
+  // last wide flow and flow 0. That is the longest lap that 2,048 map entries
+  // allow. The BF start before it is put off until flow 20 takes its target,
+  // and its preparation ends as flow 61 takes its own, at most 55 cycles later.
+  task automatic test_sweep_free_burst();
+    int base;
+    predict       = 1'b0;
+    prep_shortest = 55;
+    start_drive(1'b1);
+    base = 0;
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      bit wide;
+      wide = flow < 61;
+      configure_flow(flow, flow % 4, 3, wide ? 264 : 32, base, wide ? 33 : 4);
+      flow_lead[flow] = 16;
+      base += wide ? 33 : 4;
+    end
+    traffic_on     = 1'b1;
+    swept_check_on = 1'b1;
+    lap_measure_on = 1'b1;
+
+    // Two hyperframe starts of the release position
+    for (int wrap = 1; wrap <= 2; wrap++) begin
+      while (drive_play[0] < wrap * RING_BFS - 1) wait_cycles(1);
+      @(negedge clk);
+      while (drive_wait[0] > 1) @(negedge clk);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        drive_wait[port] = 1000;
+      end
+      do @(negedge clk); while (!(u_dut.u_sweep.compute && (u_dut.u_sweep.fetch_flow == 6'd20)));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        drive_wait[port] = 1;
+      end
+      do @(negedge clk); while (!(u_dut.u_sweep.compute && (u_dut.u_sweep.fetch_flow == 6'd61)));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (drive_prep_left[port] > 1) begin
+          drive_prep_left[port] = 1;
+        end
+      end
+      wait_cycles(20 * BF_CYCLES);
+    end
+    release_all_flows();
+    report_sweep();
+    if (lap_longest < 125) begin
+      fail($sformatf("longest lap %0d cycles, the burst needs at least 125", lap_longest));
+    end
+    if (lap_longest > 152) begin
+      fail($sformatf("longest lap %0d cycles, past the 152 that keep the swept position in bound",
+                     lap_longest));
+    end
+  endtask
+
+  // Restarts of one port at a time, each a number of cycles after flow 0 has
+  // entered the sweep, the number growing by one to three cycles from 0 to 90
+  // so that the pulses cover a whole lap. The jumps go both ways, by less than
+  // a hyperframe, by 256 and 257 BFs and across radio frames.
+  task automatic test_sweep_group_hold();
+    longint      jumps[12] = '{50, -100, 300, -300, 1, -1, 256, -257, 1000, -2000, 7, -13};
+    int unsigned offset;
+    int unsigned restarts;
+    predict = 1'b0;
+    start_drive(1'b0);
+    configure_mixed_flows();
+    traffic_on     = 1'b1;
+    swept_check_on = 1'b1;
+    lap_measure_on = 1'b1;
+    wait_cycles(4 * BF_CYCLES);
+
+    offset   = 0;
+    restarts = 0;
+    while (offset <= 90) begin
+      int port;
+      port = restarts % NUM_PORTS;
+      quiet_ports(4'b0001 << port);
+      do @(negedge clk); while (!u_dut.u_sweep.pass_start);
+      wait_cycles(offset);
+      jump_stale = $urandom_range(5, 30);
+      jump_phase = jump_stale + $urandom_range(10, 57);
+      jump_port(port, drive_play[port] + jumps[restarts%12]);
+      wait_flush(port_flows(port));
+      traffic_quiet[port] = 1'b0;
+      while (u_dut.sweep_port_held[port]) @(posedge clk);
+      wait_cycles(2 * BF_CYCLES);
+      restarts++;
+      offset += $urandom_range(1, 3);
+    end
+    $display("%0d restarts at lap offsets up to %0d cycles", restarts, offset);
+    release_all_flows();
+    report_sweep();
+  endtask
+
+  // Each port jumps to a few BFs before a hyperframe start and runs across it:
+  // X from 255 to 0 within a radio frame, Z from 149 to 0 with the radio frame
+  // number incrementing, and the radio frame number from 255 to 0. Four rounds
+  // give every port every case, at other points of the lap.
+  task automatic test_sweep_hyperframe_wrap();
+    longint boundary[4];
+    longint target[NUM_PORTS];
+    boundary[0] = linear_bf('{rfn: 8'd3, z: 8'd17, x: 8'd0});
+    boundary[1] = linear_bf('{rfn: 8'd3, z: 8'd0, x: 8'd0});
+    boundary[2] = 0;
+    boundary[3] = linear_bf('{rfn: 8'd200, z: 8'd0, x: 8'd0});
+    predict = 1'b0;
+    start_drive(1'b0);
+    configure_mixed_flows();
+    traffic_on     = 1'b1;
+    swept_check_on = 1'b1;
+    lap_measure_on = 1'b1;
+    wait_cycles(4 * BF_CYCLES);
+
+    for (int round = 0; round < 4; round++) begin
+      quiet_ports('1);
+      jump_stale = 10 + 5 * round;
+      jump_phase = jump_stale + 10 + 13 * round;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        target[port] = boundary[(port+round)%4] - (10 + 2 * port + round);
+        jump_port(port, target[port]);
+        wait_cycles($urandom_range(1, 25));
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        wait_flush(port_flows(port));
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        traffic_quiet[port] = 1'b0;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        while (drive_play[port] < target[port] + 24) wait_cycles(BF_CYCLES);
+      end
+    end
+    $display("swept position carried into the next hyperframe %0d, %0d, %0d and %0d times",
+             swept_carries[0], swept_carries[1], swept_carries[2], swept_carries[3]);
+    $display("%0d carries with Z wrapping, %0d with the radio frame number wrapping", swept_z_wraps,
+             swept_rfn_wraps);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (swept_carries[port] < 4) begin
+        fail($sformatf("port %0d swept position carried %0d times, expected 4 or more", port,
+                       swept_carries[port]));
+      end
+    end
+    if ((swept_z_wraps < 8) || (swept_rfn_wraps < 4)) begin
+      fail("the swept position did not wrap Z and the radio frame number in every round");
+    end
+    release_all_flows();
+    report_sweep();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -2147,6 +2807,10 @@ module tb;
       "disable_in_hold":  test_disable_in_hold();
       "renumber_played_in_hold": test_renumber_played_in_hold(1'b0);
       "renumber_played_next_lap": test_renumber_played_in_hold(1'b1);
+      "sweep_flush_priority": test_sweep_flush_priority();
+      "sweep_free_burst": test_sweep_free_burst();
+      "sweep_group_hold": test_sweep_group_hold();
+      "sweep_hyperframe_wrap": test_sweep_hyperframe_wrap();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
