@@ -356,8 +356,10 @@ flow-to-port map, and a flow at N = 1 sends one message per BF.
      - 16
 
 The parser offers its queries and its commits in message order, one of each
-per cycle at most. A commit waits only for a flush or a playout clear. A sweep clear waits for a
-commit of its bank, and a query for a commit or a sweep clear of its bank.
+per cycle at most. A commit waits for a flush, a playout clear or a sweep
+clear that has already waited a cycle. A sweep clear waits for a flush, a
+playout clear or, in its first cycle, a commit of its bank, and a query for
+a commit or a sweep clear of its bank.
 In a cycle at most two banks are taken that way, so the buffer sends a query
 whenever it holds queries for three banks. The sweep visits the flows in
 order and takes one bank for one cycle at a time. Only a run of messages to
@@ -537,19 +539,30 @@ cycles of pipeline old. Only X is kept, because F moves forward by less than
 a hyperframe between two copies, and a smaller X than F's lies in the next
 hyperframe.
 
-A flow takes one cycle, and one more for each page that it frees past the
-first, because its valid-bit clear goes out beside its first free. Waits at a
-valid bank add to that. The sweep ranks first at the page map, above
+A flow takes one cycle, and one more for each page slot that it passes past
+the first, because its valid-bit clear goes out beside its first free. Waits
+at a valid bank add to that. The sweep ranks first at the page map, above
 flushes and parser writes, so a flush walk of up to 2,048 entries never
-holds it. F is within the bound as long as a lap takes at most 152 cycles
-(1.125 laps and three cycles within 174). The regions of all flows hold at
-most 2,048 entries, and at N = 8 a step of the release position by one
-message slot passes a 32nd of a ring, so the flows free at most 64 pages in a
-lap besides one each where a slot straddles a page slot. That gives
-128 cycles with every flow crossing two pages in one lap, which
-``dl_buffer:18`` and ``duplex_full_load:1`` reach (``make test``), and leaves 24 cycles for
-waits at the valid banks, where a sweep clear ranks below flushes, playout
-clears and commits of its bank.
+holds it. At a valid bank a sweep clear ranks below flushes and playout
+clears, and below a commit only in its first cycle: a clear that has waited
+a cycle goes ahead of the commits of its bank, so a run of commits to one
+bank, which a frame of 64 messages for the 16 flows of a bank makes, costs it
+one cycle. A commit then waits at most one cycle for each sweep clear.
+
+F is within the bound as long as any 72 consecutive visits (a lap and a
+group) take at most 171 cycles, three being the pipeline. The regions of all
+flows hold at most 2,048 entries, and at N = 8 a step of the release position
+by one message slot passes a 32nd of a ring, so the flows pass at most 64
+page slots in a lap besides one each where a slot straddles a page slot. That
+gives laps of 128 cycles with every flow crossing two page slots at once,
+which ``dl_buffer:18`` and ``duplex_full_load:1`` reach (``make test``), and
+a 144-cycle span of 72 visits. At N = 16 a slot step passes a 16th of a ring,
+and a lap can pass 3 page slots for each of 51 flows of 640-byte slots (166
+cycles by count, no test runs it), so the bound rests there on the playout
+finishing its preparation early in the BF. The copy need not be younger than
+174 cycles when it was taken after the preparation ended, because the
+release position is then P itself, and 261 cycles less the preparation time
+is the real limit.
 
 Eight groups cost 256 flops for the copies and 32 for the copy taken out,
 against 192 for the two full copies that the sweep kept before, which loaded
@@ -560,6 +573,16 @@ walked. The page buffer checker asserts the bound in every cycle
 (``a_swept_trails``), that F never lies past a flow whose cursor has reached
 its target (``a_swept_behind_cursor``), and prints the largest trail outside
 holds and the longest lap of each test.
+
+A flow whose ``FLOW_BUSY`` rises or whose enable falls leaves the sweep in
+that cycle, with no further free, clear or cursor write, and its cursor
+stops running, so a flush never meets a run of its own flow. A cursor that
+starts, after a hold or an enable, starts at its target, which can lie past
+a slot whose message the playout began before. A playout check of a flow
+whose cursor has not started therefore clears the bit it reads, as for a
+held port (see `Sweep after a renumbering`_). The pages of such a slot that
+lie wholly behind the target stay mapped until the cursor comes round to them
+a lap later.
 
 Sweep after a renumbering
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -583,7 +606,8 @@ and committed.
 The sweep therefore holds every flow of a restarted port from the cycle after
 the pulse. A held flow is neither swept nor restarted. The hold ends when flow 0
 enters the sweep after its target was computed once the port's release
-position is in the numbering of the play position, which we take to be so
+position is in the numbering of the play position, unless a further restart
+came in between, which we take to be so
 when both of these hold:
 
 - the play position's X differs from its X in the pulse cycle, which the
@@ -609,7 +633,8 @@ counts every message of such a port late meanwhile (see `Port renumbering`_),
 so nothing is committed against that play position.
 
 While the hold waits for the copy, the swept position is the play position
-less three BFs, or the start of its hyperframe when X is below three. With
+less three BFs, in the hyperframe before when X is below three, so that it
+never lies ahead of the release position. With
 the copy it becomes the copied release position, at or behind every target
 at which the held flows restart, so it never lies beyond a cursor. Group
 copies taken before it carry old positions, so the swept position stays at
@@ -644,7 +669,8 @@ The flush has cleared every valid bit of the flow, a commit decided while
 port's numbering from the cycle after the pulse, so a message committed
 after the flush lies at or after the play position. The playout can begin
 such a message before the hold ends, and the restarted cursor then starts
-past its slot. A playout check of a flow whose port is held therefore also
+past its slot. A playout check of a flow whose port is held, or whose cursor
+has not started, therefore also
 clears the bit it reads, in the main copy of the valid bank, below the flush
 and above commits. One clear waits while a flush holds its bank, and a
 further check waits for it. The page buffer checker's

@@ -855,3 +855,38 @@ specification.
        its cycle.
      - packetizer ``eth_write``, ``ul_eth_write_size:1``,
        ``a_append_fits``, ``a_length_limit``
+   * - Four option-9 ports at full load, and two option-10 ports with
+       2,048 map entries against 888 pages: the swept position, loaded at
+       the end of a sweep pass from release positions copied at its start,
+       trailed the play position by 4 to 18 BFs. Every page freed lengthened
+       a pass, and a flush walk held the sweep off the page map.
+     - high
+     - Each flow takes the live release position as its target, and F is
+       taken from per-group copies of a lap ago (eight groups), at most a
+       lap and a group old. The sweep ranks first at the page map.
+     - ``dl_buffer:18``, ``duplex_full_load:1``, ``duplex_pool_burst:2``,
+       ``rx_rate_full_load:1``, ``random_pool``, ``dl_swept_port_toggle``,
+       ``dl_swept_pool_exhausted``, page buffer ``sweep_flush_priority``,
+       ``sweep_free_burst``, ``a_swept_trails``, ``a_swept_behind_cursor``
+   * - A frame of 64 messages for the 16 flows of one valid bank, and such
+       frames in bank order: each commit run held the sweep clear of its
+       bank, so one visit per run and F about 5 BFs behind P.
+     - high
+     - A sweep clear that has waited a cycle goes ahead of the commits of
+       its bank.
+     - review of the plan; no test groups frames by bank
+   * - A flow whose cursor starts after a hold ends or after an enable
+       takes a live target past a slot that the playout began before, so
+       that slot's valid bit stays set for a lap and the next lap's message
+       counts ``DUPLICATE``.
+     - high
+     - A playout check of a flow whose cursor has not started clears the
+       bit it reads, as for a held port.
+     - review of the plan; no test was run with the fault in place
+   * - A port held with X of P below 3 had F at the first BF of P's
+       hyperframe, ahead of the release position in the hyperframe before,
+       so a message 255 BFs ahead could be written over the BF being read.
+     - medium
+     - The held F is P less three BFs across the hyperframe boundary.
+     - ``a_held_swept_follows`` and the held-position check of page buffer
+       ``sweep_group_hold``, both in every cycle

@@ -710,9 +710,10 @@ of the slowest of the steps below.
        flow flush, a playout clear, a commit or a release sweep clear takes
        in that cycle.
        Answers return in message order. A commit is taken only in a cycle in
-       which no flush and no playout clear takes its bank. A playout check
-       uses these banks only to clear the bit it reads while the release
-       sweep holds the flow's port
+       which no flush, no playout clear and no release sweep clear that has
+       waited a cycle takes its bank. A playout check uses these banks only
+       to clear the bit it reads while the release sweep holds the flow's
+       port or has not yet started the flow's cursor
    * - ring writes
      - one row per cycle. A message of D data bytes at ring byte b takes
        ceil(((b mod 32) + D) / 32) rows. A partial row holds its bank for

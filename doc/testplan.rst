@@ -782,6 +782,42 @@ queued, so the model gives every frame the wide commit band, settles no window
 outcome in these tests and takes almost every message as possibly late. The
 sweeps' count checks therefore hold but are not exact.
 
+Swept position under load
+-------------------------
+
+The swept position F must stay within 3 BFs of the play position in every
+cycle at every load ("Ring and positions" in ``doc/interface.rst``). The
+page buffer checker asserts it (``a_swept_trails``) in every top-level and
+page buffer test, and prints the largest trail outside holds and the longest
+sweep lap at the end of each run. The loads that stretch the sweep are run on
+purpose:
+
+* ``dl_buffer:18``, ``duplex_full_load`` and ``rx_rate_full_load:1``: the
+  full 96-unit load at N = 8, where every flow crosses two page slots in one
+  lap (laps of 128 cycles)
+* ``dl_swept_port_toggle`` (both builds, and with the uplink at full load in
+  ``dl_swept_port_toggle_duplex``): ports 0 to 2 at the full load while port
+  3 with 16 flows is switched off and on three times, so that flush walks
+  meet the sweep at the page map. Every message of ports 0 to 2 must be
+  accepted and played
+* ``dl_swept_pool_exhausted``: two option-10 ports with 2,048 map entries
+  against 888 pages, 100 to 140 BFs ahead. Messages that find no page count
+  ``POOL_EXHAUSTED`` and play zeros, and every other message plays
+* ``dl_swept_early_edge_full`` and ``dl_swept_early_edge_pool``: under those
+  loads, probe messages just inside the accepted side of the band (more than
+  one BF below the limit measured from P-3) must be accepted and played, and
+  those at or beyond the limit measured from P plus one BF must count
+  ``EARLY``
+* page buffer ``sweep_flush_priority`` (a walk of 600 map entries and a port
+  restart of 16 flows while the other ports free pages), ``sweep_free_burst``
+  (the longest laps), ``sweep_group_hold`` (restarts at every point of a
+  lap) and ``sweep_hyperframe_wrap`` (F carried across hyperframe and radio
+  frame number wraps, compared with the release positions driven)
+
+The ``FLOW_BUSY`` checks of these tests and of the ``dl_reenable`` tests add
+to the documented sum the page slots that the sweep's cursors can pass
+meanwhile, which the page map serves first.
+
 Port disable and enable
 -----------------------
 
@@ -814,7 +850,7 @@ empty when each frame arrives. The traffic of the switched port keeps away
 from both writes, and the other ports' frames due near an enable go out
 400 cycles earlier. Each write must clear ``FLOW_BUSY`` of every flow of the
 port within 3 + Σ max(``MAP_SIZE`` + 2, 9) cycles, with 16 cycles more for
-waits on the ``LOST`` counter, and twice the sum when a disable follows a
+waits on the ``LOST`` counter and the sweep's page frees, and twice the sum when a disable follows a
 ``TX_OFFSET`` write within that time.
 
 The model judges a frame that lies wholly inside an off span against the

@@ -335,7 +335,8 @@ netlist before placement, with ideal clocks and data pins only.
 - The parser's unit test `inflight_renumber` ties `pb_rp_port_freeing` low, because its pool model never drops rows, so the withheld commits are tested at the top level only (`dl_renumber_inflight`, `dl_renumber_inflight_half`).
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
-- The swept position trails the play position by more than the 3 BFs that `doc/interface.rst` allows. The page buffer checker's `a_swept_trails` stops four top-level tests on it (`dl_buffer:18`, `duplex_full_load:1`, `duplex_pool_burst:2` and `rx_rate_full_load:1`) and the page buffer unit's `random_pool`, so their scoreboards no longer finish in CI. The swept position is loaded only at the end of a sweep pass, from release positions copied when that pass began, so it is up to two passes old, and a pass takes 64 cycles plus one for each further page it frees. With every flow crossing a page slot in the same BF it trails by 4 BFs (`dl_buffer:18`). Run past the checker (`+verilator+error+limit+100000000`), `duplex_full_load:1` trails by up to 7 BFs and `duplex_pool_burst:301` by up to 18, falling one BF further behind per BF for about 14 BFs while page frees lengthen the passes. The early limit moves down with it, so a message up to that many BFs below the stated early limit can count `EARLY`, and the early window is shorter by as much. Those runs passed every other check, with no sample misplaced. Keeping the bound needs a fresher swept position or a faster sweep, which is an architecture change.
+- The swept position's 3-BF bound rests on any 72 consecutive visits of the sweep (a lap and a group) taking at most 171 cycles (`doc/architecture.rst`, "Swept position"). The longest lap seen is 128 cycles (`dl_buffer:18`, `duplex_full_load:1`, `rx_rate_full_load:1`), and every test keeps the trail within 3 BFs. By count, 51 flows at N = 16 with 640-byte slots on one port can make a lap of 166 cycles, and sweep clears can still wait up to four cycles behind each flush walk of their bank. Such loads are not run, and there the bound depends on the playout ending its preparation early in the BF. Found by review, not run.
+- `doc/interface.rst` gives the `FLOW_BUSY` bound of a discard as a sum over the flows of that event. When discards overlap, for instance a renumbering of port 2 shortly after one of port 1 with large regions, the later event's flows wait for the walks of the earlier one, so its bits clear later than that sum. Found by review, not run, and not mended in the document.
 - The uplink scoreboard takes a message as due in the local BF of its last beat or the next one, as `doc/interface.rst` allows, so no top-level test would notice the due time move to the later BF. The scheduler's unit test `tick_resync_done` and the checker `a_due_tick_of_last_beat` cover the due stamp.
 - With the per-beat tag judging of the packetizer taken out on a copy, the top-level stall tests caught it only through the packetizer checker's `a_tag_within_tick`, and `ul_deadline_stall_bursts:2` and `ul_deadline_stall_slow:1` passed. Their scoreboards allow the one BF that the due time leaves open. The packetizer's unit tests `deadline_backlog`, `deadline_jitter` and `deadline_resync` stop on the same checker.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
