@@ -153,6 +153,7 @@ RTL has changed since its run, apart from comments.
 | `hfh_cw_tunnel_dl` | 40%, 2 um halo | +658.5 / +1,447.6 | +17.7 / +5.1 | +1,334.6 / +1,556.8 | +17.7 / +18.4 | 0 | 7,372.2 (1,581.9 of standard cells) | 41.4% | 0 | df29986 | closed, 31.0 minutes, 7.1 GB |
 | `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB. `syn/pnr/config.mk` gives the reason for the floorplan |
 | `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them, hold repaired 10 ps past zero | +920.4 / +1,044.3 | +31.2 / +1.2 | +1,056.7 / +1,401.3 | +32.9 / +25.3 | 0 | 6,306.0 (3,062.9 of standard cells) | 26.3% | 0 | 1c6375a | closed, 49.3 minutes on `JOBS=4`, 12.5 GB, 29,158 instances with 16 macros, with the four tick changes and the per-frame `VLAN_ENABLE`. The same floorplan without the hold margin (b7144b3) routed with no violation and met every check but hold at BC, where nine frame FIFO write data inputs from the realigner ended up to 3.6 ps short after detailed routing |
+| `hfh_pool_sweep` (inside `hfh_page_buffer`) | 40% | +713.4 / +1,298.0 | +6.7 / +9.6 | +1,334.4 / +1,550.2 | +6.7 / +9.6 | 0 | 1,092.5 (888.2 of standard cells) | 44.6% | 0 | f1862d9 | closed, 8.3 minutes on `JOBS=4`, 3.3 GB, 8,275 instances with the cursor RAM. Laid out alone because the page buffer around it is past what the flow routes here, with the group copies of the swept position, the cursors started and the held position across the hyperframe |
 | `hfh_playout` | | | | |  |  | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
 
 Reduced sizes, from `make pnr UNIT=<unit> BUILDS=default`, slack and TNS in
