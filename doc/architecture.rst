@@ -564,12 +564,10 @@ finishing its preparation early in the BF. The copy need not be younger than
 release position is then P itself, and 261 cycles less the preparation time
 is the real limit.
 
-Eight groups cost 256 flops for the copies and 32 for the copy taken out,
-against 192 for the two full copies that the sweep kept before, which loaded
-F once per pass from a copy taken at the pass start. That F was up to two
-passes old and trailed P by up to 18 BFs in pool bursts, because every page
-freed lengthened a pass and a flush held the sweep off the page map while it
-walked. The page buffer checker asserts the bound in every cycle
+Eight groups cost 256 flops for the copies and 32 for the copy taken out.
+One copy per lap, loaded into F at the end of the lap, would cost 192 flops
+but leave F up to two laps old, past the bound at the full load. The page
+buffer checker asserts the bound in every cycle
 (``a_swept_trails``), that F never lies past a flow whose cursor has reached
 its target (``a_swept_behind_cursor``), and prints the largest trail outside
 holds and the longest lap of each test.
