@@ -89,7 +89,7 @@ synth` and `make pnr` ran on the commits that their rows name.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Self-checking tests | all pass | `HOME=$(mktemp -d) bash .ci/run` on a clean clone at commit 044ee1c (8 cores) passed: lint, elab, formal, mutants, and tests with 745 passed and no listed known failure. Later commits change the README only | `make test` |
+| Self-checking tests | all pass | `HOME=$(mktemp -d) bash .ci/run` on a clean clone at commit 044ee1c (8 cores) passed: lint, elab, formal, mutants, and tests with 745 passed and no listed known failure. Later commits change the README and `doc/architecture.rst` only | `make test` |
 | Uplink latency, last sample in to first beat out | 3 us | 2,259.7 ns maximum (64 flows, N = 8, four aligned option-9 ports, MAC at 50 Gb/s, `ul_latency`), 2,268.7 ns with the tunnel on every port (`cw_design_review`, 60 of 64 control-word messages dropped and counted). Every flow compressed: 2,131.0 ns at w = 17, M = 16 and 1,523.4 ns at w = 20, M = 8 (`comp_ul_latency_*`), 2,253.7 ns and 1,634.2 ns with the tunnel (`comp_cw_design_review_*`, 64 of 64 control-word messages sent). CI run at eaf8b79. With the downlink at full load, 2,307.6 ns (`duplex_full_load:1`, CI run at 044ee1c) | `make test` |
 | Downlink buffer | 32 us of delay variation at 96 units uncompressed while the uplink stages 8-BF messages, zero samples misplaced | 680 of the 888 pool pages at peak with both directions at full load, no sample misplaced, no uplink sequence skip (`duplex_full_load:1`), and 656 pages with the downlink alone (`dl_buffer:18`). The swept position trails the play position by at most 3 BFs in every test and at most 2 outside the full 96-unit loads, and the longest sweep lap is 128 cycles (page buffer checker, every run of the CI run at 044ee1c) | `make test` |
 | Receive backlog of a 50 Gb/s MAC | at most 4 KB for traffic at the flows' nominal rates, however it is grouped into frames | 0 bytes for 10,000 back-to-back minimum frames of one message (`rx_rate_min_frames`) and of three messages from 60 flows, with flow f on port f mod 4 (`rx_rate_min_frames_three`) and on port f / 16 (`rx_rate_min_frames_three_map`), 0 bytes for 16 flows at N = 1 with one message per frame for 2,000 BFs (`rx_rate_sixteen_flows`), at most 18 bytes for five random legal configurations with random flow-to-port maps and frames of one to four messages and more, over 4,000 BFs each (`rx_rate_random_groups:1` to `:5`), and 0 bytes for four option-1 ports' control-word messages with IQ at the line rate behind (`rx_rate_cw_option1`), 10 bytes at Tcw = 128 (`rx_rate_cw`). Not at nominal rates: 416 bytes for 1,500-octet frames of 62 messages of 24 bytes (`rx_rate_short_messages`). CI run at eaf8b79. 32 bytes for the full 96-unit load with the tunnel (`rx_rate_full_load:1`, CI run at 044ee1c) | `make test` |
