@@ -662,8 +662,9 @@ which the discard waits for the ``LOST`` counter, which serves the playout's
 ``LOST`` counts and APB counter reads first, or for the page map, which serves
 the release sweep's page frees first. For 64 flows with ``MAP_SIZE`` of
 7 or less that is 579 cycles, and for any map layout in which no two flows'
-regions overlap at most 2,627 cycles, each before those waits. A flow's discarded messages are added to
-its ``LOST`` counter at once when its discard is done. Around a port disable,
+regions overlap at most 2,627 cycles, each before those waits. When discards
+overlap, the sum runs over the flows of all of them. A flow's discarded
+messages are added to its ``LOST`` counter at once when its discard is done. Around a port disable,
 a port enable or a renumbering, a flow can count ``LOST`` once more than the
 message slots that the playout begins.
 A port disable or enable frees the pages of the discarded messages, as a

@@ -338,7 +338,6 @@ netlist before placement, with ideal clocks and data pins only.
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
 - The swept position's 3-BF bound rests on any 72 consecutive visits of the sweep (a lap and a group) taking at most 171 cycles (`doc/architecture.rst`, "Swept position"). The longest lap seen is 128 cycles (`dl_buffer:18`, `duplex_full_load:1`, `rx_rate_full_load:1`), and every test keeps the trail within 3 BFs. By count, 51 flows at N = 16 with 640-byte slots on one port can make a lap of 166 cycles, and sweep clears can still wait up to four cycles behind each flush walk of their bank. Such loads are not run, and there the bound depends on the playout ending its preparation early in the BF. Found by review, not run.
-- `doc/interface.rst` gives the `FLOW_BUSY` bound of a discard as a sum over the flows of that event. When discards overlap, for instance a renumbering of port 2 shortly after one of port 1 with large regions, the later event's flows wait for the walks of the earlier one, so its bits clear later than that sum. Found by review, not run, and not mended in the document.
 - The uplink scoreboard takes a message as due in the local BF of its last beat or the next one, as `doc/interface.rst` allows, so no top-level test would notice the due time move to the later BF. The scheduler's unit test `tick_resync_done` and the checker `a_due_tick_of_last_beat` cover the due stamp.
 - With the per-beat tag judging of the packetizer taken out on a copy, the top-level stall tests caught it only through the packetizer checker's `a_tag_within_tick`, and `ul_deadline_stall_bursts:2` and `ul_deadline_stall_slow:1` passed. Their scoreboards allow the one BF that the due time leaves open. The packetizer's unit tests `deadline_backlog`, `deadline_jitter` and `deadline_resync` stop on the same checker.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
