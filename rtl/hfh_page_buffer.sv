@@ -63,7 +63,7 @@ module hfh_page_buffer
     output hfh_commit_result_e                  pb_rp_commit_rsp_result,
     output hfh_bf_pos_t        [ NUM_PORTS-1:0] pb_rp_swept_pos,
     output logic               [ NUM_PORTS-1:0] pb_rp_port_restart,
-    output logic               [ NUM_PORTS-1:0] pb_rp_port_freeing,
+    output logic               [ NUM_FLOWS-1:0] pb_rp_flow_busy,
 
     // PLAYOUT
     input  logic                                       pl_pb_vchk_valid,
@@ -520,7 +520,6 @@ module hfh_page_buffer
       .play_pos        (pl_pb_play_pos),
       .swept_pos       (pb_rp_swept_pos),
       .flow_busy       (flow_busy),
-      .port_freeing    (pb_rp_port_freeing),
       .port_restart    (port_restart),
       .restart_play_x  (restart_play_x),
       .map_valid       (flush_map_valid),
@@ -537,6 +536,7 @@ module hfh_page_buffer
   );
 
   assign pb_regs_flow_busy  = flow_busy;
+  assign pb_rp_flow_busy    = flow_busy;
   assign pb_rp_port_restart = port_restart;
   assign pb_regs_global_evt = '0;
 

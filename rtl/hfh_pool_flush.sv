@@ -19,7 +19,6 @@ module hfh_pool_flush
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] play_pos,
     input  hfh_bf_pos_t      [NUM_PORTS-1:0] swept_pos,
     output logic             [NUM_FLOWS-1:0] flow_busy,
-    output logic             [NUM_PORTS-1:0] port_freeing,     // a flow of the port drops its rows
     output logic [NUM_PORTS-1:0]             port_restart,     // renumbered, switched off or on
     output logic [NUM_PORTS-1:0][X_W-1:0]    restart_play_x,   // play position at the last restart
 
@@ -146,15 +145,6 @@ module hfh_pool_flush
 
   assign flow_busy    = pending;
   assign port_restart = restart;
-
-  always_comb begin
-    port_freeing = '0;
-    for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
-      if (pending[index]) begin
-        port_freeing[regs_dl_flow_ctl[index].port] = 1'b1;
-      end
-    end
-  end
 
   // PICK AND FORMAT FETCH
   // The next flow's format is read while the current one is walked. The format of a pending

@@ -20,6 +20,7 @@ module hfh_rx_parser_check
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pl_rp_play_pos,
     input hfh_bf_pos_t      [NUM_PORTS-1:0] pb_rp_swept_pos,
     input logic             [NUM_PORTS-1:0] pb_rp_port_restart,
+    input logic             [NUM_FLOWS-1:0] pb_rp_flow_busy,
 
     output logic                          rp_regs_check_fmt_req,
     output logic             [FLOW_W-1:0] rp_regs_check_fmt_flow,
@@ -605,23 +606,24 @@ module hfh_rx_parser_check
       end
 
       // STAGE 5
-      s5              <= '0;
-      s5.end_marker   <= s4.end_marker;
-      s5.frame_end    <= s4.frame_end;
-      s5.index        <= s4.index;
-      s5.list_index   <= entry_wr[LIST_IDX_W-1:0];
-      s5.data_offset  <= s4.data_offset;
-      s5.data_bytes   <= message_bytes4;
-      s5.ring_byte    <= ring_byte4;
-      s5.write        <= (status4 == RP_OK);
-      s5.entry.status <= status4;
-      s5.entry.flow   <= s4.header.flow_byte[FLOW_W-1:0];
-      s5.entry.port   <= s4_port;
-      s5.entry.slot   <= s4_slot;
-      s5.entry.rfn    <= s4.header.rfn;
-      s5.entry.z      <= s4.header.z;
-      s5.entry.x      <= s4.header.x;
-      s5.entry.seq    <= s4.header.seq;
+      s5                <= '0;
+      s5.end_marker     <= s4.end_marker;
+      s5.frame_end      <= s4.frame_end;
+      s5.index          <= s4.index;
+      s5.list_index     <= entry_wr[LIST_IDX_W-1:0];
+      s5.data_offset    <= s4.data_offset;
+      s5.data_bytes     <= message_bytes4;
+      s5.ring_byte      <= ring_byte4;
+      s5.write          <= (status4 == RP_OK);
+      s5.entry.status   <= status4;
+      s5.entry.flow     <= s4.header.flow_byte[FLOW_W-1:0];
+      s5.entry.port     <= s4_port;
+      s5.entry.slot     <= s4_slot;
+      s5.entry.rfn      <= s4.header.rfn;
+      s5.entry.z        <= s4.header.z;
+      s5.entry.x        <= s4.header.x;
+      s5.entry.seq      <= s4.header.seq;
+      s5.entry.flushing <= pb_rp_flow_busy[s4.header.flow_byte[FLOW_W-1:0]];
     end
     if (advance_front && s4_valid && !s4.end_marker) begin
       cam_flow[entry_wr[LIST_IDX_W-1:0]] <= s4.header.flow_byte[FLOW_W-1:0];

@@ -39,7 +39,6 @@ module hfh_rx_parser_commit
     input  logic        [    FLOW_W-1:0] ck_cm_disable_flow,
     input  logic        [  LIST_IDX_W:0] ck_cm_entry_next,
     input  logic        [ NUM_PORTS-1:0] pb_rp_port_restart,
-    input  logic        [ NUM_PORTS-1:0] pb_rp_port_freeing,
 
     output logic               rp_pb_commit_valid,
     input  logic               pb_rp_commit_ready,
@@ -302,24 +301,20 @@ module hfh_rx_parser_commit
   // release pointer and lapses once the release passes it. A commit offered in
   // the cycle of the restart can still be taken, and the page buffer answers it
   // as flushed.
-  // A second mark follows the entries handed out until the flush has freed every
-  // flow of the port, and such an entry is decided as usual but never committed.
-  // The page buffer drops the rows of a freed flow without a no-page answer, so
-  // a message whose rows met the flush would otherwise commit over a free page
-  // once its flow is done.
+  // An entry handed out while its own flow was being flushed is decided as usual
+  // but never committed. The page buffer drops the rows of a busy flow without a
+  // no-page answer, so such a message could otherwise commit over a free page
+  // once its flow is done. The other flows of the port commit as soon as their
+  // own flush has ended.
   logic [NUM_PORTS-1:0]               port_restart_valid;
   logic [NUM_PORTS-1:0][LIST_IDX_W:0] port_restart_mark;
   logic [NUM_PORTS-1:0][LIST_IDX_W:0] port_restart_span;  // entries from the release to the mark
-  logic [NUM_PORTS-1:0][LIST_IDX_W:0] freeing_mark;
-  logic [NUM_PORTS-1:0][LIST_IDX_W:0] freeing_span;
   logic [ LIST_IDX_W:0]               entry_age;
   logic                               entry_port_restarted;
-  logic                               entry_freeing;  // handed out while the flush ran
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_restart_span[port] = port_restart_mark[port] - release_ptr;
-      freeing_span[port] = freeing_mark[port] - release_ptr;
     end
   end
 
@@ -327,9 +322,6 @@ module hfh_rx_parser_commit
   assign entry_port_restarted = port_restart_valid[entry.port]
                             && (port_restart_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
                             && (entry_age < port_restart_span[entry.port]);
-  assign entry_freeing = port_restart_valid[entry.port]
-                         && (freeing_span[entry.port] <= (LIST_IDX_W + 1)'(LIST_DEPTH))
-                         && (entry_age < freeing_span[entry.port]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,8 +332,8 @@ module hfh_rx_parser_commit
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (pb_rp_port_restart[port]) begin
           port_restart_valid[port] <= 1'b1;
-        end else if (!pb_rp_port_freeing[port] && ((freeing_span[port] == '0)
-                     || (freeing_span[port] > (LIST_IDX_W + 1)'(LIST_DEPTH)))) begin
+        end else if ((port_restart_span[port] == '0)
+                     || (port_restart_span[port] > (LIST_IDX_W + 1)'(LIST_DEPTH))) begin
           port_restart_valid[port] <= 1'b0;
         end
       end
@@ -352,9 +344,6 @@ module hfh_rx_parser_commit
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (pb_rp_port_restart[port]) begin
         port_restart_mark[port] <= ck_cm_entry_next;
-      end
-      if (pb_rp_port_restart[port] || (port_restart_valid[port] && pb_rp_port_freeing[port])) begin
-        freeing_mark[port] <= ck_cm_entry_next;
       end
     end
   end
@@ -402,8 +391,8 @@ module hfh_rx_parser_commit
       p1_flow_evt.id    = CNT_DL_FORMAT;
     end else if (window_fail) begin
       if (window_only && (run_count[entry.flow] == RESTART_RUN)) begin
-        p1_commit  = !entry_freeing;
-        p1_restart = !entry_freeing;
+        p1_commit  = !entry.flushing;
+        p1_restart = !entry.flushing;
       end else begin
         p1_flow_evt.valid = 1'b1;
         p1_flow_evt.id    = CNT_DL_SEQUENCE;
@@ -421,7 +410,7 @@ module hfh_rx_parser_commit
     end else if (entry_no_page) begin
       p1_global_evt = '{valid: 1'b1, id: GCNT_POOL_EXHAUSTED};
     end else begin
-      p1_commit = !entry_freeing;
+      p1_commit = !entry.flushing;
     end
   end
 

@@ -98,6 +98,7 @@ package hfh_rx_parser_pkg;
     logic [Z_W-1:0]          z;
     logic [X_W-1:0]          x;
     logic [SEQ_W-1:0]        seq;
+    logic                    flushing;  // its flow was being flushed at check 4
   } hfh_rp_entry_t;
 
   // A control-word message has no ring position, so its ring byte field carries the

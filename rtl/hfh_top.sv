@@ -173,7 +173,7 @@ module hfh_top
   hfh_commit_result_e                            pb_rp_commit_rsp_result;
   hfh_bf_pos_t      [NUM_PORTS-1:0]              pb_rp_swept_pos;
   logic             [NUM_PORTS-1:0]              pb_rp_port_restart;
-  logic             [NUM_PORTS-1:0]              pb_rp_port_freeing;
+  logic             [NUM_FLOWS-1:0]              pb_rp_flow_busy;
 
   logic                                          pl_pb_vchk_valid;
   logic                                          pb_pl_vchk_ready;
@@ -492,7 +492,7 @@ module hfh_top
     .pb_rp_commit_rsp_result (pb_rp_commit_rsp_result),
     .pb_rp_swept_pos         (pb_rp_swept_pos),
     .pb_rp_port_restart      (pb_rp_port_restart),
-    .pb_rp_port_freeing      (pb_rp_port_freeing),
+    .pb_rp_flow_busy         (pb_rp_flow_busy),
     .pl_pb_vchk_valid        (pl_pb_vchk_valid),
     .pb_pl_vchk_ready        (pb_pl_vchk_ready),
     .pl_pb_vchk_flow         (pl_pb_vchk_flow),
@@ -541,7 +541,7 @@ module hfh_top
     .pl_rp_play_pos          (pl_play_pos),
     .pb_rp_swept_pos         (pb_rp_swept_pos),
     .pb_rp_port_restart      (pb_rp_port_restart),
-    .pb_rp_port_freeing      (pb_rp_port_freeing),
+    .pb_rp_flow_busy         (pb_rp_flow_busy),
     .rp_pb_wr_valid          (rp_pb_wr_valid),
     .pb_rp_wr_ready          (pb_rp_wr_ready),
     .rp_pb_wr                (rp_pb_wr),

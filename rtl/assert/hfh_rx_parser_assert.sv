@@ -3,49 +3,50 @@ module hfh_rx_parser_assert
   import hfh_pkg::*;
   import hfh_rx_parser_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             regs_dl_clear,
-    input logic                             pb_busy,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              regs_dl_clear,
+    input logic                              pb_busy,
+    input hfh_dl_flow_ctl_t [ NUM_FLOWS-1:0] regs_dl_flow_ctl,
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_port_time_t  [ NUM_PORTS-1:0] tim_tx_port_time,        // only the BF start
+    input hfh_port_time_t   [ NUM_PORTS-1:0] tim_tx_port_time,        // only the BF start
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            [ NUM_PORTS-1:0] pb_rp_port_restart,
-    input logic            [ NUM_PORTS-1:0] pb_rp_port_freeing,
-    input logic                             mac_hfh_rx_tvalid,
-    input logic                             hfh_mac_rx_tready,
-    input logic                             rp_pb_wr_valid,
-    input logic                             pb_rp_wr_ready,
-    input hfh_ring_wr_t                     rp_pb_wr,
-    input logic                             pb_rp_wr_done,
-    input logic                             rp_pb_vq_valid,
-    input logic                             pb_rp_vq_ready,
-    input logic            [    FLOW_W-1:0] rp_pb_vq_flow,
-    input logic            [MSG_SLOT_W-1:0] rp_pb_vq_slot,
-    input logic                             pb_rp_vq_rsp_valid,
-    input logic                             rp_pb_commit_valid,
-    input logic                             pb_rp_commit_ready,
-    input hfh_commit_t                      rp_pb_commit,
-    input logic                             pb_rp_commit_rsp_valid,
-    input logic            [           1:0] regs_rp_evt_ready,
-    input hfh_flow_evt_t   [           1:0] rp_regs_flow_evt,
-    input hfh_global_evt_t [           1:0] rp_regs_global_evt,
-    input logic                             rp_tn_cw_valid,
-    input logic                             tn_rp_cw_ready,
-    input hfh_cw_rx_beat_t                  rp_tn_cw,
-    input logic                             rp_tn_frame_valid,
-    input logic                             wr_cm_list_valid,
-    input logic                             wr_cm_end_valid,
-    input logic                             cm_wr_end_ready,
-    input logic                             cm_ck_frame_done,
-    input logic            [  LIST_IDX_W:0] cm_ck_release,
-    input logic                             wk_ck_valid,
-    input logic                             ck_wk_ready,
-    input logic                             ck_wr_valid,
-    input logic                             wr_ck_ready,
+    input logic             [ NUM_PORTS-1:0] pb_rp_port_restart,
+    input logic             [ NUM_FLOWS-1:0] pb_rp_flow_busy,
+    input logic                              mac_hfh_rx_tvalid,
+    input logic                              hfh_mac_rx_tready,
+    input logic                              rp_pb_wr_valid,
+    input logic                              pb_rp_wr_ready,
+    input hfh_ring_wr_t                      rp_pb_wr,
+    input logic                              pb_rp_wr_done,
+    input logic                              rp_pb_vq_valid,
+    input logic                              pb_rp_vq_ready,
+    input logic             [    FLOW_W-1:0] rp_pb_vq_flow,
+    input logic             [MSG_SLOT_W-1:0] rp_pb_vq_slot,
+    input logic                              pb_rp_vq_rsp_valid,
+    input logic                              rp_pb_commit_valid,
+    input logic                              pb_rp_commit_ready,
+    input hfh_commit_t                       rp_pb_commit,
+    input logic                              pb_rp_commit_rsp_valid,
+    input logic             [           1:0] regs_rp_evt_ready,
+    input hfh_flow_evt_t    [           1:0] rp_regs_flow_evt,
+    input hfh_global_evt_t  [           1:0] rp_regs_global_evt,
+    input logic                              rp_tn_cw_valid,
+    input logic                              tn_rp_cw_ready,
+    input hfh_cw_rx_beat_t                   rp_tn_cw,
+    input logic                              rp_tn_frame_valid,
+    input logic                              wr_cm_list_valid,
+    input logic                              wr_cm_end_valid,
+    input logic                              cm_wr_end_ready,
+    input logic                              cm_ck_frame_done,
+    input logic             [  LIST_IDX_W:0] cm_ck_release,
+    input logic                              wk_ck_valid,
+    input logic                              ck_wk_ready,
+    input logic                              ck_wr_valid,
+    input logic                              wr_ck_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_rp_desc_t                     wk_ck_desc,
-    input hfh_rp_msg_t                      ck_wr_msg
+    input hfh_rp_desc_t                      wk_ck_desc,
+    input hfh_rp_msg_t                       ck_wr_msg
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -105,11 +106,12 @@ module hfh_rx_parser_assert
   )));
 
   // COMMITS WITHHELD AT A RESTART
-  // From the cycle after a port restarts until its flows are freed, no commit of
-  // the port is taken, because its rows may have met the flush and its pages
-  // may be free. A commit taken in the cycle of the restart is answered as
-  // flushed.
-  logic [NUM_PORTS-1:0] freeing_open;
+  // From the cycle after a port restarts until a flow of the port is freed, no
+  // commit of that flow is taken, because its rows may have met the flush and
+  // its pages may be free. A commit taken in the cycle of the restart is
+  // answered as flushed.
+  logic [NUM_FLOWS-1:0] freeing_open;
+  logic [NUM_PORTS-1:0] port_freeing;  // a flow of the port is still being freed
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,20 +119,34 @@ module hfh_rx_parser_assert
     end else if (regs_dl_clear) begin
       freeing_open <= '0;
     end else begin
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (pb_rp_port_restart[port]) begin
-          freeing_open[port] <= 1'b1;
-        end else if (!pb_rp_port_freeing[port]) begin
-          freeing_open[port] <= 1'b0;
+      for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
+        if (regs_dl_flow_ctl[index].enable && pb_rp_port_restart[regs_dl_flow_ctl[index].port]) begin
+          freeing_open[index] <= 1'b1;
+        end else if (!pb_rp_flow_busy[index]) begin
+          freeing_open[index] <= 1'b0;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    port_freeing = '0;
+    for (int unsigned index = 0; index < NUM_FLOWS; index++) begin
+      if (freeing_open[index]) begin
+        port_freeing[regs_dl_flow_ctl[index].port] = 1'b1;
       end
     end
   end
 
   a_no_commit_while_freeing :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
-    (rp_pb_commit_valid && pb_rp_commit_ready) |-> !freeing_open[rp_pb_commit.port])
-  else $error("commit taken for port %0d while its flows are freed", rp_pb_commit.port);
+    (rp_pb_commit_valid && pb_rp_commit_ready) |-> !freeing_open[rp_pb_commit.flow])
+  else $error("commit taken for flow %0d while it is freed", rp_pb_commit.flow);
+
+  // A flow whose own flush has ended commits while another flow of its port is freed
+  c_commit_beside_freeing :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dl_clear)
+    rp_pb_commit_valid && pb_rp_commit_ready && port_freeing[rp_pb_commit.port]);
 
   // COMMITS BEFORE THE NUMBERING
   // No BF of a port has a number before its numbering starts a BF, so no

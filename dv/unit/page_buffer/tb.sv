@@ -47,7 +47,7 @@ module tb;
   hfh_commit_result_e                             pb_rp_commit_rsp_result;
   hfh_bf_pos_t        [ NUM_PORTS-1:0]            pb_rp_swept_pos;
   logic               [ NUM_PORTS-1:0]            pb_rp_port_restart;
-  logic               [ NUM_PORTS-1:0]            pb_rp_port_freeing;
+  logic               [ NUM_FLOWS-1:0]            pb_rp_flow_busy;
   logic                                           pl_pb_vchk_valid;
   logic                                           pb_pl_vchk_ready;
   logic               [    FLOW_W-1:0]            pl_pb_vchk_flow;
@@ -154,7 +154,7 @@ module tb;
       .pb_rp_commit_rsp_result(pb_rp_commit_rsp_result),
       .pb_rp_swept_pos        (pb_rp_swept_pos),
       .pb_rp_port_restart     (pb_rp_port_restart),
-      .pb_rp_port_freeing     (pb_rp_port_freeing),
+      .pb_rp_flow_busy        (pb_rp_flow_busy),
       .pl_pb_vchk_valid       (pl_pb_vchk_valid),
       .pb_pl_vchk_ready       (pb_pl_vchk_ready),
       .pl_pb_vchk_flow        (pl_pb_vchk_flow),

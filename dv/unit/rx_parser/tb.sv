@@ -31,7 +31,7 @@ module tb;
   hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] flow_cfg;
   logic                             dl_clear = 1'b0;
   logic                             pb_busy = 1'b0;
-  logic [NUM_PORTS-1:0]             port_freeing = '0;  // the pool model writes every row
+  logic [NUM_FLOWS-1:0]             flow_busy = '0;  // the pool model writes every row
   logic                             tvalid = 1'b0;
   logic                             tready;
   logic [AXIS_W-1:0]                tdata = '0;
@@ -170,7 +170,7 @@ module tb;
     .pl_rp_play_pos          (play_pos),
     .pb_rp_swept_pos         (swept_pos),
     .pb_rp_port_restart      (renumber),
-    .pb_rp_port_freeing      (port_freeing),
+    .pb_rp_flow_busy         (flow_busy),
     .rp_pb_wr_valid          (out_tunnel.wr_valid),
     .pb_rp_wr_ready          (wr_ready),
     .rp_pb_wr                (out_tunnel.wr),
@@ -220,7 +220,7 @@ module tb;
     .pl_rp_play_pos          (play_pos),
     .pb_rp_swept_pos         (swept_pos),
     .pb_rp_port_restart      (renumber),
-    .pb_rp_port_freeing      (port_freeing),
+    .pb_rp_flow_busy         (flow_busy),
     .rp_pb_wr_valid          (out_base.wr_valid),
     .pb_rp_wr_ready          (wr_ready),
     .rp_pb_wr                (out_base.wr),
