@@ -31,7 +31,7 @@ module tb;
   hfh_dl_flow_cfg_t [NUM_FLOWS-1:0] flow_cfg;
   logic                             dl_clear = 1'b0;
   logic                             pb_busy = 1'b0;
-  logic [NUM_FLOWS-1:0]             flow_busy = '0;  // the pool model writes every row
+  logic [NUM_FLOWS-1:0]             flow_busy = '0;  // flows the pool model is flushing
   logic                             tvalid = 1'b0;
   logic                             tready;
   logic [AXIS_W-1:0]                tdata = '0;

@@ -58,6 +58,11 @@ int model_run[NUM_FLOWS];
 bit model_page[int];  // flow * 4096 + page slot
 int model_pages = 0;
 
+// Messages whose frame reached the checks while their flow was being flushed.
+// Their rows may have been dropped, so they are never committed and count only
+// a failed check.
+bit model_withheld[int];  // flow << 16 | sequence number
+
 // Final data of accepted messages, and bytes that writes may carry
 byte unsigned exp_ring[int];  // flow << 24 | ring byte
 bit allow_any[int];
@@ -432,6 +437,8 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
   foreach (list[i]) begin
     tb_entry_t e = list[i];
     bit restart = 0;
+    bit withheld = model_withheld.exists((e.flow << 16) | e.seq);
+    model_withheld.delete((e.flow << 16) | e.seq);
     case (e.status)
       M_REVISION: expect_global(GCNT_RX_REVISION);
       M_UNKNOWN: expect_global(GCNT_RX_UNKNOWN);
@@ -442,7 +449,7 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
       M_TUNNEL: ;
       M_SEQUENCE: begin
         if (e.window_only && !e.no_page && model_run[e.flow] == 3) begin
-          restart = 1;
+          restart = !withheld;
         end else begin
           expect_flow(CNT_DL_SEQUENCE, e.flow);
           if (e.window_only && !e.no_page) model_run[e.flow]++;
@@ -452,7 +459,7 @@ function automatic void model_frame(byte unsigned b[$], bit bad);
         if (e.no_page) expect_global(GCNT_POOL_EXHAUSTED);
       end
     endcase
-    if (((e.status == M_OK) && !e.no_page) || restart) begin
+    if (((e.status == M_OK) && !e.no_page && !withheld) || restart) begin
       hfh_commit_result_e result = COMMIT_ACCEPTED;
       if (forced_result.exists(commits_predicted)) result = forced_result[commits_predicted];
       commits_predicted++;

@@ -29,16 +29,26 @@ logic [1:0] sweep_bank;
 logic commit_taken;
 logic [3:0] query_bank_free;
 
-// A renumbering flushes the port's enabled flows. Their valid bits clear at once,
-// and a commit taken while the flush runs is answered as flushed.
+// A restart flushes the port's enabled flows. Their valid bits clear at once, the
+// flows are busy from the next cycle, their rows are dropped while busy, and a
+// commit taken in the restart cycle or while busy is answered as flushed. By
+// default every flow is busy for FLUSH_CYCLES. With flush_in_order the page
+// buffer's walk is followed instead: the busy flows of all ports are walked one
+// at a time in flow order from three cycles after the restart, each for its
+// flush_walk cycles.
 localparam int FLUSH_CYCLES = 24;
+localparam int FLUSH_WALK_MIN = 9;
 longint flush_until[NUM_FLOWS];
+bit flush_in_order = 1'b0;
+int flush_walk[NUM_FLOWS] = '{default: FLUSH_WALK_MIN};
 
 function automatic longint due_time();
   return cycle + longint'($urandom_range(rsp_delay_max, 1));
 endfunction
 
 function automatic void pool_clear();
+  for (int f = 0; f < NUM_FLOWS; f++) flush_until[f] = 0;
+  flow_busy <= '0;
   pool_ring.delete();
   pool_page.delete();
   pool_pages = 0;
@@ -69,6 +79,7 @@ always @(posedge clk) begin
       automatic int flow = int'(wr.addr.flow);
       automatic int page = flow * 4096 + int'(wr.addr.page_slot);
       automatic bit nopage = 1'b0;
+      automatic bit dropped = flow_busy[flow];
       automatic int first_lane = 0;
       automatic int slot_key;
       last_activity = cycle;
@@ -79,7 +90,9 @@ always @(posedge clk) begin
       slot_writes_open[slot_key]++;
       done_slot.push_back(slot_key);
       if (wr.byte_enable == '0) fail("row write without byte enables");
-      if (!pool_page.exists(page)) begin
+      if (dropped) begin
+        // Row of a busy flow, dropped without a no-page answer
+      end else if (!pool_page.exists(page)) begin
         if (pool_pages < page_limit) begin
           pool_page[page] = 1'b1;
           pool_pages++;
@@ -87,7 +100,7 @@ always @(posedge clk) begin
           nopage = 1'b1;
         end
       end
-      if (!nopage) begin
+      if (!nopage && !dropped) begin
         for (int b = 0; b < ROW_BYTES; b++) begin
           if (wr.byte_enable[b]) begin
             automatic int ring_byte = int'(wr.addr.page_slot) * PAGE_BYTES + int'(wr.addr.row) * ROW_BYTES + b;
@@ -149,13 +162,27 @@ always @(posedge clk) begin
     end
     vq_count = vq_key.size();
 
-    // Flush of renumbered ports
-    for (int f = 0; f < NUM_FLOWS; f++) begin
-      if (renumber[flow_cfg[f].port] && flow_cfg[f].enable) begin
-        flush_until[f] = cycle + FLUSH_CYCLES;
-        for (int slot = 0; slot < 256; slot++) pool_valid.delete(f * 256 + slot);
+    // Flush of restarted ports
+    if (renumber != '0) begin
+      automatic longint walk_end = cycle + 3;
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (flow_busy[f] && flush_until[f] > walk_end) walk_end = flush_until[f];
+      end
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (renumber[flow_cfg[f].port] && flow_cfg[f].enable) begin
+          if (flush_in_order) begin
+            if (!flow_busy[f] || flush_until[f] <= cycle) begin
+              walk_end += flush_walk[f];
+              flush_until[f] = walk_end;
+            end
+          end else begin
+            flush_until[f] = cycle + FLUSH_CYCLES;
+          end
+          for (int slot = 0; slot < 256; slot++) pool_valid.delete(f * 256 + slot);
+        end
       end
     end
+    for (int f = 0; f < NUM_FLOWS; f++) flow_busy[f] <= (cycle < flush_until[f]);
 
     // Commits
     if (commit_valid && commit_ready) begin

@@ -1391,12 +1391,19 @@ localparam int RENUMBER_SLOTS = 40;
 
 longint lookup_cycle[int];  // flow << 16 | sequence number
 longint commit_take_cycle[int];  // flow * 256 + slot
+bit busy_at_list[int];  // flow << 16 | sequence number, flow flushed as the message was listed
 
 always @(posedge clk) begin
   if (rst_n && u_dut.u_check.advance_front && u_dut.u_check.s1_valid
       && !u_dut.u_check.s1.end_marker) begin
     lookup_cycle[(int'(u_dut.u_check.s1.header.flow_byte[FLOW_W-1:0]) << 16)
                  | int'(u_dut.u_check.s1.header.seq)] = cycle;
+  end
+  if (rst_n && u_dut.u_check.advance_front && u_dut.u_check.s4_valid
+      && !u_dut.u_check.s4.end_marker) begin
+    busy_at_list[(int'(u_dut.u_check.s4.header.flow_byte[FLOW_W-1:0]) << 16)
+                 | int'(u_dut.u_check.s4.header.seq)] =
+        flow_busy[u_dut.u_check.s4.header.flow_byte[FLOW_W-1:0]];
   end
   if (rst_n && commit_valid && commit_ready) begin
     commit_take_cycle[int'(commit.flow) * 256 + int'(commit.slot)] = cycle;
@@ -1422,7 +1429,8 @@ function automatic tb_msg round_msg(int flow, int index);
 endfunction
 
 // Judges a round's frames once the renumbering in cycle renumbered is known. The
-// messages looked up after it are judged behind the port's flush.
+// messages looked up after it are judged behind the port's flush, and those
+// listed while their flow was still busy are never committed.
 function automatic void judge_round(tb_frame frames[3], logic [NUM_PORTS-1:0] ports,
                                     longint renumbered);
   bit flushed = 1'b0;
@@ -1458,6 +1466,7 @@ function automatic void judge_round(tb_frame frames[3], logic [NUM_PORTS-1:0] po
       if (moved && taken >= renumbered && taken < renumbered + FLUSH_CYCLES) begin
         forced_result[commits_predicted + part.msgs.size()] = COMMIT_FLUSHED;
       end
+      if (busy_at_list.exists(key) && busy_at_list[key]) model_withheld[key] = 1'b1;
       part.msgs.push_back(m);
     end
     if (part.msgs.size() != 0) begin
@@ -1528,6 +1537,132 @@ task automatic test_inflight_renumber();
     send(after);
     wait_idle();
   end
+endtask
+
+// FLUSHES OF ONE FLOW AT A TIME
+// The page buffer flushes the flows of restarted ports one at a time, and a
+// flow commits again as soon as its own flush has ended, whatever the other
+// flows of its port are doing. A message listed while its own flow is still
+// busy is never committed.
+localparam int LONG_WALK = 1_502;  // map region of 1,500 entries
+localparam int PORT_WALK = 800;
+
+function automatic tb_msg next_msg(int flow, int rfn, int z, int x);
+  tb_msg m = at(flow, next_seq[flow], rfn, z, x);
+  next_seq[flow]++;
+  return m;
+endfunction
+
+// Send a message that must be listed while its flow is busy and never commit
+task automatic send_withheld(tb_msg m);
+  model_withheld[(m.flow << 16) | m.seq] = 1'b1;
+  one(m);
+endtask
+
+function automatic void check_listed_busy(tb_msg m, bit busy);
+  int key = (m.flow << 16) | m.seq;
+  if (!busy_at_list.exists(key)) begin
+    fail($sformatf("flow %0d sequence %0d never listed", m.flow, m.seq));
+  end else if (busy_at_list[key] != busy) begin
+    fail($sformatf("flow %0d sequence %0d listed with its flow %s, the test needs it %s",
+                   m.flow, m.seq, busy_at_list[key] ? "busy" : "free",
+                   busy ? "busy" : "free"));
+  end
+endfunction
+
+// Port 0 is renumbered while flow 40 has the longest walk. Once flow 3 is free,
+// three frames of flow 3 for BFs 16 to 32 ahead of the new play position are
+// accepted. A message of flow 40 sent meanwhile is not committed, and its slot
+// is accepted after flow 40's own flush.
+task automatic test_flush_beside();
+  tb_msg early_msgs[$];
+  tb_msg held;
+  tb_msg again;
+  flush_in_order = 1'b1;
+  flush_walk[FLOW_E] = LONG_WALK;
+  one(slot_msg(FLOW_A, next_seq[FLOW_A], 48));
+  next_seq[FLOW_A]++;
+  wait_idle();
+
+  @(negedge clk);
+  renumber = 4'b0001;
+  @(negedge clk);
+  renumber = '0;
+  set_numbering(0, 1'b1);
+  model_renumber(4'b0001);
+  while (flow_busy[FLOW_A] || flush_until[FLOW_A] == 0) @(posedge clk);
+  if (!flow_busy[FLOW_E]) fail("flow 40 left its flush before the test could use it");
+
+  for (int i = 0; i < 3; i++) begin
+    early_msgs.push_back(next_msg(FLOW_A, 10, 5, 32 + 8 * i));
+    one(early_msgs[i]);
+  end
+  held = next_msg(FLOW_E, 10, 5, 48);
+  send_withheld(held);
+  one(fresh(FLOW_B));
+  wait_idle();
+  foreach (early_msgs[i]) check_listed_busy(early_msgs[i], 1'b0);
+  check_listed_busy(held, 1'b1);
+
+  while (flow_busy[FLOW_E]) @(posedge clk);
+  again = next_msg(FLOW_E, 10, 5, 48);
+  one(again);
+  one(next_msg(FLOW_A, 10, 5, 56));
+  wait_idle();
+  check_listed_busy(again, 1'b0);
+endtask
+
+// Every port is enabled before the first lock, and long walks of flows 20
+// (port 2) and 44 (port 1) keep flow 63 (port 0) waiting. After the lock, flow
+// 3 of port 0 and flow 10 of port 1 are accepted although their ports still
+// have a flow in its flush, and flow 63 commits only after its own.
+task automatic test_flush_before_lock();
+  tb_msg early_msgs[$];
+  tb_msg held;
+  tb_msg again;
+  reset_unnumbered(4'b1111);
+  flush_in_order = 1'b1;
+  flush_walk[FLOW_C] = PORT_WALK;
+  flush_walk[PACKED_FLOWS[0]] = PORT_WALK;
+
+  @(negedge clk);
+  renumber = 4'b1111;
+  @(negedge clk);
+  renumber = '0;
+  model_renumber(4'b1111);
+  repeat (20) @(posedge clk);
+
+  // First lock
+  numbering_on = '1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    while (first_start_cycle[p] < 0) @(posedge clk);
+  end
+  @(negedge clk);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    play_pos[p] = FIRST_PLAY_POS;
+    model_unnumbered[p] = 1'b0;
+  end
+  if (flow_busy[FLOW_A] || flow_busy[FLOW_B] || !flow_busy[FLOW_D]) begin
+    fail("the flushes are not where the test needs them at the first lock");
+  end
+
+  for (int i = 0; i < 3; i++) begin
+    early_msgs.push_back(next_msg(FLOW_A, 0, 0, 20 + 8 * i));
+    one(early_msgs[i]);
+  end
+  early_msgs.push_back(next_msg(FLOW_B, 0, 0, 30));
+  one(early_msgs[3]);
+  held = next_msg(FLOW_D, 0, 0, 40);
+  send_withheld(held);
+  wait_idle();
+  foreach (early_msgs[i]) check_listed_busy(early_msgs[i], 1'b0);
+  check_listed_busy(held, 1'b1);
+
+  while (flow_busy != '0) @(posedge clk);
+  again = next_msg(FLOW_D, 0, 0, 40);
+  one(again);
+  wait_idle();
+  check_listed_busy(again, 1'b0);
 endtask
 
 // Window failures that are also duplicates or late count SEQUENCE and leave the
@@ -1944,6 +2079,8 @@ task automatic run_test(string name);
     "inflight_restart": test_inflight_restart();
     "inflight_disable": test_inflight_disable();
     "inflight_renumber": test_inflight_renumber();
+    "flush_beside": test_flush_beside();
+    "flush_before_lock": test_flush_before_lock();
     "window_order": test_window_order();
     "window_late_commit": test_window_late_commit();
     "keep_zero": test_keep_zero();
