@@ -656,11 +656,13 @@ because the port's other flows keep playing and must keep being swept.
 The frees depend on the parser's protection described under `Port
 renumbering`_, because a frame whose rows straddle the flush must never
 commit over a freed page. The parser checker's
-``a_no_commit_while_freeing`` asserts that no commit of a port is taken from
-the cycle after its restart until its flows are freed, and
+``a_no_commit_while_freeing`` asserts that no commit of a flow is taken from
+the cycle after its port's restart until its own flush has ended, and
 ``a_commit_over_mapped_page`` that every accepted commit finds its page
-mapped. The page buffer checker's ``a_flush_frees_region`` asserts that a
-flush leaves no entry of its flow's region mapped.
+mapped. The cover ``c_commit_beside_freeing`` records a commit of a flow
+while another flow of its port is still being freed. The page buffer
+checker's ``a_flush_frees_region`` asserts that a flush leaves no entry of
+its flow's region mapped.
 
 The flush has cleared every valid bit of the flow, a commit decided while
 ``FLOW_BUSY`` is set is answered as flushed, and the play position is in the
@@ -976,14 +978,17 @@ sets from t+1:
   allocates after the flush is freed by the release sweep, so each page is
   released once.
 - A message looked up after t can still meet the flush, which frees the
-  port's flows one at a time and drops their rows meanwhile without a
-  no-page answer. The commit stage therefore keeps a second mark per port,
-  which moves to the next entry in every cycle in which a flow of the port is
-  being freed (``pb_rp_port_freeing``). An entry handed out before the last
-  flow of the port is done is counted as usual when a check fails, but it is
-  never committed, which the playout then counts as ``LOST``. Rows are
-  written only after their entry is handed out, so the rows of later entries
-  are never dropped. A withheld window restart leaves the run of window
+  port's flows one at a time and drops the rows of a busy flow without a
+  no-page answer. Check 4 therefore copies the ``FLOW_BUSY`` bit of the
+  message's own flow (``pb_rp_flow_busy``) into the commit list entry as it
+  hands the entry out. Such an entry is counted as usual when a check fails,
+  but it is never committed, which the playout then counts as ``LOST``. Rows
+  are written only after their entry is handed out, and a later restart or
+  disable marks the entry as above, so the rows of an entry handed out after
+  its own flow's flush are never dropped. A flow therefore commits again as
+  soon as its own flush has ended, while other flows of its port may still
+  be freed. The bit widens the list entry to 60 bits, which the 64-bit list
+  macro already holds. A withheld window restart leaves the run of window
   failures at three, so while a flow's commits are withheld it counts
   ``SEQUENCE`` for three messages at most, and the first window restart that
   commits moves A.

@@ -515,12 +515,22 @@ case fails on the RTL before its fix.
        flush of its flow is done, so its valid bit stands over a free page
        and the playout reads samples of no message sent.
      - high
-     - The commit stage keeps a second mark per port that follows the
-       entries handed out while a flow of the port is being freed. Those
-       messages still count a failed check, but they are never committed,
-       and their slots count ``LOST``.
+     - Check 4 records in each commit list entry whether its own flow was
+       busy when the entry was handed out. Those messages still count a
+       failed check, but they are never committed, and their slots count
+       ``LOST``.
      - ``dl_renumber_inflight``, ``dl_renumber_inflight_resync``,
        ``dl_renumber_inflight_half``
+   * - A renumbering of a port with one flow of ``MAP_SIZE`` 1,500 and one
+       of ``MAP_SIZE`` 4: the small flow's ``FLOW_BUSY`` clears after 50
+       cycles, but its messages sent after that are never committed while
+       the large flow is still being freed, and their BFs play zeros with
+       ``LOST``. Port enables before the first lock do the same.
+     - high
+     - A commit is withheld only when its own flow was busy at check 4, as
+       above, so a flow commits again as soon as its own flush has ended.
+     - ``dl_flush_other_flow``, ``dl_flush_other_flow_prelock``, parser
+       ``flush_beside`` and ``flush_before_lock``
    * - A resynchronization of all four ports every 80 BFs with 56 flows of
        minimum messages at the line rate: the flush frees one flow at a time
        and raises one ``LOST`` event per discarded message on the counter RAM
@@ -736,7 +746,7 @@ specification.
      - The flush of a switch frees the pages as a renumbering's does. The
        switch reaches the parser as the renumber pulse does, so the port's
        messages between the checks and their commit are dropped and commits
-       are withheld while its flows are freed, so no pages are kept and
+       are withheld for each flow while it is freed, so no pages are kept and
        their per-flow and per-port flags are not needed (68 flops).
      - page buffer ``lap_jump``, ``dl_port_off_long:31``,
        ``dl_option_change_long:29``, ``a_flush_frees_region``,

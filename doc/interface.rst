@@ -643,32 +643,36 @@ a renumbering does, and a port enable does the same. Each discarded committed
 message whose first BF the port had not begun counts ``LOST`` once. Messages
 accepted while the port is disabled are judged against the play position it
 had when it was disabled, and the enable discards them. From the cycle in
-which an enable of a port takes effect, messages are judged against the
-port's numbering, with the play position at T+3 for the port's BF T under
-way, as after a renumbering. This holds once local time is locked and the
-port's numbering has reached its first BF start, at most 120 cycles after
-the first pulse. Until then, every message of the port's flows is late,
-because no BF of the port has a number yet. At a disable or
-an enable, a message of the port's flows between the receive checks and its
-commit is dropped without a count. A message of BF T+1 or T+2 can be
-discarded before the playout reads its valid bit, so it counts
-``LOST`` at most once whether that bit was set or not. The discard of a flow
-after a renumbering, a port disable or a port enable sets its ``FLOW_BUSY``
-bit. Until the bit clears, a commit for the flow is dropped without a count
-and the playout finds its valid bits clear. The bit is set from the cycle
-after the event, and the bits of all flows discarded then clear within 3 + Σ
-max(``MAP_SIZE`` + 2, 9) cycles, summed over those flows, plus any cycles in
-which the discard waits for the ``LOST`` counter, which serves the playout's
-``LOST`` counts and APB counter reads first, or for the page map, which serves
-the release sweep's page frees first. For 64 flows with ``MAP_SIZE`` of
-7 or less that is 579 cycles, and for any map layout in which no two flows'
-regions overlap at most 2,627 cycles, each before those waits. When discards
-overlap, the sum runs over the flows of all of them. A flow's discarded
-messages are added to its ``LOST`` counter at once when its discard is done. Around a port disable,
-a port enable or a renumbering, a flow can count ``LOST`` once more than the
-message slots that the playout begins.
-A port disable or enable frees the pages of the discarded messages, as a
-renumbering does.
+which an enable of a port takes effect, messages are judged against the port's
+numbering, with the play position at T+3 for the port's BF T under way, as
+after a renumbering. This holds once local time is locked and the port's
+numbering has reached its first BF start, at most 120 cycles after the first
+pulse. Until then, every message of the port's flows is late, because no BF of
+the port has a number yet. At a disable or an enable, a message of the port's
+flows between the receive checks and its commit is dropped without a count. A
+message of BF T+1 or T+2 can be discarded before the playout reads its valid
+bit, so it counts ``LOST`` at most once whether that bit was set or not. The
+discard of a flow after a renumbering, a port disable or a port enable sets
+its ``FLOW_BUSY`` bit. Until the bit clears, a commit for the flow is dropped
+without a count and the playout finds its valid bits clear. A message of the
+flow whose frame's first beat arrives before the bit clears may be dropped in
+the same way, also when the frame ends after the bit has cleared, because the
+discard may have dropped its data. A failed check of such a message is counted
+as usual. A message whose frame's first beat arrives after the bit has cleared
+is judged as usual, whatever the ``FLOW_BUSY`` bits of the port's other flows.
+The bit is set from the cycle after the event, and the bits of all flows
+discarded then clear within 3 + Σ max(``MAP_SIZE`` + 2, 9) cycles, summed over
+those flows, plus any cycles in which the discard waits for the ``LOST``
+counter, which serves the playout's ``LOST`` counts and APB counter reads
+first, or for the page map, which serves the release sweep's page frees first.
+For 64 flows with ``MAP_SIZE`` of 7 or less that is 579 cycles, and for any
+map layout in which no two flows' regions overlap at most 2,627 cycles, each
+before those waits. When discards overlap, the sum runs over the flows of all
+of them. A flow's discarded messages are added to its ``LOST`` counter at once
+when its discard is done. Around a port disable, a port enable or a
+renumbering, a flow can count ``LOST`` once more than the message slots that
+the playout begins. A port disable or enable frees the pages of the discarded
+messages, as a renumbering does.
 
 A compressed flow's message is stored compressed and decompressed as it
 plays, so lost messages and zero fill give exact zero samples for compressed
