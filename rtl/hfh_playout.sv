@@ -58,6 +58,7 @@ module hfh_playout
 
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned FLIGHT_DEPTH = 2;
 
   // PORT JOBS
   logic [NUM_PORTS-1:0] port_on;
@@ -67,16 +68,19 @@ module hfh_playout
   logic [NUM_PORTS-1:0] bf_begin;
   hfh_bf_pos_t [NUM_PORTS-1:0] bf_now;
   logic [NUM_PORTS-1:0] pending_q;
-  logic [NUM_PORTS-1:0] busy_q;
   hfh_bf_pos_t [NUM_PORTS-1:0] job_pos_q;
   logic [NUM_PORTS-1:0][FB_SLOT_W-1:0] job_slot_q;
-  hfh_bf_pos_t [NUM_PORTS-1:0] busy_pos_q;
   logic [NUM_PORTS-1:0] jump;
   logic [NUM_PORTS-1:0] renumbered_q;  // no BF begun since a renumbering
-  logic [NUM_PORTS-1:0] stale_q;  // job in flight was begun before a restart
   logic [NUM_PORTS-1:0] restart;  // renumbering, port off or option change
   logic [NUM_PORTS-1:0] pending_stale_q;  // the waiting job was begun before a restart
-  logic [NUM_PORTS-1:0] restart_busy_q;  // job in flight was begun before a restart
+  logic [NUM_PORTS-1:0] walking_q;  // job taken, its last descriptor not yet past the walker
+  logic [NUM_PORTS-1:0] walk_stale_q;  // the walking job was begun before a restart
+  logic [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_q;  // jobs still reading, oldest in entry 0
+  hfh_bf_pos_t [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_pos_q;
+  logic [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_stale_q;  // begun before a restart
+  logic [NUM_PORTS-1:0] busy_q;  // a job still reading
+  logic [NUM_PORTS-1:0] full_q;  // no room for another job in flight
   logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
   logic [NUM_PORTS-1:0] flow_reset;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] older_q;  // [i][j]: port i waits longer than j
@@ -84,6 +88,8 @@ module hfh_playout
   logic wk_idle;
   logic job_take;
   logic [PORT_W-1:0] job_port;
+  logic wk_end_valid;
+  logic [PORT_W-1:0] wk_end_port;
   logic mg_pl_done_valid;
   logic [PORT_W-1:0] mg_pl_done_port;
   logic [FB_SLOT_W-1:0] mg_pl_done_slot;
@@ -104,10 +110,14 @@ module hfh_playout
   end
 
   // OLDEST WAITING PORT
+  // A port's next job may start once the walker has resolved every descriptor
+  // of its previous one, because from then on no flow state that the new job
+  // reads can change. The previous job's pool reads and frame buffer writes
+  // may still be under way.
   logic [NUM_PORTS-1:0] eligible;
 
   always_comb begin
-    eligible = pending_q & ~busy_q;
+    eligible = pending_q & ~walking_q & ~full_q;
     job_take = 1'b0;
     job_port = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -146,27 +156,97 @@ module hfh_playout
 
   logic [NUM_PORTS-1:0] done_now;
   logic [NUM_PORTS-1:0] take_now;
+  logic [NUM_PORTS-1:0] end_now;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       done_now[port] = mg_pl_done_valid && (mg_pl_done_port == PORT_W'(port));
       take_now[port] = job_take && (job_port == PORT_W'(port));
+      end_now[port]  = wk_end_valid && (wk_end_port == PORT_W'(port));
+      busy_q[port]   = flight_q[port][0];
+      full_q[port]   = flight_q[port][FLIGHT_DEPTH-1];
     end
   end
 
   // Flow state is dropped at a restart, or when the last job begun before
-  // it ends, so that no job sees a message's state twice. A waiting stale job
-  // that a BF start replaces never runs, so the reset it held back is given
-  // then.
+  // it has passed the walker, so that no job sees a message's state twice. A
+  // waiting stale job that a BF start replaces never runs, so the reset it
+  // held back is given then.
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       logic waits;
       logic running;
-      running = (busy_q[port] && !done_now[port]) || take_now[port];
+      running = (walking_q[port] && !end_now[port]) || take_now[port];
       waits = running || (pending_q[port] && !bf_begin[port]);
       flow_reset[port] = (restart[port] && !waits) ||
-          (done_now[port] && restart_busy_q[port] && !pending_stale_q[port]) ||
+          (end_now[port] && walk_stale_q[port] && !pending_stale_q[port]) ||
           (bf_begin[port] && pending_stale_q[port] && !running);
+    end
+  end
+
+  // JOBS IN FLIGHT
+  // Jobs of a port finish in the order they were taken, so each done retires
+  // entry 0. A restart marks every job in flight stale, and a stale job never
+  // marks its slot ready.
+  logic        [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_next;
+  hfh_bf_pos_t [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_pos_next;
+  logic        [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_stale_next;
+
+  always_comb begin
+    logic placed;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      placed                  = 1'b0;
+      flight_next[port]       = flight_q[port];
+      flight_pos_next[port]   = flight_pos_q[port];
+      flight_stale_next[port] = flight_stale_q[port];
+      if (done_now[port]) begin
+        for (int unsigned entry = 0; entry + 1 < FLIGHT_DEPTH; entry++) begin
+          flight_next[port][entry]       = flight_q[port][entry+1];
+          flight_pos_next[port][entry]   = flight_pos_q[port][entry+1];
+          flight_stale_next[port][entry] = flight_stale_q[port][entry+1];
+        end
+        flight_next[port][FLIGHT_DEPTH-1] = 1'b0;
+      end
+      if (take_now[port]) begin
+        for (int unsigned entry = 0; entry < FLIGHT_DEPTH; entry++) begin
+          if (!placed && !flight_next[port][entry]) begin
+            placed                         = 1'b1;
+            flight_pos_next[port][entry]   = job_pos_q[port];
+            flight_stale_next[port][entry] = pending_stale_q[port];
+          end
+        end
+        flight_next[port] = {flight_next[port][FLIGHT_DEPTH-2:0], 1'b1};
+      end
+      if (restart[port]) begin
+        flight_stale_next[port] = flight_stale_next[port] | flight_next[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q       <= '0;
+      flight_pos_q   <= '0;
+      flight_stale_q <= '0;
+      walking_q      <= '0;
+      walk_stale_q   <= '0;
+    end else begin
+      flight_q       <= flight_next;
+      flight_pos_q   <= flight_pos_next;
+      flight_stale_q <= flight_stale_next;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (end_now[port]) begin
+          walking_q[port]    <= 1'b0;
+          walk_stale_q[port] <= 1'b0;
+        end
+        if (take_now[port]) begin
+          walking_q[port]    <= 1'b1;
+          walk_stale_q[port] <= pending_stale_q[port];
+        end
+        if (restart[port] && ((walking_q[port] && !end_now[port]) || take_now[port])) begin
+          walk_stale_q[port] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -191,13 +271,9 @@ module hfh_playout
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q        <= '0;
-      busy_q           <= '0;
       job_pos_q        <= '0;
       job_slot_q       <= '0;
-      busy_pos_q       <= '0;
-      stale_q          <= '0;
       pending_stale_q  <= '0;
-      restart_busy_q   <= '0;
       renumbered_q     <= '0;
       pl_play_pos      <= '0;
       pl_tx_next_slot  <= '0;
@@ -205,18 +281,11 @@ module hfh_playout
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (done_now[port]) begin
-          busy_q[port]                            <= 1'b0;
-          stale_q[port]                           <= 1'b0;
-          restart_busy_q[port]                    <= 1'b0;
-          pl_tx_slot_ready[port][mg_pl_done_slot] <= !stale_q[port];
+          pl_tx_slot_ready[port][mg_pl_done_slot] <= !flight_stale_q[port][0];
         end
         if (take_now[port]) begin
           pending_q[port]       <= 1'b0;
-          busy_q[port]          <= 1'b1;
-          busy_pos_q[port]      <= job_pos_q[port];
-          stale_q[port]         <= pending_stale_q[port];
           pending_stale_q[port] <= 1'b0;
-          restart_busy_q[port]  <= pending_stale_q[port];
         end
 
         // BF T starts, preparation of BF T+2 begins in the slot T-1 used
@@ -240,14 +309,8 @@ module hfh_playout
 
         // Jobs begun before a restart still run, so that their lost
         // messages count, but their BFs are never sent
-        if (restart[port]) begin
-          if ((busy_q[port] && !done_now[port]) || take_now[port]) begin
-            stale_q[port]        <= 1'b1;
-            restart_busy_q[port] <= 1'b1;
-          end
-          if (pending_q[port] && !take_now[port] && !bf_begin[port]) begin
-            pending_stale_q[port] <= 1'b1;
-          end
+        if (restart[port] && pending_q[port] && !take_now[port] && !bf_begin[port]) begin
+          pending_stale_q[port] <= 1'b1;
         end
         // Commits are judged against the new numbering from the jump on,
         // because a flow's flush can end before the port begins its first new
@@ -274,7 +337,7 @@ module hfh_playout
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (busy_q[port]) begin
-        pl_pb_release_pos[port] = busy_pos_q[port];
+        pl_pb_release_pos[port] = flight_pos_q[port][0];
       end else if (pending_q[port]) begin
         pl_pb_release_pos[port] = job_pos_q[port];
       end else begin
@@ -288,12 +351,6 @@ module hfh_playout
   hfh_pl_desc_t [          1:0] wk_ct_desc;
   logic         [          1:0] ct_wk_pop;
 
-  // The exponent table exists only with the decompressors.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         wk_tb_rd_req;
-  logic         [   FLOW_W-1:0] wk_tb_rd_flow;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [BFP_EXP_W-1:0] tb_wk_rd_exponent;
 
   hfh_playout_walker #(
       .COMPRESSION(COMPRESSION),
@@ -320,15 +377,14 @@ module hfh_playout
       .job_x               (job_pos_q[job_port].x),
       .job_slot            (job_slot_q[job_port]),
       .job_jump            (flow_reset),
+      .wk_end_valid        (wk_end_valid),
+      .wk_end_port         (wk_end_port),
       .pl_pb_vchk_valid    (pl_pb_vchk_valid),
       .pb_pl_vchk_ready    (pb_pl_vchk_ready),
       .pl_pb_vchk_flow     (pl_pb_vchk_flow),
       .pl_pb_vchk_slot     (pl_pb_vchk_slot),
       .pb_pl_vchk_rsp_valid(pb_pl_vchk_rsp_valid),
       .pb_pl_vchk_rsp_set  (pb_pl_vchk_rsp_set),
-      .wk_tb_rd_req        (wk_tb_rd_req),
-      .wk_tb_rd_flow       (wk_tb_rd_flow),
-      .tb_wk_rd_exponent   (tb_wk_rd_exponent),
       .wk_ct_count         (wk_ct_count),
       .wk_ct_desc          (wk_ct_desc),
       .ct_wk_pop           (ct_wk_pop),
@@ -386,23 +442,19 @@ module hfh_playout
 
   if (COMPRESSION) begin : g_expand
     hfh_playout_expand u_expand (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .ln_ex_valid      (ln_mg_valid),
-        .ln_ex_piece      (ln_mg_placed),
-        .ex_ln_pop        (mg_ln_pop),
-        .ex_mg_valid      (ex_mg_valid),
-        .ex_mg_placed     (ex_mg_placed),
-        .mg_ex_pop        (mg_ex_pop),
-        .wk_tb_rd_req     (wk_tb_rd_req),
-        .wk_tb_rd_flow    (wk_tb_rd_flow),
-        .tb_wk_rd_exponent(tb_wk_rd_exponent)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .ln_ex_valid (ln_mg_valid),
+        .ln_ex_piece (ln_mg_placed),
+        .ex_ln_pop   (mg_ln_pop),
+        .ex_mg_valid (ex_mg_valid),
+        .ex_mg_placed(ex_mg_placed),
+        .mg_ex_pop   (mg_ex_pop)
     );
   end else begin : g_direct
-    assign ex_mg_valid       = ln_mg_valid;
-    assign ex_mg_placed      = ln_mg_placed;
-    assign mg_ln_pop         = mg_ex_pop;
-    assign tb_wk_rd_exponent = '0;
+    assign ex_mg_valid  = ln_mg_valid;
+    assign ex_mg_placed = ln_mg_placed;
+    assign mg_ln_pop    = mg_ex_pop;
   end
 
   // MERGER

@@ -14,12 +14,7 @@ module hfh_playout_expand
     // PLACED PIECES
     output logic           [PL_LANES-1:0] ex_mg_valid,
     output hfh_pl_placed_t [PL_LANES-1:0] ex_mg_placed,
-    input  logic           [PL_LANES-1:0] mg_ex_pop,
-
-    // EXPONENT TABLE
-    input  logic                 wk_tb_rd_req,
-    input  logic [   FLOW_W-1:0] wk_tb_rd_flow,
-    output logic [BFP_EXP_W-1:0] tb_wk_rd_exponent
+    input  logic           [PL_LANES-1:0] mg_ex_pop
 );
 
   localparam int unsigned END_W = 10;
@@ -68,7 +63,8 @@ module hfh_playout_expand
   // multiplexers lie between the two links. The output position is kept as a
   // base and a sample count, which the decode stage multiplies out.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic link_result_t link(input link_state_t state_in, input hfh_pl_placed_t piece);
+  function automatic link_result_t link(input link_state_t state_in, input hfh_pl_placed_t piece,
+                                        input logic [BFP_EXP_W-1:0] kept_exponent);
     link_result_t                                    result;
     link_state_t                                     state;
     hfh_pl_link_t                                    position;
@@ -90,7 +86,7 @@ module hfh_playout_expand
     position = piece.link;
     state = state_in;
     if (piece.bfp.first) begin
-      state.exponent = piece.bfp.exponent;
+      state.exponent = kept_exponent;
       state.dst_base = piece.dst_bit;
       state.advance  = '0;
     end
@@ -183,13 +179,11 @@ module hfh_playout_expand
   logic                        first_take;
   logic                        second_take;
 
-  assign first_result  = link(state_q, ln_ex_piece[order_q]);
-  assign second_result = link(first_result.state, ln_ex_piece[!order_q]);
-  assign first_take    = ln_ex_valid[order_q] && link_free[order_q];
-  assign second_take   = first_take && ln_ex_valid[!order_q] && link_free[!order_q];
+  assign first_take   = ln_ex_valid[order_q] && link_free[order_q];
+  assign second_take  = first_take && ln_ex_valid[!order_q] && link_free[!order_q];
 
-  assign ex_ln_pop[0]  = order_q ? second_take : first_take;
-  assign ex_ln_pop[1]  = order_q ? first_take : second_take;
+  assign ex_ln_pop[0] = order_q ? second_take : first_take;
+  assign ex_ln_pop[1] = order_q ? first_take : second_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,8 +221,17 @@ module hfh_playout_expand
   // EXPONENT TABLE
   // Each container leaves the exponent of its last block for the flow's
   // next BF. Two containers can end in one cycle, so the table is kept in
-  // flops with two write ports rather than in a RAM.
+  // flops with two write ports rather than in a RAM. The first piece of a
+  // container reads it here, in piece order, and not when the walker meets
+  // the entry, because a port's next job can pass the walker before its
+  // previous one reaches this stage. A job's last piece always lies between
+  // two containers of one flow, so a read never needs a write of its own cycle.
   logic [NUM_FLOWS-1:0][BFP_EXP_W-1:0] exponent_q;
+
+  assign first_result = link(state_q, ln_ex_piece[order_q], exponent_q[ln_ex_piece[order_q].flow]);
+  assign second_result = link(
+      first_result.state, ln_ex_piece[!order_q], exponent_q[ln_ex_piece[!order_q].flow]
+  );
 
   always_ff @(posedge clk) begin
     if (first_take && first_result.table_write) begin
@@ -236,9 +239,6 @@ module hfh_playout_expand
     end
     if (second_take && second_result.table_write) begin
       exponent_q[ln_ex_piece[!order_q].flow] <= second_result.state.exponent;
-    end
-    if (wk_tb_rd_req) begin
-      tb_wk_rd_exponent <= exponent_q[wk_tb_rd_flow];
     end
   end
 

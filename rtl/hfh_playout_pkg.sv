@@ -44,7 +44,6 @@ package hfh_playout_pkg;
     logic [WIDTH_W-1:0]     width;
     logic [BLOCK_BIT_W-1:0] offset;      // bit offset of the source start in its block
     logic [BLOCK_POS_W-1:0] skip;        // leading samples read only for their exponent
-    logic [BFP_EXP_W-1:0]   exponent;    // in effect at the source start past the exponent byte
   } hfh_pl_bfp_t;
 
   // Position of a compressed piece in its block, found by the lane from the

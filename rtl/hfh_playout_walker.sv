@@ -42,6 +42,8 @@ module hfh_playout_walker
     input  logic [      X_W-1:0] job_x,
     input  logic [FB_SLOT_W-1:0] job_slot,
     input  logic [NUM_PORTS-1:0] job_jump,
+    output logic                 wk_end_valid,  // last descriptor of a job resolved
+    output logic [   PORT_W-1:0] wk_end_port,
 
     // VALID CHECK
     output logic                  pl_pb_vchk_valid,
@@ -50,11 +52,6 @@ module hfh_playout_walker
     output logic [MSG_SLOT_W-1:0] pl_pb_vchk_slot,
     input  logic                  pb_pl_vchk_rsp_valid,
     input  logic                  pb_pl_vchk_rsp_set,
-
-    // EXPONENT TABLE
-    output logic                 wk_tb_rd_req,
-    output logic [   FLOW_W-1:0] wk_tb_rd_flow,
-    input  logic [BFP_EXP_W-1:0] tb_wk_rd_exponent,
 
     // DESCRIPTORS TO THE CUTTER
     output logic         [OUT_CNT_W-1:0] wk_ct_count,
@@ -147,7 +144,6 @@ module hfh_playout_walker
   logic         [  BLOCK_POS_W-1:0]                 s3_first_pos_q;
   logic         [  BLOCK_NUM_W-1:0]                 s3_end_block_q;
   logic         [  BLOCK_POS_W-1:0]                 s3_end_pos_q;
-  logic         [    BFP_EXP_W-1:0]                 s3_exponent_q;
 
   // FIFO SIGNALS
   logic                                             desc_push;
@@ -328,10 +324,6 @@ module hfh_playout_walker
                      (regs_pl_fmt.samples != '0) && sf_check;
   assign vreq_in = {sf_flow_q, sf_msg_slot_q};
 
-  // The exponent left by the flow's previous BF is read while the format is
-  assign wk_tb_rd_req = sf_valid_q && sf_play && sf_compressed;
-  assign wk_tb_rd_flow = sf_flow_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
@@ -415,7 +407,6 @@ module hfh_playout_walker
       s3_first_pos_q   <= pos_in_block(s2_first_sample_q, s2_first_block);
       s3_end_block_q   <= s2_end_block;
       s3_end_pos_q     <= pos_in_block(s2_end_sample_q, s2_end_block);
-      s3_exponent_q    <= tb_wk_rd_exponent;
     end
   end
 
@@ -425,8 +416,9 @@ module hfh_playout_walker
   assign s3_ring_bit = s3_msg_bit_q + s3_bf_bit_q;
 
   // A compressed container starting inside a block takes the block's
-  // exponent from the flow's previous BF. Without that BF it starts at the
-  // exponent byte and skips the samples before its own.
+  // exponent from the flow's previous BF, which the decompressors keep.
+  // Without that BF it starts at the exponent byte and skips the samples
+  // before its own.
   function automatic logic [PIECE_LEN_W-1:0] piece_cap(input logic [WIDTH_W-1:0] width,
                                                        input logic [WIDTH_W-1:0] mantissa);
     logic [4:0] samples;  // whole output samples in 256 bits
@@ -487,7 +479,6 @@ module hfh_playout_walker
       desc_in.bfp.width      = s3_width_q;
       desc_in.bfp.offset     = s3_fallback ? '0 : s3_first_offset;
       desc_in.bfp.skip       = s3_fallback ? s3_first_pos_q : '0;
-      desc_in.bfp.exponent   = s3_exponent_q;
     end
   end
 
@@ -596,6 +587,16 @@ module hfh_playout_walker
   assign desc_pop = resolve;
   assign vrsp_pop = {1'b0, resolve && desc_head.check};
   assign out_push = resolve && (desc_head.last || (resolve_play && !regs_dl_clear));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_end_valid <= 1'b0;
+      wk_end_port  <= '0;
+    end else begin
+      wk_end_valid <= resolve && desc_head.last;
+      wk_end_port  <= desc_head.port;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -15,6 +15,8 @@ module hfh_playout_assert
     input logic           [   NUM_PORTS-1:0]      bf_begin,
     input logic           [   NUM_PORTS-1:0]      pending_q,
     input logic           [   NUM_PORTS-1:0]      busy_q,
+    input logic           [   NUM_PORTS-1:0]      walking_q,
+    input logic           [   NUM_PORTS-1:0]      full_q,
     input logic           [   NUM_PORTS-1:0]      pending_stale_q,
     input logic           [   NUM_PORTS-1:0]      jump,
     input logic           [   NUM_PORTS-1:0]      port_on,
@@ -27,6 +29,8 @@ module hfh_playout_assert
     input logic           [      PORT_W-1:0]      job_port,
     input logic                                   mg_pl_done_valid,
     input logic           [      PORT_W-1:0]      mg_pl_done_port,
+    input logic                                   wk_end_valid,
+    input logic           [      PORT_W-1:0]      wk_end_port,
     input logic           [    PL_LANES-1:0]      ln_mg_valid,
     input logic           [    PL_LANES-1:0]      mg_ln_pop,
     input logic           [    PL_LANES-1:0]      ct_ln_valid,
@@ -89,14 +93,30 @@ module hfh_playout_assert
   end
 
   // JOBS
+  // A port's next job starts only after its previous one has left the walker
+  // and while fewer than two of its jobs still read.
   a_take_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_take |-> pending_q[job_port] && !busy_q[job_port])
+    job_take |-> pending_q[job_port] && !walking_q[job_port] && !full_q[job_port])
   else $error("job taken for a port with nothing to prepare");
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) mg_pl_done_valid |-> busy_q[mg_pl_done_port])
   else $error("job finished for an idle port");
+
+  a_end_walking :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_end_valid |-> walking_q[wk_end_port])
+  else $error("walker finished a job for a port not walking");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_flight
+    a_walking_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) walking_q[port] |-> busy_q[port])
+    else $error("port %0d walking a job that is not in flight", port);
+
+    a_full_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n) full_q[port] |-> busy_q[port])
+    else $error("port %0d job queue out of order", port);
+  end
 
   // PLAY POSITION
   // Every BF start of a port that has begun a BF, been renumbered or come on
@@ -163,6 +183,8 @@ bind hfh_playout hfh_playout_assert u_assert (
     .bf_begin(bf_begin),
     .pending_q(pending_q),
     .busy_q(busy_q),
+    .walking_q(walking_q),
+    .full_q(full_q),
     .pending_stale_q(pending_stale_q),
     .jump(jump),
     .port_on(port_on),
@@ -175,6 +197,8 @@ bind hfh_playout hfh_playout_assert u_assert (
     .job_port(job_port),
     .mg_pl_done_valid(mg_pl_done_valid),
     .mg_pl_done_port(mg_pl_done_port),
+    .wk_end_valid(wk_end_valid),
+    .wk_end_port(wk_end_port),
     .ln_mg_valid(ln_mg_valid),
     .mg_ln_pop(mg_ln_pop),
     .ct_ln_valid(ct_ln_valid),
