@@ -614,11 +614,69 @@ module tb #(
         if (port_time[port].bf_start) $display("%0d start port %0d", cycle, port);
       end
       if (u_dut.u_playout.job_take) $display("%0d take port %0d", cycle, u_dut.u_playout.job_port);
+      if (u_dut.u_playout.wk_end_valid) begin
+        $display("%0d walked port %0d", cycle, u_dut.u_playout.wk_end_port);
+      end
       if (u_dut.u_playout.mg_pl_done_valid) begin
         $display("%0d done port %0d", cycle, u_dut.u_playout.mg_pl_done_port);
       end
     end
   end
+
+  // PREPARATION TIME AND RELEASE POSITION
+  // Jobs are matched to their BF starts in order, so a test that measures
+  // them must not restart a port. The release position must never pass the
+  // oldest BF still being prepared, nor trail the play position by more than
+  // two BFs.
+  bit          measure;
+  int unsigned job_begun[NUM_PORTS][$];
+  int unsigned job_pos[NUM_PORTS][$];
+  int unsigned prepare_max;
+  int unsigned trail_run[NUM_PORTS];
+  int unsigned trail_run_max;
+
+  function automatic int unsigned linear_pos(hfh_bf_pos_t position);
+    return (int'(position.rfn) * Z_COUNT + int'(position.z)) * RING_BFS + int'(position.x);
+  endfunction
+
+  function automatic int unsigned pos_behind(hfh_bf_pos_t ahead, hfh_bf_pos_t behind);
+    int unsigned positions = 256 * Z_COUNT * RING_BFS;
+    return (linear_pos(ahead) + positions - linear_pos(behind)) % positions;
+  endfunction
+
+  always @(posedge clk) measure_step();
+
+  task automatic measure_step();
+    if (rst_n && measure && running) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        int unsigned trail = pos_behind(play_pos[port], release_pos[port]);
+        if (u_dut.u_playout.bf_begin[port]) begin
+          job_begun[port].push_back(cycle);
+          job_pos[port].push_back(linear_pos(pos_add(u_dut.u_playout.bf_now[port], 2'd2)));
+        end
+        if (bf_count[port] > LEAD) begin
+          if (trail > 2) report($sformatf("port %0d release position %0d BFs behind", port, trail));
+          if (job_pos[port].size() != 0 && linear_pos(release_pos[port]) != job_pos[port][0] &&
+              pos_behind(release_pos[port], job_pos[port][0]) < RING_BFS) begin
+            report($sformatf("port %0d release position past BF %0d still being read", port,
+                             job_pos[port][0]));
+          end
+          trail_run[port] = (trail == 2) ? trail_run[port] + 1 : 0;
+          if (trail_run[port] > trail_run_max) trail_run_max = trail_run[port];
+        end
+      end
+      if (u_dut.u_playout.mg_pl_done_valid) begin
+        int unsigned port = u_dut.u_playout.mg_pl_done_port;
+        if (job_begun[port].size() == 0) begin
+          report($sformatf("port %0d job done without a BF start", port));
+        end else begin
+          int unsigned spent = cycle - job_begun[port].pop_front();
+          void'(job_pos[port].pop_front());
+          if (spent > prepare_max) prepare_max = spent;
+        end
+      end
+    end
+  endtask
 
   // PLAY POSITION
   always @(posedge clk) position_step();
@@ -685,7 +743,7 @@ module tb #(
   // bytes carry random upper bits, which the playout must ignore.
   task automatic make_flow(int unsigned flow, int unsigned port, int unsigned width,
                            int unsigned samples, int unsigned n_log2, int unsigned valid_percent,
-                           int unsigned mantissa = 0);
+                           int unsigned mantissa = 0, int unsigned slot_size = 0);
     int unsigned n = 1 << n_log2;
     int unsigned total = n * samples;
     int unsigned rest = total % 12;
@@ -697,6 +755,7 @@ module tb #(
     end
     slot_bytes = data_bytes + $urandom_range(8);
     if (slot_bytes < 4 * n) slot_bytes = 4 * n;
+    if (slot_size != 0) slot_bytes = slot_size;
     flow_cfg[flow].enable     = 1'b1;
     flow_cfg[flow].port       = PORT_W'(port);
     flow_cfg[flow].width      = WIDTH_W'(width);
@@ -795,6 +854,26 @@ module tb #(
       total += option_mult(4'(option));
       set_port(port, option, $urandom_range(BF_CYCLES - 1));
       fill_port(port, $urandom_range(max_flows, 1), 0, $urandom_range(1), valid_percent);
+    end
+  endtask
+
+  // Many small containers packed on one port, each flow w = 8 and k = 1, or
+  // w = 9 with M = 8 when the flow is compressed
+  task automatic dense_port(int unsigned port, int unsigned flows, int unsigned n_log2,
+                            int unsigned slot_size, int unsigned valid_percent);
+    int unsigned offset = 0;
+    table_range[0][port].first = TABLE_IDX_W'(next_entry);
+    for (int unsigned i = 0; i < flows && next_flow < NUM_FLOWS; i++) begin
+      bit compressed = ($urandom_range(99) < compress_percent);
+      int unsigned width = compressed ? 9 : 8;
+      make_flow(next_flow, port, width, 1, (n_log2 > 4) ? $urandom_range(4) : n_log2,
+                valid_percent, compressed ? 8 : 0, slot_size);
+      table_entry[0][next_entry].flow   = FLOW_W'(next_flow);
+      table_entry[0][next_entry].offset = IQ_BIT_W'(offset);
+      offset += 2 * width;
+      next_flow++;
+      next_entry++;
+      table_range[0][port].count = table_range[0][port].count + 1'b1;
     end
   endtask
 
@@ -984,6 +1063,10 @@ module tb #(
     errors             = 0;
     check_lost         = 1'b1;
     use_answers        = 1'b0;
+    measure            = 1'b0;
+    prepare_max        = 0;
+    trail_run_max      = 0;
+    for (int port = 0; port < NUM_PORTS; port++) trail_run[port] = 0;
     ready_percent      = 80;
     vchk_ready_percent = 0;
     latency_max        = 6;
@@ -1141,6 +1224,43 @@ module tb #(
         start_traffic();
         run_bfs(40);
         expect_compared(36);
+      end
+      "dense_port": begin
+        // 64 flows of one 16-bit container each on an option 10 port, N = 8,
+        // 32-byte slots
+        ready_percent = 95;
+        latency_max   = 4;
+        measure       = 1'b1;
+        set_port(0, 10, 20);
+        dense_port(0, NUM_FLOWS, 3, 32, 95);
+        start_traffic();
+        run_bfs(60);
+        expect_compared(56);
+      end
+      "dense_random": begin
+        // 40 to 64 small containers on one port at any option that holds
+        // them, the remaining flows on the other ports
+        int unsigned flows;
+        int unsigned units;
+        int unsigned option;
+        flows   = $urandom_range(NUM_FLOWS, 40);
+        measure = 1'b1;
+        do option = $urandom_range(11, 1); while (120 * option_mult(4'(option)) < 18 * flows);
+        set_port(0, option, $urandom_range(BF_CYCLES - 1));
+        dense_port(0, flows, 5, 0, 90);
+        units = option_mult(4'(option));
+        for (int port = 1; port < NUM_PORTS && next_flow < NUM_FLOWS; port++) begin
+          do option = $urandom_range(11, 1);
+          while (units + option_mult(4'(option)) > 2 * MAX_MULT && option != 1);
+          if (units + option_mult(4'(option)) > 2 * MAX_MULT) break;
+          units += option_mult(4'(option));
+          set_port(port, option, $urandom_range(BF_CYCLES - 1));
+          fill_port(port, $urandom_range(NUM_FLOWS - next_flow, 1), 0, $urandom_range(1), 90);
+        end
+        $display("port 0 option %0d with %0d flows", port_cfg[0].option, flows);
+        start_traffic();
+        run_bfs(60);
+        expect_compared(56);
       end
       "aligned_option10": begin
         ready_percent = 95;
@@ -1520,6 +1640,10 @@ module tb #(
     endcase
 
     finish_traffic();
+    if (measure) begin
+      $display("METRIC pl_prepare_max=%0d pl_release_trail_run_max=%0d", prepare_max,
+               trail_run_max);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
