@@ -80,6 +80,7 @@ module hfh_playout
   hfh_bf_pos_t [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_pos_q;
   logic [NUM_PORTS-1:0][FLIGHT_DEPTH-1:0] flight_stale_q;  // begun before a restart
   logic [NUM_PORTS-1:0] busy_q;  // a job still reading
+  logic [NUM_PORTS-1:0] stale_q;  // the oldest job still reading was begun before a restart
   logic [NUM_PORTS-1:0] full_q;  // no room for another job in flight
   logic [NUM_PORTS-1:0][OPTION_W-1:0] option_q;
   logic [NUM_PORTS-1:0] flow_reset;
@@ -164,6 +165,7 @@ module hfh_playout
       take_now[port] = job_take && (job_port == PORT_W'(port));
       end_now[port]  = wk_end_valid && (wk_end_port == PORT_W'(port));
       busy_q[port]   = flight_q[port][0];
+      stale_q[port]  = flight_stale_q[port][0];
       full_q[port]   = flight_q[port][FLIGHT_DEPTH-1];
     end
   end
@@ -281,7 +283,7 @@ module hfh_playout
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (done_now[port]) begin
-          pl_tx_slot_ready[port][mg_pl_done_slot] <= !flight_stale_q[port][0];
+          pl_tx_slot_ready[port][mg_pl_done_slot] <= !stale_q[port];
         end
         if (take_now[port]) begin
           pending_q[port]       <= 1'b0;
