@@ -23,6 +23,7 @@ package comp_tests_pkg;
   `include "dl_base_test.svh"
   `include "dl_traffic_tests.svh"
   `include "dl_swept_load_tests.svh"
+  `include "dl_port_entries_tests.svh"
 
   // COMPRESSION TESTS
   `include "comp_env.svh"
@@ -72,6 +73,18 @@ package comp_tests_pkg;
       end
       "dl_swept_early_edge_pool": begin
         dl_swept_early_edge_test test = new(env, name, DL_SWEPT_POOL);
+        return test;
+      end
+      "dl_port_64_entries": begin
+        dl_port_entries_test test = new(env, name, DL_ENTRIES_ONE_PORT);
+        return test;
+      end
+      "dl_port_entries_drawn": begin
+        dl_port_entries_test test = new(env, name, DL_ENTRIES_DRAWN);
+        return test;
+      end
+      "dl_port_entries_two_ports": begin
+        dl_port_entries_test test = new(env, name, DL_ENTRIES_TWO_PORTS);
         return test;
       end
       default: return null;

@@ -34,6 +34,7 @@ package dl_tests_pkg;
   `include "dl_reenable_tests.svh"
   `include "dl_prelock_tests.svh"
   `include "dl_swept_load_tests.svh"
+  `include "dl_port_entries_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -73,6 +74,7 @@ package dl_tests_pkg;
     dl_swept_port_toggle_test swept_toggle;
     dl_swept_pool_exhausted_test swept_pool;
     dl_swept_early_edge_test swept_edge;
+    dl_port_entries_test port_entries;
     if (name.substr(0, 12) == "dl_numbering_") begin
       numbering = new(env, name);
       return numbering;
@@ -165,6 +167,18 @@ package dl_tests_pkg;
       "dl_swept_early_edge_pool": begin
         swept_edge = new(env, name, DL_SWEPT_POOL);
         return swept_edge;
+      end
+      "dl_port_64_entries": begin
+        port_entries = new(env, name, DL_ENTRIES_ONE_PORT);
+        return port_entries;
+      end
+      "dl_port_entries_drawn": begin
+        port_entries = new(env, name, DL_ENTRIES_DRAWN);
+        return port_entries;
+      end
+      "dl_port_entries_two_ports": begin
+        port_entries = new(env, name, DL_ENTRIES_TWO_PORTS);
+        return port_entries;
       end
       default: return null;
     endcase
