@@ -36,6 +36,11 @@ class dl_model;
   int fifo_slack = 0;  // extra commit delay allowed for every frame
   int queued_slack = 1000;  // and for frames that may queue behind others
   int begin_cycles = 16;  // playout begin after the BF start
+
+  // The playout raises a group's LOST event when its walk reaches the flow's
+  // entry, which on a port with many entries comes late in the BF. Only the
+  // preparation's end, two BFs after its begin, bounds it.
+  int event_cycles = 2 * DL_BF_CYCLES;
   int counter_cycles = 100;  // event to counter readable
   bit pool_may_exhaust;
   longint counted_from = -1;  // first access cycle of the last counter clear
@@ -1138,7 +1143,7 @@ class dl_model;
       if (at + begin_cycles < lost_from_maybe[flow]) continue;
       if (!in_table_at(flow, a)) continue;
       if (off_throughout(port, at, begin_cycle(port, a + setup.n() - 1))) continue;
-      time_sure = at >= lost_from_definite[flow] && at + begin_cycles + counter_cycles < read_cycle;
+      time_sure = at >= lost_from_definite[flow] && at + event_cycles + counter_cycles < read_cycle;
       lost_sure = 1'b1;
       lost_possible = 1'b1;
       if (has_group(key)) begin
