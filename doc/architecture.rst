@@ -1253,9 +1253,9 @@ moves another port's BFs. A BF starts in either bank, chosen when the BF two
 before it starts, so that each row's bank comes up in the mapper's read turn
 just before the row is due and two prefetched rows per mapper are enough.
 
-In builds with compression the walker finds the block, the sample position
-and the exponent of each compressed container, and the cutter caps a piece so
-that it never expands to more than 256 bits. The register block never
+In builds with compression the walker finds the block and the sample
+position of each compressed container, and the cutter caps a piece so that
+it never expands to more than 256 bits. The register block never
 compresses w = 8, so a piece holds at most 14 samples (w = 9) and each
 decompressor has 14 sample lanes. The cutter also keeps each compressed
 piece's bit offset in its block (the exponent byte and 12 samples, 8 + 24M
@@ -1330,9 +1330,13 @@ the walker's queue and the lanes drive and take them from flops. The whole
 
 A BF that starts inside a block takes the exponent that the flow's previous
 BF left in a per-flow table (64 x 4 bits). Without a previous BF, the BF
-starts at the block's exponent byte and skips the samples before its own. Two
-containers can end in one cycle, so the table needs two write ports and one
-read port. We costed three ways to hold it:
+starts at the block's exponent byte and skips the samples before its own.
+The first piece of a container reads the table in the in-order link stage of
+``hfh_playout_expand``, not in the walker, because a port's next job can pass
+the walker before the previous job's pieces reach the link. Two containers
+can end in one cycle and two can begin in one, so the table needs two write
+ports and two read ports. We costed three ways to hold it with one read
+port:
 
 .. list-table:: Per-flow exponent table
    :header-rows: 1
@@ -1349,7 +1353,9 @@ read port. We costed three ways to hold it:
 The table stays in flops. The single copy would save about 70 um2, but
 containers of one piece would then go one per cycle, so 64 of them take 64 of
 the 87 cycles of a BF instead of 32, and we did not want to spend the piece
-budget on it.
+budget on it. The second read port adds a 64-way multiplexer of 4 bits, which
+has not been synthesized alone, and the exponent no longer travels in the
+descriptor and piece queues.
 
 The position from the lanes saves little area. It needs neither the shift
 past the skipped samples nor two of the exponent extractions per lane, and it
@@ -1377,6 +1383,67 @@ The unit tests ``compressed_budget_w17`` (N = 8) and
 flows at 96 units at that format and require every BF in time.
 ``compressed_budget_matched`` runs the same load at w = M = 9, which the
 register block refuses and the playout handles.
+
+Port jobs
+~~~~~~~~~
+
+Each BF start of a port begins a job that prepares the port's BF T+2. The
+walker takes the waiting job of the port whose BF started first, and ports
+that start in the same cycle go in port order. A port's next job may start
+once the walker has resolved the last descriptor of the port's previous job.
+No flow state that the new job reads can change after that point, while the
+previous job's pool reads and frame buffer writes may still be under way.
+Waiting for the merger's done instead would add a pipeline tail of about 25
+cycles to every job, and a job of more than about 54 table entries on one
+port would then take longer than a BF.
+
+A port can have two jobs in flight, each with its BF position and a stale
+flag, and the merger's done retires the oldest, because jobs finish in the
+order they were taken. A port with two jobs in flight takes no third. The
+release position is the BF of the oldest job in flight, then that of the
+waiting job, and otherwise the play position. A restart marks every job in
+flight stale, and a stale job never marks its frame buffer slot ready. The
+flow state reset that follows a restart waits until the stale job has passed
+the walker, which is the last point at which that job writes flow state.
+
+A job takes one walker cycle per table entry plus three, and its end reaches
+the port about seven cycles after the walk, so with 64 entries on one port the
+next job can start about 75 cycles after the previous one. The preparation
+itself, from the BF start to the merger's done, can still exceed a BF, which
+the two-BF lead covers. Because the previous job can still read after the
+next BF start, the release position trails the play position by two BFs from
+that start until the previous job's done.
+
+.. list-table:: 64 entries on one port at option 10
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - BF start to done (cycles)
+     - Release position at P-2 after a BF start (cycles)
+   * - Unit test ``dense_port``, pool reads ready in 95% of cycles with 1 to
+       4 cycles of latency
+     - minimal / default
+     - 93 / 96 on average, 100 / 103 at most
+     - at most 13 / 16, 20 with most flows compressed
+   * - Unit test ``dense_random``, pool reads ready in 80% of cycles with 1 to
+       6 cycles of latency, 57 to 63 entries
+     - minimal / default
+     -
+     - at most 29 / 32
+   * - Top level, nominal message rate, 351 BFs
+     - minimal / default
+     - 91 / 94 on average, 95 / 97 at most
+     - at most 8 / 10
+
+The top-level row comes from a probe run of the 64-entry case with a monitor
+in ``hfh_playout``, which is not part of the tree. The playout's checker
+asserts that a take needs a waiting job, no job of the port at the walker and
+room for one more in flight (``a_take_pending``), that every done and every
+walker end belongs to a job in flight (``a_done_busy``, ``a_end_walking``),
+and that a walking job is in flight (``a_walking_in_flight``). The unit tests
+``dense_port`` and ``dense_random`` check that the release position never
+passes a BF still being prepared.
 
 Control-word tunnel
 -------------------
@@ -1627,6 +1694,9 @@ uniform 180-bit containers.
    * - Playout pieces per BF
      - at most 109, two per cycle, 55 cycles
      - 87 cycles
+   * - Playout walker per BF, 64 entries on one port
+     - 67 cycles of walk, and the port's next job about 8 cycles after it
+     - 87 cycles
    * - Pool accesses per BF
      - under 500
      - 16 banks x 87 = 1,392
@@ -1665,7 +1735,7 @@ heads and breaks, the parser's sequence numbers, the sweep cursors, the
 demapper's held messages and lane rows, the playout lanes' read data and the
 packed page map and free list. The parser's window runs and the playout's
 per-flow exponent table stay in flops, because a flow disable clears every
-flow at once or because two pieces can write one flow in a cycle.
+flow at once or because two pieces can read and write the table in a cycle.
 
 Most flops of the receive framers, and a third of the page buffer's, hold
 uplink rows on their way to the banks. Each framer keeps four rows in its FIFO and one in

@@ -900,3 +900,16 @@ specification.
      - The held F is P less three BFs across the hyperframe boundary.
      - ``a_held_swept_follows`` and the held-position check of page buffer
        ``sweep_group_hold``, both in every cycle
+   * - 64 downlink flows on one option-10 port in one table (w = 8, k = 1,
+       N = 8): a port's next job waited for the merger's done of the
+       previous one, so each job cost its walk and about 25 cycles of
+       pipeline, and from about 54 entries the port fell a little further
+       behind in every BF until a BF was sent unprepared.
+     - high
+     - A port's next job starts once the walker has resolved the previous
+       job's last descriptor, with two jobs of a port in flight. The
+       exponent of a flow's previous BF is read in the in-order link stage.
+     - ``dl_port_64_entries``, ``dl_port_entries_drawn``,
+       ``dl_port_entries_two_ports``, playout ``dense_port``,
+       ``dense_random``, ``compressed_dense_port``,
+       ``compressed_dense_random``
