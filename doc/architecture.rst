@@ -1402,7 +1402,8 @@ flag, and the merger's done retires the oldest, because jobs finish in the
 order they were taken. A port with two jobs in flight takes no third. The
 release position is the BF of the oldest job in flight, then that of the
 waiting job, and otherwise the play position. A restart marks every job in
-flight stale, and a stale job never marks its frame buffer slot ready. The
+flight stale, and the waiting job and a job taken in the restart cycle as
+well. A stale job never marks its frame buffer slot ready. The
 flow state reset that follows a restart waits until the stale job has passed
 the walker, which is the last point at which that job writes flow state.
 
