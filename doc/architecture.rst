@@ -290,10 +290,21 @@ format while it walks the current one.
 The page map holds 16 entries per word, three ``fakeregfile_128x64`` per copy.
 Each playout lane keeps its own copy because the lanes translate up to one row
 each per cycle (up to 174 in a BF), against one read per cycle from a copy.
-The master copy serves parser writes, sweep frees and flushes. The free list
-holds four pages per word in two macros, and every push writes a whole word,
-so no write mask is needed. The release sweep keeps its cursors in a 64-word
-RAM. The pool initializes in 222 cycles.
+The master copy serves parser writes, sweep frees and flushes. A parser write
+or a flush touches one entry. A sweep free can clear up to eight neighbouring
+entries of one word (see `Swept position`_), and the page map then pushes the
+pages of those that were mapped, so the free list takes up to eight pages a
+cycle.
+
+The free list is a ring of pages, eight to a word, in two macros. A fill
+register holds the last word written, and every push writes its word whole,
+so no write mask is needed. When a group of pushes crosses into the next word,
+the completed word is written and the pages past it wait in a carry register
+until the next push writes their word. The head is read from the carry while
+it lies there, from the fill register in the cycle after its word was
+written, and from the RAM otherwise. A pop and up to eight pushes can share a
+cycle. The release sweep keeps its cursors in a 64-word RAM. The pool
+initializes in 128 cycles.
 
 Valid bits
 ~~~~~~~~~~
@@ -522,47 +533,103 @@ Swept position
 
 The parser's early check reads each port's swept position F, the BF before
 which every flow of the port has freed its pages and cleared its valid bits.
-F must trail the play position P by at most 3 BFs in every cycle. The
-release position trails P by one BF while the playout prepares BF T+2, so F
-may lag the release position by two BF starts, which a copy of the release
-position stays within for 174 cycles at least.
+F must trail the play position P by at most 3 BFs in every cycle.
 
 The sweep visits the 64 flows in order, lap after lap. Each flow takes as
-its target its port's release position in the cycle its target is computed.
-The flows form eight groups of eight. When a group's first target is
+its target its port's release position R in the cycle its target is
+computed. The flows form eight groups of eight. When a group's first target is
 computed, the sweep copies the X of every port's release position for the
 group, and takes out the group's copy of the lap before. When that flow
 enters the sweep, the flows of the groups before it have been swept in this
 lap and the others in the last lap, all to targets at or past that old copy,
-so the copy becomes F. F is therefore at most one lap, one group and three
-cycles of pipeline old. Only X is kept, because F moves forward by less than
-a hyperframe between two copies, and a smaller X than F's lies in the next
-hyperframe.
+so the copy becomes F. F is therefore at most 72 visits (a lap and a group)
+and three cycles of pipeline old. Only X is kept, because F moves forward by
+less than a hyperframe between two copies, and a smaller X than F's lies in
+the next hyperframe.
 
-A flow takes one cycle, and one more for each page slot that it passes past
-the first, because its valid-bit clear goes out beside its first free. Waits
-at a valid bank add to that. The sweep ranks first at the page map, above
-flushes and parser writes, so a flush walk of up to 2,048 entries never
-holds it. At a valid bank a sweep clear ranks below flushes and playout
-clears, and below a commit only in its first cycle: a clear that has waited
-a cycle goes ahead of the commits of its bank, so a run of commits to one
-bank, which a frame of 64 messages for the 16 flows of a bank makes, costs it
-one cycle. A commit then waits at most one cycle for each sweep clear.
+Frees
+^^^^^
 
-F is within the bound as long as any 72 consecutive visits (a lap and a
-group) take at most 171 cycles, three being the pipeline. The regions of all
-flows hold at most 2,048 entries, and at N = 8 a step of the release position
-by one message slot passes a 32nd of a ring, so the flows pass at most 64
-page slots in a lap besides one each where a slot straddles a page slot. That
-gives laps of 128 cycles with every flow crossing two page slots at once,
-which ``dl_buffer:18`` and ``duplex_full_load:1`` reach (``make test``), and
-a 144-cycle span of 72 visits. At N = 16 a slot step passes a 16th of a ring,
-and a lap can pass 3 page slots for each of 51 flows of 640-byte slots (166
-cycles by count, no test runs it), so the bound rests there on the playout
-finishing its preparation early in the BF. The copy need not be younger than
-174 cycles when it was taken after the preparation ended, because the
-release position is then P itself, and 261 cycles less the preparation time
-is the real limit.
+A visit frees the page slots from the flow's cursor up to its target. One
+free operation covers up to eight page slots that lie in one map word and
+short of the ring's end, and the cursor moves past all of them at once. The
+page map clears the entries of the range that are mapped and pushes their
+pages (see `Page buffer`_). A visit takes one cycle, or one per free
+operation when there are more, because the valid-bit clears go out beside
+the frees. Waits at a valid bank add to that. The sweep ranks first at the
+page map, above flushes and parser writes, so a flush walk of up to 2,048
+entries never holds it. At a valid bank a sweep clear ranks below flushes
+and playout clears, and below a commit only in its first cycle: a clear that
+has waited a cycle goes ahead of the commits of its bank, so a run of commits
+to one bank, which a frame of 64 messages for the 16 flows of a bank makes,
+costs it one cycle. A commit then waits at most one cycle for each sweep
+clear.
+
+Age budget
+^^^^^^^^^^
+
+The release position is the first BF whose data the playout has not finished
+reading. We assume that R is at least P-1 in every cycle, except in the first
+D cycles after each BF start of the port, where it can be P-2 while the
+preparation of the BF before finishes (ports with more than about 54 table
+entries). A copy taken at P-1 stays within the bound until P starts two more
+BFs, so for 174 cycles. A copy taken at P-2 stays within it only until the
+second BF start after it, so the copy age must stay below 174 - D cycles, and
+72 visits must take at most 171 - D cycles. The playout unit testbench shows
+D of up to 20 cycles at 64 entries on a port (29 to 32 with its slower pool
+model), which leaves 151 cycles for 72 visits.
+
+At N = 16 every flow of a port steps its target by one message slot at the
+same BF, and at the last slot of a hyperframe that step passes the ring's
+end. A flow then frees up to ceil(``SLOT_BYTES``/256) + 1 page slots, which
+a map word boundary can split. Small rings therefore cost the most per map
+entry: a ring of 3 entries whose two page slots straddle a word boundary
+takes two operations, and 64 of them take 128 cycles. The counts below are
+the largest over every legal flow set (up to 64 flows, 2,048 map entries,
+any ``SLOT_BYTES`` and ``MAP_BASE``, R moving by up to 4 BFs between two
+visits of a flow), without waits at the valid banks.
+
+.. list-table:: Sweep cycles by count, worst legal flow set
+   :header-rows: 1
+
+   * - Page slots per free operation
+     - Lap
+     - 72 visits, N = 16 only
+     - 72 visits, any N
+   * - 1 (before)
+     - 248
+     - 256
+     - 256
+   * - 2
+     - 187
+     - 195
+     - 195
+   * - 4
+     - 157
+     - 165
+     - 165
+   * - 8 (chosen)
+     - 142
+     - 150
+     - 158
+
+We chose eight because it is the smallest width that keeps the N = 16 case
+within 151 cycles. It costs no macro, since the free list's words of eight
+10-bit pages fill the same two ``fakeregfile_128x64`` as words of four, and
+about 120 flops for the wider fill register and the carry. Two per operation
+would cost about 11 flops but leaves laps of 187 cycles, beyond the bound
+even when R never trails P by 2. The reported flow set (62 flows of 33 page
+slots at N = 16, ``SLOT_BYTES`` 528) takes at most 126 cycles a lap and 134
+for 72 visits.
+
+Two cases remain outside the margin. A set that mixes N = 16 rings with
+flows at N = 1 or 2, whose targets move at both of their visits in the 72,
+reaches 158 cycles by count and holds the bound only while D is at most 13.
+With the slower pool model's D of 32 no width suffices, because one map word
+per cycle gives laps of at least 135 cycles.
+
+Checks
+^^^^^^
 
 Eight groups cost 256 flops for the copies and 32 for the copy taken out.
 One copy per lap, loaded into F at the end of the lap, would cost 192 flops
@@ -570,7 +637,10 @@ but leave F up to two laps old, past the bound at the full load. The page
 buffer checker asserts the bound in every cycle
 (``a_swept_trails``), that F never lies past a flow whose cursor has reached
 its target (``a_swept_behind_cursor``), and prints the largest trail outside
-holds and the longest lap of each test.
+holds and the longest lap of each test. It also keeps a shadow of the free
+pages and asserts that a free operation stays within one map word and short
+of the ring's end, that no page is pushed while free, and that the free
+count equals the pages in the free list and stays within the pool.
 
 A flow whose ``FLOW_BUSY`` rises or whose enable falls leaves the sweep in
 that cycle, with no further free, clear or cursor write, and its cursor
