@@ -104,6 +104,8 @@ module hfh_page_buffer
   localparam logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = 9'b0_0111_0000;
   localparam int unsigned DEEP_DEPTH = 4;
   localparam int unsigned NUM_LANES = 2;
+  localparam int unsigned FREE_PACK = 8;  // free list pages per word, and page slots per sweep free
+  localparam int unsigned RUN_W = $clog2(FREE_PACK + 1);
 
   localparam int unsigned BANK_SHIFT = $clog2(ARRAY_BANKS);
   localparam int unsigned ARRAY_PAGE_W = $clog2(ARRAY_PAGES);
@@ -151,6 +153,7 @@ module hfh_page_buffer
   logic                                               map_op_alloc;
   logic                                               map_op_drop;
   logic          [       MAP_W-1:0]                   map_op_entry;
+  logic          [       RUN_W-1:0]                   map_op_count;
   logic                                               map_result_mapped;
   logic                                               map_result_nopage;
   logic          [ARRAY_PAGE_W-1:0]                   map_result_page;
@@ -167,6 +170,7 @@ module hfh_page_buffer
   logic                                               sweep_map_valid;
   logic                                               sweep_map_ready;
   logic          [       MAP_W-1:0]                   sweep_map_entry;
+  logic          [       RUN_W-1:0]                   sweep_map_count;
   logic                                               sweep_clear_valid;
   logic                                               sweep_clear_ready;
   logic          [      FLOW_W-1:0]                   sweep_clear_flow;
@@ -322,7 +326,9 @@ module hfh_page_buffer
     map_op_alloc = 1'b0;
     map_op_drop  = 1'b0;
     map_op_entry = sweep_map_entry;
+    map_op_count = RUN_W'(1);
     if (sweep_map_valid) begin
+      map_op_count = sweep_map_count;
       map_op_entry = sweep_map_entry;
     end else if (flush_map_valid) begin
       map_op_entry = flush_map_entry;
@@ -414,7 +420,8 @@ module hfh_page_buffer
       .NUM_PAGES  (ARRAY_PAGES),
       .FIRST_PAGE (DL_FIRST_PAGE),
       .MAP_ENTRIES(MAP_ENTRIES),
-      .NUM_LANES  (NUM_LANES)
+      .NUM_LANES  (NUM_LANES),
+      .FREE_PACK  (FREE_PACK)
   ) u_dl_map (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -425,6 +432,7 @@ module hfh_page_buffer
       .op_alloc     (map_op_alloc),
       .op_drop      (map_op_drop),
       .op_entry     (map_op_entry),
+      .op_count     (map_op_count),
       .result_mapped(map_result_mapped),
       .result_nopage(map_result_nopage),
       .result_page  (map_result_page),
@@ -479,7 +487,9 @@ module hfh_page_buffer
   );
 
   // RELEASE SWEEP
-  hfh_pool_sweep u_sweep (
+  hfh_pool_sweep #(
+      .MAX_RUN(FREE_PACK)
+  ) u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
       .busy            (busy),
@@ -495,6 +505,7 @@ module hfh_page_buffer
       .map_valid       (sweep_map_valid),
       .map_ready       (sweep_map_ready),
       .map_entry       (sweep_map_entry),
+      .map_count       (sweep_map_count),
       .clear_valid     (sweep_clear_valid),
       .clear_ready     (sweep_clear_ready),
       .clear_flow      (sweep_clear_flow),

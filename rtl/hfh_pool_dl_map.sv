@@ -5,8 +5,9 @@ module hfh_pool_dl_map #(
     parameter  int unsigned MAP_ENTRIES = 2048,
     parameter  int unsigned NUM_LANES   = 2,
     parameter  int unsigned MAP_PACK    = 16,                     // map entries per RAM word
-    parameter  int unsigned FREE_PACK   = 4,                      // free list pages per RAM word
+    parameter  int unsigned FREE_PACK   = 8,                      // free list pages per RAM word
     localparam int unsigned PAGE_W      = $clog2(NUM_PAGES),
+    localparam int unsigned RUN_W       = $clog2(FREE_PACK + 1),
     localparam int unsigned ENTRY_W     = $clog2(MAP_ENTRIES),
     localparam int unsigned COUNT_W     = $clog2(NUM_PAGES + 1),
     localparam int unsigned POOL_PAGES  = NUM_PAGES - FIRST_PAGE
@@ -22,6 +23,7 @@ module hfh_pool_dl_map #(
     input  logic               op_alloc,       // translate, allocate when unmapped
     input  logic               op_drop,        // translate only, never allocate
     input  logic [ENTRY_W-1:0] op_entry,
+    input  logic [  RUN_W-1:0] op_count,       // entries freed from op_entry on, in one word
     output logic               result_mapped,
     output logic               result_nopage,
     output logic [ PAGE_W-1:0] result_page,
@@ -59,6 +61,7 @@ module hfh_pool_dl_map #(
     logic               alloc;
     logic               drop;
     logic [ENTRY_W-1:0] entry;
+    logic [RUN_W-1:0]   count;
   } op_t;
 
   logic                         init_active;
@@ -74,31 +77,41 @@ module hfh_pool_dl_map #(
   logic       [     WORD_W-1:0] last_write_addr;
   map_word_t                    last_write_data;
   logic       [     WORD_W-1:0] decide_word;
-  logic                         entry_write;  // the decision changes its entry
-  entry_t                       entry_next;
+  logic                         entry_write;  // the decision changes its entries
+  entry_t                       entry_next;  // first entry of the operation
+  map_word_t                    map_word_next;
+  logic       [     SLOT_W:0]   free_entry_slot [FREE_PACK];  // entries of a free in its word
 
   logic                         map_wr_req;
   logic       [     WORD_W-1:0] map_wr_addr;
   map_word_t                    map_wr_data;
 
   logic       [     PAGE_W-1:0] free_read_ptr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [     PAGE_W-1:0] free_read_ptr_next;  // only the word is read
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [     PAGE_W-1:0] free_read_ptr_next;
   logic       [     PAGE_W-1:0] free_write_ptr;
   free_word_t                   free_rdata;
   free_word_t                   free_fill;  // word holding the tail, as last written
   free_word_t                   free_fill_next;
   logic       [     PAGE_W-1:0] free_head;
   logic                         free_bypass;
-  logic                         free_push;
-  logic       [     PAGE_W-1:0] free_push_page;
+  logic       [      RUN_W-1:0] free_push_count;
+  free_word_t                   free_push_pages;
   logic                         free_pop;
   logic                         free_wr_req;
   logic       [FREE_WORD_W-1:0] free_wr_addr;
+  free_word_t                   free_carry;  // pages past the last word written
+  free_word_t                   free_carry_next;
+  logic       [      RUN_W-1:0] free_carry_count;
+  logic       [      RUN_W-1:0] free_carry_count_next;
+  logic                         free_carry_hit;
+  logic       [  FREE_SLOT_W:0] free_push_slot  [FREE_PACK];  // slots of the pushes from the tail
 
-  function automatic logic [PAGE_W-1:0] next_page_ptr(input logic [PAGE_W-1:0] ptr);
-    return (ptr == PAGE_W'(NUM_PAGES - 1)) ? '0 : ptr + 1'b1;
+  function automatic logic [PAGE_W-1:0] step_page_ptr(input logic [PAGE_W-1:0] ptr,
+                                                      input logic [RUN_W-1:0] step);
+    logic [PAGE_W:0] sum;
+    sum = (PAGE_W + 1)'(ptr) + (PAGE_W + 1)'(step);
+    return (sum >= (PAGE_W + 1)'(NUM_PAGES)) ? PAGE_W'(sum - (PAGE_W + 1)'(NUM_PAGES)) :
+        PAGE_W'(sum);
   endfunction
 
   // INITIALIZATION
@@ -136,11 +149,10 @@ module hfh_pool_dl_map #(
       op_read.alloc <= op_alloc;
       op_read.drop  <= op_drop;
       op_read.entry <= op_entry;
+      op_read.count <= op_count;
     end
     if (op_read_valid) begin
-      op_decide.alloc <= op_read.alloc;
-      op_decide.drop  <= op_read.drop;
-      op_decide.entry <= op_read.entry;
+      op_decide <= op_read;
     end
   end
 
@@ -167,15 +179,25 @@ module hfh_pool_dl_map #(
   assign map_current = map_word_current.entry[op_decide.entry[SLOT_W-1:0]];
 
   // DECISION
+  // A free clears every mapped entry of its range and pushes their pages in
+  // entry order. The range never leaves its word, and entries past the word
+  // end are ignored.
   always_comb begin
-    free_pop       = 1'b0;
-    free_push      = 1'b0;
-    free_push_page = map_current.page;
-    entry_write    = 1'b0;
-    entry_next     = map_current;
-    result_mapped  = 1'b0;
-    result_nopage  = 1'b0;
-    result_page    = map_current.page;
+    for (int unsigned index = 0; index < FREE_PACK; index++) begin
+      free_entry_slot[index] = (SLOT_W + 1)'(op_decide.entry[SLOT_W-1:0]) + (SLOT_W + 1)'(index);
+    end
+  end
+
+  always_comb begin
+    free_pop        = 1'b0;
+    free_push_count = '0;
+    free_push_pages = '0;
+    entry_write     = 1'b0;
+    entry_next      = map_current;
+    map_word_next   = map_word_current;
+    result_mapped   = 1'b0;
+    result_nopage   = 1'b0;
+    result_page     = map_current.page;
     if (!init_active && op_decide_valid) begin
       if (op_decide.alloc) begin
         if (map_current.mapped) begin
@@ -192,19 +214,28 @@ module hfh_pool_dl_map #(
             result_nopage = 1'b1;
           end
         end
-      end else if (map_current.mapped) begin
-        free_push         = 1'b1;
-        entry_write       = 1'b1;
+        map_word_next.entry[op_decide.entry[SLOT_W-1:0]] = entry_next;
+      end else begin
         entry_next.mapped = 1'b0;
+        for (int unsigned index = 0; index < FREE_PACK; index++) begin
+          if ((index < 32'(op_decide.count)) &&
+              (free_entry_slot[index] < (SLOT_W + 1)'(MAP_PACK)) &&
+              map_word_current.entry[SLOT_W'(free_entry_slot[index])].mapped) begin
+            free_push_pages.page[free_push_count] =
+                map_word_current.entry[SLOT_W'(free_entry_slot[index])].page;
+            free_push_count = free_push_count + 1'b1;
+            entry_write = 1'b1;
+            map_word_next.entry[SLOT_W'(free_entry_slot[index])].mapped = 1'b0;
+          end
+        end
       end
     end
   end
 
   always_comb begin
-    map_wr_req = entry_write;
+    map_wr_req  = entry_write;
     map_wr_addr = decide_word;
-    map_wr_data = map_word_current;
-    map_wr_data.entry[op_decide.entry[SLOT_W-1:0]] = entry_next;
+    map_wr_data = map_word_next;
     if (init_active) begin
       map_wr_req  = (init_count < INIT_W'(MAP_WORDS));
       map_wr_addr = WORD_W'(init_count);
@@ -273,41 +304,68 @@ module hfh_pool_dl_map #(
 
   // FREE LIST
   // A ring of pages packed FREE_PACK to a word. Every push writes the whole
-  // tail word, so no write mask is needed and the RAM always holds every page
-  // pushed so far.
+  // tail word, so no write mask is needed. Pushes that run past the end of
+  // their word leave the rest in the carry, which the next push writes with
+  // its own pages, so the RAM holds every pushed page except those in the carry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_read_ptr  <= '0;
-      free_write_ptr <= '0;
-      free_count     <= '0;
+      free_read_ptr    <= '0;
+      free_write_ptr   <= '0;
+      free_count       <= '0;
+      free_carry_count <= '0;
     end else if (init_active) begin
-      free_read_ptr  <= '0;
-      free_write_ptr <= PAGE_W'(POOL_PAGES % NUM_PAGES);
-      free_count     <= COUNT_W'(POOL_PAGES);
+      free_read_ptr    <= '0;
+      free_write_ptr   <= PAGE_W'(POOL_PAGES % NUM_PAGES);
+      free_count       <= COUNT_W'(POOL_PAGES);
+      free_carry_count <= '0;
     end else begin
-      if (free_pop) begin
-        free_read_ptr <= next_page_ptr(free_read_ptr);
-        free_count    <= free_count - 1'b1;
-      end
-      if (free_push) begin
-        free_write_ptr <= next_page_ptr(free_write_ptr);
-        free_count     <= free_count + 1'b1;
-      end
+      free_read_ptr    <= free_read_ptr_next;
+      free_write_ptr   <= step_page_ptr(free_write_ptr, free_push_count);
+      free_count       <= free_count + COUNT_W'(free_push_count) - COUNT_W'(free_pop);
+      free_carry_count <= free_carry_count_next;
     end
   end
 
-  assign free_read_ptr_next = free_pop ? next_page_ptr(free_read_ptr) : free_read_ptr;
+  assign free_read_ptr_next = step_page_ptr(free_read_ptr, RUN_W'(free_pop));
 
   always_comb begin
-    free_wr_req    = free_push;
-    free_wr_addr   = free_write_ptr[PAGE_W-1:FREE_SLOT_W];
-    free_fill_next = free_fill;
-    free_fill_next.page[free_write_ptr[FREE_SLOT_W-1:0]] = free_push_page;
+    for (int unsigned index = 0; index < FREE_PACK; index++) begin
+      free_push_slot[index] = (FREE_SLOT_W + 1)'(free_write_ptr[FREE_SLOT_W-1:0]) +
+          (FREE_SLOT_W + 1)'(index);
+    end
+  end
+
+  always_comb begin
+    free_wr_req           = (free_push_count != '0);
+    free_wr_addr          = free_write_ptr[PAGE_W-1:FREE_SLOT_W];
+    free_fill_next        = free_fill;
+    free_carry_next       = free_carry;
+    free_carry_count_next = free_carry_count;
+    for (int unsigned index = 0; index < FREE_PACK; index++) begin
+      if (index < 32'(free_carry_count)) begin
+        free_fill_next.page[index] = free_carry.page[index];
+      end
+    end
+    if (free_push_count != '0) begin
+      free_carry_count_next = '0;
+    end
+    for (int unsigned index = 0; index < FREE_PACK; index++) begin
+      if (index < 32'(free_push_count)) begin
+        if (free_push_slot[index] < (FREE_SLOT_W + 1)'(FREE_PACK)) begin
+          free_fill_next.page[FREE_SLOT_W'(free_push_slot[index])] = free_push_pages.page[index];
+        end else begin
+          free_carry_next.page[FREE_SLOT_W'(free_push_slot[index])] = free_push_pages.page[index];
+          free_carry_count_next =
+              RUN_W'(free_push_slot[index] - (FREE_SLOT_W + 1)'(FREE_PACK)) + 1'b1;
+        end
+      end
+    end
     if (init_active) begin
       free_wr_req  = (init_count < INIT_W'(FREE_INIT_WORDS));
       free_wr_addr = FREE_WORD_W'(init_count);
-      for (int unsigned slot = 0; slot < FREE_PACK; slot++) begin
-        free_fill_next.page[slot] = PAGE_W'(FIRST_PAGE + FREE_PACK * 32'(init_count) + slot);
+      for (int unsigned slot_index = 0; slot_index < FREE_PACK; slot_index++) begin
+        free_fill_next.page[slot_index] = PAGE_W'(FIRST_PAGE + FREE_PACK * 32'(init_count) +
+                                                 slot_index);
       end
     end
   end
@@ -316,10 +374,12 @@ module hfh_pool_dl_map #(
     if (free_wr_req) begin
       free_fill <= free_fill_next;
     end
+    free_carry <= free_carry_next;
   end
 
   // The head word is read every cycle. A word written in the same cycle is
-  // taken from the fill register instead.
+  // taken from the fill register instead, and pages still in the carry from
+  // the carry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_bypass <= 1'b0;
@@ -328,8 +388,18 @@ module hfh_pool_dl_map #(
     end
   end
 
-  assign free_head = free_bypass ? free_fill.page[free_read_ptr[FREE_SLOT_W-1:0]] :
-      free_rdata.page[free_read_ptr[FREE_SLOT_W-1:0]];
+  assign free_carry_hit = (free_carry_count != '0) &&
+      (free_read_ptr[PAGE_W-1:FREE_SLOT_W] == free_write_ptr[PAGE_W-1:FREE_SLOT_W]);
+
+  always_comb begin
+    if (free_carry_hit) begin
+      free_head = free_carry.page[free_read_ptr[FREE_SLOT_W-1:0]];
+    end else if (free_bypass) begin
+      free_head = free_fill.page[free_read_ptr[FREE_SLOT_W-1:0]];
+    end else begin
+      free_head = free_rdata.page[free_read_ptr[FREE_SLOT_W-1:0]];
+    end
+  end
 
   hfh_ram_1r1w #(
       .WIDTH($bits(free_word_t)),

@@ -1,7 +1,11 @@
 // Release sweep that frees downlink page slots and clears valid bits behind each port's release position.
 module hfh_pool_sweep
   import hfh_pkg::*;
-(
+#(
+    parameter  int unsigned MAP_PACK = 16,  // page map entries per word
+    parameter  int unsigned MAX_RUN  = 8,   // page slots per free, up to the free list word
+    localparam int unsigned RUN_W    = $clog2(MAX_RUN + 1)
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             busy,
@@ -26,6 +30,7 @@ module hfh_pool_sweep
     output logic             map_valid,
     input  logic             map_ready,
     output logic [MAP_W-1:0] map_entry,
+    output logic [RUN_W-1:0] map_count,
 
     // VALID BIT CLEAR
     output logic              clear_valid,
@@ -39,6 +44,8 @@ module hfh_pool_sweep
     output logic        [NUM_PORTS-1:0] port_held,
     output logic        [NUM_FLOWS-1:0] cursor_runs
 );
+
+  localparam int unsigned MAP_SLOT_W = $clog2(MAP_PACK);
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
@@ -107,6 +114,9 @@ module hfh_pool_sweep
   logic [PAGE_SLOT_W-1:0] page;
   logic [MSG_SLOT_W-1:0] slot;
   logic [PAGE_SLOT_W-1:0] page_next;
+  logic [PAGE_SLOT_W:0] run_ring;  // page slots up to the target or the ring end
+  logic [MAP_SLOT_W:0] run_word;  // entries up to the end of the map word
+  logic [PAGE_SLOT_W:0] page_step;
   logic [MSG_SLOT_W-1:0] slot_next;
   logic [5:0] slot_low;
   logic [6:0] slot_high;
@@ -343,7 +353,26 @@ module hfh_pool_sweep
   assign page = cursor_fresh ? cursor_rdata.page : cursor_held.page;
   assign slot = cursor_fresh ? cursor_rdata.slot : cursor_held.slot;
 
-  assign page_next = ((PAGE_SLOT_W + 1)'(page) + 1'b1 == sweeping.ring_pages) ? '0 : page + 1'b1;
+  // PAGE SLOT RUN
+  // One free covers the page slots up to the target, the ring end, the end of
+  // the map word or MAX_RUN, whichever comes first.
+  always_comb begin
+    if (sweeping.page > page) begin
+      run_ring = (PAGE_SLOT_W + 1)'(sweeping.page - page);
+    end else begin
+      run_ring = sweeping.ring_pages - (PAGE_SLOT_W + 1)'(page);
+    end
+    run_word  = (MAP_SLOT_W + 1)'(MAP_PACK) - (MAP_SLOT_W + 1)'(map_entry[MAP_SLOT_W-1:0]);
+    map_count = RUN_W'(MAX_RUN);
+    if (run_ring < (PAGE_SLOT_W + 1)'(map_count)) begin
+      map_count = RUN_W'(run_ring);
+    end
+    if (run_word < (MAP_SLOT_W + 1)'(map_count)) begin
+      map_count = RUN_W'(run_word);
+    end
+    page_step = (PAGE_SLOT_W + 1)'(page) + (PAGE_SLOT_W + 1)'(map_count);
+    page_next = (page_step == sweeping.ring_pages) ? '0 : page_step[PAGE_SLOT_W-1:0];
+  end
 
   // Valid bits are cleared a 64-bit word at a time, up to the release slot or
   // the end of the word, whichever comes first.

@@ -7,7 +7,10 @@ module hfh_page_buffer_assert
     parameter int unsigned DL_FIRST_PAGE = 136,
     parameter int unsigned NUM_CLIENTS = 9,
     parameter logic [NUM_CLIENTS-1:0] DEEP_CLIENTS = '0,
-    parameter int unsigned RMW_CLIENT = 6
+    parameter int unsigned RMW_CLIENT = 6,
+    parameter int unsigned MAP_PACK = 16,
+    parameter int unsigned FREE_PACK = 8,
+    localparam int unsigned RUN_W = $clog2(FREE_PACK + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,12 +20,16 @@ module hfh_page_buffer_assert
     input logic [PAGE_W:0] pb_regs_free_pages,
     input logic alloc_valid,
     input logic [PAGE_W-1:0] alloc_page,
-    input logic release_valid,
-    input logic [PAGE_W-1:0] release_page,
+    input logic [RUN_W-1:0] release_count,
+    input logic [FREE_PACK-1:0][PAGE_W-1:0] release_pages,
     input logic map_write_valid,
     input logic [MAP_W-1:0] map_write_entry,
+    input logic [RUN_W-1:0] map_write_count,  // entries of a free from map_write_entry on
     input logic map_write_mapped,
     input logic [PAGE_W-1:0] map_write_page,
+    input logic map_free_decide,  // a free operation is decided
+    input logic [PAGE_W-1:0] free_read_ptr,
+    input logic [PAGE_W-1:0] free_write_ptr,
     input logic pb_regs_flush_fmt_req,
     input logic [FLOW_W-1:0] pb_regs_flush_fmt_flow,
     input logic [NUM_FLOWS-1:0] flow_busy,
@@ -109,8 +116,22 @@ module hfh_page_buffer_assert
   logic        [  NUM_PAGES-1:0] page_free;
   logic        [  NUM_PAGES-1:0] page_mapped;
   logic        [MAP_ENTRIES-1:0] entry_mapped;
-  logic        [     PAGE_W-1:0] entry_page   [MAP_ENTRIES];
+  logic        [     PAGE_W-1:0] entry_page      [MAP_ENTRIES];
   int unsigned                   mapped_count;
+  int unsigned                   release_mapped;  // mapped entries of the free being decided
+  logic        [FREE_PACK-1:0][PAGE_W-1:0] release_expected;
+
+  always_comb begin
+    release_mapped   = 0;
+    release_expected = '0;
+    for (int index = 0; index < FREE_PACK; index++) begin
+      if ((index < int'(map_write_count)) &&
+          entry_mapped[MAP_W'(int'(map_write_entry) + index)]) begin
+        release_expected[release_mapped] = entry_page[MAP_W'(int'(map_write_entry) + index)];
+        release_mapped++;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,8 +150,10 @@ module hfh_page_buffer_assert
       if (alloc_valid) begin
         page_free[alloc_page] <= 1'b0;
       end
-      if (release_valid) begin
-        page_free[release_page] <= 1'b1;
+      for (int index = 0; index < FREE_PACK; index++) begin
+        if (index < int'(release_count)) begin
+          page_free[release_pages[index]] <= 1'b1;
+        end
       end
       if (map_write_valid) begin
         if (map_write_mapped && !entry_mapped[map_write_entry]) begin
@@ -138,10 +161,39 @@ module hfh_page_buffer_assert
           entry_page[map_write_entry]   <= map_write_page;
           page_mapped[map_write_page]   <= 1'b1;
           mapped_count                  <= mapped_count + 1;
-        end else if (!map_write_mapped && entry_mapped[map_write_entry]) begin
-          entry_mapped[map_write_entry]            <= 1'b0;
-          page_mapped[entry_page[map_write_entry]] <= 1'b0;
-          mapped_count                             <= mapped_count - 1;
+        end else if (!map_write_mapped) begin
+          for (int index = 0; index < FREE_PACK; index++) begin
+            if ((index < int'(map_write_count)) &&
+                entry_mapped[MAP_W'(int'(map_write_entry) + index)]) begin
+              entry_mapped[MAP_W'(int'(map_write_entry) + index)]             <= 1'b0;
+              page_mapped[entry_page[MAP_W'(int'(map_write_entry) + index)]] <= 1'b0;
+            end
+          end
+          mapped_count <= mapped_count - release_mapped;
+        end
+      end
+    end
+  end
+
+  // The free list in push order. A pop must take its oldest page.
+  logic [PAGE_W-1:0] free_order[$];
+
+  always @(posedge clk) begin
+    if (!rst_n || busy) begin
+      free_order.delete();
+      for (int page = DL_FIRST_PAGE; page < NUM_PAGES; page++) begin
+        free_order.push_back(PAGE_W'(page));
+      end
+    end else begin
+      if (alloc_valid) begin
+        a_free_list_order :
+        assert (free_order.size() != 0 && alloc_page == free_order[0])
+        else $error("free list pops page %0d, expected %0d", alloc_page, free_order[0]);
+        void'(free_order.pop_front());
+      end
+      for (int index = 0; index < FREE_PACK; index++) begin
+        if (index < int'(release_count)) begin
+          free_order.push_back(release_pages[index]);
         end
       end
     end
@@ -152,9 +204,27 @@ module hfh_page_buffer_assert
   assert property (@(posedge clk) disable iff (!rst_n || busy)
       (int'(pb_regs_free_pages) + mapped_count) == POOL_PAGES);
 
-  a_no_double_free :
+  a_free_count_in_pool :
   assert property (@(posedge clk) disable iff (!rst_n || busy)
-      release_valid |-> !page_free[release_page] && (release_page >= PAGE_W'(DL_FIRST_PAGE)));
+      int'(pb_regs_free_pages) <= POOL_PAGES);
+
+  a_free_count_ring :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      int'(pb_regs_free_pages) == (int'(free_write_ptr) - int'(free_read_ptr) + NUM_PAGES) %
+      NUM_PAGES);
+
+  for (genvar index = 0; index < FREE_PACK; index++) begin : g_release
+    a_no_double_free :
+    assert property (@(posedge clk) disable iff (!rst_n || busy)
+        (index < release_count) |-> !page_free[release_pages[index]] &&
+        (release_pages[index] >= PAGE_W'(DL_FIRST_PAGE)));
+
+    for (genvar other = 0; other < index; other++) begin : g_other
+      a_release_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n || busy)
+          (index < release_count) |-> (release_pages[index] != release_pages[other]));
+    end
+  end
 
   a_alloc_free_page :
   assert property (@(posedge clk) disable iff (!rst_n || busy)
@@ -167,7 +237,22 @@ module hfh_page_buffer_assert
 
   a_map_write_pairs :
   assert property (@(posedge clk) disable iff (!rst_n || busy)
-      map_write_valid |-> (map_write_mapped ? alloc_valid : release_valid));
+      map_write_valid |-> (map_write_mapped ? alloc_valid : (release_count != '0)));
+
+  // A free pushes the pages of exactly the mapped entries of its range, which
+  // lies in one map word.
+  a_free_in_word :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      map_free_decide |-> (map_write_count != '0) && (map_write_count <= RUN_W'(FREE_PACK)) &&
+      (int'(map_write_entry) % MAP_PACK + int'(map_write_count) <= MAP_PACK));
+
+  a_free_pushes_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      map_free_decide |-> (int'(release_count) == release_mapped));
+
+  a_free_pages_match :
+  assert property (@(posedge clk) disable iff (!rst_n || busy)
+      map_free_decide |-> (release_pages == release_expected));
 
   // UPLINK RINGS BELOW THE POOL
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ring
@@ -795,7 +880,8 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .DL_FIRST_PAGE(DL_FIRST_PAGE),
     .NUM_CLIENTS  (NUM_CLIENTS),
     .DEEP_CLIENTS (DEEP_CLIENTS),
-    .RMW_CLIENT   (CLIENT_PARSER)
+    .RMW_CLIENT   (CLIENT_PARSER),
+    .FREE_PACK    (FREE_PACK)
 ) u_page_buffer_assert (
     .clk(clk),
     .rst_n(rst_n),
@@ -805,10 +891,15 @@ bind hfh_page_buffer hfh_page_buffer_assert #(
     .pb_regs_free_pages(pb_regs_free_pages),
     .alloc_valid(u_dl_map.free_pop),
     .alloc_page(u_dl_map.free_head),
-    .release_valid(u_dl_map.free_push),
-    .release_page(u_dl_map.free_push_page),
+    .release_count(u_dl_map.free_push_count),
+    .release_pages(u_dl_map.free_push_pages),
     .map_write_valid(u_dl_map.entry_write),
     .map_write_entry(u_dl_map.op_decide.entry),
+    .map_write_count(u_dl_map.op_decide.count),
+    .map_free_decide(u_dl_map.op_decide_valid && !u_dl_map.op_decide.alloc &&
+                     !u_dl_map.init_active),
+    .free_read_ptr(u_dl_map.free_read_ptr),
+    .free_write_ptr(u_dl_map.free_write_ptr),
     .map_write_mapped(u_dl_map.entry_next.mapped),
     .map_write_page(u_dl_map.entry_next.page),
     .pb_regs_flush_fmt_req(pb_regs_flush_fmt_req),

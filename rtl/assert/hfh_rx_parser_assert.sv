@@ -464,6 +464,7 @@ module hfh_rx_parser_page_assert
     input logic [NUM_FLOWS-1:0][MAP_W-1:0] regs_dl_map_base,
     input logic map_write_valid,
     input logic [MAP_W-1:0] map_write_entry,
+    input logic [3:0] map_write_count,  // entries of a free from map_write_entry on
     input logic map_write_mapped,
     input logic [PAGE_W-1:0] map_write_page
 );
@@ -488,9 +489,13 @@ module hfh_rx_parser_page_assert
         entry_mapped[map_write_entry] <= 1'b1;
         entry_page[map_write_entry]   <= map_write_page;
         page_mapped[map_write_page]   <= 1'b1;
-      end else if (!map_write_mapped && entry_mapped[map_write_entry]) begin
-        entry_mapped[map_write_entry]            <= 1'b0;
-        page_mapped[entry_page[map_write_entry]] <= 1'b0;
+      end else if (!map_write_mapped) begin
+        for (int index = 0; index < int'(map_write_count); index++) begin
+          if (entry_mapped[MAP_W'(int'(map_write_entry) + index)]) begin
+            entry_mapped[MAP_W'(int'(map_write_entry) + index)]             <= 1'b0;
+            page_mapped[entry_page[MAP_W'(int'(map_write_entry) + index)]] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -557,6 +562,7 @@ bind hfh_top hfh_rx_parser_page_assert u_rx_parser_page_assert (
     .regs_dl_map_base       (regs_dl_map_base),
     .map_write_valid        (u_page_buffer.u_dl_map.entry_write),
     .map_write_entry        (u_page_buffer.u_dl_map.op_decide.entry),
+    .map_write_count        (u_page_buffer.u_dl_map.op_decide.count),
     .map_write_mapped       (u_page_buffer.u_dl_map.entry_next.mapped),
     .map_write_page         (u_page_buffer.u_dl_map.entry_next.page)
 );

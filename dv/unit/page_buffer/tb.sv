@@ -620,7 +620,7 @@ module tb;
 
   always @(posedge clk) begin
     allocations += int'(u_dut.u_dl_map.free_pop);
-    releases += int'(u_dut.u_dl_map.free_push);
+    releases += int'(u_dut.u_dl_map.free_push_count);
     sweep_clears_bank0 += int'(u_dut.sweep_clear_valid && u_dut.sweep_clear_ready &&
                                (u_dut.sweep_clear_flow[1:0] == 2'd0));
   end
@@ -2600,20 +2600,26 @@ module tb;
   // 31 of a 264-byte slot straddles page slots 31 and 32, so when the release
   // position enters the next hyperframe 61 flows free two pages each, which
   // fills one lap when the release position moves between the targets of the
-  // last wide flow and flow 0. That is the longest lap that 2,048 map entries
-  // allow. The BF start before it is put off until flow 20 takes its target,
+  // last wide flow and flow 0. One free takes both pages unless they lie in two
+  // map words, so the lap is a cycle per flow and one more per split pair.
+  // The BF start before it is put off until flow 20 takes its target,
   // and its preparation ends as flow 61 takes its own, at most 55 cycles later.
   task automatic test_sweep_free_burst();
     int base;
+    int burst_lap;
     predict       = 1'b0;
     prep_shortest = 55;
     start_drive(1'b1);
-    base = 0;
+    base      = 0;
+    burst_lap = NUM_FLOWS;
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
       bit wide;
       wide = flow < 61;
       configure_flow(flow, flow % 4, 3, wide ? 264 : 32, base, wide ? 33 : 4);
       flow_lead[flow] = 16;
+      if (wide && ((base + 31) % 16 == 15)) begin
+        burst_lap++;
+      end
       base += wide ? 33 : 4;
     end
     traffic_on     = 1'b1;
@@ -2642,8 +2648,9 @@ module tb;
     end
     release_all_flows();
     report_sweep();
-    if (lap_longest < 125) begin
-      fail($sformatf("longest lap %0d cycles, the burst needs at least 125", lap_longest));
+    if (lap_longest < burst_lap) begin
+      fail($sformatf("longest lap %0d cycles, the burst needs at least %0d", lap_longest,
+                     burst_lap));
     end
     if (lap_longest > 152) begin
       fail($sformatf("longest lap %0d cycles, past the 152 that keep the swept position in bound",
