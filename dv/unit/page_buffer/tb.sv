@@ -617,10 +617,25 @@ module tb;
   int unsigned allocations = 0;
   int unsigned releases = 0;
   int unsigned sweep_clears_bank0 = 0;
+  int unsigned run_frees = 0;  // frees that push two pages or more
+  int unsigned run_free_pages = 0;
+  int unsigned free_carries = 0;  // pushes that run into the next free list word
+  int unsigned free_list_wraps = 0;
 
   always @(posedge clk) begin
     allocations += int'(u_dut.u_dl_map.free_pop);
     releases += int'(u_dut.u_dl_map.free_push_count);
+    if (u_dut.u_dl_map.free_push_count > 1) begin
+      run_frees++;
+      run_free_pages += int'(u_dut.u_dl_map.free_push_count);
+    end
+    if ((u_dut.u_dl_map.free_push_count != 0) && (u_dut.u_dl_map.free_carry_count_next != 0)) begin
+      free_carries++;
+    end
+    if ((u_dut.u_dl_map.free_push_count != 0) && !u_dut.u_dl_map.init_active &&
+        (int'(u_dut.u_dl_map.free_write_ptr) + int'(u_dut.u_dl_map.free_push_count) >= NUM_PAGES)) begin
+      free_list_wraps++;
+    end
     sweep_clears_bank0 += int'(u_dut.sweep_clear_valid && u_dut.sweep_clear_ready &&
                                (u_dut.sweep_clear_flow[1:0] == 2'd0));
   end
@@ -2658,6 +2673,83 @@ module tb;
     end
   endtask
 
+  // Rings of 3 to 33 page slots at N = 16 over all four ports, each region
+  // placed after a gap of 0 to 15 entries so that the runs of page slots meet
+  // every map word alignment. Every slot step and every hyperframe boundary
+  // frees runs that split at word boundaries and at the ring end, and the
+  // free list wraps its ring several times. The page buffer checker compares
+  // every pop with its own copy of the free list.
+  task automatic test_sweep_run_frees();
+    int base;
+    int slot_bytes[5] = '{33, 100, 264, 300, 528};
+    predict = 1'b0;
+    start_drive(1'b0);
+    base = 0;
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      int bytes;
+      int size;
+      bytes = slot_bytes[$urandom_range(0, 4)];
+      size  = (16 * bytes + 255) / 256;
+      base += $urandom_range(0, 15);
+      if (base + size > MAP_ENTRIES) begin
+        break;
+      end
+      configure_flow(flow, flow % NUM_PORTS, 4, bytes, base, size);
+      flow_lead[flow] = 20;
+      base += size;
+    end
+    traffic_on     = 1'b1;
+    swept_check_on = 1'b1;
+    lap_measure_on = 1'b1;
+    while (drive_play[0] < 2 * RING_BFS + 40) wait_cycles(BF_CYCLES);
+    release_all_flows();
+    report_sweep();
+    $display("%0d frees of two pages or more, %0d pages in them, %0d carries, %0d free list wraps",
+             run_frees, run_free_pages, free_carries, free_list_wraps);
+    if ((run_frees < 500) || (free_carries < 50) || (free_list_wraps < 2)) begin
+      fail("too few run frees, carries or free list wraps");
+    end
+  endtask
+
+  // The reported flow set: flows 0 to 61 on port 0 at N = 16 with 528-byte
+  // slots, 33 page slots and MAP_BASE 33 times the flow, so that every flow
+  // frees page slots 30 to 32 when the release position enters the next
+  // hyperframe. Each preparation holds the release position one BF behind P
+  // for 80 to 85 cycles of the BF.
+  task automatic test_sweep_hyperframe_burst();
+    int burst_lap;
+    predict       = 1'b0;
+    prep_shortest = 80;
+    prep_longest  = 85;
+    start_drive(1'b1);
+    burst_lap = NUM_FLOWS;
+    for (int flow = 0; flow < 62; flow++) begin
+      configure_flow(flow, 0, 4, 528, 33 * flow, 33);
+      flow_lead[flow] = 20;
+      if (((33 * flow + 30) % 16 == 15) || ((33 * flow + 31) % 16 == 15)) begin
+        burst_lap++;
+      end
+    end
+    traffic_on     = 1'b1;
+    swept_check_on = 1'b1;
+    lap_measure_on = 1'b1;
+    while (drive_play[0] < 2 * RING_BFS + 40) wait_cycles(BF_CYCLES);
+    release_all_flows();
+    report_sweep();
+    $display("%0d frees of two pages or more, a lap of the burst takes %0d cycles by count",
+             run_frees, burst_lap);
+    if (run_frees < 2 * 62) begin
+      fail($sformatf("%0d run frees, two hyperframe boundaries need 124", run_frees));
+    end
+    if (lap_longest > burst_lap + 8) begin
+      fail($sformatf("longest lap %0d cycles, the burst takes %0d by count", lap_longest,
+                     burst_lap));
+    end
+    if (swept_trail_seen > 3) begin
+      fail($sformatf("swept position %0d BFs behind P", swept_trail_seen));
+    end
+  endtask
+
   // Restarts of one port at a time, each a number of cycles after flow 0 has
   // entered the sweep, the number growing by one to three cycles from 0 to 90
   // so that the pulses cover a whole lap. The jumps go both ways, by less than
@@ -2816,6 +2908,8 @@ module tb;
       "renumber_played_next_lap": test_renumber_played_in_hold(1'b1);
       "sweep_flush_priority": test_sweep_flush_priority();
       "sweep_free_burst": test_sweep_free_burst();
+      "sweep_run_frees": test_sweep_run_frees();
+      "sweep_hyperframe_burst": test_sweep_hyperframe_burst();
       "sweep_group_hold": test_sweep_group_hold();
       "sweep_hyperframe_wrap": test_sweep_hyperframe_wrap();
       default:            fail($sformatf("unknown test %s", test_name));
