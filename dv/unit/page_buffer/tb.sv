@@ -2675,9 +2675,9 @@ module tb;
 
   // Rings of 3 to 33 page slots at N = 16 over all four ports, each region
   // placed after a gap of 0 to 15 entries so that the runs of page slots meet
-  // every map word alignment. Every slot step and every hyperframe boundary
-  // frees runs that split at word boundaries and at the ring end, and the
-  // free list wraps its ring several times. The page buffer checker compares
+  // every map word alignment. Over three hyperframes every slot step and
+  // every hyperframe boundary frees runs that split at word boundaries and at
+  // the ring end, and the free list wraps its ring several times. The page buffer checker compares
   // every pop with its own copy of the free list.
   task automatic test_sweep_run_frees();
     int base;
@@ -2701,7 +2701,7 @@ module tb;
     traffic_on     = 1'b1;
     swept_check_on = 1'b1;
     lap_measure_on = 1'b1;
-    while (drive_play[0] < 2 * RING_BFS + 40) wait_cycles(BF_CYCLES);
+    while (drive_play[0] < 3 * RING_BFS + 40) wait_cycles(BF_CYCLES);
     release_all_flows();
     report_sweep();
     $display("%0d frees of two pages or more, %0d pages in them, %0d carries, %0d free list wraps",
