@@ -6,7 +6,8 @@ module hfh_pool_formal (
     input logic       op_valid,
     input logic       op_alloc,
     input logic       op_drop,
-    input logic [1:0] op_entry
+    input logic [1:0] op_entry,
+    input logic [1:0] op_count
 );
 
   localparam int unsigned NUM_PAGES = 8;
@@ -28,12 +29,13 @@ module hfh_pool_formal (
   logic [3:0] free_count;
   logic       alloc_valid;
   logic [2:0] alloc_page;
-  logic       release_valid;
-  logic [2:0] release_page;
+  logic [1:0] release_count;
+  logic [1:0][2:0] release_pages;
   logic       map_write_valid;
   logic [1:0] map_write_entry;
   logic       map_write_mapped;
   logic [2:0] map_write_page;
+  logic [1:0] map_write_count;
 
   hfh_pool_dl_map #(
       .NUM_PAGES  (NUM_PAGES),
@@ -52,6 +54,7 @@ module hfh_pool_formal (
       .op_alloc     (op_alloc),
       .op_drop      (op_drop),
       .op_entry     (op_entry),
+      .op_count     (op_count),
       .result_mapped(result_mapped),
       .result_nopage(result_nopage),
       .result_page  (result_page),
@@ -67,12 +70,13 @@ module hfh_pool_formal (
   assign result_alloc     = u_dl_map.op_decide.alloc;
   assign alloc_valid      = u_dl_map.free_pop;
   assign alloc_page       = u_dl_map.free_head;
-  assign release_valid    = u_dl_map.free_push;
-  assign release_page     = u_dl_map.free_push_page;
+  assign release_count    = u_dl_map.free_push_count;
+  assign release_pages    = u_dl_map.free_push_pages;
   assign map_write_valid  = u_dl_map.entry_write;
   assign map_write_entry  = u_dl_map.op_decide.entry;
   assign map_write_mapped = u_dl_map.entry_next.mapped;
   assign map_write_page   = u_dl_map.entry_next.page;
+  assign map_write_count  = u_dl_map.op_decide.count;
 
   // RESET AT THE START
   logic started = 1'b0;
@@ -85,6 +89,7 @@ module hfh_pool_formal (
     if (!started) begin
       assume (!rst_n);
     end
+    assume ((op_count != '0) && (op_count <= 2'(FREE_PACK)));
   end
 
   // SHADOW STATE
@@ -106,13 +111,22 @@ module hfh_pool_formal (
       if (alloc_valid) begin
         page_free[alloc_page] <= 1'b0;
       end
-      if (release_valid) begin
-        page_free[release_page] <= 1'b1;
+      for (int index = 0; index < FREE_PACK; index++) begin
+        if (index < int'(release_count)) begin
+          page_free[release_pages[index]] <= 1'b1;
+        end
       end
       if (map_write_valid) begin
-        entry_mapped[map_write_entry] <= map_write_mapped;
         if (map_write_mapped) begin
-          entry_page[map_write_entry] <= map_write_page;
+          entry_mapped[map_write_entry] <= 1'b1;
+          entry_page[map_write_entry]   <= map_write_page;
+        end else begin
+          for (int index = 0; index < FREE_PACK; index++) begin
+            if ((index < int'(map_write_count)) &&
+                (int'(map_write_entry[0]) + index < MAP_PACK)) begin
+              entry_mapped[map_write_entry+2'(index)] <= 1'b0;
+            end
+          end
         end
       end
     end
@@ -137,8 +151,13 @@ module hfh_pool_formal (
       assert (free_total == free_count);
 
       // no double free, and pages are only taken from the free ones
-      if (release_valid) begin
-        assert (!page_free[release_page]);
+      for (int index = 0; index < FREE_PACK; index++) begin
+        if (index < int'(release_count)) begin
+          assert (!page_free[release_pages[index]]);
+          if (index > 0) begin
+            assert (release_pages[index] != release_pages[0]);
+          end
+        end
       end
       if (alloc_valid) begin
         assert (page_free[alloc_page]);
@@ -189,6 +208,10 @@ module hfh_pool_formal (
     end
     for (int unsigned slot = 0; slot < NUM_PAGES; slot++) begin
       free_word[slot] = u_dl_map.u_free_list.g_flops.mem[slot/FREE_PACK][3*(slot%FREE_PACK)+:3];
+      if ((slot / FREE_PACK == int'(u_dl_map.free_write_ptr[2:1])) &&
+          (slot % FREE_PACK < int'(u_dl_map.free_carry_count))) begin
+        free_word[slot] = u_dl_map.free_carry.page[slot%FREE_PACK];
+      end
       free_slot[slot] = 3'(u_dl_map.free_read_ptr + 3'(slot));
     end
     decide_word = u_dl_map.map_current;
@@ -205,6 +228,7 @@ module hfh_pool_formal (
         assert (u_dl_map.free_read_ptr == '0);
         assert (u_dl_map.free_write_ptr == 3'(POOL_PAGES));
         assert (free_count == 4'(POOL_PAGES));
+        assert (u_dl_map.free_carry_count == '0);
       end
       if (u_dl_map.init_count > 1) begin
         assert (!u_dl_map.free_bypass);
@@ -223,7 +247,10 @@ module hfh_pool_formal (
     if (started && rst_n && !busy) begin
       assert (u_dl_map.free_write_ptr == 3'(u_dl_map.free_read_ptr + 3'(free_count)));
       assert (u_dl_map.free_head == free_word[u_dl_map.free_read_ptr]);
-      if (fill_slot) begin
+      assert (u_dl_map.free_carry_count < 2'(FREE_PACK));
+      if (u_dl_map.free_carry_count != '0) begin
+        assert (32'(fill_slot) == 32'(u_dl_map.free_carry_count));
+      end else if (fill_slot) begin
         assert (u_dl_map.free_fill.page[0] == free_word[{fill_word, 1'b0}]);
       end
       for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
@@ -237,6 +264,11 @@ module hfh_pool_formal (
       end
       if (u_dl_map.op_decide_valid) begin
         assert (decide_word == map_word[u_dl_map.op_decide.entry]);
+        for (int unsigned entry = 0; entry < MAP_ENTRIES; entry++) begin
+          if (entry / MAP_PACK == int'(u_dl_map.decide_word)) begin
+            assert (u_dl_map.map_word_current.entry[entry%MAP_PACK] == map_word[entry]);
+          end
+        end
       end
       for (int unsigned first = 0; first < NUM_PAGES; first++) begin
         if (first < free_count) begin
