@@ -1151,7 +1151,7 @@ The cases below give what happens message by message.
   count, record, filter valid bit, no-page bit, touched bit and sequence known
   flag returns to its reset value in the cycle after the reset. The page
   buffer drops the valid-bit queries it holds and rebuilds its free list for
-  at least 222 cycles with ``hfh_mac_rx_tready`` low, so the write responses
+  at least 128 cycles with ``hfh_mac_rx_tready`` low, so the write responses
   and commit responses of requests made before the reset all arrive while the
   parser is empty. They are dropped because no tag or commit is open.
 - Control-word messages (``HFH_CW_TUNNEL``) in frames in flight. They leave
