@@ -24,6 +24,7 @@ package comp_tests_pkg;
   `include "dl_traffic_tests.svh"
   `include "dl_swept_load_tests.svh"
   `include "dl_port_entries_tests.svh"
+  `include "dl_swept_lap_tests.svh"
 
   // COMPRESSION TESTS
   `include "comp_env.svh"
@@ -85,6 +86,11 @@ package comp_tests_pkg;
       end
       "dl_port_entries_two_ports": begin
         dl_port_entries_test test = new(env, name, DL_ENTRIES_TWO_PORTS);
+        return test;
+      end
+      "dl_swept_long_lap": begin dl_swept_lap_test test = new(env, name, 1'b0); return test; end
+      "dl_swept_long_lap_random": begin
+        dl_swept_lap_test test = new(env, name, 1'b1);
         return test;
       end
       default: return null;

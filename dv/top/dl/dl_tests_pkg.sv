@@ -35,6 +35,7 @@ package dl_tests_pkg;
   `include "dl_prelock_tests.svh"
   `include "dl_swept_load_tests.svh"
   `include "dl_port_entries_tests.svh"
+  `include "dl_swept_lap_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -75,6 +76,7 @@ package dl_tests_pkg;
     dl_swept_pool_exhausted_test swept_pool;
     dl_swept_early_edge_test swept_edge;
     dl_port_entries_test port_entries;
+    dl_swept_lap_test swept_lap;
     if (name.substr(0, 12) == "dl_numbering_") begin
       numbering = new(env, name);
       return numbering;
@@ -180,6 +182,8 @@ package dl_tests_pkg;
         port_entries = new(env, name, DL_ENTRIES_TWO_PORTS);
         return port_entries;
       end
+      "dl_swept_long_lap": begin swept_lap = new(env, name, 1'b0); return swept_lap; end
+      "dl_swept_long_lap_random": begin swept_lap = new(env, name, 1'b1); return swept_lap; end
       default: return null;
     endcase
   endfunction
