@@ -175,7 +175,7 @@ class dl_env;
     foreach (model.flows[f]) begin
       model.lost_base_lo[f] = 0;
       model.lost_base_hi[f] = 0;
-      if (model.flows[f].enable) model.start_lost(f, at - model.event_cycles - 8, at + 8);
+      if (model.flows[f].enable) model.start_lost(f, at - model.lost_cycles - 8, at + 8);
     end
     foreach (model.global_count[n]) model.global_count[n] = 0;
     time_base.resyncs = 0;

@@ -37,10 +37,10 @@ class dl_model;
   int queued_slack = 1000;  // and for frames that may queue behind others
   int begin_cycles = 16;  // playout begin after the BF start
 
-  // The playout raises a group's LOST event when its walk reaches the flow's
-  // entry, which on a port with many entries comes late in the BF. Only the
-  // preparation's end, two BFs after its begin, bounds it.
-  int event_cycles = 2 * DL_BF_CYCLES;
+  // The playout reads a slot's valid bit when its walk of the port's entries
+  // reaches the flow, which with a long table is late in the BF. Only the end
+  // of the preparation, two BFs after the start, bounds the LOST event.
+  int lost_cycles = 2 * DL_BF_CYCLES;
   int counter_cycles = 100;  // event to counter readable
   bit pool_may_exhaust;
   longint counted_from = -1;  // first access cycle of the last counter clear
@@ -1133,17 +1133,17 @@ class dl_model;
     hi = 0;
     if (!lost_counting[flow] || !in_table(flow)) return;
 
-    first_bf = time_base.port_bf_at(port, lost_from_maybe[flow]) + 2;
+    first_bf = time_base.port_bf_at(port, lost_from_maybe[flow] - lost_cycles) + 2;
     first_bf = first_bf - (first_bf % setup.n());
     for (longint a = first_bf; ; a += setup.n()) begin
       longint at = begin_cycle(port, a);
       longint key = group_key(flow, a);
       bit time_sure, lost_sure, lost_possible;
       if (at > read_cycle) break;
-      if (at + begin_cycles < lost_from_maybe[flow]) continue;
+      if (at + lost_cycles < lost_from_maybe[flow]) continue;
       if (!in_table_at(flow, a)) continue;
       if (off_throughout(port, at, begin_cycle(port, a + setup.n() - 1))) continue;
-      time_sure = at >= lost_from_definite[flow] && at + event_cycles + counter_cycles < read_cycle;
+      time_sure = at >= lost_from_definite[flow] && at + lost_cycles + counter_cycles < read_cycle;
       lost_sure = 1'b1;
       lost_possible = 1'b1;
       if (has_group(key)) begin
