@@ -577,7 +577,9 @@ BFs, so for 174 cycles. A copy taken at P-2 stays within it only until the
 second BF start after it, so the copy age must stay below 174 - D cycles, and
 72 visits must take at most 171 - D cycles. The playout unit testbench shows
 D of up to 20 cycles at 64 entries on a port (29 to 32 with its slower pool
-model), which leaves 151 cycles for 72 visits.
+model), and the top-level runs of 64 entries on one port show at most 8
+cycles in the minimal build and 10 in the default build (see `Port jobs`_).
+D of 20 leaves 151 cycles for 72 visits.
 
 At N = 16 every flow of a port steps its target by one message slot at the
 same BF, and at the last slot of a hyperframe that step passes the ring's
@@ -596,7 +598,7 @@ visits of a flow), without waits at the valid banks.
      - Lap
      - 72 visits, N = 16 only
      - 72 visits, any N
-   * - 1 (before)
+   * - 1
      - 248
      - 256
      - 256
@@ -626,7 +628,11 @@ Two cases remain outside the margin. A set that mixes N = 16 rings with
 flows at N = 1 or 2, whose targets move at both of their visits in the 72,
 reaches 158 cycles by count and holds the bound only while D is at most 13.
 With the slower pool model's D of 32 no width suffices, because one map word
-per cycle gives laps of at least 135 cycles.
+per cycle gives laps of at least 135 cycles. The counts also leave out the
+waits of sweep clears at the valid banks, where a clear that meets a commit,
+a flush clear or a playout clear waits. With commit runs lined up against
+the clears, for instance 61 flows at N = 1 with 4-byte slots beside one flow
+of 1,666 entries, those waits can add up to a cycle a visit.
 
 Checks
 ^^^^^^

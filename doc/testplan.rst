@@ -808,15 +808,44 @@ purpose:
   one BF below the limit measured from P-3) must be accepted and played, and
   those at or beyond the limit measured from P plus one BF must count
   ``EARLY``
+* ``dl_swept_long_lap`` (both builds): 62 flows at N = 16 on one option-9
+  port with 528-byte slots in 33-entry rings, so the maps fill 2,046 entries
+  and every flow passes three page slots at each hyperframe boundary, through
+  three boundaries under load. Probe messages of flow 61 just below the early
+  limit measured from P-4 must be accepted and played.
+  ``dl_swept_long_lap_random`` draws 52 to 62 flows with slots of 513 to 528
+  bytes, or 51 flows of 640 bytes, and the port's phase
+* ``dl_port_64_entries``, ``dl_port_entries_drawn`` and
+  ``dl_port_entries_two_ports`` (both builds): 40 to 64 table entries on one
+  port, so that the playout's overlapping port jobs hold the release
+  position at P-2 early in each BF while the sweep runs
 * page buffer ``sweep_flush_priority`` (a walk of 600 map entries and a port
   restart of 16 flows while the other ports free pages), ``sweep_free_burst``
-  (the longest laps), ``sweep_group_hold`` (restarts at every point of a
-  lap) and ``sweep_hyperframe_wrap`` (F carried across hyperframe and radio
-  frame number wraps, compared with the release positions driven)
+  (a burst of frees split by map words), ``sweep_run_frees`` (runs of frees
+  at every word alignment, with carries and ring wraps, checked against the
+  free count), ``sweep_hyperframe_burst`` (the 62-flow set of
+  ``dl_swept_long_lap`` with its lap and trail), ``sweep_group_hold``
+  (restarts at every point of a lap) and ``sweep_hyperframe_wrap`` (F
+  carried across hyperframe and radio frame number wraps, compared with the
+  release positions driven)
 
 The ``FLOW_BUSY`` checks of these tests and of the ``dl_reenable`` tests add
 to the documented sum the page slots that the sweep's cursors can pass
 meanwhile, which the page map serves first.
+
+Commits beside a flush
+----------------------
+
+A flow commits again as soon as its own ``FLOW_BUSY`` clears, while other
+flows of its port are still being flushed ("Commit and playout" in
+``doc/interface.rst``). ``dl_flush_other_flow`` renumbers a port with a flow
+of ``MAP_SIZE`` 1,500 beside a small one, reads both flows' bits over the
+register port, and sends three messages of the small flow once its bit reads
+0 while the large one's still reads 1. Each must count ``ACCEPTED`` and play.
+``dl_flush_other_flow_prelock`` does the same for port enables made just
+before the first lock. The parser's ``flush_beside`` and
+``flush_before_lock`` check the same at the unit, with a pool model that
+walks the flows' flushes one at a time.
 
 Port disable and enable
 -----------------------
