@@ -913,3 +913,22 @@ specification.
        ``dl_port_entries_two_ports``, playout ``dense_port``,
        ``dense_random``, ``compressed_dense_port``,
        ``compressed_dense_random``
+   * - 62 flows at N = 16 on one option-9 port with 528-byte slots in
+       33-entry rings: at each hyperframe boundary every flow frees three
+       page slots, so with one free a cycle a lap took 188 cycles and F
+       trailed P by 4 BFs for up to 20 cycles.
+     - high
+     - A sweep free clears up to eight page slots of one map word, and the
+       free list takes up to eight pushes a cycle.
+     - ``dl_swept_long_lap``, ``dl_swept_long_lap_random``, page buffer
+       ``sweep_run_frees``, ``sweep_hyperframe_burst``, ``a_swept_trails``
+   * - The free-run plan assumed the release position at P-2 for at most
+       7 cycles after a BF start, against 13 to 20 cycles measured in the
+       playout unit test at 64 entries (29 to 32 with a slower pool model),
+       and left the waits of sweep clears at the valid banks out of its
+       count.
+     - high
+     - Runs of eight instead of four, which keep the N = 16 sets within D
+       of 20. Mixed-N sets hold only for D of 13 or less, D has no design
+       bound, and the clear waits are not removed (known issues).
+     - review of the plan; top-level D measured at 8 and 10 cycles
