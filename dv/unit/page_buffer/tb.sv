@@ -2844,6 +2844,114 @@ module tb;
     report_sweep();
   endtask
 
+  // HELD PORTS AT A HYPERFRAME START
+  bit          hold_watch_on = 1'b0;
+  int unsigned hold_frame_start[3];  // held with P at Z = 0 and X of the index
+  int unsigned hold_rfn_start = 0;  // the same at radio frame number 0
+  int unsigned hold_frame_steps = 0;  // held while P stepped from Z = 149 to Z = 0
+  int unsigned hold_hyperframe_steps = 0;  // held while P stepped to X = 0 of Z > 0
+  hfh_bf_pos_t hold_last_play[NUM_PORTS];
+  bit          hold_last_following[NUM_PORTS];
+
+  always @(negedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      hfh_bf_pos_t play;
+      bit          following;
+      bit          again;
+      play      = pl_pb_play_pos[port];
+      following = u_dut.u_sweep.following[port];
+      again     = hold_last_following[port] && (play == hold_last_play[port]);
+      if (rst_n && hold_watch_on && following && !again) begin
+        if ((play.z == 8'd0) && (play.x < 8'd3)) begin
+          hold_frame_start[play.x]++;
+          if (play.rfn == 8'd0) begin
+            hold_rfn_start++;
+          end
+        end
+        if (hold_last_following[port] && (play.x == 8'd0) && (hold_last_play[port].x == 8'd255)) begin
+          if (play.z == 8'd0) begin
+            hold_frame_steps++;
+          end else begin
+            hold_hyperframe_steps++;
+          end
+        end
+      end
+      hold_last_play[port]      = play;
+      hold_last_following[port] = following;
+    end
+  end
+
+  // Each port restarts so that it is held with P at X = 0, 1 or 2 of Z = 0, or
+  // at X = 255 of Z = 149 so that P enters the next radio frame during the
+  // hold. Rounds 1 and 3 place P at radio frame number 0, and a last round has
+  // P enter X = 0 of Z = 21 to 141 while held.
+  // A hold settles only when flow 0 takes its target, and a lap takes at least
+  // 64 cycles. Each jump therefore waits for flow 0 to take its target, and the
+  // new numbering begins its first BF within 55 cycles, so P moves before the
+  // hold can settle.
+  task automatic test_sweep_hold_frame_wrap();
+    byte unsigned round_rfn[4] = '{8'd9, 8'd0, 8'd131, 8'd0};
+    longint       target[NUM_PORTS];
+    predict = 1'b0;
+    start_drive(1'b0);
+    configure_mixed_flows();
+    traffic_on     = 1'b1;
+    swept_check_on = 1'b1;
+    lap_measure_on = 1'b1;
+    hold_watch_on  = 1'b1;
+    wait_cycles(4 * BF_CYCLES);
+
+    for (int round = 0; round < 5; round++) begin
+      quiet_ports('1);
+      jump_stale = 8 + 4 * round;
+      jump_phase = jump_stale + 12 + 4 * round;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        int kind;
+        kind = (port + round) % 4;
+        if (round == 4) begin
+          target[port] = linear_bf('{rfn: 8'd60, z: 8'(21 + 40 * port), x: 8'd0}) - 1;
+        end else if (kind == 3) begin
+          target[port] = linear_bf('{rfn: round_rfn[round], z: 8'd0, x: 8'd0}) - 1;
+        end else begin
+          target[port] = linear_bf('{rfn: round_rfn[round], z: 8'd0, x: 8'(kind)});
+        end
+        do @(negedge clk); while (!u_dut.u_sweep.snapshot_take);
+        jump_port(port, target[port]);
+        wait_cycles(2);
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        wait_flush(port_flows(port));
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        traffic_quiet[port] = 1'b0;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        while (drive_play[port] < target[port] + 8) wait_cycles(BF_CYCLES);
+      end
+    end
+    hold_watch_on = 1'b0;
+
+    $display("held at Z = 0 with X = 0, 1 and 2: %0d, %0d and %0d times, %0d at radio frame 0",
+             hold_frame_start[0], hold_frame_start[1], hold_frame_start[2], hold_rfn_start);
+    $display("held while P entered Z = 0 %0d times and X = 0 of Z > 0 %0d times",
+             hold_frame_steps, hold_hyperframe_steps);
+    for (int x = 0; x < 3; x++) begin
+      if (hold_frame_start[x] < 4) begin
+        fail($sformatf("held at Z = 0, X = %0d only %0d times, expected 4 or more", x,
+                       hold_frame_start[x]));
+      end
+    end
+    if (hold_rfn_start < 8) begin
+      fail($sformatf("held at radio frame 0, Z = 0, X < 3 only %0d times, expected 8 or more",
+                     hold_rfn_start));
+    end
+    if ((hold_frame_steps < 4) || (hold_hyperframe_steps < 4)) begin
+      fail("P did not enter a hyperframe during a hold in every round");
+    end
+    release_all_flows();
+    report_sweep();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -2912,6 +3020,7 @@ module tb;
       "sweep_hyperframe_burst": test_sweep_hyperframe_burst();
       "sweep_group_hold": test_sweep_group_hold();
       "sweep_hyperframe_wrap": test_sweep_hyperframe_wrap();
+      "sweep_hold_frame_wrap": test_sweep_hold_frame_wrap();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
