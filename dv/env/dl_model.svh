@@ -63,6 +63,7 @@ class dl_model;
   // Port disables and enables, by the cycle the test saw the write end
   longint switch_at[hfh_pkg::NUM_PORTS][$];
   longint switch_busy[hfh_pkg::NUM_PORTS][$];  // last cycle FLOW_BUSY may drop a commit
+  longint released_at[longint];  // FLOW_BUSY read clear, by flow and switch index
   longint off_from[hfh_pkg::NUM_PORTS][$];
   longint off_until[hfh_pkg::NUM_PORTS][$];  // the enable, far ahead while still off
   longint frozen_lo[hfh_pkg::NUM_PORTS][$];  // play position kept while off
@@ -821,6 +822,7 @@ class dl_model;
       frozen_lo[p].delete();
       frozen_hi[p].delete();
     end
+    released_at.delete();
     time_base.locked = 1'b0;
     time_base.resyncs = 0;
   endfunction
@@ -1074,11 +1076,27 @@ class dl_model;
     foreach (switch_at[message.port][i]) begin
       longint at = switch_at[message.port][i];
       if (judged_until(frame) < at) continue;
-      if (frame.last_cycle > switch_busy[message.port][i] && judged_from(frame) > at) continue;
+      if (frame.last_cycle > busy_end(message.flow, i) && judged_from(frame) > at) continue;
       message.mask[DL_DISCARDED] = 1'b1;
       message.discard = DL_CHECK_MAYBE;
       message.discard_lost = DL_CHECK_MAYBE;
     end
+  endfunction
+
+  // Each flow's FLOW_BUSY clears on its own, and its commits are exact from
+  // then on while other flows of the port are still flushed. A test that
+  // reads the bit clear after the port's latest disable or enable gives the
+  // cycle here, otherwise the port's bound stands.
+  function void flow_released(int flow, longint cycle);
+    int port = flows[flow].port;
+    if (switch_at[port].size() == 0) return;
+    released_at[(longint'(flow) << 32) | longint'(switch_at[port].size() - 1)] = cycle;
+  endfunction
+
+  function longint busy_end(int flow, int index);
+    longint key = (longint'(flow) << 32) | longint'(index);
+    if (released_at.exists(key)) return released_at[key];
+    return switch_busy[flows[flow].port][index];
   endfunction
 
   // No BF of the message is prepared while the port is on
