@@ -25,6 +25,7 @@ package comp_tests_pkg;
   `include "dl_swept_load_tests.svh"
   `include "dl_port_entries_tests.svh"
   `include "dl_swept_lap_tests.svh"
+  `include "dl_flush_other_flow_tests.svh"
 
   // COMPRESSION TESTS
   `include "comp_env.svh"
@@ -91,6 +92,14 @@ package comp_tests_pkg;
       "dl_swept_long_lap": begin dl_swept_lap_test test = new(env, name, 1'b0); return test; end
       "dl_swept_long_lap_random": begin
         dl_swept_lap_test test = new(env, name, 1'b1);
+        return test;
+      end
+      "dl_flush_other_flow": begin
+        dl_flush_other_flow_test test = new(env, name, 1'b0);
+        return test;
+      end
+      "dl_flush_other_flow_prelock": begin
+        dl_flush_other_flow_test test = new(env, name, 1'b1);
         return test;
       end
       default: return null;

@@ -36,6 +36,7 @@ package dl_tests_pkg;
   `include "dl_swept_load_tests.svh"
   `include "dl_port_entries_tests.svh"
   `include "dl_swept_lap_tests.svh"
+  `include "dl_flush_other_flow_tests.svh"
 
   function automatic hfh_base_test dl_create_test(string name, hfh_env env);
     dl_one_flow_test one_flow;
@@ -77,6 +78,7 @@ package dl_tests_pkg;
     dl_swept_early_edge_test swept_edge;
     dl_port_entries_test port_entries;
     dl_swept_lap_test swept_lap;
+    dl_flush_other_flow_test flush_other_flow;
     if (name.substr(0, 12) == "dl_numbering_") begin
       numbering = new(env, name);
       return numbering;
@@ -184,6 +186,14 @@ package dl_tests_pkg;
       end
       "dl_swept_long_lap": begin swept_lap = new(env, name, 1'b0); return swept_lap; end
       "dl_swept_long_lap_random": begin swept_lap = new(env, name, 1'b1); return swept_lap; end
+      "dl_flush_other_flow": begin
+        flush_other_flow = new(env, name, 1'b0);
+        return flush_other_flow;
+      end
+      "dl_flush_other_flow_prelock": begin
+        flush_other_flow = new(env, name, 1'b1);
+        return flush_other_flow;
+      end
       default: return null;
     endcase
   endfunction
