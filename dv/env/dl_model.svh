@@ -927,14 +927,15 @@ class dl_model;
 
     // What was lost so far is counted from the groups played, so it is kept
     // before they go. Groups that the old numbering begins until the jump
-    // takes effect may count LOST too.
+    // takes effect may count LOST too, and each flow may count once more than
+    // the slots begun, as around a port disable or enable.
     foreach (flows[f]) begin
       if (flows[f].enable && flows[f].port == port && lost_counting[f]) begin
         longint lo_before, hi_before, lo_jump, hi_jump;
         lost_range(f, cycle - 3 * DL_BF_CYCLES, lo_before, hi_before);
         lost_range(f, cycle + DL_BF_CYCLES, lo_jump, hi_jump);
         pause_lost(f, cycle - 3 * DL_BF_CYCLES, cycle - 3 * DL_BF_CYCLES, settle);
-        lost_base_hi[f] += hi_jump - hi_before;
+        lost_base_hi[f] += hi_jump - hi_before + 1;
       end
     end
 
