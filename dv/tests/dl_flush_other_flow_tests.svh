@@ -21,6 +21,7 @@ class dl_flush_other_flow_test extends dl_base_test;
   // Case per port
   longint ready_at[NUM_PORTS];  // messages are judged against the port's numbering from here
   longint base_bf[NUM_PORTS];  // case BFs lie 16 to 40 BFs past it, -1 for the BF under way
+  int case_order[$];  // a port gets its case only after the ports ahead of it
   int case_flow[NUM_PORTS];
   int case_other[NUM_PORTS];
   dl_frame case_frames[NUM_PORTS][$];
@@ -60,6 +61,11 @@ class dl_flush_other_flow_test extends dl_base_test;
     add_entry(port, flow);
     flow_list.push_back(flow);
     port_flows[port].push_back(flow);
+  endfunction
+
+  // Filler flows of N = 16 and four map entries, walked at the least cost each
+  function void add_fillers(int first, int last, int ports);
+    for (int f = first; f <= last; f++) add_flow(f, f % ports, 8, 1, 4);
   endfunction
 
   function void long_map(int flow, int base, int size);
@@ -104,8 +110,8 @@ class dl_flush_other_flow_test extends dl_base_test;
   endtask
 
   // RENUMBERING
-  // Port 0 at option 3 with flow 0 (N = 8, 4 map entries) and flow 1 (N = 1,
-  // 1,500 map entries at 100). Traffic leaves messages stored ahead, then
+  // Port 0 at option 3 with flow 0 (N = 8), fillers 1 to 26 and flow 27 (N = 1)
+  // over every map entry left. Traffic leaves messages stored ahead, then
   // TX_OFFSET moves the numbering 100 to 200 BFs either way.
   task automatic renumber_body();
     longint offset = 210 * BF_CYCLES + longint'(draw.range(0, 86));
@@ -114,8 +120,10 @@ class dl_flush_other_flow_test extends dl_base_test;
     set_eth();
     set_port(0, 3, offset);
     add_flow(0, 0, 8, 1, 3);
-    add_flow(1, 0, 8, 1, 0);
-    long_map(1, 100, 1500);
+    add_fillers(1, 26, 1);
+    add_flow(27, 0, 8, 1, 0);
+    long_map(27, int'(next_map), int'(MAP_ENTRIES - next_map));
+    case_order.push_back(0);
     start();
     wait_all_free();
 
@@ -161,34 +169,38 @@ class dl_flush_other_flow_test extends dl_base_test;
   endtask
 
   // ENABLES BEFORE THE FIRST LOCK
-  // Four disabled ports, each with a short flow p and a flow p + 4 of 380 to
-  // 460 map entries. The ports are enabled in random order a few cycles
-  // apart, and the first pulse follows 30 to 90 cycles after the first one.
+  // Four disabled ports at option 3 or 4 with 16 flows each, flow f on port
+  // f mod 4, short flows 0 to 3 and fillers 4 to 63. The ports are enabled in
+  // random order a few cycles apart, and the first pulse follows 30 to 90
+  // cycles after the first one.
   task automatic prelock_body();
     int order[NUM_PORTS] = '{0, 1, 2, 3};
-    set_eth();
-    foreach (order[p]) begin
-      set_port(p, int'(draw.range(2, 4)),
-               longint'(draw.range(0, 40)) * BF_CYCLES + longint'(draw.range(0, 86)));
-      env.cfg.port[p].enable = 1'b0;
-    end
-    foreach (order[p])
-      add_flow(p, p, int'(draw.range(8, 16)), int'(draw.range(1, 2)), int'(draw.range(0, 3)));
-    foreach (order[p]) begin
-      add_flow(p + 4, p, 8, 1, 0);
-      long_map(p + 4, int'(next_map), int'(draw.range(380, 460)));
-    end
-    rfn = int'(draw.range(1, 4095));
-    configure();
-    if (check_capture) dl.open_capture("dl.pcap", "dl_model.jsonl");
-    foreach (flow_list[i]) read_judged(flow_list[i], count_before[flow_list[i]]);
-
     for (int i = NUM_PORTS - 1; i > 0; i--) begin
       int j = int'(draw.range(0, i));
       int keep = order[i];
       order[i] = order[j];
       order[j] = keep;
     end
+    foreach (order[i]) case_order.push_back(order[i]);
+
+    set_eth();
+    foreach (order[p]) begin
+      set_port(p, int'(draw.range(3, 4)),
+               longint'(draw.range(0, 40)) * BF_CYCLES + longint'(draw.range(0, 86)));
+      env.cfg.port[p].enable = 1'b0;
+    end
+    foreach (order[p])
+      add_flow(p, p, int'(draw.range(8, 16)), int'(draw.range(1, 2)), int'(draw.range(0, 3)));
+    add_fillers(NUM_PORTS, NUM_FLOWS - 1, NUM_PORTS);
+
+    // The walk goes in flow order over all ports, so flow 60 takes every map
+    // entry left to hold the last flow of each port busy after the fillers
+    long_map(NUM_FLOWS - NUM_PORTS, int'(next_map), int'(MAP_ENTRIES - next_map));
+    rfn = int'(draw.range(1, 4095));
+    configure();
+    if (check_capture) dl.open_capture("dl.pcap", "dl_model.jsonl");
+    foreach (flow_list[i]) read_judged(flow_list[i], count_before[flow_list[i]]);
+
     pulse_cycle = now() + 30 + longint'(draw.range(0, 60));
     dl.time_base.pulse_not_before = pulse_cycle;
     env.timing.start(pulse_cycle, RFN_W'(rfn));
@@ -246,15 +258,37 @@ class dl_flush_other_flow_test extends dl_base_test;
   endtask
 
   // RELEASE AND CASE MESSAGES
-  // Every FLOW_BUSY is read in turn until all have cleared. Once a flow reads
-  // clear while another flow of its port still reads set, and the port's
-  // numbering has begun, the free flow gets its three messages.
+  // FLOW_BUSY is read until every bit has cleared. Once a flow reads clear
+  // while another flow of its port still reads set, and the port's numbering
+  // has begun, the free flow gets its three messages.
   task automatic watch_release();
     bit reported[NUM_FLOWS];
+    bit watched[NUM_FLOWS];
+    int fillers[$];
+    int next_filler = 0;
     int left = flow_list.size();
+
+    // First and last flow of each port every pass, one filler per pass
+    foreach (port_flows[p]) begin
+      if (port_flows[p].size() == 0) continue;
+      watched[port_flows[p][0]] = 1'b1;
+      watched[port_flows[p][port_flows[p].size() - 1]] = 1'b1;
+    end
+    foreach (flow_list[i]) if (!watched[flow_list[i]]) fillers.push_back(flow_list[i]);
+
     while (left > 0 && now() - event_at < 50_000) begin
-      foreach (flow_list[i]) begin
-        int f = flow_list[i];
+      int pass[$];
+      foreach (flow_list[i]) if (watched[flow_list[i]]) pass.push_back(flow_list[i]);
+      for (int i = 0; i < fillers.size(); i++) begin
+        int f = fillers[(next_filler + i) % fillers.size()];
+        if (freed[f] >= 0) continue;
+        pass.push_back(f);
+        next_filler = (next_filler + i + 1) % fillers.size();
+        break;
+      end
+
+      foreach (pass[i]) begin
+        int f = pass[i];
         bit [31:0] value;
         longint began = now();
         if (freed[f] >= 0) continue;
@@ -286,17 +320,25 @@ class dl_flush_other_flow_test extends dl_base_test;
     end
   endtask
 
+  // The busy flow is the last of the port to have read set, which is the
+  // last to clear. A port whose flows have all cleared is passed over.
   function void try_cases();
-    foreach (case_flow[p]) begin
+    foreach (case_order[i]) begin
+      int p = case_order[i];
       int free_flow = -1;
       int busy_flow = -1;
-      if (case_flow[p] >= 0 || now() < ready_at[p]) continue;
-      foreach (port_flows[p][i]) begin
-        int f = port_flows[p][i];
+      bit all_free = 1'b1;
+      if (case_flow[p] >= 0) continue;
+      if (now() < ready_at[p]) return;
+      foreach (port_flows[p][j]) begin
+        int f = port_flows[p][j];
         if (freed[f] >= 0 && free_flow < 0) free_flow = f;
-        if (freed[f] < 0 && last_busy[f] >= 0 && busy_flow < 0) busy_flow = f;
+        if (freed[f] < 0) all_free = 1'b0;
+        if (freed[f] < 0 && last_busy[f] >= 0) busy_flow = f;
       end
-      if (free_flow >= 0 && busy_flow >= 0) send_case(p, free_flow, busy_flow);
+      if (all_free) continue;
+      if (free_flow < 0 || busy_flow < 0) return;
+      send_case(p, free_flow, busy_flow);
     end
   endfunction
 
@@ -370,9 +412,13 @@ class dl_flush_other_flow_test extends dl_base_test;
   // last beat of its port's third frame
   task automatic check_cases();
     int reached = 0;
-    foreach (case_flow[p]) begin
+    foreach (case_order[k]) begin
+      int p = case_order[k];
       longint tlast = -1;
-      if (case_flow[p] < 0) continue;
+      if (case_flow[p] < 0) begin
+        dl.model.error($sformatf("port %0d: no flow read clear while another still read set", p));
+        continue;
+      end
       foreach (case_frames[p][i]) begin
         while (case_frames[p][i].last_cycle < 0 && now() - event_at < 50_000) env.wait_cycles(1);
         if (case_frames[p][i].last_cycle > tlast) tlast = case_frames[p][i].last_cycle;
@@ -383,8 +429,8 @@ class dl_flush_other_flow_test extends dl_base_test;
                                 p, case_other[p], last_busy[case_other[p]] - tlast, case_flow[p],
                                 tlast));
       end else begin
-        hfh_log::info($sformatf("port %0d: flow %0d read clear before the last frame of flow %0d ended in cycle %0d",
-                                p, case_other[p], case_flow[p], tlast));
+        dl.model.error($sformatf("port %0d: flow %0d read clear before the last frame of flow %0d ended in cycle %0d",
+                                 p, case_other[p], case_flow[p], tlast));
       end
     end
     if (reached == 0)
