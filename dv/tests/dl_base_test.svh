@@ -109,10 +109,29 @@ class dl_base_test extends hfh_base_test;
     while (!dl.time_base.locked) env.wait_cycles(1);
     lock_cycle = dl.time_base.lock_cycle;
     env.wait_cycles(4 * BF_CYCLES);
-    counters_cleared(longint'(env.cycle));
-    dl.clear_counters();
+    clear_counters();
     dl.start_checks(env.cycle);
     if (check_capture && dl.capture == null) dl.open_capture("dl.pcap", "dl_model.jsonl");
+  endtask
+
+  // The other directions take the clear at the first access cycle of the
+  // clearing write, which comes two or more cycles after the call. The access
+  // phase begins on a falling edge, where the cycle count may not have moved
+  // on yet, so it is read 1 ps later.
+  task automatic clear_counters();
+    bit done;
+    fork
+      begin
+        dl.clear_counters();
+        done = 1'b1;
+      end
+    join_none
+    do begin
+      @(env.apb.access_phase);
+      #1;
+    end while (env.vif.apb_hfh_pwrite !== 1'b1 || env.vif.apb_hfh_paddr != APB_ADDR_W'(HFH_CTRL));
+    counters_cleared(longint'(env.cycle));
+    wait (done);
   endtask
 
   task automatic run_bfs(int count);
