@@ -55,6 +55,15 @@ hfh_rx_parser_LONG_OUTPUTS = hfh_mac_rx_tready
 # 256 pages, and every client queue, the read-modify-write pipeline, the page
 # map, valid bits, sweep and flush at full size.
 hfh_page_buffer_PARAMS = ARRAY_BANKS 4 ARRAY_PAGES 256 DL_FIRST_PAGE 34
+# Clock-tree synthesis could not legalize two clock cells among the 27 macros
+# of the default floorplan, so the macros stand in edge columns as in the
+# packetizer. The two columns need about 650 um of core height each, and the
+# 4,537 ports on the top and bottom edges need about 220 um of width, which
+# sets the utilization and the aspect ratio.
+hfh_page_buffer_UTILIZATION = 20
+hfh_page_buffer_ASPECT_RATIO = 3.0
+hfh_page_buffer_HALO = 10 1
+hfh_page_buffer_MACRO_COLUMNS = 1
 
 hfh_playout_PARAMS = COMPRESSION $(HFH_COMPRESSION)
 

@@ -335,7 +335,8 @@ netlist before placement, with ideal clocks and data pins only.
 - The uplink tunnel reads one staged word per cycle, so a control-word message takes up to 64 cycles to hand over while the uplink stream waits behind it.
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
-- The swept position's 3-BF bound rests on any 72 consecutive visits of the sweep (a lap and a group) taking at most 171 cycles (`doc/architecture.rst`, "Swept position"). The longest lap seen is 128 cycles (`dl_buffer:18`, `duplex_full_load:1`, `rx_rate_full_load:1`), and every test keeps the trail within 3 BFs. By count, 51 flows at N = 16 with 640-byte slots on one port can make a lap of 166 cycles, and sweep clears can still wait up to four cycles behind each flush walk of their bank. Such loads are not run, and there the bound depends on the playout ending its preparation early in the BF. Found by review, not run.
+- The swept position's 3-BF bound rests on any 72 consecutive visits of the sweep taking at most 171 - D cycles, where D is how long the release position can stay at P-2 after a BF start while a port's older playout job finishes (`doc/architecture.rst`, "Swept position" and "Port jobs"). D has no design bound and no checker. It was measured at 8 cycles in the minimal build and 10 in the default build at the top level with 64 entries on one port, 13 to 20 cycles in the playout unit test, and 29 to 32 with that testbench's slower pool model. By count, free runs of eight page slots keep every N = 16 flow set within D of 20, but sets that mix N = 16 rings with flows at N = 1 or 2 hold only while D is 13 or less, and the counts leave out the waits of sweep clears at the valid banks, up to a cycle a visit when commit runs line up against the clears. No test runs those sets. Found by review and by count, not run.
+- A port keeps at most two playout jobs in flight. If pool stalls kept a port's older job reading past the port's next BF start, the port would take no third job and `a_keeps_up` would fire. No run came close, and there is no bound on the pool's read latency that rules it out. Found by reasoning, not run.
 - The uplink scoreboard takes a message as due in the local BF of its last beat or the next one, as `doc/interface.rst` allows, so no top-level test would notice the due time move to the later BF. The scheduler's unit test `tick_resync_done` and the checker `a_due_tick_of_last_beat` cover the due stamp.
 - With the per-beat tag judging of the packetizer taken out on a copy, the top-level stall tests caught it only through the packetizer checker's `a_tag_within_tick`, and `ul_deadline_stall_bursts:2` and `ul_deadline_stall_slow:1` passed. Their scoreboards allow the one BF that the due time leaves open. The packetizer's unit tests `deadline_backlog`, `deadline_jitter` and `deadline_resync` stop on the same checker.
 - The page buffer checker's `a_played_bit_replayed` has not been seen to fire on a planted fault.
