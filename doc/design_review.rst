@@ -529,6 +529,9 @@ case fails on the RTL before its fix.
      - high
      - A commit is withheld only when its own flow was busy at check 4, as
        above, so a flow commits again as soon as its own flush has ended.
+       Its rows still wait at the page map while a long walk of another
+       flow runs, which ``dl_flush_other_flow_prelock`` shows (known
+       issues).
      - ``dl_flush_other_flow``, ``dl_flush_other_flow_prelock``, parser
        ``flush_beside`` and ``flush_before_lock``
    * - A resynchronization of all four ports every 80 BFs with 56 flows of

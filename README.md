@@ -99,10 +99,10 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Compressor rate | what a 50 Gb/s line needs (18.7 output bytes per cycle) | at least the line's need at every legal (w, M) (`rate_top`, `rate_w20m8`, `rate_sweep`) | `make test` |
 | Playout with 64 compressed flows at 96 units | every BF in time | in time at w = 17 with M = 16, for N = 8 (two seeds) and N = 1 (`compressed_budget_w17`, `compressed_budget_w17_n1`) | `make test` |
 | Counter read after an event | 100 cycles | 72 and 67 cycles at most for per-flow counters and 72 and 73 for global and control-word counters (`counters_worst`, two seeds), 4 cycles for the uplink `SENT` and `DEADLINE` word (`counters_ul_worst`). The packetizer presents an IQ message's event 2 to 162 cycles after the MAC takes its first byte, so those counters include a message in every read 262 cycles after that beat (`ul_deadline_stall_*`) | `make test` |
-| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 79,619 um2 at commit f1862d9 (58,001 of standard cells and 21,618 of macros outside the pool, 500,254 cells), 1,619 um2 over the budget (known issues) | `make synth` |
-| Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,731 um2 of standard cells and 29,655 um2 of macros outside the pool, 672,856 cells, at commit f1862d9. The compression option: compressor 7,117 um2, and `hfh_dl_transmit` 16,132 um2 against 7,668 in the minimal build, so 15,581 um2 against the 12,000 target | `make synth` |
-| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit f1862d9, no failing endpoint in either build: minimal build +601.6 ps and default build +571.7 ps, so both margins are met. In both builds the worst path runs from the `tu_hfh_rf_start` port through the scheduler's local BF tick into the packetizer's tick history. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
-| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` at commit 560fea7, `hfh_timing` at 86fa64d, `hfh_cw_tunnel_dl` at df29986, `hfh_dl_frame_buffer` at 39625e1, `hfh_ul_packetizer` at 1c6375a, `hfh_cpri_rx_framer` and the 16-flow `hfh_tx_scheduler` at eaf8b79, and `hfh_cw_tunnel_ul` at bce11a5, each with its reset release timed as recovery and removal. The reduced register block and compressor failed to close in two runs each, and the page buffer, parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
+| Area, minimal build | standard cells plus macros outside the pool at most 78,000 um2 | 80,095 um2 at commit ec8ed03 (58,477 of standard cells and 21,618 of macros outside the pool, 502,886 cells), 2,095 um2 over the budget (known issues). The RTL has not changed since ec8ed03 | `make synth` |
+| Area, default build | reported; the compression option at most 12,000 um2 of standard cells | 77,522 um2 of standard cells and 29,655 um2 of macros outside the pool, 670,298 cells, at commit ec8ed03. The compression option: compressor 7,117 um2, and `hfh_dl_transmit` 15,921 um2 against 7,790 in the minimal build, so 15,248 um2 against the 12,000 target | `make synth` |
+| Setup timing at the slow corner, synthesized netlist | no failing path, and 449 ps (15% of the period) of margin | at commit ec8ed03, no failing endpoint in either build: minimal build +481.1 ps and default build +517.2 ps, so both margins are met. In both builds the worst path runs from the `tu_hfh_rf_start` port through the scheduler's local BF tick into the packetizer's tick history. Reset pins are left out before placement (`syn/sta.tcl`), and the unit layouts time the release | `make synth` |
+| Layout per unit, setup, hold, recovery and removal at both corners after routing, no DRC | closed | Closed units: `hfh_cpri_tx_mapper` at commit 560fea7, `hfh_timing` at 86fa64d, `hfh_cw_tunnel_dl` at df29986, `hfh_dl_frame_buffer` at 39625e1, `hfh_ul_packetizer` at 1c6375a, `hfh_cpri_rx_framer` and the 16-flow `hfh_tx_scheduler` at eaf8b79, `hfh_cw_tunnel_ul` at bce11a5, and the release sweep `hfh_pool_sweep` alone at ec8ed03, each with its reset release timed as recovery and removal. The reduced register block, compressor and page buffer failed to close in two runs each, and the parser, playout and demapper have no run (known issues). Figures per unit in the layout tables below | `make pnr UNIT=<unit>` |
 | Synthesized netlist simulation | reset from X with every control output known, one top-level test with every sample compared | Netlists of commit 1d332e6 from `make synth`, 669,405 cells in the default build and 498,538 in the minimal build. Top-level test on the whole default netlist: `comp_mixed:3` passed, with 724 uplink messages in 252 frames and 543 downlink messages in 152 frames compared, 374 downlink BFs checked, no mismatch, and tshark agreeing with the model on every frame in both directions. Top-level test on the whole minimal netlist: `duplex_reset_at_zero:6` passed, with 424 uplink messages in 64 frames and 224 downlink messages in 58 frames compared, 864 downlink BFs checked, no mismatch, and tshark agreeing on every frame. Each unit is flattened to its cells' Liberty functions and built as a Verilator library of its own, and every flop and macro word starts at a random value. Default build: flattening 344 s, the 14 unit libraries 2,665 s on two jobs (at most 1,690 MB in one Verilator process), the testbench 19 s in Verilator and 440 s of C++ at -O0, and the run 597 s and 151 MB. Minimal build: flattening 615 s, the 12 unit libraries 1,641 s (at most 1,592 MB in one Verilator process), the testbench 7 s in Verilator and 188 s of C++, and the run 141 s and 151 MB. Reset from X in Icarus with the PDK's cell models passed in both builds. Every block control output and every control output of the kept units (66 of 14 units in the default build, 59 of 12 in the minimal build) was known in each of the 1,000 cycles after reset, and the ID read returned its value. The default netlist ran in three partitions (compiles of 54 to 92 s and at most 2,929 MB, then seven runs of 205 to 597 s and at most 1,045 MB before the recordings settled, about 50 minutes in all), and the minimal netlist ran connected (compile 209 s and 5,416 MB, run 1,188 s and 1,978 MB). Two layouts and two syntheses shared the machine, at a load of 14 to 24 | `make netlist-sim` |
 | Line and branch coverage, test-plan cover points | 90% of lines and of branch arms on each build's files, every point hit | Every figure met, but `make coverage` fails on one test's missing data. The coverage run at 402cfad (`make test COVERAGE=1 TEST_FLAGS="--jobs 2"`, 114 minutes at a load average of 13 to 24 on 8 cores) finished all 605 runs: 592 passed, the 11 tests then listed as known failures failed, `dl_switch_move:27` reached the 900 s wall-clock limit after 539 s of CPU time, and the playout unit's `renumber_after_start:1` failed, as it does only in the coverage build (known issues). `make coverage` (26 s of CPU time) merged 601 of the 605 runs, because the three listed failures that stop on an assertion write no data: default build 99.6% of lines (6,347 of 6,371) and 99.2% of branch arms (2,472 of 2,492), minimal build 99.6% (5,212 of 5,233) and 99.2% (2,042 of 2,058), no file below 90%, and all 49 test-plan cover points hit, the rarest (`cp_port2_sync_loss` and `cp_port3_sync_loss`) once each. It failed on the missing data of `dl_switch_move:27` alone | `make test COVERAGE=1`, `make coverage` |
 | Page conservation, no double free, no page mapped twice | proved | proved by k-induction and by BMC to depth 20 on the packed page map and free list (CI runs at bce11a5 and c5e7df4) | `make formal` |
@@ -110,22 +110,22 @@ synth` and `make pnr` ran on the commits that their rows name.
 | Mutants | 30, at most two waived | 54 rows, every unit with at least three: 52 killed, M36 and M58 waived, each with its reason in the table (CI run at 044ee1c) | `make mutants` |
 | CI time | 90 minutes on two cores | 31.2 minutes in its steps with `taskset -c 0,1` on a clean clone at bce11a5 (lint 15 s, elab 23 s, tests 1,461 s, formal 14 s, mutants 361 s), without coverage, while layouts, syntheses and test runs of other work used the other six cores. Commits after bce11a5 add one test seed. On eight cores at 044ee1c, beside a synthesis and a layout: lint 21 s, elab 26 s, tests 777 s, formal 21 s and mutants 209 s, 17.6 minutes. The commits after bce11a5 add 24 test runs and four mutants, and no two-core run was made of them | `bash .ci/run` |
 
-Area per unit from `make synth`, both builds at commit f1862d9 (unit
+Area per unit from `make synth`, both builds at commit ec8ed03 (unit
 boundaries kept, standard-cell and macro area in um2, and flop counts):
 
 | Unit | Minimal: cells | Minimal: flops | Minimal: macros | Default: cells | Default: flops | Default: macros |
 |---|---|---|---|---|---|---|
-| `hfh_regs` | 5,794 | 5,661 | 4,002 | 7,078 | 6,484 | 4,084 |
-| `hfh_timing` | 735 | 676 | 0 | 735 | 676 | 0 |
-| `hfh_cpri_rx_framer` (4) | 6,691 | 8,010 | 0 | 6,740 | 8,010 | 0 |
-| `hfh_tx_scheduler` | 5,775 | 4,424 | 1,709 | 5,868 | 4,424 | 1,709 |
-| `hfh_ul_demapper` | 7,023 | 5,182 | 1,400 | 7,020 | 5,182 | 1,400 |
+| `hfh_regs` | 5,735 | 5,661 | 4,002 | 7,021 | 6,484 | 4,084 |
+| `hfh_timing` | 735 | 676 | 0 | 723 | 676 | 0 |
+| `hfh_cpri_rx_framer` (4) | 6,740 | 8,010 | 0 | 6,740 | 8,010 | 0 |
+| `hfh_tx_scheduler` | 5,775 | 4,424 | 1,709 | 5,708 | 4,424 | 1,709 |
+| `hfh_ul_demapper` | 7,056 | 5,182 | 1,400 | 6,895 | 5,182 | 1,400 |
 | `hfh_bfp_compress` |   |   |   | 7,117 | 4,438 | 0 |
-| `hfh_cw_tunnel` |   |   |   | 2,520 | 1,996 | 7,865 |
-| `hfh_ul_packetizer` | 2,794 | 2,357 | 3,057 | 2,778 | 2,357 | 3,057 |
-| `hfh_page_buffer` | 13,483 | 6,844 | 93,125 | 13,479 | 6,844 | 93,125 |
-| `hfh_rx_parser` | 8,038 | 8,985 | 2,085 | 8,264 | 9,220 | 2,085 |
-| `hfh_dl_transmit` | 7,668 | 6,111 | 4,340 | 16,132 | 9,771 | 4,430 |
+| `hfh_cw_tunnel` |   |   |   | 2,573 | 1,996 | 7,865 |
+| `hfh_ul_packetizer` | 2,734 | 2,357 | 3,057 | 2,767 | 2,357 | 3,057 |
+| `hfh_page_buffer` | 13,825 | 6,975 | 93,125 | 13,870 | 6,975 | 93,125 |
+| `hfh_rx_parser` | 8,087 | 8,963 | 2,085 | 8,188 | 9,198 | 2,085 |
+| `hfh_dl_transmit` | 7,790 | 6,222 | 4,340 | 15,921 | 9,774 | 4,430 |
 
 The timing figures are before placement, with ideal clocks and no wires.
 
@@ -153,7 +153,7 @@ RTL has changed since its run, apart from comments.
 | `hfh_cw_tunnel_dl` | 40%, 2 um halo | +658.5 / +1,447.6 | +17.7 / +5.1 | +1,334.6 / +1,556.8 | +17.7 / +18.4 | 0 | 7,372.2 (1,581.9 of standard cells) | 41.4% | 0 | df29986 | closed, 31.0 minutes, 7.1 GB |
 | `hfh_dl_frame_buffer` | 20%, 6 um halo | +1,364.5 / +1,699.2 | +12.7 / +10.8 | +1,624.9 / +1,699.2 | +12.7 / +10.8 | 0 | 4,422.6 (949.8 of standard cells) | 22.5% | 0 | 39625e1 | closed, 23.6 minutes, 8.7 GB. `syn/pnr/config.mk` gives the reason for the floorplan |
 | `hfh_ul_packetizer` | 25%, core 2.4 times as tall as wide, macros in edge columns, rows cut 10 um beside them, hold repaired 10 ps past zero | +920.4 / +1,044.3 | +31.2 / +1.2 | +1,056.7 / +1,401.3 | +32.9 / +25.3 | 0 | 6,306.0 (3,062.9 of standard cells) | 26.3% | 0 | 1c6375a | closed, 49.3 minutes on `JOBS=4`, 12.5 GB, 29,158 instances with 16 macros, with the four tick changes and the per-frame `VLAN_ENABLE`. The same floorplan without the hold margin (b7144b3) routed with no violation and met every check but hold at BC, where nine frame FIFO write data inputs from the realigner ended up to 3.6 ps short after detailed routing |
-| `hfh_pool_sweep` (inside `hfh_page_buffer`) | 40% | +713.4 / +1,298.0 | +6.7 / +9.6 | +1,334.4 / +1,550.2 | +6.7 / +9.6 | 0 | 1,092.5 (888.2 of standard cells) | 44.6% | 0 | f1862d9 | closed, 8.3 minutes on `JOBS=4`, 3.3 GB, 8,275 instances with the cursor RAM. Laid out alone because the page buffer around it is past what the flow routes here, with the group copies of the swept position, the cursors started and the held position across the hyperframe |
+| `hfh_pool_sweep` (inside `hfh_page_buffer`) | 40% | +566.0 / +1,321.7 | +3.4 / +9.7 | +1,377.0 / +1,590.5 | +3.4 / +9.7 | 0 | 1,137.0 (932.7 of standard cells) | 44.4% | 0 | ec8ed03 | closed, 17.8 minutes on `JOBS=3` beside a synthesis, a layout and test runs, 3.0 GB, 8,636 instances with the cursor RAM. Laid out alone because the page buffer around it is past what the flow routes here, with the free runs of up to eight page slots. Its RTL is unchanged in later commits |
 | `hfh_playout` | | | | |  |  | | | | 95b954a | synthesis alone only: 123,529 cells, 15,194 um2 with 15 `fakeregfile_32x46` |
 
 Reduced sizes, from `make pnr UNIT=<unit> BUILDS=default`, slack and TNS in
@@ -173,6 +173,7 @@ run, the others `JOBS=2`.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `hfh_tx_scheduler` | 16 flows, 26,840 cells | 30%, 2 um halo | +394.7 / +1,145.9 | +7.4 / +4.9 | +1,118.9 / +1,473.0 | +33.4 / +21.7 | 0 | 5,469.7 (3,499.1 of standard cells) | 32.0% | 0 | eaf8b79 | closed, 42.8 minutes, 11.7 GB, 31,935 instances |
 | `hfh_page_buffer` | four banks of two macros and 256 pages, every queue, the page map, valid bits, sweep and flush at full size, 80,771 instances with 27 macros | 40% | +304.2 (WC, after detailed placement, ideal clocks) | +0.5 (WC, same) | | | | 36,879.8 (9,930.8 of standard cells) | | | f1862d9 | not closed, first run: clock-tree synthesis stopped with DPL-0036, because detailed placement could not legalize two clock cells (`clkload2`, `clkbuf_leaf_6_clk`) among the macros, 40 minutes on `JOBS=6` beside a synthesis and a CI run |
+| `hfh_page_buffer` | as above | 20%, core 3 times as tall as wide, macros in edge columns, rows cut 10 um beside them | +3.2 (WC, after global routing) | | | | 0 (setup, WC) | 38,469 | 21% | | d1e9a04 | not closed, second run: passed clock-tree synthesis and global routing, then detailed routing was killed by the system at 20.2 GB in its first iteration, 88 minutes of steps on `JOBS=4` beside a synthesis, another layout and test runs. The RTL of the free runs, the flush runs and the row ranking (later commits) has not been laid out in this unit |
 | `hfh_bfp_compress` | 8- to 11-bit samples and mantissas, 38,446 cells (60,995 whole) | 40% | +604.6 / +1,223.8 | -250.0 / -173.7 | | | -105,352 and -129,576 (hold, before repair) | | | | b28411e | earlier port delays, not closed. Slack after the clock tree, before hold repair. Repair met hold with 5,373 buffers (8.2% of the area), and routing was stopped unfinished |
 | `hfh_bfp_compress` | as above | 40% | | | | | | | | 1,457 when stopped | 34bcf87 | not closed. Detailed routing had brought its violations from 12,924 after the first pass down to 1,457, at about 12 GB, when the machine it ran on was shut down, so no routed timing was reported |
 | `hfh_regs` | 8 flows, 4 global event sources, 37,791 cells (57,752 whole) | 40%, 2 um halo | +233.7 / +1,017.6 | +13.3 / +7.4 | | | 0 | 9,837.3 | 43.0% | | 402cfad | not closed. Slack after global routing, 48 minutes into the run, at 1.4 GB. Stopped for time at the start of detailed routing |
@@ -302,7 +303,7 @@ per-file table and the uncovered lines and arms are written to
 `build/test/coverage.txt`, and annotated sources to `build/test/annotated/`.
 
 The whole block is not placed and routed, because its synthesized netlist
-(672,856 cells in the default build at f1862d9) is far beyond what the OpenROAD flow
+(670,298 cells in the default build at ec8ed03) is far beyond what the OpenROAD flow
 routes here (about 30,000 cells in an hour, and 60,000 cells take 18 GB).
 `make pnr` lays out every unit of `hfh_top` on its own, or one with
 `UNIT=<unit>`, from one flow configuration (`syn/pnr/config.mk`, which holds
@@ -316,13 +317,13 @@ netlist before placement, with ideal clocks and data pins only.
 
 ## Known issues
 
-- The minimal build misses its area budget with 79,619 um2 against 78,000 (`make synth` at f1862d9). The swept position's group copies added 100 flops to the page buffer. The open cuts costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the largest being 368 and 229 um2 in the page buffer, do not close the gap together, and runs of unchanged RTL differ by up to about 180 um2 per unit.
-- The compression option takes 15,581 um2 of standard cells against a target of 12,000 (`make synth` at f1862d9), 7,117 in the compressor and 8,464 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
-- The page buffer, parser, playout, demapper, register block and compressor have no closed layout, so their reset release and their paths have no routed timing. The parser, playout and demapper have had no layout run, because they are beyond what the flow routes here (about 30,000 cells in an hour, and 18 GB for 60,000). The reduced page buffer (80,771 instances at a quarter of its banks and pages) had its first run at f1862d9, which stopped in clock-tree synthesis when detailed placement could not legalize two clock cells among its 27 macros. The macro columns that closed the packetizer after the same failure were not tried on it, and the release sweep inside it is laid out alone and closed (`hfh_pool_sweep`). The parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter, and the demapper (65,380 cells) has no reduced size that keeps every stage.
+- The minimal build misses its area budget with 80,095 um2 against 78,000 (`make synth` at ec8ed03). The swept position's group copies added 100 flops to the page buffer, and the free runs, the per-flow commit withholding and the overlapping playout jobs 476 um2 more since f1862d9 (79,619). The open cuts costed in `doc/architecture.rst` ("Minimal build against its budget" and "Valid bits"), the largest being 368 and 229 um2 in the page buffer, do not close the gap together, and runs of unchanged RTL differ by up to about 180 um2 per unit.
+- The compression option takes 15,248 um2 of standard cells against a target of 12,000 (`make synth` at ec8ed03), 7,117 in the compressor and 8,131 in the decompression side of `hfh_dl_transmit`. The decompression stage's sample selection, expansion and packing are not narrowed, and its per-flow exponent table stays in flops because two containers can end in one cycle (costed in `doc/architecture.rst`).
+- The page buffer, parser, playout, demapper, register block and compressor have no closed layout, so their reset release and their paths have no routed timing. The parser, playout and demapper have had no layout run, because they are beyond what the flow routes here (about 30,000 cells in an hour, and 18 GB for 60,000). The reduced page buffer (80,771 instances at a quarter of its banks and pages) did not close in two runs. At f1862d9 clock-tree synthesis stopped when detailed placement could not legalize two clock cells among its 27 macros. At d1e9a04, with the macros in edge columns, it passed clock-tree synthesis and global routing with +3.2 ps of setup slack at the slow corner, and detailed routing was killed by the system at 20.2 GB in its first iteration, with a synthesis and another layout on the machine. The page map's free runs, the flush runs and the ranking of rows against flush frees (later commits) have no page buffer layout. The release sweep inside it is laid out alone and closed at ec8ed03 (`hfh_pool_sweep`). The playout's overlapping port jobs and the parser's per-flow withholding change units that have never been laid out. The parser (57,816 cells) is sized by the 64 flows of `hfh_pkg`, the playout (123,529 cells, 82,792 of them in `hfh_playout_expand`) has only `COMPRESSION` as a parameter, and the demapper (65,380 cells) has no reduced size that keeps every stage.
 - The reduced register block (8 flows) did not close in two runs. At 402cfad it met setup and hold at both corners after global routing and was stopped for time at the start of detailed routing, and at 84b8369, with the reset release timed, it had +90.0 ps of setup at the slow corner after global routing and was stopped at the start of detailed routing for memory. It needs about 13 GB to route, and halving its flows removes only about 1,900 cells.
 - The reduced compressor did not close in two runs. At b28411e, under earlier port delays, it needed 5,373 hold buffers and its routing was stopped unfinished. At 34bcf87 detailed routing had brought its violations from 12,924 down to 1,457 when the machine it ran on was shut down, so it has no routed timing.
 - The block's pre-placement timing (`make synth`) leaves reset pins out, because before placement the synchronized reset is one unbuffered net. The reset tree from `hfh_reset_sync` to each unit is never laid out and is covered only by the units' 1,197 ps input delay.
-- The play position into the parser's stage-1 register through the swept position during a hold, the playout clear in the valid banks and the restart pulse through the page buffer are timed only before placement (`make synth` at f1862d9, +601.6 and +571.7 ps worst setup slack), because their units have no closed layout.
+- The play position into the parser's stage-1 register through the swept position during a hold, the playout clear in the valid banks and the restart pulse through the page buffer are timed only before placement (`make synth` at ec8ed03, +481.1 and +517.2 ps worst setup slack), because their units have no closed layout.
 - The restart pulse into the parser (`pb_rp_port_restart`) passes through the page buffer without a register, from the port registers and the renumber pulse, and the layout port delays were not revisited for it.
 - `ul_random:140` (not in the test list) configures no flow, because port 0 at option 1 is given more flows than fit and the generator stops, so the seed checks nothing. Mending the generator would change the stimulus of the listed seeds.
 - The playout unit testbench cannot tell a preparation dropped at a renumbering from one that ran, so it accepts up to the messages counted at the port's last BF start before the pulse as missing from `LOST`, and a fault that lost those counts when the preparation did run would pass it.
@@ -336,6 +337,7 @@ netlist before placement, with ideal clocks and data pins only.
 - In the renumbering sweeps (`dl_offset_sweep`, `_pairs`, `_spread` and `_all`) the line model marks every frame as queued, so the model settles no window outcome and takes almost every message as possibly late. Their count checks hold but are not exact (`doc/testplan.rst`, "Steps paced by the line").
 - The uplink stall tests allow a `DROPPED` event up to 1,000 cycles after the flow's next message is sent, because the documents give no bound from a drop to its event. `SENT` and `DEADLINE` reads are checked against the documented 2 and 262 cycles from the first-byte beat.
 - The swept position's 3-BF bound rests on any 72 consecutive visits of the sweep taking at most 171 - D cycles, where D is how long the release position can stay at P-2 after a BF start while a port's older playout job finishes (`doc/architecture.rst`, "Swept position" and "Port jobs"). D has no design bound and no checker. It was measured at 8 cycles in the minimal build and 10 in the default build at the top level with 64 entries on one port, 13 to 20 cycles in the playout unit test, and 29 to 32 with that testbench's slower pool model. By count, free runs of eight page slots keep every N = 16 flow set within D of 20, but sets that mix N = 16 rings with flows at N = 1 or 2 hold only while D is 13 or less, and the counts leave out the waits of sweep clears at the valid banks, up to a cycle a visit when commit runs line up against the clears. No test runs those sets. Found by review and by count, not run.
+- A flush walk ranks above every parser row at the page map and frees one map entry per cycle, so the rows of every flow wait while a long region is walked, also those of a flow whose `FLOW_BUSY` has already cleared. Such a flow's messages can then commit late, count `LATE` or play zeros, against the commit rules of `doc/interface.rst`. `dl_flush_other_flow_prelock` shows it and is listed in `dv/known_failures.txt`. Freeing the region in runs of up to eight entries, with rows of free flows ranked ahead of a flush free that has not waited, passed that test and every page buffer unit test, but lost 27 uplink messages of port 3 after a port switch-on in `dl_swept_port_toggle_duplex:1`, a cause not found, so that change is not in.
 - A port keeps at most two playout jobs in flight. If pool stalls kept a port's older job reading past the port's next BF start, the port would take no third job and `a_keeps_up` would fire. No run came close, and there is no bound on the pool's read latency that rules it out. Found by reasoning, not run.
 - The uplink scoreboard takes a message as due in the local BF of its last beat or the next one, as `doc/interface.rst` allows, so no top-level test would notice the due time move to the later BF. The scheduler's unit test `tick_resync_done` and the checker `a_due_tick_of_last_beat` cover the due stamp.
 - With the per-beat tag judging of the packetizer taken out on a copy, the top-level stall tests caught it only through the packetizer checker's `a_tag_within_tick`, and `ul_deadline_stall_bursts:2` and `ul_deadline_stall_slow:1` passed. Their scoreboards allow the one BF that the due time leaves open. The packetizer's unit tests `deadline_backlog`, `deadline_jitter` and `deadline_resync` stop on the same checker.
